@@ -1,0 +1,1777 @@
+Karakul-QRS interface specification
+===================================
+
+Karakul-QRS is a readout and feedback block for sixteen superconducting qubits. It
+takes two intermediate-frequency feedlines from converters at 2 GS/s, demodulates
+them into sixteen channels, integrates each readout window against a programmed
+weight function and classifies the point as state 0, 1 or 2. Sixteen sequencers
+run programs that place pulse triggers and readout windows on a common timeline
+and can branch on a measurement a few tens of nanoseconds after its last sample.
+
+Everything runs on one clock of 333.33 MHz (3.000 ns). A converter delivers six
+samples per feedline in every cycle, so a point on the timeline is a cycle number
+and a sample phase from 0 to 5.
+
+This document specifies what you see at the ports and in the registers. The
+register header ``sw/krk_regs.h`` carries the same map for software, and the
+shared package ``rtl/pkg/krk_pkg.sv`` carries every width, record layout and
+instruction encoding named here.
+
+Builds
+------
+
+Two chips come from one source tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Top module
+     - Contents
+   * - Full
+     - ``krk_qrs_top``
+     - Two feedlines, sixteen readout channels, sixteen sequencers with trigger
+       and acquire queues, result router, link transmitter and receiver, host
+       interface
+   * - Drive-only
+     - ``krk_qrs_drive_top``
+     - Sixteen sequencers with trigger queues, result router, link receiver,
+       host interface. No readout path, acquire queues or link transmitter.
+
+The drive-only chip takes its results from a full chip across the link. In it
+``ACQUIRE`` is an illegal instruction and the router's local slots never carry a
+result. Register windows of absent units answer DECERR.
+
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``N_FEEDLINES``
+     - 2
+     - converter feedlines (full build)
+   * - ``N_LANES``
+     - 6
+     - samples per feedline per cycle
+   * - ``N_CHANNELS``
+     - 16
+     - readout channels, one per qubit
+   * - ``N_SEQUENCERS``
+     - 16
+     - drive sequencers, sequencer *n* owns channel *n*
+   * - ``N_PARITY``
+     - 4
+     - parity units in the router
+   * - ``N_REQ_SLOTS``
+     - 4
+     - request slots per sequencer
+   * - ``QUEUE_DEPTH``
+     - 16
+     - entries per timed event queue
+   * - ``ACQ_ORDER_DEPTH``
+     - 8
+     - acquires held per channel by the integrator
+   * - ``ACQ_LEAD``
+     - 8
+     - cycles by which an acquire leaves its queue ahead of its window
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i`` and sampled on its rising edge. An input
+presented during cycle *c* is sampled at the edge that ends cycle *c*. An output
+for cycle *c* is driven from a register and is valid for the whole of cycle *c*.
+
+.. list-table:: Ports of ``krk_qrs_top``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - 333.33 MHz clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - active-low reset, asynchronous assert, released through a two-stage
+       synchronizer
+   * - ``adc_valid_i``
+     - in
+     - 2
+     - one bit per feedline, the six samples of this cycle are valid
+   * - ``adc_overrange_i``
+     - in
+     - 2 x 6
+     - per-sample overrange flag from the converter
+   * - ``adc_sample_i``
+     - in
+     - 2 x 6 x 12
+     - two's-complement samples, ``adc_sample_i[f][k]`` is lane *k*; lane 0 is
+       the earliest sample of the cycle
+   * - ``sync_i``
+     - in
+     - 1
+     - sync pulse, synchronous to the reference clock shared by the chips
+   * - ``link_rx_valid_i``
+     - in
+     - 1
+     - receive word valid
+   * - ``link_rx_sop_i``
+     - in
+     - 1
+     - receive start-of-packet marker, with the header word
+   * - ``link_rx_data_i``
+     - in
+     - 64
+     - receive word
+   * - ``link_tx_valid_o``
+     - out
+     - 1
+     - transmit word valid
+   * - ``link_tx_sop_o``
+     - out
+     - 1
+     - transmit start-of-packet marker
+   * - ``link_tx_data_o``
+     - out
+     - 64
+     - transmit word
+   * - ``s_axil_*``
+     - in/out
+     - 
+     - AXI4-Lite slave, 24-bit address, 32-bit data: ``awvalid``, ``awready``,
+       ``awaddr``, ``wvalid``, ``wready``, ``wdata``, ``wstrb``, ``bvalid``,
+       ``bready``, ``bresp``, ``arvalid``, ``arready``, ``araddr``, ``rvalid``,
+       ``rready``, ``rdata``, ``rresp``, each with the ``_i`` or ``_o`` suffix
+       of its direction
+   * - ``m_axi_*``
+     - out/in
+     - 
+     - AXI4 master, write channels only, 64-bit address, 128-bit data:
+       ``awvalid``, ``awready``, ``awaddr``, ``awlen``, ``awsize``,
+       ``awburst``, ``wvalid``, ``wready``, ``wdata``, ``wstrb``, ``wlast``,
+       ``bvalid``, ``bready``, ``bresp``
+   * - ``trig_valid_o``
+     - out
+     - 16
+     - pulse trigger of sequencer *n* fires in this cycle
+   * - ``trig_wave_o``
+     - out
+     - 16 x 10
+     - waveform identifier
+   * - ``trig_amplitude_o``
+     - out
+     - 16 x 16
+     - amplitude scale, unsigned
+   * - ``trig_frame_phase_o``
+     - out
+     - 16 x 16
+     - frame phase, one turn is 2^16
+   * - ``trig_fine_delay_o``
+     - out
+     - 16 x 3
+     - sample phase 0 to 5 within the cycle
+   * - ``trig_late_o``
+     - out
+     - 16
+     - the trigger fires after its deadline
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt
+
+The drive-only top has the same ports without ``adc_*`` and ``link_tx_*``.
+
+The AXI4 master uses ID 0, INCR bursts (``awburst`` = 1) of 16-byte beats
+(``awsize`` = 4) and full strobes. Until the result DMA is built the master
+keeps ``awvalid`` and ``wvalid`` low and ``bready`` high, and until the link is
+built ``link_tx_valid_o`` is low and the receive port is ignored.
+
+Time
+----
+
+The timestamp is a 64-bit cycle counter. Each cycle has one timestamp value,
+written TS(c) for cycle *c*, and TS(c+1) = TS(c) + 1 except where a load sets a
+new value. After reset the timestamp starts from zero within the first cycles
+after the synchronized reset release. Align it with ``sync_i`` or
+``LOAD_NOW`` before you rely on its absolute value.
+
+A sample presented at the converter port in cycle *c* carries timestamp TS(c).
+A time point is written {cycle, phase}, where sample phase *p* is lane *p* of
+that cycle. Event deadlines hold the low 32 bits of the cycle and the 3-bit
+phase, and they are compared with the timestamp in serial-number arithmetic:
+deadline *d* is reached when the 32-bit difference TS - *d* has its top bit
+clear. A deadline must therefore lie within 2^30 cycles (3.2 s) of the
+timestamp when its event is pushed. The sequencer halts with a timeline error
+rather than push an event further ahead.
+
+Every timestamp load (``LOAD_NOW``, sync alignment and sync realignment)
+increments a 2-bit alignment epoch. Results carry the epoch in force when their
+window opened, and requests for results carry the epoch in force when they were
+armed, so that a result from before a load never satisfies a request made after
+it.
+
+Sync
+----
+
+``sync_i`` is synchronous to the reference clock that the full and drive-only
+chips share. It is captured by one ordinary flop, which is constrained with
+minimum and maximum input delays like every other input, so the capture cycle is
+exact and two chips given the same pulse align to the same cycle.
+
+A pulse whose first high cycle at the port is *e* is accepted when ``sync_i``
+has been high for ``SYNC_WIDTH`` consecutive cycles (*e* to
+*e* + ``SYNC_WIDTH`` - 1). A pulse that falls before that is a glitch and only
+increments ``GLITCH_COUNT``. Everything below refers to accepted pulses and
+their edge cycle *e*.
+
+Alignment
+  Set ``SYNC_ARM``. The next accepted pulse loads the timestamp so that TS(e)
+  reads ``LOAD_VALUE``. The new value first shows in cycle
+  *e* + ``SYNC_WIDTH`` + 1, which reads ``LOAD_VALUE`` + ``SYNC_WIDTH`` + 1.
+  ``SYNC_ARM`` clears, ``ALIGNED`` sets and the next expected edge is
+  E = ``LOAD_VALUE`` + ``SYNC_PERIOD``.
+
+Expected period
+  With ``ALIGNED`` set and ``SYNC_PERIOD`` non-zero, every accepted pulse is
+  compared with E. An edge with TS(e) = E is on time. Any other edge raises the
+  alarm: ``ALARM`` status, ``ALARM_COUNT``, an error record and the
+  ``SYNC_ALARM`` interrupt cause. With ``REALIGN`` set the timestamp is then
+  loaded so that TS(e) reads E. In both cases E advances by ``SYNC_PERIOD``.
+
+Missing sync
+  When the timestamp passes E + ``SYNC_PERIOD``/2 (rounded down) with no
+  accepted pulse, ``MISSING_COUNT`` increments, an error record is written and E
+  advances by ``SYNC_PERIOD``.
+
+With ``SYNC_PERIOD`` zero, pulses after the alignment only increment
+``SYNC_COUNT``. ``SYNC_COUNT`` counts every accepted pulse.
+
+A load changes the timestamp under every unit at once. Timed events compare
+against the new value, so events whose deadlines were jumped over are reported
+late. Windows that straddle a load carry the sync flag.
+
+Converter input and ingress
+---------------------------
+
+Each feedline has its own ingress with a latency of two cycles.
+
+A cycle with ``adc_valid_i[f]`` low is invalid. Its six samples enter the
+readout path as zeros marked invalid, and the DC estimate and frozen-lane
+detectors hold.
+
+A valid sample is tainted when its overrange flag is set, when its code is
+-2048 or +2047, or when its lane is frozen. Taint travels with the sample to the
+result and never changes the sample value.
+
+A lane is frozen when it repeats one code. The run length of a lane counts the
+consecutive valid cycles that carried the same code in that lane, starting at 1.
+When the run reaches ``FROZEN_RUN`` the lane is frozen. That sample and every
+following sample of the same code are tainted, ``FROZEN_COUNT`` increments once
+for the run, an error record is written and the ``INGRESS`` interrupt cause is
+raised. A different code ends the run. ``FROZEN_RUN`` of zero disables the
+detector.
+
+The DC estimate *dc* is a signed fixed-point value with 16 fraction bits and
+resets to zero. In each valid cycle with ``RUN`` set it is updated from the
+untainted samples of that cycle:
+
+.. code-block:: text
+
+   err = sum over untainted lanes k of (x_k * 2^16 - dc)
+   dc  = dc + (err >>> SHIFT)
+
+``RUN`` clear freezes the estimate. A write of ``DC_VALUE`` replaces it and
+takes priority over that cycle's update. Every sample, tainted or not, leaves the
+ingress as
+
+.. code-block:: text
+
+   y_k = x_k - ((dc + 2^15) >>> 16)
+
+a 13-bit signed value, where *dc* is the estimate after the updates of all
+cycles before the sample's own cycle.
+
+The four error counters (``OVERRANGE_COUNT`` counts samples with the overrange
+flag, ``FULLSCALE_COUNT`` samples at a full-scale code, ``FROZEN_COUNT`` frozen
+runs, ``INVALID_COUNT`` invalid cycles) are 32 bits and saturate. A write of any
+value clears a counter. When the clear and an increment meet in one cycle, the
+clear wins and that increment is lost.
+
+NCO and mixer
+-------------
+
+Each channel selects a feedline and has a 32-bit frequency word *f* and a
+32-bit phase offset *p*. One turn is 2^32. Lane *k* of the sample at port cycle
+*c* is mixed with phase
+
+.. code-block:: text
+
+   phi_k(c) = p + 6 * f * (c - c_L) + k * f      (mod 2^32)
+
+where *c_L* is the port cycle in which the most recent timestamp load first
+shows its new value. Every load therefore restarts every channel at its phase
+offset, with lane 0 of the sample in cycle *c_L*. A change of *f* or *p* takes
+effect cleanly only at the next load, so write them while the channel is not
+integrating and then load the timestamp.
+
+The cosine and sine are 16-bit values within one LSB of
+round(32767 cos(2 pi phi / 2^32)) and round(32767 sin(2 pi phi / 2^32)). They
+come from a constant quarter-wave table with a first-order correction, and
+their spurious-free dynamic range is at least 85 dBc.
+
+The mixer forms one complex sample per channel per cycle:
+
+.. code-block:: text
+
+   SI = sum over k of  y_k * cos(phi_k)
+   SQ = sum over k of -y_k * sin(phi_k)
+   i  = (SI + 256) >>> 9
+   q  = (SQ + 256) >>> 9
+
+*i* and *q* are 22-bit signed and cannot overflow. The complex sample is
+tainted when any of its six samples is tainted and invalid when its cycle was
+invalid. The complex sample of port cycle *c* reaches the integrator in cycle
+*c* + 6.
+
+Weighted integration
+--------------------
+
+Each channel has a weight memory of 1,024 complex weights, each a 16-bit signed
+real part *wi* and imaginary part *wq*. A readout window is opened by an
+``ACQUIRE`` with a length *N* of 48 to 1,024 cycles, a weight base *B* (the
+instruction gives *B*/4) and a deadline cycle *D*. The window integrates the
+complex samples of port cycles *D* to *D* + *N* - 1. Sample *n* of the window
+uses weight *B* + *n*:
+
+.. code-block:: text
+
+   acc_i = sum over n of (i_n * wi_n - q_n * wq_n)
+   acc_q = sum over n of (i_n * wq_n + q_n * wi_n)
+
+The accumulators are 48 bits wide. Because of the mixer's rounding the sum of
+the longest window with full-scale samples and weights stays below 2^46.6.
+
+Acquire events leave their queue ``ACQ_LEAD`` cycles before *D*. The
+integrator holds up to ``ACQ_ORDER_DEPTH`` acquires per channel, accepted or
+refused. When that store is full it does not take the next acquire, which then
+stays in its queue and becomes late by the queue's rules.
+
+Each channel has two window contexts, so a new window can open while the
+previous one is still integrating. A context is busy from the acquire that
+books it until its result has left the integrator. An acquire books context A
+or B when that context will be free before sample *D*. An acquire is refused
+when neither context can take it, when *N* is outside 48 to 1,024, or when
+*B* + *N* exceeds 1,024. A refused acquire opens no window but still yields a
+result, in its place in the window order, with the erasure and refused flags,
+state 0, zero IQ and opening time *D*, and it writes an error record.
+
+A window opens on the sample of port cycle *D*. When that sample has already
+passed by the time the acquire is taken, because the acquire left its queue late
+or a load moved the timestamp forward, the window opens on the next sample and
+its result carries the late flag. The opening time in the result is always the
+timestamp of the first integrated sample.
+
+Results leave the integrator in acquire order per channel, at most one per
+cycle. A window that ends before an older window of its channel waits for it.
+Result flags from the window:
+
+* taint, when any integrated sample was tainted,
+* invalid, when any integrated cycle was invalid,
+* sync, when a timestamp load happened between the acquire leaving its queue
+  and the last sample of the window,
+* late, refused and erasure as described above.
+
+Weights are written and read one per host access. A window that reads the
+memory word (four weights) that a host write changes in the same four-cycle
+period uses either the whole old word or the whole new word. To avoid that, load
+weights while the channel is idle.
+
+Discrimination
+--------------
+
+The discriminator turns the accumulators into the reported IQ and a state six
+cycles after the integrator.
+
+.. code-block:: text
+
+   I = sat24((acc_i + 2^(SHIFT-1)) >>> SHIFT)         (no rounding term when SHIFT = 0)
+   Q = sat24((acc_q + 2^(SHIFT-1)) >>> SHIFT)
+   u = (M00 * I + M01 * Q) >>> 14
+   v = (M10 * I + M11 * Q) >>> 14
+   state   = 0 if u < T0, else 1 if v < T1, else 2
+   erasure = |u - T0| < MARGIN, or state != 0 and |v - T1| < MARGIN
+
+``sat24`` saturates to 24-bit signed and sets the clip flag when it does.
+``M00`` to ``M11`` are 16-bit signed with 14 fraction bits, ``T0`` and ``T1``
+are 32-bit signed and ``MARGIN`` is 31-bit unsigned. The matrix rotates and
+scales the IQ plane so that the first boundary separates state 0 from states 1
+and 2 and the second separates state 1 from state 2. A refused window keeps
+state 0, zero IQ and the erasure flag.
+
+The host writes a shadow parameter set and then ``COMMIT``. The shadow set
+becomes active between two results of the channel, so a result is discriminated
+wholly with the old set or wholly with the new one.
+
+Accuracy
+~~~~~~~~
+
+The reported IQ is compared with a float64 model that uses the same integer
+samples, the same DC estimate, exact cosine and sine of amplitude 32767, no
+mixer rounding and the same weights, and divides by 2^(9 + SHIFT). Three errors
+separate the two:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Size per complex sample
+     - At the 1,024-cycle window, full-scale weights
+   * - mixer rounding
+     - uniform within +-0.5 LSB of *i* and *q*
+     - standard deviation 2^18.7 accumulator units
+   * - table and correction
+     - at most 1 LSB of 16 bits per lane, times the sample
+     - mostly uncorrelated with the signal, below the rounding term for
+       samples under 1,000 codes
+   * - final rounding
+     - 
+     - at most 0.5 LSB of the reported IQ
+
+With ``SHIFT`` of 21 or more the first two terms have a standard deviation
+below 0.21 LSB of the reported IQ for any window and weights, so the reported IQ
+stays within 2 LSB of the float model. Smaller shifts trade this guarantee for
+resolution. The accuracy run uses a shift of 21.
+
+Results
+-------
+
+Tags
+~~~~
+
+A measurement tag is 8 bits, {channel, serial}. The channel is that of the
+acquiring sequencer and the serial is the 4-bit field of its ``ACQUIRE``. A
+result received over the link keeps its tag and is marked remote.
+
+Result flags
+~~~~~~~~~~~~
+
+The same ten flags appear in result records, on the result bus and in the
+register that ``WAIT`` writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Flag
+     - Meaning
+   * - 0
+     - erasure
+     - state is unreliable: margin test failed, a parity member was erased or in
+       state 2, or the window was refused
+   * - 1
+     - taint
+     - a sample of the window was saturated, overrange or from a frozen lane
+   * - 2
+     - invalid
+     - the window contained an invalid converter cycle
+   * - 3
+     - sync
+     - a timestamp load fell inside the window or its lead
+   * - 4
+     - late
+     - the window opened after its deadline
+   * - 5
+     - refused
+     - no integration took place, see the error record
+   * - 6
+     - clip
+     - the reported IQ saturated
+   * - 7
+     - remote
+     - the result came over the link
+   * - 8
+     - timeout
+     - the wait ended without a result, state is the default
+   * - 9
+     - link_gap
+     - the link receiver lost a packet while the wait was pending
+
+Result record
+~~~~~~~~~~~~~
+
+Every result is a 128-bit record (``result_record_t``). On the host ring it is
+written as one 16-byte beat, little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 127
+     - ring phase, written by the DMA, zero elsewhere
+   * - 126:124
+     - record type: 1 local result, 2 remote result, 4 error, 5 overflow, 0 none
+   * - 123:116
+     - tag {channel, serial}
+   * - 115:114
+     - state
+   * - 113:104
+     - flags, bit 104 is erasure
+   * - 103:102
+     - epoch
+   * - 101:88
+     - zero
+   * - 87:64
+     - I, 24-bit signed
+   * - 63:40
+     - Q, 24-bit signed
+   * - 39:0
+     - low 40 bits of the opening timestamp
+
+Error record
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 127
+     - ring phase
+   * - 126:124
+     - record type 4
+   * - 123:116
+     - source: unit base plus instance index
+   * - 115:108
+     - cause
+   * - 107:64
+     - detail
+   * - 63:0
+     - timestamp of the cycle the error was raised
+
+.. list-table:: Error sources and causes
+   :header-rows: 1
+
+   * - Source
+     - Cause
+     - Code
+     - Detail
+   * - 0x00 + sequencer
+     - illegal instruction
+     - 0x01
+     - opcode in 17:12, program counter in 11:0
+   * - 0x00 + sequencer
+     - instruction memory parity
+     - 0x02
+     - as above
+   * - 0x00 + sequencer
+     - program counter out of range
+     - 0x03
+     - as above
+   * - 0x00 + sequencer
+     - timeline error
+     - 0x04
+     - as above
+   * - 0x00 + sequencer
+     - parity unit not owned
+     - 0x05
+     - as above
+   * - 0x00 + sequencer
+     - ``ACQUIRE`` in the drive-only build
+     - 0x06
+     - as above
+   * - 0x10 + sequencer (trigger queue), 0x20 + sequencer (acquire queue)
+     - late event
+     - 0x10
+     - identifier in 39:32, deadline cycle low 32 bits in 31:0
+   * - 0x10 or 0x20 + sequencer
+     - periodic chain end
+     - 0x11
+     - as above
+   * - 0x30 + feedline
+     - frozen lane
+     - 0x20
+     - lane in 14:12, code in 11:0
+   * - 0x40
+     - sync alarm
+     - 0x30
+     - low 44 bits of the edge timestamp
+   * - 0x40
+     - missing sync
+     - 0x31
+     - low 44 bits of the expected timestamp
+   * - 0x50 + sequencer
+     - barrier broken
+     - 0x40
+     - barrier mask in 15:0
+   * - 0x50 + sequencer
+     - barrier timeout
+     - 0x41
+     - barrier mask in 15:0
+   * - 0x60
+     - link CRC error
+     - 0x50
+     - received sequence number in 15:0
+   * - 0x60
+     - link framing error
+     - 0x51
+     - word count in 15:0
+   * - 0x60
+     - link gap
+     - 0x52
+     - expected sequence number in 31:16, received in 15:0
+   * - 0x90 + channel
+     - acquire refused
+     - 0x60
+     - serial in 35:32, deadline cycle low 32 bits in 31:0
+
+Until the result DMA is built, error records are kept in a collector: the host
+reads the latest one in ``LAST_ERROR0`` to ``LAST_ERROR3`` and counts them in
+``ERROR_COUNT``. Records that arrive while the collector's eight-entry buffer is
+full are counted in ``ERROR_DROP_COUNT``.
+
+Result router
+~~~~~~~~~~~~~
+
+The router drives a result bus with one slot per local channel, one per remote
+channel and one per parity unit. A local result leaves its discriminator in the
+cycle *r* and reaches every wait unit in cycle *r* + 2. The router also keeps
+the last result of every slot. Every timestamp load and every reset clears the
+kept results.
+
+Each sequencer has four request slots. A request slot is armed with a source
+(local channel, remote channel or parity unit), a serial, a not-before cycle
+and the current epoch. A result qualifies for the request when it is on the
+requested source, has the requested serial (parity results have no serial),
+carries the same epoch, and opened at or after the not-before cycle in
+serial-number arithmetic. The first qualifying result fills the slot and later
+ones are ignored. At arming the slot's kept result is tested the same way, so a
+result that arrived before the arm is not lost. An arm and a qualifying result
+in the same cycle fill the slot. Re-arming a slot discards what it held.
+
+A completed ``WAIT`` disarms its slot. A ``WAIT`` on a slot that is not armed
+ends by timeout.
+
+Results of an earlier round never satisfy a later request, as long as the later
+request's not-before cycle is after the earlier window opened. ``ACQUIRE`` with
+the arm option gives exactly that, because its not-before is its own deadline.
+
+Parity units
+~~~~~~~~~~~~
+
+The host binds each parity unit to one owner sequencer with
+``PARITY_OWNER``. Only the owner can arm its unit. An ``ARM_PARITY`` by any
+other sequencer, or of an unbound unit, is an illegal instruction that halts
+that sequencer.
+
+The owner arms its unit with a local channel mask, a remote channel mask and a
+not-before cycle. The unit takes the first qualifying result (any serial) of
+each masked channel, and when the last member arrives it puts on its bus slot
+one result:
+
+* state 1 when an odd number of members are in state 1, else state 0,
+* erasure when any member was in state 2 or erased,
+* the OR of the members' flags,
+* opening time equal to the arm's not-before cycle, and the arm's epoch.
+
+Re-arming restarts the unit. A unit armed with both masks empty completes at
+once with state 0.
+
+Wait and timeout
+~~~~~~~~~~~~~~~~
+
+``WAIT`` stalls the sequencer until its request slot is filled or the timestamp
+reaches the wait deadline. A slot that fills in the deadline cycle wins over the
+timeout. On a timeout the destination register gets the default state with the
+timeout flag, and also the link_gap flag when the link receiver detected a gap
+while the slot was armed. A cancelled acquire never opens its window, so a wait
+on it ends by timeout.
+
+Instruction set
+---------------
+
+Each sequencer runs its own program of up to 4,096 64-bit instructions. It has
+sixteen 32-bit registers ``r0`` to ``r15`` (``r0`` reads as zero and ignores
+writes), a time cursor {cycle, phase} with a 64-bit cycle, four 16-bit frame
+phases ``f0`` to ``f3`` and a 12-bit program counter. It issues at most one
+instruction per cycle and runs ahead of the timeline: timed instructions only
+push events, which fire later on their deadlines.
+
+When a sequencer starts, its program counter is ``START_PC``, its cursor is
+{TS of the start cycle, 0} and its frame phases are zero. The registers keep
+their values, so the host can pass parameters in them.
+
+Opcodes sit in bits 63:58. Fields not listed are ignored and should be zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Fields
+   * - 0x00
+     - ``NOP``
+     - 
+   * - 0x01
+     - ``HALT``
+     - 
+   * - 0x02
+     - ``JUMP``
+     - target 11:0
+   * - 0x03
+     - ``BRANCH``
+     - cond 57:54, rs 53:50, rt 49:46, mask 45:30, value 29:14, target 11:0
+   * - 0x04
+     - ``DBNZ``
+     - rs 53:50, target 11:0
+   * - 0x08
+     - ``ALU``
+     - func 57:54, rd 53:50, rs 49:46, rt 45:42
+   * - 0x09
+     - ``ALUI``
+     - func 57:54, rd 53:50, rs 49:46, imm 31:0
+   * - 0x10
+     - ``ADVANCE``
+     - phase 34:32, cycles 31:0
+   * - 0x11
+     - ``ADVANCE_R``
+     - rs 53:50
+   * - 0x12
+     - ``CURSOR_SYNC``
+     - margin 31:0
+   * - 0x18
+     - ``PLAY``
+     - wave 57:48, amplitude 47:32, frame 31:30, id 29:22, period register
+       21:18, predicate enable 17, predicate negate 16, predicate register
+       15:12, predicate state 11:10, offset 9:0
+   * - 0x19
+     - ``ACQUIRE``
+     - serial 57:54, length 53:43, base/4 42:35, id 34:27, period register
+       26:23, arm enable 22, arm slot 21:20, offset 19:8
+   * - 0x1A
+     - ``CANCEL``
+     - id 57:50, acquire queue 49, trigger queue 48
+   * - 0x20
+     - ``FRAME_ADD``
+     - frame 57:56, imm 15:0
+   * - 0x21
+     - ``FRAME_ADD_R``
+     - frame 57:56, rs 53:50
+   * - 0x28
+     - ``ARM``
+     - slot 57:56, source kind 55:54, source index 53:50, serial 49:46, offset
+       31:0
+   * - 0x29
+     - ``ARM_PARITY``
+     - unit 57:56, slot 55:54, local mask 47:32, remote mask 31:16, offset 15:0
+   * - 0x2A
+     - ``WAIT``
+     - slot 57:56, rd 55:52, default state 51:50, timeout 31:0
+   * - 0x30
+     - ``BARRIER``
+     - mask 57:42, rd 41:38, timeout 31:0
+
+Flow
+~~~~
+
+``JUMP`` and ``BRANCH`` go to an absolute target. ``DBNZ`` decrements ``rs``
+and jumps when the result is not zero. ``BRANCH`` conditions:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cond
+     - Taken when
+   * - 0 ``EQ``
+     - rs = rt
+   * - 1 ``NE``
+     - rs != rt
+   * - 2 ``LT``
+     - rs < rt, signed
+   * - 3 ``GE``
+     - rs >= rt, signed
+   * - 4 ``LTU``
+     - rs < rt, unsigned
+   * - 5 ``GEU``
+     - rs >= rt, unsigned
+   * - 6 ``MASK_EQ``
+     - (rs AND mask) = value, mask and value zero-extended
+   * - 7 ``MASK_NE``
+     - (rs AND mask) != value
+
+``HALT`` ends the program. The sequencer goes to ``DONE`` and raises the
+``SEQ_DONE`` interrupt cause. Execution that runs past address 4,095 halts with
+a program-counter error.
+
+Registers
+~~~~~~~~~
+
+``ALU`` computes ``rd = rs func rt`` and ``ALUI`` computes ``rd = rs func imm``.
+Functions are 0 ``ADD``, 1 ``SUB``, 2 ``AND``, 3 ``OR``, 4 ``XOR``, 5 ``SHL``,
+6 ``SHR`` (logical) and 7 ``SRA`` (arithmetic), all modulo 2^32. Shifts use the
+low five bits of the second operand. Load an immediate with ``ALUI ADD rd, r0,
+imm``.
+
+Timeline
+~~~~~~~~
+
+``ADVANCE`` adds {cycles, phase} to the cursor with a carry from the phase into
+the cycle; a phase field of 6 or 7 is illegal. ``ADVANCE_R`` adds
+{``rs[31:3]``, ``rs[2:0]``} and halts with a timeline error when ``rs[2:0]`` is
+6 or 7. ``CURSOR_SYNC`` sets the cursor to the later of itself and {TS + margin,
+0}, where TS is the timestamp when the instruction executes. Use it after a
+wait or a barrier to bring a program that fell behind back ahead of the
+timeline.
+
+Events
+~~~~~~
+
+``PLAY`` pushes a trigger event with deadline {cursor cycle + offset, cursor
+phase}. Its payload is the waveform, the amplitude and the current value of the
+named frame phase. With the predicate enabled the event is pushed only when
+(``r[pred_reg][1:0]`` = predicate state) differs from predicate negate; a
+suppressed ``PLAY`` does nothing else.
+
+``ACQUIRE`` pushes an acquire event for the sequencer's own channel with
+deadline cycle cursor cycle + offset, plus one when the cursor phase is not
+zero, and phase 0. Windows always start on a cycle boundary. With arm enable
+set it also arms request slot ``arm slot`` for {local, own channel, serial,
+not-before = deadline cycle} before the event is pushed.
+
+The period of a ``PLAY`` or ``ACQUIRE`` is the value of the named period
+register (``r0`` gives zero). Zero means a one-shot event. A non-zero period
+must be at least 2 cycles and below 2^24, and for ``ACQUIRE`` at least 48, or
+the sequencer halts with a timeline error. So does any event whose deadline is
+2^30 cycles or more ahead of the timestamp.
+
+The identifier is 8 bits and names the event for cancellation. ``CANCEL``
+removes every entry with that identifier from the selected queues of the
+sequencer. An acquire that has already left its queue is not cancelled.
+
+A full queue stalls the sequencer until an entry leaves.
+
+Frames
+~~~~~~
+
+``FRAME_ADD`` adds the immediate and ``FRAME_ADD_R`` adds ``rs[15:0]`` to the
+named frame phase, modulo 2^16. The frame phase in every trigger equals the
+modulo sum of the updates that the sequencer executed before the ``PLAY``
+since it started.
+
+Results
+~~~~~~~
+
+``ARM`` arms a request slot with source kind 0 (local channel), 1 (remote
+channel) or 2 (parity unit), a source index and a serial, with not-before cursor
+cycle + offset (offset is signed). Kind 3 is illegal.
+
+``ARM_PARITY`` arms the parity unit with the two masks and not-before cursor
+cycle + sign-extended offset, and arms request slot ``slot`` for that unit with
+the same not-before.
+
+``WAIT`` waits on request slot ``slot`` until the deadline cursor cycle +
+timeout. The destination register receives the result word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Content
+   * - 1:0
+     - state, or the default state on a timeout
+   * - 11:2
+     - result flags, bit 2 is erasure and bit 11 is link_gap
+   * - 31:12
+     - zero
+
+Test the state with ``BRANCH MASK_EQ`` or predicate a ``PLAY`` on it.
+
+Barrier
+~~~~~~~
+
+``BARRIER`` stops the sequencer until every sequencer in the mask has reached a
+``BARRIER`` with the same mask. The sequencer is always a member, whether or not
+its own bit is set. All members leave in the same cycle, each with its cursor
+set to the latest cursor among them, and ``rd`` = 0.
+
+The barrier breaks when, at any cycle of the wait, a member is idle, done,
+halted, in reset or waiting at a ``BARRIER`` with a different mask, or when the
+timeout (in cycles from the arrival of the sequencer) runs out. The waiting
+members then leave with ``rd`` = 1 and their cursors unchanged, an error record
+is written and the ``BARRIER`` interrupt cause is raised.
+
+Halts
+~~~~~
+
+These faults halt the sequencer that met them and no other: an undefined
+opcode, ALU function, branch condition or source kind, or an ``ADVANCE`` phase
+of 6 or 7 (illegal instruction), a parity error on fetch, a program counter past
+the end of memory, a timeline error, an ``ARM_PARITY`` of a unit it does not
+own, and an ``ACQUIRE`` in the drive-only build. The sequencer stops fetching,
+goes to ``HALTED`` with the cause in its status, writes an error record and
+raises the ``SEQ_HALT`` interrupt cause. Events it already pushed stay in its
+queues and fire.
+
+Timed event queues
+------------------
+
+Each sequencer has a trigger queue feeding its pulse-trigger port and, in the
+full build, an acquire queue feeding the integrator of its channel. Each queue
+holds 16 events sorted by deadline {cycle, phase}, with equal deadlines in push
+order. The head is the next-deadline register that the host can read.
+
+A trigger event fires at the port in the cycle whose timestamp equals its
+deadline cycle, with the deadline phase on ``trig_fine_delay_o``. The port
+carries at most one trigger per cycle. An event that cannot fire on its exact
+cycle is late: it was pushed after its deadline, the timestamp jumped over it,
+or another event of the same queue fired in that cycle.
+
+An acquire event leaves its queue in the cycle whose timestamp is its deadline
+cycle minus ``ACQ_LEAD``. It is late when it cannot leave in that cycle, also
+when the integrator's acquire store is full.
+
+Every late event increments the queue's ``LATE_COUNT``, writes an error record
+and raises the ``LATE`` interrupt cause. The sequencer's ``LATE_FIRE`` bit then
+decides: clear drops the event, set fires it as soon as the port is free, with
+``trig_late_o`` set (or the late flag on the acquire). So every event fires on
+time, or is reported late, and never both.
+
+A periodic event, after it fires or is dropped, is pushed again with deadline
+one period after its previous deadline, so late firing does not drift the
+schedule. When that next deadline is less than two cycles after the current
+timestamp the chain ends instead: ``LATE_COUNT`` increments and an error record
+with the chain-end cause is written.
+
+``CANCEL`` removes every entry with the identifier in one cycle. A cancel that
+meets the cycle in which an entry with that identifier fires also stops its
+re-arm, and counts as found. So after a cancel completes, the identifier never
+fires again unless it is pushed again. A cancel that finds nothing increments
+``CANCEL_MISS``.
+
+A queue takes one new event per cycle, and a periodic re-arm goes first.
+
+Latency
+-------
+
+The path from a readout window to a conditional trigger has fixed latencies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+     - From the last sample at the port
+   * - Ingress
+     - 2
+     - 2
+   * - NCO and mixer
+     - 4
+     - 6
+   * - Integrator final accumulate
+     - 3
+     - 9
+   * - Discriminator
+     - 6
+     - 15
+   * - Router to wait unit
+     - 2
+     - 17
+   * - Wait release to queue insert, predicated ``PLAY``
+     - 5
+     - 22
+   * - Queue insert, fire and port register
+     - 4
+     - 26
+
+For a window whose last sample is at the port in cycle *L*, a ``WAIT`` with
+deadline *L* + 17 or later receives the result, and a predicated ``PLAY``
+directly after it fires on time when its deadline cycle is *L* + 26 or later.
+A ``BRANCH`` on the result followed by a ``PLAY`` at the target needs *L* + 29.
+Both are inside the 32-cycle target, with all sixteen channels integrating at
+once, because every channel has its own pipeline.
+
+Across the link, with a zero-latency channel between the chips, the remote
+sequencer sees a result about 16 cycles later than a local one would, and the
+target for that path is 32 more cycles.
+
+Host interface
+--------------
+
+The AXI4-Lite slave takes one write and one read at a time. When a write and a
+read are both pending in the same cycle, the write is performed first, so a read
+of the address being written returns the new value. Responses:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Response
+   * - access completed
+     - OKAY
+   * - address not a multiple of 4, or a write with ``wstrb`` other than 0xF
+     - SLVERR
+   * - access refused by the unit (in software reset, capture running)
+     - SLVERR
+   * - window or offset not mapped, or a unit absent from the build
+     - DECERR
+
+A write to a read-only register is ignored and answered OKAY. Reserved bits read
+as zero. No transfer is accepted while ``rst_ni`` is low or during the reset
+synchronizer's release.
+
+Instruction words are written as two 32-bit halves: the low half at offset 0 of
+the word is held, and the high half at offset 4 writes the whole 64-bit word
+with its parity. A host access to the instruction memory of a running sequencer
+takes one of its fetch cycles. Weights are written one complex weight per
+access, imaginary part in bits 31:16 and real part in 15:0.
+
+Interrupt
+~~~~~~~~~
+
+``irq_o`` is high while any bit of ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set.
+Status bits are set by their causes and cleared by writing 1. A cause that sets
+a bit in the same cycle as the host clears it leaves the bit set.
+
+The host polls the result ring while records remain and sleeps otherwise.
+Before it sleeps it arms the notification; an armed notification fires the
+``NOTIFY`` cause when the pending record count reaches ``COALESCE_COUNT`` or
+the oldest pending record has waited ``COALESCE_TIMER`` cycles, and firing
+disarms it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+   * - 0
+     - ``NOTIFY`` (result DMA, later build)
+   * - 1
+     - ``SEQ_DONE``, a sequencer reached ``HALT`` or was stopped
+   * - 2
+     - ``SEQ_HALT``, a sequencer halted on a fault
+   * - 3
+     - ``SYNC_ALARM``, off-cycle or missing sync
+   * - 4
+     - ``LATE``, a late event or a chain end
+   * - 5
+     - ``INGRESS``, a frozen lane
+   * - 6
+     - ``BARRIER``, a broken barrier
+   * - 7
+     - ``DMA_ERROR`` (later build)
+   * - 8
+     - ``LINK`` (later build)
+   * - 9
+     - ``RECORD_DROP``, an error record was dropped
+
+Register map
+------------
+
+Addresses are byte addresses on the AXI4-Lite port. Every register is 32 bits.
+Counters are 32-bit, saturate, and clear on any write, with the clear winning
+over a same-cycle increment. "W1C" bits clear when written with 1. "Pulse"
+bits act when written with 1 and read as zero.
+
+.. list-table:: Windows
+   :header-rows: 1
+
+   * - Base
+     - Size
+     - Contents
+   * - 0x000000
+     - 4 KB
+     - global registers
+   * - 0x001000
+     - 4 KB
+     - timebase and sync
+   * - 0x002000
+     - 0x100 per feedline
+     - ingress
+   * - 0x003000
+     - 0x20 per channel
+     - NCO
+   * - 0x004000
+     - 0x80 per channel
+     - integrator and discriminator
+   * - 0x005000
+     - 4 KB
+     - result router
+   * - 0x006000
+     - 4 KB
+     - feedback link
+   * - 0x007000
+     - 4 KB
+     - result DMA and notification
+   * - 0x008000
+     - 4 KB
+     - capture control
+   * - 0x010000
+     - 0x1000 per sequencer
+     - sequencer and its queues
+   * - 0x100000
+     - 0x8000 per sequencer
+     - instruction memory, 8 bytes per instruction
+   * - 0x200000
+     - 0x1000 per channel
+     - weight memory, 4 bytes per weight
+   * - 0x300000
+     - 32 KB
+     - capture buffer, 16 bytes per entry
+
+Global
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4B524B31
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+   * - 0x008
+     - ``BUILD``
+     - RO
+     - bit 0 set in the full build
+   * - 0x00C
+     - ``SCRATCH``
+     - RW
+     - no effect
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - interrupt causes
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - interrupt enables, reset 0
+   * - 0x020, 0x024
+     - ``START_TIME_LO``, ``_HI``
+     - RW
+     - timestamp for a masked start
+   * - 0x028
+     - ``START_MASK``
+     - WO
+     - writing arms a start of every sequencer in the mask in the cycle whose
+       timestamp reaches ``START_TIME`` (at once when it has passed); all start
+       in the same cycle
+   * - 0x030
+     - ``SEQ_DONE_STATUS``
+     - W1C
+     - bit per sequencer that reached ``DONE``
+   * - 0x034
+     - ``SEQ_HALT_STATUS``
+     - W1C
+     - bit per sequencer that halted on a fault
+   * - 0x040
+     - ``ERROR_COUNT``
+     - counter
+     - error records collected
+   * - 0x044
+     - ``ERROR_DROP_COUNT``
+     - counter
+     - error records dropped
+   * - 0x050 to 0x05C
+     - ``LAST_ERROR0`` to ``3``
+     - RO
+     - latest error record, word 0 is bits 31:0; reading word 0 holds the other
+       three words for a consistent read
+
+Timebase
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000, 0x004
+     - ``TIME_LO``, ``TIME_HI``
+     - RO
+     - timestamp; reading ``TIME_LO`` holds ``TIME_HI`` for a consistent read
+   * - 0x008, 0x00C
+     - ``LOAD_VALUE_LO``, ``_HI``
+     - RW
+     - value for ``LOAD_NOW`` and sync alignment
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - bit 0 ``LOAD_NOW`` (pulse: the cycle after the write shows
+       ``LOAD_VALUE``), bit 1 ``SYNC_ARM`` (clears on alignment), bit 2
+       ``REALIGN``
+   * - 0x014
+     - ``SYNC_WIDTH``
+     - RW
+     - 1 to 255 cycles, reset 4; zero acts as 1
+   * - 0x018
+     - ``SYNC_PERIOD``
+     - RW
+     - expected cycles between syncs, 0 disables the check
+   * - 0x01C
+     - ``STATUS``
+     - RO/W1C
+     - bit 0 ``ALIGNED``, bit 1 ``ALARM`` (W1C), bit 2 ``ARMED``
+   * - 0x020
+     - ``EPOCH``
+     - RO
+     - alignment epoch, bits 1:0
+   * - 0x024
+     - ``GLITCH_COUNT``
+     - counter
+     - rejected short pulses
+   * - 0x028
+     - ``ALARM_COUNT``
+     - counter
+     - off-cycle syncs
+   * - 0x02C
+     - ``MISSING_COUNT``
+     - counter
+     - missing syncs
+   * - 0x030
+     - ``SYNC_COUNT``
+     - counter
+     - accepted syncs
+   * - 0x034, 0x038
+     - ``EXPECTED_LO``, ``_HI``
+     - RO
+     - next expected edge timestamp E
+
+Ingress (per feedline)
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000
+     - ``DC_CTRL``
+     - RW
+     - bit 0 ``RUN`` (reset 0), bits 12:8 ``SHIFT`` (reset 10)
+   * - 0x004
+     - ``DC_VALUE``
+     - RW
+     - DC estimate, 16 fraction bits, sign-extended; a write replaces it
+   * - 0x008
+     - ``FROZEN_RUN``
+     - RW
+     - bits 15:0, run length that freezes a lane, 0 disables
+   * - 0x010
+     - ``OVERRANGE_COUNT``
+     - counter
+     - samples with the overrange flag
+   * - 0x014
+     - ``FULLSCALE_COUNT``
+     - counter
+     - samples at -2048 or +2047
+   * - 0x018
+     - ``FROZEN_COUNT``
+     - counter
+     - frozen runs
+   * - 0x01C
+     - ``INVALID_COUNT``
+     - counter
+     - invalid cycles
+   * - 0x020
+     - ``FROZEN_LANES``
+     - RO
+     - bits 5:0, lanes frozen now
+
+NCO (per channel)
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000
+     - ``FREQ``
+     - RW
+     - frequency word, one turn per 2^32 samples
+   * - 0x004
+     - ``PHASE``
+     - RW
+     - phase offset applied at every timestamp load
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - bit 0 feedline select
+
+Readout (per channel)
+~~~~~~~~~~~~~~~~~~~~~
+
+The first eight registers are the shadow discriminator set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000
+     - ``SHIFT``
+     - RW
+     - bits 5:0, 0 to 47
+   * - 0x004 to 0x010
+     - ``M00``, ``M01``, ``M10``, ``M11``
+     - RW
+     - bits 15:0, signed, 14 fraction bits
+   * - 0x014, 0x018
+     - ``THRESHOLD0``, ``THRESHOLD1``
+     - RW
+     - signed 32-bit
+   * - 0x01C
+     - ``MARGIN``
+     - RW
+     - bits 30:0
+   * - 0x020
+     - ``COMMIT``
+     - pulse
+     - bit 0 makes the shadow set active between two results
+   * - 0x024
+     - ``STATUS``
+     - RO
+     - bit 0 context A busy, bit 1 context B busy, bit 2 commit pending, bits
+       7:4 acquires held
+   * - 0x028
+     - ``REFUSED_COUNT``
+     - counter
+     - refused acquires
+   * - 0x02C
+     - ``RESULT_COUNT``
+     - counter
+     - results delivered
+
+Router
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000 + 4u
+     - ``PARITY_OWNER(u)``
+     - RW
+     - bit 4 bound, bits 3:0 owner sequencer; reset unbound
+   * - 0x020
+     - ``REMOTE_RECORD_ENABLE``
+     - RW
+     - bit per remote channel whose results enter the record path, reset 0
+   * - 0x100 + 16c + 4w
+     - ``LAST_RESULT(c, w)``
+     - RO
+     - kept result of local channel *c* as a result record, word *w*; reading
+       word 0 holds words 1 to 3; record type 0 when none is kept
+
+Feedback link
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000
+     - ``TX_CTRL``
+     - RW
+     - bit 0 enable, bit 1 software reset (level)
+   * - 0x004
+     - ``TX_EXPORT_MASK``
+     - RW
+     - local channels whose results are sent
+   * - 0x008
+     - ``TX_PACKET_COUNT``
+     - counter
+     - packets sent
+   * - 0x00C
+     - ``TX_SEQUENCE``
+     - RO
+     - next sequence number
+   * - 0x020
+     - ``RX_CTRL``
+     - RW
+     - bit 0 enable, bit 1 software reset (level)
+   * - 0x024
+     - ``RX_PACKET_COUNT``
+     - counter
+     - good packets
+   * - 0x028
+     - ``RX_CRC_ERROR_COUNT``
+     - counter
+     - packets dropped for CRC
+   * - 0x02C
+     - ``RX_FRAMING_ERROR_COUNT``
+     - counter
+     - packets dropped for framing
+   * - 0x030
+     - ``RX_GAP_COUNT``
+     - counter
+     - sequence gaps
+   * - 0x034
+     - ``RX_SEQUENCE``
+     - RO
+     - next expected sequence number
+
+Result DMA and notification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000
+     - ``CTRL``
+     - RW
+     - bit 0 enable, bit 1 software reset (level)
+   * - 0x004
+     - ``STATUS``
+     - RO
+     - bit 0 error (AXI error response, cleared by software reset), bit 1 busy
+   * - 0x008, 0x00C
+     - ``RING_BASE_LO``, ``_HI``
+     - RW
+     - ring base, 4 KB aligned
+   * - 0x010
+     - ``RING_SIZE``
+     - RW
+     - ring size in records, a power of two from 16 to 2^20
+   * - 0x014
+     - ``HEAD``
+     - RO
+     - index of the next record the DMA writes
+   * - 0x018
+     - ``TAIL``
+     - RW
+     - index of the next record the host reads
+   * - 0x01C
+     - ``DROP_COUNT``
+     - counter
+     - records dropped on a full ring
+   * - 0x020
+     - ``COALESCE_COUNT``
+     - RW
+     - pending records that fire the notification
+   * - 0x024
+     - ``COALESCE_TIMER``
+     - RW
+     - cycles the oldest pending record may wait
+   * - 0x028
+     - ``NOTIFY_ARM``
+     - pulse
+     - bit 0 arms the notification
+   * - 0x02C
+     - ``PENDING``
+     - RO
+     - records written and not yet consumed (HEAD - TAIL)
+
+Capture
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000
+     - ``CTRL``
+     - RW
+     - bit 0 start (pulse), bit 1 start on the next window opening of the
+       selected channel, bit 2 source is a channel's complex mixer output
+       (else a raw feedline), bits 11:8 channel or feedline
+   * - 0x004
+     - ``STATUS``
+     - RO
+     - bit 0 busy, bit 1 done
+
+Sequencer (per sequencer)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000
+     - ``CTRL``
+     - RW
+     - bit 0 ``START`` (pulse, in ``IDLE`` or ``DONE``), bit 1 ``STOP``
+       (pulse, goes to ``DONE``), bit 2 ``SOFT_RESET`` (level), bit 3
+       ``LATE_FIRE`` (level, reset 0 = drop late events)
+   * - 0x004
+     - ``STATUS``
+     - RO
+     - bits 2:0 state (0 idle, 1 running, 2 waiting, 3 at barrier, 4 done, 5
+       halted, 6 in reset), bits 15:8 halt cause
+   * - 0x008
+     - ``PC``
+     - RO
+     - program counter
+   * - 0x00C
+     - ``START_PC``
+     - RW
+     - first instruction
+   * - 0x010, 0x014
+     - ``CURSOR_LO``, ``_HI``
+     - RO
+     - cursor cycle
+   * - 0x018
+     - ``CURSOR_PHASE``
+     - RO
+     - cursor phase
+   * - 0x01C
+     - ``PARITY_INJECT``
+     - RW
+     - bit 0: host instruction writes store parity bit 0 inverted
+   * - 0x020 + 4f
+     - ``FRAME(f)``
+     - RO
+     - frame phase *f*
+   * - 0x040 + 4r
+     - ``REG(r)``
+     - RW
+     - register *r*; writes take effect only when the sequencer is not running
+   * - 0x080
+     - ``TQ_STATUS``
+     - RO
+     - trigger queue: bits 4:0 occupancy, bit 8 head valid, bits 18:16 head
+       phase
+   * - 0x084
+     - ``TQ_NEXT_DEADLINE``
+     - RO
+     - trigger queue head deadline cycle, low 32 bits
+   * - 0x088
+     - ``TQ_LATE_COUNT``
+     - counter
+     - trigger queue late events and chain ends
+   * - 0x08C
+     - ``TQ_CANCEL_MISS``
+     - counter
+     - trigger queue cancels that found nothing
+   * - 0x090 to 0x09C
+     - ``AQ_*``
+     - as above
+     - the same four for the acquire queue
+   * - 0x0A0
+     - ``QUEUE_CANCEL``
+     - pulse
+     - bits 7:0 identifier, bit 8 trigger queue, bit 9 acquire queue
+   * - 0x0A4
+     - ``QUEUE_FLUSH``
+     - pulse
+     - bit 0 trigger queue, bit 1 acquire queue
+
+Memory windows
+~~~~~~~~~~~~~~
+
+Instruction *n* of sequencer *s* is at 0x100000 + 0x8000 *s* + 8 *n* (low half)
+and + 4 (high half). Weight *n* of channel *c* is at 0x200000 + 0x1000 *c* +
+4 *n*. Entry *n* of the capture buffer is at 0x300000 + 16 *n*, words 0 to 2
+holding its 78 bits.
+
+Resets
+------
+
+``rst_ni`` resets every control register of the block. The datapath needs no
+reset and produces no valid output until the control state lets it. Memory
+contents are not cleared.
+
+Each software reset is a level in a control register and clears exactly its
+unit while it is held:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Software reset
+     - Clears
+     - Ports and registers while held
+   * - Sequencer ``SOFT_RESET``
+     - the sequencer (state ``IDLE``, program counter, registers, cursor,
+       frames), its trigger and acquire queues, its request slots, the parity
+       units it owns, its barrier membership (which breaks a barrier it is in)
+     - its trigger port is idle; its instruction memory answers SLVERR; its
+       register window stays accessible; acquires already in the integrator
+       complete and yield results
+   * - Link receiver (later build)
+     - packet state, sequence expectation
+     - received words are ignored
+   * - Link transmitter (later build)
+     - packet state, pending results
+     - ``link_tx_valid_o`` low
+   * - DMA (later build)
+     - ring state and status, after completing outstanding AXI bursts
+     - no new burst starts; records arriving meanwhile are dropped and counted
+
+Contention
+----------
+
+Where two requests meet on one address or resource the outcome is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - host write to instruction memory and a fetch
+     - the host access takes the fetch cycle, the sequencer stalls one cycle
+       and then fetches the new word
+   * - host weight write and a window reading the same word
+     - the window uses the whole old word or the whole new word, order free
+   * - ``CANCEL`` and the firing of an entry with that identifier
+     - the entry fires (it was due), its re-arm is suppressed, the cancel counts
+       as found
+   * - sequencer ``CANCEL`` and host ``QUEUE_CANCEL`` on one queue
+     - the sequencer's cancel first, the host's one cycle later
+   * - a result and its timeout in the same cycle
+     - the result wins
+   * - ``ARM`` and a qualifying result in the same cycle
+     - the slot fills
+   * - two windows of one channel finishing in the same cycle
+     - the older result leaves first, the other one cycle later
+   * - sequencer push and periodic re-arm on one queue
+     - the re-arm first, the push one cycle later
+   * - host write of a counter and an increment
+     - the write clears, the increment is lost
+   * - host clear of a status bit and a new cause
+     - the bit stays set
+   * - host write of ``DC_VALUE`` and an estimate update
+     - the written value
+   * - AXI4-Lite read and write pending together, same address or not
+     - the write first
+   * - ``COMMIT`` and a result inside the discriminator
+     - the new set applies from the next result that enters
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bad input
+     - What the block does
+   * - saturated or overrange samples
+     - taint flag on the result, counters
+   * - frozen lane
+     - taint flag, counter, error record, ``INGRESS`` cause
+   * - invalid converter cycle
+     - zero samples, invalid flag on the result, counter
+   * - glitched or off-cycle sync
+     - glitch counter, or alarm with counter, error record and cause; sync flag
+       on windows across a load
+   * - corrupted or lost link packet (later build)
+     - packet dropped, counters, error record; waits end by timeout with the
+       link_gap flag
+   * - broken instruction stream
+     - that sequencer halts with an error record
+   * - acquire that cannot integrate
+     - erasure result with the refused flag, error record
+   * - late event
+     - dropped or fired flagged, counted, error record
+   * - host ring full or AXI error (later build)
+     - records dropped and counted, overflow record, DMA error status
+
+Feedback link format
+--------------------
+
+This section fixes the format for the link units, which are a later build.
+
+A packet is a header word, result words and a trailer word, each 64 bits, sent
+on consecutive cycles with ``sop`` on the header.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Content
+   * - header
+     - 63:48
+     - sequence number, +1 per packet
+   * - header
+     - 47:40
+     - result count, 1 to 16
+   * - header
+     - 39:0
+     - zero
+   * - result
+     - 63:32, 31:0
+     - two result entries; the second is zero when the count is odd
+   * - trailer
+     - 15:0
+     - CRC-16, polynomial 0x1021, initial value 0xFFFF, over the header and
+       result words, most significant bit first, no reflection, no final XOR
+
+A result entry is 32 bits: channel in 31:28, serial in 27:24, state in 23:22,
+erasure, taint, invalid, sync, late and clip flags in 21:16 (erasure in bit
+16), and the low 16 bits of the opening cycle in 15:0. The receiver rebuilds the
+opening cycle as the latest cycle at or before its own timestamp with those low
+bits.
+
+The transmitter fixes the count when it sends the header, at most 16 results
+and at most one result per channel. A later result, or a second result of a
+channel already in the packet, starts the next packet.
+
+The receiver checks the CRC before any result of a packet is used, then puts
+every result of the packet on the remote-channel bus slots in one cycle. A
+packet with a bad CRC, a word count that does not match, or a missing ``sop``
+is dropped, counted and reported by an error record. A sequence number that
+skips ahead is a gap: it is counted, reported, and sets link_gap on every
+pending wait. There is no retry.
+
+Record path and result DMA
+--------------------------
+
+This section fixes the ring protocol for the result DMA, which is a later
+build.
+
+The DMA writes 16-byte records to a ring of ``RING_SIZE`` records at
+``RING_BASE``. It writes AXI4 INCR bursts of up to 16 beats that cross no 4 KB
+boundary and no ring end, with up to four bursts outstanding, and advances
+``HEAD`` only on OKAY responses, in order. The ring-phase bit of each record is
+the lap parity: it is 1 on the first lap after the ring is set up and toggles on
+every lap, so the host finds new records by polling memory. The host owns
+``TAIL``. When the ring is full, records are dropped and counted, and the first
+record written after space frees is an overflow record with the count in bits
+31:0. An error response stops the DMA with ``STATUS`` error and the
+``DMA_ERROR`` cause until its software reset.
+
+Local results have strict priority over remote results and error records, and
+error records are dropped first when the record buffer passes its watermark.
+Remote results enter the record path only for channels set in
+``REMOTE_RECORD_ENABLE``. Local results arrive at no more than two thirds of a
+record per cycle, against one beat per cycle, so no local result is lost while
+the ring has space.
