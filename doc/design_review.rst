@@ -1,0 +1,139 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second reading of the plan added six cases
+(SR-1 to SR-6). Each row gives the failing case, its severity, the fix now in
+the specification, and the test or run that covers it. A test name is the name
+``make test`` prints. Where the cover does not exist yet, the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Parity units were shared. Sequencer 2 arms unit 0 on channels 4 and 5,
+       sequencer 9 re-arms it on 10 and 11, and sequencer 2 branches on the
+       parity of the wrong channels with no flag.
+     - high
+     - Each unit is bound to one owner by ``PARITY_OWNER``. An ``ARM_PARITY``
+       by any other sequencer halts it as not owner.
+     - top ``parity_owner``
+   * - DR-2
+     - A cancel of a periodic identifier in the cycle it fires missed the
+       re-armed copy, which kept firing every period.
+     - high
+     - The cancel is also compared with the firing entry and suppresses its
+       re-arm.
+     - unit ``event_queue`` (cancel at every offset), formal
+       ``formal-event-queue``
+   * - DR-3
+     - Sixteen results at one per link word, with the CRC verdict at the
+       trailer, arrived 34 to 36 cycles after the local path.
+     - high
+     - Two results per word with 16-bit opening times, release of a checked
+       packet in one cycle on per-channel remote slots, count fixed at the
+       header.
+     - not built yet: the two-chip latency test comes with the link
+   * - DR-4
+     - Arming took the cursor as not-before and ignored earlier results, so the
+       natural active-reset order always timed out.
+     - medium
+     - ``ACQUIRE`` arms with its own deadline, ``ARM`` takes cursor plus a
+       signed offset, arming checks the kept last result.
+     - top ``active_reset``, unit ``router``
+   * - DR-5
+     - A context was held until its window ended, so 1,024-cycle windows every
+       512 cycles were refused every third time.
+     - medium
+     - A booking register per context.
+     - unit ``integrator``, top ``overlap``
+   * - DR-6
+     - A barrier hung when a member never started or halted first, or with
+       cyclic mismatched masks.
+     - high
+     - Level-sensitive break and a timeout, with an error record.
+     - top ``barrier``, unit ``barrier``
+   * - DR-7
+     - A periodic event behind the timestamp re-armed behind it for ever and
+       flooded the record path.
+     - high
+     - Minimum periods, and a chain end with a record when the next deadline
+       is not ahead.
+     - unit ``event_queue``, top ``sync``
+   * - DR-8
+     - A realignment while an acquire was between its queue and its window lost
+       the window or opened it unflagged.
+     - medium
+     - The integrator keeps each deadline, opens on reach-or-pass with the late
+       flag, and sets the sync flag for a load in the lead or the window.
+     - unit ``integrator``, top ``sync``
+   * - DR-9
+     - Local results plus a peer's results over the link exceed one record per
+       cycle, so local records were lost.
+     - high
+     - Remote results are recorded only when enabled, local results have
+       strict priority.
+     - not built yet: the record-path rate test comes with the DMA
+   * - DR-10
+     - A full-scale tone with full-scale weights over 1,024 cycles wrapped a
+       48-bit accumulator.
+     - medium
+     - The mixer rounds to 22 bits, so the sum stays below 2^46.6, and the
+       reported IQ saturates with the clip flag.
+     - unit ``integrator`` (full-scale case), ``make accuracy``
+   * - DR-11
+     - Fire, re-arm and insert in one cycle put an adder, a compare and a
+       five-way select in series.
+     - medium
+     - Each entry stores its next deadline, one insert per cycle with the
+       re-arm first.
+     - ``make synth`` timing of the queue, not run yet
+   * - SR-1
+     - After a timestamp load, the previous round's last result with the same
+       tag and a later opening time filled a new request at once.
+     - high
+     - An alignment epoch on results and requests, and every load clears the
+       kept results.
+     - unit ``router``, top ``stale_result``
+   * - SR-2
+     - Back-to-back windows of 49 cycles needed 13 weight words in 12.25 read
+       slots, so wrong weights were applied without a flag.
+     - high
+     - A booked window's first word is read into its own buffer in slot 2 or 3
+       ahead of host accesses.
+     - unit ``integrator`` (lengths 48 to 51 back to back), top ``overlap``
+   * - SR-3
+     - A context that still held an unsent result could be booked, and the new
+       window overwrote it.
+     - high
+     - A context is busy until its result has left the integrator.
+     - unit ``integrator``
+   * - SR-4
+     - Two results of one channel in one link packet collided on its single
+       remote slot.
+     - medium
+     - At most one result per channel in a packet, a second one starts the next
+       packet.
+     - not built yet: specified in the link format, test planned with the link
+   * - SR-5
+     - An asynchronous sync input made the alignment uncertain by one cycle
+       between chips, with false alarms later.
+     - medium
+     - ``sync_i`` is synchronous to the shared reference clock, captured in an
+       ordinary flop and constrained with input delays.
+     - unit ``timebase`` (exact load cycle), top ``sync``; the input delays are
+       in ``syn/constraint.sdc``
+   * - SR-6
+     - Acquires refused while two long windows ran owed ordered results that
+       nothing could store.
+     - high
+     - An order store of eight acquires per channel, and back-pressure that
+       leaves further acquires in their queue to become late.
+     - unit ``integrator`` (refusals in a row), unit ``event_queue`` (acquire
+       ready low)
