@@ -1,0 +1,39 @@
+// Assertion macros
+
+`ifndef KRK_ASSERT_SVH
+`define KRK_ASSERT_SVH
+
+// Call these macros without a trailing semicolon. Synthesis and the Yosys
+// checks define SYNTHESIS, so the concurrent forms expand to nothing there.
+`ifndef SYNTHESIS
+
+`define KRK_ASSERT(name, prop, clk, rst_n) \
+  name: assert property (@(posedge (clk)) disable iff (!(rst_n)) (prop)) \
+  else $error("assertion %s failed in %m", `"name`");
+
+`define KRK_ASSERT_KNOWN(name, sig, clk, rst_n) \
+  `KRK_ASSERT(name, !$isunknown(sig), clk, rst_n)
+
+`define KRK_ASSUME(name, prop, clk, rst_n) \
+  name: assume property (@(posedge (clk)) disable iff (!(rst_n)) (prop)) \
+  else $error("assumption %s failed in %m", `"name`");
+
+`define KRK_COVER(name, prop, clk, rst_n) \
+  name: cover property (@(posedge (clk)) disable iff (!(rst_n)) (prop));
+
+`else
+
+`define KRK_ASSERT(name, prop, clk, rst_n)
+`define KRK_ASSERT_KNOWN(name, sig, clk, rst_n)
+`define KRK_ASSUME(name, prop, clk, rst_n)
+`define KRK_COVER(name, prop, clk, rst_n)
+
+`endif
+
+// Check a parameter rule at elaboration, in every tool including synthesis
+`define KRK_ASSERT_INIT(name, cond) \
+  if (!(cond)) begin : name \
+    $fatal(1, "parameter check %s failed in %m", `"name`"); \
+  end
+
+`endif

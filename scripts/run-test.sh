@@ -1,0 +1,39 @@
+#!/usr/bin/env bash
+# Run one test and record its result
+#
+# usage: scripts/run-test.sh NAME DIR TIMEOUT COMMAND...
+# A test passes when COMMAND exits with status 0 and prints a line that
+# begins with PASS. DIR/result receives PASS, or FAIL and a reason.
+set -uo pipefail
+
+name=$1
+dir=$2
+limit=$3
+shift 3
+mkdir -p "$dir"
+rm -f "$dir/result"
+
+timeout --kill-after=10 "$limit" "$@" >"$dir/run.log" 2>&1
+status=$?
+
+# Judge the run
+if [[ $status -eq 124 || $status -eq 137 ]]; then
+  verdict="FAIL timeout after ${limit} s"
+elif [[ $status -ne 0 ]]; then
+  verdict="FAIL exit status $status"
+elif grep -qE '^(%Error|FAIL)' "$dir/run.log"; then
+  verdict="FAIL error line in log"
+elif ! grep -qE '^PASS' "$dir/run.log"; then
+  verdict="FAIL no PASS line"
+else
+  verdict=PASS
+fi
+
+echo "$verdict" >"$dir/result"
+if [[ $verdict == PASS ]]; then
+  echo "PASS $name"
+else
+  echo "${verdict%% *} $name: ${verdict#FAIL } (log in $dir/run.log)"
+  grep -E '^(%Error|FAIL|ERROR)|[Aa]ssertion' "$dir/run.log" | head -n 5 | sed 's/^/  /'
+fi
+exit 0
