@@ -28,14 +28,25 @@ module krk_fifo #(
   logic [PtrWidth-1:0] write_ptr_q;
   logic [PtrWidth-1:0] read_ptr_q;
   logic [CountWidth-1:0] count_q;
+  logic out_of_reset_q;
   logic push;
   logic pop;
 
-  // Accept nothing while flushing
-  assign push_ready_o = count_q != CountWidth'(DEPTH) && !flush_i;
+  // Accept nothing in reset or while flushing
+  assign push_ready_o = out_of_reset_q && count_q != CountWidth'(DEPTH) && !flush_i;
   assign pop_valid_o = count_q != '0 && !flush_i;
   assign push = push_valid_i && push_ready_o;
   assign pop = pop_valid_o && pop_ready_i;
+
+  // Keep push_ready_o low while reset is asserted, because the pointers are
+  // held and a push would be lost.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
 
   // Store pushed data
   always_ff @(posedge clk_i) begin
