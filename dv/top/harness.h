@@ -1,0 +1,163 @@
+// Top-level testbench harness
+
+#pragma once
+
+#include <complex>
+#include <cstdarg>
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "krk_regs.h"
+#include "model/chip.h"
+#include "models.h"
+#include "records.h"
+#include "scoreboard.h"
+
+class Vdut;
+class VerilatedContext;
+
+namespace krk {
+
+#ifdef KRK_DRIVE_ONLY
+constexpr bool kFullBuild = false;
+#else
+constexpr bool kFullBuild = true;
+#endif
+
+struct Options {
+  std::string test;
+  uint64_t seed = 1;
+  uint64_t max_cycles = 2000000;
+  bool verbose = false;
+};
+
+class Harness {
+ public:
+  Harness(const Options& options, int argc, char** argv);
+  ~Harness();
+  Harness(const Harness&) = delete;
+  Harness& operator=(const Harness&) = delete;
+
+  // Clock. One tick is one clk_i cycle. cycle() is the port cycle that the
+  // next tick drives, counted from construction.
+  void tick(uint64_t cycles = 1);
+  uint64_t cycle() const { return cycle_; }
+  void set_watchdog(uint64_t max_cycles) { watchdog_ = cycle_ + max_cycles; }
+  void on_cycle(std::function<void(uint64_t)> hook) { hooks_.push_back(std::move(hook)); }
+
+  // Hardware reset: rst_ni low for low_cycles, then released. The model
+  // restarts from its reset state.
+  void reset(unsigned low_cycles = 4);
+  void set_reset(bool asserted);
+  bool in_reset() const { return reset_asserted_; }
+
+  // Register access through the AXI4-Lite master. The plain forms expect
+  // OKAY and count an error otherwise.
+  uint32_t read(uint32_t addr);
+  void write(uint32_t addr, uint32_t data);
+  Resp read_resp(uint32_t addr, uint32_t* data);
+  Resp write_resp(uint32_t addr, uint32_t data, uint8_t strobe = 0xF);
+  void expect_read(uint32_t addr, uint32_t expected, uint32_t mask, const std::string& what);
+  void expect_resp(Resp got, Resp expected, const std::string& what);
+
+  // Memories
+  void load_program(unsigned sequencer, const std::vector<uint64_t>& words, unsigned first = 0);
+  void write_instruction(unsigned sequencer, unsigned index, uint64_t word);
+  uint64_t read_instruction(unsigned sequencer, unsigned index);
+  void write_weight(unsigned channel, unsigned index, int16_t wi, int16_t wq);
+  void write_weights(unsigned channel, unsigned first, const std::vector<std::complex<int>>& weights);
+
+  // Readout set-up of one channel: NCO, feedline and discriminator, then COMMIT
+  void setup_channel(unsigned channel, const ChannelSetup& setup);
+
+  // Timeline. align() sends a sync pulse with SYNC_ARM set so that the edge
+  // cycle reads value, and returns once the load shows. ts() is the model
+  // timestamp of the current cycle.
+  void align(uint64_t value, unsigned width = 4);
+  bool aligned() const;
+  uint64_t ts() const;
+  uint64_t cycle_of_ts(uint64_t ts) const;
+  void run_until_ts(uint64_t ts);
+  void start_at(uint32_t mask, uint64_t ts);
+  void start_now(unsigned sequencer);
+
+  // Waits for a condition, failing the test after max_cycles
+  bool wait_until(const std::function<bool()>& condition, uint64_t max_cycles,
+                  const std::string& what);
+  bool wait_sequencer_state(unsigned sequencer, unsigned state, uint64_t max_cycles);
+  unsigned sequencer_state(unsigned sequencer);
+
+  // Results and error records seen through registers
+  ResultRecord read_last_result(unsigned channel);
+  ErrorRecord read_last_error();
+  uint32_t result_count(unsigned channel);
+
+  // Checks and progress. PASS is printed by finish() only when no check
+  // failed; the return value is the process exit status.
+  void check(bool ok, const char* format, ...) __attribute__((format(printf, 3, 4)));
+  void fail(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  void progress(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  void info(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  uint64_t errors() const { return errors_; }
+  int finish();
+
+  // Level of irq_o in the cycle last sampled
+  bool irq() const { return irq_; }
+
+  const Options& options() const { return options_; }
+  std::mt19937_64& rng() { return rng_; }
+
+  // Testbench models
+  AxiLiteMaster axil;
+  Converter converter;
+  SyncSource sync;
+  WaveGen wavegen;
+  QubitModel qubits;
+  AxiMemory dma_memory;
+  LinkPort link;
+
+  // Reference model and scoreboard
+  model::Chip model;
+  Scoreboard scoreboard;
+
+ private:
+  void drive_inputs();
+  void sample_outputs();
+  void vfail(const char* format, va_list args);
+
+  Options options_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vdut> dut_;
+  std::mt19937_64 rng_;
+  std::vector<std::function<void(uint64_t)>> hooks_;
+  uint64_t cycle_ = 0;
+  uint64_t watchdog_ = 0;
+  uint64_t errors_ = 0;
+  bool reset_asserted_ = false;
+  bool finished_ = false;
+  bool irq_ = false;
+};
+
+// A named top-level test
+using TestFunction = void (*)(Harness&);
+struct TestEntry {
+  const char* name;
+  TestFunction function;
+  bool full_only;
+};
+std::map<std::string, TestEntry>& test_registry();
+struct TestRegistration {
+  TestRegistration(const char* name, TestFunction function, bool full_only);
+};
+
+#define KRK_TEST(name, full_only)                                               \
+  static void test_##name(::krk::Harness&);                                     \
+  static ::krk::TestRegistration registration_##name(#name, test_##name, full_only); \
+  static void test_##name(::krk::Harness& tb)
+
+}  // namespace krk

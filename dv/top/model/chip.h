@@ -1,0 +1,194 @@
+// Transaction-level reference model of the chip
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <optional>
+#include <string>
+#include <vector>
+
+#include "../models.h"
+#include "../records.h"
+
+namespace krk::model {
+
+constexpr unsigned kChannels = 16;
+constexpr unsigned kSequencers = 16;
+constexpr unsigned kParityUnits = 4;
+constexpr unsigned kSlots = 4;
+constexpr unsigned kQueueDepth = 16;
+constexpr unsigned kAcqOrderDepth = 8;
+constexpr unsigned kAcqLead = 8;
+constexpr unsigned kImemWords = 4096;
+
+// Fixed latencies from the last sample of a window at the port
+constexpr unsigned kIntegratorOut = 9;
+constexpr unsigned kDiscriminatorOut = 15;
+constexpr unsigned kWaitUnitIn = 17;
+// From a WAIT release to a predicated PLAY's queue insert, and from insert
+// to the port
+constexpr unsigned kReleaseToInsert = 5;
+constexpr unsigned kInsertToPort = 4;
+constexpr unsigned kBranchRedirect = 3;
+
+// A trigger the model expects at a port. On-time triggers have first == last;
+// a late trigger fired under LATE_FIRE may come in any cycle of the range.
+struct ExpectedTrigger {
+  unsigned port = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+  unsigned wave = 0;
+  unsigned amplitude = 0;
+  unsigned frame_phase = 0;
+  unsigned fine_delay = 0;
+  bool late = false;
+  unsigned id = 0;
+  std::string str() const;
+};
+
+// A result as the model predicts it at the discriminator output
+struct Result {
+  unsigned channel = 0;
+  unsigned serial = 0;
+  unsigned state = 0;
+  bool state_certain = true;
+  uint32_t flags = 0;
+  unsigned epoch = 0;
+  int64_t i = 0;
+  int64_t q = 0;
+  double iq_tolerance = 0;
+  bool iq_checked = true;
+  uint64_t open_time = 0;
+  uint64_t open_time_slack = 0;
+  uint64_t cycle = 0;          // discriminator output, earliest
+  uint64_t cycle_last = 0;     // discriminator output, latest
+  double u = 0;                // projections, for margin reports
+  double v = 0;
+  std::string str() const;
+};
+
+// An error record the model expects in the collector
+struct ExpectedError {
+  unsigned source = 0;
+  unsigned cause = 0;
+  uint64_t detail = 0;
+  uint64_t detail_mask = ~uint64_t{0};
+  uint64_t cycle = 0;
+  std::string str() const;
+};
+
+struct PortInputs {
+  std::array<AdcCycle, 2> adc{};
+  bool sync = false;
+};
+
+class Chip;
+
+// Complex weight
+struct Weight {
+  int16_t i = 0;
+  int16_t q = 0;
+};
+
+struct DiscParams {
+  unsigned shift = 0;
+  int16_t m00 = 0, m01 = 0, m10 = 0, m11 = 0;
+  int32_t t0 = 0, t1 = 0;
+  uint32_t margin = 0;
+};
+
+// Discrimination of integrated accumulators, shared with the accuracy test
+struct Discriminated {
+  int32_t i = 0;
+  int32_t q = 0;
+  bool clip = false;
+  int64_t u = 0;
+  int64_t v = 0;
+  unsigned state = 0;
+  bool erasure = false;
+};
+Discriminated discriminate(int64_t acc_i, int64_t acc_q, const DiscParams& params);
+
+// Ideal NCO table values, round(32767 cos) and round(32767 sin)
+int32_t nco_cos(uint32_t phase);
+int32_t nco_sin(uint32_t phase);
+
+// Sequencer state as the model sees it
+struct SequencerView {
+  unsigned state = 0;
+  unsigned cause = 0;
+  unsigned pc = 0;
+  std::array<uint32_t, 16> regs{};
+  std::array<uint16_t, 4> frames{};
+  uint64_t cursor = 0;
+  unsigned cursor_phase = 0;
+  uint32_t tq_late = 0;
+  uint32_t aq_late = 0;
+  uint32_t tq_cancel_miss = 0;
+  uint32_t aq_cancel_miss = 0;
+  unsigned tq_occupancy = 0;
+  unsigned aq_occupancy = 0;
+};
+
+class Chip {
+ public:
+  explicit Chip(bool full_build = true);
+  ~Chip();
+  Chip(const Chip&) = delete;
+  Chip& operator=(const Chip&) = delete;
+
+  // Reports a model-side problem: a stimulus whose outcome the specification
+  // leaves open, or an internal inconsistency
+  void set_error_sink(ErrorSink sink);
+  void set_log(std::function<void(const std::string&)> log);
+
+  // Hardware reset, held from the given cycle; the timestamp is unknown
+  // until the next alignment
+  void reset(uint64_t cycle);
+
+  // Host register write, applied in the cycle its response arrives
+  void host_write(uint32_t addr, uint32_t data, uint8_t strobe, uint64_t cycle);
+
+  // Advances the model by one port cycle with that cycle's inputs
+  void step(uint64_t cycle, const PortInputs& inputs);
+
+  // Predictions collected since the last call
+  std::vector<ExpectedTrigger> take_triggers();
+  std::vector<Result> take_results();
+  std::vector<ExpectedError> take_errors();
+
+  // Timeline
+  bool ts_known() const;
+  uint64_t ts() const;                       // TS of the cycle last stepped
+  uint64_t ts_at(uint64_t cycle) const;      // TS of a recent or next cycle
+  uint64_t cycle_at(uint64_t ts) const;      // port cycle of a TS in the current timebase
+  uint64_t last_load_cycle() const;
+  unsigned epoch() const;
+
+  // State for register checks
+  SequencerView sequencer(unsigned index) const;
+  std::optional<Result> last_result(unsigned channel) const;
+  uint32_t result_count(unsigned channel) const;
+  uint32_t refused_count(unsigned channel) const;
+  uint64_t error_count() const;
+  std::optional<ExpectedError> last_error() const;
+  uint32_t irq_status() const;
+  uint32_t seq_done_status() const;
+  uint32_t seq_halt_status() const;
+  uint32_t timebase_counter(uint32_t offset) const;
+  uint32_t ingress_counter(unsigned feedline, uint32_t offset) const;
+  uint64_t expected_edge() const;
+  bool aligned() const;
+
+  // Model-side knobs that the register map leaves implicit
+  const std::vector<uint64_t>& program(unsigned sequencer) const;
+
+ private:
+  struct Impl;
+  Impl* impl_;
+};
+
+}  // namespace krk::model

@@ -1,0 +1,414 @@
+// Testbench models of the chip's neighbours
+
+#include "models.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+
+namespace krk {
+
+namespace {
+
+constexpr double kTwoPi = 6.283185307179586;
+
+std::string format(const char* text, unsigned long long a = 0, unsigned long long b = 0,
+                   unsigned long long c = 0) {
+  char buffer[256];
+  std::snprintf(buffer, sizeof buffer, text, a, b, c);
+  return buffer;
+}
+
+}  // namespace
+
+// AXI4-Lite master
+
+size_t AxiLiteMaster::issue_write(uint32_t addr, uint32_t data, uint8_t strobe) {
+  Operation operation;
+  operation.write = true;
+  operation.addr = addr;
+  operation.data = data;
+  operation.strobe = strobe;
+  operations_.push_back(operation);
+  write_queue_.push_back(operations_.size() - 1);
+  return operations_.size() - 1;
+}
+
+size_t AxiLiteMaster::issue_read(uint32_t addr) {
+  Operation operation;
+  operation.addr = addr;
+  operations_.push_back(operation);
+  read_queue_.push_back(operations_.size() - 1);
+  return operations_.size() - 1;
+}
+
+bool AxiLiteMaster::idle() const {
+  return write_queue_.empty() && read_queue_.empty() && !write_active_ && !read_active_;
+}
+
+void AxiLiteMaster::reset() {
+  // Transfers in flight when reset asserts are abandoned and answered SLVERR
+  for (auto& operation : operations_) {
+    if (!operation.done) {
+      operation.done = true;
+      operation.resp = Resp::Slverr;
+    }
+  }
+  write_queue_.clear();
+  read_queue_.clear();
+  write_active_ = read_active_ = false;
+  aw_valid_ = w_valid_ = ar_valid_ = false;
+  b_ready_ = r_ready_ = false;
+  last_bvalid_ = last_rvalid_ = false;
+}
+
+void AxiLiteMaster::drive(AxiLiteSignals& bus, uint64_t cycle) {
+  // Start the next write and the next read
+  if (!write_active_ && !write_queue_.empty()) {
+    write_index_ = write_queue_.front();
+    write_queue_.pop_front();
+    write_active_ = true;
+    aw_done_ = w_done_ = false;
+    operations_[write_index_].issue_cycle = cycle;
+  }
+  if (!read_active_ && !read_queue_.empty()) {
+    read_index_ = read_queue_.front();
+    read_queue_.pop_front();
+    read_active_ = true;
+    ar_done_ = false;
+    operations_[read_index_].issue_cycle = cycle;
+  }
+
+  // Raise valids after a random delay and hold them until accepted
+  if (write_active_) {
+    if (!aw_done_ && !aw_valid_ && !hold()) aw_valid_ = true;
+    if (!w_done_ && !w_valid_ && !hold()) w_valid_ = true;
+    b_ready_ = aw_done_ && w_done_ ? !hold() : !hold();
+  } else {
+    b_ready_ = !hold();
+  }
+  if (read_active_) {
+    if (!ar_done_ && !ar_valid_ && !hold()) ar_valid_ = true;
+  }
+  r_ready_ = !hold();
+
+  const Operation* write = write_active_ ? &operations_[write_index_] : nullptr;
+  const Operation* read = read_active_ ? &operations_[read_index_] : nullptr;
+  bus.awvalid = aw_valid_;
+  bus.awaddr = write ? write->addr : 0;
+  bus.wvalid = w_valid_;
+  bus.wdata = write ? write->data : 0;
+  bus.wstrb = write ? write->strobe : 0;
+  bus.bready = b_ready_;
+  bus.arvalid = ar_valid_;
+  bus.araddr = read ? read->addr : 0;
+  bus.rready = r_ready_;
+}
+
+void AxiLiteMaster::sample(const AxiLiteSignals& bus, uint64_t cycle) {
+  auto report = [this](const std::string& message) {
+    if (error_) error_("AXI-Lite: " + message);
+  };
+
+  // Responses must hold until taken
+  if (last_bvalid_ && (!bus.bvalid || bus.bresp != last_bresp_)) report("bvalid or bresp changed before bready");
+  if (last_rvalid_ && (!bus.rvalid || bus.rdata != last_rdata_ || bus.rresp != last_rresp_)) {
+    report("rvalid, rdata or rresp changed before rready");
+  }
+  last_bvalid_ = bus.bvalid && !b_ready_;
+  last_bresp_ = bus.bresp;
+  last_rvalid_ = bus.rvalid && !r_ready_;
+  last_rdata_ = bus.rdata;
+  last_rresp_ = bus.rresp;
+
+  // Address and data handshakes
+  if (aw_valid_ && bus.awready) {
+    aw_valid_ = false;
+    aw_done_ = true;
+  }
+  if (w_valid_ && bus.wready) {
+    w_valid_ = false;
+    w_done_ = true;
+  }
+  if (ar_valid_ && bus.arready) {
+    ar_valid_ = false;
+    ar_done_ = true;
+  }
+
+  // Write response
+  if (bus.bvalid && b_ready_) {
+    if (!write_active_ || !aw_done_ || !w_done_) {
+      report(format("bvalid without a complete write in cycle %llu", cycle));
+    } else {
+      Operation& operation = operations_[write_index_];
+      operation.done = true;
+      operation.resp = static_cast<Resp>(bus.bresp & 3);
+      operation.done_cycle = cycle;
+      if (bus.bresp == 1) report("EXOKAY on AXI4-Lite");
+      write_active_ = false;
+    }
+  }
+
+  // Read response
+  if (bus.rvalid && r_ready_) {
+    if (!read_active_ || !ar_done_) {
+      report(format("rvalid without a read in cycle %llu", cycle));
+    } else {
+      Operation& operation = operations_[read_index_];
+      operation.done = true;
+      operation.resp = static_cast<Resp>(bus.rresp & 3);
+      operation.data = bus.rdata;
+      operation.done_cycle = cycle;
+      if (bus.rresp == 1) report("EXOKAY on AXI4-Lite");
+      read_active_ = false;
+    }
+  }
+}
+
+// Converter feedlines
+
+void Converter::inject(unsigned channel, unsigned state, uint64_t cycle, unsigned phase, unsigned length) {
+  uint64_t first = cycle * 6 + phase;
+  injections_.push_back(Injection{channel, std::min(state, 2u), first, first + uint64_t{length} * 6});
+}
+
+void Converter::add_valid_gap(unsigned feedline, uint64_t start, uint64_t length) {
+  impairments_.push_back(Impairment{Impairment::Gap, feedline, 0, 0, start, start + length});
+}
+
+void Converter::add_overrange(unsigned feedline, uint8_t lanes, uint64_t start, uint64_t length) {
+  impairments_.push_back(Impairment{Impairment::Overrange, feedline, lanes, 0, start, start + length});
+}
+
+void Converter::add_frozen(unsigned feedline, unsigned lane, int16_t code, uint64_t start, uint64_t length) {
+  impairments_.push_back(
+      Impairment{Impairment::Frozen, feedline, static_cast<uint8_t>(1u << lane), code, start, start + length});
+}
+
+void Converter::add_saturation(unsigned feedline, uint64_t start, uint64_t length) {
+  impairments_.push_back(Impairment{Impairment::Saturation, feedline, 0x3f, 0, start, start + length});
+}
+
+void Converter::clear_impairments() { impairments_.clear(); }
+
+void Converter::generate(uint64_t cycle, std::array<AdcCycle, 2>& out) {
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  std::array<std::array<double, 6>, 2> value{};
+
+  // Offset and noise
+  for (unsigned f = 0; f < 2; ++f) {
+    for (unsigned k = 0; k < 6; ++k) value[f][k] = offset_[f] + (noise_ > 0 ? noise_ * gauss(rng_) : 0.0);
+  }
+
+  // Readout responses, coherent with the reference cycle
+  uint64_t first_sample = cycle * 6;
+  for (const Injection& injection : injections_) {
+    if (injection.end_sample <= first_sample || injection.first_sample >= first_sample + 6) continue;
+    const ChannelTone& tone = tones_[injection.channel];
+    for (unsigned k = 0; k < 6; ++k) {
+      uint64_t sample = first_sample + k;
+      if (sample < injection.first_sample || sample >= injection.end_sample) continue;
+      uint32_t phase = static_cast<uint32_t>(tone.frequency * (sample - reference_cycle_ * 6));
+      double angle = kTwoPi * phase / 4294967296.0 + tone.phase[injection.state];
+      value[tone.feedline & 1][k] += tone.amplitude[injection.state] * std::cos(angle);
+    }
+  }
+  injections_.erase(std::remove_if(injections_.begin(), injections_.end(),
+                                   [&](const Injection& injection) { return injection.end_sample <= first_sample; }),
+                    injections_.end());
+
+  // Quantize
+  for (unsigned f = 0; f < 2; ++f) {
+    AdcCycle& adc = out[f];
+    adc = AdcCycle{};
+    for (unsigned k = 0; k < 6; ++k) {
+      double rounded = std::nearbyint(value[f][k]);
+      adc.sample[k] = static_cast<int16_t>(std::clamp(rounded, -2048.0, 2047.0));
+    }
+  }
+
+  // Impairments
+  for (const Impairment& impairment : impairments_) {
+    if (cycle < impairment.start || cycle >= impairment.end) continue;
+    AdcCycle& adc = out[impairment.feedline & 1];
+    switch (impairment.kind) {
+      case Impairment::Gap:
+        adc.valid = false;
+        for (unsigned k = 0; k < 6; ++k) adc.sample[k] = static_cast<int16_t>((rng_() & 0xfff) - 2048);
+        break;
+      case Impairment::Overrange:
+        adc.overrange |= impairment.lanes;
+        break;
+      case Impairment::Frozen:
+        for (unsigned k = 0; k < 6; ++k) {
+          if ((impairment.lanes >> k) & 1) adc.sample[k] = impairment.code;
+        }
+        break;
+      case Impairment::Saturation:
+        for (unsigned k = 0; k < 6; ++k) adc.sample[k] = ((cycle * 6 + k) / 3) % 2 ? 2047 : -2048;
+        break;
+    }
+  }
+  impairments_.erase(std::remove_if(impairments_.begin(), impairments_.end(),
+                                    [&](const Impairment& impairment) { return impairment.end <= cycle; }),
+                     impairments_.end());
+
+  // Caller's source replaces everything
+  if (source_) {
+    for (unsigned f = 0; f < 2; ++f) source_(cycle, f, out[f]);
+  }
+
+  if (recording_) {
+    if (history_.empty()) history_first_ = cycle;
+    history_.push_back(out);
+  }
+}
+
+// Sync source
+
+void SyncSource::pulse(uint64_t start, unsigned width) {
+  pulses_.emplace_back(start, start + width);
+  std::sort(pulses_.begin(), pulses_.end());
+}
+
+void SyncSource::periodic(uint64_t first, uint64_t period, unsigned width, unsigned count) {
+  for (unsigned n = 0; n < count; ++n) pulses_.emplace_back(first + n * period, first + n * period + width);
+  std::sort(pulses_.begin(), pulses_.end());
+}
+
+bool SyncSource::level(uint64_t cycle) {
+  while (!pulses_.empty() && pulses_.front().second <= cycle) pulses_.pop_front();
+  for (const auto& pulse : pulses_) {
+    if (pulse.first > cycle) break;
+    if (cycle < pulse.second) return true;
+  }
+  return false;
+}
+
+// Waveform generators
+
+std::string Trigger::str() const {
+  char buffer[160];
+  std::snprintf(buffer, sizeof buffer, "port %u cycle %llu phase %u wave 0x%03x amp 0x%04x frame 0x%04x%s", port,
+                static_cast<unsigned long long>(cycle), fine_delay, wave, amplitude, frame_phase,
+                late ? " late" : "");
+  return buffer;
+}
+
+std::vector<Trigger> WaveGen::on_port(unsigned port) const {
+  std::vector<Trigger> selected;
+  for (const Trigger& trigger : triggers_) {
+    if (trigger.port == port) selected.push_back(trigger);
+  }
+  return selected;
+}
+
+size_t WaveGen::count(unsigned port) const {
+  return std::count_if(triggers_.begin(), triggers_.end(), [&](const Trigger& t) { return t.port == port; });
+}
+
+// Qubits
+
+void QubitModel::on_trigger(const Trigger& trigger) {
+  unsigned qubit = trigger.port;
+  if (qubit >= 16 || !enabled_[qubit]) return;
+  const QubitConfig& config = config_[qubit];
+
+  if (trigger.wave == config.readout_wave) {
+    unsigned shown = state_[qubit];
+    if (shown == 1 && config.decay > 0 && std::bernoulli_distribution(config.decay)(rng_)) shown = 0;
+    if (shown == 1 && config.leakage > 0 && std::bernoulli_distribution(config.leakage)(rng_)) shown = 2;
+    state_[qubit] = shown;
+    readouts_.push_back(Readout{trigger.cycle, qubit, shown});
+    if (converter_) {
+      converter_->inject(qubit, shown, trigger.cycle + config.time_of_flight, trigger.fine_delay,
+                         config.readout_length);
+    }
+  } else if (trigger.wave == config.x_wave) {
+    if (state_[qubit] < 2) state_[qubit] ^= 1;
+  }
+}
+
+// AXI4 slave memory
+
+void AxiMemory::reset() {
+  bursts_.clear();
+  responses_.clear();
+  bvalid_ = false;
+}
+
+void AxiMemory::drive(AxiSignals& bus, uint64_t cycle) {
+  (void)cycle;
+  bus.awready = bursts_.size() < 4 && !hold();
+  bus.wready = !bursts_.empty() && !hold();
+  if (!bvalid_ && !responses_.empty() && !hold()) bvalid_ = true;
+  bus.bvalid = bvalid_;
+  bus.bresp = bvalid_ ? responses_.front().second : 0;
+  awready_ = bus.awready;
+  wready_ = bus.wready;
+}
+
+void AxiMemory::sample(const AxiSignals& bus, uint64_t cycle) {
+  auto report = [this](const std::string& message) {
+    if (error_) error_("AXI4 master: " + message);
+  };
+
+  if (expect_idle_) {
+    if ((bus.awvalid || bus.wvalid || !bus.bready) && !idle_reported_) {
+      idle_reported_ = true;
+      report(format("not idle in cycle %llu (awvalid %llu, wvalid %llu)", cycle, bus.awvalid, bus.wvalid) +
+             (bus.bready ? "" : ", bready low"));
+    }
+    return;
+  }
+
+  // Address channel
+  if (bus.awvalid && awready_) {
+    if (bus.awburst != 1 || bus.awsize != 4) report("burst type or size other than INCR of 16 bytes");
+    uint64_t end = bus.awaddr + (uint64_t{bus.awlen} + 1) * 16 - 1;
+    if ((bus.awaddr >> 12) != (end >> 12)) report(format("burst at 0x%llx crosses a 4 KB boundary", bus.awaddr));
+    if (bus.awlen > 15) report("burst longer than 16 beats");
+    bursts_.push_back(Burst{bus.awaddr, unsigned{bus.awlen} + 1u});
+  }
+
+  // Data channel
+  if (bus.wvalid && wready_ && !bursts_.empty()) {
+    Burst& burst = bursts_.front();
+    if (bus.wstrb != 0xFFFF) report("partial write strobe");
+    records_.push_back(bus.wdata);
+    ++burst.received;
+    bool last = burst.received == burst.beats;
+    if (bus.wlast != last) report(format("wlast wrong on beat %llu of %llu", burst.received, burst.beats));
+    if (last) {
+      bool error = std::find(error_bursts_.begin(), error_bursts_.end(), bursts_accepted_) != error_bursts_.end();
+      responses_.emplace_back(bursts_accepted_, error ? 2 : 0);
+      ++bursts_accepted_;
+      bursts_.pop_front();
+    }
+  }
+
+  // Response channel
+  if (bvalid_ && bus.bready) {
+    bvalid_ = false;
+    responses_.pop_front();
+    ++bursts_done_;
+  }
+}
+
+// Link port
+
+void LinkPort::drive(LinkSignals& link, uint64_t cycle) {
+  (void)cycle;
+  link.rx_valid = false;
+  link.rx_sop = false;
+  link.rx_data = 0;
+}
+
+void LinkPort::sample(const LinkSignals& link, uint64_t cycle) {
+  if (expect_tx_idle_ && link.tx_valid && !reported_) {
+    reported_ = true;
+    if (error_) error_(format("link: link_tx_valid_o high in cycle %llu before the transmitter exists", cycle));
+  }
+}
+
+}  // namespace krk
