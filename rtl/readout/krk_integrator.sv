@@ -1,0 +1,339 @@
+// Weighted integrator of one channel
+
+`include "krk_assert.svh"
+
+module krk_integrator
+  import krk_pkg::*;
+  import krk_integrator_pkg::*;
+#(
+    parameter int CHANNEL = 0
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  time_info_t                         time_i,
+    input  cplx_sample_t                       sample_i,
+    input  acq_event_t                         acq_i,
+    output logic                               acq_ready_o,
+    input  reg_req_t                           weight_req_i,
+    output reg_rsp_t                           weight_rsp_o,
+    output window_result_t                     result_o,
+    output error_event_t                       error_o,
+    output logic           [   N_CONTEXTS-1:0] context_busy_o,
+    output logic           [ORDER_COUNT_W-1:0] order_count_o
+);
+
+  `KRK_ASSERT_INIT(channel_in_range, CHANNEL >= 0 && CHANNEL < 2 ** CHANNEL_W)
+
+  localparam int Delay = SAMPLE_TO_INTEGRATOR;
+  localparam int HighW = OPEN_TIME_W - DEADLINE_W;
+
+  // Sample tags: the timestamp delayed to line up with the sample
+  open_time_t tag_time_q[Delay];
+  epoch_t tag_epoch_q[Delay];
+  logic [Delay-1:0] tag_load_q;
+
+  always_ff @(posedge clk_i) begin
+    tag_time_q[0]  <= time_i.now[OPEN_TIME_W-1:0];
+    tag_epoch_q[0] <= time_i.epoch;
+    for (int s = 1; s < Delay; s++) begin
+      tag_time_q[s]  <= tag_time_q[s-1];
+      tag_epoch_q[s] <= tag_epoch_q[s-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_load_q <= '0;
+    end else begin
+      tag_load_q <= {tag_load_q[Delay-2:0], time_i.load};
+    end
+  end
+
+  // Hold the sample for the multiply stage
+  logic signed [MIX_W-1:0] mult_i_q;
+  logic signed [MIX_W-1:0] mult_q_q;
+
+  always_ff @(posedge clk_i) begin
+    mult_i_q <= sample_i.i;
+    mult_q_q <= sample_i.q;
+  end
+
+  // Port open one cycle after reset
+  logic alive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  context_status_t [N_CONTEXTS-1:0] status;
+  logic [N_CONTEXTS-1:0] bookable;
+  logic [N_CONTEXTS-1:0] book;
+  logic [N_CONTEXTS-1:0] head;
+  logic [N_CONTEXTS-1:0] pop;
+  logic [N_CONTEXTS-1:0] done;
+  window_meta_t [N_CONTEXTS-1:0] meta;
+  logic signed [N_CONTEXTS-1:0][ACC_W-1:0] acc_i;
+  logic signed [N_CONTEXTS-1:0][ACC_W-1:0] acc_q;
+
+  logic take;
+  logic length_ok;
+  logic span_ok;
+  logic accept;
+  logic refuse;
+  logic [CONTEXT_W-1:0] pick;
+  logic pick_valid;
+  logic [ORDER_SEQ_W-1:0] seq_q;
+  window_t window;
+
+  // Check the acquire itself
+  assign take = acq_i.valid && acq_ready_o;
+  assign length_ok = acq_i.payload.length >= LENGTH_W'(WINDOW_MIN) &&
+      acq_i.payload.length <= LENGTH_W'(WINDOW_MAX);
+  assign span_ok = {2'b00, acq_i.payload.base, 2'b00} + {1'b0, acq_i.payload.length} <=
+      (LENGTH_W + 1)'(WEIGHT_DEPTH);
+
+  // Find a context that is free before the deadline sample
+  for (genvar c = 0; c < N_CONTEXTS; c++) begin : g_bookable
+    localparam int Other = N_CONTEXTS - 1 - c;
+    assign bookable[c] = status[c].book_free && (!status[c].busy || (time_reached(
+        acq_i.deadline, status[c].newest_end
+    ) && (!status[Other].busy || seq_after(
+        status[Other].oldest_seq, status[c].newest_seq
+    ))));
+  end
+
+  always_comb begin
+    pick = '0;
+    pick_valid = 1'b1;
+    if (!status[0].busy) begin
+      pick = CONTEXT_W'(0);
+    end else if (!status[1].busy) begin
+      pick = CONTEXT_W'(1);
+    end else if (bookable[0]) begin
+      pick = CONTEXT_W'(0);
+    end else if (bookable[1]) begin
+      pick = CONTEXT_W'(1);
+    end else begin
+      pick_valid = 1'b0;
+    end
+  end
+
+  assign accept = take && length_ok && span_ok && pick_valid;
+  assign refuse = take && !accept;
+
+  always_comb begin
+    window.deadline = acq_i.deadline;
+    window.end_time = acq_i.deadline + DEADLINE_W'(acq_i.payload.length);
+    window.length   = acq_i.payload.length;
+    window.base     = acq_i.payload.base;
+    window.serial   = acq_i.payload.serial;
+    window.late     = acq_i.late;
+    window.seq      = seq_q;
+  end
+
+  for (genvar c = 0; c < N_CONTEXTS; c++) begin : g_book
+    assign book[c] = accept && pick == CONTEXT_W'(c);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q <= '0;
+    end else if (accept) begin
+      seq_q <= seq_q + 1'b1;
+    end
+  end
+
+  // Extend the deadline to the opening time of a refused window
+  logic [DEADLINE_W-1:0] now_low;
+  logic [HighW-1:0] now_high;
+  logic [DEADLINE_W-1:0] deadline_ahead;
+  logic [HighW-1:0] deadline_high;
+
+  assign now_low = time_i.now[DEADLINE_W-1:0];
+  assign now_high = time_i.now[OPEN_TIME_W-1:DEADLINE_W];
+  assign deadline_ahead = acq_i.deadline - now_low;
+
+  always_comb begin
+    deadline_high = now_high;
+    if (!deadline_ahead[DEADLINE_W-1] && acq_i.deadline < now_low) begin
+      deadline_high = now_high + 1'b1;
+    end else if (deadline_ahead[DEADLINE_W-1] && acq_i.deadline > now_low) begin
+      deadline_high = now_high - 1'b1;
+    end
+  end
+
+  // Keep every acquire taken in order
+  order_entry_t push_entry;
+  order_entry_t head_entry;
+  logic push_ready;
+  logic head_valid;
+  logic head_done;
+  logic [ORDER_COUNT_W-1:0] order_count;
+
+  always_comb begin
+    push_entry.refused = !accept;
+    push_entry.context_id = pick;
+    push_entry.serial = acq_i.payload.serial;
+    push_entry.epoch = time_i.epoch;
+    push_entry.open_time = {deadline_high, acq_i.deadline};
+  end
+
+  krk_fifo #(
+      .T    (order_entry_t),
+      .DEPTH(ACQ_ORDER_DEPTH)
+  ) u_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(take),
+      .push_ready_o(push_ready),
+      .push_data_i (push_entry),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (head_done),
+      .pop_data_o  (head_entry),
+      .count_o     (order_count)
+  );
+
+  assign acq_ready_o = alive_q && push_ready;
+
+  // Report a refused acquire
+  error_event_t error_q;
+  error_event_t error_d;
+
+  always_comb begin
+    error_d.valid  = refuse;
+    error_d.source = 8'(SRC_INTEGRATOR) | 8'(CHANNEL);
+    error_d.cause  = ERR_ACQUIRE_REFUSED;
+    error_d.detail = {8'b0, acq_i.payload.serial, acq_i.deadline};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= '0;
+    end else begin
+      error_q <= error_d;
+    end
+  end
+
+  assign error_o = error_q;
+
+  // Window contexts and their weight memory
+  logic [N_CONTEXTS-1:0] stream_slot;
+  logic [N_CONTEXTS-1:0] first_slot;
+  logic [N_CONTEXTS-1:0] stream_read;
+  logic [N_CONTEXTS-1:0][WORD_ADDR_W-1:0] stream_addr;
+  logic [N_CONTEXTS-1:0] first_read;
+  logic [N_CONTEXTS-1:0][WORD_ADDR_W-1:0] first_addr;
+  logic [N_CONTEXTS-1:0] stream_return;
+  logic [N_CONTEXTS-1:0] first_return;
+  logic [WORD_W-1:0] rdata;
+
+  krk_integrator_weights u_weights (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .stream_slot_o  (stream_slot),
+      .first_slot_o   (first_slot),
+      .stream_read_i  (stream_read),
+      .stream_addr_i  (stream_addr),
+      .first_read_i   (first_read),
+      .first_addr_i   (first_addr),
+      .rdata_o        (rdata),
+      .stream_return_o(stream_return),
+      .first_return_o (first_return),
+      .host_req_i     (weight_req_i),
+      .host_rsp_o     (weight_rsp_o)
+  );
+
+  for (genvar c = 0; c < N_CONTEXTS; c++) begin : g_context
+    assign head[c] = head_valid && !head_entry.refused && head_entry.context_id == CONTEXT_W'(c);
+    assign pop[c]  = head[c] && done[c];
+
+    krk_integrator_context u_context (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .sample_valid_i (sample_i.valid),
+        .sample_taint_i (sample_i.taint),
+        .tag_time_i     (tag_time_q[Delay-1]),
+        .tag_epoch_i    (tag_epoch_q[Delay-1]),
+        .tag_jump_i     (tag_load_q[Delay-1]),
+        .mult_i_i       (mult_i_q),
+        .mult_q_i       (mult_q_q),
+        .book_i         (book[c]),
+        .window_i       (window),
+        .status_o       (status[c]),
+        .head_i         (head[c]),
+        .pop_i          (pop[c]),
+        .done_o         (done[c]),
+        .meta_o         (meta[c]),
+        .acc_i_o        (acc_i[c]),
+        .acc_q_o        (acc_q[c]),
+        .stream_slot_i  (stream_slot[c]),
+        .first_slot_i   (first_slot[c]),
+        .stream_read_o  (stream_read[c]),
+        .stream_addr_o  (stream_addr[c]),
+        .first_read_o   (first_read[c]),
+        .first_addr_o   (first_addr[c]),
+        .stream_return_i(stream_return[c]),
+        .first_return_i (first_return[c]),
+        .rdata_i        (rdata)
+    );
+
+    assign context_busy_o[c] = status[c].busy;
+  end
+
+  // Send the oldest result once it is complete
+  window_meta_t head_meta;
+
+  assign head_done = head_entry.refused || done[head_entry.context_id];
+  assign head_meta = meta[head_entry.context_id];
+
+  always_comb begin
+    result_o = '0;
+    result_o.valid = head_valid && head_done;
+    result_o.tag = {CHANNEL_W'(CHANNEL), head_entry.serial};
+    if (head_entry.refused) begin
+      result_o.epoch = head_entry.epoch;
+      result_o.open_time = head_entry.open_time;
+      result_o.flags.erasure = 1'b1;
+      result_o.flags.refused = 1'b1;
+    end else begin
+      result_o.tag = {CHANNEL_W'(CHANNEL), head_meta.serial};
+      result_o.epoch = head_meta.epoch;
+      result_o.open_time = head_meta.open_time;
+      result_o.flags.taint = head_meta.taint;
+      result_o.flags.invalid = head_meta.invalid;
+      result_o.flags.sync = head_meta.sync;
+      result_o.flags.late = head_meta.late;
+      result_o.acc_i = acc_i[head_entry.context_id];
+      result_o.acc_q = acc_q[head_entry.context_id];
+    end
+  end
+
+  assign order_count_o = order_count;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{acq_i.id, time_i.now[TS_W-1:OPEN_TIME_W]};
+
+  // Order store and booking invariants
+  logic [1:0] busy_count;
+  assign busy_count = 2'(status[0].busy) + 2'(status[1].busy);
+
+  `KRK_ASSERT_KNOWN(acq_valid_known, acq_i.valid, clk_i, rst_ni)
+  `KRK_ASSERT(ready_low_when_full, order_count == ORDER_COUNT_W'(ACQ_ORDER_DEPTH) |-> !acq_ready_o,
+              clk_i, rst_ni)
+  `KRK_ASSERT(busy_contexts_in_order_store, ORDER_COUNT_W'(busy_count) <= order_count, clk_i,
+              rst_ni)
+  `KRK_ASSERT(head_context_busy,
+              head_valid && !head_entry.refused |-> status[head_entry.context_id].busy, clk_i,
+              rst_ni)
+  `KRK_ASSERT(one_booking, $onehot0(book), clk_i, rst_ni)
+  `KRK_ASSERT(refusal_reported, refuse |=> error_o.valid, clk_i, rst_ni)
+  `KRK_COVER(both_contexts_busy, status[0].busy && status[1].busy, clk_i, rst_ni)
+  `KRK_COVER(refused_for_contexts, take && length_ok && span_ok && !pick_valid, clk_i, rst_ni)
+  `KRK_COVER(held_result, done[0] && done[1], clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,67 @@
+// Integrator internal types
+
+package krk_integrator_pkg;
+
+  localparam int N_CONTEXTS = 2;
+  localparam int CONTEXT_W = 1;
+  localparam int ORDER_SEQ_W = 4;
+  localparam int ORDER_COUNT_W = $clog2(krk_pkg::ACQ_ORDER_DEPTH + 1);
+  localparam int WORD_W = 2 * krk_pkg::WEIGHT_W * krk_pkg::WEIGHTS_PER_WORD;
+  localparam int WORD_ADDR_W = $clog2(krk_pkg::WEIGHT_WORD_DEPTH);
+  localparam int LANE_W = $clog2(krk_pkg::WEIGHTS_PER_WORD);
+  localparam int PRODUCT_W = krk_pkg::MIX_W + krk_pkg::WEIGHT_W;
+
+  // A window may open on the port sample of the cycle its acquire was taken
+  localparam int OPEN_AGE = krk_pkg::SAMPLE_TO_INTEGRATOR;
+  localparam int AGE_W = $clog2(OPEN_AGE + 1);
+
+  typedef logic [krk_pkg::OPEN_TIME_W-1:0] open_time_t;
+
+  // Accepted acquire waiting in a context
+  typedef struct packed {
+    krk_pkg::deadline_t deadline;
+    krk_pkg::deadline_t end_time;
+    logic [krk_pkg::LENGTH_W-1:0] length;
+    logic [krk_pkg::BASE_W-1:0] base;
+    logic [krk_pkg::SERIAL_W-1:0] serial;
+    logic late;
+    logic [ORDER_SEQ_W-1:0] seq;
+  } window_t;
+
+  // Order store entry, one per acquire taken
+  typedef struct packed {
+    logic refused;
+    logic [CONTEXT_W-1:0] context_id;
+    logic [krk_pkg::SERIAL_W-1:0] serial;
+    krk_pkg::epoch_t epoch;
+    open_time_t open_time;
+  } order_entry_t;
+
+  // Result fields of a window, apart from the accumulators
+  typedef struct packed {
+    logic [krk_pkg::SERIAL_W-1:0] serial;
+    krk_pkg::epoch_t epoch;
+    open_time_t open_time;
+    logic taint;
+    logic invalid;
+    logic sync;
+    logic late;
+  } window_meta_t;
+
+  // Context state seen by the booking logic
+  typedef struct packed {
+    logic busy;
+    logic book_free;
+    krk_pkg::deadline_t newest_end;
+    logic [ORDER_SEQ_W-1:0] oldest_seq;
+    logic [ORDER_SEQ_W-1:0] newest_seq;
+  } context_status_t;
+
+  // Serial-number order of two acquire sequence numbers: a was taken after b
+  function automatic logic seq_after(logic [ORDER_SEQ_W-1:0] a, logic [ORDER_SEQ_W-1:0] b);
+    logic [ORDER_SEQ_W-1:0] diff;
+    diff = a - b;
+    return !diff[ORDER_SEQ_W-1] && diff != '0;
+  endfunction
+
+endpackage
