@@ -18,7 +18,7 @@ top_drive := krk_qrs_drive_top
 
 VLT := scripts/verilator.vlt
 LINT_FLAGS := --lint-only --quiet -Wall --assert $(VLT)
-SLANG_FLAGS := -q --error-limit 50 -Werror
+SLANG_FLAGS := -q --error-limit 50 -Werror -Winferred-latch -Wunassigned-variable -Wundriven-port
 
 RTL_FILES := $(sort $(shell find rtl -name '*.sv' -o -name '*.svh'))
 KRK_SOURCES := $(sort $(shell find rtl dv/models -type f))
@@ -44,7 +44,7 @@ ci:
 	@passed=0; failed=0; \
 	for target in lint test elab mutants-ci; do \
 	  echo "== make $$target"; \
-	  if $(MAKE) --no-print-directory $$target; then \
+	  if $(MAKE) --no-print-directory -k $$target; then \
 	    passed=$$((passed + 1)); echo "== $$target passed"; \
 	  else \
 	    failed=$$((failed + 1)); echo "== $$target FAILED"; \
@@ -167,15 +167,17 @@ list-tests:
 # Mutants
 
 MUTANT_TIMEOUT ?= 300
+MUTANT_JOBS ?= 2
+MUTANT_FLAGS := --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS)
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --timeout $(MUTANT_TIMEOUT)
+	$(PYTHON) scripts/mutants.py run $(MUTANT_FLAGS)
 
 mutants-ci:
-	$(PYTHON) scripts/mutants.py run --ci --timeout $(MUTANT_TIMEOUT)
+	$(PYTHON) scripts/mutants.py run --ci $(MUTANT_FLAGS)
 
 clean:
 	rm -rf $(BUILD)

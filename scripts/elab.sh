@@ -27,8 +27,8 @@ yosys -q -l "$out/yosys.log" -p "
   check -assert
 " >/dev/null 2>&1 || status=$?
 
-# Report latches, loops and conflicting drivers from the log
-grep -E '^(Warning|ERROR):' "$out/yosys.log" | sort -u | head -n 40 || true
+# Report reader errors, latches, loops and conflicting drivers from the log
+grep -E '^(Warning|ERROR):|^error:|: error:|^ +cell .* source:' "$out/yosys.log" | awk '!seen[$0]++' | head -n 40 || true
 if grep -q 'selection is not empty' "$out/yosys.log"; then
   echo "elab $top: latch found"
   grep -A20 'selection is not empty' "$out/yosys.log" | grep -E '/\$' | head -n 20 || true

@@ -1,0 +1,310 @@
+#!/usr/bin/env python3
+"""Mutation testing of the RTL units."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import hashlib
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+UNIT_DIRS = ["rtl/readout", "rtl/control", "rtl/host"]
+COLUMNS = ["id", "file", "line", "unit", "class", "old", "new", "test", "waiver"]
+MAX_WAIVERS = 2
+
+# Files whose name matches a pattern belong to that unit, otherwise the unit
+# is the file name without krk_ and .sv
+UNIT_OF_FILE = [
+    (r"krk_(seq_.*|sequencer|barrier)$", "sequencer"),
+    (r"krk_event_queue.*", "event_queue"),
+    (r"krk_(router.*|wait_unit|parity_unit)$", "router"),
+    (r"krk_(nco.*|mixer|sincos.*)$", "nco_mixer"),
+    (r"krk_integrator.*", "integrator"),
+    (r"krk_discriminator.*", "discriminator"),
+    (r"krk_(link.*|crc16)$", "link"),
+    (r"krk_timebase.*", "timebase"),
+    (r"krk_(host|global_regs|error_collector|dma.*|capture.*|record.*|irq.*)$", "host"),
+]
+
+# Fault operators in a fixed order: name, pattern, replacement
+OPERATORS = [
+    ("eq_to_ne", r"==", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("lt_to_le", r"(?<![<])<(?![<=])", "<="),
+    ("gt_to_ge", r"(?<![->=])>(?![>=])", ">="),
+    ("add_to_sub", r"(?<![+])\+(?![+:=])", "-"),
+    ("sub_to_add", r"(?<![-])-(?![-:>=])", "+"),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("bitand_to_bitor", r"(?<![&])&(?![&=])", "|"),
+    ("bitor_to_bitand", r"(?<![|])\|(?![|=-])", "&"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("index_plus_one", r"\[(\d+)\]", None),
+    ("invert_condition", r"\bif \((.*)\)", None),
+]
+
+# Control logic is any line inside always_ff or always_comb that names state,
+# next state, a valid, ready or enable, that is a case item, or that is the
+# condition of an if or a case. Every other line is datapath.
+CONTROL_NAME = re.compile(r"\w*(state|valid|ready|enable|_en)\w*\b|\ben_\w+")
+CONTROL_LINE = re.compile(r"^\s*([\w'.:, ]+:\s*(begin\b.*)?|(end )?(else )?if \(.*|(unique )?case\b.*)$")
+SKIP_LINE = re.compile(
+    r"^\s*($|//|`|(end|begin|else|case|unique|endcase|default)\b\s*[:;]?\s*$|"
+    r"(logic|localparam|parameter|input|output|module|import|typedef|function|"
+    r"task|end\w+|assert|cover|assume)\b)"
+)
+
+
+def unit_of(path):
+    stem = Path(path).stem
+    for pattern, unit in UNIT_OF_FILE:
+        if re.fullmatch(pattern, stem):
+            return unit
+    return stem.removeprefix("krk_")
+
+
+def read_table(path):
+    header, rows = [], []
+    for text in path.read_text().splitlines():
+        if text.startswith("#") or not text.strip():
+            header.append(text)
+        elif text.startswith("id\t"):
+            continue
+        else:
+            fields = text.split("\t") + [""] * len(COLUMNS)
+            rows.append(dict(zip(COLUMNS, fields)))
+    return header, rows
+
+
+def write_table(path, header, rows):
+    lines = header + ["\t".join(COLUMNS)]
+    lines += ["\t".join(row[column] for column in COLUMNS) for row in rows]
+    path.write_text("\n".join(lines) + "\n")
+
+
+def classify(lines):
+    """Yield (line number, text, class) for each line that can be mutated."""
+    depth, in_block = 0, False
+    for number, text in enumerate(lines, 1):
+        code = text.split("//")[0]
+        if re.search(r"\balways_(ff|comb)\b", code):
+            in_block, depth = True, 0
+        if in_block:
+            depth += len(re.findall(r"\bbegin\b", code))
+            depth -= len(re.findall(r"\bend\b", code))
+        if not SKIP_LINE.match(code) and "rst_n" not in code and applicable(code):
+            control = in_block and (CONTROL_NAME.search(code) or CONTROL_LINE.match(code))
+            yield number, text, "control" if control else "data"
+        if in_block and depth <= 0 and (";" in code or re.search(r"\bend\b", code)):
+            in_block = False
+
+
+def applicable(code):
+    return [op for op in OPERATORS if re.search(op[1], code)]
+
+
+def mutate(text, seed):
+    """Return the line with one fault applied, chosen from the seed."""
+    indent = text[: len(text) - len(text.lstrip())]
+    code = text.strip()
+    operators = applicable(code.split("//")[0])
+    digest = int(hashlib.sha256((seed + code).encode()).hexdigest(), 16)
+    name, pattern, replacement = operators[digest % len(operators)]
+    match = list(re.finditer(pattern, code))[(digest >> 8) % len(re.findall(pattern, code))]
+    if name == "index_plus_one":
+        replacement = f"[{int(match.group(1)) + 1}]"
+    elif name == "invert_condition":
+        replacement = f"if (!({match.group(1)}))"
+    return indent + code[: match.start()] + replacement + code[match.end() :]
+
+
+def random_source(seed, path, size=1 << 20):
+    """Write a byte stream for shuf that depends only on the seed phrase."""
+    blocks = (hashlib.sha256(f"{seed}{n}".encode()).digest() for n in range(size // 32))
+    path.write_bytes(b"".join(blocks))
+
+
+def shuffled(items, source):
+    result = subprocess.run(
+        ["shuf", f"--random-source={source}"],
+        input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+def draw(args):
+    root = Path(args.root)
+    seed = (root / args.seed_file).read_text().strip()
+    table = root / args.table
+    header, rows = read_table(table)
+    taken = {(row["file"], row["old"].strip()) for row in rows}
+
+    # List candidate lines by class
+    candidates = {"control": [], "data": []}
+    texts = {}
+    for folder in UNIT_DIRS:
+        for path in sorted((root / folder).glob("*.sv")):
+            if path.stem.endswith("_pkg"):
+                continue
+            relative = str(path.relative_to(root))
+            for number, text, kind in classify(path.read_text().splitlines()):
+                if (relative, text.strip()) not in taken:
+                    key = f"{relative}:{number}"
+                    candidates[kind].append(key)
+                    texts[key] = text
+    print(f"draw: {len(candidates['control'])} control and {len(candidates['data'])} data lines")
+
+    # Draw half of the new rows from control lines
+    source = root / "build" / "mutants" / "random-source"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    random_source(seed, source)
+    half = args.count // 2
+    picks = [(k, "control") for k in shuffled(candidates["control"], source)[:half]]
+    picks += [(k, "data") for k in shuffled(candidates["data"], source)[: args.count - half]]
+
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    for key, kind in picks:
+        file, line = key.rsplit(":", 1)
+        text = texts[key]
+        row = dict(id=f"M{next_id:03d}", file=file, line=line, unit=unit_of(file),
+                   **{"class": kind}, old=text.strip(), new=mutate(text, seed).strip(),
+                   test="", waiver="")
+        rows.append(row)
+        next_id += 1
+        print(f"draw: {row['id']} {file}:{line} {kind}: {row['new']}")
+    write_table(table, header, rows)
+    print(f"draw: {len(picks)} rows added to {args.table}")
+
+
+def copy_tree(root, target):
+    if target.exists():
+        shutil.rmtree(target)
+    ignore = shutil.ignore_patterns("build", ".git", "__pycache__")
+    shutil.copytree(root, target, ignore=ignore)
+
+
+def run_test(tree, test, timeout):
+    """Run one test in a tree and return PASS, FAIL, NOBUILD or TIMEOUT."""
+    command = ["make", "--no-print-directory", "-C", str(tree), f"test-{test}",
+               f"TEST_TIMEOUT={timeout}"]
+    log = tree / "build" / f"mutant-{test}.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    try:
+        with open(log, "w") as output:
+            subprocess.run(command, stdout=output, stderr=subprocess.STDOUT,
+                           timeout=4 * timeout)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT"
+    result = tree / "build" / "tests" / test / "result"
+    if not result.exists():
+        return "NOBUILD"
+    verdict = result.read_text().strip()
+    if verdict.startswith("FAIL timeout"):
+        return "TIMEOUT"
+    return "PASS" if verdict == "PASS" else "FAIL"
+
+
+def run_mutant(root, row, timeout):
+    tree = root / "build" / "mutants" / row["id"]
+    copy_tree(root, tree)
+    path = tree / row["file"]
+    if not path.exists():
+        return "GONE"
+    lines = path.read_text().splitlines(keepends=True)
+
+    # Find the line by its text, at its recorded number if it is still there
+    matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return "GONE"
+    number = min(matches, key=lambda n: abs(n + 1 - int(row["line"])))
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+
+    verdict = run_test(tree, row["test"], timeout)
+    return {"FAIL": "KILLED", "PASS": "SURVIVED"}.get(verdict, verdict)
+
+
+def run(args):
+    root = Path(args.root).resolve()
+    _, rows = read_table(root / args.table)
+    waivers = [r for r in rows if r["waiver"]]
+    if args.ci:
+        units_file = root / args.units
+        units = [u.split()[0] for u in units_file.read_text().splitlines()
+                 if u.strip() and not u.startswith("#")]
+        if not units:
+            print("mutants: no unit has joined the mutant run yet")
+            print("0 passed, 0 failed")
+            return 0
+        rows = [r for r in rows if any(fnmatch.fnmatch(r["unit"], u) for u in units)]
+        print(f"mutants: {len(rows)} rows of units {' '.join(units)}")
+    if args.only:
+        rows = [r for r in rows if r["id"] in args.only]
+
+    # Check every catching test on the unchanged tree first
+    baseline = {}
+    for test in sorted({r["test"] for r in rows if r["test"]}):
+        baseline[test] = run_test(root, test, args.timeout)
+        print(f"mutants: baseline {test} {baseline[test]}")
+
+    verdicts = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for row in rows:
+            if not row["test"]:
+                verdicts[row["id"]] = "NOTEST"
+            elif baseline[row["test"]] != "PASS":
+                verdicts[row["id"]] = "BASELINE"
+            else:
+                futures[pool.submit(run_mutant, root, row, args.timeout)] = row
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            verdicts[row["id"]] = future.result()
+            waived = f" (waived: {row['waiver']})" if row["waiver"] else ""
+            print(f"{verdicts[row['id']]} {row['id']} {row['file']}:{row['line']} "
+                  f"{row['test']}{waived}")
+
+    # Count kills, and survivors that carry a waiver
+    passed = failed = 0
+    for row in rows:
+        verdict = verdicts[row["id"]]
+        if verdict == "KILLED" or (verdict == "SURVIVED" and row["waiver"]):
+            passed += 1
+        else:
+            failed += 1
+            print(f"  not killed: {row['id']} {verdict} {row['file']}:{row['line']} "
+                  f"{row['old']!r} -> {row['new']!r}")
+    if len(waivers) > MAX_WAIVERS:
+        print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
+        failed += 1
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--table", default="dv/mutants.tsv")
+    parser.add_argument("--units", default="dv/mutant_units.txt")
+    parser.add_argument("--seed-file", default="scripts/mutant-seed.txt")
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--ci", action="store_true")
+    run_parser.add_argument("--timeout", type=int, default=300)
+    run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--only", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
