@@ -46,12 +46,14 @@ module krk_sincos
   logic [QuadrantWidth-1:0] quadrant;
   logic [IndexWidth-1:0] index;
   logic signed [OffsetWidth-1:0] offset;
+  logic signed [OffsetWidth+HalfPiWidth-1:0] offset_scaled;
   logic signed [AngleWidth-1:0] angle;
 
   assign quadrant = phase_i[NCO_PHASE_W-1-:QuadrantWidth];
   assign index = phase_i[IndexLsb+:IndexWidth];
   assign offset = {~phase_i[IndexLsb-1], phase_i[ResidualLsb+:ResidualWidth-1], 1'b1};
-  assign angle = AngleWidth'((offset * HalfPi) >>> HalfPiShift);
+  assign offset_scaled = offset * HalfPi;
+  assign angle = AngleWidth'(offset_scaled >>> HalfPiShift);
 
   // Read the segment sine and cosine
   logic [TableWidth-1:0] sine_entry;

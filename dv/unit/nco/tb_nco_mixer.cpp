@@ -1,0 +1,513 @@
+// NCO and mixer bank directed test
+//
+// The model follows the NCO and mixer section of the interface specification:
+// phases restart at the offset on every timestamp load, cosine and sine are the
+// rounded ideal values, and the table's one-LSB freedom gives each output an
+// interval that the design must hit.
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+
+#include "Vkrk_nco_mixer.h"
+#include "tb_bits.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kFeedlines = 2;
+constexpr int kChannels = 16;
+constexpr int kLanes = 6;
+constexpr int kIngressWidth = 13;
+constexpr int kMixWidth = 22;
+constexpr int kMixShift = 9;
+constexpr int kAmplitude = 32767;
+constexpr int kIngressLatency = 2;
+constexpr int kMixerLatency = 4;
+constexpr uint64_t kWatchdogCycles = 200000;
+
+constexpr uint32_t kWindowNco = 0x3000;
+constexpr uint32_t kStride = 0x20;
+constexpr uint32_t kOffsetFreq = 0x0;
+constexpr uint32_t kOffsetPhase = 0x4;
+constexpr uint32_t kOffsetCtrl = 0x8;
+
+constexpr int kRespOkay = 0;
+constexpr int kRespDecerr = 3;
+
+// Packed layouts (first struct field at the top)
+constexpr int kIngressWordWidth = 1 + kLanes + kLanes * kIngressWidth;
+constexpr int kSampleWidth = 2 + 2 * kMixWidth;
+
+struct IngressWord {
+  bool valid = false;
+  int taint = 0;
+  int sample[kLanes] = {};
+};
+
+struct Expected {
+  uint64_t due = 0;
+  bool check_flags[kChannels] = {};
+  bool check_value[kChannels] = {};
+  bool valid[kChannels] = {};
+  bool taint[kChannels] = {};
+  int64_t low_i[kChannels] = {};
+  int64_t high_i[kChannels] = {};
+  int64_t low_q[kChannels] = {};
+  int64_t high_q[kChannels] = {};
+};
+
+struct Channel {
+  uint32_t freq = 0;
+  uint32_t offset = 0;
+  int feedline = 0;
+  uint32_t phase = 0;
+  bool phase_known = false;
+  bool flags_known = true;
+};
+
+struct PendingWrite {
+  uint64_t effective;
+  int channel;
+  uint32_t offset;
+  uint32_t data;
+};
+
+int64_t floor_shift(int64_t value) { return value >> kMixShift; }
+
+int ideal(uint32_t phase, bool sine) {
+  double angle = 2.0 * M_PI * static_cast<double>(phase) / 4294967296.0;
+  return static_cast<int>(std::lround(kAmplitude * (sine ? std::sin(angle) : std::cos(angle))));
+}
+
+class Bench {
+ public:
+  Bench(int argc, char** argv) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->commandArgs(argc, argv);
+    top_ = std::make_unique<Vkrk_nco_mixer>(context_.get());
+    rng_.seed(20261);
+
+    // Give the asynchronous reset a falling edge
+    top_->clk_i = 0;
+    top_->rst_ni = 1;
+    top_->eval();
+    top_->rst_ni = 0;
+    top_->eval();
+  }
+
+  ~Bench() { top_->final(); }
+
+  // Traffic shape
+  double load_chance = 0.0;
+  double invalid_chance = 0.05;
+  double taint_chance = 0.04;
+  int amplitude = 4095;
+  bool force_load = false;
+
+  long errors = 0;
+  long checked_values = 0;
+  long exact_values = 0;
+  long loads = 0;
+
+  uint64_t cycle() const { return cycle_; }
+
+  void fail(const std::string& message) {
+    if (errors < 20) {
+      std::printf("FAIL cycle %llu: %s\n", static_cast<unsigned long long>(cycle_),
+                  message.c_str());
+    }
+    ++errors;
+  }
+
+  // Hold reset for some cycles while traffic continues
+  void reset(int cycles) {
+    in_reset_ = true;
+    for (int i = 0; i < cycles; ++i) step();
+    in_reset_ = false;
+  }
+
+  // One register access; the answer must come exactly two cycles later
+  uint32_t access(bool write, uint32_t address, uint32_t data, int expected_resp) {
+    request_valid_ = true;
+    request_write_ = write;
+    request_address_ = address;
+    request_data_ = data;
+    uint64_t issued = cycle_;
+    step();
+    request_valid_ = false;
+    if (write && expected_resp == kRespOkay) {
+      uint32_t local = address - kWindowNco;
+      int channel = static_cast<int>(local / kStride);
+      pending_writes_.push_back({issued + 2, channel, local % kStride, data});
+      // A change takes effect cleanly only at the next load
+      channels_[channel].phase_known = false;
+      if (local % kStride == kOffsetCtrl) {
+        channels_[channel].flags_known = false;
+        for (Expected& entry : expected_) {
+          entry.check_flags[channel] = false;
+          entry.check_value[channel] = false;
+        }
+      }
+    }
+    for (int wait = 1; wait <= 3; ++wait) {
+      step();
+      if (!response_ack_) continue;
+      if (wait != 2) fail("register answer not exactly two cycles after the request");
+      if (response_resp_ != expected_resp) {
+        fail("address 0x" + hex(address) + " answered " + std::to_string(response_resp_) +
+             ", expected " + std::to_string(expected_resp));
+      }
+      return response_data_;
+    }
+    fail("no register answer for address 0x" + hex(address));
+    return 0;
+  }
+
+  void write(int channel, uint32_t offset, uint32_t data) {
+    access(true, kWindowNco + channel * kStride + offset, data, kRespOkay);
+  }
+
+  void expect_read(int channel, uint32_t offset, uint32_t expected) {
+    uint32_t value = access(false, kWindowNco + channel * kStride + offset, 0, kRespOkay);
+    if (value != expected) {
+      fail("channel " + std::to_string(channel) + " offset 0x" + hex(offset) + " read 0x" +
+           hex(value) + ", expected 0x" + hex(expected));
+    }
+  }
+
+  void idle(int cycles) {
+    for (int i = 0; i < cycles; ++i) step();
+  }
+
+  // Run one cycle: drive, check the outputs of this cycle, then the edge
+  void step() {
+    apply_writes();
+    drive_port_cycle();
+
+    top_->rst_ni = in_reset_ ? 0 : 1;
+    top_->reg_req_i = pack_request();
+    top_->clk_i = 0;
+    top_->eval();
+    context_->timeInc(1);
+
+    check_outputs();
+    response_ack_ = (top_->reg_rsp_o >> 34) & 1u;
+    response_resp_ = static_cast<int>((top_->reg_rsp_o >> 32) & 3u);
+    response_data_ = static_cast<uint32_t>(top_->reg_rsp_o);
+
+    top_->clk_i = 1;
+    top_->eval();
+    context_->timeInc(1);
+    ++cycle_;
+    if (cycle_ > kWatchdogCycles) {
+      std::printf("FAIL watchdog expired after %llu cycles\n",
+                  static_cast<unsigned long long>(cycle_));
+      std::exit(1);
+    }
+  }
+
+  void report_progress(const char* phase) {
+    std::printf("cycle %6llu: %s done, %ld values checked (%ld exact), %ld loads, %ld errors\n",
+                static_cast<unsigned long long>(cycle_), phase, checked_values, exact_values,
+                loads, errors);
+    std::fflush(stdout);
+  }
+
+ private:
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vkrk_nco_mixer> top_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  bool in_reset_ = false;
+
+  Channel channels_[kChannels];
+  std::deque<PendingWrite> pending_writes_;
+  std::deque<IngressWord> ingress_delay_[kFeedlines];
+  std::deque<Expected> expected_;
+
+  bool request_valid_ = false;
+  bool request_write_ = false;
+  uint32_t request_address_ = 0;
+  uint32_t request_data_ = 0;
+  bool response_ack_ = false;
+  int response_resp_ = 0;
+  uint32_t response_data_ = 0;
+
+  static std::string hex(uint32_t value) {
+    char text[16];
+    std::snprintf(text, sizeof(text), "%x", value);
+    return text;
+  }
+
+  bool chance(double probability) {
+    return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < probability;
+  }
+
+  uint64_t pack_request() const {
+    uint64_t word = 0;
+    word |= static_cast<uint64_t>(request_valid_) << 57;
+    word |= static_cast<uint64_t>(request_write_) << 56;
+    word |= static_cast<uint64_t>(request_address_ & 0xFFFFFFu) << 32;
+    word |= request_data_;
+    return word;
+  }
+
+  // Registers written in cycle w are in force from cycle w + 2
+  void apply_writes() {
+    while (!pending_writes_.empty() && pending_writes_.front().effective <= cycle_) {
+      const PendingWrite& write = pending_writes_.front();
+      Channel& channel = channels_[write.channel];
+      if (write.offset == kOffsetFreq) channel.freq = write.data;
+      if (write.offset == kOffsetPhase) channel.offset = write.data;
+      if (write.offset == kOffsetCtrl) channel.feedline = write.data & 1u;
+      pending_writes_.pop_front();
+    }
+  }
+
+  IngressWord random_word() {
+    IngressWord word;
+    word.valid = !chance(invalid_chance);
+    if (!word.valid) return word;
+    std::uniform_int_distribution<int> value(-amplitude - 1, amplitude);
+    for (int lane = 0; lane < kLanes; ++lane) {
+      word.sample[lane] = value(rng_);
+      if (chance(taint_chance)) word.taint |= 1 << lane;
+    }
+    return word;
+  }
+
+  // Generate port cycle t: its load strobe now, its samples two cycles later
+  void drive_port_cycle() {
+    bool load = !in_reset_ && (force_load || chance(load_chance));
+    force_load = false;
+
+    // The ingress shares the reset, so its output is invalid meanwhile
+    IngressWord words[kFeedlines];
+    for (int feedline = 0; feedline < kFeedlines; ++feedline) {
+      if (!in_reset_) words[feedline] = random_word();
+      ingress_delay_[feedline].push_back(words[feedline]);
+      while (ingress_delay_[feedline].size() > kIngressLatency + 1) {
+        ingress_delay_[feedline].pop_front();
+      }
+    }
+
+    // Time info: now in bits 66:3, epoch 2:1, load 0
+    top_->time_info_i[0] = (static_cast<uint32_t>(cycle_) << 3) | (load ? 1u : 0u);
+    top_->time_info_i[1] = static_cast<uint32_t>(cycle_ >> 29);
+    top_->time_info_i[2] = 0;
+
+    // Samples of port cycle t - 2 at the mixer input
+    for (int feedline = 0; feedline < kFeedlines; ++feedline) {
+      IngressWord word;
+      if (ingress_delay_[feedline].size() == kIngressLatency + 1) {
+        word = ingress_delay_[feedline].front();
+      }
+      int base = feedline * kIngressWordWidth;
+      set_bits(top_->ingress_i.data(), base + kIngressWordWidth - 1, 1, word.valid);
+      set_bits(top_->ingress_i.data(), base + kLanes * kIngressWidth, kLanes, word.taint);
+      for (int lane = 0; lane < kLanes; ++lane) {
+        set_bits(top_->ingress_i.data(), base + lane * kIngressWidth, kIngressWidth,
+                 static_cast<uint64_t>(word.sample[lane]));
+      }
+    }
+
+    if (in_reset_) {
+      for (Channel& channel : channels_) {
+        channel = Channel();
+      }
+      pending_writes_.clear();
+      expected_.clear();
+      return;
+    }
+    if (load) ++loads;
+
+    // Phases of port cycle t from the registers in force now
+    Expected entry;
+    entry.due = cycle_ + kIngressLatency + kMixerLatency;
+    for (int index = 0; index < kChannels; ++index) {
+      Channel& channel = channels_[index];
+      if (load) {
+        channel.phase = channel.offset;
+        channel.phase_known = true;
+        channel.flags_known = true;
+      } else {
+        channel.phase += 6u * channel.freq;
+      }
+      const IngressWord& word = words[channel.feedline];
+      entry.check_flags[index] = channel.flags_known;
+      entry.check_value[index] = channel.flags_known && channel.phase_known;
+      entry.valid[index] = word.valid;
+      entry.taint[index] = word.taint != 0;
+
+      int64_t sum_i = 0;
+      int64_t sum_q = 0;
+      int64_t spread = 0;
+      for (int lane = 0; lane < kLanes; ++lane) {
+        uint32_t phase = channel.phase + static_cast<uint32_t>(lane) * channel.freq;
+        sum_i += static_cast<int64_t>(word.sample[lane]) * ideal(phase, false);
+        sum_q -= static_cast<int64_t>(word.sample[lane]) * ideal(phase, true);
+        spread += std::abs(word.sample[lane]);
+      }
+      int64_t round = 1 << (kMixShift - 1);
+      entry.low_i[index] = floor_shift(sum_i - spread + round);
+      entry.high_i[index] = floor_shift(sum_i + spread + round);
+      entry.low_q[index] = floor_shift(sum_q - spread + round);
+      entry.high_q[index] = floor_shift(sum_q + spread + round);
+    }
+    expected_.push_back(entry);
+  }
+
+  void check_outputs() {
+    const Expected* entry = nullptr;
+    while (!expected_.empty() && expected_.front().due < cycle_) expected_.pop_front();
+    if (!expected_.empty() && expected_.front().due == cycle_) entry = &expected_.front();
+
+    for (int index = 0; index < kChannels; ++index) {
+      int base = index * kSampleWidth;
+      bool valid = get_bits(top_->sample_o.data(), base + kSampleWidth - 1, 1);
+      bool taint = get_bits(top_->sample_o.data(), base + kSampleWidth - 2, 1);
+      int64_t value_i = sign_extend(get_bits(top_->sample_o.data(), base + kMixWidth, kMixWidth),
+                                    kMixWidth);
+      int64_t value_q = sign_extend(get_bits(top_->sample_o.data(), base, kMixWidth), kMixWidth);
+      std::string where = "channel " + std::to_string(index);
+
+      // Nothing is valid in reset or before the first sample after it
+      if (entry == nullptr) {
+        if (valid || taint) fail(where + ": output valid or tainted with no sample in flight");
+        continue;
+      }
+      if (!entry->check_flags[index]) continue;
+      if (valid != entry->valid[index]) fail(where + ": valid mismatch");
+      if (taint != entry->taint[index]) fail(where + ": taint mismatch");
+      if (!entry->check_value[index]) continue;
+
+      ++checked_values;
+      if (entry->low_i[index] == entry->high_i[index]) ++exact_values;
+      if (value_i < entry->low_i[index] || value_i > entry->high_i[index] ||
+          value_q < entry->low_q[index] || value_q > entry->high_q[index]) {
+        fail(where + ": i " + std::to_string(value_i) + " q " + std::to_string(value_q) +
+             ", expected i in [" + std::to_string(entry->low_i[index]) + ", " +
+             std::to_string(entry->high_i[index]) + "], q in [" +
+             std::to_string(entry->low_q[index]) + ", " + std::to_string(entry->high_q[index]) +
+             "]");
+      }
+    }
+  }
+};
+
+uint32_t random_word(std::mt19937_64& rng) { return static_cast<uint32_t>(rng()); }
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Bench bench(argc, argv);
+  std::mt19937_64 rng(7);
+
+  // Reset from random state, then an access in the first cycle after it
+  bench.reset(6);
+  bench.expect_read(5, kOffsetFreq, 0);
+  bench.expect_read(15, kOffsetCtrl, 0);
+  bench.report_progress("reset");
+
+  // Program every channel and read the registers back
+  uint32_t freq[kChannels];
+  uint32_t offset[kChannels];
+  const uint32_t special[] = {0x0ABCDFFFu, 0x7F3FFFFFu, 0x00000000u, 0x80000000u, 0x2AAAAAABu};
+  for (int channel = 0; channel < kChannels; ++channel) {
+    freq[channel] = channel < 5 ? special[channel] : random_word(rng);
+    offset[channel] = random_word(rng);
+    bench.write(channel, kOffsetFreq, freq[channel]);
+    bench.write(channel, kOffsetPhase, offset[channel]);
+    bench.write(channel, kOffsetCtrl, (channel / 3) & 1u);
+  }
+  for (int channel = 0; channel < kChannels; ++channel) {
+    bench.expect_read(channel, kOffsetFreq, freq[channel]);
+    bench.expect_read(channel, kOffsetPhase, offset[channel]);
+    bench.expect_read(channel, kOffsetCtrl, (channel / 3) & 1u);
+  }
+  bench.report_progress("register programming");
+
+  // Unmapped offsets and channels answer DECERR and change nothing
+  bench.access(true, kWindowNco + 0x00C, 0xFFFFFFFFu, kRespDecerr);
+  bench.access(false, kWindowNco + 0x01C, 0, kRespDecerr);
+  bench.access(true, kWindowNco + kChannels * kStride, 0x1u, kRespDecerr);
+  bench.access(false, kWindowNco + 0xFFC, 0, kRespDecerr);
+  bench.expect_read(0, kOffsetFreq, freq[0]);
+  bench.report_progress("unmapped accesses");
+
+  // Load, then random traffic with loads at random cycles
+  bench.idle(3);
+  bench.force_load = true;
+  bench.idle(1);
+  bench.load_chance = 1.0 / 300;
+  bench.idle(4000);
+  bench.report_progress("random traffic");
+
+  // Loads in consecutive and alternate cycles
+  for (int gap : {1, 1, 2, 3, 5, 6, 7}) {
+    bench.force_load = true;
+    bench.idle(gap);
+  }
+  bench.idle(20);
+  bench.report_progress("close loads");
+
+  // Small samples make most outputs exact, which pins the rounding
+  bench.amplitude = 40;
+  bench.idle(3000);
+  bench.amplitude = 4095;
+  bench.report_progress("small samples");
+
+  // Frequency and feedline changes without a load, then a load
+  bench.load_chance = 0.0;
+  bench.write(3, kOffsetFreq, 0x01234567u);
+  bench.write(8, kOffsetCtrl, 1u);
+  bench.write(9, kOffsetPhase, 0x40000000u);
+  bench.idle(50);
+  bench.force_load = true;
+  bench.idle(500);
+  bench.report_progress("reprogramming");
+
+  // Reset in mid-traffic, then reprogram and run again
+  bench.load_chance = 1.0 / 200;
+  bench.reset(3);
+  bench.expect_read(0, kOffsetFreq, 0);
+  bench.load_chance = 0.0;
+  for (int channel = 0; channel < kChannels; ++channel) {
+    bench.write(channel, kOffsetFreq, random_word(rng));
+    bench.write(channel, kOffsetPhase, random_word(rng));
+    bench.write(channel, kOffsetCtrl, channel & 1u);
+  }
+  bench.idle(3);
+  bench.force_load = true;
+  bench.load_chance = 1.0 / 250;
+  bench.idle(3000);
+  bench.report_progress("reset in traffic");
+
+  // Full-scale samples and no invalid cycles
+  bench.invalid_chance = 0.0;
+  bench.taint_chance = 0.0;
+  bench.idle(1000);
+  bench.report_progress("full scale");
+
+  bench.idle(10);
+  if (bench.checked_values < 100000 || bench.exact_values < 10000 || bench.loads < 20) {
+    bench.fail("too few checks: " + std::to_string(bench.checked_values) + " values, " +
+               std::to_string(bench.exact_values) + " exact, " + std::to_string(bench.loads) +
+               " loads");
+  }
+  if (bench.errors != 0) {
+    std::printf("FAIL nco_mixer: %ld errors\n", bench.errors);
+    return 1;
+  }
+  std::printf("PASS nco_mixer: %ld values checked (%ld exact), %ld loads, %llu cycles\n",
+              bench.checked_values, bench.exact_values, bench.loads,
+              static_cast<unsigned long long>(bench.cycle()));
+  return 0;
+}

@@ -1,0 +1,40 @@
+# NCO and mixer bank tests
+
+NCO_TB := dv/unit/nco
+NCO_RTL := +incdir+rtl/include rtl/pkg/krk_pkg.sv \
+  $(addprefix rtl/readout/,krk_sincos_table.sv krk_sincos.sv krk_nco_channel.sv \
+  krk_mixer.sv krk_nco_mixer.sv)
+NCO_CPP_FLAGS := --cc --exe --build -j 4 --assert -Wall $(VLT) \
+  --x-assign unique --x-initial unique
+NCO_SEED := $(or $(SEED),5)
+
+# Build a C++ harness: top module, harness source, test name
+define nco_harness
+$(BUILD)/tests/$(3)/obj/V$(1): $(KRK_SOURCES) $(VLT) $(MAKEFILE_LIST) \
+    $(NCO_TB)/$(2) $(NCO_TB)/tb_bits.h
+	@mkdir -p $(BUILD)/tests/$(3)
+	@echo "build $(3)"
+	+@$(VERILATOR) $(NCO_CPP_FLAGS) --top-module $(1) -Mdir $(BUILD)/tests/$(3)/obj \
+	  $(NCO_RTL) $(NCO_TB)/$(2) > $(BUILD)/tests/$(3)/build.log 2>&1 || \
+	  { grep -E '^%(Error|Warning)' $(BUILD)/tests/$(3)/build.log | head -n 10; \
+	    echo "FAIL $(3): build failed (log in $(BUILD)/tests/$(3)/build.log)"; exit 1; }
+endef
+
+$(eval $(call nco_harness,krk_nco_mixer,tb_nco_mixer.cpp,nco_mixer))
+$(eval $(call nco_harness,krk_nco_channel,tb_nco_channel.cpp,nco_sfdr))
+
+NCO_MIXER_BIN := $(BUILD)/tests/nco_mixer/obj/Vkrk_nco_mixer
+NCO_CHANNEL_BIN := $(BUILD)/tests/nco_sfdr/obj/Vkrk_nco_channel
+
+$(eval $(call krk_cmd_test,nco_mixer,$(NCO_MIXER_BIN),\
+  $(NCO_MIXER_BIN) +verilator+seed+$(NCO_SEED) +verilator+rand+reset+2))
+
+$(eval $(call krk_cmd_test,nco_sfdr,$(NCO_CHANNEL_BIN),\
+  $(PYTHON) $(NCO_TB)/sfdr.py --sim $(NCO_CHANNEL_BIN) --out $(BUILD)/tests/nco_sfdr/capture \
+  --set quick +verilator+seed+$(NCO_SEED) +verilator+rand+reset+2))
+
+# Measure every frequency of the full set and print each figure
+.PHONY: sfdr
+sfdr: $(NCO_CHANNEL_BIN)
+	$(PYTHON) $(NCO_TB)/sfdr.py --sim $(NCO_CHANNEL_BIN) --out $(BUILD)/sfdr --set full \
+	  +verilator+seed+$(NCO_SEED) +verilator+rand+reset+2
