@@ -5,3 +5,24 @@ rtl/common/krk_reset_sync.sv
 rtl/common/krk_fifo.sv
 rtl/common/krk_ram_sp.sv
 rtl/common/krk_ram_1r1w.sv
+rtl/host/krk_host_pkg.sv
+rtl/control/krk_event_queue_pkg.sv
+rtl/control/krk_seq_pkg.sv
+rtl/control/krk_timebase.sv
+rtl/control/krk_event_queue.sv
+rtl/control/krk_seq_fetch.sv
+rtl/control/krk_seq_alu.sv
+rtl/control/krk_seq_timeline.sv
+rtl/control/krk_seq_control.sv
+rtl/control/krk_seq_regs.sv
+rtl/control/krk_sequencer.sv
+rtl/control/krk_barrier.sv
+rtl/control/krk_wait_unit.sv
+rtl/control/krk_parity_unit.sv
+rtl/control/krk_router_regs.sv
+rtl/control/krk_router.sv
+rtl/host/krk_global_regs.sv
+rtl/host/krk_error_collector.sv
+rtl/host/krk_host.sv
+rtl/top/krk_control.sv
+rtl/top/krk_qrs_drive_top.sv

@@ -5,3 +5,38 @@ rtl/common/krk_reset_sync.sv
 rtl/common/krk_fifo.sv
 rtl/common/krk_ram_sp.sv
 rtl/common/krk_ram_1r1w.sv
+rtl/host/krk_host_pkg.sv
+rtl/control/krk_event_queue_pkg.sv
+rtl/control/krk_seq_pkg.sv
+rtl/readout/krk_integrator_pkg.sv
+rtl/readout/krk_discriminator_pkg.sv
+rtl/control/krk_timebase.sv
+rtl/control/krk_event_queue.sv
+rtl/control/krk_seq_fetch.sv
+rtl/control/krk_seq_alu.sv
+rtl/control/krk_seq_timeline.sv
+rtl/control/krk_seq_control.sv
+rtl/control/krk_seq_regs.sv
+rtl/control/krk_sequencer.sv
+rtl/control/krk_barrier.sv
+rtl/control/krk_wait_unit.sv
+rtl/control/krk_parity_unit.sv
+rtl/control/krk_router_regs.sv
+rtl/control/krk_router.sv
+rtl/host/krk_global_regs.sv
+rtl/host/krk_error_collector.sv
+rtl/host/krk_host.sv
+rtl/readout/krk_ingress.sv
+rtl/readout/krk_sincos_table.sv
+rtl/readout/krk_sincos.sv
+rtl/readout/krk_nco_channel.sv
+rtl/readout/krk_mixer.sv
+rtl/readout/krk_nco_mixer.sv
+rtl/readout/krk_integrator_weights.sv
+rtl/readout/krk_integrator_context.sv
+rtl/readout/krk_integrator.sv
+rtl/readout/krk_discriminator.sv
+rtl/readout/krk_readout_regs.sv
+rtl/top/krk_control.sv
+rtl/top/krk_readout.sv
+rtl/top/krk_qrs_top.sv

@@ -74,9 +74,7 @@ module krk_host
           in_window(addr, int'(WIN_SEQUENCER) + s * SEQUENCER_STRIDE, SEQUENCER_STRIDE);
       hit[TGT_IMEM+s] = in_window(addr, int'(WIN_IMEM) + s * IMEM_STRIDE, IMEM_STRIDE);
     end
-    for (int c = 0; c < N_CHANNELS; c++) begin
-      hit[TGT_WEIGHTS+c] = in_window(addr, int'(WIN_WEIGHTS) + c * WEIGHTS_STRIDE, WEIGHTS_STRIDE);
-    end
+    hit[TGT_WEIGHTS] = in_window(addr, int'(WIN_WEIGHTS), N_CHANNELS * WEIGHTS_STRIDE);
     hit[TGT_CAPTURE_DATA] = in_window(addr, int'(WIN_CAPTURE_DATA), CAPTURE_DATA_SIZE);
     return hit;
   endfunction

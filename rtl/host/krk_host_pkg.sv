@@ -16,7 +16,7 @@ package krk_host_pkg;
   localparam int TGT_SEQUENCER = TGT_CAPTURE + 1;
   localparam int TGT_IMEM = TGT_SEQUENCER + N_SEQUENCERS;
   localparam int TGT_WEIGHTS = TGT_IMEM + N_SEQUENCERS;
-  localparam int TGT_CAPTURE_DATA = TGT_WEIGHTS + N_CHANNELS;
+  localparam int TGT_CAPTURE_DATA = TGT_WEIGHTS + 1;
   localparam int N_TARGETS = TGT_CAPTURE_DATA + 1;
 
   typedef logic [N_TARGETS-1:0] target_mask_t;
@@ -47,9 +47,7 @@ package krk_host_pkg;
     end
     mask[TGT_NCO] = 1'b1;
     mask[TGT_READOUT] = 1'b1;
-    for (int c = 0; c < N_CHANNELS; c++) begin
-      mask[TGT_WEIGHTS+c] = 1'b1;
-    end
+    mask[TGT_WEIGHTS] = 1'b1;
     return mask;
   endfunction
 

@@ -159,7 +159,7 @@ module tb_krk_host;
       return TGT_IMEM + (a - 'h100000) / 'h8000;
     end
     if (a >= 'h200000 && a < 'h200000 + 'h1000 * N_CHANNELS) begin
-      return TGT_WEIGHTS + (a - 'h200000) / 'h1000;
+      return TGT_WEIGHTS;
     end
     if (a >= 'h300000 && a < 'h308000) return TGT_CAPTURE_DATA;
     return TargetNone;

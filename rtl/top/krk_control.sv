@@ -1,0 +1,439 @@
+// Control subsystem
+
+`include "krk_assert.svh"
+
+module krk_control
+  import krk_pkg::*;
+  import krk_host_pkg::*;
+  import krk_event_queue_pkg::*;
+#(
+    parameter bit FULL_BUILD = 1'b1,
+    localparam int N_READOUT_ERRORS = N_CHANNELS + N_FEEDLINES
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic sync_i,
+
+    // AXI4-Lite slave
+    input  logic                  s_axil_awvalid_i,
+    output logic                  s_axil_awready_o,
+    input  logic [REG_ADDR_W-1:0] s_axil_awaddr_i,
+    input  logic                  s_axil_wvalid_i,
+    output logic                  s_axil_wready_o,
+    input  logic [REG_DATA_W-1:0] s_axil_wdata_i,
+    input  logic [           3:0] s_axil_wstrb_i,
+    output logic                  s_axil_bvalid_o,
+    input  logic                  s_axil_bready_i,
+    output logic [           1:0] s_axil_bresp_o,
+    input  logic                  s_axil_arvalid_i,
+    output logic                  s_axil_arready_o,
+    input  logic [REG_ADDR_W-1:0] s_axil_araddr_i,
+    output logic                  s_axil_rvalid_o,
+    input  logic                  s_axil_rready_i,
+    output logic [REG_DATA_W-1:0] s_axil_rdata_o,
+    output logic [           1:0] s_axil_rresp_o,
+
+    // Pulse triggers
+    output trigger_t [N_SEQUENCERS-1:0] trigger_o,
+    output logic                        irq_o,
+
+    // Readout subsystem, unused in the drive-only build
+    output time_info_t                          time_o,
+    output acq_event_t   [      N_CHANNELS-1:0] acq_event_o,
+    input  logic         [      N_CHANNELS-1:0] acq_ready_i,
+    input  result_t      [      N_CHANNELS-1:0] local_result_i,
+    input  error_event_t [N_READOUT_ERRORS-1:0] readout_error_i,
+    output reg_req_t     [     N_FEEDLINES-1:0] ingress_req_o,
+    input  reg_rsp_t     [     N_FEEDLINES-1:0] ingress_rsp_i,
+    output reg_req_t                            nco_req_o,
+    input  reg_rsp_t                            nco_rsp_i,
+    output reg_req_t                            readout_req_o,
+    input  reg_rsp_t                            readout_rsp_i,
+    output reg_req_t                            weight_req_o,
+    input  reg_rsp_t                            weight_rsp_i
+);
+
+  localparam target_mask_t TargetPresent = FULL_BUILD ? control_targets() | readout_targets() :
+                                                        control_targets();
+
+  // Error sources in collector order
+  localparam int ErrSequencer = 0;
+  localparam int ErrTriggerQueue = ErrSequencer + N_SEQUENCERS;
+  localparam int ErrTimebase = ErrTriggerQueue + N_SEQUENCERS;
+  localparam int ErrBarrier = ErrTimebase + 1;
+  localparam int ErrAcquireQueue = ErrBarrier + 1;
+  localparam int ErrReadout = ErrAcquireQueue + N_SEQUENCERS;
+  localparam int NumErrorSources = FULL_BUILD ? ErrReadout + N_READOUT_ERRORS : ErrAcquireQueue;
+  localparam int DropWidth = $clog2(NumErrorSources + 1);
+  localparam int CountW = QUEUE_PTR_W + 1;
+
+  time_info_t time_info;
+  deadline_t time_next;
+  error_event_t timebase_error;
+  logic timebase_irq;
+
+  reg_req_t [N_TARGETS-1:0] reg_req;
+  reg_rsp_t [N_TARGETS-1:0] reg_rsp;
+
+  logic [N_SEQUENCERS-1:0] start;
+  logic [N_SEQUENCERS-1:0] seq_done;
+  logic [N_SEQUENCERS-1:0] seq_halt;
+  logic [N_SEQUENCERS-1:0] soft_reset;
+  logic [N_SEQUENCERS-1:0] late_fire;
+  error_event_t [N_SEQUENCERS-1:0] seq_error;
+  error_event_t [N_SEQUENCERS-1:0] trigger_queue_error;
+  error_event_t [N_SEQUENCERS-1:0] acquire_queue_error;
+  error_event_t barrier_error;
+  error_event_t [NumErrorSources-1:0] error_events;
+
+  arm_req_t arm[N_SEQUENCERS];
+  parity_arm_t parity_arm[N_SEQUENCERS];
+  logic [N_SEQUENCERS-1:0] release_valid;
+  logic [SLOT_W-1:0] release_slot[N_SEQUENCERS];
+  slot_status_t slot_status[N_SEQUENCERS][N_REQ_SLOTS];
+  logic [N_PARITY-1:0] parity_enable;
+  logic [SEQ_W-1:0] parity_owner[N_PARITY];
+  logic [N_PARITY-1:0][SEQ_W:0] parity_binding;
+  barrier_req_t barrier_req[N_SEQUENCERS];
+  barrier_rsp_t barrier_rsp[N_SEQUENCERS];
+  result_t router_local[N_CHANNELS];
+  result_t router_remote[N_CHANNELS];
+
+  logic record_valid;
+  error_record_t record;
+  logic [DropWidth-1:0] record_drop;
+  logic [N_IRQ_CAUSES-1:0] collector_irq;
+  logic [N_IRQ_CAUSES-1:0] irq_set;
+
+  // Outputs of the record path and link export, which are later work
+  result_t unused_router_local[N_CHANNELS];
+  result_t unused_router_remote[N_CHANNELS];
+  logic [N_CHANNELS-1:0] unused_remote_record_enable;
+
+  // Timebase
+  krk_timebase u_timebase (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .sync_i          (sync_i),
+      .reg_req_i       (reg_req[TGT_TIMEBASE]),
+      .reg_rsp_o       (reg_rsp[TGT_TIMEBASE]),
+      .time_o          (time_info),
+      .time_next_o     (time_next),
+      .error_o         (timebase_error),
+      .irq_sync_alarm_o(timebase_irq)
+  );
+
+  // Host interface and global registers
+  krk_host #(
+      .FULL_BUILD    (FULL_BUILD),
+      .TARGET_PRESENT(TargetPresent),
+      .DROP_COUNT_W  (DropWidth)
+  ) u_host (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_o),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_bvalid_o (s_axil_bvalid_o),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_rvalid_o (s_axil_rvalid_o),
+      .s_axil_rready_i (s_axil_rready_i),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .reg_req_o       (reg_req),
+      .reg_rsp_i       (reg_rsp),
+      .now_i           (time_info.now),
+      .irq_set_i       (irq_set),
+      .seq_done_i      (seq_done),
+      .seq_halt_i      (seq_halt),
+      .record_valid_i  (record_valid),
+      .record_i        (record),
+      .record_drop_i   (record_drop),
+      .start_o         (start),
+      .irq_o           (irq_o)
+  );
+
+  assign irq_set = collector_irq | (N_IRQ_CAUSES'(timebase_irq) << IRQ_SYNC_ALARM);
+
+  // Sequencers and their queues
+  for (genvar s = 0; s < N_SEQUENCERS; s++) begin : g_seq
+    logic tq_push_valid;
+    logic tq_push_ready;
+    event_t tq_push;
+    cancel_t tq_cancel;
+    logic tq_flush;
+    logic [CountW-1:0] tq_count;
+    logic tq_head_valid;
+    deadline_t tq_head_deadline;
+    phase_t tq_head_phase;
+    logic [DATA_W-1:0] tq_late_count;
+    logic [DATA_W-1:0] tq_cancel_miss;
+    logic tq_late_clear;
+    logic tq_cancel_miss_clear;
+    logic aq_push_valid;
+    logic aq_push_ready;
+    event_t aq_push;
+    cancel_t aq_cancel;
+    logic aq_flush;
+    logic [CountW-1:0] aq_count;
+    logic aq_head_valid;
+    deadline_t aq_head_deadline;
+    phase_t aq_head_phase;
+    logic [DATA_W-1:0] aq_late_count;
+    logic [DATA_W-1:0] aq_cancel_miss;
+    logic aq_late_clear;
+    logic aq_cancel_miss_clear;
+    acq_event_t unused_trigger_acq;
+
+    krk_sequencer #(
+        .SEQ       (s),
+        .FULL_BUILD(FULL_BUILD)
+    ) u_sequencer (
+        .clk_i                 (clk_i),
+        .rst_ni                (rst_ni),
+        .time_i                (time_info),
+        .start_i               (start[s]),
+        .reg_req_i             (reg_req[TGT_SEQUENCER+s]),
+        .reg_rsp_o             (reg_rsp[TGT_SEQUENCER+s]),
+        .imem_req_i            (reg_req[TGT_IMEM+s]),
+        .imem_rsp_o            (reg_rsp[TGT_IMEM+s]),
+        .soft_reset_o          (soft_reset[s]),
+        .late_fire_o           (late_fire[s]),
+        .tq_push_valid_o       (tq_push_valid),
+        .tq_push_ready_i       (tq_push_ready),
+        .tq_push_o             (tq_push),
+        .tq_cancel_o           (tq_cancel),
+        .tq_flush_o            (tq_flush),
+        .tq_count_i            (tq_count),
+        .tq_head_valid_i       (tq_head_valid),
+        .tq_head_deadline_i    (tq_head_deadline),
+        .tq_head_phase_i       (tq_head_phase),
+        .tq_late_count_i       (tq_late_count),
+        .tq_cancel_miss_i      (tq_cancel_miss),
+        .tq_late_clear_o       (tq_late_clear),
+        .tq_cancel_miss_clear_o(tq_cancel_miss_clear),
+        .aq_push_valid_o       (aq_push_valid),
+        .aq_push_ready_i       (aq_push_ready),
+        .aq_push_o             (aq_push),
+        .aq_cancel_o           (aq_cancel),
+        .aq_flush_o            (aq_flush),
+        .aq_count_i            (aq_count),
+        .aq_head_valid_i       (aq_head_valid),
+        .aq_head_deadline_i    (aq_head_deadline),
+        .aq_head_phase_i       (aq_head_phase),
+        .aq_late_count_i       (aq_late_count),
+        .aq_cancel_miss_i      (aq_cancel_miss),
+        .aq_late_clear_o       (aq_late_clear),
+        .aq_cancel_miss_clear_o(aq_cancel_miss_clear),
+        .arm_o                 (arm[s]),
+        .parity_arm_o          (parity_arm[s]),
+        .release_valid_o       (release_valid[s]),
+        .release_slot_o        (release_slot[s]),
+        .slot_status_i         (slot_status[s]),
+        .parity_owner_i        (parity_binding),
+        .barrier_req_o         (barrier_req[s]),
+        .barrier_rsp_i         (barrier_rsp[s]),
+        .error_o               (seq_error[s]),
+        .done_o                (seq_done[s]),
+        .halt_o                (seq_halt[s])
+    );
+
+    krk_event_queue #(
+        .KIND(QUEUE_TRIGGER),
+        .SEQ (s)
+    ) u_trigger_queue (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .time_next_i        (time_next),
+        .late_fire_i        (late_fire[s]),
+        .flush_i            (tq_flush),
+        .push_valid_i       (tq_push_valid),
+        .push_ready_o       (tq_push_ready),
+        .push_event_i       (tq_push),
+        .cancel_i           (tq_cancel),
+        .trigger_o          (trigger_o[s]),
+        .acq_event_o        (unused_trigger_acq),
+        .acq_ready_i        (1'b0),
+        .error_o            (trigger_queue_error[s]),
+        .occupancy_o        (tq_count),
+        .head_valid_o       (tq_head_valid),
+        .head_deadline_o    (tq_head_deadline),
+        .head_phase_o       (tq_head_phase),
+        .late_count_clear_i (tq_late_clear),
+        .late_count_o       (tq_late_count),
+        .cancel_miss_clear_i(tq_cancel_miss_clear),
+        .cancel_miss_count_o(tq_cancel_miss)
+    );
+
+    if (FULL_BUILD) begin : g_acquire
+      trigger_t unused_acquire_trigger;
+
+      krk_event_queue #(
+          .KIND(QUEUE_ACQUIRE),
+          .SEQ (s)
+      ) u_acquire_queue (
+          .clk_i              (clk_i),
+          .rst_ni             (rst_ni),
+          .time_next_i        (time_next),
+          .late_fire_i        (late_fire[s]),
+          .flush_i            (aq_flush),
+          .push_valid_i       (aq_push_valid),
+          .push_ready_o       (aq_push_ready),
+          .push_event_i       (aq_push),
+          .cancel_i           (aq_cancel),
+          .trigger_o          (unused_acquire_trigger),
+          .acq_event_o        (acq_event_o[s]),
+          .acq_ready_i        (acq_ready_i[s]),
+          .error_o            (acquire_queue_error[s]),
+          .occupancy_o        (aq_count),
+          .head_valid_o       (aq_head_valid),
+          .head_deadline_o    (aq_head_deadline),
+          .head_phase_o       (aq_head_phase),
+          .late_count_clear_i (aq_late_clear),
+          .late_count_o       (aq_late_count),
+          .cancel_miss_clear_i(aq_cancel_miss_clear),
+          .cancel_miss_count_o(aq_cancel_miss)
+      );
+    end else begin : g_no_acquire
+      // The sequencer halts on ACQUIRE here, so nothing is ever pushed
+      logic unused_acquire;
+
+      assign aq_push_ready = 1'b0;
+      assign aq_count = '0;
+      assign aq_head_valid = 1'b0;
+      assign aq_head_deadline = '0;
+      assign aq_head_phase = '0;
+      assign aq_late_count = '0;
+      assign aq_cancel_miss = '0;
+      assign acq_event_o[s] = '0;
+      assign acquire_queue_error[s] = '0;
+      assign unused_acquire = ^{aq_push_valid, aq_push, aq_cancel, aq_flush, aq_late_clear,
+                                aq_cancel_miss_clear, acq_ready_i[s]};
+
+      `KRK_ASSERT(no_acquire_push, !aq_push_valid, clk_i, rst_ni)
+    end
+  end
+
+  // Parity owner binding as the sequencers see it
+  for (genvar u = 0; u < N_PARITY; u++) begin : g_parity_binding
+    assign parity_binding[u] = {parity_enable[u], parity_owner[u]};
+  end
+
+  // Local results, never valid in the drive-only build
+  for (genvar c = 0; c < N_CHANNELS; c++) begin : g_router_inputs
+    assign router_local[c]  = FULL_BUILD ? local_result_i[c] : '0;
+    assign router_remote[c] = '0;
+  end
+
+  krk_router u_router (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .time_i                (time_info),
+      .local_i               (router_local),
+      .remote_i              (router_remote),
+      .link_gap_i            (1'b0),
+      .arm_i                 (arm),
+      .parity_arm_i          (parity_arm),
+      .release_valid_i       (release_valid),
+      .release_slot_i        (release_slot),
+      .soft_reset_i          (soft_reset),
+      .slot_status_o         (slot_status),
+      .parity_enable_o       (parity_enable),
+      .parity_owner_o        (parity_owner),
+      .local_o               (unused_router_local),
+      .remote_o              (unused_router_remote),
+      .remote_record_enable_o(unused_remote_record_enable),
+      .reg_req_i             (reg_req[TGT_ROUTER]),
+      .reg_rsp_o             (reg_rsp[TGT_ROUTER])
+  );
+
+  krk_barrier u_barrier (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .time_i (time_info),
+      .req_i  (barrier_req),
+      .rsp_o  (barrier_rsp),
+      .error_o(barrier_error)
+  );
+
+  // Error collector
+  assign error_events[ErrTimebase] = timebase_error;
+  assign error_events[ErrBarrier] = barrier_error;
+  assign error_events[ErrSequencer+:N_SEQUENCERS] = seq_error;
+  assign error_events[ErrTriggerQueue+:N_SEQUENCERS] = trigger_queue_error;
+
+  if (FULL_BUILD) begin : g_readout_errors
+    assign error_events[ErrAcquireQueue+:N_SEQUENCERS] = acquire_queue_error;
+    assign error_events[ErrReadout+:N_READOUT_ERRORS]  = readout_error_i;
+  end else begin : g_no_readout
+    logic unused_readout;
+
+    assign unused_readout = ^{
+      acquire_queue_error,
+      readout_error_i,
+      local_result_i,
+      ingress_rsp_i,
+      nco_rsp_i,
+      readout_rsp_i,
+      weight_rsp_i
+    };
+  end
+
+  krk_error_collector #(
+      .N_SOURCES(NumErrorSources),
+      .DEPTH    (8)
+  ) u_error_collector (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .now_i         (time_info.now),
+      .event_i       (error_events),
+      .record_valid_o(record_valid),
+      .record_ready_i(1'b1),
+      .record_o      (record),
+      .drop_o        (record_drop),
+      .irq_set_o     (collector_irq)
+  );
+
+  // Register windows of the readout subsystem
+  assign ingress_req_o = reg_req[TGT_INGRESS+:N_FEEDLINES];
+  assign nco_req_o = reg_req[TGT_NCO];
+  assign readout_req_o = reg_req[TGT_READOUT];
+  assign weight_req_o = reg_req[TGT_WEIGHTS];
+
+  always_comb begin
+    reg_rsp[TGT_INGRESS+:N_FEEDLINES] = FULL_BUILD ? ingress_rsp_i : '0;
+    reg_rsp[TGT_NCO] = FULL_BUILD ? nco_rsp_i : '0;
+    reg_rsp[TGT_READOUT] = FULL_BUILD ? readout_rsp_i : '0;
+    reg_rsp[TGT_WEIGHTS] = FULL_BUILD ? weight_rsp_i : '0;
+    reg_rsp[TGT_LINK] = '0;
+    reg_rsp[TGT_DMA] = '0;
+    reg_rsp[TGT_CAPTURE] = '0;
+    reg_rsp[TGT_CAPTURE_DATA] = '0;
+  end
+
+  // Requests to the windows of later units go nowhere
+  logic unused_later_requests;
+
+  assign unused_later_requests = ^{
+    reg_req[TGT_LINK], reg_req[TGT_DMA], reg_req[TGT_CAPTURE], reg_req[TGT_CAPTURE_DATA]
+  };
+
+  assign time_o = time_info;
+
+  // Absent windows never see a request
+  `KRK_ASSERT(
+      no_request_to_later_units,
+      !reg_req[TGT_LINK].valid && !reg_req[TGT_DMA].valid && !reg_req[TGT_CAPTURE].valid && !reg_req[TGT_CAPTURE_DATA].valid,
+      clk_i, rst_ni)
+  `KRK_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,130 @@
+// Readout subsystem
+
+`include "krk_assert.svh"
+
+module krk_readout
+  import krk_pkg::*;
+  import krk_integrator_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input adc_word_t  [N_FEEDLINES-1:0] adc_i,
+    input time_info_t                   time_i,
+
+    // Acquires in, results and errors out
+    input  acq_event_t   [ N_CHANNELS-1:0] acq_event_i,
+    output logic         [ N_CHANNELS-1:0] acq_ready_o,
+    output result_t      [ N_CHANNELS-1:0] result_o,
+    output error_event_t [N_FEEDLINES-1:0] ingress_error_o,
+    output error_event_t [ N_CHANNELS-1:0] integrator_error_o,
+
+    // Register windows
+    input  reg_req_t [N_FEEDLINES-1:0] ingress_req_i,
+    output reg_rsp_t [N_FEEDLINES-1:0] ingress_rsp_o,
+    input  reg_req_t                   nco_req_i,
+    output reg_rsp_t                   nco_rsp_o,
+    input  reg_req_t                   readout_req_i,
+    output reg_rsp_t                   readout_rsp_o,
+    input  reg_req_t                   weight_req_i,
+    output reg_rsp_t                   weight_rsp_o
+);
+
+  ingress_word_t [N_FEEDLINES-1:0] ingress_word;
+  cplx_sample_t [N_CHANNELS-1:0] sample;
+  reg_req_t [N_CHANNELS-1:0] channel_weight_req;
+  reg_rsp_t [N_CHANNELS-1:0] channel_weight_rsp;
+  disc_params_t [N_CHANNELS-1:0] params;
+  logic [N_CHANNELS-1:0][N_CONTEXTS-1:0] context_busy;
+  logic [N_CHANNELS-1:0][ORDER_COUNT_W-1:0] order_count;
+  logic [N_CHANNELS-1:0] refused;
+  logic [N_CHANNELS-1:0] delivered;
+
+  // The error records raise the INGRESS cause, so the ingress pulses are spare
+  logic [N_FEEDLINES-1:0] unused_ingress_irq;
+
+  // Ingress per feedline
+  for (genvar f = 0; f < N_FEEDLINES; f++) begin : g_feedline
+    krk_ingress #(
+        .FEEDLINE(f)
+    ) u_ingress (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .adc_i    (adc_i[f]),
+        .ingress_o(ingress_word[f]),
+        .reg_req_i(ingress_req_i[f]),
+        .reg_rsp_o(ingress_rsp_o[f]),
+        .error_o  (ingress_error_o[f]),
+        .irq_o    (unused_ingress_irq[f])
+    );
+  end
+
+  // NCO and mixer bank
+  krk_nco_mixer u_nco_mixer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ingress_i  (ingress_word),
+      .time_info_i(time_i),
+      .reg_req_i  (nco_req_i),
+      .reg_rsp_o  (nco_rsp_o),
+      .sample_o   (sample)
+  );
+
+  // Integrator and discriminator per channel
+  for (genvar c = 0; c < N_CHANNELS; c++) begin : g_channel
+    window_result_t window;
+
+    krk_integrator #(
+        .CHANNEL(c)
+    ) u_integrator (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .time_i        (time_i),
+        .sample_i      (sample[c]),
+        .acq_i         (acq_event_i[c]),
+        .acq_ready_o   (acq_ready_o[c]),
+        .weight_req_i  (channel_weight_req[c]),
+        .weight_rsp_o  (channel_weight_rsp[c]),
+        .result_o      (window),
+        .error_o       (integrator_error_o[c]),
+        .context_busy_o(context_busy[c]),
+        .order_count_o (order_count[c])
+    );
+
+    krk_discriminator u_discriminator (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .params_i(params[c]),
+        .window_i(window),
+        .result_o(result_o[c])
+    );
+
+    assign refused[c]   = integrator_error_o[c].valid;
+    assign delivered[c] = result_o[c].valid;
+  end
+
+  // Readout registers and weight access
+  krk_readout_regs u_readout_regs (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .reg_req_i           (readout_req_i),
+      .reg_rsp_o           (readout_rsp_o),
+      .weight_req_i        (weight_req_i),
+      .weight_rsp_o        (weight_rsp_o),
+      .channel_weight_req_o(channel_weight_req),
+      .channel_weight_rsp_i(channel_weight_rsp),
+      .params_o            (params),
+      .context_busy_i      (context_busy),
+      .order_count_i       (order_count),
+      .refused_i           (refused),
+      .result_i            (delivered)
+  );
+
+  // Every result carries a channel tag of its own channel
+  for (genvar c = 0; c < N_CHANNELS; c++) begin : g_checks
+    `KRK_ASSERT(result_on_own_channel,
+                result_o[c].valid |-> result_o[c].tag[TAG_W-1-:CHANNEL_W] == CHANNEL_W'(c), clk_i,
+                rst_ni)
+  end
+
+endmodule
