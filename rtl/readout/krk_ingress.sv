@@ -147,8 +147,10 @@ module krk_ingress
     end
   end
 
-  // Hold the classified cycle
+  // Hold the classified cycle. The invalid flag is kept apart from valid, so
+  // that the reset state of this stage never counts as an invalid cycle.
   logic valid_q;
+  logic invalid_q;
   logic [N_LANES-1:0] taint_q;
   logic [N_LANES-1:0] overrange_q;
   logic [N_LANES-1:0] fullscale_q;
@@ -160,6 +162,7 @@ module krk_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
+      invalid_q <= 1'b0;
       taint_q <= '0;
       overrange_q <= '0;
       fullscale_q <= '0;
@@ -167,6 +170,7 @@ module krk_ingress
       lane_count_q <= '0;
     end else begin
       valid_q <= adc_i.valid;
+      invalid_q <= !adc_i.valid;
       taint_q <= taint;
       overrange_q <= adc_i.valid ? adc_i.overrange : '0;
       fullscale_q <= adc_i.valid ? fullscale : '0;
@@ -263,7 +267,7 @@ module krk_ingress
     increment[COUNTER_OVERRANGE] = LaneCountWidth'($countones(overrange_q));
     increment[COUNTER_FULLSCALE] = LaneCountWidth'($countones(fullscale_q));
     increment[COUNTER_FROZEN] = LaneCountWidth'($countones(freeze_event_q));
-    increment[COUNTER_INVALID] = LaneCountWidth'(!valid_q);
+    increment[COUNTER_INVALID] = LaneCountWidth'(invalid_q);
     clear[COUNTER_OVERRANGE] = request_write && offset == OffsetOverrangeCount;
     clear[COUNTER_FULLSCALE] = request_write && offset == OffsetFullscaleCount;
     clear[COUNTER_FROZEN] = request_write && offset == OffsetFrozenCount;
@@ -364,7 +368,8 @@ module krk_ingress
   `KRK_ASSERT(ack_two_cycles_after_request, reg_req_i.valid |-> ##2 reg_rsp_o.ack, clk_i, rst_ni)
   `KRK_ASSERT(ack_only_for_request, reg_rsp_o.ack |-> $past(reg_req_i.valid, 2), clk_i, rst_ni)
   `KRK_ASSERT(error_raises_irq, error_o.valid == irq_o, clk_i, rst_ni)
-  `KRK_ASSERT(valid_after_two, ingress_o.valid == $past(adc_i.valid, 2), clk_i, rst_ni)
+  `KRK_ASSERT(valid_after_two, $past(rst_ni, 2) |-> ingress_o.valid == $past(adc_i.valid, 2),
+              clk_i, rst_ni)
   `KRK_ASSERT(invalid_is_clean, !ingress_o.valid |-> ingress_o.taint == '0, clk_i, rst_ni)
   `KRK_ASSERT(frozen_only_when_enabled, frozen_run_q == '0 |-> !(|freeze_event), clk_i, rst_ni)
 
