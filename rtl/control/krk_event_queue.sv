@@ -174,6 +174,7 @@ module krk_event_queue
   logic head_due;
   logic head_on_time;
   logic late_pop;
+  logic record_busy;
   logic pop;
   logic popped;
   logic out_hold;
@@ -200,9 +201,13 @@ module krk_event_queue
     assign offer_missed = 1'b0;
   end
 
+  // A late pop waits while the previous pop may still write its own record,
+  // so that the error port carries one record per cycle.
+  assign record_busy = (rearm_q.valid && !rearm_q.go) ||
+      (acq_q.valid && !acq_q.late && !acq_ready_i);
   assign head_on_time = head_due && !out_hold && !flush_i;
   assign late_pop = head.valid && head_late_q && !head_due && !(late_fire_i && out_hold) &&
-      !flush_i;
+      !record_busy && !flush_i;
   assign pop = head_on_time || late_pop;
   assign popped = pop && !cancel_hit[0];
   assign out_load = popped && (head_on_time || late_fire_i);

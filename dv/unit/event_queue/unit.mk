@@ -1,0 +1,9 @@
+# Event queue tests and proofs
+
+EVENT_QUEUE_TB := dv/unit/event_queue
+EVENT_QUEUE_FILES := $(KRK_COMMON_FILES) rtl/control/krk_event_queue_pkg.sv \
+  rtl/control/krk_event_queue.sv dv/formal/event_queue/krk_event_queue_checker.sv \
+  +incdir+$(EVENT_QUEUE_TB) $(EVENT_QUEUE_TB)/tb_krk_event_queue.sv
+
+$(eval $(call krk_sv_test,event_queue_trigger,tb_krk_event_queue,$(EVENT_QUEUE_FILES),21,-GACQUIRE=0))
+$(eval $(call krk_sv_test,event_queue_acquire,tb_krk_event_queue,$(EVENT_QUEUE_FILES),22,-GACQUIRE=1))
