@@ -57,10 +57,11 @@ ci:
 
 lint: $(addprefix lint-,$(BUILDS)) lint-format
 
+# Run slang even when Verilator fails, to see both reports
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint $(top_$*) (rtl/krk_$*.f)"
-	$(VERILATOR) $(LINT_FLAGS) --top-module $(top_$*) -f rtl/krk_$*.f
-	$(SLANG) $(SLANG_FLAGS) --top $(top_$*) -f rtl/krk_$*.f
+	@$(VERILATOR) $(LINT_FLAGS) --top-module $(top_$*) -f rtl/krk_$*.f; verilator_status=$$?; \
+	  $(SLANG) $(SLANG_FLAGS) --top $(top_$*) -f rtl/krk_$*.f && [[ $$verilator_status -eq 0 ]]
 
 lint-common:
 	@set -e; for module in $(COMMON_MODULES); do \
@@ -123,7 +124,7 @@ KRK_SIM_FLAGS := --binary --timing --assert -Wall $(VLT) \
 define krk_sv_test
 KRK_TESTS += $(1)
 
-$(BUILD)/tests/$(1)/obj/V$(2): $(KRK_SOURCES) $(VLT) $(MAKEFILE_LIST) \
+$(BUILD)/tests/$(1)/obj/V$(2): $(KRK_SOURCES) $(VLT) Makefile $(lastword $(MAKEFILE_LIST)) \
     $(wildcard $(filter-out -% +%,$(3)))
 	@mkdir -p $(BUILD)/tests/$(1)
 	@echo "build $(1)"

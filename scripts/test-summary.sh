@@ -48,6 +48,6 @@ if [[ $# -eq 0 ]]; then
   echo "  FAIL  no tests found"
   failed=1
 fi
-echo "$known_failed known issues failed"
+echo "$known_failed failed as known issues"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

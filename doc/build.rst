@@ -1,0 +1,228 @@
+Build and test flow
+===================
+
+Every check runs from the repository root through ``make``, and every output
+goes to ``build/``, which you can delete at any time. The two chips are
+described by their file lists, ``rtl/krk_full.f`` (top ``krk_qrs_top``) and
+``rtl/krk_drive.f`` (top ``krk_qrs_drive_top``). A file list holds one
+``+incdir+`` option and then one source path per line, relative to the
+repository root and in compile order, so you can append a unit's files at the
+end of the list.
+
+Make targets
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``make lint``
+     - Verilator ``--lint-only -Wall`` and slang on both builds, then a Verible
+       format check of every file under ``rtl/``
+   * - ``make test``
+     - Builds and runs every unit and top-level test, then prints one line per
+       test and closes with ``N passed, N failed``
+   * - ``make elab``
+     - Reads each build into Yosys and fails on a latch, a combinational loop,
+       an undriven signal or a net with conflicting drivers
+   * - ``make mutants``
+     - Applies every row of ``dv/mutants.tsv`` to a copy of the tree and runs
+       the row's catching test
+   * - ``make mutants-ci``
+     - The same, for the rows of the units listed in ``dv/mutant_units.txt``
+   * - ``make mutants-draw``
+     - Draws new mutant rows and appends them to ``dv/mutants.tsv``
+   * - ``make ci``
+     - Runs ``lint``, ``test``, ``elab`` and ``mutants-ci`` in that order
+   * - ``make lint-common``, ``make elab-common``
+     - Lint and elaboration of the package and the common blocks alone
+   * - ``make format``
+     - Rewrites every file under ``rtl/`` in the Verible style
+   * - ``make test-NAME``, ``make list-tests``
+     - Runs one test, or lists the test names
+   * - ``make clean``
+     - Removes ``build/``
+
+You can run every target in parallel with ``make -j4``. A check that cannot run
+is a failure. For example, ``make lint`` fails while a top module does not
+exist yet.
+
+Lint
+----
+
+Every Verilator waiver is a ``lint_off`` line in ``scripts/verilator.vlt``, and
+each one has a comment above it that gives its reason. Do not put
+``verilator lint_off`` comments in the RTL. Slang warnings are errors, and
+``make lint`` also enables slang's checks for inferred latches, variables that
+are never assigned and undriven output ports. If the format check fails, run
+``make format`` and review the change before you commit it.
+
+Elaboration
+-----------
+
+``scripts/elab.sh`` reads a build with ``read_slang -D SYNTHESIS``, so the
+concurrent assertions are left out as in synthesis. After ``proc`` it
+rejects any latch cell, and after ``flatten`` it runs ``check -assert``, which
+rejects combinational loops, conflicting drivers and used wires without a
+driver. The reader ties a variable that is never assigned to x, so the script
+also rejects any signal tied to an x constant. Note that an incomplete
+assignment in ``always_comb`` shows up as a logic loop, with the source line,
+rather than as a latch. The Yosys log of each build is in
+``build/elab/BUILD/yosys.log``.
+
+Assertions
+----------
+
+Every module includes ``krk_assert.svh`` and calls the macros without a
+trailing semicolon.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Use
+   * - ``KRK_ASSERT(name, prop, clk, rst_n)``
+     - Concurrent assertion, disabled while ``rst_n`` is low
+   * - ``KRK_ASSERT_KNOWN(name, sig, clk, rst_n)``
+     - ``sig`` has no X or Z bit
+   * - ``KRK_ASSUME(name, prop, clk, rst_n)``
+     - Concurrent assumption, for formal runs
+   * - ``KRK_COVER(name, prop, clk, rst_n)``
+     - Cover point
+   * - ``KRK_ASSERT_INIT(name, cond)``
+     - Parameter check at elaboration, kept in synthesis
+
+A failing assertion prints its name and instance with ``$error``, which stops
+a Verilator simulation with a non-zero exit status. The concurrent macros
+expand to nothing when ``SYNTHESIS`` is defined.
+
+Memories in simulation
+----------------------
+
+``krk_ram_sp`` and ``krk_ram_1r1w`` return read data in the cycle after the
+read and in no other cycle. In simulation they return random data after a
+write, after an idle cycle and, for ``krk_ram_1r1w``, after a read of the row
+written in the same cycle, because the macros do not specify these cases. You
+must register read data that you need later. With ``+define+KRK_ASAP7_MACROS``
+the wrappers place the ASAP7 macros, whose simulation models are in
+``dv/models/``. Arrays of 4,096 bits or fewer stay in flops, and any other size
+without a tiling stops elaboration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper and size
+     - Macros
+   * - ``krk_ram_sp`` 256 x 128
+     - one ``fakeram_256x128``
+   * - ``krk_ram_sp`` 4,096 x 72
+     - four ``fakeram7_2048x39``, two deep and two wide
+   * - ``krk_ram_sp`` 2,048 x 78
+     - two ``fakeram7_2048x39``, side by side
+   * - ``krk_ram_1r1w`` 128 x 128
+     - two ``fakeregfile_128x64``, side by side
+
+Tests
+-----
+
+A simulation passes when it exits with status 0, prints a line that begins
+with ``PASS`` and prints no line that begins with ``FAIL`` or ``%Error``. Print
+``FAIL`` and a reason for every mismatch, and print progress as the test runs.
+Each test is built with ``--assert`` and ``-Wall``, and warnings are errors. It
+starts from random state (``--x-assign unique``, ``--x-initial unique`` and
+``+verilator+rand+reset+2``) with its own fixed seed. ``make test SEED=N``
+replaces every seed for one run. A test is stopped after ``TEST_TIMEOUT``
+seconds (600 by default), or ``TIMEOUT_NAME`` for the test ``NAME``, and a
+timeout is a failure. The build log, run log and result of a test are in
+``build/tests/NAME/``.
+
+To add the tests of a unit, you write ``dv/unit/UNIT/unit.mk``. The Makefile
+includes every such fragment, and ``dv/top/top.mk`` for the top-level harness,
+so you never edit the Makefile. A testbench takes one line, with the test name,
+the testbench top, the sources, the seed and optionally extra Verilator flags
+and run-time arguments:
+
+.. code-block:: make
+
+   QUEUE_FILES := $(KRK_COMMON_FILES) rtl/control/krk_event_queue.sv \
+     dv/unit/event_queue/tb_krk_event_queue.sv
+
+   $(eval $(call krk_sv_test,queue_order,tb_krk_event_queue,$(QUEUE_FILES),7))
+   $(eval $(call krk_sv_test,queue_cancel,tb_krk_event_queue,$(QUEUE_FILES),8,,+cancel))
+
+``KRK_COMMON_FILES`` holds the include directory, the package and the common
+blocks, and ``KRK_MACRO_MODELS`` holds the macro models. Add a flag such as
+``-Wno-UNUSEDSIGNAL`` only for a test that needs it. Any other program, such as
+the C++ harness, is registered with ``krk_cmd_test``, which takes the test name,
+the prerequisites that build the program and the command that runs it. The same
+pass rule applies.
+
+Known issues
+------------
+
+``dv/known_issues.txt`` lists tests that are known to fail, one per line, with
+the test name and then the reason. A listed test still runs. If it fails it is
+reported as ``KNOWN`` with its reason and does not fail ``make test``, and the
+number of known failures is printed above the closing line. If it passes it is
+reported as passing with a note to remove it from the list.
+
+Mutants
+-------
+
+``dv/mutants.tsv`` holds deliberate one-line faults, which are only ever
+applied to copies of the tree. Each row has an identifier, the file and line,
+the unit, the class (``control`` or ``data``), the old and new text of the
+line, the catching test and an optional waiver reason. The table is committed
+before any run. Later draws only add rows, and a row is removed only when it
+does not build or its line is gone.
+
+``make mutants-draw`` lists the mutable lines of ``rtl/readout``,
+``rtl/control`` and ``rtl/host``, shuffles them with ``shuf``, whose random
+source is derived from the phrase in ``scripts/mutant-seed.txt``, and takes
+half of the rows from control lines. A control line is a line inside
+``always_ff`` or ``always_comb`` that names a state, valid, ready or enable
+signal, is a case item, or is the condition of an ``if`` or ``case``. The fault
+of each line is picked from a fixed list of operators: ``==`` and ``!=``
+swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``+`` and ``-`` swapped, ``&&`` and
+``||`` swapped, ``&`` and ``|`` swapped, ``1'b0`` and ``1'b1`` swapped, a
+constant bit index plus one, and an inverted ``if`` condition. After a draw you
+fill in the catching test of each row of your unit.
+
+``make mutants`` first runs each catching test on the unchanged tree. Then it
+copies the tree to ``build/mutants/ID/`` for each row, applies the fault and
+runs ``make test-TEST`` there. Each row gets one verdict.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Meaning
+   * - ``KILLED``
+     - The test failed
+   * - ``SURVIVED``
+     - The test passed
+   * - ``NOBUILD``
+     - The mutant did not build
+   * - ``TIMEOUT``
+     - The test ran past ``MUTANT_TIMEOUT`` seconds (300 by default)
+   * - ``GONE``
+     - The old text is no longer in the file
+   * - ``NOTEST``
+     - The row names no catching test
+   * - ``BASELINE``
+     - The catching test fails without the fault
+
+Only ``KILLED``, or ``SURVIVED`` on a row with a waiver, counts as a pass. At
+most two rows may carry a waiver. A unit joins ``make mutants-ci`` when you add
+its name to ``dv/mutant_units.txt``, once its own tests pass. While that file
+lists no unit, ``make mutants-ci`` passes.
+
+Continuous integration
+----------------------
+
+CI runs ``.ci/run``. It installs any missing Debian packages and NumPy and
+SciPy with pip, checks that every tool it needs is present, and then runs
+``make ci``. Each of the four targets counts as one check, and a failing target
+does not stop the later ones. The run ends with the line ``N passed, N failed``
+over the four targets and exits with a non-zero status if any failed.
