@@ -35,7 +35,7 @@ MACRO_TILINGS := krk_ram_sp:4096:72 krk_ram_sp:256:128 krk_ram_sp:2048:78 \
   krk_ram_1r1w:128:128
 
 .PHONY: all ci lint lint-common lint-format format elab elab-common test \
-  test-results list-tests mutants mutants-ci mutants-draw clean FORCE
+  test-results list-tests formal mutants mutants-ci mutants-draw clean FORCE
 
 all: lint test elab
 
@@ -164,6 +164,11 @@ $(KRK_TESTS:%=test-%): test-%:
 
 list-tests:
 	@printf '%s\n' $(KRK_TESTS)
+
+# Formal proofs, which each fragment adds to FORMAL_TARGETS
+formal:
+	@[[ -n "$(strip $(FORMAL_TARGETS))" ]] || { echo "FAIL formal: no proofs registered"; exit 1; }
+	@$(MAKE) --no-print-directory -k $(FORMAL_TARGETS)
 
 # Mutants
 

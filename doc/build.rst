@@ -39,6 +39,8 @@ Make targets
      - Lint and elaboration of the package and the common blocks alone
    * - ``make format``
      - Rewrites every file under ``rtl/`` in the Verible style
+   * - ``make formal``
+     - Runs the proofs that the fragments add to ``FORMAL_TARGETS``
    * - ``make test-NAME``, ``make list-tests``
      - Runs one test, or lists the test names
    * - ``make clean``
@@ -101,7 +103,7 @@ Memories in simulation
 ----------------------
 
 ``krk_ram_sp`` and ``krk_ram_1r1w`` return read data in the cycle after the
-read and in no other cycle. In simulation they return random data after a
+read and in no other cycle. In Verilator they return random data after a
 write, after an idle cycle and, for ``krk_ram_1r1w``, after a read of the row
 written in the same cycle, because the macros do not specify these cases. You
 must register read data that you need later. With ``+define+KRK_ASAP7_MACROS``

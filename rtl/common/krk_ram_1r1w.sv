@@ -34,7 +34,7 @@ module krk_ram_1r1w #(
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
-`ifndef SYNTHESIS
+`ifdef VERILATOR
     localparam int RandomWords = (WIDTH + 31) / 32;
 
     function automatic logic [WIDTH-1:0] random_word();
@@ -55,17 +55,17 @@ module krk_ram_1r1w #(
 
     // Read one word
     always_ff @(posedge clk_i) begin
-`ifdef SYNTHESIS
-      if (re_i) begin
-        rdata_q <= mem_q[raddr_i];
-      end
-`else
+`ifdef VERILATOR
       // Scramble the output after an idle cycle or a read of the row being
       // written, so that logic relying on either fails in simulation.
       if (re_i && !(we_i && waddr_i == raddr_i)) begin
         rdata_q <= mem_q[raddr_i];
       end else begin
         rdata_q <= random_word();
+      end
+`else
+      if (re_i) begin
+        rdata_q <= mem_q[raddr_i];
       end
 `endif
     end

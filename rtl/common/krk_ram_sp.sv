@@ -35,7 +35,7 @@ module krk_ram_sp #(
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
-`ifndef SYNTHESIS
+`ifdef VERILATOR
     localparam int RandomWords = (WIDTH + 31) / 32;
 
     function automatic logic [WIDTH-1:0] random_word();
@@ -59,12 +59,12 @@ module krk_ram_sp #(
       if (en_i && !we_i) begin
         rdata_q <= mem_q[addr_i];
       end else begin
-`ifdef SYNTHESIS
-        rdata_q <= rdata_q;
-`else
+`ifdef VERILATOR
         // Scramble the output after a write or an idle cycle, so that logic
         // relying on data the macros do not hold fails in simulation.
         rdata_q <= random_word();
+`else
+        rdata_q <= rdata_q;
 `endif
       end
     end
