@@ -95,7 +95,7 @@ trailing semicolon.
    * - ``KRK_ASSERT_INIT(name, cond)``
      - Parameter check at elaboration, kept in synthesis
 
-A failing assertion prints its name and instance with ``$error``, which stops
+A failing assertion prints its name with ``$error``, which stops
 a Verilator simulation with a non-zero exit status. The concurrent macros
 expand to nothing when ``SYNTHESIS`` is defined.
 

@@ -9,14 +9,14 @@
 
 `define KRK_ASSERT(name, prop, clk, rst_n) \
   name: assert property (@(posedge (clk)) disable iff (!(rst_n)) (prop)) \
-  else $error("assertion %s failed in %m", `"name`");
+  else $error("assertion %s failed", `"name`");
 
 `define KRK_ASSERT_KNOWN(name, sig, clk, rst_n) \
   `KRK_ASSERT(name, !$isunknown(sig), clk, rst_n)
 
 `define KRK_ASSUME(name, prop, clk, rst_n) \
   name: assume property (@(posedge (clk)) disable iff (!(rst_n)) (prop)) \
-  else $error("assumption %s failed in %m", `"name`");
+  else $error("assumption %s failed", `"name`");
 
 `define KRK_COVER(name, prop, clk, rst_n) \
   name: cover property (@(posedge (clk)) disable iff (!(rst_n)) (prop));
