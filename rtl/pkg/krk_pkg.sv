@@ -127,7 +127,7 @@ package krk_pkg;
   typedef struct packed {
     logic [SERIAL_W-1:0] serial;
     logic [LENGTH_W-1:0] length;
-    logic [BASE_W-1:0] base;
+    logic [BASE_W-1:0]   base;
   } acq_payload_t;
 
   // Acquire event as it leaves its queue, ACQ_LEAD cycles ahead of the window
@@ -324,7 +324,7 @@ package krk_pkg;
   // ---------------------------------------------------------------------------
 
   typedef enum logic [1:0] {
-    SRC_KIND_LOCAL = 2'd0,
+    SRC_KIND_LOCAL  = 2'd0,
     SRC_KIND_REMOTE = 2'd1,
     SRC_KIND_PARITY = 2'd2
   } source_kind_e;
@@ -399,7 +399,7 @@ package krk_pkg;
     ALU_ADD = 4'h0,
     ALU_SUB = 4'h1,
     ALU_AND = 4'h2,
-    ALU_OR = 4'h3,
+    ALU_OR  = 4'h3,
     ALU_XOR = 4'h4,
     ALU_SHL = 4'h5,
     ALU_SHR = 4'h6,
@@ -565,7 +565,7 @@ package krk_pkg;
   // ---------------------------------------------------------------------------
 
   typedef enum logic [1:0] {
-    RESP_OKAY = 2'b00,
+    RESP_OKAY   = 2'b00,
     RESP_SLVERR = 2'b10,
     RESP_DECERR = 2'b11
   } bus_resp_e;
