@@ -102,9 +102,13 @@ void Harness::drive_inputs() {
 
   // Sync and converters
   model::PortInputs inputs;
+  inputs.reset = reset_asserted_;
   inputs.sync = sync.level(cycle_);
   dut.sync_i = inputs.sync;
 #ifndef KRK_DRIVE_ONLY
+  // Keep the tones coherent with the NCOs, which restart at every load
+  std::optional<uint64_t> load = model.pending_load_cycle();
+  if (load && *load == cycle_) converter.set_reference_cycle(cycle_);
   converter.generate(cycle_, inputs.adc);
   for (unsigned f = 0; f < 2; ++f) {
     const AdcCycle& adc = inputs.adc[f];
@@ -119,7 +123,14 @@ void Harness::drive_inputs() {
 
   // Step the model on the same inputs, collecting this cycle's predictions
   model.step(cycle_, inputs);
-  scoreboard.expect(model.take_triggers());
+  std::vector<model::ExpectedTrigger> expected = model.take_triggers();
+  scoreboard.expect(expected);
+  if (options_.loopback) {
+    for (const auto& trigger : expected) {
+      loopback_.push_back(Trigger{trigger.first, trigger.port, trigger.wave, trigger.amplitude, trigger.frame_phase,
+                                  trigger.fine_delay, trigger.late});
+    }
+  }
 }
 
 void Harness::sample_outputs() {
@@ -166,7 +177,8 @@ void Harness::sample_outputs() {
   if (!reset_asserted_) link.sample(link_signals, cycle_);
 
   // Pulse triggers
-  for (unsigned port = 0; port < kTriggerPorts; ++port) {
+  std::vector<Trigger> observed;
+  for (unsigned port = 0; port < kTriggerPorts && !options_.loopback; ++port) {
     if (!get_bits(dut.trig_valid_o, port, 1)) continue;
     Trigger trigger;
     trigger.cycle = cycle_;
@@ -176,6 +188,18 @@ void Harness::sample_outputs() {
     trigger.frame_phase = static_cast<unsigned>(get_bits(dut.trig_frame_phase_o, port * 16, 16));
     trigger.fine_delay = static_cast<unsigned>(get_bits(dut.trig_fine_delay_o, port * 3, 3));
     trigger.late = get_bits(dut.trig_late_o, port, 1);
+    observed.push_back(trigger);
+  }
+  for (auto entry = loopback_.begin(); entry != loopback_.end();) {
+    if (entry->cycle <= cycle_) {
+      observed.push_back(*entry);
+      observed.back().cycle = cycle_;
+      entry = loopback_.erase(entry);
+    } else {
+      ++entry;
+    }
+  }
+  for (const Trigger& trigger : observed) {
     if (trigger.fine_delay > 5) fail("trigger with fine delay %u: %s", trigger.fine_delay, trigger.str().c_str());
     wavegen.record(trigger);
     qubits.on_trigger(trigger);
@@ -345,7 +369,6 @@ void Harness::align(uint64_t value, unsigned width) {
   if (!model.ts_known() || model.last_load_cycle() != shows) {
     fail("alignment: model did not load the timestamp in cycle %llu", static_cast<unsigned long long>(shows));
   }
-  converter.set_reference_cycle(shows);
   progress("timestamp aligned: cycle %llu reads %llu", static_cast<unsigned long long>(edge),
            static_cast<unsigned long long>(value));
 }
@@ -411,7 +434,7 @@ void Harness::vfail(const char* format, va_list args) {
   char text[2048];
   std::vsnprintf(text, sizeof text, format, args);
   ++errors_;
-  if (errors_ <= 40) std::printf("ERROR [%8llu] %s\n", static_cast<unsigned long long>(cycle_), text);
+  if (errors_ <= 40 || std::strncmp(text, "model:", 6) == 0) std::printf("ERROR [%8llu] %s\n", static_cast<unsigned long long>(cycle_), text);
   if (errors_ == 40) std::printf("ERROR further errors are counted only\n");
 }
 

@@ -34,6 +34,9 @@ struct Options {
   uint64_t seed = 1;
   uint64_t max_cycles = 2000000;
   bool verbose = false;
+  // Feeds the model's own triggers to the qubits and the scoreboard in place
+  // of the design's, to check a test's stimulus before the design runs it
+  bool loopback = false;
 };
 
 class Harness {
@@ -141,6 +144,7 @@ class Harness {
   bool reset_asserted_ = false;
   bool finished_ = false;
   bool irq_ = false;
+  std::vector<Trigger> loopback_;
 };
 
 // A named top-level test

@@ -33,6 +33,8 @@ int main(int argc, char** argv) {
       options.max_cycles = std::strtoull(argument.c_str() + 8, nullptr, 0);
     } else if (argument == "+verbose") {
       options.verbose = true;
+    } else if (argument == "+loopback") {
+      options.loopback = true;
     } else if (argument == "--list") {
       list_tests();
       return 0;

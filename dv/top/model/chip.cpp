@@ -1,51 +1,551 @@
-// Transaction-level reference model of the chip
+// Reference model: timebase, host registers and queries
 
-#include "chip.h"
+#include <cstdio>
+
+#include "../records.h"
+#include "impl.h"
+#include "krk_regs.h"
 
 namespace krk::model {
 
-struct Chip::Impl {
-  bool full = true;
-  ErrorSink error;
-  std::function<void(const std::string&)> log;
-  std::array<std::vector<uint64_t>, kSequencers> programs;
-};
+namespace {
 
-Chip::Chip(bool full_build) : impl_(new Impl) { impl_->full = full_build; }
+}  // namespace
+
+// Printing
+
+std::string ExpectedTrigger::str() const {
+  char text[200];
+  if (first == last) {
+    std::snprintf(text, sizeof text, "port %u cycle %llu", port, static_cast<unsigned long long>(first));
+  } else {
+    std::snprintf(text, sizeof text, "port %u cycles %llu to %llu", port, static_cast<unsigned long long>(first),
+                  static_cast<unsigned long long>(last));
+  }
+  char payload[160];
+  std::snprintf(payload, sizeof payload, " phase %u wave 0x%03x amp 0x%04x frame 0x%04x id %u%s", fine_delay, wave,
+                amplitude, frame_phase, id, late ? " late" : "");
+  return std::string(text) + payload;
+}
+
+std::string Result::str() const {
+  char text[240];
+  std::snprintf(text, sizeof text, "tag %u.%u state %u%s flags %s epoch %u IQ (%lld, %lld) +-%.1f%s open %llu cycle %llu",
+                channel, serial, state, state_certain ? "" : "?", flags_str(flags).c_str(), epoch,
+                static_cast<long long>(i), static_cast<long long>(q), iq_tolerance, iq_checked ? "" : " unchecked",
+                static_cast<unsigned long long>(open_time), static_cast<unsigned long long>(cycle));
+  return text;
+}
+
+std::string ExpectedError::str() const {
+  char text[160];
+  std::snprintf(text, sizeof text, "source 0x%02x cause 0x%02x detail 0x%011llx (mask 0x%011llx) cycle %llu", source,
+                cause, static_cast<unsigned long long>(detail), static_cast<unsigned long long>(detail_mask & ((uint64_t{1} << 44) - 1)),
+                static_cast<unsigned long long>(cycle));
+  return text;
+}
+
+// Timebase
+
+uint64_t Timebase::at(uint64_t cycle) const {
+  if (pending && cycle >= pending->cycle) return pending->value + (cycle - pending->cycle);
+  for (auto segment = history.rbegin(); segment != history.rend(); ++segment) {
+    if (cycle >= segment->cycle) return segment->value + (cycle - segment->cycle);
+  }
+  return base_value + (cycle - base_cycle);
+}
+
+void Chip::Impl::fail(const std::string& message) const {
+  if (error) error(message);
+}
+
+void Chip::Impl::note(const std::string& message) const {
+  if (log) log(message);
+}
+
+uint64_t Chip::Impl::cycle_of(uint64_t ts) const {
+  const Timebase& t = timebase;
+  if (t.pending) return t.pending->cycle + (ts - t.pending->value);
+  return t.base_cycle + (ts - t.base_value);
+}
+
+void Chip::Impl::raise_error(unsigned source, unsigned cause, uint64_t detail, uint64_t detail_mask) {
+  ExpectedError record;
+  record.source = source;
+  record.cause = cause;
+  record.detail = detail & ((uint64_t{1} << 44) - 1);
+  record.detail_mask = detail_mask;
+  record.cycle = cycle;
+  collector.count++;
+  collector.last = record;
+  collector.taken.push_back(record);
+  note("error record " + record.str());
+}
+
+void Chip::Impl::apply_load(uint64_t value) {
+  Timebase& t = timebase;
+  t.history.push_back(Timebase::Segment{cycle, value});
+  if (t.history.size() > 64) t.history.pop_front();
+  t.base_cycle = cycle;
+  t.base_value = value;
+  t.last_load_cycle = cycle;
+  t.loaded_this_cycle = true;
+  t.epoch = (t.epoch + 1) & 3;
+
+  // Every load clears the kept results and restarts the NCOs
+  for (auto& kept_result : kept) kept_result.reset();
+  for (auto& kept_result : kept_parity) kept_result.reset();
+  for (auto& n : nco) {
+    n.frequency_latched = n.frequency;
+    n.phase_latched = n.phase;
+    n.feedline_latched = n.feedline;
+    n.known = true;
+  }
+  note("timestamp load shows " + std::to_string(value) + ", epoch " + std::to_string(t.epoch));
+}
+
+void Chip::Impl::step_timebase(bool sync) {
+  Timebase& t = timebase;
+  t.loaded_this_cycle = false;
+  if (t.pending && t.pending->cycle == cycle) {
+    uint64_t value = t.pending->value;
+    t.pending.reset();
+    t.known = true;
+    apply_load(value);
+  }
+
+  // Deglitch the sync input
+  unsigned width = t.sync_width == 0 ? 1 : t.sync_width;
+  if (sync) {
+    if (t.high_run == 0) t.edge_cycle = cycle;
+    ++t.high_run;
+    if (t.high_run == width) {
+      uint64_t edge = t.edge_cycle;
+      uint64_t edge_ts = t.at(edge);
+      t.sync_count = saturating_increment(t.sync_count);
+      if (t.sync_arm) {
+        // Alignment: TS(e) reads LOAD_VALUE from cycle e + width + 1 on
+        t.pending = Timebase::Segment{edge + width + 1, t.load_value + width + 1};
+        t.sync_arm = false;
+        t.aligned = true;
+        t.expected = t.load_value + t.sync_period;
+        note("sync accepted, aligning");
+      } else if (t.aligned && t.sync_period != 0 && t.known) {
+        if (edge_ts != t.expected) {
+          t.alarm = true;
+          t.alarm_count = saturating_increment(t.alarm_count);
+          raise_error(SOURCE_TIMEBASE, CAUSE_SYNC_ALARM, edge_ts);
+          raise_irq(3);
+          if (t.realign) t.pending = Timebase::Segment{edge + width + 1, t.expected + width + 1};
+          note("sync alarm: edge at " + std::to_string(edge_ts) + ", expected " + std::to_string(t.expected));
+        }
+        t.expected += t.sync_period;
+      }
+    }
+  } else {
+    if (t.high_run > 0 && t.high_run < width) t.glitch_count = saturating_increment(t.glitch_count);
+    t.high_run = 0;
+  }
+
+  // Missing sync
+  if (t.aligned && t.sync_period != 0 && t.known && !t.sync_arm) {
+    uint64_t limit = t.expected + t.sync_period / 2;
+    if (static_cast<int64_t>(t.at(cycle) - limit) > 0 && t.high_run == 0) {
+      t.missing_count = saturating_increment(t.missing_count);
+      raise_error(SOURCE_TIMEBASE, CAUSE_SYNC_MISSING, t.expected);
+      raise_irq(3);
+      t.expected += t.sync_period;
+    }
+  }
+}
+
+// Reset
+
+void Chip::Impl::reset_sequencer(Sequencer& s) {
+  s.state = SEQ_IDLE;
+  s.cause = 0;
+  s.pc = 0;
+  s.regs.fill(0);
+  s.frames.fill(0);
+  s.cursor = 0;
+  s.cursor_phase = 0;
+  s.trigger.entries.clear();
+  s.acquire.entries.clear();
+  for (auto& slot : s.slots) slot = RequestSlot{};
+  s.stalled_push.reset();
+  for (auto& unit : parity) {
+    if (unit.bound && unit.owner == s.index) unit.armed = false;
+  }
+}
+
+void Chip::Impl::hard_reset() {
+  collector = Collector{};
+  Timebase fresh;
+  timebase = fresh;
+  for (auto& i : ingress) i = Ingress{};
+  for (auto& n : nco) n = Nco{};
+  for (auto& c : channels) {
+    // Memory contents survive a reset
+    std::array<Weight, 1024> weights = c.weights;
+    c = Channel{};
+    c.weights = weights;
+  }
+  for (unsigned index = 0; index < kSequencers; ++index) {
+    Sequencer& s = sequencers[index];
+    std::array<uint64_t, kImemWords> imem = s.imem;
+    std::array<bool, kImemWords> bad = s.imem_bad;
+    std::vector<uint64_t> program = s.program;
+    s = Sequencer{};
+    s.index = index;
+    s.imem = imem;
+    s.imem_bad = bad;
+    s.program = program;
+    s.acquire.acquire = true;
+  }
+  for (auto& unit : parity) unit = ParityUnit{};
+  for (auto& k : kept) k.reset();
+  for (auto& k : kept_parity) k.reset();
+  for (auto& r : last_result) r.reset();
+  for (auto& bus : bus_local) bus.clear();
+  for (auto& bus : bus_parity) bus.clear();
+  start = StartRequest{};
+}
+
+// Host register writes
+
+void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
+  uint32_t window = addr & 0xfff000u;
+  uint32_t offset = addr & 0xfffu;
+
+  // Instruction memory
+  if (addr >= KRK_WIN_IMEM && addr < KRK_WIN_IMEM + 16 * KRK_IMEM_STRIDE) {
+    Sequencer& s = sequencers[(addr - KRK_WIN_IMEM) / KRK_IMEM_STRIDE];
+    unsigned index = ((addr - KRK_WIN_IMEM) % KRK_IMEM_STRIDE) / 8;
+    if (addr & 4) {
+      s.imem[index] = (uint64_t{data} << 32) | s.imem_low;
+      s.imem_bad[index] = s.parity_inject;
+      if (s.program.size() <= index) s.program.resize(index + 1);
+      s.program[index] = s.imem[index];
+    } else {
+      s.imem_low = data;
+    }
+    return;
+  }
+
+  // Weight memory
+  if (addr >= KRK_WIN_WEIGHTS && addr < KRK_WIN_WEIGHTS + 16 * KRK_WEIGHTS_STRIDE) {
+    Channel& c = channels[(addr - KRK_WIN_WEIGHTS) / KRK_WEIGHTS_STRIDE];
+    unsigned index = ((addr - KRK_WIN_WEIGHTS) % KRK_WEIGHTS_STRIDE) / 4;
+    c.weights[index].i = static_cast<int16_t>(data & 0xffff);
+    c.weights[index].q = static_cast<int16_t>(data >> 16);
+    return;
+  }
+
+  // Sequencer windows
+  if (addr >= KRK_WIN_SEQUENCER && addr < KRK_WIN_SEQUENCER + 16 * KRK_SEQUENCER_STRIDE) {
+    Sequencer& s = sequencers[(addr - KRK_WIN_SEQUENCER) / KRK_SEQUENCER_STRIDE];
+    switch (offset) {
+      case KRK_SQ_CTRL: {
+        s.late_fire = data & KRK_SQ_CTRL_LATE_FIRE;
+        bool soft = data & KRK_SQ_CTRL_SOFT_RESET;
+        if (soft && !s.soft_reset) {
+          reset_sequencer(s);
+          s.state = SEQ_RESET;
+        } else if (!soft && s.soft_reset) {
+          s.state = SEQ_IDLE;
+        }
+        s.soft_reset = soft;
+        if (soft) break;
+        if ((data & KRK_SQ_CTRL_START) && (s.state == SEQ_IDLE || s.state == SEQ_DONE)) {
+          start_sequencer(s, kHostStartSlack);
+        }
+        if ((data & KRK_SQ_CTRL_STOP) && s.state != SEQ_IDLE && s.state != SEQ_HALTED && s.state != SEQ_RESET &&
+            s.state != SEQ_DONE) {
+          s.state = SEQ_DONE;
+          collector.done_status |= 1u << s.index;
+          raise_irq(1);
+        }
+        break;
+      }
+      case KRK_SQ_START_PC: s.start_pc = data & 0xfff; break;
+      case KRK_SQ_PARITY_INJECT: s.parity_inject = data & 1; break;
+      case KRK_SQ_TQ_LATE_COUNT: s.trigger.late_count = 0; break;
+      case KRK_SQ_TQ_CANCEL_MISS: s.trigger.cancel_miss = 0; break;
+      case KRK_SQ_AQ_LATE_COUNT: s.acquire.late_count = 0; break;
+      case KRK_SQ_AQ_CANCEL_MISS: s.acquire.cancel_miss = 0; break;
+      case KRK_SQ_QUEUE_CANCEL:
+        cancel(s, data & 0xff, data & KRK_SQ_QUEUE_CANCEL_ACQUIRE, data & KRK_SQ_QUEUE_CANCEL_TRIGGER, true);
+        break;
+      case KRK_SQ_QUEUE_FLUSH:
+        if (data & KRK_SQ_QUEUE_FLUSH_TRIGGER) s.trigger.entries.clear();
+        if (data & KRK_SQ_QUEUE_FLUSH_ACQUIRE) s.acquire.entries.clear();
+        break;
+      default:
+        if (offset >= KRK_SQ_REG(0) && offset <= KRK_SQ_REG(15)) {
+          bool running = s.state == SEQ_RUNNING || s.state == SEQ_WAITING || s.state == SEQ_BARRIER;
+          if (!running) set_reg(s, (offset - KRK_SQ_REG(0)) / 4, data);
+        }
+        break;
+    }
+    return;
+  }
+
+  switch (window) {
+    case KRK_WIN_GLOBAL:
+      switch (offset) {
+        case KRK_IRQ_STATUS: collector.irq_status &= ~data; break;
+        case KRK_IRQ_ENABLE: collector.irq_enable = data & 0x3ff; break;
+        case KRK_START_TIME_LO: start_time = (start_time & ~uint64_t{0xffffffff}) | data; break;
+        case KRK_START_TIME_HI: start_time = (start_time & 0xffffffff) | (uint64_t{data} << 32); break;
+        case KRK_START_MASK:
+          start.armed = true;
+          start.mask = data & 0xffff;
+          start.time = start_time;
+          break;
+        case KRK_SEQ_DONE_STATUS: collector.done_status &= ~data; break;
+        case KRK_SEQ_HALT_STATUS: collector.halt_status &= ~data; break;
+        case KRK_ERROR_COUNT: collector.count = 0; break;
+        default: break;
+      }
+      break;
+    case KRK_WIN_TIMEBASE: {
+      Timebase& t = timebase;
+      switch (offset) {
+        case KRK_TB_LOAD_VALUE_LO: t.load_value = (t.load_value & ~uint64_t{0xffffffff}) | data; break;
+        case KRK_TB_LOAD_VALUE_HI: t.load_value = (t.load_value & 0xffffffff) | (uint64_t{data} << 32); break;
+        case KRK_TB_CTRL:
+          t.sync_arm = data & KRK_TB_CTRL_SYNC_ARM;
+          t.realign = data & KRK_TB_CTRL_REALIGN;
+          if (data & KRK_TB_CTRL_LOAD_NOW) {
+            // The load cycle is not visible at the ports, so exact timing is
+            // lost until the next sync alignment
+            t.pending = Timebase::Segment{at + 1, t.load_value};
+            t.aligned = t.aligned;
+            fail("LOAD_NOW makes the model timestamp inexact; align with sync instead");
+          }
+          break;
+        case KRK_TB_SYNC_WIDTH: t.sync_width = data & 0xff; break;
+        case KRK_TB_SYNC_PERIOD: t.sync_period = data; break;
+        case KRK_TB_STATUS:
+          if (data & KRK_TB_STATUS_ALARM) t.alarm = false;
+          break;
+        case KRK_TB_GLITCH_COUNT: t.glitch_count = 0; break;
+        case KRK_TB_ALARM_COUNT: t.alarm_count = 0; break;
+        case KRK_TB_MISSING_COUNT: t.missing_count = 0; break;
+        case KRK_TB_SYNC_COUNT: t.sync_count = 0; break;
+        default: break;
+      }
+      break;
+    }
+    case KRK_WIN_INGRESS: {
+      if (offset >= 2 * KRK_INGRESS_STRIDE) break;
+      Ingress& g = ingress[offset / KRK_INGRESS_STRIDE];
+      switch (offset % KRK_INGRESS_STRIDE) {
+        case KRK_IN_DC_CTRL:
+          g.run = data & KRK_IN_DC_CTRL_RUN;
+          g.shift = (data >> KRK_IN_DC_CTRL_SHIFT_LSB) & 0x1f;
+          break;
+        case KRK_IN_DC_VALUE: g.dc = static_cast<int32_t>(data); break;
+        case KRK_IN_FROZEN_RUN: g.frozen_run = data & 0xffff; break;
+        case KRK_IN_OVERRANGE_COUNT: g.overrange_count = 0; break;
+        case KRK_IN_FULLSCALE_COUNT: g.fullscale_count = 0; break;
+        case KRK_IN_FROZEN_COUNT: g.frozen_count = 0; break;
+        case KRK_IN_INVALID_COUNT: g.invalid_count = 0; break;
+        default: break;
+      }
+      break;
+    }
+    case KRK_WIN_NCO: {
+      Nco& n = nco[(offset / KRK_NCO_STRIDE) & 15];
+      switch (offset % KRK_NCO_STRIDE) {
+        // A new frequency or offset takes effect cleanly only at the next load
+        case KRK_NCO_FREQ:
+          n.frequency = data;
+          n.known = false;
+          break;
+        case KRK_NCO_PHASE:
+          n.phase = data;
+          n.known = false;
+          break;
+        case KRK_NCO_CTRL: n.feedline = data & 1; break;
+        default: break;
+      }
+      break;
+    }
+    case KRK_WIN_READOUT: {
+      Channel& c = channels[(offset / KRK_READOUT_STRIDE) & 15];
+      DiscParams& p = c.shadow;
+      switch (offset % KRK_READOUT_STRIDE) {
+        case KRK_RO_SHIFT: p.shift = data & 0x3f; break;
+        case KRK_RO_M00: p.m00 = static_cast<int16_t>(data); break;
+        case KRK_RO_M01: p.m01 = static_cast<int16_t>(data); break;
+        case KRK_RO_M10: p.m10 = static_cast<int16_t>(data); break;
+        case KRK_RO_M11: p.m11 = static_cast<int16_t>(data); break;
+        case KRK_RO_THRESHOLD0: p.t0 = static_cast<int32_t>(data); break;
+        case KRK_RO_THRESHOLD1: p.t1 = static_cast<int32_t>(data); break;
+        case KRK_RO_MARGIN: p.margin = data & 0x7fffffff; break;
+        case KRK_RO_COMMIT:
+          if (data & 1) c.active = c.shadow;
+          break;
+        case KRK_RO_REFUSED_COUNT: c.refused_count = 0; break;
+        case KRK_RO_RESULT_COUNT: c.result_count = 0; break;
+        default: break;
+      }
+      break;
+    }
+    case KRK_WIN_ROUTER:
+      if (offset < 4 * kParityUnits) {
+        ParityUnit& unit = parity[offset / 4];
+        unit.bound = data & KRK_RT_PARITY_OWNER_ENABLE;
+        unit.owner = data & 15;
+      }
+      break;
+    default:
+      break;
+  }
+}
+
+// Public interface
+
+Chip::Chip(bool full_build) : impl_(new Impl) {
+  impl_->full = full_build;
+  impl_->hard_reset();
+}
+
 Chip::~Chip() { delete impl_; }
+
 void Chip::set_error_sink(ErrorSink sink) { impl_->error = std::move(sink); }
 void Chip::set_log(std::function<void(const std::string&)> log) { impl_->log = std::move(log); }
-void Chip::reset(uint64_t) {}
-void Chip::host_write(uint32_t, uint32_t, uint8_t, uint64_t) {}
-void Chip::step(uint64_t, const PortInputs&) {}
-std::vector<ExpectedTrigger> Chip::take_triggers() { return {}; }
-std::vector<Result> Chip::take_results() { return {}; }
-std::vector<ExpectedError> Chip::take_errors() { return {}; }
-bool Chip::ts_known() const { return false; }
-uint64_t Chip::ts() const { return 0; }
-uint64_t Chip::ts_at(uint64_t) const { return 0; }
-uint64_t Chip::cycle_at(uint64_t) const { return 0; }
-uint64_t Chip::last_load_cycle() const { return 0; }
-unsigned Chip::epoch() const { return 0; }
-SequencerView Chip::sequencer(unsigned) const { return {}; }
-std::optional<Result> Chip::last_result(unsigned) const { return std::nullopt; }
-uint32_t Chip::result_count(unsigned) const { return 0; }
-uint32_t Chip::refused_count(unsigned) const { return 0; }
-uint64_t Chip::error_count() const { return 0; }
-std::optional<ExpectedError> Chip::last_error() const { return std::nullopt; }
-uint32_t Chip::irq_status() const { return 0; }
-uint32_t Chip::seq_done_status() const { return 0; }
-uint32_t Chip::seq_halt_status() const { return 0; }
-uint32_t Chip::timebase_counter(uint32_t) const { return 0; }
-uint32_t Chip::ingress_counter(unsigned, uint32_t) const { return 0; }
-uint64_t Chip::expected_edge() const { return 0; }
-bool Chip::aligned() const { return false; }
-const std::vector<uint64_t>& Chip::program(unsigned s) const { return impl_->programs[s]; }
-Discriminated discriminate(int64_t, int64_t, const DiscParams&) { return {}; }
-int32_t nco_cos(uint32_t) { return 0; }
-int32_t nco_sin(uint32_t) { return 0; }
-std::string ExpectedTrigger::str() const { return ""; }
-std::string Result::str() const { return ""; }
-std::string ExpectedError::str() const { return ""; }
+
+void Chip::reset(uint64_t cycle) {
+  impl_->cycle = cycle;
+  impl_->in_reset = true;
+  impl_->hard_reset();
+}
+
+void Chip::host_write(uint32_t addr, uint32_t data, uint8_t strobe, uint64_t cycle) {
+  if (strobe != 0xF) return;
+  impl_->cycle = cycle;
+  impl_->host_write(addr, data, cycle);
+}
+
+void Chip::step(uint64_t cycle, const PortInputs& inputs) {
+  Impl& m = *impl_;
+  m.cycle = cycle;
+  if (inputs.reset) {
+    if (!m.in_reset) m.hard_reset();
+    m.in_reset = true;
+    return;
+  }
+  m.in_reset = false;
+
+  m.step_timebase(inputs.sync);
+
+  // Masked start in the cycle whose timestamp reaches START_TIME
+  if (m.start.armed && m.timebase.known && reached(m.now32(), static_cast<uint32_t>(m.start.time))) {
+    if (m.now_ts() != m.start.time) m.fail("masked start happened after START_TIME, start cycle not exact");
+    for (unsigned index = 0; index < kSequencers; ++index) {
+      Sequencer& s = m.sequencers[index];
+      if (((m.start.mask >> index) & 1) && (s.state == SEQ_IDLE || s.state == SEQ_DONE)) m.start_sequencer(s, 0);
+    }
+    m.start.armed = false;
+  }
+
+  if (m.full) m.step_readout(inputs);
+  m.step_control();
+}
+
+std::vector<ExpectedTrigger> Chip::take_triggers() {
+  std::vector<ExpectedTrigger> out;
+  out.swap(impl_->triggers);
+  return out;
+}
+
+std::vector<Result> Chip::take_results() {
+  std::vector<Result> out;
+  out.swap(impl_->results);
+  return out;
+}
+
+std::vector<ExpectedError> Chip::take_errors() {
+  std::vector<ExpectedError> out;
+  out.swap(impl_->collector.taken);
+  return out;
+}
+
+bool Chip::ts_known() const { return impl_->timebase.known || impl_->timebase.pending.has_value(); }
+uint64_t Chip::ts() const { return impl_->timebase.at(impl_->cycle); }
+uint64_t Chip::ts_at(uint64_t cycle) const { return impl_->timebase.at(cycle); }
+uint64_t Chip::cycle_at(uint64_t ts) const { return impl_->cycle_of(ts); }
+uint64_t Chip::last_load_cycle() const { return impl_->timebase.last_load_cycle; }
+std::optional<uint64_t> Chip::pending_load_cycle() const {
+  if (!impl_->timebase.pending) return std::nullopt;
+  return impl_->timebase.pending->cycle;
+}
+unsigned Chip::epoch() const { return impl_->timebase.epoch; }
+
+SequencerView Chip::sequencer(unsigned index) const {
+  const Sequencer& s = impl_->sequencers[index];
+  SequencerView view;
+  view.state = s.state;
+  view.cause = s.cause;
+  view.pc = s.pc;
+  view.regs = s.regs;
+  view.frames = s.frames;
+  view.cursor = s.cursor;
+  view.cursor_phase = s.cursor_phase;
+  view.tq_late = s.trigger.late_count;
+  view.aq_late = s.acquire.late_count;
+  view.tq_cancel_miss = s.trigger.cancel_miss;
+  view.aq_cancel_miss = s.acquire.cancel_miss;
+  view.tq_occupancy = static_cast<unsigned>(s.trigger.entries.size());
+  view.aq_occupancy = static_cast<unsigned>(s.acquire.entries.size());
+  return view;
+}
+
+std::optional<Result> Chip::last_result(unsigned channel) const { return impl_->last_result[channel]; }
+uint32_t Chip::result_count(unsigned channel) const { return impl_->channels[channel].result_count; }
+uint32_t Chip::refused_count(unsigned channel) const { return impl_->channels[channel].refused_count; }
+uint64_t Chip::error_count() const { return impl_->collector.count; }
+std::optional<ExpectedError> Chip::last_error() const { return impl_->collector.last; }
+uint32_t Chip::irq_status() const { return impl_->collector.irq_status; }
+uint32_t Chip::irq_enable() const { return impl_->collector.irq_enable; }
+uint32_t Chip::seq_done_status() const { return impl_->collector.done_status; }
+uint32_t Chip::seq_halt_status() const { return impl_->collector.halt_status; }
+
+uint32_t Chip::timebase_counter(uint32_t offset) const {
+  const Timebase& t = impl_->timebase;
+  switch (offset) {
+    case KRK_TB_GLITCH_COUNT: return t.glitch_count;
+    case KRK_TB_ALARM_COUNT: return t.alarm_count;
+    case KRK_TB_MISSING_COUNT: return t.missing_count;
+    case KRK_TB_SYNC_COUNT: return t.sync_count;
+    case KRK_TB_EPOCH: return t.epoch;
+    case KRK_TB_STATUS:
+      return (t.aligned ? KRK_TB_STATUS_ALIGNED : 0) | (t.alarm ? KRK_TB_STATUS_ALARM : 0) |
+             (t.sync_arm ? KRK_TB_STATUS_ARMED : 0);
+    default: return 0;
+  }
+}
+
+uint32_t Chip::ingress_counter(unsigned feedline, uint32_t offset) const {
+  const Ingress& g = impl_->ingress[feedline];
+  switch (offset) {
+    case KRK_IN_OVERRANGE_COUNT: return g.overrange_count;
+    case KRK_IN_FULLSCALE_COUNT: return g.fullscale_count;
+    case KRK_IN_FROZEN_COUNT: return g.frozen_count;
+    case KRK_IN_INVALID_COUNT: return g.invalid_count;
+    case KRK_IN_FROZEN_LANES: {
+      uint32_t lanes = 0;
+      for (unsigned k = 0; k < 6; ++k) lanes |= g.frozen[k] ? 1u << k : 0;
+      return lanes;
+    }
+    default: return 0;
+  }
+}
+
+uint64_t Chip::expected_edge() const { return impl_->timebase.expected; }
+bool Chip::aligned() const { return impl_->timebase.aligned; }
+const std::vector<uint64_t>& Chip::program(unsigned sequencer) const { return impl_->sequencers[sequencer].program; }
 
 }  // namespace krk::model

@@ -56,6 +56,7 @@ struct Result {
   unsigned state = 0;
   bool state_certain = true;
   uint32_t flags = 0;
+  uint32_t flags_uncertain = 0;
   unsigned epoch = 0;
   int64_t i = 0;
   int64_t q = 0;
@@ -81,6 +82,7 @@ struct ExpectedError {
 };
 
 struct PortInputs {
+  bool reset = false;
   std::array<AdcCycle, 2> adc{};
   bool sync = false;
 };
@@ -166,6 +168,7 @@ class Chip {
   uint64_t ts_at(uint64_t cycle) const;      // TS of a recent or next cycle
   uint64_t cycle_at(uint64_t ts) const;      // port cycle of a TS in the current timebase
   uint64_t last_load_cycle() const;
+  std::optional<uint64_t> pending_load_cycle() const;
   unsigned epoch() const;
 
   // State for register checks
@@ -176,6 +179,7 @@ class Chip {
   uint64_t error_count() const;
   std::optional<ExpectedError> last_error() const;
   uint32_t irq_status() const;
+  uint32_t irq_enable() const;
   uint32_t seq_done_status() const;
   uint32_t seq_halt_status() const;
   uint32_t timebase_counter(uint32_t offset) const;

@@ -1,0 +1,761 @@
+// Reference model: sequencers, event queues, router and barrier
+
+#include <algorithm>
+#include <cstdio>
+
+#include "../asm.h"
+#include "../records.h"
+#include "impl.h"
+
+namespace krk::model {
+
+namespace {
+
+uint64_t bits(uint64_t word, unsigned msb, unsigned lsb) {
+  unsigned width = msb - lsb + 1;
+  return (word >> lsb) & ((uint64_t{1} << width) - 1);
+}
+
+std::string where(const Sequencer& s) {
+  char text[64];
+  std::snprintf(text, sizeof text, "sequencer %u pc %u", s.index, s.pc);
+  return text;
+}
+
+}  // namespace
+
+// Start
+
+void Chip::Impl::start_sequencer(Sequencer& s, uint64_t slack) {
+  if (!timebase.known) fail("sequencer " + std::to_string(s.index) + " started before the timestamp is aligned");
+  s.state = SEQ_RUNNING;
+  s.pc = s.start_pc;
+  s.cursor = now_ts();
+  s.cursor_phase = 0;
+  s.cursor_slack = slack;
+  s.frames.fill(0);
+  s.stalled_push.reset();
+  s.issue_first = cycle + 1 - std::min<uint64_t>(slack, cycle);
+  s.issue_last = cycle + 1 + kStartSlack;
+  note("sequencer " + std::to_string(s.index) + " starts at pc " + std::to_string(s.pc));
+}
+
+// Queues
+
+void Chip::Impl::insert(Queue& queue, const Event& event) {
+  uint32_t now = now32();
+  auto before = [&](const Event& a, const Event& b) {
+    int32_t da = serial_difference(a.deadline, now);
+    int32_t db = serial_difference(b.deadline, now);
+    if (da != db) return da < db;
+    if (a.phase != b.phase) return a.phase < b.phase;
+    return a.order < b.order;
+  };
+  auto position = std::upper_bound(queue.entries.begin(), queue.entries.end(), event, before);
+  queue.entries.insert(position, event);
+}
+
+void Chip::Impl::report_late(Sequencer& s, Queue& queue, const Event& event, unsigned cause, uint32_t deadline) {
+  queue.late_count = saturating_increment(queue.late_count);
+  unsigned source = (queue.acquire ? SOURCE_ACQUIRE_QUEUE : SOURCE_TRIGGER_QUEUE) + s.index;
+  uint64_t mask = cause == CAUSE_CHAIN_END ? (uint64_t{0xff} << 32) : ~uint64_t{0};
+  raise_error(source, cause, (uint64_t{event.id & 0xff} << 32) | deadline, mask);
+  raise_irq(4);
+  note(std::string(queue.acquire ? "acquire" : "trigger") + " event id " + std::to_string(event.id) + " of sequencer " +
+       std::to_string(s.index) + (cause == CAUSE_CHAIN_END ? " ends its chain" : " is late"));
+}
+
+void Chip::Impl::rearm(Sequencer& s, Queue& queue, const Event& event, bool cancelled) {
+  if (event.period == 0 || cancelled) return;
+  Event next = event;
+  next.deadline = event.deadline + event.period;
+  next.late = false;
+  next.order = ++order;
+  if (serial_difference(next.deadline, now32()) < 2) {
+    report_late(s, queue, event, CAUSE_CHAIN_END, next.deadline);
+    return;
+  }
+  insert(queue, next);
+}
+
+void Chip::Impl::step_queues(Sequencer& s) {
+  uint32_t now = now32();
+
+  // Trigger queue: one fire per cycle, on the deadline cycle
+  Queue& tq = s.trigger;
+  bool fired = false;
+  while (!tq.entries.empty()) {
+    Event head = tq.entries.front();
+    bool due = head.deadline == now;
+    bool passed = reached(now, head.deadline) && !due;
+    if (!head.late && !due && !passed) break;
+    if (!head.late && (passed || (due && fired))) {
+      report_late(s, tq, head, CAUSE_LATE, head.deadline);
+      tq.entries.front().late = true;
+      tq.entries.front().late_first = cycle;
+      tq.entries.front().late_last = cycle + kLateFireSlack;
+      if (!s.late_fire) {
+        tq.entries.erase(tq.entries.begin());
+        tq.last_leave = cycle;
+        rearm(s, tq, head, false);
+        continue;
+      }
+      head = tq.entries.front();
+    }
+    if (fired) break;
+    if (head.late && cycle < head.late_first) break;
+
+    ExpectedTrigger trigger;
+    trigger.port = s.index;
+    trigger.wave = head.wave;
+    trigger.amplitude = head.amplitude;
+    trigger.frame_phase = head.frame_phase;
+    trigger.fine_delay = head.phase;
+    trigger.id = head.id;
+    trigger.late = head.late;
+    if (head.late) {
+      trigger.first = head.late_first;
+      trigger.last = std::max(head.late_last, cycle + kLateFireSlack);
+    } else {
+      trigger.first = cycle - std::min<uint64_t>(head.slack, cycle);
+      trigger.last = cycle;
+    }
+    triggers.push_back(trigger);
+    fired = true;
+    tq.entries.erase(tq.entries.begin());
+    tq.last_leave = cycle;
+    note("expect trigger " + trigger.str());
+    rearm(s, tq, head, false);
+  }
+
+  // Acquire queue: leaves ACQ_LEAD cycles ahead of the window
+  if (!full) return;
+  Queue& aq = s.acquire;
+  bool left = false;
+  while (!aq.entries.empty() && !left) {
+    Event head = aq.entries.front();
+    uint32_t leave = head.deadline - kAcqLead;
+    bool due = leave == now;
+    bool passed = reached(now, leave) && !due;
+    if (!head.late && !due && !passed) break;
+    bool store_full = acquire_store_full(s.index);
+    if (!head.late && (passed || store_full)) {
+      report_late(s, aq, head, CAUSE_LATE, head.deadline);
+      aq.entries.front().late = true;
+      aq.entries.front().late_first = cycle;
+      if (!s.late_fire) {
+        aq.entries.erase(aq.entries.begin());
+        aq.last_leave = cycle;
+        rearm(s, aq, head, false);
+        continue;
+      }
+      head = aq.entries.front();
+    }
+    if (store_full) break;
+
+    AcquireEvent acquire;
+    acquire.channel = s.index;
+    acquire.serial = head.serial;
+    acquire.length = head.length;
+    acquire.base = head.base;
+    acquire.id = head.id;
+    acquire.deadline = head.deadline;
+    acquire.late = head.late;
+    take_acquire(s.index, acquire);
+    left = true;
+    aq.entries.erase(aq.entries.begin());
+    aq.last_leave = cycle;
+    rearm(s, aq, head, false);
+  }
+}
+
+void Chip::Impl::cancel(Sequencer& s, unsigned id, bool acquire, bool trigger, bool from_host) {
+  (void)from_host;
+  auto remove = [&](Queue& queue) {
+    size_t before = queue.entries.size();
+    queue.entries.erase(std::remove_if(queue.entries.begin(), queue.entries.end(),
+                                       [&](const Event& event) { return event.id == id; }),
+                        queue.entries.end());
+    if (queue.entries.size() == before) queue.cancel_miss = saturating_increment(queue.cancel_miss);
+  };
+  if (trigger) remove(s.trigger);
+  if (acquire && full) remove(s.acquire);
+}
+
+void Chip::Impl::push_event(Sequencer& s, Event event, bool acquire) {
+  Queue& queue = acquire ? s.acquire : s.trigger;
+  event.order = ++order;
+  event.slack = s.cursor_slack;
+
+  // Compare the deadline with the insert time, which is known to a range
+  uint64_t deadline_ts = now_ts() + serial_difference(event.deadline, now32());
+  uint64_t deadline_cycle = cycle_of(deadline_ts);
+  uint64_t due = acquire ? deadline_cycle - kAcqLead : deadline_cycle;
+  uint64_t earliest_due = due - std::min<uint64_t>(event.slack, due);
+  bool on_time = earliest_due >= s.issue_last + kInsertToPort;
+  bool late = due < s.issue_first + kInsertToPort;
+  if (!on_time && !late) {
+    fail(where(s) + ": event id " + std::to_string(event.id) + " due in cycle " + std::to_string(due) +
+         " is pushed in cycles " + std::to_string(s.issue_first) + " to " + std::to_string(s.issue_last) +
+         ", so whether it is late is not fixed");
+  }
+  if (late) {
+    report_late(s, queue, event, CAUSE_LATE, event.deadline);
+    if (!s.late_fire) {
+      rearm(s, queue, event, false);
+      return;
+    }
+    event.late = true;
+    event.late_first = s.issue_first + 1;
+    event.late_last = s.issue_last + kInsertToPort + kLateFireSlack;
+  }
+  insert(queue, event);
+}
+
+// Router
+
+bool Chip::Impl::qualifies(const RequestSlot& slot, const BusResult& result) const {
+  if (slot.kind != assembler::PARITY && slot.serial != result.serial) return false;
+  if (slot.epoch != result.epoch) return false;
+  return reached(result.open_cycle, slot.not_before);
+}
+
+void Chip::Impl::arm_slot(Sequencer& s, unsigned index, unsigned kind, unsigned source, unsigned serial,
+                          uint32_t not_before) {
+  RequestSlot& slot = s.slots[index];
+  slot = RequestSlot{};
+  slot.armed = true;
+  slot.kind = kind;
+  slot.index = source;
+  slot.serial = serial;
+  slot.not_before = not_before;
+  slot.epoch = timebase.epoch;
+
+  // The kept result of the source is tested at arming
+  const std::optional<BusResult>* kept_result = nullptr;
+  if (kind == assembler::LOCAL) kept_result = &kept[source & 15];
+  if (kind == assembler::PARITY) kept_result = &kept_parity[source & 3];
+  if (kept_result && kept_result->has_value() && qualifies(slot, **kept_result)) {
+    slot.filled = true;
+    slot.result = **kept_result;
+    slot.fill_cycle = std::max(s.issue_first, slot.result.cycle);
+    slot.fill_cycle_last = std::max(s.issue_last, slot.result.cycle_last);
+  }
+}
+
+void Chip::Impl::deliver(unsigned kind, unsigned index, const BusResult& result) {
+  if (kind == assembler::LOCAL) {
+    kept[index] = result;
+  } else if (kind == assembler::PARITY) {
+    kept_parity[index] = result;
+  }
+
+  // Request slots
+  for (Sequencer& s : sequencers) {
+    for (RequestSlot& slot : s.slots) {
+      if (!slot.armed || slot.filled || slot.kind != kind || slot.index != index) continue;
+      if (!qualifies(slot, result)) continue;
+      slot.filled = true;
+      slot.result = result;
+      slot.fill_cycle = result.cycle;
+      slot.fill_cycle_last = result.cycle_last;
+    }
+  }
+
+  // Parity units collect local members
+  if (kind != assembler::LOCAL) return;
+  for (unsigned u = 0; u < kParityUnits; ++u) {
+    ParityUnit& unit = parity[u];
+    uint32_t bit = 1u << index;
+    if (!unit.armed || !(unit.local_mask & bit) || (unit.arrived & bit)) continue;
+    if (result.epoch != unit.epoch || !reached(result.open_cycle, unit.not_before)) continue;
+    unit.arrived |= bit;
+    if (result.state == 1) ++unit.ones;
+    if (result.state == 2 || (result.flags & FLAG_ERASURE)) unit.erasure = true;
+    unit.flags |= result.flags;
+    unit.flags_uncertain |= result.flags_uncertain;
+    unit.certain &= result.state_certain;
+    unit.last_arrival = std::max(unit.last_arrival, result.cycle);
+    unit.last_arrival_late = std::max(unit.last_arrival_late, result.cycle_last);
+  }
+}
+
+void Chip::Impl::step_router() {
+  for (unsigned channel = 0; channel < kChannels; ++channel) {
+    auto& bus = bus_local[channel];
+    while (!bus.empty() && bus.front().cycle <= cycle) {
+      BusResult result = bus.front();
+      bus.pop_front();
+      Channel& c = channels[channel];
+      c.result_count = saturating_increment(c.result_count);
+      last_result[channel] = result.full;
+      deliver(assembler::LOCAL, channel, result);
+    }
+  }
+
+  // Parity units complete when their last member arrives
+  for (unsigned u = 0; u < kParityUnits; ++u) {
+    ParityUnit& unit = parity[u];
+    if (!unit.armed || unit.remote_mask != 0 || unit.arrived != unit.local_mask) continue;
+    BusResult result;
+    result.serial = 0;
+    result.state = unit.ones & 1;
+    result.state_certain = unit.certain;
+    result.flags = unit.flags | (unit.erasure ? FLAG_ERASURE : 0);
+    result.flags_uncertain = unit.flags_uncertain;
+    result.epoch = unit.epoch;
+    result.open_cycle = unit.not_before;
+    result.cycle = std::max(unit.last_arrival, cycle) + 1;
+    result.cycle_last = std::max(unit.last_arrival_late, cycle) + 6;
+    result.full.channel = u;
+    result.full.state = result.state;
+    result.full.flags = result.flags;
+    bus_parity[u].push_back(result);
+    unit.armed = false;
+    note("parity unit " + std::to_string(u) + " completes with state " + std::to_string(result.state));
+  }
+  for (unsigned u = 0; u < kParityUnits; ++u) {
+    auto& bus = bus_parity[u];
+    while (!bus.empty() && bus.front().cycle <= cycle) {
+      BusResult result = bus.front();
+      bus.pop_front();
+      deliver(assembler::PARITY, u, result);
+    }
+  }
+}
+
+// Waits
+
+void Chip::Impl::release_wait(Sequencer& s, uint64_t first, uint64_t last, uint32_t value) {
+  set_reg(s, s.wait_rd, value);
+  RequestSlot& slot = s.slots[s.wait_slot];
+  slot.armed = false;
+  slot.filled = false;
+  s.state = SEQ_RUNNING;
+  s.issue_first = first + 1;
+  s.issue_last = last + kReleaseToInsert;
+  char text[32];
+  std::snprintf(text, sizeof text, ": wait releases with 0x%x", value);
+  note(where(s) + text);
+}
+
+void Chip::Impl::check_wait(Sequencer& s) {
+  RequestSlot& slot = s.slots[s.wait_slot];
+  uint32_t now = now32();
+  bool deadline_now = reached(now, s.wait_deadline);
+  if (slot.armed && slot.filled) {
+    uint64_t deadline_cycle = cycle_of(now_ts() + serial_difference(s.wait_deadline, now));
+    if (slot.fill_cycle <= deadline_cycle && slot.fill_cycle_last > deadline_cycle) {
+      fail(where(s) + ": result may reach the wait unit after the wait deadline");
+    }
+    if (slot.fill_cycle_last > deadline_cycle && s.wait_issue_first <= deadline_cycle) {
+      fail(where(s) + ": result and timeout order not fixed");
+    }
+    if (!slot.result.state_certain) fail(where(s) + ": waits on a result whose state the model cannot fix");
+    uint32_t value = slot.result.state | (slot.result.flags << 2);
+    release_wait(s, std::max(slot.fill_cycle, s.wait_issue_first), std::max(slot.fill_cycle_last, s.wait_issue_last),
+                 value);
+    return;
+  }
+  if (deadline_now) {
+    uint32_t value = s.wait_default | (FLAG_TIMEOUT << 2);
+    release_wait(s, std::max(cycle, s.wait_issue_first), std::max(cycle, s.wait_issue_last), value);
+  }
+}
+
+// Barrier
+
+void Chip::Impl::leave_barrier(Sequencer& s, bool broken, uint64_t cursor, unsigned cursor_phase, uint64_t first,
+                               uint64_t last) {
+  set_reg(s, s.barrier_rd, broken ? 1 : 0);
+  if (!broken) {
+    s.cursor = cursor;
+    s.cursor_phase = cursor_phase;
+  }
+  s.state = SEQ_RUNNING;
+  s.issue_first = first;
+  s.issue_last = last;
+  note(where(s) + (broken ? ": barrier broken" : ": barrier released"));
+}
+
+void Chip::Impl::step_barriers() {
+  for (Sequencer& s : sequencers) {
+    if (s.state != SEQ_BARRIER) continue;
+    uint32_t members = s.barrier_mask | (1u << s.index);
+    bool all_here = true;
+    bool broken = false;
+    for (unsigned m = 0; m < kSequencers; ++m) {
+      if (!((members >> m) & 1) || m == s.index) continue;
+      const Sequencer& other = sequencers[m];
+      switch (other.state) {
+        case SEQ_BARRIER:
+          if ((other.barrier_mask | (1u << m)) != members) broken = true;
+          break;
+        case SEQ_RUNNING:
+        case SEQ_WAITING:
+          all_here = false;
+          break;
+        default:
+          broken = true;
+          break;
+      }
+    }
+    bool timeout = reached(now32(), s.barrier_timeout_ts);
+
+    if (broken || (timeout && !all_here)) {
+      raise_error(SOURCE_BARRIER + s.index, broken ? CAUSE_BARRIER_BROKEN : CAUSE_BARRIER_TIMEOUT, members & 0xffff,
+                  0);
+      raise_irq(6);
+      for (unsigned m = 0; m < kSequencers; ++m) {
+        Sequencer& other = sequencers[m];
+        if (((members >> m) & 1) && other.state == SEQ_BARRIER) {
+          uint64_t first = std::max(other.barrier_arrival, cycle) + 1;
+          uint64_t last = std::max(other.barrier_arrival_last, cycle) + 8;
+          if (timeout && !broken) last = std::max(last, cycle + (other.barrier_arrival_last - other.barrier_arrival) + 8);
+          leave_barrier(other, true, 0, 0, first, last);
+        }
+      }
+      continue;
+    }
+    if (!all_here) continue;
+
+    // Release every member with the latest cursor
+    uint64_t cursor = 0;
+    unsigned phase = 0;
+    uint64_t first = 0;
+    uint64_t last = 0;
+    bool any = false;
+    for (unsigned m = 0; m < kSequencers; ++m) {
+      if (!((members >> m) & 1)) continue;
+      const Sequencer& other = sequencers[m];
+      if (!any || other.cursor > cursor || (other.cursor == cursor && other.cursor_phase > phase)) {
+        cursor = other.cursor;
+        phase = other.cursor_phase;
+      }
+      first = std::max(first, other.barrier_arrival);
+      last = std::max(last, other.barrier_arrival_last);
+      any = true;
+    }
+    for (unsigned m = 0; m < kSequencers; ++m) {
+      if ((members >> m) & 1) leave_barrier(sequencers[m], false, cursor, phase, first + 1, last + 8);
+    }
+  }
+}
+
+// Execution
+
+void Chip::Impl::halt(Sequencer& s, unsigned cause, unsigned opcode) {
+  s.state = SEQ_HALTED;
+  s.cause = cause;
+  uint64_t mask = cause == CAUSE_PC_RANGE ? 0 : ~uint64_t{0};
+  raise_error(SOURCE_SEQUENCER + s.index, cause, (uint64_t{opcode & 0x3f} << 12) | (s.pc & 0xfff), mask);
+  raise_irq(2);
+  collector.halt_status |= 1u << s.index;
+  note(where(s) + ": halts with cause " + std::to_string(cause));
+}
+
+void Chip::Impl::execute(Sequencer& s) {
+  using namespace assembler;
+
+  if (s.pc >= kImemWords) {
+    halt(s, CAUSE_PC_RANGE, 0);
+    return;
+  }
+  uint64_t word = s.imem[s.pc];
+  unsigned op = static_cast<unsigned>(bits(word, 63, 58));
+  if (s.imem_bad[s.pc]) {
+    halt(s, CAUSE_PARITY, op);
+    return;
+  }
+
+  unsigned next_pc = s.pc + 1;
+  bool taken = false;
+  uint64_t issue_first = s.issue_first;
+  uint64_t issue_last = s.issue_last;
+
+  switch (op) {
+    case OP_NOP:
+      break;
+    case OP_HALT:
+      s.state = SEQ_DONE;
+      collector.done_status |= 1u << s.index;
+      raise_irq(1);
+      note(where(s) + ": HALT");
+      return;
+    case OP_JUMP:
+      next_pc = static_cast<unsigned>(bits(word, 11, 0));
+      taken = true;
+      break;
+    case OP_BRANCH: {
+      unsigned cond = static_cast<unsigned>(bits(word, 57, 54));
+      uint32_t a = reg(s, static_cast<unsigned>(bits(word, 53, 50)));
+      uint32_t b = reg(s, static_cast<unsigned>(bits(word, 49, 46)));
+      uint32_t mask = static_cast<uint32_t>(bits(word, 45, 30));
+      uint32_t value = static_cast<uint32_t>(bits(word, 29, 14));
+      bool condition = false;
+      switch (cond) {
+        case EQ: condition = a == b; break;
+        case NE: condition = a != b; break;
+        case LT: condition = static_cast<int32_t>(a) < static_cast<int32_t>(b); break;
+        case GE: condition = static_cast<int32_t>(a) >= static_cast<int32_t>(b); break;
+        case LTU: condition = a < b; break;
+        case GEU: condition = a >= b; break;
+        case MASK_EQ: condition = (a & mask) == value; break;
+        case MASK_NE: condition = (a & mask) != value; break;
+        default:
+          halt(s, CAUSE_ILLEGAL, op);
+          return;
+      }
+      if (condition) {
+        next_pc = static_cast<unsigned>(bits(word, 11, 0));
+        taken = true;
+      }
+      break;
+    }
+    case OP_DBNZ: {
+      unsigned rs = static_cast<unsigned>(bits(word, 53, 50));
+      uint32_t value = reg(s, rs) - 1;
+      set_reg(s, rs, value);
+      if (value != 0) {
+        next_pc = static_cast<unsigned>(bits(word, 11, 0));
+        taken = true;
+      }
+      break;
+    }
+    case OP_ALU:
+    case OP_ALUI: {
+      unsigned func = static_cast<unsigned>(bits(word, 57, 54));
+      unsigned rd = static_cast<unsigned>(bits(word, 53, 50));
+      uint32_t a = reg(s, static_cast<unsigned>(bits(word, 49, 46)));
+      uint32_t b = op == OP_ALU ? reg(s, static_cast<unsigned>(bits(word, 45, 42))) : static_cast<uint32_t>(bits(word, 31, 0));
+      uint32_t result = 0;
+      switch (func) {
+        case ADD: result = a + b; break;
+        case SUB: result = a - b; break;
+        case AND: result = a & b; break;
+        case OR: result = a | b; break;
+        case XOR: result = a ^ b; break;
+        case SHL: result = a << (b & 31); break;
+        case SHR: result = a >> (b & 31); break;
+        case SRA: result = static_cast<uint32_t>(static_cast<int32_t>(a) >> (b & 31)); break;
+        default:
+          halt(s, CAUSE_ILLEGAL, op);
+          return;
+      }
+      set_reg(s, rd, result);
+      break;
+    }
+    case OP_ADVANCE:
+    case OP_ADVANCE_R: {
+      uint64_t cycles;
+      unsigned phase;
+      if (op == OP_ADVANCE) {
+        phase = static_cast<unsigned>(bits(word, 34, 32));
+        cycles = bits(word, 31, 0);
+        if (phase >= 6) {
+          halt(s, CAUSE_ILLEGAL, op);
+          return;
+        }
+      } else {
+        uint32_t value = reg(s, static_cast<unsigned>(bits(word, 53, 50)));
+        phase = value & 7;
+        cycles = value >> 3;
+        if (phase >= 6) {
+          halt(s, CAUSE_TIMELINE, op);
+          return;
+        }
+      }
+      s.cursor += cycles;
+      s.cursor_phase += phase;
+      if (s.cursor_phase >= 6) {
+        s.cursor_phase -= 6;
+        s.cursor += 1;
+      }
+      break;
+    }
+    case OP_CURSOR_SYNC: {
+      uint64_t margin = bits(word, 31, 0);
+      uint64_t early = timebase.at(issue_first) + margin;
+      uint64_t late = timebase.at(issue_last) + margin;
+      if (s.cursor >= late) break;
+      if (s.cursor > early) fail(where(s) + ": CURSOR_SYNC result depends on issue timing");
+      s.cursor = early;
+      s.cursor_phase = 0;
+      s.cursor_slack += issue_last - issue_first;
+      break;
+    }
+    case OP_PLAY: {
+      bool pred_enable = bits(word, 17, 17);
+      if (pred_enable) {
+        bool negate = bits(word, 16, 16);
+        uint32_t value = reg(s, static_cast<unsigned>(bits(word, 15, 12)));
+        bool match = (value & 3) == bits(word, 11, 10);
+        if (match == negate) break;
+      }
+      uint32_t period = reg(s, static_cast<unsigned>(bits(word, 21, 18)));
+      if (period != 0 && (period < 2 || period >= (1u << 24))) {
+        halt(s, CAUSE_TIMELINE, op);
+        return;
+      }
+      Event event;
+      event.wave = static_cast<unsigned>(bits(word, 57, 48));
+      event.amplitude = static_cast<unsigned>(bits(word, 47, 32));
+      event.frame_phase = s.frames[bits(word, 31, 30)];
+      event.id = static_cast<unsigned>(bits(word, 29, 22));
+      event.period = period;
+      event.deadline = static_cast<uint32_t>(s.cursor + bits(word, 9, 0));
+      event.phase = s.cursor_phase;
+      if (serial_difference(event.deadline, now32()) >= (1 << 30)) {
+        halt(s, CAUSE_TIMELINE, op);
+        return;
+      }
+      if (s.trigger.entries.size() >= kQueueDepth) {
+        s.stalled_push = event;
+        s.stalled_on_acquire = false;
+        s.pc = next_pc;
+        return;
+      }
+      push_event(s, event, false);
+      break;
+    }
+    case OP_ACQUIRE: {
+      if (!full) {
+        halt(s, CAUSE_ACQUIRE_ILLEGAL, op);
+        return;
+      }
+      uint32_t period = reg(s, static_cast<unsigned>(bits(word, 26, 23)));
+      if (period != 0 && (period < 48 || period >= (1u << 24))) {
+        halt(s, CAUSE_TIMELINE, op);
+        return;
+      }
+      Event event;
+      event.serial = static_cast<unsigned>(bits(word, 57, 54));
+      event.length = static_cast<unsigned>(bits(word, 53, 43));
+      event.base = static_cast<unsigned>(bits(word, 42, 35)) * 4;
+      event.id = static_cast<unsigned>(bits(word, 34, 27));
+      event.period = period;
+      event.deadline = static_cast<uint32_t>(s.cursor + bits(word, 19, 8) + (s.cursor_phase != 0 ? 1 : 0));
+      event.phase = 0;
+      if (serial_difference(event.deadline, now32()) >= (1 << 30)) {
+        halt(s, CAUSE_TIMELINE, op);
+        return;
+      }
+      if (bits(word, 22, 22)) {
+        arm_slot(s, static_cast<unsigned>(bits(word, 21, 20)), LOCAL, s.index, event.serial, event.deadline);
+      }
+      if (s.acquire.entries.size() >= kQueueDepth) {
+        s.stalled_push = event;
+        s.stalled_on_acquire = true;
+        s.pc = next_pc;
+        return;
+      }
+      push_event(s, event, true);
+      break;
+    }
+    case OP_CANCEL: {
+      unsigned id = static_cast<unsigned>(bits(word, 57, 50));
+      cancel(s, id, bits(word, 49, 49), bits(word, 48, 48), false);
+      break;
+    }
+    case OP_FRAME_ADD:
+      s.frames[bits(word, 57, 56)] += static_cast<uint16_t>(bits(word, 15, 0));
+      break;
+    case OP_FRAME_ADD_R:
+      s.frames[bits(word, 57, 56)] += static_cast<uint16_t>(reg(s, static_cast<unsigned>(bits(word, 53, 50))));
+      break;
+    case OP_ARM: {
+      unsigned kind = static_cast<unsigned>(bits(word, 55, 54));
+      if (kind == 3) {
+        halt(s, CAUSE_ILLEGAL, op);
+        return;
+      }
+      uint32_t not_before = static_cast<uint32_t>(s.cursor) + static_cast<uint32_t>(bits(word, 31, 0));
+      arm_slot(s, static_cast<unsigned>(bits(word, 57, 56)), kind, static_cast<unsigned>(bits(word, 53, 50)),
+               static_cast<unsigned>(bits(word, 49, 46)), not_before);
+      break;
+    }
+    case OP_ARM_PARITY: {
+      unsigned u = static_cast<unsigned>(bits(word, 57, 56));
+      ParityUnit& unit = parity[u];
+      if (!unit.bound || unit.owner != s.index) {
+        halt(s, CAUSE_NOT_OWNER, op);
+        return;
+      }
+      int16_t offset = static_cast<int16_t>(bits(word, 15, 0));
+      uint32_t not_before = static_cast<uint32_t>(s.cursor) + static_cast<uint32_t>(static_cast<int32_t>(offset));
+      unit.armed = true;
+      unit.local_mask = static_cast<uint32_t>(bits(word, 47, 32));
+      unit.remote_mask = static_cast<uint32_t>(bits(word, 31, 16));
+      unit.not_before = not_before;
+      unit.epoch = timebase.epoch;
+      unit.arrived = 0;
+      unit.ones = 0;
+      unit.erasure = false;
+      unit.flags = 0;
+      unit.flags_uncertain = 0;
+      unit.certain = true;
+      unit.last_arrival = issue_first;
+      unit.last_arrival_late = issue_last;
+      kept_parity[u].reset();
+      arm_slot(s, static_cast<unsigned>(bits(word, 55, 54)), PARITY, u, 0, not_before);
+      break;
+    }
+    case OP_WAIT:
+      s.state = SEQ_WAITING;
+      s.wait_slot = static_cast<unsigned>(bits(word, 57, 56));
+      s.wait_rd = static_cast<unsigned>(bits(word, 55, 52));
+      s.wait_default = static_cast<unsigned>(bits(word, 51, 50));
+      s.wait_deadline = static_cast<uint32_t>(s.cursor + bits(word, 31, 0));
+      s.wait_issue_first = issue_first;
+      s.wait_issue_last = issue_last;
+      if (!s.slots[s.wait_slot].armed) note(where(s) + ": WAIT on a slot that is not armed");
+      s.pc = next_pc;
+      check_wait(s);
+      return;
+    case OP_BARRIER:
+      s.state = SEQ_BARRIER;
+      s.barrier_mask = static_cast<uint32_t>(bits(word, 57, 42));
+      s.barrier_rd = static_cast<unsigned>(bits(word, 41, 38));
+      s.barrier_arrival = issue_first;
+      s.barrier_arrival_last = issue_last;
+      s.barrier_timeout_ts = static_cast<uint32_t>(timebase.at(issue_first)) + static_cast<uint32_t>(bits(word, 31, 0));
+      s.pc = next_pc;
+      return;
+    default:
+      halt(s, CAUSE_ILLEGAL, op);
+      return;
+  }
+
+  (void)taken;
+  s.pc = next_pc;
+  s.issue_first = issue_first + 1;
+  s.issue_last = issue_last + kIssueSlack;
+}
+
+void Chip::Impl::step_sequencer(Sequencer& s) {
+  if (s.state == SEQ_WAITING) check_wait(s);
+
+  // Finish a push held by a full queue once an entry has left
+  if (s.state == SEQ_RUNNING && s.stalled_push) {
+    Queue& queue = s.stalled_on_acquire ? s.acquire : s.trigger;
+    if (queue.entries.size() >= kQueueDepth) return;
+    s.issue_first = std::max(s.issue_first, queue.last_leave + 1);
+    s.issue_last = std::max(s.issue_last, queue.last_leave + 1 + kIssueSlack);
+    Event event = *s.stalled_push;
+    s.stalled_push.reset();
+    push_event(s, event, s.stalled_on_acquire);
+    s.issue_first += 1;
+    s.issue_last += kIssueSlack;
+  }
+
+  while (s.state == SEQ_RUNNING && !s.stalled_push && s.issue_first <= cycle) execute(s);
+}
+
+void Chip::Impl::step_control() {
+  for (Sequencer& s : sequencers) step_queues(s);
+  step_router();
+  step_barriers();
+  for (Sequencer& s : sequencers) step_sequencer(s);
+}
+
+}  // namespace krk::model

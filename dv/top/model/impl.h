@@ -1,0 +1,367 @@
+// Reference model internals
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <list>
+#include <optional>
+#include <string>
+#include <vector>
+
+#include "chip.h"
+
+namespace krk::model {
+
+// The sequencer's issue rate is bounded only from above by the
+// specification. The model takes one instruction per cycle as the earliest
+// issue and kIssueSlack cycles per instruction as the latest, and it
+// reports any event whose on-time or late verdict differs across that range.
+constexpr unsigned kIssueSlack = 3;
+constexpr unsigned kStartSlack = 6;
+constexpr unsigned kLateFireSlack = 6;
+constexpr unsigned kHostStartSlack = 24;
+
+enum SeqState : unsigned {
+  SEQ_IDLE = 0,
+  SEQ_RUNNING = 1,
+  SEQ_WAITING = 2,
+  SEQ_BARRIER = 3,
+  SEQ_DONE = 4,
+  SEQ_HALTED = 5,
+  SEQ_RESET = 6,
+};
+
+inline uint32_t saturating_increment(uint32_t counter, uint32_t amount = 1) {
+  uint64_t sum = uint64_t{counter} + amount;
+  return sum > 0xffffffffu ? 0xffffffffu : static_cast<uint32_t>(sum);
+}
+
+inline bool reached(uint32_t now, uint32_t deadline) { return static_cast<int32_t>(now - deadline) >= 0; }
+inline int32_t serial_difference(uint32_t a, uint32_t b) { return static_cast<int32_t>(a - b); }
+
+// Error collector and interrupt causes
+struct Collector {
+  uint64_t count = 0;
+  std::optional<ExpectedError> last;
+  std::vector<ExpectedError> taken;
+  uint32_t irq_status = 0;
+  uint32_t irq_enable = 0;
+  uint32_t done_status = 0;
+  uint32_t halt_status = 0;
+};
+
+// Timebase and sync
+struct Timebase {
+  bool known = false;
+  uint64_t base_cycle = 0;
+  uint64_t base_value = 0;
+  struct Segment {
+    uint64_t cycle;
+    uint64_t value;
+  };
+  std::deque<Segment> history;
+  std::optional<Segment> pending;  // load that shows in a later cycle
+  uint64_t last_load_cycle = 0;
+  bool loaded_this_cycle = false;
+  unsigned epoch = 0;
+
+  uint64_t load_value = 0;
+  bool sync_arm = false;
+  bool realign = false;
+  unsigned sync_width = 4;
+  uint32_t sync_period = 0;
+  bool aligned = false;
+  bool alarm = false;
+  uint64_t expected = 0;
+  uint32_t glitch_count = 0;
+  uint32_t alarm_count = 0;
+  uint32_t missing_count = 0;
+  uint32_t sync_count = 0;
+  unsigned high_run = 0;
+  uint64_t edge_cycle = 0;
+
+  uint64_t at(uint64_t cycle) const;
+};
+
+// Sample ingress of one feedline
+struct Ingress {
+  int64_t dc = 0;
+  bool run = false;
+  unsigned shift = 10;
+  uint32_t frozen_run = 0;
+  std::array<int16_t, 6> last_code{};
+  std::array<uint32_t, 6> run_length{};
+  std::array<bool, 6> frozen{};
+  uint32_t overrange_count = 0;
+  uint32_t fullscale_count = 0;
+  uint32_t frozen_count = 0;
+  uint32_t invalid_count = 0;
+};
+
+// Mixer output of one channel for one port cycle
+struct ComplexSample {
+  bool valid = false;
+  bool taint = false;
+  int64_t i = 0;
+  int64_t q = 0;
+  double variance = 0;
+  bool phase_known = true;
+};
+
+struct Nco {
+  uint32_t frequency = 0;
+  uint32_t phase = 0;
+  unsigned feedline = 0;
+  uint32_t frequency_latched = 0;
+  uint32_t phase_latched = 0;
+  unsigned feedline_latched = 0;
+  bool known = false;
+};
+
+struct AcquireEvent {
+  unsigned channel = 0;
+  unsigned serial = 0;
+  unsigned length = 0;
+  unsigned base = 0;
+  unsigned id = 0;
+  uint32_t deadline = 0;
+  bool late = false;
+  bool late_uncertain = false;
+  uint64_t taken_cycle = 0;
+};
+
+struct Window {
+  AcquireEvent acquire;
+  bool refused = false;
+  int context = -1;
+  unsigned epoch = 0;
+  bool opened = false;
+  uint64_t open_cycle = 0;
+  uint64_t open_ts = 0;
+  bool open_uncertain = false;
+  unsigned integrated = 0;
+  bool done = false;
+  uint64_t last_cycle = 0;
+  int64_t acc_i = 0;
+  int64_t acc_q = 0;
+  double variance = 0;
+  uint32_t flags = 0;
+  uint32_t flags_uncertain = 0;
+  bool iq_known = true;
+  uint64_t ready_cycle = 0;       // integrator output, earliest
+  uint64_t ready_cycle_last = 0;  // integrator output, latest
+};
+
+struct Channel {
+  std::array<Weight, 1024> weights{};
+  DiscParams shadow;
+  DiscParams active;
+  std::deque<Window> held;  // acquire order, until the result leaves
+  uint64_t last_leave = 0;
+  uint64_t last_leave_late = 0;
+  uint32_t refused_count = 0;
+  uint32_t result_count = 0;
+};
+
+// Result on a bus slot as the wait units see it
+struct BusResult {
+  unsigned serial = 0;
+  unsigned state = 0;
+  uint32_t flags = 0;
+  uint32_t flags_uncertain = 0;
+  bool state_certain = true;
+  unsigned epoch = 0;
+  uint32_t open_cycle = 0;
+  uint64_t cycle = 0;       // at the wait units, earliest
+  uint64_t cycle_last = 0;  // latest
+  Result full;
+};
+
+struct RequestSlot {
+  bool armed = false;
+  unsigned kind = 0;
+  unsigned index = 0;
+  unsigned serial = 0;
+  uint32_t not_before = 0;
+  unsigned epoch = 0;
+  bool filled = false;
+  BusResult result;
+  uint64_t fill_cycle = 0;
+  uint64_t fill_cycle_last = 0;
+};
+
+struct ParityUnit {
+  bool bound = false;
+  unsigned owner = 0;
+  bool armed = false;
+  uint32_t local_mask = 0;
+  uint32_t remote_mask = 0;
+  uint32_t not_before = 0;
+  unsigned epoch = 0;
+  uint32_t arrived = 0;
+  unsigned ones = 0;
+  bool erasure = false;
+  uint32_t flags = 0;
+  uint32_t flags_uncertain = 0;
+  bool certain = true;
+  uint64_t last_arrival = 0;
+  uint64_t last_arrival_late = 0;
+};
+
+struct Event {
+  unsigned id = 0;
+  uint32_t deadline = 0;
+  unsigned phase = 0;
+  uint32_t period = 0;
+  // trigger payload
+  unsigned wave = 0;
+  unsigned amplitude = 0;
+  unsigned frame_phase = 0;
+  // acquire payload
+  unsigned serial = 0;
+  unsigned length = 0;
+  unsigned base = 0;
+  uint64_t order = 0;
+  bool late = false;           // already reported late, waiting to fire
+  uint64_t late_first = 0;     // earliest cycle a late fire may show
+  uint64_t late_last = 0;      // latest cycle a late fire may show
+  uint64_t slack = 0;          // uncertainty of the deadline's port cycle
+};
+
+struct Queue {
+  bool acquire = false;
+  std::vector<Event> entries;  // sorted by deadline and phase, then order
+  uint32_t late_count = 0;
+  uint32_t cancel_miss = 0;
+  uint64_t last_leave = 0;
+};
+
+struct Sequencer {
+  unsigned index = 0;
+  unsigned state = SEQ_IDLE;
+  unsigned cause = 0;
+  unsigned pc = 0;
+  unsigned start_pc = 0;
+  bool late_fire = false;
+  bool soft_reset = false;
+  bool parity_inject = false;
+  std::array<uint32_t, 16> regs{};
+  std::array<uint16_t, 4> frames{};
+  uint64_t cursor = 0;
+  unsigned cursor_phase = 0;
+  uint64_t cursor_slack = 0;
+  uint64_t issue_first = 0;  // earliest cycle of the next issue
+  uint64_t issue_last = 0;   // latest cycle of the next issue
+  bool exact_after_wait = false;
+  Queue trigger;
+  Queue acquire;
+  std::array<RequestSlot, kSlots> slots{};
+  std::array<uint64_t, kImemWords> imem{};
+  std::array<bool, kImemWords> imem_bad{};
+  std::vector<uint64_t> program;
+  uint32_t imem_low = 0;
+  // WAIT in progress
+  unsigned wait_slot = 0;
+  unsigned wait_rd = 0;
+  unsigned wait_default = 0;
+  uint32_t wait_deadline = 0;
+  uint64_t wait_issue_first = 0;
+  uint64_t wait_issue_last = 0;
+  // BARRIER in progress
+  uint32_t barrier_mask = 0;
+  unsigned barrier_rd = 0;
+  uint64_t barrier_arrival = 0;
+  uint64_t barrier_arrival_last = 0;
+  uint32_t barrier_timeout_ts = 0;
+  // pending push when a queue is full
+  std::optional<Event> stalled_push;
+  bool stalled_on_acquire = false;
+};
+
+struct StartRequest {
+  bool armed = false;
+  uint32_t mask = 0;
+  uint64_t time = 0;
+};
+
+struct Chip::Impl {
+  bool full = true;
+  ErrorSink error;
+  std::function<void(const std::string&)> log;
+
+  bool in_reset = false;
+  uint64_t cycle = 0;
+  uint64_t order = 0;
+
+  Collector collector;
+  Timebase timebase;
+  std::array<Ingress, 2> ingress{};
+  std::array<Nco, kChannels> nco{};
+  std::array<Channel, kChannels> channels{};
+  std::array<Sequencer, kSequencers> sequencers{};
+  std::array<ParityUnit, kParityUnits> parity{};
+  std::array<std::optional<BusResult>, kChannels> kept{};
+  std::array<std::optional<BusResult>, kParityUnits> kept_parity{};
+  std::array<std::optional<Result>, kChannels> last_result{};
+  std::deque<BusResult> bus_local[kChannels];
+  std::deque<BusResult> bus_parity[kParityUnits];
+  StartRequest start;
+  uint64_t start_time = 0;
+
+  std::vector<ExpectedTrigger> triggers;
+  std::vector<Result> results;
+
+  // helpers
+  void fail(const std::string& message) const;
+  void note(const std::string& message) const;
+  uint64_t now_ts() const { return timebase.at(cycle); }
+  uint32_t now32() const { return static_cast<uint32_t>(now_ts()); }
+  uint64_t cycle_of(uint64_t ts) const;
+  void raise_error(unsigned source, unsigned cause, uint64_t detail, uint64_t detail_mask = ~uint64_t{0});
+  void raise_irq(unsigned bit) { collector.irq_status |= 1u << bit; }
+
+  // reset and host
+  void hard_reset();
+  void host_write(uint32_t addr, uint32_t data, uint64_t cycle);
+  void reset_sequencer(Sequencer& s);
+
+  // timebase and readout
+  void step_timebase(bool sync);
+  void apply_load(uint64_t value);
+  void step_readout(const PortInputs& inputs);
+  void take_acquire(unsigned channel, const AcquireEvent& acquire);
+  bool acquire_store_full(unsigned channel) const;
+  void emit_results(unsigned channel);
+  void finish_result(unsigned channel, Window& window, uint64_t leave_first, uint64_t leave_last);
+
+  // control
+  void step_control();
+  void step_queues(Sequencer& s);
+  void step_router();
+  void deliver(unsigned kind, unsigned index, const BusResult& result);
+  bool qualifies(const RequestSlot& slot, const BusResult& result) const;
+  void arm_slot(Sequencer& s, unsigned slot, unsigned kind, unsigned index, unsigned serial, uint32_t not_before);
+  void step_sequencer(Sequencer& s);
+  void execute(Sequencer& s);
+  void halt(Sequencer& s, unsigned cause, unsigned opcode);
+  void push_event(Sequencer& s, Event event, bool acquire);
+  void insert(Queue& queue, const Event& event);
+  void rearm(Sequencer& s, Queue& queue, const Event& event, bool cancelled);
+  void report_late(Sequencer& s, Queue& queue, const Event& event, unsigned cause, uint32_t deadline);
+  void cancel(Sequencer& s, unsigned id, bool acquire, bool trigger, bool from_host);
+  void start_sequencer(Sequencer& s, uint64_t slack);
+  void step_barriers();
+  void leave_barrier(Sequencer& s, bool broken, uint64_t cursor, unsigned cursor_phase, uint64_t first,
+                     uint64_t last);
+  void check_wait(Sequencer& s);
+  void release_wait(Sequencer& s, uint64_t first, uint64_t last, uint32_t value);
+  uint32_t reg(const Sequencer& s, unsigned r) const { return r == 0 ? 0 : s.regs[r]; }
+  void set_reg(Sequencer& s, unsigned r, uint32_t value) {
+    if (r != 0) s.regs[r] = value;
+  }
+};
+
+}  // namespace krk::model

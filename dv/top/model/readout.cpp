@@ -1,0 +1,332 @@
+// Reference model: ingress, mixer, integrator and discriminator
+
+#include <cmath>
+#include <cstdio>
+
+#include "../records.h"
+#include "impl.h"
+
+namespace krk::model {
+
+namespace {
+
+constexpr double kTwoPi = 6.283185307179586;
+constexpr int64_t kIq24Max = (1 << 23) - 1;
+constexpr int64_t kIq24Min = -(1 << 23);
+
+int64_t wrap48(int64_t value) {
+  uint64_t bits = static_cast<uint64_t>(value) & ((uint64_t{1} << 48) - 1);
+  return static_cast<int64_t>(bits << 16) >> 16;
+}
+
+int64_t arithmetic_shift(int64_t value, unsigned shift) { return shift >= 63 ? (value < 0 ? -1 : 0) : value >> shift; }
+
+}  // namespace
+
+int32_t nco_cos(uint32_t phase) { return static_cast<int32_t>(std::lround(32767.0 * std::cos(kTwoPi * phase / 4294967296.0))); }
+int32_t nco_sin(uint32_t phase) { return static_cast<int32_t>(std::lround(32767.0 * std::sin(kTwoPi * phase / 4294967296.0))); }
+
+Discriminated discriminate(int64_t acc_i, int64_t acc_q, const DiscParams& params) {
+  Discriminated out;
+  auto scale = [&](int64_t acc) {
+    int64_t value = params.shift == 0 ? acc : arithmetic_shift(acc + (int64_t{1} << (params.shift - 1)), params.shift);
+    if (value > kIq24Max) {
+      out.clip = true;
+      value = kIq24Max;
+    } else if (value < kIq24Min) {
+      out.clip = true;
+      value = kIq24Min;
+    }
+    return static_cast<int32_t>(value);
+  };
+  out.i = scale(acc_i);
+  out.q = scale(acc_q);
+  out.u = arithmetic_shift(int64_t{params.m00} * out.i + int64_t{params.m01} * out.q, 14);
+  out.v = arithmetic_shift(int64_t{params.m10} * out.i + int64_t{params.m11} * out.q, 14);
+  out.state = out.u < params.t0 ? 0 : (out.v < params.t1 ? 1 : 2);
+  int64_t du = out.u - params.t0;
+  int64_t dv = out.v - params.t1;
+  out.erasure = (du < 0 ? -du : du) < params.margin || (out.state != 0 && (dv < 0 ? -dv : dv) < params.margin);
+  return out;
+}
+
+bool Chip::Impl::acquire_store_full(unsigned channel) const { return channels[channel].held.size() >= kAcqOrderDepth; }
+
+void Chip::Impl::take_acquire(unsigned channel, const AcquireEvent& acquire) {
+  Channel& c = channels[channel];
+  Window window;
+  window.acquire = acquire;
+  window.acquire.taken_cycle = cycle;
+  window.epoch = timebase.epoch;
+
+  // Book a context whose windows end before this one starts
+  bool length_ok = acquire.length >= 48 && acquire.length <= 1024 && acquire.base + acquire.length <= 1024;
+  int chosen = -1;
+  if (length_ok) {
+    int64_t best_end = 0;
+    for (int context = 0; context < 2; ++context) {
+      unsigned count = 0;
+      uint32_t last_end = 0;
+      for (const Window& other : c.held) {
+        if (other.refused || other.context != context) continue;
+        ++count;
+        last_end = other.acquire.deadline + other.acquire.length - 1;
+      }
+      bool free = count == 0 || (count == 1 && serial_difference(last_end, acquire.deadline) < 0);
+      if (!free) continue;
+      int64_t end = count == 0 ? INT64_MIN : serial_difference(last_end, acquire.deadline);
+      if (chosen < 0 || end < best_end) {
+        chosen = context;
+        best_end = end;
+      }
+    }
+  }
+
+  if (chosen < 0) {
+    window.refused = true;
+    window.done = true;
+    window.flags = FLAG_ERASURE | FLAG_REFUSED;
+    window.ready_cycle = cycle + 1;
+    window.ready_cycle_last = cycle + 12;
+    c.refused_count = saturating_increment(c.refused_count);
+    raise_error(SOURCE_INTEGRATOR + channel, CAUSE_REFUSED,
+                (uint64_t{acquire.serial} << 32) | acquire.deadline);
+    note("channel " + std::to_string(channel) + " refused acquire serial " + std::to_string(acquire.serial));
+  } else {
+    window.context = chosen;
+
+    // An acquire that leaves its queue close to its deadline may or may not
+    // catch the deadline sample, depending on the integrator's input delay
+    int32_t lag = serial_difference(static_cast<uint32_t>(now_ts()), acquire.deadline);
+    if (lag > -static_cast<int32_t>(kAcqLead) && lag < 10) {
+      window.flags_uncertain |= FLAG_LATE;
+      window.iq_known = false;
+      window.open_uncertain = true;
+    }
+    note("channel " + std::to_string(channel) + " books context " + std::to_string(chosen) + " for serial " +
+         std::to_string(acquire.serial) + " at " + std::to_string(acquire.deadline));
+  }
+  c.held.push_back(window);
+}
+
+void Chip::Impl::finish_result(unsigned channel, Window& window, uint64_t leave_first, uint64_t leave_last) {
+  Channel& c = channels[channel];
+  Result result;
+  result.channel = channel;
+  result.serial = window.acquire.serial;
+  result.epoch = window.epoch;
+  result.flags = window.flags;
+  result.flags_uncertain = window.flags_uncertain;
+  result.cycle = leave_first + 6;
+  result.cycle_last = leave_last + 6;
+
+  if (window.refused) {
+    uint64_t now = now_ts();
+    result.open_time = now + serial_difference(window.acquire.deadline, static_cast<uint32_t>(now));
+    result.state = 0;
+    result.i = result.q = 0;
+  } else {
+    result.open_time = window.open_ts;
+    if (window.open_uncertain) {
+      result.open_time = window.open_ts - 7;
+      result.open_time_slack = 8;
+    }
+    const DiscParams& params = c.active;
+    Discriminated d = discriminate(wrap48(window.acc_i), wrap48(window.acc_q), params);
+    result.i = d.i;
+    result.q = d.q;
+    result.state = d.state;
+    result.u = static_cast<double>(d.u);
+    result.v = static_cast<double>(d.v);
+    if (d.erasure) result.flags |= FLAG_ERASURE;
+    if (d.clip) result.flags |= FLAG_CLIP;
+
+    // Bound the table and rounding differences, then mark whatever they
+    // could change
+    double scale = std::ldexp(1.0, -static_cast<int>(params.shift));
+    double tolerance = 2.0 + 6.0 * std::sqrt(window.variance) * scale;
+    if (!window.iq_known) tolerance = 1e12;
+    result.iq_tolerance = tolerance;
+    result.iq_checked = window.iq_known;
+    double spread_u = (std::abs(params.m00) + std::abs(params.m01)) * tolerance / 16384.0 + 1.0;
+    double spread_v = (std::abs(params.m10) + std::abs(params.m11)) * tolerance / 16384.0 + 1.0;
+    double du = std::fabs(static_cast<double>(d.u) - params.t0);
+    double dv = std::fabs(static_cast<double>(d.v) - params.t1);
+    if (du <= spread_u || (d.state != 0 && dv <= spread_v)) result.state_certain = false;
+    if (std::fabs(du - params.margin) <= spread_u || (d.state != 0 && std::fabs(dv - params.margin) <= spread_v) ||
+        !result.state_certain) {
+      result.flags_uncertain |= FLAG_ERASURE;
+    }
+    if (std::fabs(std::fabs(static_cast<double>(d.i)) - kIq24Max) <= tolerance ||
+        std::fabs(std::fabs(static_cast<double>(d.q)) - kIq24Max) <= tolerance) {
+      result.flags_uncertain |= FLAG_CLIP;
+    }
+  }
+
+  // Hand to the router two cycles after the discriminator
+  BusResult bus;
+  bus.serial = result.serial;
+  bus.state = result.state;
+  bus.state_certain = result.state_certain;
+  bus.flags = result.flags;
+  bus.flags_uncertain = result.flags_uncertain;
+  bus.epoch = result.epoch;
+  bus.open_cycle = static_cast<uint32_t>(result.open_time);
+  bus.cycle = result.cycle + 2;
+  bus.cycle_last = result.cycle_last + 2;
+  bus.full = result;
+  bus_local[channel].push_back(bus);
+  results.push_back(result);
+  note("result " + result.str());
+}
+
+void Chip::Impl::emit_results(unsigned channel) {
+  Channel& c = channels[channel];
+  while (!c.held.empty() && c.held.front().done) {
+    Window& window = c.held.front();
+    uint64_t first = std::max(window.ready_cycle, c.last_leave + 1);
+    uint64_t last = std::max(window.ready_cycle_last, c.last_leave_late + 1);
+    c.last_leave = first;
+    c.last_leave_late = last;
+    finish_result(channel, window, first, last);
+    c.held.pop_front();
+  }
+}
+
+void Chip::Impl::step_readout(const PortInputs& inputs) {
+  // Ingress
+  std::array<std::array<int64_t, 6>, 2> y{};
+  std::array<std::array<bool, 6>, 2> taint{};
+  std::array<bool, 2> valid{};
+  for (unsigned f = 0; f < 2; ++f) {
+    Ingress& g = ingress[f];
+    const AdcCycle& adc = inputs.adc[f];
+    valid[f] = adc.valid;
+    if (!adc.valid) {
+      g.invalid_count = saturating_increment(g.invalid_count);
+      continue;
+    }
+    int64_t correction = arithmetic_shift(g.dc + (int64_t{1} << 15), 16);
+    int64_t error_sum = 0;
+    for (unsigned k = 0; k < 6; ++k) {
+      int16_t x = adc.sample[k];
+
+      // Frozen-lane run
+      if (g.run_length[k] > 0 && x == g.last_code[k]) {
+        g.run_length[k] = saturating_increment(g.run_length[k]);
+      } else {
+        g.run_length[k] = 1;
+        g.last_code[k] = x;
+        g.frozen[k] = false;
+      }
+      if (g.frozen_run != 0 && g.run_length[k] == g.frozen_run) {
+        g.frozen[k] = true;
+        g.frozen_count = saturating_increment(g.frozen_count);
+        raise_error(SOURCE_INGRESS + f, CAUSE_FROZEN, (uint64_t{k} << 12) | (static_cast<uint16_t>(x) & 0xfff));
+        raise_irq(5);
+      }
+
+      bool overrange = (adc.overrange >> k) & 1;
+      bool fullscale = x == -2048 || x == 2047;
+      if (overrange) g.overrange_count = saturating_increment(g.overrange_count);
+      if (fullscale) g.fullscale_count = saturating_increment(g.fullscale_count);
+      taint[f][k] = overrange || fullscale || g.frozen[k];
+      y[f][k] = x - correction;
+      if (!taint[f][k]) error_sum += int64_t{x} * 65536 - g.dc;
+    }
+    if (g.run) g.dc += arithmetic_shift(error_sum, g.shift);
+  }
+
+  // Mixer and integrator, for channels with held windows
+  for (unsigned channel = 0; channel < kChannels; ++channel) {
+    Channel& c = channels[channel];
+    if (c.held.empty()) continue;
+
+    bool active = false;
+    for (const Window& window : c.held) active |= !window.refused && !window.done;
+    ComplexSample sample;
+    if (active) {
+      const Nco& n = nco[channel];
+      unsigned f = n.feedline & 1;
+      sample.valid = valid[f];
+      sample.phase_known = n.known;
+      if (sample.valid) {
+        int64_t si = 0;
+        int64_t sq = 0;
+        double power = 0;
+        uint32_t base = n.phase_latched + static_cast<uint32_t>(6ull * n.frequency_latched *
+                                                                (cycle - timebase.last_load_cycle));
+        for (unsigned k = 0; k < 6; ++k) {
+          uint32_t phase = base + k * n.frequency_latched;
+          si += y[f][k] * nco_cos(phase);
+          sq -= y[f][k] * nco_sin(phase);
+          power += static_cast<double>(y[f][k]) * y[f][k];
+          sample.taint |= taint[f][k];
+        }
+        sample.i = arithmetic_shift(si + 256, 9);
+        sample.q = arithmetic_shift(sq + 256, 9);
+        sample.variance = 1.0 / 6.0 + power / (3.0 * 512.0 * 512.0);
+      }
+    }
+
+    uint64_t ts = now_ts();
+    for (Window& window : c.held) {
+      if (window.refused || window.done) continue;
+      const AcquireEvent& acquire = window.acquire;
+
+      // A load between leaving the queue and the last sample flags the window.
+      // The integrated samples are known only when the load keeps the count.
+      if (timebase.loaded_this_cycle) {
+        bool jump = timebase.at(cycle) != timebase.at(cycle - 1) + 1;
+        if (jump) window.iq_known = false;
+        if (cycle > acquire.taken_cycle) {
+          window.flags |= FLAG_SYNC;
+        } else {
+          window.flags_uncertain |= FLAG_SYNC;
+        }
+      }
+
+      // Open on the sample that reaches the deadline
+      if (!window.opened) {
+        // The integrator sees a port sample six cycles after it arrives
+        if (cycle + 6 < acquire.taken_cycle + 1) continue;
+        if (!reached(static_cast<uint32_t>(ts), acquire.deadline)) continue;
+        window.opened = true;
+        window.open_cycle = cycle;
+        window.open_ts = ts;
+        window.epoch = timebase.epoch;
+        if (static_cast<uint32_t>(ts) != acquire.deadline) {
+          // Unless a load moved the timestamp, the first sample the
+          // integrator takes after a late acquire is known only roughly
+          window.flags |= FLAG_LATE;
+          if (!timebase.loaded_this_cycle) {
+            window.open_uncertain = true;
+            window.iq_known = false;
+          }
+        }
+        if (!sample.phase_known) window.iq_known = false;
+      }
+
+      // Accumulate
+      const Weight& weight = c.weights[(acquire.base + window.integrated) & 1023];
+      if (sample.valid) {
+        window.acc_i += sample.i * weight.i - sample.q * weight.q;
+        window.acc_q += sample.i * weight.q + sample.q * weight.i;
+        window.variance += sample.variance * (double(weight.i) * weight.i + double(weight.q) * weight.q);
+        if (sample.taint) window.flags |= FLAG_TAINT;
+      } else {
+        window.flags |= FLAG_INVALID;
+      }
+      ++window.integrated;
+      if (window.integrated == acquire.length) {
+        window.done = true;
+        window.last_cycle = cycle;
+        window.ready_cycle = cycle + kIntegratorOut;
+        window.ready_cycle_last = cycle + kIntegratorOut;
+      }
+    }
+    emit_results(channel);
+  }
+}
+
+}  // namespace krk::model
