@@ -50,12 +50,14 @@ OPERATORS = [
 # Control logic is any line inside always_ff or always_comb that names state,
 # next state, a valid, ready or enable, that is a case item, or that is the
 # condition of an if or a case. Every other line is datapath.
-CONTROL_NAME = re.compile(r"\w*(state|valid|ready|enable|_en)\w*\b|\ben_\w+")
-CONTROL_LINE = re.compile(r"^\s*([\w'.:, ]+:\s*(begin\b.*)?|(end )?(else )?if \(.*|(unique )?case\b.*)$")
+CONTROL_NAME = re.compile(r"\w*(state|valid|ready|enable)\w*|\b(\w+_)?en(_\w+)?\b")
+CONTROL_LINE = re.compile(r"^\s*([\w'.]+(\s*,\s*[\w'.]+)*\s*:(?!:)|(end )?(else )?if \(|(unique )?case\b)")
+KEYWORDS = {"assign", "return", "if", "else", "case", "for", "begin", "end", "default"}
+DECLARATION = re.compile(r"^\s*(\w+)(::\w+)?\s*(\[[^\]]*\]\s*)*\s\w+\s*(\[[^\]]*\]\s*)*[;,=]")
 SKIP_LINE = re.compile(
     r"^\s*($|//|`|(end|begin|else|case|unique|endcase|default)\b\s*[:;]?\s*$|"
     r"(logic|localparam|parameter|input|output|module|import|typedef|function|"
-    r"task|end\w+|assert|cover|assume)\b)"
+    r"task|end\w+|assert|cover|assume|for|genvar)\b)"
 )
 
 
@@ -96,15 +98,30 @@ def classify(lines):
         if in_block:
             depth += len(re.findall(r"\bbegin\b", code))
             depth -= len(re.findall(r"\bend\b", code))
-        if not SKIP_LINE.match(code) and "rst_n" not in code and applicable(code):
+        declaration = DECLARATION.match(code)
+        if declaration and declaration.group(1) in KEYWORDS:
+            declaration = None
+        if (not SKIP_LINE.match(code) and not declaration and "rst_n" not in code
+                and applicable(code)):
             control = in_block and (CONTROL_NAME.search(code) or CONTROL_LINE.match(code))
             yield number, text, "control" if control else "data"
         if in_block and depth <= 0 and (";" in code or re.search(r"\bend\b", code)):
             in_block = False
 
 
+def sites(operator, code):
+    """Matches of an operator, leaving out widths and indices in brackets."""
+    name, pattern, _ = operator
+    depth, inside = 0, []
+    for character in code:
+        depth += (character == "[") - (character == "]")
+        inside.append(depth > 0)
+    return [m for m in re.finditer(pattern, code)
+            if name == "index_plus_one" or not inside[m.start()]]
+
+
 def applicable(code):
-    return [op for op in OPERATORS if re.search(op[1], code)]
+    return [op for op in OPERATORS if sites(op, code)]
 
 
 def mutate(text, seed):
@@ -113,8 +130,9 @@ def mutate(text, seed):
     code = text.strip()
     operators = applicable(code.split("//")[0])
     digest = int(hashlib.sha256((seed + code).encode()).hexdigest(), 16)
-    name, pattern, replacement = operators[digest % len(operators)]
-    match = list(re.finditer(pattern, code))[(digest >> 8) % len(re.findall(pattern, code))]
+    name, pattern, replacement = operator = operators[digest % len(operators)]
+    matches = sites(operator, code)
+    match = matches[(digest >> 8) % len(matches)]
     if name == "index_plus_one":
         replacement = f"[{int(match.group(1)) + 1}]"
     elif name == "invert_condition":
