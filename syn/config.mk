@@ -1,0 +1,42 @@
+# Karakul-QRS synthesis setup
+
+# Run from $(FLOW_HOME) with DESIGN_CONFIG pointing here and WORK_HOME in the
+# build folder. KRK_BUILD selects the chip: full or drive.
+KRK_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+KRK_BUILD ?= full
+
+export PLATFORM = asap7
+
+ifeq ($(KRK_BUILD),drive)
+export DESIGN_NAME = krk_qrs_drive_top
+else
+export DESIGN_NAME = krk_qrs_top
+endif
+export DESIGN_NICKNAME = krk_qrs_$(KRK_BUILD)
+
+# Sources from the file list of the build
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_FILES = $(addprefix $(KRK_ROOT)/,$(filter %.sv,$(shell cat $(KRK_ROOT)/rtl/krk_$(KRK_BUILD).f)))
+export VERILOG_INCLUDE_DIRS = $(KRK_ROOT)/rtl/include
+export VERILOG_DEFINES = -DKRK_ASAP7_MACROS
+export SDC_FILE = $(KRK_ROOT)/syn/constraint.sdc
+
+# Memory macros: instruction memory, weight memory and the record buffer
+KRK_MACROS = fakeram7_2048x39 fakeram_256x128 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(KRK_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(KRK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The platform adder map does not apply to this flow
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
