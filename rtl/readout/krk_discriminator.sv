@@ -63,8 +63,11 @@ module krk_discriminator
     logic signed [SUM_W-1:0] shifted;
     logic clip;
     logic signed [IQ_W-1:0] value;
-    shifted = shift >= SHIFT_W'(ShiftLimit) ? '0 : sum >>> shift;
-    clip = 1'b0;
+    shifted = sum >>> shift;
+    if (shift >= SHIFT_W'(ShiftLimit)) begin
+      shifted = '0;
+    end
+    clip  = 1'b0;
     value = shifted[IQ_W-1:0];
     if (shifted > SUM_W'(IqMax)) begin
       clip  = 1'b1;

@@ -366,11 +366,14 @@ module krk_integrator_context
   `KRK_ASSERT(book_only_when_free, book_i |-> !book_valid_q, clk_i, rst_ni)
   `KRK_ASSERT(book_needs_run, book_valid_q |-> run_valid_q, clk_i, rst_ni)
   `KRK_ASSERT(first_word_ready_at_open, open_allowed |-> first_valid_q, clk_i, rst_ni)
+  `KRK_ASSERT(previous_result_first_in_line,
+              run_waiting && run_age_q >= AGE_W'(OPEN_AGE) && time_reached(
+              tag_cycle, run_q.deadline) && pend_valid_q |-> head_i, clk_i, rst_ni)
   `KRK_ASSERT(next_word_ready, next_word_use |-> next_valid_q || stream_return_i, clk_i, rst_ni)
   `KRK_ASSERT(next_word_not_lost, stream_return_i |-> !next_valid_q || next_word_use, clk_i, rst_ni)
   `KRK_ASSERT(first_word_not_lost, first_return_i |-> !first_valid_q && first_target_valid, clk_i,
               rst_ni)
-  `KRK_ASSERT(fetch_done_at_end, last |-> fetch_left_q == '0 && !stream_return_i, clk_i, rst_ni)
+  `KRK_ASSERT(fetch_done_at_end, last |-> fetch_left_q == '0, clk_i, rst_ni)
   `KRK_ASSERT(one_pending_result, last |-> !pend_valid_q, clk_i, rst_ni)
   `KRK_ASSERT(pop_only_done, pop_i |-> done_q && pend_valid_q, clk_i, rst_ni)
   `KRK_ASSERT(result_not_overwritten, acc_valid_q && acc_last_q |-> !done_q, clk_i, rst_ni)

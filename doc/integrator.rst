@@ -1,0 +1,265 @@
+Weighted integrator and discriminator
+=====================================
+
+Each readout channel has one ``krk_integrator`` and one ``krk_discriminator``.
+The integrator multiplies every complex sample of a window by its weight and
+sums the products into 48-bit accumulators. The discriminator scales the sums to
+the reported IQ, rotates them and classifies the point. ``krk_readout_regs``
+holds the register window of all channels and routes weight accesses to the
+channel that owns the address. The arithmetic and the register map are those of
+the interface specification. This page describes how the units meet it and the
+timing rules that a model of them needs.
+
+Integrator
+----------
+
+The integrator has two window contexts, A and B. A context owns a run slot for
+the window being integrated (or waiting to open), a booking slot for the next
+window, and the accumulators, which hold a finished window's sums until its
+result has left. A context is busy from the acquire that books it until the
+result of its last window has left.
+
+The weight memory is one 256 x 128 single-port RAM with four weights per word.
+Its cycles rotate through four slots:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Use
+   * - 0
+     - next word of the window in context A
+   * - 1
+     - next word of the window in context B
+   * - 2
+     - first word of the next window of context A, otherwise the host
+   * - 3
+     - first word of the next window of context B, otherwise the host
+
+The first word of a window is read into its own buffer while the previous
+window of the context still runs, so windows of any length from 48 to 1,024
+follow each other in one context with no gap. A host write reads the word, merges
+the new weight and writes the whole word back in a later host slot. A window
+reads each word once, so it uses either the old or the new word.
+
+Every acquire that is taken, accepted or refused, enters an order store of
+``ACQ_ORDER_DEPTH`` entries. ``acq_ready_o`` is low while the store is full and
+in the first cycle after reset. Results leave from the head of the store, at
+most one per cycle, as soon as the head is complete. A refused entry is
+complete in the cycle after it was taken. A window is complete
+``INTEGRATOR_LATENCY`` cycles after its last sample entered.
+
+Booking
+~~~~~~~
+
+An acquire with deadline *D* that is taken in cycle *a* goes to the first of
+these that applies:
+
+#. context A when it is idle,
+#. context B when it is idle,
+#. context A when it can be booked,
+#. context B when it can be booked,
+#. otherwise it is refused.
+
+A busy context can be booked when its booking slot is free, its newest window
+ends before *D* and no window of the other context is older than that newest
+window. The end of a window is its first sample's timestamp plus its length:
+the opening timestamp once it has opened, *D* before. The last condition
+ensures that the newest result of the context does not wait behind the other
+context, so the context is free when the new window's first product reaches the
+accumulators. A context that holds a finished result behind an older window of
+the other context therefore cannot be booked. Windows of 1,024 cycles opened
+every 512 cycles alternate between the contexts with no refusal.
+
+An acquire is also refused when its length is outside 48 to 1,024 or its base
+plus length passes the end of the weight memory.
+
+Opening
+~~~~~~~
+
+The sample tag is ``time_i.now`` delayed by ``SAMPLE_TO_INTEGRATOR`` cycles,
+so a sample carries the timestamp that it had at the converter port, including
+a jump at a load. A window opens on the first sample that meets all of these:
+
+* it was at the port in the cycle the acquire was taken or later,
+* its tag has reached *D* in serial-number arithmetic,
+* the context's previous window has taken its last sample, and the previous
+  window's result is at the head of the order store or has left.
+
+In normal operation the acquire is taken ``ACQ_LEAD`` cycles before *D* and the
+window opens on the sample of *D*. An acquire taken after *D*, or a forward
+load that jumps over *D*, opens the window on the sample of the cycle the
+acquire was taken or on the first sample after the jump. The window then runs
+for its full length by count, whatever the tags do.
+
+Result flags
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag
+     - Set when
+   * - taint
+     - any integrated sample was tainted
+   * - invalid
+     - any integrated sample was invalid
+   * - sync
+     - ``time_i.load`` was high in a cycle from the one in which the acquire was
+       taken to the port cycle of the window's last sample
+   * - late
+     - the acquire carried its late flag, or the opening tag differs from *D*
+   * - refused, erasure
+     - the acquire was refused
+
+A refused result carries zero accumulators, the epoch in force when the acquire
+was taken and *D* extended to 40 bits as the timestamp nearest to the one in
+that cycle. Any other result carries the epoch and the timestamp of its first
+sample. A refusal also raises ``error_o`` in the next cycle.
+
+Ports
+~~~~~
+
+.. list-table:: ``krk_integrator`` (parameter ``CHANNEL``)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - clock and asynchronous reset
+   * - ``time_i``
+     - in
+     - ``time_info_t``
+     - timestamp, epoch and load strobe of the current cycle
+   * - ``sample_i``
+     - in
+     - ``cplx_sample_t``
+     - mixer output, ``SAMPLE_TO_INTEGRATOR`` cycles after the port
+   * - ``acq_i``, ``acq_ready_o``
+     - in, out
+     - ``acq_event_t``, logic
+     - acquire from the queue, taken when valid and ready
+   * - ``weight_req_i``, ``weight_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - weight access, weight index in address bits 11:2
+   * - ``result_o``
+     - out
+     - ``window_result_t``
+     - one result per acquire, in acquire order
+   * - ``error_o``
+     - out
+     - ``error_event_t``
+     - refused acquire
+   * - ``context_busy_o``
+     - out
+     - 2 bits
+     - bit 0 context A busy, bit 1 context B busy
+   * - ``order_count_o``
+     - out
+     - 4 bits
+     - acquires held in the order store
+
+Discriminator
+-------------
+
+The discriminator is a six-stage pipeline: rounding add, shift and saturation,
+matrix products, distance to each threshold, state and margin test, and the
+output register. A result samples ``params_i`` when it enters and carries the
+parameters that later stages need, so a new set applies from the next result
+that enters and never mixes with the old one inside a result. A refused window
+keeps state 0, zero IQ and the erasure flag. Shifts of 48 to 63 give zero IQ,
+as the formula does.
+
+.. list-table:: ``krk_discriminator``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - clock and asynchronous reset
+   * - ``params_i``
+     - in
+     - ``disc_params_t``
+     - active parameter set
+   * - ``window_i``
+     - in
+     - ``window_result_t``
+     - integrator result
+   * - ``result_o``
+     - out
+     - ``result_t``
+     - ``DISCRIMINATOR_LATENCY`` cycles after the window result
+
+Readout registers
+-----------------
+
+``krk_readout_regs`` decodes the readout window for every channel and answers
+one cycle after the request. A write of ``COMMIT`` with bit 0 set copies the
+shadow set to the active set at the end of that cycle, so ``STATUS`` bit 2
+(commit pending) always reads 0. After reset both sets hold a zero shift, the
+identity matrix (``M00`` = ``M11`` = 0x4000), zero thresholds and a zero
+margin. ``REFUSED_COUNT`` counts the integrator's error events and
+``RESULT_COUNT`` counts the discriminator's results.
+
+Weight accesses arrive on their own port. Address bits 19:12 select the
+channel, a channel past the last one answers DECERR, and any other access is
+passed to the channel's integrator one cycle later and its answer returned one
+cycle after it arrives.
+
+.. list-table:: ``krk_readout_regs`` (parameter ``CHANNELS``)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - readout register window
+   * - ``weight_req_i``, ``weight_rsp_o``
+     - in, out
+     - ``reg_req_t``, ``reg_rsp_t``
+     - weight memory window
+   * - ``channel_weight_req_o``, ``channel_weight_rsp_i``
+     - out, in
+     - one per channel
+     - to and from each integrator's weight port
+   * - ``params_o``
+     - out
+     - ``disc_params_t`` per channel
+     - active sets
+   * - ``context_busy_i``, ``order_count_i``
+     - in
+     - 2 and 4 bits per channel
+     - integrator status for ``STATUS``
+   * - ``refused_i``, ``result_i``
+     - in
+     - 1 bit per channel
+     - counter increments (``error_o.valid``, ``result_o.valid``)
+
+Tests
+-----
+
+``make test-integrator`` and ``make test-integrator_random`` run the integrator
+testbench with the discriminator behind it. A model written from the rules
+above predicts every output in every cycle: ready, status, error events, each
+result's fields and cycle, and the discriminator result. For a window that reads
+a word while the host writes it, the model accepts the sums of any combination
+of the word versions the window could have read. The directed part covers every
+booking order, windows of 1,024 cycles every 512 cycles, back-to-back windows of
+48 to 51 and random lengths, a held result, refusals that fill the order store,
+full-scale samples and weights over 1,024 cycles, host traffic during windows,
+late acquires, loads at each cycle of the lead and the window, bad samples and
+reset in mid-window. ``make test-discriminator`` checks the register map,
+counters, weight routing, boundaries, margins, clipping, every shift, and
+commits while results stream through.

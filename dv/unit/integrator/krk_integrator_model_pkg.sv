@@ -1,0 +1,446 @@
+// Integrator and discriminator reference model
+
+package krk_integrator_model_pkg;
+  import krk_pkg::*;
+
+  typedef bit [127:0] word_t;
+
+  localparam longint Forever = 64'sh3fff_ffff_ffff_ffff;
+  localparam longint OpenAfterTake = longint'(SAMPLE_TO_INTEGRATOR);
+  localparam longint ResultDelay = longint'(INTEGRATOR_LATENCY);
+  localparam int Contexts = 2;
+
+  // Serial-number compare of 32-bit cycles: a is at or after b
+  function automatic bit reached(bit [31:0] a, bit [31:0] b);
+    bit [31:0] diff = a - b;
+    return !diff[31];
+  endfunction
+
+  // One state of a weight word and the cycles in which a window can read it
+  class weight_version;
+    word_t value;
+    bit [3:0] known;
+    longint from_cycle;
+    longint until_cycle;
+  endclass
+
+  // Weight memory as the host wrote it, with the uncertainty of each write
+  class weight_store;
+    weight_version versions[WEIGHT_WORD_DEPTH][$];
+
+    function weight_version latest(int word);
+      if (versions[word].size() == 0) return null;
+      return versions[word][versions[word].size()-1];
+    endfunction
+
+    // A write may reach the memory from the cycle after its request
+    function void write_issue(int index, bit [31:0] data, longint cycle);
+      int word = index / WEIGHTS_PER_WORD;
+      int lane = index % WEIGHTS_PER_WORD;
+      weight_version previous = latest(word);
+      weight_version version = new();
+      version.value = previous == null ? '0 : previous.value;
+      version.known = previous == null ? '0 : previous.known;
+      version.value[lane*32+:32] = data;
+      version.known[lane] = 1'b1;
+      version.from_cycle = cycle + 1;
+      version.until_cycle = Forever;
+      versions[word].push_back(version);
+    endfunction
+
+    // The old word can be read until the cycle before the answer
+    function void write_ack(int index, longint cycle);
+      int word = index / WEIGHTS_PER_WORD;
+      int count = versions[word].size();
+      if (count >= 2) versions[word][count-2].until_cycle = cycle - 1;
+      while (versions[word].size() > 1 && versions[word][0].until_cycle < cycle - 8192) begin
+        void'(versions[word].pop_front());
+      end
+    endfunction
+
+    function bit read_value(int index, output bit [31:0] data);
+      weight_version version = latest(index / WEIGHTS_PER_WORD);
+      int lane = index % WEIGHTS_PER_WORD;
+      data = '0;
+      if (version == null || !version.known[lane]) return 1'b0;
+      data = version.value[lane*32+:32];
+      return 1'b1;
+    endfunction
+
+    function void candidates(int word, longint first, longint last, ref word_t list[$],
+                             ref bit [3:0] known);
+      list.delete();
+      known = '1;
+      foreach (versions[word][v]) begin
+        if (versions[word][v].from_cycle <= last && versions[word][v].until_cycle >= first) begin
+          list.push_back(versions[word][v].value);
+          known &= versions[word][v].known;
+        end
+      end
+    endfunction
+  endclass
+
+  // An acquire as the integrator holds it
+  class window_model;
+    bit refused;
+    int context_id;
+    bit [SERIAL_W-1:0] serial;
+    bit [31:0] deadline;
+    int length;
+    int base;
+    bit acq_late;
+    longint accept_cycle;
+    int order_id;
+    longint open_cycle = -1;
+    longint last_cycle = -1;
+    bit [OPEN_TIME_W-1:0] open_time;
+    bit [1:0] epoch;
+    bit taint;
+    bit invalid;
+    bit sync;
+    bit late;
+    int sample_i[$];
+    int sample_q[$];
+  endclass
+
+  class integrator_model;
+    int channel;
+    weight_store weights;
+    window_model order[$];
+    window_model contexts[Contexts][$];
+    int next_order_id;
+    bit alive;
+    int failures;
+
+    // Timestamp history for the sample tags
+    bit [63:0] now_ring[8];
+    bit [1:0] epoch_ring[8];
+    bit load_ring[8];
+    longint ring_cycle[8];
+
+    // Expectations for the current cycle
+    bit exp_ready;
+    bit [Contexts-1:0] exp_busy;
+    int exp_count;
+    window_model exp_result;
+    bit exp_error_valid;
+    error_event_t exp_error;
+    bit next_error_valid;
+    error_event_t next_error;
+
+    // Booking record for the tests
+    int booked_context[$];
+    int refused_count;
+
+    function new(int channel_index);
+      channel = channel_index;
+      weights = new();
+      for (int s = 0; s < 8; s++) ring_cycle[s] = -100;
+      clear();
+    endfunction
+
+    function void clear();
+      order.delete();
+      for (int c = 0; c < Contexts; c++) contexts[c].delete();
+      alive = 1'b0;
+      next_error_valid = 1'b0;
+      for (int s = 0; s < 8; s++) load_ring[s] = 1'b0;
+    endfunction
+
+    function void fail(string text);
+      failures++;
+      $display("FAIL model: %s", text);
+    endfunction
+
+    function bit [2:0] ring_slot(longint cycle);
+      return 3'(cycle);
+    endfunction
+
+    function bit tag_known(longint cycle);
+      return ring_cycle[ring_slot(cycle-OpenAfterTake)] == cycle - OpenAfterTake;
+    endfunction
+
+    function bit [63:0] tag_now(longint cycle);
+      return now_ring[ring_slot(cycle-OpenAfterTake)];
+    endfunction
+
+    function bit [1:0] tag_epoch(longint cycle);
+      return epoch_ring[ring_slot(cycle-OpenAfterTake)];
+    endfunction
+
+    function bit tag_jump(longint cycle);
+      return tag_known(cycle) && load_ring[ring_slot(cycle-OpenAfterTake)];
+    endfunction
+
+    function int held();
+      return order.size();
+    endfunction
+
+    // Record the cycle's timestamp and state the outputs of the cycle
+    function void begin_cycle(longint cycle, time_info_t time_info, bit in_reset);
+      bit [2:0] slot = ring_slot(cycle);
+      if (in_reset) clear();
+      now_ring[slot] = time_info.now;
+      epoch_ring[slot] = time_info.epoch;
+      load_ring[slot] = time_info.load && !in_reset;
+      ring_cycle[slot] = cycle;
+
+      exp_ready = alive && order.size() < ACQ_ORDER_DEPTH;
+      for (int c = 0; c < Contexts; c++) exp_busy[c] = contexts[c].size() != 0;
+      exp_count = order.size();
+      exp_error_valid = next_error_valid;
+      exp_error = next_error;
+      next_error_valid = 1'b0;
+      exp_result = null;
+      if (order.size() != 0) begin
+        window_model head = order[0];
+        if (head.refused ? head.accept_cycle < cycle :
+            head.last_cycle >= 0 && head.last_cycle + ResultDelay <= cycle) begin
+          exp_result = head;
+        end
+      end
+    endfunction
+
+    function bit [31:0] newest_end(int context_id);
+      window_model newest = contexts[context_id][contexts[context_id].size()-1];
+      bit [31:0] first = newest.open_cycle >= 0 ? newest.open_time[31:0] : newest.deadline;
+      return first + newest.length;
+    endfunction
+
+    function int not_ended(int context_id);
+      int count = 0;
+      foreach (contexts[context_id][w]) if (contexts[context_id][w].last_cycle < 0) count++;
+      return count;
+    endfunction
+
+    // Take an acquire: book a context or refuse it
+    function void acquire(longint cycle, acq_event_t event_in, time_info_t time_info);
+      window_model window = new();
+      bit length_ok;
+      bit [Contexts-1:0] busy;
+      bit [Contexts-1:0] bookable;
+      int pick = -1;
+
+      window.serial = event_in.payload.serial;
+      window.deadline = event_in.deadline;
+      window.length = int'(event_in.payload.length);
+      window.base = int'(event_in.payload.base);
+      window.acq_late = event_in.late;
+      window.accept_cycle = cycle;
+      length_ok = window.length >= WINDOW_MIN && window.length <= WINDOW_MAX &&
+          window.base * 4 + window.length <= WEIGHT_DEPTH;
+
+      for (int c = 0; c < Contexts; c++) busy[c] = contexts[c].size() != 0;
+      for (int c = 0; c < Contexts; c++) begin
+        int other = 1 - c;
+        bookable[c] = 1'b0;
+        if (!busy[c]) begin
+          bookable[c] = 1'b1;
+        end else if (not_ended(c) <= 1 && reached(window.deadline, newest_end(c))) begin
+          int newest = contexts[c][contexts[c].size()-1].order_id;
+          bookable[c] = !busy[other] || contexts[other][0].order_id > newest;
+        end
+      end
+      if (!busy[0]) pick = 0;
+      else if (!busy[1]) pick = 1;
+      else if (bookable[0]) pick = 0;
+      else if (bookable[1]) pick = 1;
+
+      if (length_ok && pick >= 0) begin
+        window.refused = 1'b0;
+        window.context_id = pick;
+        window.order_id = next_order_id++;
+        contexts[pick].push_back(window);
+        booked_context.push_back(pick);
+      end else begin
+        bit [63:0] now = time_info.now;
+        bit [31:0] ahead = window.deadline - now[31:0];
+        bit [63:0] full = now + {{32{ahead[31]}}, ahead};
+        window.refused = 1'b1;
+        window.epoch = time_info.epoch;
+        window.open_time = full[OPEN_TIME_W-1:0];
+        booked_context.push_back(-1);
+        refused_count++;
+        next_error_valid = 1'b1;
+        next_error.valid = 1'b1;
+        next_error.source = 8'(SRC_INTEGRATOR) | 8'(channel);
+        next_error.cause = ERR_ACQUIRE_REFUSED;
+        next_error.detail = {8'h0, window.serial, window.deadline};
+      end
+      order.push_back(window);
+    endfunction
+
+    // Open windows, integrate the sample and let the finished result go
+    function void end_cycle(longint cycle, cplx_sample_t sample, bit in_reset);
+      bit [63:0] tag = tag_now(cycle);
+      if (in_reset) begin
+        clear();
+        return;
+      end
+      for (int c = 0; c < Contexts; c++) begin
+        window_model target = null;
+        window_model earlier = null;
+        foreach (contexts[c][w]) begin
+          if (contexts[c][w].last_cycle < 0) begin
+            target = contexts[c][w];
+            break;
+          end
+          earlier = contexts[c][w];
+        end
+        if (target != null && target.open_cycle < 0 && cycle >= target.accept_cycle +
+            OpenAfterTake && tag_known(cycle) && reached(tag[31:0], target.deadline) &&
+            (earlier == null || order[0] == earlier)) begin
+          target.open_cycle = cycle;
+          target.open_time = tag[OPEN_TIME_W-1:0];
+          target.epoch = tag_epoch(cycle);
+          target.late = target.acq_late || tag[31:0] != target.deadline;
+        end
+        foreach (contexts[c][w]) begin
+          if (contexts[c][w].last_cycle < 0 && cycle >= contexts[c][w].accept_cycle +
+              OpenAfterTake && tag_jump(cycle)) begin
+            contexts[c][w].sync = 1'b1;
+          end
+        end
+        if (target != null && target.open_cycle >= 0) begin
+          target.sample_i.push_back(int'(sample.i));
+          target.sample_q.push_back(int'(sample.q));
+          target.taint |= sample.taint;
+          target.invalid |= !sample.valid;
+          if (target.sample_i.size() == target.length) target.last_cycle = cycle;
+        end
+      end
+      if (exp_result != null) begin
+        void'(order.pop_front());
+        if (!exp_result.refused) begin
+          if (contexts[exp_result.context_id].size() == 0 ||
+              contexts[exp_result.context_id][0] != exp_result) begin
+            fail("result left ahead of its context");
+          end else begin
+            void'(contexts[exp_result.context_id].pop_front());
+          end
+        end
+      end
+      alive = 1'b1;
+    endfunction
+
+    // Match the accumulators against every word version the window could read
+    function bit accumulators_match(window_model window, longint acc_i, longint acc_q);
+      longint fixed_i = 0;
+      longint fixed_q = 0;
+      longint part_i[$][$];
+      longint part_q[$][$];
+      int combos = 1;
+      int words = (window.length + 3) / 4;
+      for (int k = 0; k < words; k++) begin
+        word_t list[$];
+        bit [3:0] known;
+        longint sums_i[$];
+        longint sums_q[$];
+        weights.candidates(window.base + k, window.accept_cycle, window.open_cycle + 4 * k, list,
+                           known);
+        if (list.size() == 0) begin
+          fail($sformatf("weight word %0d was never written", window.base + k));
+          return 1'b0;
+        end
+        foreach (list[v]) begin
+          longint sum_i = 0;
+          longint sum_q = 0;
+          for (int lane = 0; lane < 4 && 4 * k + lane < window.length; lane++) begin
+            int n = 4 * k + lane;
+            longint wi = longint'($signed(list[v][lane*32+:16]));
+            longint wq = longint'($signed(list[v][lane*32+16+:16]));
+            if (!known[lane]) fail($sformatf("weight %0d was never written", 4 * (window.base + k) + lane));
+            sum_i += longint'(window.sample_i[n]) * wi - longint'(window.sample_q[n]) * wq;
+            sum_q += longint'(window.sample_i[n]) * wq + longint'(window.sample_q[n]) * wi;
+          end
+          sums_i.push_back(sum_i);
+          sums_q.push_back(sum_q);
+        end
+        if (list.size() == 1) begin
+          fixed_i += sums_i[0];
+          fixed_q += sums_q[0];
+        end else begin
+          part_i.push_back(sums_i);
+          part_q.push_back(sums_q);
+          combos *= list.size();
+        end
+      end
+      if (combos > 4096) begin
+        fail("too many weight versions in one window");
+        return 1'b0;
+      end
+      for (int combo = 0; combo < combos; combo++) begin
+        longint total_i = fixed_i;
+        longint total_q = fixed_q;
+        int rest = combo;
+        foreach (part_i[p]) begin
+          total_i += part_i[p][rest%part_i[p].size()];
+          total_q += part_q[p][rest%part_q[p].size()];
+          rest /= part_i[p].size();
+        end
+        if (total_i >= 64'sd1 <<< 47 || total_i < -(64'sd1 <<< 47) ||
+            total_q >= 64'sd1 <<< 47 || total_q < -(64'sd1 <<< 47)) begin
+          fail("window sum does not fit the 48-bit accumulators");
+        end
+        if (total_i == acc_i && total_q == acc_q) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+  endclass
+
+  // Discriminator arithmetic in 64 bits
+  function automatic longint scale(longint acc, int shift, ref bit clip);
+    longint value = shift == 0 ? acc : (acc + (64'sd1 <<< (shift - 1))) >>> shift;
+    if (value > 64'sd8388607) begin
+      clip = 1'b1;
+      return 64'sd8388607;
+    end
+    if (value < -64'sd8388608) begin
+      clip = 1'b1;
+      return -64'sd8388608;
+    end
+    return value;
+  endfunction
+
+  function automatic longint magnitude(longint value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  function automatic result_t discriminate(window_result_t window, disc_params_t params);
+    result_t result;
+    bit clip = 1'b0;
+    longint i = scale(longint'(window.acc_i), int'(params.shift), clip);
+    longint q = scale(longint'(window.acc_q), int'(params.shift), clip);
+    longint u;
+    longint v;
+    longint t0 = longint'(params.threshold0);
+    longint t1 = longint'(params.threshold1);
+    longint margin = longint'(params.margin);
+    if (window.flags.refused) begin
+      i = 0;
+      q = 0;
+      clip = 1'b0;
+    end
+    u = (longint'(params.m00) * i + longint'(params.m01) * q) >>> COEF_FRAC;
+    v = (longint'(params.m10) * i + longint'(params.m11) * q) >>> COEF_FRAC;
+    result = '0;
+    result.valid = 1'b1;
+    result.tag = window.tag;
+    result.epoch = window.epoch;
+    result.open_time = window.open_time;
+    result.flags = window.flags;
+    result.flags.clip = clip;
+    result.state = u < t0 ? 2'd0 : v < t1 ? 2'd1 : 2'd2;
+    if (magnitude(u - t0) < margin || (result.state != 0 && magnitude(v - t1) < margin)) begin
+      result.flags.erasure = 1'b1;
+    end
+    if (window.flags.refused) begin
+      result.state = 2'd0;
+      result.flags.erasure = 1'b1;
+    end
+    result.i = IQ_W'(i);
+    result.q = IQ_W'(q);
+    return result;
+  endfunction
+
+endpackage

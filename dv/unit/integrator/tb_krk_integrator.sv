@@ -1,0 +1,736 @@
+// Integrator and discriminator unit testbench
+
+module tb_krk_integrator;
+  import krk_pkg::*;
+  import krk_integrator_model_pkg::*;
+
+  localparam int Channel = 5;
+  localparam longint Watchdog = 3_000_000;
+  localparam int FullScale = 2 ** (MIX_W - 1);
+
+  typedef enum int {
+    SAMPLES_RANDOM,
+    SAMPLES_SMALL,
+    SAMPLES_EXTREME,
+    SAMPLES_TONE
+  } sample_mode_e;
+
+  typedef struct {
+    longint release_cycle;
+    acq_event_t acq;
+  } acq_item_t;
+
+  typedef struct {
+    bit write;
+    int index;
+    bit [31:0] data;
+  } host_item_t;
+
+  typedef struct {
+    longint cycle;
+    result_t result;
+  } disc_expect_t;
+
+  typedef struct {
+    longint cycle;
+    window_result_t window;
+  } logged_result_t;
+
+  logic clk;
+  logic rst_ni;
+  time_info_t time_in;
+  cplx_sample_t sample_in;
+  acq_event_t acq_in;
+  logic acq_ready;
+  reg_req_t weight_req;
+  reg_rsp_t weight_rsp;
+  window_result_t window_out;
+  error_event_t error_out;
+  logic [1:0] context_busy;
+  logic [3:0] order_count;
+  disc_params_t params;
+  result_t result_out;
+
+  krk_integrator #(
+    .CHANNEL(Channel)
+  ) dut (
+    .clk_i         (clk),
+    .rst_ni        (rst_ni),
+    .time_i        (time_in),
+    .sample_i      (sample_in),
+    .acq_i         (acq_in),
+    .acq_ready_o   (acq_ready),
+    .weight_req_i  (weight_req),
+    .weight_rsp_o  (weight_rsp),
+    .result_o      (window_out),
+    .error_o       (error_out),
+    .context_busy_o(context_busy),
+    .order_count_o (order_count)
+  );
+
+  krk_discriminator u_discriminator (
+    .clk_i   (clk),
+    .rst_ni  (rst_ni),
+    .params_i(params),
+    .window_i(window_out),
+    .result_o(result_out)
+  );
+
+  integrator_model model;
+  longint cycle;
+  int failures;
+  int checks;
+  string failed_checks[$];
+
+  // Stimulus state, changed by the scenarios between clock edges
+  bit [63:0] now_value;
+  bit [1:0] epoch_value;
+  bit load_request;
+  bit [63:0] load_value;
+  sample_mode_e sample_mode;
+  int invalid_per_mille;
+  int taint_per_mille;
+  int tone_step;
+  acq_item_t acq_queue[$];
+  host_item_t host_queue[$];
+  bit host_busy;
+  host_item_t host_current;
+  longint host_done;
+  bit [SERIAL_W-1:0] next_serial;
+  logged_result_t result_log[$];
+  error_event_t error_log[$];
+  disc_expect_t disc_expect[$];
+  int busy_seen[4];
+  int flag_seen[FLAGS_W];
+  int state_seen[4];
+  int full_cycles;
+  int windows_seen;
+
+  function automatic void check(bit condition, string text);
+    checks++;
+    if (!condition) begin
+      failures++;
+      if (failed_checks.size() < 20) failed_checks.push_back(text);
+      $display("FAIL cycle %0d: %s", cycle, text);
+    end
+  endfunction
+
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial forever begin
+    @(posedge clk);
+    if (cycle > Watchdog) begin
+      $display("FAIL watchdog: no end after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  // Compare the cycle that ends now with the model, then drive the next one
+  initial forever begin : cycle_loop
+    bit in_reset;
+    window_model expected;
+    @(posedge clk);
+    in_reset = !rst_ni;
+    model.begin_cycle(cycle, time_in, in_reset);
+
+    check(acq_ready === model.exp_ready, $sformatf("acq_ready %0b, expected %0b", acq_ready,
+                                                   model.exp_ready));
+    check(context_busy === model.exp_busy, $sformatf("context busy %b, expected %b",
+                                                     context_busy, model.exp_busy));
+    check(int'(order_count) == model.exp_count, $sformatf("acquires held %0d, expected %0d",
+                                                          order_count, model.exp_count));
+    check(error_out.valid === model.exp_error_valid, "error event valid");
+    if (error_out.valid && model.exp_error_valid) begin
+      check(error_out == model.exp_error, $sformatf("error event %h, expected %h", error_out,
+                                                    model.exp_error));
+      error_log.push_back(error_out);
+    end
+    busy_seen[context_busy]++;
+    if (int'(order_count) == ACQ_ORDER_DEPTH) full_cycles++;
+
+    check(window_out.valid === (model.exp_result != null), $sformatf(
+          "window result valid %0b, expected %0b", window_out.valid, model.exp_result != null));
+    if (window_out.valid && model.exp_result != null) begin
+      expected = model.exp_result;
+      check(window_out.tag == {CHANNEL_W'(Channel), expected.serial}, $sformatf(
+            "result tag %h, expected serial %0d", window_out.tag, expected.serial));
+      check(window_out.epoch == expected.epoch, "result epoch");
+      check(window_out.open_time == expected.open_time, $sformatf(
+            "serial %0d open time %h, expected %h", expected.serial, window_out.open_time,
+            expected.open_time));
+      check(window_out.flags.refused == expected.refused, "refused flag");
+      check(window_out.flags.erasure == expected.refused, "erasure flag");
+      check(window_out.flags.taint == expected.taint, "taint flag");
+      check(window_out.flags.invalid == expected.invalid, "invalid flag");
+      check(window_out.flags.sync == expected.sync, $sformatf("serial %0d sync flag %0b",
+                                                              expected.serial, expected.sync));
+      check(window_out.flags.late == expected.late, $sformatf("serial %0d late flag %0b",
+                                                              expected.serial, expected.late));
+      check({window_out.flags.link_gap, window_out.flags.timeout, window_out.flags.remote,
+             window_out.flags.clip} == '0, "flags the integrator never sets");
+      if (expected.refused) begin
+        check(window_out.acc_i == '0 && window_out.acc_q == '0, "refused IQ");
+      end else begin
+        check(model.accumulators_match(expected, longint'(window_out.acc_i),
+                                       longint'(window_out.acc_q)), $sformatf(
+              "serial %0d accumulators %0d %0d", expected.serial, window_out.acc_i,
+              window_out.acc_q));
+        windows_seen++;
+      end
+      result_log.push_back('{cycle, window_out});
+      disc_expect.push_back('{cycle + longint'(DISCRIMINATOR_LATENCY), discriminate(window_out, params)});
+    end
+
+    // Discriminator output
+    if (in_reset) disc_expect.delete();
+    if (disc_expect.size() != 0 && disc_expect[0].cycle == cycle) begin
+      check(result_out.valid === 1'b1, "discriminator result missing");
+      for (int f = 0; f < FLAGS_W; f++) flag_seen[f] += int'(result_out.flags[f]);
+      state_seen[result_out.state]++;
+      check(result_out == disc_expect[0].result, $sformatf("discriminator result %h, expected %h",
+                                                           result_out, disc_expect[0].result));
+      void'(disc_expect.pop_front());
+    end else begin
+      check(result_out.valid !== 1'b1, "unexpected discriminator result");
+    end
+
+    // Acquire handshake
+    if (!in_reset && acq_in.valid && acq_ready) begin
+      model.acquire(cycle, acq_in, time_in);
+      void'(acq_queue.pop_front());
+    end
+
+    // Host answer
+    if (weight_rsp.ack) begin
+      check(host_busy, "weight answer without a request");
+      check(weight_rsp.resp == RESP_OKAY, "weight access response");
+      if (host_current.write) begin
+        model.weights.write_ack(host_current.index, cycle);
+      end else begin
+        bit [31:0] data;
+        check(model.weights.read_value(host_current.index, data), "read of unwritten weight");
+        check(weight_rsp.rdata == data, $sformatf("weight %0d read %h, expected %h",
+                                                  host_current.index, weight_rsp.rdata, data));
+      end
+      host_busy = 1'b0;
+      host_done++;
+    end
+
+    model.end_cycle(cycle, sample_in, in_reset);
+    cycle++;
+    drive_next();
+  end : cycle_loop
+
+  function automatic logic signed [MIX_W-1:0] random_value(int limit);
+    return MIX_W'(int'($urandom_range(0, 2 * limit - 1)) - limit);
+  endfunction
+
+  // Drive the inputs of the next cycle
+  task automatic drive_next();
+    time_info_t next_time;
+    cplx_sample_t next_sample;
+    acq_event_t next_acq;
+    reg_req_t next_req;
+
+    now_value = now_value + 1;
+    next_time.load = 1'b0;
+    if (load_request) begin
+      now_value = load_value;
+      epoch_value = epoch_value + 1'b1;
+      next_time.load = 1'b1;
+      load_request = 1'b0;
+    end
+    next_time.now = now_value;
+    next_time.epoch = epoch_value;
+
+    next_sample.valid = $urandom_range(0, 999) >= invalid_per_mille;
+    next_sample.taint = $urandom_range(0, 999) < taint_per_mille;
+    unique case (sample_mode)
+      SAMPLES_SMALL: begin
+        next_sample.i = random_value(2048);
+        next_sample.q = random_value(2048);
+      end
+      SAMPLES_EXTREME: begin
+        next_sample.i = MIX_W'(-FullScale);
+        next_sample.q = MIX_W'(-FullScale);
+      end
+      SAMPLES_TONE: begin
+        real phase = 2.0 * 3.14159265358979 * real'(cycle * tone_step % 1024) / 1024.0;
+        next_sample.i = MIX_W'($rtoi((FullScale - 1) * $cos(phase)));
+        next_sample.q = MIX_W'($rtoi((FullScale - 1) * $sin(phase)));
+      end
+      default: begin
+        next_sample.i = MIX_W'($urandom);
+        next_sample.q = MIX_W'($urandom);
+      end
+    endcase
+
+    next_acq = '0;
+    if (acq_queue.size() != 0 && acq_queue[0].release_cycle <= cycle) begin
+      next_acq = acq_queue[0].acq;
+      next_acq.valid = 1'b1;
+    end
+
+    next_req = '0;
+    if (!host_busy && host_queue.size() != 0 && rst_ni) begin
+      host_current = host_queue.pop_front();
+      host_busy = 1'b1;
+      next_req.valid = 1'b1;
+      next_req.write = host_current.write;
+      next_req.addr = WIN_WEIGHTS + REG_ADDR_W'(Channel * WEIGHTS_STRIDE + 4 * host_current.index);
+      next_req.wdata = host_current.data;
+      if (host_current.write) begin
+        model.weights.write_issue(host_current.index, host_current.data, cycle);
+      end
+    end
+
+    time_in <= next_time;
+    sample_in <= next_sample;
+    acq_in <= next_acq;
+    weight_req <= next_req;
+  endtask
+
+  // Scenario helpers, which act between clock edges
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    longint start = cycle;
+    while (acq_queue.size() != 0 || model.held() != 0 || host_busy || host_queue.size() != 0 ||
+           disc_expect.size() != 0) begin
+      @(negedge clk);
+      if (cycle - start > 200_000) begin
+        check(1'b0, "scenario did not drain");
+        return;
+      end
+    end
+    wait_cycles(4);
+  endtask
+
+  // Queue an acquire whose window opens lead cycles from now
+  task automatic acquire(int lead, int length, int base, int late_by = 0,
+                         output bit [SERIAL_W-1:0] serial);
+    acq_item_t item;
+    serial = next_serial++;
+    item.acq = '0;
+    item.acq.valid = 1'b1;
+    item.acq.late = late_by > 0;
+    item.acq.id = EVENT_ID_W'(serial);
+    item.acq.deadline = now_value[31:0] + 32'(lead);
+    item.acq.payload.serial = serial;
+    item.acq.payload.length = LENGTH_W'(length);
+    item.acq.payload.base = BASE_W'(base);
+    item.release_cycle = cycle + longint'(lead) + longint'(late_by) - longint'(ACQ_LEAD);
+    acq_queue.push_back(item);
+  endtask
+
+  task automatic host_write(int index, bit [31:0] data);
+    host_queue.push_back('{1'b1, index, data});
+  endtask
+
+  task automatic host_read(int index);
+    host_queue.push_back('{1'b0, index, 32'h0});
+  endtask
+
+  task automatic host_wait();
+    while (host_busy || host_queue.size() != 0) @(negedge clk);
+  endtask
+
+  function automatic int find_result(bit [SERIAL_W-1:0] serial, int from);
+    for (int r = from; r < result_log.size(); r++) begin
+      if (result_log[r].window.tag[SERIAL_W-1:0] == serial) return r;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit refused(bit [SERIAL_W-1:0] serial, int from);
+    int index = find_result(serial, from);
+    return index >= 0 && result_log[index].window.flags.refused;
+  endfunction
+
+  function automatic disc_params_t random_params();
+    disc_params_t p;
+    p.shift = 6'($urandom_range(14, 24));
+    p.m00 = COEF_W'($urandom);
+    p.m01 = COEF_W'($urandom);
+    p.m10 = COEF_W'($urandom);
+    p.m11 = COEF_W'($urandom);
+    p.threshold0 = PROJ_W'($urandom_range(0, 20000)) - 10000;
+    p.threshold1 = PROJ_W'($urandom_range(0, 20000)) - 10000;
+    p.margin = (PROJ_W - 1)'($urandom_range(0, 3000));
+    return p;
+  endfunction
+
+  // Load every weight with random values through the host port
+  task automatic load_weights(int mode);
+    for (int n = 0; n < WEIGHT_DEPTH; n++) begin
+      bit [31:0] data = $urandom;
+      if (mode == 1) data = {16'h7fff, 16'h8000};
+      host_write(n, data);
+    end
+    host_wait();
+  endtask
+
+  task automatic scenario_weights();
+    $display("scenario: weight load and read back");
+    load_weights(0);
+    for (int r = 0; r < 64; r++) host_read($urandom_range(0, WEIGHT_DEPTH - 1));
+    host_read(0);
+    host_read(WEIGHT_DEPTH - 1);
+    host_wait();
+    wait_quiet();
+  endtask
+
+  // Book the contexts in each order: A then B, A then A, B then B, and B then A
+  task automatic scenario_booking();
+    bit [SERIAL_W-1:0] s[8];
+    int first;
+    $display("scenario: booking orders");
+    first = model.booked_context.size();
+
+    // A then B, overlapping
+    acquire(30, 100, 0, 0, s[0]);
+    acquire(60, 100, 40, 0, s[1]);
+    wait_quiet();
+    check(model.booked_context[first] == 0 && model.booked_context[first+1] == 1, "order A, B");
+
+    // A, B, then A again behind its own window
+    first = model.booked_context.size();
+    acquire(30, 200, 0, 0, s[0]);
+    acquire(40, 1000, 0, 0, s[1]);
+    acquire(230, 100, 100, 0, s[2]);
+    wait_quiet();
+    check(model.booked_context[first+2] == 0, "order A, B, A");
+    check(!refused(s[2], 0), "booking behind the own window");
+
+    // B, then B again once A has gone idle and returned
+    first = model.booked_context.size();
+    acquire(30, 48, 0, 0, s[0]);
+    acquire(40, 500, 0, 0, s[1]);
+    acquire(130, 600, 0, 0, s[2]);
+    acquire(540, 200, 3, 0, s[3]);
+    wait_quiet();
+    check(model.booked_context[first+1] == 1 && model.booked_context[first+3] == 1,
+          "order A, B, A, B with B booked behind itself");
+    check(!refused(s[3], 0), "second window of B");
+
+    // B busy alone, so the next one takes A
+    first = model.booked_context.size();
+    acquire(30, 48, 0, 0, s[0]);
+    acquire(35, 300, 0, 0, s[1]);
+    acquire(120, 100, 0, 0, s[2]);
+    wait_quiet();
+    check(model.booked_context[first+1] == 1 && model.booked_context[first+2] == 0,
+          "order A, B, then A while B runs");
+  endtask
+
+  // Windows of 1,024 cycles opened every 512 cycles
+  task automatic scenario_overlap();
+    bit [SERIAL_W-1:0] serial;
+    int first = result_log.size();
+    $display("scenario: continuous two-deep overlapping windows");
+    for (int w = 0; w < 10; w++) acquire(40 + 512 * w, 1024, 0, 0, serial);
+    wait_quiet();
+    check(result_log.size() - first == 10, "ten overlap results");
+    for (int r = first; r < result_log.size(); r++) begin
+      check(result_log[r].window.flags[5:0] == '0, $sformatf(
+            "overlap window %0d flags %b", r - first, result_log[r].window.flags));
+    end
+  endtask
+
+  // Two interleaved chains of back-to-back windows with odd lengths
+  task automatic scenario_back_to_back(bit fixed_lengths);
+    bit [SERIAL_W-1:0] serial;
+    int lengths[14];
+    int starts_a[14];
+    int first = result_log.size();
+    int count;
+    $display("scenario: back-to-back windows (%s lengths)", fixed_lengths ? "48 to 51" : "random");
+    foreach (lengths[k]) begin
+      lengths[k] = fixed_lengths ? 48 + k % 4 : $urandom_range(48, 160);
+    end
+    starts_a[0] = 40;
+    for (int k = 1; k < 14; k++) starts_a[k] = starts_a[k-1] + lengths[k-1];
+    for (int k = 0; k < 12; k++) begin
+      int b_start = starts_a[k] + lengths[k] / 2;
+      int b_length = starts_a[k+1] + lengths[k+1] / 2 - b_start;
+      acquire(starts_a[k], lengths[k], $urandom_range(0, (WEIGHT_DEPTH - lengths[k]) / 4), 0,
+              serial);
+      acquire(b_start, b_length, $urandom_range(0, (WEIGHT_DEPTH - b_length) / 4), 0, serial);
+    end
+    wait_quiet();
+    count = result_log.size() - first;
+    check(count == 24, "24 back-to-back results");
+    for (int r = first; r < result_log.size(); r++) begin
+      check(!result_log[r].window.flags.refused && !result_log[r].window.flags.late, $sformatf(
+            "back-to-back window %0d refused or late", r - first));
+    end
+  endtask
+
+  // A short window ends first and waits for the long one; then book around it
+  task automatic scenario_held_result();
+    bit [SERIAL_W-1:0] s[4];
+    int first = result_log.size();
+    int index0;
+    int index1;
+    $display("scenario: later window finishing first, booking on a held context");
+    acquire(30, 600, 0, 0, s[0]);
+    acquire(40, 48, 100, 0, s[1]);
+    // B holds its result and A runs, so this one is refused
+    acquire(200, 100, 0, 0, s[2]);
+    // A's window ends at 630 and is the oldest, so this one books A
+    acquire(630, 100, 0, 0, s[3]);
+    wait_quiet();
+    index0 = find_result(s[0], first);
+    index1 = find_result(s[1], first);
+    check(index0 >= 0 && index1 == index0 + 1, "held result after the older one");
+    if (index0 >= 0 && index1 >= 0) begin
+      check(result_log[index1].cycle == result_log[index0].cycle + 1,
+            "held result leaves one cycle after the older one");
+    end
+    check(refused(s[2], first), "booking on a context with an unsent result is refused");
+    check(!refused(s[3], first), "booking behind the oldest window");
+    check(model.booked_context[model.booked_context.size()-1] == 0, "booked on context A");
+  endtask
+
+  // Fill the order store with refused acquires behind a long window
+  task automatic scenario_refusals();
+    bit [SERIAL_W-1:0] serial;
+    int first = result_log.size();
+    int errors = error_log.size();
+    int full_before = full_cycles;
+    $display("scenario: many refused acquires in a row");
+    acquire(30, 1024, 0, 0, serial);
+    for (int r = 0; r < 12; r++) begin
+      int length = r % 3 == 0 ? 47 : r % 3 == 1 ? 1025 : 100;
+      acquire(60 + r, length, r % 3 == 2 ? 250 : 0, 0, serial);
+    end
+    wait_quiet();
+    check(result_log.size() - first == 13, "thirteen results");
+    check(error_log.size() - errors == 12, "twelve refusal error events");
+    check(full_cycles - full_before > 100, "order store stayed full");
+    for (int r = first + 1; r < result_log.size(); r++) begin
+      check(result_log[r].window.flags.refused && result_log[r].window.flags.erasure,
+            "refused result flags");
+      check(result_log[r].cycle == result_log[r-1].cycle + 1, "refused results one per cycle");
+    end
+  endtask
+
+  // Full-scale samples and weights over the longest window
+  task automatic scenario_full_scale();
+    bit [SERIAL_W-1:0] serial;
+    int first = result_log.size();
+    disc_params_t saved = params;
+    $display("scenario: full-scale samples and weights over 1,024 cycles");
+    load_weights(1);
+    params.shift = '0;
+    sample_mode = SAMPLES_EXTREME;
+    acquire(30, 1024, 0, 0, serial);
+    wait_quiet();
+    sample_mode = SAMPLES_TONE;
+    tone_step = 3;
+    acquire(30, 1024, 0, 0, serial);
+    acquire(300, 1024, 0, 0, serial);
+    wait_quiet();
+    check(result_log.size() - first == 3, "three full-scale results");
+    check(result_log[first].window.acc_i > (48'sd1 <<< 46), "extreme sum above 2^46");
+    sample_mode = SAMPLES_RANDOM;
+    params = saved;
+    load_weights(0);
+  endtask
+
+  // Host writes and reads while windows read the same words
+  task automatic scenario_host_traffic();
+    bit [SERIAL_W-1:0] serial;
+    $display("scenario: host weight writes and reads during windows");
+    acquire(30, 200, 0, 0, serial);
+    acquire(60, 300, 10, 0, serial);
+    wait_cycles(20);
+    for (int n = 0; n < 12; n++) begin
+      host_write(n % 4 + 40 * (n / 4), $urandom);
+      host_read($urandom_range(0, 100));
+    end
+    host_wait();
+    wait_quiet();
+  endtask
+
+  // Acquires that leave their queue late
+  task automatic scenario_late();
+    bit [SERIAL_W-1:0] serial;
+    int first = result_log.size();
+    $display("scenario: late acquires");
+    for (int late_by = 1; late_by <= 14; late_by++) begin
+      acquire(30, 48, 0, late_by, serial);
+      wait_quiet();
+    end
+    check(result_log.size() - first == 14, "fourteen late results");
+    for (int r = first; r < result_log.size(); r++) begin
+      check(result_log[r].window.flags.late, "late flag on a late acquire");
+    end
+  endtask
+
+  // Timestamp loads during the lead and during the window
+  task automatic scenario_jumps();
+    bit [SERIAL_W-1:0] serial;
+    int first;
+    $display("scenario: timestamp loads in the lead and in the window");
+    for (int offset = -12; offset <= 70; offset += 2) begin
+      int delta = offset % 4 == 0 ? 5 : -7;
+      first = result_log.size();
+      acquire(30, 60, 0, 0, serial);
+      wait_cycles(30 + offset);
+      load_value = now_value + 64'(delta);
+      load_request = 1'b1;
+      wait_quiet();
+      check(result_log.size() - first == 1, "one result per load test");
+    end
+  endtask
+
+  task automatic scenario_bad_samples();
+    bit [SERIAL_W-1:0] serial;
+    $display("scenario: invalid and tainted samples");
+    invalid_per_mille = 20;
+    taint_per_mille = 20;
+    for (int w = 0; w < 8; w++) acquire(30 + 100 * w, 48 + w, w, 0, serial);
+    wait_quiet();
+    invalid_per_mille = 0;
+    taint_per_mille = 0;
+  endtask
+
+  // Reset while windows are in every stage
+  task automatic scenario_reset();
+    bit [SERIAL_W-1:0] serial;
+    $display("scenario: reset in mid-window");
+    for (int round = 0; round < 12; round++) begin
+      acquire(30, 300, 0, 0, serial);
+      acquire(60, 48, 0, 0, serial);
+      acquire(70, 100, 0, 0, serial);
+      wait_cycles(round * 30 + 5);
+      rst_ni = 1'b0;
+      wait_cycles(1 + round % 3);
+      acq_queue.delete();
+      rst_ni = 1'b1;
+      // Take an acquire in the first cycles after the reset
+      acquire(ACQ_LEAD, 48, 0, 0, serial);
+      wait_quiet();
+    end
+  endtask
+
+  // Refusals and windows whose deadlines straddle a wrap of the 32-bit cycle
+  task automatic scenario_wrap();
+    bit [SERIAL_W-1:0] serial;
+    int first = result_log.size();
+    $display("scenario: deadlines across the 32-bit wrap");
+    for (int round = 0; round < 4; round++) begin
+      load_value = {now_value[63:32], 32'hffff_ffe0};
+      load_request = 1'b1;
+      wait_cycles(2);
+      // Taken after the wrap with the deadline before it, and the reverse
+      acquire(20, 47, 0, 30 + round, serial);
+      acquire(40 + round, 1025, 0, 0, serial);
+      acquire(28 + round, 60, 0, 0, serial);
+      wait_quiet();
+    end
+    check(result_log.size() - first == 12, "twelve results across the wrap");
+  endtask
+
+  // Random traffic: acquires of every kind, host reads, loads and bad samples
+  task automatic scenario_random(int windows);
+    bit [SERIAL_W-1:0] serial;
+    int lead = 30;
+    $display("scenario: random traffic, %0d acquires", windows);
+    invalid_per_mille = 5;
+    taint_per_mille = 5;
+    for (int w = 0; w < windows; w++) begin
+      int length = $urandom_range(0, 19) == 0 ? $urandom_range(1, 1100) : $urandom_range(48, 300);
+      int base = $urandom_range(0, 255);
+      int late_by = $urandom_range(0, 15) == 0 ? $urandom_range(1, 12) : 0;
+      if ($urandom_range(0, 3) != 0 && base * 4 + length > WEIGHT_DEPTH) begin
+        base = (WEIGHT_DEPTH - (length > WEIGHT_DEPTH ? 48 : length)) / 4;
+      end
+      acquire(lead, length, base, late_by, serial);
+      lead = $urandom_range(10, 200);
+      wait_cycles(lead - $urandom_range(0, 9));
+      lead += $urandom_range(0, 9);
+      if ($urandom_range(0, 7) == 0) host_read($urandom_range(0, WEIGHT_DEPTH - 1));
+      if ($urandom_range(0, 150) == 0) begin
+        load_value = now_value + 64'($urandom_range(0, 40)) - 20;
+        load_request = 1'b1;
+      end
+      if ($urandom_range(0, 60) == 0) params = random_params();
+      if (w % 500 == 499) begin
+        $display("  %0d acquires, %0d windows, %0d refused, cycle %0d", w + 1, windows_seen,
+                 model.refused_count, cycle);
+      end
+    end
+    wait_quiet();
+    invalid_per_mille = 0;
+    taint_per_mille = 0;
+  endtask
+
+  initial begin
+    string mode;
+    int random_windows;
+    if (!$value$plusargs("mode=%s", mode)) mode = "all";
+    if (!$value$plusargs("windows=%d", random_windows)) random_windows = 1500;
+    model = new(Channel);
+    cycle = 0;
+    now_value = 64'h0000_0012_ffff_e000 + 64'($urandom_range(0, 4095));
+    epoch_value = 2'd1;
+    sample_mode = SAMPLES_RANDOM;
+    params = random_params();
+    // Drop the reset after time zero, so that it is an edge in every simulator
+    rst_ni = 1'b1;
+    #1 rst_ni = 1'b0;
+    time_in = '0;
+    sample_in = '0;
+    acq_in = '0;
+    weight_req = '0;
+    wait_cycles(8);
+    rst_ni = 1'b1;
+    wait_cycles(2);
+
+    scenario_weights();
+    if (mode == "all") begin
+      scenario_booking();
+      scenario_overlap();
+      scenario_back_to_back(1'b1);
+      scenario_back_to_back(1'b0);
+      scenario_held_result();
+      scenario_refusals();
+      scenario_host_traffic();
+      scenario_late();
+      scenario_jumps();
+      scenario_bad_samples();
+      scenario_reset();
+      scenario_full_scale();
+      scenario_wrap();
+    end
+    scenario_random(random_windows);
+
+    check(model.failures == 0, "model consistency");
+    check(windows_seen > 0, "windows integrated");
+    check(busy_seen[3] > 0, "both contexts busy at once");
+    for (int f = 0; f < 7; f++) check(flag_seen[f] > 0, $sformatf("result flag %0d seen", f));
+    for (int s = 0; s < 3; s++) check(state_seen[s] > 0, $sformatf("state %0d seen", s));
+    $display("flags seen: erasure %0d taint %0d invalid %0d sync %0d late %0d refused %0d clip %0d",
+             flag_seen[0], flag_seen[1], flag_seen[2], flag_seen[3], flag_seen[4], flag_seen[5],
+             flag_seen[6]);
+    $display("states seen: %0d %0d %0d", state_seen[0], state_seen[1], state_seen[2]);
+    $display("%0d checks, %0d windows, %0d refused, %0d cycles", checks, windows_seen,
+             model.refused_count, cycle);
+    if (failures == 0 && model.failures == 0) begin
+      $display("PASS tb_krk_integrator mode %s", mode);
+    end else begin
+      $display("FAIL tb_krk_integrator: %0d failed checks", failures + model.failures);
+      foreach (failed_checks[f]) $display("  %s", failed_checks[f]);
+    end
+    $finish;
+  end
+
+endmodule
