@@ -108,16 +108,17 @@ module krk_barrier
   end
 
   // Pick one complete group per cycle for the cursor maximum. The tree takes
-  // one compare per stage, so a group leaves Levels + 1 cycles after it
-  // completes, and it must stay complete through every stage.
-  logic stage_valid_d[Levels+1];
-  logic stage_valid_q[Levels+1];
-  logic [IndexW-1:0] stage_index_d[Levels+1];
-  logic [IndexW-1:0] stage_index_q[Levels+1];
-  member_mask_t stage_mask_d[Levels+1];
-  member_mask_t stage_mask_q[Levels+1];
-  key_t stage_key_d[Levels+1][NumSeq];
-  key_t stage_key_q[Levels+1][NumSeq];
+  // one compare per stage and the last one feeds the answer, so a group
+  // leaves Levels + 1 cycles after it completes. It must stay complete
+  // through every stage.
+  logic stage_valid_d[Levels];
+  logic stage_valid_q[Levels];
+  logic [IndexW-1:0] stage_index_d[Levels];
+  logic [IndexW-1:0] stage_index_q[Levels];
+  member_mask_t stage_mask_d[Levels];
+  member_mask_t stage_mask_q[Levels];
+  key_t stage_key_d[Levels][NumSeq];
+  key_t stage_key_q[Levels][NumSeq];
   member_mask_t in_flight;
   member_mask_t candidates;
 
@@ -143,7 +144,7 @@ module krk_barrier
     stage_key_d[0]  = '{default: '0};
 
     // Compare pairs of members, with non-members as zero
-    for (int k = 1; k <= Levels; k++) begin
+    for (int k = 1; k < Levels; k++) begin
       stage_valid_d[k] = stage_valid_q[k-1] && complete[stage_index_q[k-1]];
       stage_index_d[k] = stage_index_q[k-1];
       stage_mask_d[k]  = stage_mask_q[k-1];
@@ -165,11 +166,11 @@ module krk_barrier
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int k = 0; k <= Levels; k++) begin
+      for (int k = 0; k < Levels; k++) begin
         stage_valid_q[k] <= 1'b0;
       end
     end else begin
-      for (int k = 0; k <= Levels; k++) begin
+      for (int k = 0; k < Levels; k++) begin
         stage_valid_q[k] <= stage_valid_d[k];
       end
     end
@@ -184,19 +185,26 @@ module krk_barrier
   // Answer every member of a released or broken group
   logic release_group;
   member_mask_t release_mask;
+  key_t final_left;
+  key_t final_right;
+  key_t final_key;
   barrier_rsp_t rsp_d[NumSeq];
   barrier_rsp_t rsp_q[NumSeq];
   member_mask_t responded_d;
 
-  assign release_group = stage_valid_q[Levels] && complete[stage_index_q[Levels]];
-  assign release_mask  = release_group ? stage_mask_q[Levels] : '0;
+  // The last compare feeds the answer register
+  assign final_left = Levels == 1 ? (stage_mask_q[0][0] ? key[0] : '0) : stage_key_q[Levels-1][0];
+  assign final_right = Levels == 1 ? (stage_mask_q[0][1] ? key[1] : '0) : stage_key_q[Levels-1][1];
+  assign final_key = final_left >= final_right ? final_left : final_right;
+  assign release_group = stage_valid_q[Levels-1] && complete[stage_index_q[Levels-1]];
+  assign release_mask = release_group ? stage_mask_q[Levels-1] : '0;
 
   always_comb begin
     for (int s = 0; s < NumSeq; s++) begin
       rsp_d[s].release_now = release_mask[s] && waiting[s];
       rsp_d[s].broken = break_now[s];
-      rsp_d[s].cursor = stage_key_q[Levels][0][KeyW-1:PHASE_W];
-      rsp_d[s].cursor_phase = stage_key_q[Levels][0][PHASE_W-1:0];
+      rsp_d[s].cursor = final_key[KeyW-1:PHASE_W];
+      rsp_d[s].cursor_phase = final_key[PHASE_W-1:0];
       responded_d[s] = rsp_d[s].release_now || rsp_d[s].broken;
     end
   end

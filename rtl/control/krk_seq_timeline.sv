@@ -283,10 +283,10 @@ module krk_seq_timeline
   `KRK_ASSERT(pushed_event_checked, push_trigger_i || push_acquire_i |-> !event_fault_o, clk_i,
               rst_ni)
   `KRK_ASSERT(trigger_stable,
-              tq_push_valid_o && !tq_push_ready_i && !flush_trigger_i |=> tq_push_valid_o && $stable
+              tq_push_valid_o && !tq_push_ready_i |=> flush_trigger_i || tq_push_valid_o && $stable
               (tq_push_o), clk_i, rst_ni)
   `KRK_ASSERT(acquire_stable,
-              aq_push_valid_o && !aq_push_ready_i && !flush_acquire_i |=> aq_push_valid_o && $stable
+              aq_push_valid_o && !aq_push_ready_i |=> flush_acquire_i || aq_push_valid_o && $stable
               (aq_push_o), clk_i, rst_ni)
 
 endmodule

@@ -1,0 +1,5 @@
+# Barrier test
+
+BARRIER_TB := dv/unit/barrier
+
+$(eval $(call krk_sv_test,barrier,tb_krk_barrier,$(KRK_COMMON_FILES) rtl/control/krk_barrier.sv $(BARRIER_TB)/tb_krk_barrier.sv,31))
