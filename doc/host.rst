@@ -1,0 +1,160 @@
+Host interface and error collector
+==================================
+
+The host interface (``krk_host``) turns AXI4-Lite transfers into accesses on
+the internal register bus. It holds one write and one read, decodes the address
+into a unit window and sends that unit a one-cycle request. The unit answers
+with one acknowledge, and its response code and read data go back on the B or R
+channel unchanged. The global registers (``krk_global_regs``) sit behind the
+same bus as one more unit inside the host.
+
+Transfers
+---------
+
+The AW and W channels are taken independently and held until the B response is
+taken, and AR is held until the R response is taken. So the slave has at most
+one write and one read in hand, and ``awready``, ``wready`` and ``arready``
+stay low until the response of the held transfer is accepted. A write is ready
+to run once both its address and its data are held. When a write and a read
+are both ready in the same cycle, the write runs first.
+
+All ready and valid outputs are registers reset by the synchronized reset, so
+they are low while ``rst_ni`` is low, during the two cycles of the reset
+synchronizer and in the first cycle after its release.
+
+The decode of the address is registered, so a request reaches its unit in the
+second cycle after the transfer is complete at the slave. The table gives the
+cycles from the handshake of the last of AW and W (or of AR) to the cycle in
+which ``bvalid`` (or ``rvalid``) is first high, for a unit that acknowledges
+*L* cycles after its request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Cycles
+   * - global register (*L* = 1)
+     - 4
+   * - unit window
+     - 3 + *L*
+   * - local error (SLVERR or DECERR)
+     - 3
+
+Responses
+---------
+
+The host itself answers the errors that need no unit. An address that is not a
+multiple of four, or a write whose ``wstrb`` is not 0xF, is answered SLVERR
+before the window is decoded, so a misaligned address in an unmapped window is
+SLVERR too. An address outside every window, or in the window of a unit that
+the build does not contain, is answered DECERR. Every other response comes
+from the unit, which answers DECERR for an unmapped offset in its window and
+SLVERR when it refuses the access.
+
+.. list-table:: Register bus targets
+   :header-rows: 1
+
+   * - Target
+     - Window
+     - Builds
+   * - timebase
+     - 0x001000, 4 KB
+     - both
+   * - ingress *f*
+     - 0x002000 + 0x100 *f*
+     - full
+   * - NCO
+     - 0x003000, 0x20 per channel
+     - full
+   * - readout
+     - 0x004000, 0x80 per channel
+     - full
+   * - router
+     - 0x005000, 4 KB
+     - both
+   * - sequencer *s*
+     - 0x010000 + 0x1000 *s*
+     - both
+   * - instruction memory *s*
+     - 0x100000 + 0x8000 *s*
+     - both
+   * - weights
+     - 0x200000, 0x1000 per channel
+     - full
+   * - link, DMA, capture, capture buffer
+     - as in the register map
+     - later build
+
+Start at a time
+---------------
+
+A write of ``START_MASK`` arms the sequencers in the mask. In the first cycle
+whose timestamp is at or after ``START_TIME`` (an unsigned 64-bit compare) the
+host drives a start pulse to every armed sequencer and disarms them. A start
+time already passed therefore starts them in the cycle after the write. A new
+write of ``START_MASK`` replaces the armed set, and a write of zero disarms it.
+
+The start pulse comes from a combinational compare of the timestamp with
+``START_TIME``, so it lands in the exact cycle even right after a timestamp
+load. The compare and the start logic of the sequencer share one cycle, which is
+a path to watch in synthesis.
+
+Error collector
+---------------
+
+Every unit that raises error records drives an ``error_event_t`` into the
+collector (``krk_error_collector``): the sequencers, the trigger and acquire
+queues, the timebase, the barrier, the ingress of each feedline and the
+integrator of each channel. The collector stamps each event with the timestamp
+of the cycle in which it was raised and keeps it in a staging register of its
+source. One staged event per cycle moves into the eight-entry record buffer.
+Events move in order of the cycle in which they were raised, and events raised
+in the same cycle move in round-robin order of their sources.
+
+An event is dropped and counted in ``ERROR_DROP_COUNT`` when its source still
+holds a staged event that does not move in that cycle. That happens when the
+buffer is full, or when a source raises events faster than the buffer takes
+them while other sources are also waiting. Events that arrive at free staging
+registers are all kept, even when every source raises one in the same cycle.
+
+The buffer output is a valid and ready stream of 128-bit error records, which
+the result DMA will take later. Today the host takes one record per cycle: it
+counts it in ``ERROR_COUNT`` and keeps it in ``LAST_ERROR0`` to ``3``.
+
+Interrupt causes are raised from the events as they arrive, before any drop:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error causes
+     - Interrupt cause
+   * - 0x01 to 0x06 (sequencer halts)
+     - ``SEQ_HALT``
+   * - 0x10, 0x11 (late event, chain end)
+     - ``LATE``
+   * - 0x20 (frozen lane)
+     - ``INGRESS``
+   * - 0x30, 0x31 (sync alarm, missing sync)
+     - ``SYNC_ALARM``
+   * - 0x40, 0x41 (barrier)
+     - ``BARRIER``
+   * - 0x50 to 0x52 (link)
+     - ``LINK``
+   * - 0x60 (acquire refused)
+     - none
+
+A dropped record raises ``RECORD_DROP``. ``SEQ_DONE`` and ``SEQ_HALT`` are also
+raised by the done and halt pulses of the sequencers, which set
+``SEQ_DONE_STATUS`` and ``SEQ_HALT_STATUS``.
+
+Tests
+-----
+
+``make test-host`` runs the host with a reset synchronizer and stand-in units
+that answer after random delays. It checks identification, scratch, every error
+response, a read and a write of one address presented together, back-pressure
+on B and R, a reset in the middle of a write, accesses in the first cycle after
+reset, the interrupt clear against a cause in the same cycle, the timed start,
+and the error count and last error. ``make test-error_collector`` checks the
+collector against a scoreboard: simultaneous events, drops behind a full
+buffer, order of arrival, timestamps and interrupt causes under random traffic.
