@@ -1198,6 +1198,17 @@ module tb_krk_sequencer
     wait_end();
     reg_expect(RegReg + 12'(4 * 1), 32'd1500, "loop count with host accesses");
     reg_expect(RegReg + 12'(4 * 5), 32'h22, "new word fetched after a host write");
+
+    // A host write replaces a word already fetched behind a stalled WAIT
+    prog = '{asm_wait(3, 6, 0, 32'd200), asm_li(5, 32'h11), asm_halt()};
+    clear_logs();
+    load(0, prog);
+    start_at(0, t0);
+    step(20);
+    reg_expect(RegStatus, 32'(SEQ_WAITING), "stalled behind a wait");
+    imem_write(1, asm_li(5, 32'h33));
+    wait_end();
+    reg_expect(RegReg + 12'(4 * 5), 32'h33, "prefetched word replaced by a host write");
     unused_sink = word ^ 64'(t0);
   endtask
 

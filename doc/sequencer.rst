@@ -1,0 +1,155 @@
+Sequencer and barrier
+=====================
+
+Each drive sequencer (``krk_sequencer``) runs one program from its own
+4,096-word instruction memory and issues at most one instruction per cycle.
+Instructions pass through four steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Module
+     - Work
+   * - Fetch
+     - ``krk_seq_fetch``
+     - reads one word per cycle from ``krk_ram_sp`` (4,096 x 72), checks the
+       byte parity and fills a three-entry fetch buffer
+   * - Decode
+     - ``krk_seq_fetch``
+     - classifies the buffer head, flags illegal fields and selects the
+       register operands
+   * - Execute
+     - ``krk_seq_control``, ``krk_seq_alu``, ``krk_seq_timeline``
+     - reads the register file, computes, moves the cursor and frames, arms
+       request slots, waits, and checks every event against the timeline
+   * - Push
+     - ``krk_seq_timeline``
+     - holds up to two events per queue until the queue takes them
+
+All architectural state (registers, cursor, frames, program counter) is
+written at the end of the execute cycle, so an instruction always sees the
+results of the one before it and the pipeline needs no bypass. The register
+window and the host side of the instruction memory are in ``krk_seq_regs``.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+   * - start to first instruction in execute
+     - 4
+   * - taken ``JUMP``, ``BRANCH`` or ``DBNZ``, extra cycles before the target
+       executes
+     - 3
+   * - result shown by the router in cycle *R* to the ``WAIT`` completing
+     - 0 (the ``WAIT`` completes in *R*)
+   * - predicated ``PLAY`` right after that ``WAIT``, push accepted by the queue
+     - *R* + 2
+   * - ``BRANCH`` on the result, ``PLAY`` at the target, push accepted
+     - *R* + 6
+   * - last member's ``BARRIER`` request to the barrier's answer
+     - 5, plus 1 for each other group that completes in the same cycle at a
+       lower index
+   * - broken or timed-out barrier to the answer
+     - 1
+
+With the queue's four cycles from push to port, a predicated ``PLAY`` fires on
+time with a deadline of *R* + 6 or later and a ``PLAY`` behind a ``BRANCH``
+with *R* + 10 or later, against the budgets of *R* + 9 and *R* + 12.
+
+A host access that reads or writes the instruction memory takes the memory
+port for one cycle, and the sequencer fetches nothing in that cycle. Writes of
+a low half only load the holding register. After a host write the fetch buffer
+is refilled from the next instruction to execute, so a word that was already
+fetched is replaced by the new one.
+
+Hazards
+-------
+
+Three cases hold an instruction in execute beyond the usual cycle:
+
+* A ``WAIT`` ignores the status of its slot for two cycles after this
+  sequencer arms or releases that slot, because the router shows the change
+  one cycle after the request.
+* A ``CANCEL`` waits until the push buffers of the selected queues are empty,
+  so that it reaches the queue after every event pushed before it.
+* A ``PLAY`` or ``ACQUIRE`` waits while its push buffer is full.
+
+A ``WAIT`` computes its deadline in its first execute cycle and tests for a
+timeout from the second one. A result that is shown in the deadline cycle wins.
+``CURSOR_SYNC`` uses the timestamp of its first execute cycle.
+
+Faults
+------
+
+A fault is taken in execute, after every older instruction has completed, so
+the state of the sequencer is exactly that before the faulting instruction.
+Events already in the push buffers still reach their queues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Found in
+     - Program counter in the record
+   * - illegal instruction
+     - decode
+     - the instruction
+   * - instruction memory parity
+     - fetch
+     - the instruction
+   * - program counter past the end
+     - fetch, after address 4,095 completes without a jump
+     - 4,095, with opcode 0
+   * - timeline
+     - execute: the deadline is 2^30 cycles or more ahead in the full 64-bit
+       difference, a period is 1 or 2^24 or more, an acquire period is below
+       48, or an ``ADVANCE_R`` phase is 6 or 7
+     - the instruction
+   * - parity unit not owned
+     - execute
+     - the instruction
+   * - ``ACQUIRE`` in the drive-only build
+     - decode
+     - the instruction
+
+A ``PLAY`` whose predicate suppresses it is not checked, because it pushes
+nothing. ``START`` is refused in ``HALTED``; a software reset returns the
+sequencer to ``IDLE``. ``STOP`` ends a running program as ``DONE``.
+
+Barrier
+-------
+
+``krk_barrier`` sees every sequencer's request: waiting, active, its mask
+with its own bit set, its cursor and its timeout cycle. A group is complete
+when every member of a mask waits with that same mask. Breaks are evaluated
+in every cycle from the current requests, so a member that is idle, done,
+halted, in reset or waiting with a different mask breaks the group at once.
+The earliest timeout among the waiting members breaks the whole group, unless
+the group is already complete. Every member of a broken group leaves in the
+same cycle, and one error record per group names its lowest member and
+carries the mask. Records of groups that break in the same cycle follow one
+per cycle.
+
+The largest cursor of a complete group is found by a tree of 67-bit compares
+with one compare per stage, which keeps each stage inside the 3.0 ns cycle.
+One group enters the tree per cycle, and it leaves only if it stayed complete
+through every stage.
+
+Tests
+-----
+
+``make test-sequencer_full`` and ``make test-sequencer_drive`` run
+``dv/unit/sequencer/tb_krk_sequencer.sv`` for both builds. The testbench loads
+programs through the register window, with simple queue, router and barrier
+stand-ins, and checks pushed events, arms, cancels, wait results, the latency
+after a result, every halt cause, ``STOP``, the software reset, host writes to
+a running program and a reset in mid-traffic. ``make test-barrier`` runs
+``dv/unit/barrier/tb_krk_barrier.sv``: a normal release with the largest
+cursor, a member never started, a member halted before the others arrive,
+cyclic mismatched masks, timeouts, completion against a timeout, a reset
+while members wait, and 400 random rounds.
