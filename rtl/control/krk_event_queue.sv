@@ -38,6 +38,7 @@ module krk_event_queue
 
   localparam int SlotWidth = $clog2(DEPTH);
   localparam int Stages = $clog2(DEPTH);
+  localparam int PeriodWidth = (TIME_W < PERIOD_W) ? TIME_W : PERIOD_W;
   localparam int Lead = (KIND == QUEUE_ACQUIRE) ? ACQ_LEAD : 0;
   localparam int RearmMargin = 2;
   localparam int AcqPayloadWidth = $bits(acq_payload_t);
@@ -51,7 +52,7 @@ module krk_event_queue
   typedef logic [TIME_W-1:0] time_t;
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [DEPTH-1:0] mask_t;
-  typedef logic [PERIOD_W-1:0] period_t;
+  typedef logic [PeriodWidth-1:0] period_t;
   typedef logic [EVENT_PAYLOAD_W-1:0] payload_t;
 
   // Sorted position: the key {fire, phase} and the slot holding the rest.
@@ -64,7 +65,9 @@ module krk_event_queue
     slot_t     slot;
   } entry_t;
 
+  // A period only ever adds to a time, so it is kept modulo the time width
   typedef struct packed {
+    logic     periodic;
     period_t  period;
     payload_t payload;
     time_t    next_fire;
@@ -224,7 +227,7 @@ module krk_event_queue
   // the port cycle of this fire.
   always_comb begin
     rearm_d = '0;
-    if (popped && head_data.period != '0) begin
+    if (popped && head_data.periodic) begin
       rearm_d.valid = 1'b1;
       rearm_d.go = reached(time_t'(head_data.next_fire + time_t'(Lead - RearmMargin)), now_next);
       rearm_d.slot = head.slot;
@@ -411,7 +414,7 @@ module krk_event_queue
         slot_free[entry_q[i].slot] = 1'b1;
       end
     end
-    if (popped && head_data.period == '0) begin
+    if (popped && !head_data.periodic) begin
       slot_free[head.slot] = 1'b1;
     end
     if (rearm_q.valid && !rearm_go) begin
@@ -460,7 +463,8 @@ module krk_event_queue
       stage_d.id = push_event_i.id;
       stage_d.fire = push_fire;
       stage_d.phase = push_event_i.phase;
-      stage_d.data.period = push_event_i.period;
+      stage_d.data.periodic = push_event_i.period != '0;
+      stage_d.data.period = period_t'(push_event_i.period);
       stage_d.data.payload = push_event_i.payload;
       stage_d.data.next_fire = time_t'(push_fire + time_t'(push_event_i.period));
     end
@@ -633,7 +637,10 @@ module krk_event_queue
   `KRK_ASSERT(slots_owned_once, slots_match, clk_i, rst_ni)
   `KRK_ASSERT(occupancy_in_range, occupancy_o <= CountWidth'(DEPTH), clk_i, rst_ni)
   `KRK_ASSERT(insert_has_room, !(insert_valid && shifted_entry[DEPTH-1].valid), clk_i, rst_ni)
-  `KRK_ASSERT(one_record_per_cycle, $onehot0({late_record, offer_missed, chain_end}), clk_i, rst_ni)
+  `KRK_ASSERT(
+      one_record_per_cycle,
+      !(late_record && offer_missed) && !(late_record && chain_end) && !(offer_missed && chain_end),
+      clk_i, rst_ni)
   `KRK_ASSERT(pop_only_from_valid_head, !pop || head.valid, clk_i, rst_ni)
   `KRK_ASSERT(stage_waits_for_rearm, !(stage_go && rearm_q.valid), clk_i, rst_ni)
   `KRK_ASSERT(no_push_while_flushing, !(push && flush_i), clk_i, rst_ni)

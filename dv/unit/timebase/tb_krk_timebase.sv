@@ -1,0 +1,588 @@
+// Timebase testbench
+
+// The bench compares values of mixed widths as 64-bit integers, and its
+// helpers take whole words and use only some bits.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+
+module tb_krk_timebase;
+  import krk_pkg::*;
+
+  localparam int WatchdogCycles = 200000;
+  localparam logic [11:0] TimeLo = 12'h000;
+  localparam logic [11:0] TimeHi = 12'h004;
+  localparam logic [11:0] LoadLo = 12'h008;
+  localparam logic [11:0] LoadHi = 12'h00c;
+  localparam logic [11:0] Ctrl = 12'h010;
+  localparam logic [11:0] SyncWidth = 12'h014;
+  localparam logic [11:0] SyncPeriod = 12'h018;
+  localparam logic [11:0] Status = 12'h01c;
+  localparam logic [11:0] Epoch = 12'h020;
+  localparam logic [11:0] GlitchCount = 12'h024;
+  localparam logic [11:0] AlarmCount = 12'h028;
+  localparam logic [11:0] MissingCount = 12'h02c;
+  localparam logic [11:0] SyncCount = 12'h030;
+  localparam logic [11:0] ExpectedLo = 12'h034;
+  localparam logic [11:0] ExpectedHi = 12'h038;
+
+  logic clk;
+  logic rst_n;
+  logic sync;
+  reg_req_t req;
+  reg_rsp_t rsp;
+  time_info_t time_info;
+  deadline_t time_next;
+  error_event_t error;
+  logic irq;
+
+  krk_timebase dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .sync_i          (sync),
+      .reg_req_i       (req),
+      .reg_rsp_o       (rsp),
+      .time_o          (time_info),
+      .time_next_o     (time_next),
+      .error_o         (error),
+      .irq_sync_alarm_o(irq)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  int errors;
+  longint unsigned cycle;
+
+  task automatic fail(string message);
+    $display("FAIL cycle %0d: %s", cycle, message);
+    errors++;
+    if (errors > 20) $finish;
+  endtask
+
+  task automatic expect_value(string what, longint unsigned actual, longint unsigned expected);
+    if (actual != expected) begin
+      fail($sformatf("%s is 0x%0h, expected 0x%0h", what, actual, expected));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference model, one step per cycle
+  // ---------------------------------------------------------------------------
+
+  // The model follows the rules of the specification: a pulse that is high
+  // at the port from cycle e for SYNC_WIDTH cycles is accepted in the cycle
+  // after its last required sample, and the load it causes shows in cycle
+  // e + SYNC_WIDTH + 1. A register request is performed in the cycle after
+  // the request and answered in the cycle after that.
+  longint unsigned m_now;
+  int unsigned m_epoch;
+  bit m_load;
+  longint unsigned m_history[longint unsigned];
+  bit m_sample[longint unsigned];
+  int unsigned m_run;
+  int unsigned m_run_before;
+  bit m_arm;
+  bit m_realign;
+  bit m_aligned;
+  bit m_alarm;
+  longint unsigned m_expected;
+  int unsigned m_period;
+  int unsigned m_width;
+  longint unsigned m_load_value;
+  int unsigned m_glitch;
+  int unsigned m_alarms;
+  int unsigned m_missing;
+  int unsigned m_syncs;
+  error_event_t m_error;
+  bit m_irq;
+  reg_req_t m_req;
+  reg_rsp_t m_rsp;
+  int unsigned m_time_hi;
+  longint unsigned m_next;
+  int unsigned m_prev_width;
+  int unsigned m_prev_period;
+  longint unsigned m_prev_load_value;
+
+  function automatic int unsigned count_up(int unsigned value, bit clear, bit increment);
+    if (clear) return 0;
+    if (increment && value != 32'hffff_ffff) return value + 1;
+    return value;
+  endfunction
+
+  function automatic void model_reset();
+    m_now = 0;
+    m_epoch = 0;
+    m_load = 0;
+    m_history.delete();
+    m_sample.delete();
+    m_run = 0;
+    m_run_before = 0;
+    m_arm = 0;
+    m_realign = 0;
+    m_aligned = 0;
+    m_alarm = 0;
+    m_expected = 0;
+    m_period = 0;
+    m_width = 4;
+    m_load_value = 0;
+    m_glitch = 0;
+    m_alarms = 0;
+    m_missing = 0;
+    m_syncs = 0;
+    m_error = '0;
+    m_irq = 0;
+    m_req = '0;
+    m_rsp = '0;
+    m_time_hi = 0;
+    m_prev_width = 4;
+    m_prev_period = 0;
+    m_prev_load_value = 0;
+  endfunction
+
+  // Compute the next state from the state of this cycle and the inputs. The
+  // load values and the missing limit follow a register write one cycle
+  // later than the rest, so they use the values of the previous cycle.
+  function automatic void model_step(bit sync_sample, reg_req_t request);
+    int unsigned width = m_width == 0 ? 1 : m_width;
+    int unsigned prev_width = m_prev_width == 0 ? 1 : m_prev_width;
+    bit accept;
+    bit glitch;
+    bit align;
+    bit check;
+    bit alarm;
+    bit realign;
+    bit missing;
+    bit load_now;
+    longint unsigned edge_time;
+    logic [11:0] offset = m_req.addr[11:0];
+    bit write = m_req.valid && m_req.write;
+    bit read = m_req.valid && !m_req.write;
+    reg_rsp_t response;
+    longint unsigned next_now;
+
+    m_history[cycle] = m_now;
+
+    // Sample seen last cycle completes or breaks a pulse
+    accept = m_run == width && m_run_before == width - 1;
+    glitch = m_run == 0 && m_run_before != 0 && m_run_before < width;
+    edge_time = m_history.exists(cycle - width) ? m_history[cycle - width] : 0;
+    align = accept && m_arm;
+    check = accept && !m_arm && m_aligned && m_period != 0;
+    alarm = check && edge_time != m_expected;
+    realign = alarm && m_realign;
+    missing = m_aligned && m_period != 0 && !accept &&
+        m_now > m_expected + (m_prev_period >> 1);
+    load_now = write && offset == Ctrl && m_req.wdata[0];
+
+    // Answer the request registered last cycle
+    response = '0;
+    if (m_req.valid) last_offset = offset;
+    if (m_req.valid) begin
+      response.ack = 1;
+      response.resp = RESP_OKAY;
+      case (offset)
+        TimeLo: response.rdata = m_now[31:0];
+        TimeHi: response.rdata = m_time_hi;
+        LoadLo: response.rdata = m_load_value[31:0];
+        LoadHi: response.rdata = m_load_value[63:32];
+        Ctrl: response.rdata = {29'b0, m_realign, m_arm, 1'b0};
+        SyncWidth: response.rdata = m_width;
+        SyncPeriod: response.rdata = m_period;
+        Status: response.rdata = {29'b0, m_arm, m_alarm, m_aligned};
+        Epoch: response.rdata = m_epoch;
+        GlitchCount: response.rdata = m_glitch;
+        AlarmCount: response.rdata = m_alarms;
+        MissingCount: response.rdata = m_missing;
+        SyncCount: response.rdata = m_syncs;
+        ExpectedLo: response.rdata = m_expected[31:0];
+        ExpectedHi: response.rdata = m_expected[63:32];
+        default: response.resp = RESP_DECERR;
+      endcase
+      if (!read) response.rdata = 0;
+      if (read && offset == TimeLo) m_time_hi = m_now[63:32];
+    end
+
+    // Timestamp of the next cycle
+    if (load_now) next_now = m_load_value;
+    else if (align) next_now = m_prev_load_value + prev_width + 1;
+    else if (realign) next_now = m_expected + prev_width + 1;
+    else next_now = m_now + 1;
+    m_next = next_now;
+
+    // Error record and interrupt
+    m_error = '0;
+    if (alarm) begin
+      m_error.valid = 1;
+      m_error.source = SRC_TIMEBASE;
+      m_error.cause = ERR_SYNC_ALARM;
+      m_error.detail = edge_time[43:0];
+    end else if (missing) begin
+      m_error.valid = 1;
+      m_error.source = SRC_TIMEBASE;
+      m_error.cause = ERR_SYNC_MISSING;
+      m_error.detail = m_expected[43:0];
+    end
+    m_irq = alarm || missing;
+
+    // Expected edge
+    if (align) m_expected = m_load_value + m_period;
+    else if (check || missing) m_expected = m_expected + m_period;
+
+    // Counters and status
+    m_glitch = count_up(m_glitch, write && offset == GlitchCount, glitch);
+    m_alarms = count_up(m_alarms, write && offset == AlarmCount, alarm);
+    m_missing = count_up(m_missing, write && offset == MissingCount, missing);
+    m_syncs = count_up(m_syncs, write && offset == SyncCount, accept);
+    if (align) begin
+      m_aligned = 1;
+      m_arm = 0;
+    end
+    m_prev_width = m_width;
+    m_prev_period = m_period;
+    m_prev_load_value = m_load_value;
+    if (write) begin
+      case (offset)
+        LoadLo: m_load_value[31:0] = m_req.wdata;
+        LoadHi: m_load_value[63:32] = m_req.wdata;
+        Ctrl: begin
+          m_arm = m_req.wdata[1];
+          m_realign = m_req.wdata[2];
+        end
+        SyncWidth: m_width = m_req.wdata[7:0];
+        SyncPeriod: m_period = m_req.wdata;
+        Status: if (m_req.wdata[1]) m_alarm = 0;
+        default: ;
+      endcase
+    end
+    if (alarm) m_alarm = 1;
+
+    // Advance
+    m_load = load_now || align || realign;
+    if (m_load) m_epoch = (m_epoch + 1) % 4;
+    m_now = next_now;
+    m_rsp = response;
+    m_req = request;
+    m_run_before = m_run;
+    m_run = sync_sample ? (m_run == 255 ? 255 : m_run + 1) : 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle driver
+  // ---------------------------------------------------------------------------
+
+  reg_req_t next_req;
+  bit next_sync;
+  logic [11:0] last_offset;
+
+  task automatic advance();
+    #1;
+    if (rst_n) begin
+      expect_value("timestamp", time_info.now, m_now);
+      expect_value("epoch", time_info.epoch, m_epoch);
+      expect_value("load flag", time_info.load, m_load);
+      if (error !== m_error) fail($sformatf("error %p, expected %p", error, m_error));
+      expect_value("interrupt", irq, m_irq);
+      if (rsp !== m_rsp) begin
+        fail($sformatf("response %p at offset 0x%0h, expected %p", rsp, last_offset, m_rsp));
+      end
+      model_step(next_sync, next_req);
+      expect_value("next timestamp", time_next, m_next[31:0]);
+    end
+    @(posedge clk);
+    #1;
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      fail("watchdog expired");
+      $finish;
+    end
+    req = '0;
+    next_req = '0;
+  endtask
+
+  task automatic set_sync(bit value);
+    sync = value;
+    next_sync = value;
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) advance();
+  endtask
+
+  task automatic access(bit write, logic [11:0] offset, logic [31:0] wdata,
+                        output logic [31:0] rdata, output bus_resp_e resp);
+    req.valid = 1'b1;
+    req.write = write;
+    req.addr = WIN_TIMEBASE | REG_ADDR_W'(offset);
+    req.wdata = wdata;
+    next_req = req;
+    advance();
+    while (!rsp.ack) advance();
+    rdata = rsp.rdata;
+    resp = rsp.resp;
+  endtask
+
+  task automatic write_reg(logic [11:0] offset, logic [31:0] wdata);
+    logic [31:0] rdata;
+    bus_resp_e resp;
+    access(1'b1, offset, wdata, rdata, resp);
+    expect_value($sformatf("write response at 0x%0h", offset), resp, RESP_OKAY);
+  endtask
+
+  task automatic read_reg(logic [11:0] offset, output logic [31:0] rdata);
+    bus_resp_e resp;
+    access(1'b0, offset, '0, rdata, resp);
+    expect_value($sformatf("read response at 0x%0h", offset), resp, RESP_OKAY);
+  endtask
+
+  task automatic expect_reg(logic [11:0] offset, logic [31:0] expected);
+    logic [31:0] rdata;
+    read_reg(offset, rdata);
+    expect_value($sformatf("register 0x%0h", offset), rdata, expected);
+  endtask
+
+  // Drive a pulse that is high at the port from the next cycle for a width
+  task automatic pulse(int width, output longint unsigned edge_time);
+    edge_time = m_now;
+    set_sync(1'b1);
+    run(width);
+    set_sync(1'b0);
+  endtask
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    set_sync(1'b0);
+    req = '0;
+    next_req = '0;
+    model_reset();
+    repeat (2) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic test_registers();
+    logic [31:0] rdata;
+    bus_resp_e resp;
+    $display("test registers and decode");
+    expect_reg(SyncWidth, 4);
+    write_reg(LoadLo, 32'h1234_5678);
+    write_reg(LoadHi, 32'h9abc_def0);
+    expect_reg(LoadLo, 32'h1234_5678);
+    expect_reg(LoadHi, 32'h9abc_def0);
+    access(1'b0, 12'h03c, '0, rdata, resp);
+    expect_value("response at an unmapped offset", resp, RESP_DECERR);
+    access(1'b1, 12'h800, 32'h1, rdata, resp);
+    expect_value("response to a write at an unmapped offset", resp, RESP_DECERR);
+  endtask
+
+  task automatic test_load_now();
+    longint unsigned value = 64'h0000_0001_0000_0000 - 12;
+    longint unsigned write_cycle;
+    logic [31:0] low;
+    logic [31:0] high;
+    $display("test LOAD_NOW and a consistent 64-bit read");
+    write_reg(LoadLo, value[31:0]);
+    write_reg(LoadHi, value[63:32]);
+    req.valid = 1'b1;
+    req.write = 1'b1;
+    req.addr = WIN_TIMEBASE | REG_ADDR_W'(Ctrl);
+    req.wdata = 32'h1;
+    next_req = req;
+    write_cycle = cycle;
+    advance();
+    advance();
+    // The request was performed in the cycle after it, this cycle shows the value
+    expect_value("timestamp after LOAD_NOW", time_info.now, value);
+    expect_value("load flag after LOAD_NOW", time_info.load, 1);
+    run(2);
+    // Read across the carry into the high word: TIME_HI holds the read of TIME_LO
+    read_reg(TimeLo, low);
+    run(12);
+    read_reg(TimeHi, high);
+    expect_value("held TIME_HI", high, 0);
+    expect_value("TIME_LO near the carry", low >= 32'hffff_fff0, 1);
+    expect_reg(Epoch, 1);
+  endtask
+
+  task automatic test_deglitch();
+    longint unsigned edge_time;
+    $display("test deglitch width and glitch count");
+    write_reg(SyncWidth, 4);
+    for (int width = 1; width <= 3; width++) begin
+      pulse(width, edge_time);
+      run(5);
+    end
+    pulse(4, edge_time);
+    run(5);
+    pulse(9, edge_time);
+    run(5);
+    expect_reg(GlitchCount, 3);
+    expect_reg(SyncCount, 2);
+    expect_reg(Epoch, 1);
+    write_reg(GlitchCount, 0);
+    expect_reg(GlitchCount, 0);
+  endtask
+
+  // TS(e) reads LOAD_VALUE and the load shows in e + width + 1
+  task automatic test_alignment(int width);
+    longint unsigned edge_time;
+    longint unsigned edge_cycle;
+    longint unsigned value = 64'd50000 + width;
+    int unsigned epoch_before = m_epoch;
+    $display("test alignment with width %0d", width);
+    write_reg(SyncWidth, width);
+    write_reg(SyncPeriod, 0);
+    write_reg(LoadLo, value[31:0]);
+    write_reg(LoadHi, value[63:32]);
+    write_reg(Ctrl, 32'h2);
+    expect_reg(Status, {29'b0, 1'b1, 1'b0, m_aligned});
+    run(3);
+    edge_cycle = cycle;
+    pulse(width, edge_time);
+    while (cycle < edge_cycle + width + 1) advance();
+    #1;
+    expect_value("timestamp in cycle e + width + 1", time_info.now, value + width + 1);
+    expect_value("load flag at alignment", time_info.load, 1);
+    expect_value("epoch after alignment", time_info.epoch, (epoch_before + 1) % 4);
+    run(2);
+    expect_reg(Status, 32'h1);
+  endtask
+
+  task automatic test_period_and_alarm();
+    longint unsigned edge_time;
+    longint unsigned expected;
+    logic [31:0] low;
+    int unsigned period = 200;
+    $display("test expected period, alarm with and without realign, missing sync");
+    write_reg(SyncWidth, 3);
+    write_reg(SyncPeriod, period);
+    write_reg(LoadLo, 32'd1000);
+    write_reg(LoadHi, 32'd0);
+    write_reg(Ctrl, 32'h2);
+    pulse(3, edge_time);
+    run(5);
+    expect_reg(ExpectedLo, 1000 + period);
+    write_reg(MissingCount, 0);
+
+    // On time: no alarm
+    while (m_now != 1000 + period) advance();
+    pulse(3, edge_time);
+    run(5);
+    expect_reg(AlarmCount, 0);
+    expect_reg(ExpectedLo, 1000 + 2 * period);
+
+    // Three cycles late without realign: alarm, no load
+    expected = 1000 + 2 * period;
+    while (m_now != expected + 3) advance();
+    pulse(3, edge_time);
+    run(5);
+    expect_reg(AlarmCount, 1);
+    expect_reg(Status, 32'h3);
+    write_reg(Status, 32'h2);
+    expect_reg(Status, 32'h1);
+    expect_reg(ExpectedLo, expected + period);
+
+    // Two cycles early with realign: the edge reads as E, so cycle e + 4 shows E + 4
+    expected = expected + period;
+    write_reg(Ctrl, 32'h4);
+    while (m_now != expected - 2) advance();
+    pulse(3, edge_time);
+    advance();
+    expect_value("timestamp after a realign", time_info.now, expected + 4);
+    expect_value("load flag after a realign", time_info.load, 1);
+    run(5);
+    expect_reg(AlarmCount, 2);
+    expect_reg(ExpectedLo, expected + period);
+
+    // No pulse: missing once E + period/2 has passed
+    expected = expected + period;
+    while (m_now <= expected + period / 2 + 2) advance();
+    expect_reg(MissingCount, 1);
+    expect_reg(ExpectedLo, expected + period);
+    write_reg(Ctrl, 32'h0);
+
+    // Period zero: pulses are counted only
+    write_reg(SyncPeriod, 0);
+    write_reg(AlarmCount, 0);
+    write_reg(SyncCount, 0);
+    pulse(3, edge_time);
+    run(20);
+    pulse(3, edge_time);
+    run(5);
+    expect_reg(SyncCount, 2);
+    expect_reg(AlarmCount, 0);
+    read_reg(ExpectedHi, low);
+  endtask
+
+  task automatic test_random(int cycles);
+    $display("test random pulses and register traffic for %0d cycles", cycles);
+    write_reg(SyncPeriod, 60);
+    write_reg(SyncWidth, 2);
+    write_reg(Ctrl, 32'h6);
+    for (int c = 0; c < cycles; c++) begin
+      if (c % 20000 == 0) begin
+        $display("  cycle %0d: %0d syncs, %0d glitches, %0d alarms, %0d missing", c, m_syncs,
+                 m_glitch, m_alarms, m_missing);
+      end
+      if ($urandom_range(99) < 8) set_sync(!sync);
+      if (!req.valid && !m_req.valid && !m_rsp.ack && $urandom_range(99) < 5) begin
+        req.valid = 1'b1;
+        req.write = $urandom_range(99) < 30;
+        req.addr = WIN_TIMEBASE | REG_ADDR_W'({$urandom_range(15), 2'b00});
+        req.wdata = $urandom_range(99) < 50 ? 32'($urandom_range(7)) : $urandom();
+        if (req.write && req.addr[11:0] == SyncPeriod) req.wdata = 32'($urandom_range(300));
+        if (req.write && req.addr[11:0] == SyncWidth) req.wdata = 32'($urandom_range(5));
+        next_req = req;
+      end
+      if ($urandom_range(29999) < 2) begin
+        $display("  reset at cycle %0d", c);
+        apply_reset();
+      end
+      advance();
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    sync = 1'b0;
+    next_sync = 1'b0;
+    req = '0;
+    next_req = '0;
+    model_reset();
+    $display("timebase test");
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    // Access in the first cycle after reset
+    test_registers();
+    run(10);
+    test_load_now();
+    test_deglitch();
+    test_alignment(4);
+    test_alignment(1);
+    test_alignment(7);
+    test_period_and_alarm();
+    test_random(100000);
+    $display("reset in mid-traffic and an access in its first cycle");
+    set_sync(1'b1);
+    run(2);
+    apply_reset();
+    expect_reg(Status, 0);
+    expect_reg(SyncWidth, 4);
+    run(10);
+    expect_reg(SyncCount, 0);
+    $display("%0d cycles", cycle);
+    if (errors == 0) $display("PASS timebase");
+    else $display("FAIL timebase with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
