@@ -415,7 +415,11 @@ module tb_krk_discriminator;
       write_set(random_set());
       repeat ($urandom_range(0, 6)) @(negedge clk);
       write_reg(RoCommit, 32'h1);
-      if (round % 7 == 0) write_reg(RoCommit, 32'h0);
+      // A commit write without bit 0 leaves the active set alone
+      if (round % 7 == 0) begin
+        write_set(random_set());
+        write_reg(RoCommit, 32'h0);
+      end
     end
     window_rate = 100;
     for (int round = 0; round < 20; round++) begin

@@ -630,10 +630,10 @@ module tb_krk_integrator;
       load_value = {now_value[63:32], 32'hffff_ffe0};
       load_request = 1'b1;
       wait_cycles(2);
-      // Taken after the wrap with the deadline before it, and the reverse
-      acquire(20, 47, 0, 30 + round, serial);
-      acquire(40 + round, 1025, 0, 0, serial);
+      // Taken before the wrap with the deadline after it, and the reverse
       acquire(28 + round, 60, 0, 0, serial);
+      acquire(30 + round, 1025, 0, 0, serial);
+      acquire(20, 47, 0, 30 + round, serial);
       wait_quiet();
     end
     check(result_log.size() - first == 12, "twelve results across the wrap");
