@@ -643,7 +643,7 @@ module tb_krk_integrator;
   task automatic scenario_random(int windows);
     bit [SERIAL_W-1:0] serial;
     int lead = 30;
-    $display("scenario: random traffic, %0d acquires", windows);
+    $display("scenario: random traffic, %0d acquires with host reads and writes", windows);
     invalid_per_mille = 5;
     taint_per_mille = 5;
     for (int w = 0; w < windows; w++) begin
@@ -658,6 +658,7 @@ module tb_krk_integrator;
       wait_cycles(lead - $urandom_range(0, 9));
       lead += $urandom_range(0, 9);
       if ($urandom_range(0, 7) == 0) host_read($urandom_range(0, WEIGHT_DEPTH - 1));
+      if ($urandom_range(0, 15) == 0) host_write($urandom_range(0, WEIGHT_DEPTH - 1), $urandom);
       if ($urandom_range(0, 150) == 0) begin
         load_value = now_value + 64'($urandom_range(0, 40)) - 20;
         load_request = 1'b1;
