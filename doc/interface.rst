@@ -366,18 +366,32 @@ stays in its queue and becomes late by the queue's rules.
 
 Each channel has two window contexts, so a new window can open while the
 previous one is still integrating. A context is busy from the acquire that
-books it until its result has left the integrator. An acquire books context A
-or B when that context will be free before sample *D*. An acquire is refused
-when neither context can take it, when *N* is outside 48 to 1,024, or when
-*B* + *N* exceeds 1,024. A refused acquire opens no window but still yields a
-result, in its place in the window order, with the erasure and refused flags,
-state 0, zero IQ and opening time *D*, and it writes an error record.
+books it until its result has left the integrator. Each context also holds one
+booking for the window after its current one. An acquire takes the first of
+these that applies:
+
+#. context A when it is idle,
+#. context B when it is idle,
+#. a booking of context A, when A has no booking yet, its newest window ends
+   before *D*, and no window of context B is older than that newest window,
+#. the same booking of context B.
+
+An acquire is refused when none applies, when *N* is outside 48 to 1,024, or
+when *B* + *N* exceeds 1,024. The third condition keeps the results in order:
+a context never holds a finished result that an older window of the other
+context still blocks while a new window would overwrite it. A refused acquire opens no window but still yields a
+result, in its place in the window order, with the erasure and refused flags
+only, state 0, zero IQ, opening time *D* and the epoch in force when it was
+taken, and it writes an error record.
 
 A window opens on the sample of port cycle *D*. When that sample has already
 passed by the time the acquire is taken, because the acquire left its queue late
-or a load moved the timestamp forward, the window opens on the next sample and
-its result carries the late flag. The opening time in the result is always the
-timestamp of the first integrated sample.
+or a load moved the timestamp forward, the window opens on the first sample that
+reaches the integrator after the acquire was taken and whose timestamp has
+reached *D*. The opening time in the result is always the timestamp of the
+first integrated sample. The late flag is that of the acquire event: an acquire
+that its queue releases late but still within six cycles of *D* opens on *D*,
+because its samples are still on their way through ingress and mixer.
 
 Results leave the integrator in acquire order per channel, at most one per
 cycle. A window that ends before an older window of its channel waits for it.
@@ -385,8 +399,9 @@ Result flags from the window:
 
 * taint, when any integrated sample was tainted,
 * invalid, when any integrated cycle was invalid,
-* sync, when a timestamp load happened between the acquire leaving its queue
-  and the last sample of the window,
+* sync, when a timestamp load happened in any cycle from the one in which the
+  integrator took the acquire to the port cycle of the last sample, both
+  included,
 * late, refused and erasure as described above.
 
 Weights are written and read one per host access. A window that reads the
@@ -417,8 +432,11 @@ and 2 and the second separates state 1 from state 2. A refused window keeps
 state 0, zero IQ and the erasure flag.
 
 The host writes a shadow parameter set and then ``COMMIT``. The shadow set
-becomes active between two results of the channel, so a result is discriminated
-wholly with the old set or wholly with the new one.
+becomes active at once for the next result that enters the discriminator, and
+every result carries its own set through the pipeline, so a result is
+discriminated wholly with the old set or wholly with the new one. After reset
+the active and shadow sets have ``SHIFT`` 0, ``M00`` = ``M11`` = 0x4000 (the
+identity) and every other parameter zero.
 
 Accuracy
 ~~~~~~~~
@@ -1354,8 +1372,7 @@ The first eight registers are the shadow discriminator set.
    * - 0x024
      - ``STATUS``
      - RO
-     - bit 0 context A busy, bit 1 context B busy, bit 2 commit pending, bits
-       7:4 acquires held
+     - bit 0 context A busy, bit 1 context B busy, bits 7:4 acquires held
    * - 0x028
      - ``REFUSED_COUNT``
      - counter
