@@ -105,7 +105,8 @@ elab-common:
 # A test is a name in KRK_TESTS with a rule that writes
 # $(BUILD)/tests/NAME/result. The result holds PASS, or FAIL and a reason.
 # A simulation passes when it exits with status 0, prints a line that begins
-# with PASS and prints no line that begins with FAIL or %Error. Each unit adds
+# with PASS and prints no line that begins with FAIL or %Error, after an
+# optional simulation time in brackets. Each unit adds
 # dv/unit/UNIT/unit.mk and the top-level harness adds dv/top/top.mk.
 #
 # A SystemVerilog testbench is one call of krk_sv_test:

@@ -129,7 +129,8 @@ Tests
 -----
 
 A simulation passes when it exits with status 0, prints a line that begins
-with ``PASS`` and prints no line that begins with ``FAIL`` or ``%Error``. Print
+with ``PASS`` and prints no line that begins with ``FAIL`` or ``%Error``, with
+or without a simulation time in brackets before it (``[5039] %Error``). Print
 ``FAIL`` and a reason for every mismatch, and print progress as the test runs.
 Each test is built with ``--assert`` and ``-Wall``, and warnings are errors. It
 starts from random state (``--x-assign unique``, ``--x-initial unique`` and

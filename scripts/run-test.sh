@@ -16,12 +16,13 @@ rm -f "$dir/result"
 timeout --kill-after=10 "$limit" "$@" >"$dir/run.log" 2>&1
 status=$?
 
-# Judge the run
+# Judge the run, counting error lines that carry a simulation time
+error_line='^(\[ *[0-9]+\] )?(%Error|FAIL)'
 if [[ $status -eq 124 || $status -eq 137 ]]; then
   verdict="FAIL timeout after ${limit} s"
 elif [[ $status -ne 0 ]]; then
   verdict="FAIL exit status $status"
-elif grep -qE '^(%Error|FAIL)' "$dir/run.log"; then
+elif grep -qE "$error_line" "$dir/run.log"; then
   verdict="FAIL error line in log"
 elif ! grep -qE '^PASS' "$dir/run.log"; then
   verdict="FAIL no PASS line"
@@ -34,6 +35,6 @@ if [[ $verdict == PASS ]]; then
   echo "PASS $name"
 else
   echo "${verdict%% *} $name: ${verdict#FAIL } (log in $dir/run.log)"
-  grep -E '^(%Error|FAIL|ERROR)|[Aa]ssertion' "$dir/run.log" | head -n 5 | sed 's/^/  /'
+  grep -E "$error_line" "$dir/run.log" | head -n 5 | sed 's/^/  /'
 fi
 exit 0
