@@ -28,8 +28,6 @@ module krk_parity_unit
 
   logic armed_d;
   logic armed_q;
-  logic first_d;
-  logic first_q;
   logic [NumMembers-1:0] pending_d;
   logic [NumMembers-1:0] pending_q;
   deadline_t not_before_d;
@@ -43,14 +41,16 @@ module krk_parity_unit
   result_flags_t flags_d;
   result_flags_t flags_q;
 
-  // Qualify each member from its last result and its current input
+  // Qualify each member from its kept result and its current input. After the
+  // first armed cycle the kept result only repeats an earlier test, so it needs
+  // no first-cycle qualifier.
   logic [NumMembers-1:0] from_last;
   logic [NumMembers-1:0] from_input;
   logic [NumMembers-1:0] take;
   bus_result_t taken[NumMembers];
 
   for (genvar m = 0; m < NumMembers; m++) begin : g_member
-    assign from_last[m] = first_q && last_i[m].valid && last_i[m].epoch == epoch_q && time_reached(
+    assign from_last[m] = last_i[m].valid && last_i[m].epoch == epoch_q && time_reached(
         last_i[m].open_cycle, not_before_q
     );
     assign from_input[m] = member_i[m].valid && member_i[m].epoch == epoch_q && time_reached(
@@ -97,7 +97,6 @@ module krk_parity_unit
   // Arm, collect, complete, cancel
   always_comb begin
     armed_d = armed_q;
-    first_d = 1'b0;
     pending_d = remaining;
     not_before_d = not_before_q;
     epoch_d = epoch_q;
@@ -110,7 +109,6 @@ module krk_parity_unit
       pending_d = '0;
     end else if (arm_valid_i) begin
       armed_d = 1'b1;
-      first_d = 1'b1;
       pending_d = {arm_i.remote_mask[NumChannels-1:0], arm_i.local_mask[NumChannels-1:0]};
       not_before_d = arm_i.not_before;
       epoch_d = epoch_i;
@@ -126,11 +124,9 @@ module krk_parity_unit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       armed_q   <= 1'b0;
-      first_q   <= 1'b0;
       pending_q <= '0;
     end else begin
       armed_q   <= armed_d;
-      first_q   <= first_d;
       pending_q <= pending_d;
     end
   end
@@ -147,10 +143,9 @@ module krk_parity_unit
   assign armed_o = armed_q;
 
   // Collection invariants
-  `KRK_ASSERT(first_only_when_armed, first_q |-> armed_q, clk_i, rst_ni)
   `KRK_ASSERT(complete_only_when_armed, result_o.valid |-> armed_q, clk_i, rst_ni)
   `KRK_ASSERT(complete_disarms, result_o.valid |=> !armed_q, clk_i, rst_ni)
-  `KRK_ASSERT(arm_restarts, arm_valid_i && !cancel_i |=> armed_q && first_q, clk_i, rst_ni)
+  `KRK_ASSERT(arm_restarts, arm_valid_i && !cancel_i |=> armed_q, clk_i, rst_ni)
   `KRK_ASSERT(cancel_disarms, cancel_i |=> !armed_q, clk_i, rst_ni)
   `KRK_ASSERT(result_state_binary, result_o.valid |-> !result_o.state[1], clk_i, rst_ni)
 

@@ -184,12 +184,11 @@ module krk_wait_unit
     // Slot invariants
     `KRK_ASSERT(filled_only_when_armed, status_q.filled |-> armed_q, clk_i, rst_ni)
     `KRK_ASSERT(idle_slot_is_clear, !armed_q |-> status_q == '0, clk_i, rst_ni)
-    `KRK_ASSERT(filled_slot_holds,
-                armed_q && status_q.filled && !soft_reset_i && !arm_hit && !release_hit
-                |=> status_q.filled && $stable(
-                    status_q
-                ),
-                clk_i, rst_ni)
+    // Check the next state, because Verilator misjudges |=> inside generate blocks
+    `KRK_ASSERT(
+        filled_slot_holds,
+        status_q.filled && !soft_reset_i && !arm_hit && !release_hit |-> status_d == status_q,
+        clk_i, rst_ni)
     `KRK_ASSERT(unfilled_state_zero, !status_q.filled |-> status_q.state == '0, clk_i, rst_ni)
   end
 

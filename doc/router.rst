@@ -1,0 +1,151 @@
+Result router
+=============
+
+``krk_router`` delivers every local and remote result to the request slots of
+all sequencers at a fixed latency, folds masked results into parity results,
+keeps the last result of every bus slot and passes the result streams on to the
+record path and the link transmitter. The rules a request follows are those of
+the interface specification (section Results, Result router). This page
+describes how the RTL meets them and the choices it makes where the
+specification leaves the cycle open.
+
+Structure
+---------
+
+The result bus has ``2 * N_CHANNELS + N_PARITY`` slots: local channels,
+remote channels, then parity units. Local and remote results are registered
+once on entry (the bus stage), and the same registers drive ``local_o`` and
+``remote_o``. Each parity unit looks at the results as they enter the router,
+so its result is registered into its bus slot in the same cycle as the
+channel slots. Every sequencer has a ``krk_wait_unit`` with ``N_REQ_SLOTS``
+request slots. A slot stores the bus index of its source when it is armed and
+compares only that one bus slot, so the match logic per slot is one multiplexer
+and one serial compare of the opening cycle.
+
+.. list-table:: Timing
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - result at ``local_i`` or ``remote_i``
+     - *r*
+   * - result on the bus, ``local_o`` and ``remote_o`` valid
+     - *r* + 1
+   * - ``slot_status_o`` shows the slot filled
+     - *r* + 2
+   * - last member of a parity unit at its input
+     - *r*
+   * - parity result on the bus
+     - *r* + 1
+   * - slot armed on that parity unit shows it filled
+     - *r* + 2
+   * - ``arm_i`` valid, kept result qualifies
+     - *a*
+   * - slot shows filled
+     - *a* + 1
+
+Kept results
+------------
+
+The kept result of a bus slot in cycle *t* is the newest result on that bus
+slot in cycle *t* or earlier. A result on the bus in the arming cycle is
+therefore the kept result, which is how an arm and a qualifying result in the
+same cycle fill the slot. A timestamp load in cycle *t* drops every result kept
+up to and including cycle *t*, so an arm in a load cycle finds nothing. A
+result that enters the router in the load cycle is on the bus in *t* + 1 and is
+kept from then on, and the epoch test decides whether it qualifies.
+
+An accepted parity arm in cycle *a* drops the kept result of that unit in the
+same way, and a unit that would complete in cycle *a* is restarted instead, so
+a slot re-armed on the unit never sees the result of the previous arm.
+
+Request slots
+-------------
+
+When several requests meet on one slot in a cycle, the first of these applies:
+
+#. software reset of the sequencer: the slot is cleared,
+#. arm: old content is discarded, the kept result is tested,
+#. release: the slot is cleared,
+#. qualifying result on the bus: the slot fills,
+#. link gap pulse: the slot remembers the gap while it is armed and unfilled.
+
+A link gap in the arming cycle is remembered. An arm of a source that does not
+exist (kind 3, or an index past the channel or parity count) arms the slot,
+which then never fills, so a ``WAIT`` on it ends by timeout.
+
+.. list-table:: ``slot_status_t``
+   :header-rows: 1
+
+   * - Slot
+     - filled
+     - state
+     - flags
+   * - not armed
+     - 0
+     - 0
+     - 0
+   * - armed, waiting
+     - 0
+     - 0
+     - link_gap only
+   * - filled
+     - 1
+     - result state
+     - result flags
+
+Parity units
+------------
+
+A unit accepts an arm only from ``parity_arm_i`` of its bound owner, and only
+for its own unit index, so an arm by any other sequencer is ignored even if the
+sequencer failed to halt. In the first cycle after the arm, the unit tests the
+kept result of every masked channel together with the results entering that
+cycle, and from then on it tests the entering results. The earlier of the two
+counts when both qualify. A software reset of the owner cancels the unit and
+ignores the owner's arms while it is held. The unit stays armed across a
+timestamp load, and its members must still carry its own epoch.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Behaviour
+   * - 0x000 + 4u
+     - ``PARITY_OWNER(u)``
+     - read and write, bit 4 bound, bits 3:0 owner
+   * - 0x020
+     - ``REMOTE_RECORD_ENABLE``
+     - read and write, drives ``remote_record_enable_o``
+   * - 0x100 + 16c + 4w
+     - ``LAST_RESULT(c, w)``
+     - read only, writes are ignored with OKAY
+
+Reading word 0 of ``LAST_RESULT(c)`` copies the whole record into a snapshot.
+Words 1 to 3 of the same channel then return the snapshot until word 0 of any
+channel is read again. Words 1 to 3 of a channel that is not in the snapshot
+return the live record. Every other offset in the window answers DECERR. Each
+access is answered in the cycle after the request.
+
+Verification
+------------
+
+``make test-router_random`` runs ``dv/unit/router/tb_krk_router.sv`` against
+the model in ``krk_router_model_pkg``. It runs the directed cases (latency,
+stale result of an earlier round, result before the arm, arm and result in one
+cycle, load between result and arm, parity members in state 2 or erased,
+parity re-arm and ownership, link gap, software reset, register window) and
+120,000 cycles of random traffic with a reset in mid-traffic every 20,000
+cycles. The delivery properties of ``dv/formal/router/krk_router_check.sv``
+run as concurrent assertions in the same test.
+
+``make formal-router`` proves the same properties with SymbiYosys by bounded
+model checking to a depth of 16 cycles, at 2 channels, 2 sequencers, 1 parity
+unit and 2 request slots. The proof covers requests on local and remote
+channels: a qualifying result is captured, a filled slot holds the first
+qualifying result and only a qualifying one, and a filled slot changes only on
+release, re-arm or software reset.

@@ -1,0 +1,21 @@
+# Result router tests and proof
+
+ROUTER_RTL := $(addprefix rtl/control/,krk_wait_unit.sv krk_parity_unit.sv krk_router_regs.sv \
+  krk_router.sv)
+ROUTER_TB := $(ROUTER_RTL) dv/formal/router/krk_router_check.sv \
+  dv/unit/router/krk_router_model_pkg.sv dv/unit/router/tb_krk_router.sv
+
+# The testbench helpers take int arguments and the model keeps whole results,
+# so parts of both are unused by design. The model class lives in its package.
+ROUTER_TB_FLAGS := -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME
+
+$(eval $(call krk_sv_test,router_random,tb_krk_router,$(KRK_COMMON_FILES) $(ROUTER_TB),61,$(ROUTER_TB_FLAGS)))
+
+# Bounded proof of tag delivery at 2 channels, 2 sequencers, 1 parity unit, 2 slots
+SBY ?= sby
+FORMAL_TARGETS += formal-router
+
+.PHONY: formal-router
+formal-router:
+	@mkdir -p $(BUILD)/router/formal
+	cd dv/formal/router && $(SBY) -f -d $(abspath $(BUILD))/router/formal/bmc router.sby bmc
