@@ -136,6 +136,13 @@ void Harness::drive_inputs() {
 void Harness::sample_outputs() {
   Vdut& dut = *dut_;
 
+  // Registers settle at the first edge of a reset that starts from random
+  // state, so the outputs of that cycle are not checked
+  if (reset_asserted_ && cycle_ == reset_cycle_) {
+    scoreboard.end_cycle(cycle_);
+    return;
+  }
+
   // AXI4-Lite handshakes at the closing edge
   AxiLiteSignals bus;
   bus.awvalid = dut.s_axil_awvalid_i;
@@ -237,6 +244,7 @@ void Harness::tick(uint64_t cycles) {
 
 void Harness::set_reset(bool asserted) {
   if (asserted && !reset_asserted_) {
+    reset_cycle_ = cycle_;
     axil.reset();
     dma_memory.reset();
     model.reset(cycle_);
@@ -477,7 +485,10 @@ int Harness::finish() {
   if (finished_) return errors_ == 0 ? 0 : 1;
   finished_ = true;
 
-  // Let outstanding predictions come due, then report anything unmatched
+  // Let the model's queued triggers and outstanding predictions come due,
+  // then report anything unmatched
+  uint64_t limit = cycle_ + 20000;
+  while ((model.queued_triggers() > 0 || scoreboard.pending() > 0) && cycle_ < limit && cycle_ < watchdog_) tick();
   scoreboard.drain(cycle_);
   std::printf("%s: %llu cycles, %llu triggers matched (%llu late), %zu triggers recorded\n",
               options_.test.c_str(), static_cast<unsigned long long>(cycle_),

@@ -142,6 +142,7 @@ class Harness {
   uint64_t watchdog_ = 0;
   uint64_t errors_ = 0;
   bool reset_asserted_ = false;
+  uint64_t reset_cycle_ = 0;
   bool finished_ = false;
   bool irq_ = false;
   std::vector<Trigger> loopback_;

@@ -326,6 +326,8 @@ void QubitModel::on_trigger(const Trigger& trigger) {
     }
   } else if (trigger.wave == config.x_wave) {
     if (state_[qubit] < 2) state_[qubit] ^= 1;
+  } else if (trigger.wave == config.return_wave && state_[qubit] == 2) {
+    state_[qubit] = 0;
   }
 }
 

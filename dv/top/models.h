@@ -225,6 +225,7 @@ class WaveGen {
 struct QubitConfig {
   unsigned readout_wave = 0x3f0;
   unsigned x_wave = 0x001;
+  unsigned return_wave = 0x400;  // brings state 2 back to 0; 0x400 matches no wave
   unsigned time_of_flight = 40;
   unsigned readout_length = 160;
   double decay = 0.0;

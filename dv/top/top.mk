@@ -7,24 +7,33 @@ TOP_TB_DIR := $(BUILD)/top-tb
 TOP_TB_SOURCES := $(sort $(wildcard dv/top/*.cpp dv/top/model/*.cpp dv/top/tests/*.cpp))
 TOP_TB_HEADERS := $(sort $(wildcard dv/top/*.h dv/top/model/*.h)) sw/krk_regs.h
 TOP_TB_CFLAGS := -std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/sw
-TOP_TB_FLAGS := --cc --exe --build -j 4 --assert -Wall $(VLT) --x-assign unique --x-initial unique \
-  --prefix Vdut -O2 -o krk_top_tb
+TOP_TB_FLAGS := --cc --exe --assert -Wall $(VLT) --x-assign unique --x-initial unique --prefix Vdut -O2 \
+  -o krk_top_tb
 
-$(TOP_TB_DIR)/full/krk_top_tb: $(KRK_SOURCES) $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) dv/top/top.mk
-	@mkdir -p $(TOP_TB_DIR)/full
-	@echo "build top-level testbench, full build"
-	+@$(VERILATOR) $(TOP_TB_FLAGS) -CFLAGS "$(TOP_TB_CFLAGS)" --top-module krk_qrs_top \
-	  -Mdir $(TOP_TB_DIR)/full -f rtl/krk_full.f $(TOP_TB_SOURCES) > $(TOP_TB_DIR)/full/build.log 2>&1 || \
-	  { grep -E '^%(Error|Warning)|error:' $(TOP_TB_DIR)/full/build.log | head -n 10; \
-	    echo "FAIL top-level testbench build (log in $(TOP_TB_DIR)/full/build.log)"; exit 1; }
+# Verilate only when the design or the list of harness sources changes, so
+# that a harness edit recompiles the harness alone
+define krk_top_tb_build
+$(TOP_TB_DIR)/$(1)/sources: FORCE
+	@mkdir -p $(TOP_TB_DIR)/$(1)
+	@echo $(TOP_TB_SOURCES) | cmp -s - $$@ || echo $(TOP_TB_SOURCES) > $$@
 
-$(TOP_TB_DIR)/drive/krk_top_tb: $(KRK_SOURCES) $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) dv/top/top.mk
-	@mkdir -p $(TOP_TB_DIR)/drive
-	@echo "build top-level testbench, drive-only build"
-	+@$(VERILATOR) $(TOP_TB_FLAGS) -CFLAGS "$(TOP_TB_CFLAGS) -DKRK_DRIVE_ONLY" --top-module krk_qrs_drive_top \
-	  -Mdir $(TOP_TB_DIR)/drive -f rtl/krk_drive.f $(TOP_TB_SOURCES) > $(TOP_TB_DIR)/drive/build.log 2>&1 || \
-	  { grep -E '^%(Error|Warning)|error:' $(TOP_TB_DIR)/drive/build.log | head -n 10; \
-	    echo "FAIL top-level testbench build (log in $(TOP_TB_DIR)/drive/build.log)"; exit 1; }
+$(TOP_TB_DIR)/$(1)/Vdut.mk: $(KRK_SOURCES) $(VLT) dv/top/top.mk $(TOP_TB_DIR)/$(1)/sources
+	@echo "verilate $(2) for the top-level testbench"
+	@$(VERILATOR) $(TOP_TB_FLAGS) -CFLAGS "$(TOP_TB_CFLAGS) $(3)" --top-module $(2) -Mdir $(TOP_TB_DIR)/$(1) \
+	  -f rtl/krk_$(1).f $(TOP_TB_SOURCES) > $(TOP_TB_DIR)/$(1)/verilate.log 2>&1 || \
+	  { grep -E '^%(Error|Warning)' $(TOP_TB_DIR)/$(1)/verilate.log | head -n 10; \
+	    echo "FAIL top-level testbench, $(1) build (log in $(TOP_TB_DIR)/$(1)/verilate.log)"; exit 1; }
+
+$(TOP_TB_DIR)/$(1)/krk_top_tb: $(TOP_TB_DIR)/$(1)/Vdut.mk $(TOP_TB_SOURCES) $(TOP_TB_HEADERS)
+	@echo "build top-level testbench, $(1) build"
+	+@$(MAKE) --no-print-directory -C $(TOP_TB_DIR)/$(1) -f Vdut.mk -j 4 krk_top_tb \
+	  > $(TOP_TB_DIR)/$(1)/build.log 2>&1 || \
+	  { grep -E 'error' $(TOP_TB_DIR)/$(1)/build.log | head -n 10; \
+	    echo "FAIL top-level testbench, $(1) build (log in $(TOP_TB_DIR)/$(1)/build.log)"; exit 1; }
+endef
+
+$(eval $(call krk_top_tb_build,full,krk_qrs_top,))
+$(eval $(call krk_top_tb_build,drive,krk_qrs_drive_top,-DKRK_DRIVE_ONLY))
 
 top-tb: $(TOP_TB_DIR)/full/krk_top_tb $(TOP_TB_DIR)/drive/krk_top_tb
 
@@ -47,6 +56,8 @@ $(eval $(call krk_top_test,barrier,barrier,full,19))
 $(eval $(call krk_top_test,parity_owner,parity_owner,full,20))
 $(eval $(call krk_top_test,resets,resets,full,21))
 $(eval $(call krk_top_test,overlap,overlap,full,22))
+$(eval $(call krk_top_test,ingress,ingress,full,23))
+$(eval $(call krk_top_test,random_reset,random_reset,full,24))
 $(eval $(call krk_top_test,drive_only,drive_only,drive,31))
 $(eval $(call krk_top_test,host_drive,host,drive,32))
 $(eval $(call krk_top_test,halts_drive,halts,drive,33))

@@ -77,8 +77,24 @@ void Chip::Impl::raise_error(unsigned source, unsigned cause, uint64_t detail, u
   record.detail_mask = detail_mask;
   record.cycle = cycle;
   collector.count++;
+  if (collector.last && collector.last->cycle == cycle) {
+    collector.last_ambiguous = true;
+  } else {
+    collector.last_cycle_records.clear();
+    collector.last_ambiguous = false;
+  }
   collector.last = record;
+  collector.last_cycle_records.push_back(record);
   collector.taken.push_back(record);
+
+  // The collector buffers eight records and drains at a rate the
+  // specification leaves open, so drops are certain only well past eight
+  ++collector.buffered;
+  if (collector.buffered >= 7) {
+    collector.irq_uncertain |= 1u << 9;
+    collector.last_ambiguous = true;
+  }
+  if (collector.buffered >= 11) raise_irq(9);
   note("error record " + record.str());
 }
 
@@ -94,6 +110,7 @@ void Chip::Impl::apply_load(uint64_t value) {
 
   // Every load clears the kept results and restarts the NCOs
   for (auto& kept_result : kept) kept_result.reset();
+  for (auto& result : last_result) result.reset();
   for (auto& kept_result : kept_parity) kept_result.reset();
   for (auto& n : nco) {
     n.frequency_latched = n.frequency;
@@ -148,9 +165,9 @@ void Chip::Impl::step_timebase(bool sync) {
   }
 
   // Missing sync
-  if (t.aligned && t.sync_period != 0 && t.known && !t.sync_arm) {
+  if (t.aligned && t.sync_period != 0 && t.known) {
     uint64_t limit = t.expected + t.sync_period / 2;
-    if (static_cast<int64_t>(t.at(cycle) - limit) > 0 && t.high_run == 0) {
+    if (static_cast<int64_t>(t.at(cycle) - limit) > 0) {
       t.missing_count = saturating_increment(t.missing_count);
       raise_error(SOURCE_TIMEBASE, CAUSE_SYNC_MISSING, t.expected);
       raise_irq(3);
@@ -293,7 +310,10 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
   switch (window) {
     case KRK_WIN_GLOBAL:
       switch (offset) {
-        case KRK_IRQ_STATUS: collector.irq_status &= ~data; break;
+        case KRK_IRQ_STATUS:
+          collector.irq_status &= ~data;
+          collector.irq_uncertain &= ~data;
+          break;
         case KRK_IRQ_ENABLE: collector.irq_enable = data & 0x3ff; break;
         case KRK_START_TIME_LO: start_time = (start_time & ~uint64_t{0xffffffff}) | data; break;
         case KRK_START_TIME_HI: start_time = (start_time & 0xffffffff) | (uint64_t{data} << 32); break;
@@ -438,6 +458,7 @@ void Chip::step(uint64_t cycle, const PortInputs& inputs) {
     return;
   }
   m.in_reset = false;
+  if (m.collector.buffered > 0) --m.collector.buffered;
 
   m.step_timebase(inputs.sync);
 
@@ -510,6 +531,13 @@ uint64_t Chip::error_count() const { return impl_->collector.count; }
 std::optional<ExpectedError> Chip::last_error() const { return impl_->collector.last; }
 uint32_t Chip::irq_status() const { return impl_->collector.irq_status; }
 uint32_t Chip::irq_enable() const { return impl_->collector.irq_enable; }
+uint32_t Chip::irq_uncertain() const { return impl_->collector.irq_uncertain; }
+std::vector<ExpectedError> Chip::last_error_candidates() const {
+  const Collector& c = impl_->collector;
+  if (!c.last) return {};
+  if (!c.last_ambiguous) return {*c.last};
+  return c.last_cycle_records;
+}
 uint32_t Chip::seq_done_status() const { return impl_->collector.done_status; }
 uint32_t Chip::seq_halt_status() const { return impl_->collector.halt_status; }
 
@@ -542,6 +570,12 @@ uint32_t Chip::ingress_counter(unsigned feedline, uint32_t offset) const {
     }
     default: return 0;
   }
+}
+
+unsigned Chip::queued_triggers() const {
+  unsigned count = 0;
+  for (const Sequencer& s : impl_->sequencers) count += static_cast<unsigned>(s.trigger.entries.size());
+  return count;
 }
 
 uint64_t Chip::expected_edge() const { return impl_->timebase.expected; }

@@ -97,7 +97,7 @@ struct Weight {
 
 struct DiscParams {
   unsigned shift = 0;
-  int16_t m00 = 0, m01 = 0, m10 = 0, m11 = 0;
+  int16_t m00 = 0x4000, m01 = 0, m10 = 0, m11 = 0x4000;
   int32_t t0 = 0, t1 = 0;
   uint32_t margin = 0;
 };
@@ -180,6 +180,12 @@ class Chip {
   std::optional<ExpectedError> last_error() const;
   uint32_t irq_status() const;
   uint32_t irq_enable() const;
+  // Cause bits whose setting depends on timing the specification leaves open
+  uint32_t irq_uncertain() const;
+  // Records that LAST_ERROR may hold, when several came in one cycle
+  std::vector<ExpectedError> last_error_candidates() const;
+  // Trigger events still queued in the model
+  unsigned queued_triggers() const;
   uint32_t seq_done_status() const;
   uint32_t seq_halt_status() const;
   uint32_t timebase_counter(uint32_t offset) const;

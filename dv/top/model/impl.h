@@ -46,6 +46,10 @@ inline int32_t serial_difference(uint32_t a, uint32_t b) { return static_cast<in
 struct Collector {
   uint64_t count = 0;
   std::optional<ExpectedError> last;
+  std::vector<ExpectedError> last_cycle_records;  // candidates for LAST_ERROR
+  bool last_ambiguous = false;
+  unsigned buffered = 0;
+  uint32_t irq_uncertain = 0;
   std::vector<ExpectedError> taken;
   uint32_t irq_status = 0;
   uint32_t irq_enable = 0;
@@ -111,6 +115,16 @@ struct ComplexSample {
   bool phase_known = true;
 };
 
+// A mixer output with the timestamp and epoch of its port cycle
+struct TimedSample {
+  uint64_t ts = 0;
+  unsigned epoch = 0;
+  ComplexSample value;
+};
+
+// Cycles from the converter port to the integrator's input
+constexpr unsigned kSampleDelay = 6;
+
 struct Nco {
   uint32_t frequency = 0;
   uint32_t phase = 0;
@@ -160,6 +174,7 @@ struct Channel {
   DiscParams shadow;
   DiscParams active;
   std::deque<Window> held;  // acquire order, until the result leaves
+  std::deque<std::pair<uint64_t, TimedSample>> history;
   uint64_t last_leave = 0;
   uint64_t last_leave_late = 0;
   uint32_t refused_count = 0;
@@ -333,6 +348,7 @@ struct Chip::Impl {
   void apply_load(uint64_t value);
   void step_readout(const PortInputs& inputs);
   void take_acquire(unsigned channel, const AcquireEvent& acquire);
+  void integrate(Channel& c, Window& window, uint64_t sample_cycle, const TimedSample& sample);
   bool acquire_store_full(unsigned channel) const;
   void emit_results(unsigned channel);
   void finish_result(unsigned channel, Window& window, uint64_t leave_first, uint64_t leave_last);

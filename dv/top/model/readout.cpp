@@ -59,25 +59,29 @@ void Chip::Impl::take_acquire(unsigned channel, const AcquireEvent& acquire) {
   window.acquire.taken_cycle = cycle;
   window.epoch = timebase.epoch;
 
-  // Book a context whose windows end before this one starts
+  // Idle context A, idle context B, then a booking behind the current
+  // window of A or B when no window of the other context is older
   bool length_ok = acquire.length >= 48 && acquire.length <= 1024 && acquire.base + acquire.length <= 1024;
   int chosen = -1;
   if (length_ok) {
-    int64_t best_end = 0;
-    for (int context = 0; context < 2; ++context) {
-      unsigned count = 0;
-      uint32_t last_end = 0;
-      for (const Window& other : c.held) {
-        if (other.refused || other.context != context) continue;
-        ++count;
-        last_end = other.acquire.deadline + other.acquire.length - 1;
-      }
-      bool free = count == 0 || (count == 1 && serial_difference(last_end, acquire.deadline) < 0);
-      if (!free) continue;
-      int64_t end = count == 0 ? INT64_MIN : serial_difference(last_end, acquire.deadline);
-      if (chosen < 0 || end < best_end) {
-        chosen = context;
-        best_end = end;
+    std::array<std::vector<size_t>, 2> windows;
+    for (size_t n = 0; n < c.held.size(); ++n) {
+      if (!c.held[n].refused) windows[c.held[n].context].push_back(n);
+    }
+    if (windows[0].empty()) {
+      chosen = 0;
+    } else if (windows[1].empty()) {
+      chosen = 1;
+    } else {
+      for (int context = 0; context < 2 && chosen < 0; ++context) {
+        const std::vector<size_t>& own = windows[context];
+        const std::vector<size_t>& other = windows[1 - context];
+        if (own.size() != 1) continue;
+        const Window& newest = c.held[own.back()];
+        uint32_t end = newest.acquire.deadline + newest.acquire.length - 1;
+        bool ends_before = serial_difference(end, acquire.deadline) < 0;
+        bool other_older = other.front() < own.back();
+        if (ends_before && !other_older) chosen = context;
       }
     }
   }
@@ -95,18 +99,57 @@ void Chip::Impl::take_acquire(unsigned channel, const AcquireEvent& acquire) {
   } else {
     window.context = chosen;
 
-    // An acquire that leaves its queue close to its deadline may or may not
-    // catch the deadline sample, depending on the integrator's input delay
-    int32_t lag = serial_difference(static_cast<uint32_t>(now_ts()), acquire.deadline);
-    if (lag > -static_cast<int32_t>(kAcqLead) && lag < 10) {
-      window.flags_uncertain |= FLAG_LATE;
-      window.iq_known = false;
-      window.open_uncertain = true;
+    if (acquire.late) window.flags |= FLAG_LATE;
+    if (timebase.loaded_this_cycle) window.flags_uncertain |= FLAG_SYNC;
+    c.held.push_back(window);
+
+    // Samples already on their way through ingress and mixer reach the
+    // integrator after the acquire was taken, so replay them
+    Window& placed = c.held.back();
+    for (const auto& [sample_cycle, sample] : c.history) {
+      if (sample_cycle + kSampleDelay < cycle) continue;
+      integrate(c, placed, sample_cycle, sample);
+      if (placed.opened && sample_cycle + kSampleDelay == cycle) {
+        placed.open_uncertain = true;
+        placed.iq_known = false;
+      }
     }
-    note("channel " + std::to_string(channel) + " books context " + std::to_string(chosen) + " for serial " +
-         std::to_string(acquire.serial) + " at " + std::to_string(acquire.deadline));
+    return;
   }
   c.held.push_back(window);
+}
+
+void Chip::Impl::integrate(Channel& c, Window& window, uint64_t sample_cycle, const TimedSample& sample) {
+  const AcquireEvent& acquire = window.acquire;
+  if (window.done) return;
+
+  // Open on the first sample that has reached the deadline
+  if (!window.opened) {
+    if (!reached(static_cast<uint32_t>(sample.ts), acquire.deadline)) return;
+    window.opened = true;
+    window.open_cycle = sample_cycle;
+    window.open_ts = sample.ts;
+    window.epoch = sample.epoch;
+  }
+  if (!sample.value.phase_known) window.iq_known = false;
+
+  const Weight& weight = c.weights[(acquire.base + window.integrated) & 1023];
+  const ComplexSample& value = sample.value;
+  if (value.valid) {
+    window.acc_i += value.i * weight.i - value.q * weight.q;
+    window.acc_q += value.i * weight.q + value.q * weight.i;
+    window.variance += value.variance * (double(weight.i) * weight.i + double(weight.q) * weight.q);
+    if (value.taint) window.flags |= FLAG_TAINT;
+  } else {
+    window.flags |= FLAG_INVALID;
+  }
+  ++window.integrated;
+  if (window.integrated == acquire.length) {
+    window.done = true;
+    window.last_cycle = sample_cycle;
+    window.ready_cycle = sample_cycle + kIntegratorOut;
+    window.ready_cycle_last = sample_cycle + kIntegratorOut;
+  }
 }
 
 void Chip::Impl::finish_result(unsigned channel, Window& window, uint64_t leave_first, uint64_t leave_last) {
@@ -237,93 +280,56 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
     if (g.run) g.dc += arithmetic_shift(error_sum, g.shift);
   }
 
-  // Mixer and integrator, for channels with held windows
+  // Mixer for channels with acquires queued or held, then the integrator
   for (unsigned channel = 0; channel < kChannels; ++channel) {
     Channel& c = channels[channel];
-    if (c.held.empty()) continue;
-
-    bool active = false;
-    for (const Window& window : c.held) active |= !window.refused && !window.done;
-    ComplexSample sample;
-    if (active) {
-      const Nco& n = nco[channel];
-      unsigned f = n.feedline & 1;
-      sample.valid = valid[f];
-      sample.phase_known = n.known;
-      if (sample.valid) {
-        int64_t si = 0;
-        int64_t sq = 0;
-        double power = 0;
-        uint32_t base = n.phase_latched + static_cast<uint32_t>(6ull * n.frequency_latched *
-                                                                (cycle - timebase.last_load_cycle));
-        for (unsigned k = 0; k < 6; ++k) {
-          uint32_t phase = base + k * n.frequency_latched;
-          si += y[f][k] * nco_cos(phase);
-          sq -= y[f][k] * nco_sin(phase);
-          power += static_cast<double>(y[f][k]) * y[f][k];
-          sample.taint |= taint[f][k];
-        }
-        sample.i = arithmetic_shift(si + 256, 9);
-        sample.q = arithmetic_shift(sq + 256, 9);
-        sample.variance = 1.0 / 6.0 + power / (3.0 * 512.0 * 512.0);
-      }
+    if (c.held.empty() && sequencers[channel].acquire.entries.empty()) {
+      c.history.clear();
+      continue;
     }
 
-    uint64_t ts = now_ts();
+    TimedSample sample;
+    sample.ts = now_ts();
+    sample.epoch = timebase.epoch;
+    const Nco& n = nco[channel];
+    unsigned f = n.feedline & 1;
+    sample.value.valid = valid[f];
+    sample.value.phase_known = n.known;
+    if (sample.value.valid) {
+      int64_t si = 0;
+      int64_t sq = 0;
+      double power = 0;
+      uint32_t base =
+          n.phase_latched + static_cast<uint32_t>(6ull * n.frequency_latched * (cycle - timebase.last_load_cycle));
+      for (unsigned k = 0; k < 6; ++k) {
+        uint32_t phase = base + k * n.frequency_latched;
+        si += y[f][k] * nco_cos(phase);
+        sq -= y[f][k] * nco_sin(phase);
+        power += static_cast<double>(y[f][k]) * y[f][k];
+        sample.value.taint |= taint[f][k];
+      }
+      sample.value.i = arithmetic_shift(si + 256, 9);
+      sample.value.q = arithmetic_shift(sq + 256, 9);
+      sample.value.variance = 1.0 / 6.0 + power / (3.0 * 512.0 * 512.0);
+    }
+    c.history.emplace_back(cycle, sample);
+    if (c.history.size() > kSampleDelay + 1) c.history.pop_front();
+
     for (Window& window : c.held) {
       if (window.refused || window.done) continue;
-      const AcquireEvent& acquire = window.acquire;
 
-      // A load between leaving the queue and the last sample flags the window.
-      // The integrated samples are known only when the load keeps the count.
+      // A load from the cycle the acquire was taken to the last sample flags
+      // the window; the integrated samples stay known when the count runs on
       if (timebase.loaded_this_cycle) {
         bool jump = timebase.at(cycle) != timebase.at(cycle - 1) + 1;
         if (jump) window.iq_known = false;
-        if (cycle > acquire.taken_cycle) {
+        if (cycle > window.acquire.taken_cycle + 1) {
           window.flags |= FLAG_SYNC;
         } else {
           window.flags_uncertain |= FLAG_SYNC;
         }
       }
-
-      // Open on the sample that reaches the deadline
-      if (!window.opened) {
-        // The integrator sees a port sample six cycles after it arrives
-        if (cycle + 6 < acquire.taken_cycle + 1) continue;
-        if (!reached(static_cast<uint32_t>(ts), acquire.deadline)) continue;
-        window.opened = true;
-        window.open_cycle = cycle;
-        window.open_ts = ts;
-        window.epoch = timebase.epoch;
-        if (static_cast<uint32_t>(ts) != acquire.deadline) {
-          // Unless a load moved the timestamp, the first sample the
-          // integrator takes after a late acquire is known only roughly
-          window.flags |= FLAG_LATE;
-          if (!timebase.loaded_this_cycle) {
-            window.open_uncertain = true;
-            window.iq_known = false;
-          }
-        }
-        if (!sample.phase_known) window.iq_known = false;
-      }
-
-      // Accumulate
-      const Weight& weight = c.weights[(acquire.base + window.integrated) & 1023];
-      if (sample.valid) {
-        window.acc_i += sample.i * weight.i - sample.q * weight.q;
-        window.acc_q += sample.i * weight.q + sample.q * weight.i;
-        window.variance += sample.variance * (double(weight.i) * weight.i + double(weight.q) * weight.q);
-        if (sample.taint) window.flags |= FLAG_TAINT;
-      } else {
-        window.flags |= FLAG_INVALID;
-      }
-      ++window.integrated;
-      if (window.integrated == acquire.length) {
-        window.done = true;
-        window.last_cycle = cycle;
-        window.ready_cycle = cycle + kIntegratorOut;
-        window.ready_cycle_last = cycle + kIntegratorOut;
-      }
+      integrate(c, window, cycle, sample);
     }
     emit_results(channel);
   }

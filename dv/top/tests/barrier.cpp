@@ -9,7 +9,7 @@ constexpr unsigned kReleased = 0x0a0;
 constexpr unsigned kBroken = 0x0b0;
 
 // Lead-in, BARRIER, then a trigger that shows whether it was released
-as::Program member(unsigned lead, uint32_t mask, uint32_t timeout, unsigned spin = 0) {
+as::Program member(unsigned lead, uint32_t mask, uint32_t timeout, unsigned spin = 0, unsigned offset = 400) {
   as::Program p;
   p << as::advance(lead);
   if (spin > 0) {
@@ -17,8 +17,8 @@ as::Program member(unsigned lead, uint32_t mask, uint32_t timeout, unsigned spin
     p.label("spin");
     p.emit(as::dbnz(7, 0), "spin");
   }
-  p << as::barrier(mask, 1, timeout) << as::play_if(1, 0, kReleased, 0x100, 400)
-    << as::play_if(1, 1, kBroken, 0x200, 400) << as::halt();
+  p << as::barrier(mask, 1, timeout) << as::play_if(1, 0, kReleased, 0x100, offset)
+    << as::play_if(1, 1, kBroken, 0x200, offset) << as::halt();
   return p;
 }
 
@@ -47,7 +47,7 @@ KRK_TEST(barrier, false) {
   for (unsigned s = 0; s < 3; ++s) tb.load_program(s, member(leads[s], 0x7, 5000).words());
   uint64_t start_ts = start(tb, 0x7);
   wait_stopped(tb, 0x7, 4000);
-  settle(tb, 500);
+  settle(tb, 800);
   for (unsigned s = 0; s < 3; ++s) {
     std::vector<Trigger> seen = tb.wavegen.on_port(s);
     bool ok = seen.size() == 1 && seen[0].wave == kReleased && seen[0].cycle == tb.cycle_of_ts(start_ts + 300 + 400);
@@ -91,7 +91,7 @@ KRK_TEST(barrier, false) {
   // one done and breaks too
   tb.progress("timeout");
   tb.load_program(10, member(100, 0xc00, 300).words());
-  tb.load_program(11, member(100, 0xc00, 300, 600).words());
+  tb.load_program(11, member(100, 0xc00, 300, 600, 1000).words());
   start(tb, 0xc00);
   wait_stopped(tb, 1u << 10, 4000);
   tb.tick(20);
@@ -99,7 +99,7 @@ KRK_TEST(barrier, false) {
   tb.check(record.source == SOURCE_BARRIER + 10 && record.cause == CAUSE_BARRIER_TIMEOUT,
            "timeout: LAST_ERROR %s, expected source 0x5a cause 0x41", record.str().c_str());
   wait_stopped(tb, 1u << 11, 8000);
-  settle(tb, 500);
+  settle(tb, 1100);
   expect_broken(tb, {10, 11}, CAUSE_BARRIER_BROKEN, "timeout");
 
   check_irq(tb);

@@ -126,9 +126,13 @@ void check_sequencer(Harness& tb, unsigned sequencer, const std::string& what) {
     tb.check(aq_miss == view.aq_cancel_miss, "%s: AQ_CANCEL_MISS %u, expected %u", name.c_str(), aq_miss,
              view.aq_cancel_miss);
   }
+  // An entry may fire while the read is under way
+  unsigned before = tb.model.sequencer(sequencer).tq_occupancy;
   uint32_t tq_status = tb.read(krk_seq_reg(sequencer, KRK_SQ_TQ_STATUS));
-  tb.check((tq_status & 0x1f) == view.tq_occupancy, "%s: trigger queue holds %u, expected %u", name.c_str(),
-           tq_status & 0x1f, view.tq_occupancy);
+  unsigned after = tb.model.sequencer(sequencer).tq_occupancy;
+  unsigned occupancy = tq_status & 0x1f;
+  tb.check(occupancy <= before && occupancy >= after, "%s: trigger queue holds %u, expected %u to %u", name.c_str(),
+           occupancy, after, before);
 }
 
 void check_last_result(Harness& tb, unsigned channel, const std::string& what) {
@@ -162,13 +166,17 @@ void check_errors(Harness& tb, const std::string& what) {
   uint32_t dropped = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);
   tb.check(count + dropped == tb.model.error_count(), "%s: %u error records collected and %u dropped, expected %llu",
            what.c_str(), count, dropped, static_cast<unsigned long long>(tb.model.error_count()));
-  std::optional<model::ExpectedError> expected = tb.model.last_error();
-  if (!expected) return;
+  std::vector<model::ExpectedError> candidates = tb.model.last_error_candidates();
+  if (candidates.empty()) return;
   ErrorRecord observed = tb.read_last_error();
-  uint64_t mask = expected->detail_mask & ((uint64_t{1} << 44) - 1);
-  bool same = observed.type == RECORD_ERROR && observed.source == expected->source &&
-              observed.cause == expected->cause && ((observed.detail ^ expected->detail) & mask) == 0;
-  tb.check(same, "%s: LAST_ERROR is %s, expected %s", what.c_str(), observed.str().c_str(), expected->str().c_str());
+  bool same = false;
+  for (const model::ExpectedError& expected : candidates) {
+    uint64_t mask = expected.detail_mask & ((uint64_t{1} << 44) - 1);
+    same |= observed.type == RECORD_ERROR && observed.source == expected.source && observed.cause == expected.cause &&
+            ((observed.detail ^ expected.detail) & mask) == 0;
+  }
+  tb.check(same, "%s: LAST_ERROR is %s, expected %s%s", what.c_str(), observed.str().c_str(),
+           candidates.back().str().c_str(), candidates.size() > 1 ? " or another record of that cycle" : "");
   uint64_t now = tb.ts();
   tb.check(observed.timestamp <= now && now - observed.timestamp < 100000,
            "%s: LAST_ERROR timestamp %llu is not a recent cycle (now %llu)", what.c_str(),
@@ -177,7 +185,9 @@ void check_errors(Harness& tb, const std::string& what) {
 
 void check_irq(Harness& tb) {
   uint32_t status = tb.read(KRK_WIN_GLOBAL + KRK_IRQ_STATUS) & 0x3ff;
-  tb.check(status == tb.model.irq_status(), "IRQ_STATUS 0x%03x, expected 0x%03x", status, tb.model.irq_status());
+  uint32_t loose = tb.model.irq_uncertain();
+  tb.check(((status ^ tb.model.irq_status()) & ~loose) == 0, "IRQ_STATUS 0x%03x, expected 0x%03x (bits 0x%03x free)",
+           status, tb.model.irq_status(), loose);
   uint32_t done = tb.read(KRK_WIN_GLOBAL + KRK_SEQ_DONE_STATUS) & 0xffff;
   tb.check(done == tb.model.seq_done_status(), "SEQ_DONE_STATUS 0x%04x, expected 0x%04x", done,
            tb.model.seq_done_status());
@@ -185,8 +195,9 @@ void check_irq(Harness& tb) {
   tb.check(halted == tb.model.seq_halt_status(), "SEQ_HALT_STATUS 0x%04x, expected 0x%04x", halted,
            tb.model.seq_halt_status());
   bool level = (tb.model.irq_status() & tb.model.irq_enable()) != 0;
+  bool free = (loose & tb.model.irq_enable()) != 0;
   tb.tick(2);
-  tb.check(tb.irq() == level, "irq_o is %d, expected %d", tb.irq(), level);
+  tb.check(tb.irq() == level || free, "irq_o is %d, expected %d", tb.irq(), level);
 }
 
 }  // namespace krk::tests

@@ -90,7 +90,9 @@ KRK_TEST(frame_phase, false) {
     for (Expected& e : list) e.deadline += start_ts;
   }
   wait_stopped(tb, (1u << kSequencers) - 1, 40000);
-  settle(tb, 200);
+
+  // The queues still hold what the sequencers ran ahead with
+  settle(tb, 1500);
 
   // Every trigger against the independent list
   for (unsigned s = 0; s < kSequencers; ++s) {

@@ -98,9 +98,9 @@ KRK_TEST(halts, false) {
   check_sequencer(tb, sequencer, "past the end");
   check_errors(tb, "past the end");
 
-  // The background program finishes normally
+  // The background program finishes normally, then its queue drains
   wait_stopped(tb, 1u << kBackground, 20000);
-  settle(tb, 100);
+  settle(tb, 800);
   check_sequencer(tb, kBackground, "background");
   tb.check(tb.wavegen.count(kBackground) == 300, "background fired %zu triggers, expected 300",
            tb.wavegen.count(kBackground));

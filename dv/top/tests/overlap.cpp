@@ -16,7 +16,9 @@ class ResultWatch {
     }
     ResultRecord record = tb_.read_last_result(channel_);
     if (record.type == RECORD_NONE) return;
-    if (!seen_.empty() && seen_.back().serial == record.serial && seen_.back().open_time == record.open_time) return;
+    if (have_last_ && last_.serial == record.serial && last_.open_time == record.open_time) return;
+    last_ = record;
+    have_last_ = true;
     seen_.push_back(record);
   }
 
@@ -59,6 +61,8 @@ class ResultWatch {
   Harness& tb_;
   unsigned channel_;
   std::vector<ResultRecord> seen_;
+  ResultRecord last_;
+  bool have_last_ = false;
   std::vector<model::Result> expected_;
 };
 
