@@ -1,0 +1,210 @@
+Readout accuracy
+================
+
+The accuracy run holds the readout path of the full chip to a float64 model of
+the same path. Synthetic readout traces for sixteen qubits are driven into both
+converter ports, every channel integrates one window per round, and the host
+reads each result through the registers. The float model takes the same integer
+samples, the same DC estimate, exact cosine and sine of amplitude 32767, no
+mixer rounding and the same weights, and divides by 2^(9 + ``SHIFT``), as the
+Accuracy section of the interface specification describes. It then applies the
+discriminator formulas in floating point with the channel's integer parameters.
+
+The run consists of three Python files and one top-level test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/py/traces.py``
+     - trace generator (NumPy and SciPy)
+   * - ``dv/py/float_model.py``
+     - float64 model of the DSP path, and the calibration that chooses
+       weights and discriminator parameters
+   * - ``dv/py/accuracy.py``
+     - driver: calibrates, writes the traces, runs the testbench, compares
+   * - ``dv/top/test_accuracy.cpp``
+     - top-level test ``accuracy``: programs the chip, drives the traces and
+       reads every result
+
+Trace model
+-----------
+
+Each feedline carries eight qubits, channel *c* on feedline *c* mod 2. Channel
+*c* has its own IF tone, and the tone's complex envelope depends on the qubit
+state, so that after integration the three states form three Gaussian blobs in
+the IQ plane. State 1 is a dispersive phase shift of 12 to 15 degrees from
+state 0, and state 2 a further 13 to 17 degrees at 93 % of the amplitude. The
+envelope passes through a first-order resonator response
+(``scipy.signal.lfilter``), so it rings up at the start of the readout pulse and
+follows every state change with the same time constant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - IF frequency of channel *c*
+     - (0.0473 + 0.0207 floor(*c*/2) + 0.0104 (*c* mod 2)) of the sample rate,
+       odd frequency word
+   * - tone amplitude
+     - 55 to 76 codes, rising with the position on the feedline
+   * - noise
+     - 60 codes rms per sample, white and Gaussian
+   * - DC offset
+     - +3.3 codes on feedline 0, -5.6 codes on feedline 1
+   * - resonator time constant
+     - 50 samples
+   * - T1 of state 1
+     - 80,000 to 180,000 samples (40 to 90 us), state 2 relaxes twice as fast
+   * - leakage from state 1 to state 2
+     - probability 0.002 per readout pulse
+   * - prepared states in the run
+     - 0, 1 and 2 with probabilities 0.48, 0.48 and 0.04
+   * - readout pulse
+     - starts 16 cycles before the window and ends with it
+   * - window
+     - 256 cycles, one every 384 cycles, all sixteen channels together
+
+The frequency plan keeps every other tone of the feedline, and every image,
+at least 0.058 turns per cycle away from a channel's baseband after the
+six-lane sum. A closer plan puts a slowly varying beat into the window and
+widens the blobs.
+
+During the pulse every qubit follows a continuous-time Markov chain: state 2
+decays to state 1 at rate 2/T1, state 1 decays to state 0 at rate 1/T1 and
+leaks to state 2 at the rate that gives the stated probability per pulse. The
+waiting times come from ``scipy.stats.expon``, so a decay happens at an
+exponentially distributed time inside the window and the envelope switches to
+the new state's value from that sample on. The sum of the eight tones, the
+noise and the offset is rounded to 12-bit codes. The driver stops if any code
+reaches -2048 or +2047, because such a sample would taint its result.
+
+Every trace is generated at run time from a fixed seed (``SEED``, default 31),
+so a run repeats exactly. Trace cycle 0 is the cycle in which the timestamp
+load first shows, so the tones are coherent with the NCOs. The NCO phase
+offsets are non-zero and the tones carry the same offsets, so a design that
+ignored ``PHASE`` would rotate every point.
+
+Calibration
+-----------
+
+The driver chooses every parameter from a separate calibration trace of 480
+rounds, in which each qubit is prepared in state 0, 1 or 2 with equal
+probability, as a user would with labelled calibration shots. It uses the
+float model's complex samples of each window.
+
+* The weights are a matched filter: the mean complex sample of state 1 minus
+  that of state 0, low-pass filtered (fourth-order Butterworth, forward and
+  backward) to remove what the other tones leave in a finite average, then
+  conjugated and scaled so that the largest real or imaginary part is 32767.
+  The difference of the state 0 and state 1 blobs then lies along I.
+* The blob centres are the medians of the labelled points, which the decayed
+  shots do not pull.
+* The first matrix row is the unit vector from the state 0 centre to the
+  state 1 centre, and ``THRESHOLD0`` is the projection of their midpoint. The
+  second row and ``THRESHOLD1`` are formed the same way from states 1 and 2.
+  With 14 fraction bits a unit row is 16384, so *u* and *v* are in LSB of the
+  reported IQ.
+* ``MARGIN`` is half the blob width along the first axis, from the median
+  absolute deviation of the state 0 points.
+* ``SHIFT`` is 21.
+
+The calibration prints each channel's parameters, blob width, state 0 to
+state 1 separation and assignment fidelity.
+
+Running it
+----------
+
+``make test`` runs the test ``accuracy`` on 2,048 shots (128 rounds), and
+``make accuracy`` runs 200,000 shots (12,500 rounds). Both build the full-chip
+top-level testbench first. You can change the shot count of ``make accuracy``
+with ``ACCURACY_SHOTS`` and the seed of both with ``SEED``:
+
+.. code-block:: sh
+
+   make accuracy
+   make accuracy ACCURACY_SHOTS=20000 SEED=5
+   make test-accuracy
+
+The test programs the chip through AXI4-Lite in this order:
+
+#. ``DC_VALUE`` of each feedline set to its offset with 16 fraction bits, with
+   ``RUN`` left clear so the estimate stays frozen, and ``FROZEN_RUN`` of 64.
+#. NCO frequency, phase offset and feedline, discriminator set and ``COMMIT``,
+   and 256 weights from base 0 for every channel.
+#. A program on each sequencer that issues one ``ACQUIRE`` per round with
+   serials 0 to 15 in turn, a loop of 16 acquires around ``DBNZ``.
+#. A sync alignment, which loads the timestamp and starts every NCO at its
+   phase offset, then a common start of all sixteen sequencers.
+
+In each round the test waits until 24 cycles after the last sample of the
+windows, then reads ``LAST_RESULT`` of every channel, word 0 first, and checks
+that each record is the result of this round's window (type, tag and opening
+time). The 64 reads must end before the next results leave the
+discriminators, and the test fails a round whose reads end later. A round
+period of 384 cycles leaves room for them on an AXI4-Lite master without
+stalls. If you shorten it with the driver option ``--period``, check that no round
+fails this way. The test also compares every record with
+the transaction-level reference model. At the end it checks ``RESULT_COUNT``,
+``REFUSED_COUNT``, ``AQ_LATE_COUNT``, the four ingress counters and
+``ERROR_COUNT``, and that every sequencer is done.
+
+The driver then runs the float model on the same samples and compares every
+result:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Pass condition
+   * - integrated IQ
+     - I and Q each within 2 LSB of the float IQ, for every shot
+   * - state
+     - agreement with the float state of at least 99.99 % of the shots
+   * - state miss
+     - allowed only where the float margin is under 2 LSB
+   * - erasure flag
+     - agreement, except where the float *u* or *v* lies closer to the edge
+       of the margin band than 2.83 LSB of IQ error plus one unit for the
+       rounding of the matrix product
+   * - other flags
+     - none set (no taint, invalid, sync, late, refused or clip)
+   * - epoch
+     - the same in every result
+
+The float margin is the distance in the IQ plane, in LSB of the reported IQ,
+from the float point to the nearest boundary of the region of its state. For
+state 0 that is the line *u* = ``THRESHOLD0``, and for states 1 and 2 the nearer
+of the two lines.
+
+Output
+------
+
+The run prints its progress, then these figures:
+
+* the maximum and rms IQ error in LSB, over I and Q of every shot,
+* the state agreement and the number of misses,
+* the number of shots whose erasure flag or other flags differ,
+* the assignment fidelity of hardware and float model against the prepared
+  state, which depends on the trace model and not on the design.
+
+Each miss is printed on its own line with the shot, the channel, the float IQ,
+the hardware IQ, the float state, the hardware state and the float margin. The
+run ends with ``PASS accuracy`` or ``FAIL accuracy`` and the number of
+failures. The files of a run are in ``build/accuracy`` (``build/tests/accuracy``
+for ``make test``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``plan.txt``
+     - schedule, DC values, channel registers and weights, read by the test
+   * - ``samples.bin``
+     - converter samples, little-endian 16-bit, six lanes of feedline 0 then
+       six of feedline 1 per cycle
+   * - ``hardware.txt``
+     - every result record as read, and the final counters

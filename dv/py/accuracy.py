@@ -1,0 +1,291 @@
+#!/usr/bin/env python3
+# Readout accuracy run against the float model
+
+import argparse
+import math
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+import float_model
+import traces
+
+SHIFT = 21
+FROZEN_RUN = 64
+IQ_LIMIT = 2.0
+MARGIN_LIMIT = 2.0
+AGREEMENT_TARGET = 0.9999
+CALIBRATION_ROUNDS = 480
+PRINT_LIMIT = 50
+
+
+def log(text):
+    print(text, flush=True)
+
+
+def write_plan(path, setup, dc_values, weights, params):
+    schedule = setup.schedule
+    with open(path, "w") as stream:
+        stream.write(f"rounds {schedule.rounds}\nperiod {schedule.period}\nlength {schedule.length}\n")
+        stream.write(f"first {schedule.first}\nbackground {schedule.first - schedule.lead}\n")
+        stream.write(f"cycles {schedule.cycles}\nfrozen_run {FROZEN_RUN}\n")
+        for feedline, value in enumerate(dc_values):
+            stream.write(f"dc_value {feedline} {value}\n")
+        for channel in setup.channels:
+            p = params[channel.index]
+            stream.write(
+                f"channel {channel.index} {channel.feedline} {channel.frequency} {channel.phase} "
+                + " ".join(str(value) for value in p.registers())
+                + "\n"
+            )
+            real, imag = weights[channel.index]
+            pairs = " ".join(f"{int(a)} {int(b)}" for a, b in zip(real, imag))
+            stream.write(f"weights {channel.index} {pairs}\n")
+
+
+def read_hardware(path):
+    results = {}
+    counts = {}
+    summary = {}
+    with open(path) as stream:
+        for line in stream:
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "result":
+                round_index, channel = int(fields[1]), int(fields[2])
+                results[(round_index, channel)] = dict(
+                    type=int(fields[3]),
+                    tag_channel=int(fields[4]),
+                    serial=int(fields[5]),
+                    state=int(fields[6]),
+                    flags=int(fields[7], 16),
+                    epoch=int(fields[8]),
+                    open=int(fields[9]),
+                    i=int(fields[10]),
+                    q=int(fields[11]),
+                )
+            elif fields[0] == "count":
+                counts[int(fields[1])] = tuple(int(value) for value in fields[2:])
+            elif len(fields) == 2:
+                summary[fields[0]] = fields[1]
+            elif fields[0] == "end":
+                summary["end"] = True
+    return results, counts, summary
+
+
+def run_testbench(arguments, directory, seed):
+    command = [
+        arguments.tb,
+        "+test=accuracy",
+        f"+seed={seed}",
+        f"+verilator+seed+{seed}",
+        "+verilator+rand+reset+2",
+        f"+accuracy={directory}",
+    ]
+    log("accuracy: running " + " ".join(command))
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    for line in process.stdout:
+        sys.stdout.write(line)
+        sys.stdout.flush()
+    return process.wait()
+
+
+def compare(setup, trace, dc_values, weights, params, results, shots):
+    """Hold every hardware result to the float model; returns the failures."""
+    schedule = setup.schedule
+    failures = []
+    errors_i = []
+    errors_q = []
+    misses = []
+    erasure_misses = 0
+    flag_errors = 0
+    compared = 0
+    agree_prepared_hardware = 0
+    agree_prepared_float = 0
+    epochs = set()
+
+    for channel in setup.channels:
+        p = params[channel.index]
+        real, imag = weights[channel.index]
+        dc_value = dc_values[channel.feedline]
+        i_float, q_float = float_model.integrate_channel(trace, channel, schedule, dc_value, real + 1j * imag, SHIFT)
+        model = float_model.classify(i_float, q_float, p)
+        gain = max(math.hypot(p.m00, p.m01), math.hypot(p.m10, p.m11)) / float_model.MATRIX_ONE
+        erasure_tolerance = IQ_LIMIT * math.sqrt(2.0) * gain + 1.0
+
+        for round_index in range(schedule.rounds):
+            shot = round_index
+            hardware = results.get((round_index, channel.index))
+            if hardware is None:
+                failures.append(f"shot {shot} channel {channel.index}: no hardware result")
+                continue
+            compared += 1
+            epochs.add(hardware["epoch"])
+            expected_open = schedule.window(round_index)
+            if (
+                hardware["type"] != 1
+                or hardware["tag_channel"] != channel.index
+                or hardware["serial"] != round_index % 16
+                or hardware["open"] != expected_open
+            ):
+                failures.append(f"shot {shot} channel {channel.index}: record {hardware} is not this window's")
+                continue
+
+            error_i = hardware["i"] - model.i[round_index]
+            error_q = hardware["q"] - model.q[round_index]
+            errors_i.append(error_i)
+            errors_q.append(error_q)
+            if abs(error_i) > IQ_LIMIT or abs(error_q) > IQ_LIMIT:
+                failures.append(
+                    f"shot {shot} channel {channel.index}: hardware IQ ({hardware['i']}, {hardware['q']}) "
+                    f"is ({error_i:+.2f}, {error_q:+.2f}) LSB from the float IQ "
+                    f"({model.i[round_index]:.2f}, {model.q[round_index]:.2f})"
+                )
+
+            # State, with the float margin of every miss
+            float_state = int(model.state[round_index])
+            margin = float(model.margin[round_index])
+            if hardware["state"] != float_state:
+                misses.append(
+                    f"shot {shot} channel {channel.index}: float IQ ({model.i[round_index]:.2f}, "
+                    f"{model.q[round_index]:.2f}), hardware IQ ({hardware['i']}, {hardware['q']}), "
+                    f"float state {float_state}, hardware state {hardware['state']}, float margin {margin:.3f} LSB"
+                )
+                if margin >= MARGIN_LIMIT:
+                    failures.append(f"shot {shot} channel {channel.index}: state miss {margin:.3f} LSB from a boundary")
+            agree_prepared_hardware += hardware["state"] == shots.prepared[round_index, channel.index]
+            agree_prepared_float += float_state == shots.prepared[round_index, channel.index]
+
+            # Flags: the erasure band edge moves with the same IQ error
+            expected_flags = (1 if model.erasure[round_index] else 0) | (0x40 if model.clip[round_index] else 0)
+            difference = hardware["flags"] ^ expected_flags
+            if difference & 1:
+                erasure_misses += 1
+                if model.erasure_edge[round_index] >= erasure_tolerance:
+                    failures.append(
+                        f"shot {shot} channel {channel.index}: erasure {hardware['flags'] & 1}, float says "
+                        f"{int(model.erasure[round_index])} with the band edge "
+                        f"{model.erasure_edge[round_index]:.2f} away"
+                    )
+            if difference & ~1:
+                flag_errors += 1
+                failures.append(
+                    f"shot {shot} channel {channel.index}: flags 0x{hardware['flags']:03x}, expected 0x{expected_flags:03x}"
+                )
+        log(f"accuracy: channel {channel.index} compared")
+
+    if len(epochs) > 1:
+        failures.append(f"results carry several epochs: {sorted(epochs)}")
+    errors_i = np.abs(np.asarray(errors_i))
+    errors_q = np.abs(np.asarray(errors_q))
+    agreement = 1.0 - len(misses) / compared if compared else 0.0
+    if agreement < AGREEMENT_TARGET:
+        failures.append(f"state agreement {100 * agreement:.4f} % is below {100 * AGREEMENT_TARGET:.2f} %")
+
+    # Figures
+    log(f"accuracy: {compared} shots compared on {len(setup.channels)} channels with SHIFT = {SHIFT}")
+    if compared:
+        log(
+            f"accuracy: max IQ error {max(errors_i.max(), errors_q.max()):.3f} LSB "
+            f"(I {errors_i.max():.3f}, Q {errors_q.max():.3f}), rms "
+            f"{math.sqrt(np.mean(np.concatenate([errors_i, errors_q]) ** 2)):.3f} LSB, limit {IQ_LIMIT:g} LSB"
+        )
+        log(
+            f"accuracy: state agreement {100 * agreement:.4f} % ({compared - len(misses)} of {compared}), "
+            f"{len(misses)} misses, target {100 * AGREEMENT_TARGET:.2f} %"
+        )
+        log(f"accuracy: erasure flag differs on {erasure_misses} shots, other flags on {flag_errors}")
+        log(
+            f"accuracy: assignment fidelity against the prepared state {100 * agree_prepared_hardware / compared:.3f} % "
+            f"in hardware, {100 * agree_prepared_float / compared:.3f} % in the float model"
+        )
+    for miss in misses:
+        log(f"miss: {miss}")
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--shots", type=int, default=2048, help="shots over all sixteen channels")
+    parser.add_argument("--seed", type=int, default=31)
+    parser.add_argument("--dir", required=True, help="folder for the traces and results")
+    parser.add_argument("--tb", required=True, help="top-level testbench of the full build")
+    parser.add_argument("--period", type=int, default=384, help="cycles between windows")
+    parser.add_argument("--length", type=int, default=256, help="window length in cycles")
+    arguments = parser.parse_args()
+    os.makedirs(arguments.dir, exist_ok=True)
+    directory = os.path.abspath(arguments.dir)
+    channels = traces.default_channels()
+    rounds = -(-arguments.shots // len(channels))
+
+    # DC estimates frozen at the generator's offsets
+    offset = traces.TraceSetup(channels, traces.Schedule(rounds=1)).offset
+    dc_values = [int(round(value * 65536)) for value in offset]
+
+    # Calibration: weights and discriminators from labelled shots
+    calibration = traces.TraceSetup(
+        channels,
+        traces.Schedule(rounds=CALIBRATION_ROUNDS, length=arguments.length, period=arguments.period),
+        populations=(1 / 3, 1 / 3, 1 / 3),
+        seed=arguments.seed * 2 + 1,
+    )
+    log(f"accuracy: generating {CALIBRATION_ROUNDS} calibration rounds")
+    calibration_trace, calibration_shots = traces.generate_array(calibration)
+    weights, params, report = float_model.calibrate(
+        calibration_trace, calibration, calibration_shots.prepared, dc_values, SHIFT
+    )
+    for index, (centers, sigma, fidelity) in sorted(report.items()):
+        separation = abs(centers[1] - centers[0]) / sigma
+        log(
+            f"accuracy: channel {index} {params[index]}, blob sigma {sigma:.0f} LSB, "
+            f"0-1 separation {separation:.1f} sigma, calibration fidelity {100 * fidelity:.2f} %"
+        )
+
+    # Run traces and plan for the testbench
+    setup = traces.TraceSetup(
+        channels,
+        traces.Schedule(rounds=rounds, length=arguments.length, period=arguments.period),
+        seed=arguments.seed * 2,
+    )
+    samples_path = os.path.join(directory, "samples.bin")
+    log(f"accuracy: generating {rounds} rounds ({rounds * len(channels)} shots, {setup.schedule.cycles} cycles)")
+    shots = traces.write_file(setup, samples_path)
+    trace = traces.read_file(samples_path, setup.schedule.cycles)
+    full_scale = int(np.count_nonzero((trace == traces.CODE_MIN) | (trace == traces.CODE_MAX)))
+    if full_scale:
+        log(f"FAIL accuracy: the trace holds {full_scale} full-scale codes, which would taint results")
+        return 1
+    write_plan(os.path.join(directory, "plan.txt"), setup, dc_values, weights, params)
+    hardware_path = os.path.join(directory, "hardware.txt")
+    if os.path.exists(hardware_path):
+        os.remove(hardware_path)
+
+    status = run_testbench(arguments, directory, arguments.seed)
+    if not os.path.exists(hardware_path):
+        log(f"FAIL accuracy: the testbench wrote no results (exit status {status})")
+        return 1
+    results, counts, summary = read_hardware(hardware_path)
+    failures = []
+    if status != 0:
+        failures.append(f"testbench exit status {status}")
+    if not summary.get("end"):
+        failures.append("the testbench stopped before the end of the run")
+
+    log("accuracy: float model")
+    failures += compare(setup, trace, dc_values, weights, params, results, shots)
+    for failure in failures[:PRINT_LIMIT]:
+        log(f"ERROR {failure}")
+    if len(failures) > PRINT_LIMIT:
+        log(f"ERROR {len(failures) - PRINT_LIMIT} more failures")
+    if failures:
+        log(f"FAIL accuracy: {len(failures)} failures")
+        return 1
+    log("PASS accuracy")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

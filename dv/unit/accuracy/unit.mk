@@ -1,0 +1,15 @@
+# Readout accuracy against the float model
+
+ACCURACY_TB := $(BUILD)/top-tb/full/krk_top_tb
+ACCURACY_DRIVER := $(PYTHON) dv/py/accuracy.py --seed $(or $(SEED),31) --tb $(ACCURACY_TB)
+ACCURACY_DEPENDENCIES := $(ACCURACY_TB) $(sort $(wildcard dv/py/*.py))
+ACCURACY_SHOTS ?= 200000
+
+# The top-level testbench rule comes from dv/top/top.mk, read after this file
+$(eval $(call krk_cmd_test,accuracy,$(ACCURACY_DEPENDENCIES),$(ACCURACY_DRIVER) --shots 2048 \
+  --dir $(BUILD)/tests/accuracy/run))
+
+# Run the full shot count and print every figure
+.PHONY: accuracy
+accuracy: $(ACCURACY_DEPENDENCIES)
+	@$(ACCURACY_DRIVER) --shots $(ACCURACY_SHOTS) --dir $(BUILD)/accuracy
