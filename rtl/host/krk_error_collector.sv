@@ -59,7 +59,7 @@ module krk_error_collector
 
   source_mask_t staged_valid_q;
   source_mask_t staged_valid_d;
-  staged_t staged_q[N_SOURCES];
+  staged_t [N_SOURCES-1:0] staged_q;
   ticket_t issue_q;
   ticket_t issue_d;
   ticket_t serve_q;
