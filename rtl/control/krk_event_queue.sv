@@ -310,7 +310,7 @@ module krk_event_queue
       for (int i = 0; i < DEPTH; i++) begin
         slot_t upper;
         logic  from_upper;
-        upper = slot_t'((i + (1 << s)) % DEPTH);
+        upper = (i + (1 << s) < DEPTH) ? slot_t'(i + (1 << s)) : slot_t'(i);
         from_upper = i + (1 << s) < DEPTH && level_entry[s][upper].valid &&
             level_shift[s][upper][s];
         if (from_upper) begin
@@ -330,12 +330,14 @@ module krk_event_queue
   // Drop the popped head
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
+      slot_t above;
+      above = (i + 1 < DEPTH) ? slot_t'(i + 1) : slot_t'(i);
       if (!popped) begin
         shifted_entry[i] = level_entry[Stages][i];
         shifted_after[i] = level_after[Stages][i];
       end else if (i + 1 < DEPTH) begin
-        shifted_entry[i] = level_entry[Stages][(i+1)%DEPTH];
-        shifted_after[i] = level_after[Stages][(i+1)%DEPTH];
+        shifted_entry[i] = level_entry[Stages][above];
+        shifted_after[i] = level_after[Stages][above];
       end else begin
         shifted_entry[i] = level_entry[Stages][i];
         shifted_entry[i].valid = 1'b0;
@@ -357,12 +359,14 @@ module krk_event_queue
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
+      slot_t below;
+      below = (i == 0) ? slot_t'(i) : slot_t'(i - 1);
       if (!insert_valid || keep_place[i]) begin
         entry_d[i] = shifted_entry[i];
-      end else if (i == 0 || keep_place[(i+DEPTH-1)%DEPTH]) begin
+      end else if (i == 0 || keep_place[below]) begin
         entry_d[i] = insert_entry;
       end else begin
-        entry_d[i] = shifted_entry[(i+DEPTH-1)%DEPTH];
+        entry_d[i] = shifted_entry[below];
       end
       if (flush_i) begin
         entry_d[i].valid = 1'b0;

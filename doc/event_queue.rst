@@ -1,0 +1,190 @@
+Timed event queue
+=================
+
+``krk_event_queue`` holds the timed events of one sequencer output. The
+trigger kind feeds a pulse-trigger port and the acquire kind feeds the
+integrator of the same channel. Every sequencer has one of each in the full
+build, so the chip has 32 queues.
+
+Design
+------
+
+The queue is a sorted array of ``QUEUE_DEPTH`` positions. A position holds the
+key of an event, its identifier and the number of the slot that holds the rest
+of the event (period, payload and next key). Position 0 is the next-deadline
+register. The key of a trigger event is its deadline {cycle, phase}. The key of
+an acquire event is its release time, the deadline cycle minus ``ACQ_LEAD``, so
+both kinds compare their head with the timestamp in the same way.
+
+Every operation finishes in one cycle:
+
+- Insert compares the new key with every position in parallel and shifts the
+  positions behind it up by one. An equal key goes behind the events already
+  held, so equal deadlines leave in push order.
+- Fire takes position 0 and shifts the others down by one.
+- Cancel compares the identifier with every position and compacts the
+  survivors in four levels of two-way multiplexers, each level moving a
+  survivor by one binary digit of the number of cancelled positions below it.
+
+All three can happen in the same cycle. The slot of an event stores its next
+key (key plus period), computed when the event is taken, so a periodic re-arm
+needs no adder in front of the array.
+
+The head is compared with the timestamp of the next cycle, ``time_next_i``
+from ``krk_timebase``, by equality only. That compare, the pop and the array
+multiplexers form the longest path. The serial-number compare that finds a
+late head is registered, so a late head leaves in the cycle after it became
+late.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``time_next_i``
+     - in
+     - low 32 bits of the timestamp of the next cycle
+   * - ``late_fire_i``
+     - in
+     - ``LATE_FIRE`` of the sequencer: 0 drops late events, 1 fires them
+   * - ``flush_i``
+     - in
+     - discards every event, a level while a software reset is held
+   * - ``push_valid_i``, ``push_ready_o``, ``push_event_i``
+     - in, out, in
+     - new event (``event_t``); an acquire carries its ``acq_payload_t`` in
+       the low bits of the payload
+   * - ``cancel_i``
+     - in
+     - cancel by identifier (``cancel_t``)
+   * - ``trigger_o``
+     - out
+     - trigger port register (trigger kind)
+   * - ``acq_event_o``, ``acq_ready_i``
+     - out, in
+     - acquire event and the integrator's ready (acquire kind)
+   * - ``error_o``
+     - out
+     - late-event and chain-end records, at most one per cycle
+   * - ``occupancy_o``
+     - out
+     - events held, 0 to 16
+   * - ``head_valid_o``, ``head_deadline_o``, ``head_phase_o``
+     - out
+     - next deadline, zero when the queue is empty
+   * - ``late_count_o``, ``late_count_clear_i``
+     - out, in
+     - ``LATE_COUNT`` and its clear
+   * - ``cancel_miss_count_o``, ``cancel_miss_clear_i``
+     - out, in
+     - ``CANCEL_MISS`` and its clear
+
+Parameters are ``KIND`` (``krk_event_queue_pkg::QUEUE_TRIGGER`` or
+``QUEUE_ACQUIRE``), ``SEQ`` (the sequencer, which goes into the record source),
+``DEPTH`` and ``TIME_W``. The last two exist for the proofs and keep their
+defaults in the chip.
+
+Timing
+------
+
+The rules below are what you see at the ports. Cycle *c* has timestamp TS(c).
+
+- An event taken in cycle *p* (``push_valid_i`` and ``push_ready_o`` high)
+  fires on time when its key is TS(p) + 3 or later and no earlier event
+  stands in its way. An event with a key of TS(p) + 2 or earlier is late.
+- ``push_ready_o`` is low while ``flush_i`` is high, in reset and in the first
+  cycle after reset, when 16 events are held, and when a taken event still
+  waits behind a re-arm. It depends on ``flush_i`` and otherwise on registers.
+- The decision for the port in cycle *c* + 1 is made in cycle *c*. A trigger
+  shows on ``trigger_o`` for exactly one cycle. An acquire is offered on
+  ``acq_event_o`` in the cycle whose timestamp is its release time. If
+  ``acq_ready_i`` is low in that cycle the acquire is late. With
+  ``late_fire_i`` set it stays on the port with the late flag until the
+  integrator takes it, and no other acquire leaves meanwhile.
+- A late event leaves in its first cycle at the head, and an event that
+  becomes late while it is the head leaves in the next cycle. It leaves one
+  cycle later when a cancel brought it to the head from the third position or
+  further back, or when the previous pop writes its own record in that cycle.
+  With ``late_fire_i`` set a late acquire also waits until the acquire port is
+  free. A late trigger fired with ``late_fire_i`` set reaches the port in the
+  cycle after it leaves.
+- A periodic event that leaves (fired, or dropped as late) is placed again in
+  the following cycle with its next key. That placement goes first, so a taken
+  event waits one cycle. The chain ends instead, with a chain-end record, when
+  the next deadline is less than two cycles after the timestamp of the port
+  cycle of the fire. For an acquire that is the deadline, not the release
+  time.
+- A cancel in cycle *c* removes every event with the identifier that has not
+  reached the port by cycle *c*: the sorted positions (including a head due to
+  leave in that cycle), a taken event that waits, a pending re-arm, and an
+  acquire waiting on the port. A trigger on the port in cycle *c*, or an
+  acquire taken in cycle *c*, has fired. The cancel then stops its re-arm and
+  counts as found. An event taken in the same cycle as the cancel is kept. A
+  cancelled event writes no record.
+- A flush in cycle *c* discards every event, including a waiting acquire, from
+  the port cycle *c* + 1 on. It writes no record and ignores a cancel in the
+  same cycle.
+- Records leave on ``error_o`` one cycle after the decision. Both causes carry
+  the identifier in detail bits 39:32 and the deadline cycle in 31:0, for a
+  chain end the deadline of the event that fired last. Every record also
+  counts in ``LATE_COUNT``.
+- While re-arms fill every cycle, pushes wait. Fifteen periodic events with a
+  period of fifteen cycles do that, and the sequencer then stalls until one is
+  cancelled.
+
+Verification
+------------
+
+``make test-event_queue_trigger`` and ``make test-event_queue_acquire`` run
+the unit testbench. It compares every output in every cycle with a reference
+model of the rules above, kept as a plain sorted list, and checks each fire
+against the deadline it was pushed with. It runs directed tests (shortest
+lead, equal deadlines with both late policies, full queue, periodic chains and
+a chain end after a forward jump, a cancel at every offset from two cycles
+before to two cycles after a fire, flush, reset in mid-traffic, and an
+integrator that refuses an acquire) and then 150,000 cycles of random traffic
+with timestamp jumps and resets. The port checker of the proofs is bound into
+the queue in this testbench.
+
+``make formal-event-queue`` runs SymbiYosys at a depth of 4 with a 12-bit time.
+The properties are the queue's own assertions and those of
+``krk_event_queue_checker``, which follows two watched one-shot events and one
+cancelled identifier from the ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+     - Proof
+   * - fires in deadline order, equal deadlines in push order
+     - ``fires_in_deadline_order``, ``entries_in_key_order``
+     - k-induction
+   * - never fires twice, never both on time and late
+     - ``fires_only_when_outstanding``, ``late_only_when_outstanding``,
+       ``never_fired_and_late``, ``late_fire_follows_record``
+     - k-induction
+   * - never fires a cancelled identifier after its cancel
+     - ``cancelled_never_fires``
+     - k-induction
+   * - never loses an event: it stays held until it fires, is reported late,
+       or is cancelled or flushed
+     - ``lemma_counts_match``
+     - k-induction
+   * - an event is resolved within 12 cycles of its deadline
+     - ``resolved_within_bound``
+     - bounded, see below
+
+The k-induction runs at depth 3 and allows timestamp loads of up to eight
+cycles either way. The timestamp stays below a horizon of about 2,000 cycles in
+these runs, so that keys never wrap around the 12-bit time. The simulation
+crosses the 32-bit wrap instead. The bounded run of ``resolved_within_bound``
+takes the other properties as proven and reaches a depth of 18 cycles, so it
+covers events that fall due in the first five cycles. It runs without
+loads and, for the acquire kind, with an integrator that is always ready. The
+unit testbench checks the same property with a bound of 150 cycles, with
+loads and a refusing integrator.

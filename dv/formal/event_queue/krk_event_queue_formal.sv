@@ -1,0 +1,435 @@
+// Event queue proof harness
+
+`include "krk_assert.svh"
+
+// The queue at a small depth with a narrow time, driven by free inputs under
+// the assumptions that the sequencer guarantees. The properties are the
+// queue's own assertions and those of the port checker. With LOADS set the
+// timestamp may also jump by up to eight cycles either way, as a load does.
+// The timestamp stays below a horizon, so keys never wrap around, and the
+// lemmas below make every property inductive except the resolution bound,
+// which gets a bounded run.
+module krk_event_queue_formal
+  import krk_pkg::*;
+  import krk_event_queue_pkg::*;
+#(
+    parameter bit ACQUIRE = 0,
+    parameter int DEPTH = 4,
+    parameter int TIME_W = 12,
+    parameter bit LOADS = 1,
+    parameter int LOSS_BOUND = 24,
+    parameter int READY_GAP = 3,
+    localparam int CountWidth = $clog2(DEPTH + 1)
+) (
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      push_valid_i,
+    input event_t    push_event_i,
+    input cancel_t   cancel_i,
+    input logic      flush_i,
+    input logic      late_fire_i,
+    input logic      acq_ready_i,
+    input logic      late_count_clear_i,
+    input logic      cancel_miss_clear_i,
+    input logic      jump_i,
+    input logic [3:0] jump_size_i,
+    input event_id_t watch_first_i,
+    input event_id_t watch_second_i,
+    input event_id_t watch_cancel_i
+);
+
+  localparam queue_kind_e Kind = queue_kind_e'(ACQUIRE);
+  localparam int Lead = ACQUIRE ? ACQ_LEAD : 0;
+  localparam int PushBehind = 2;
+  localparam int PushAhead = 8;
+  localparam int PeriodMin = 2 * DEPTH;
+  localparam int PeriodMax = 10;
+  localparam int Identifiers = 4;
+  localparam int KeyMin = 16;
+  localparam int KeyAhead = PushAhead + PeriodMax + 2;
+  localparam int Horizon = (1 << (TIME_W - 1)) - 4 * KeyAhead;
+
+  typedef logic [TIME_W-1:0] time_t;
+
+  // ---------------------------------------------------------------------------
+  // Time and reset
+  // ---------------------------------------------------------------------------
+
+  logic started_q = 1'b0;
+  time_t now_q;
+  time_t time_next;
+  event_id_t watch_first_q;
+  event_id_t watch_second_q;
+  event_id_t watch_cancel_q;
+  logic [1:0] ready_low_q;
+
+  // The next cycle counts up by one, or jumps when a load is allowed
+  always_comb begin
+    time_next = time_t'(now_q + 1'b1);
+    if (LOADS && jump_i) begin
+      time_next = time_t'(now_q + {{(TIME_W - 4) {jump_size_i[3]}}, jump_size_i});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+    now_q <= time_next;
+    watch_first_q <= watch_first_i;
+    watch_second_q <= watch_second_i;
+    watch_cancel_q <= watch_cancel_i;
+    ready_low_q <= acq_ready_i ? 2'd0 : ready_low_q + 2'd1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queue and checker
+  // ---------------------------------------------------------------------------
+
+  logic push_ready;
+  trigger_t trigger;
+  acq_event_t acq_event;
+  error_event_t error;
+  logic [CountWidth-1:0] occupancy;
+  logic head_valid;
+  deadline_t head_deadline;
+  phase_t head_phase;
+  logic [31:0] late_count;
+  logic [31:0] miss_count;
+  deadline_t time_next_wide;
+
+  assign time_next_wide = DEADLINE_W'(time_next);
+
+  krk_event_queue #(
+      .KIND  (Kind),
+      .SEQ   (3),
+      .DEPTH (DEPTH),
+      .TIME_W(TIME_W)
+  ) dut (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .time_next_i        (time_next_wide),
+      .late_fire_i        (late_fire_i),
+      .flush_i            (flush_i),
+      .push_valid_i       (push_valid_i),
+      .push_ready_o       (push_ready),
+      .push_event_i       (push_event_i),
+      .cancel_i           (cancel_i),
+      .trigger_o          (trigger),
+      .acq_event_o        (acq_event),
+      .acq_ready_i        (acq_ready_i),
+      .error_o            (error),
+      .occupancy_o        (occupancy),
+      .head_valid_o       (head_valid),
+      .head_deadline_o    (head_deadline),
+      .head_phase_o       (head_phase),
+      .late_count_clear_i (late_count_clear_i),
+      .late_count_o       (late_count),
+      .cancel_miss_clear_i(cancel_miss_clear_i),
+      .cancel_miss_count_o(miss_count)
+  );
+
+  krk_event_queue_checker #(
+      .KIND      (Kind),
+      .TIME_W    (TIME_W),
+      .LOSS_BOUND(LOSS_BOUND)
+  ) port_checker (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .watch_first_i (watch_first_i),
+      .watch_second_i(watch_second_i),
+      .watch_cancel_i(watch_cancel_i),
+      .time_next_i   (time_next_wide),
+      .flush_i       (flush_i),
+      .push_valid_i  (push_valid_i),
+      .push_ready_i  (push_ready),
+      .push_event_i  (push_event_i),
+      .cancel_i      (cancel_i),
+      .trigger_i     (trigger),
+      .acq_event_i   (acq_event),
+      .acq_ready_i   (acq_ready_i),
+      .error_i       (error)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+
+  time_t push_fire;
+  time_t push_offset;
+  logic push_watched;
+  logic push_legal;
+
+  assign push_fire = time_t'(push_event_i.deadline[TIME_W-1:0] - time_t'(Lead));
+  assign push_offset = time_t'(push_fire - time_next + time_t'(PushBehind));
+  assign push_watched = push_event_i.id == watch_first_i || push_event_i.id == watch_second_i;
+
+  // Deadlines near the timestamp, a legal period, a few identifiers and a
+  // payload that holds only the identifier, in the wave field of a trigger.
+  // Watched events are one-shot and one at a time.
+  always_comb begin
+    push_legal = push_offset <= time_t'(PushBehind + PushAhead) && push_event_i.phase < 3'd6 &&
+        (push_event_i.period == '0 ||
+         (push_event_i.period >= PERIOD_W'(PeriodMin) && push_event_i.period <= PERIOD_W'(PeriodMax)));
+    if (push_event_i.id >= EVENT_ID_W'(Identifiers)) begin
+      push_legal = 1'b0;
+    end
+    if (ACQUIRE && push_event_i.payload != '0) begin
+      push_legal = 1'b0;
+    end
+    if (!ACQUIRE && push_event_i.payload != EVENT_PAYLOAD_W'({push_event_i.id, 32'b0})) begin
+      push_legal = 1'b0;
+    end
+    if (push_watched && push_event_i.period != '0) begin
+      push_legal = 1'b0;
+    end
+    if (push_event_i.id == watch_first_i && port_checker.outstanding_q[0]) begin
+      push_legal = 1'b0;
+    end
+    if (push_event_i.id == watch_second_i && port_checker.outstanding_q[1]) begin
+      push_legal = 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (watch_first_i == watch_first_q);
+      assume (watch_second_i == watch_second_q);
+      assume (watch_cancel_i == watch_cancel_q);
+    end
+    assume (watch_first_i != watch_second_i);
+    assume (watch_first_i < EVENT_ID_W'(Identifiers) && watch_second_i < EVENT_ID_W'(Identifiers));
+    assume (watch_cancel_i < EVENT_ID_W'(Identifiers) && cancel_i.id < EVENT_ID_W'(Identifiers));
+    assume (!push_valid_i || push_legal);
+    assume (!(ACQUIRE && ready_low_q >= 2'(READY_GAP) && !acq_ready_i));
+    assume (now_q >= time_t'(2 * KeyMin) && now_q < time_t'(Horizon));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lemmas for induction
+  // ---------------------------------------------------------------------------
+
+  begin : gen_lemmas
+    localparam int Watched = 2;
+
+    typedef struct packed {
+      logic      valid;
+      time_t     fire;
+      phase_t    phase;
+      event_id_t id;
+      logic [$clog2(DEPTH)-1:0] slot;
+    } entry_view_t;
+
+    entry_view_t entry[DEPTH];
+    event_id_t watch_id[Watched];
+    logic keys_in_range;
+    logic slots_consistent;
+    logic watched_one_shot;
+    logic [Watched-1:0] counts_match;
+    logic [Watched-1:0] fire_times_match;
+    logic [Watched-1:0] order_kept;
+    logic cancel_clean;
+    logic [Watched-1:0] late_offer_held;
+    logic offer_rearm_goes;
+    logic head_late_due;
+
+    assign watch_id[0] = watch_first_i;
+    assign watch_id[1] = watch_second_i;
+
+    for (genvar i = 0; i < DEPTH; i++) begin : gen_view
+      assign entry[i].valid = dut.entry_q[i].valid;
+      assign entry[i].fire = dut.entry_q[i].fire;
+      assign entry[i].phase = dut.entry_q[i].phase;
+      assign entry[i].id = dut.entry_q[i].id;
+      assign entry[i].slot = dut.entry_q[i].slot;
+    end
+
+    function automatic logic key_in_range(time_t key);
+      return key >= time_t'(KeyMin) && key <= time_t'(Horizon + KeyAhead);
+    endfunction
+
+    function automatic logic [EVENT_PAYLOAD_W-1:0] payload_of(event_id_t id);
+      return ACQUIRE ? '0 : EVENT_PAYLOAD_W'({id, 32'b0});
+    endfunction
+
+    // Every key lies between the lower limit and a little past the horizon
+    always_comb begin
+      keys_in_range = 1'b1;
+      for (int i = 0; i < DEPTH; i++) begin
+        if (entry[i].valid && !key_in_range(entry[i].fire)) keys_in_range = 1'b0;
+      end
+      if (dut.stage_q.valid && !key_in_range(dut.stage_q.fire)) keys_in_range = 1'b0;
+      if (dut.rearm_q.valid && !key_in_range(dut.rearm_q.fire)) keys_in_range = 1'b0;
+    end
+
+    // Slots hold the payload of their identifier, a legal period and the
+    // next key one period on
+    always_comb begin
+      slots_consistent = 1'b1;
+      for (int i = 0; i < DEPTH; i++) begin
+        if (entry[i].valid) begin
+          if (dut.slot_q[entry[i].slot].payload != payload_of(entry[i].id) ||
+              dut.slot_q[entry[i].slot].next_fire !=
+              time_t'(entry[i].fire + time_t'(dut.slot_q[entry[i].slot].period)) ||
+              (dut.slot_q[entry[i].slot].periodic &&
+               (dut.slot_q[entry[i].slot].period < time_t'(PeriodMin) ||
+                dut.slot_q[entry[i].slot].period > time_t'(PeriodMax))) ||
+              (!dut.slot_q[entry[i].slot].periodic && dut.slot_q[entry[i].slot].period != '0)) begin
+            slots_consistent = 1'b0;
+          end
+        end
+      end
+      if (dut.stage_q.valid && (dut.stage_q.data.payload != payload_of(dut.stage_q.id) ||
+          dut.stage_q.data.next_fire != time_t'(dut.stage_q.fire + time_t'(dut.stage_q.data.period)) ||
+          (dut.stage_q.data.periodic &&
+           (dut.stage_q.data.period < time_t'(PeriodMin) || dut.stage_q.data.period > time_t'(PeriodMax))) ||
+          (!dut.stage_q.data.periodic && dut.stage_q.data.period != '0))) begin
+        slots_consistent = 1'b0;
+      end
+      if (dut.rearm_q.valid && (dut.slot_q[dut.rearm_q.slot].payload != payload_of(dut.rearm_q.id) ||
+          dut.slot_q[dut.rearm_q.slot].next_fire != dut.rearm_q.fire ||
+          dut.slot_q[dut.rearm_q.slot].period != dut.rearm_q.period ||
+          !dut.slot_q[dut.rearm_q.slot].periodic ||
+          dut.rearm_q.period < time_t'(PeriodMin) || dut.rearm_q.period > time_t'(PeriodMax))) begin
+        slots_consistent = 1'b0;
+      end
+    end
+
+    // Watched identifiers are one-shot wherever they are
+    always_comb begin
+      watched_one_shot = 1'b1;
+      for (int w = 0; w < Watched; w++) begin
+        for (int i = 0; i < DEPTH; i++) begin
+          if (entry[i].valid && entry[i].id == watch_id[w] && dut.slot_q[entry[i].slot].periodic) begin
+            watched_one_shot = 1'b0;
+          end
+        end
+        if (dut.stage_q.valid && dut.stage_q.id == watch_id[w] && dut.stage_q.data.periodic) begin
+          watched_one_shot = 1'b0;
+        end
+        if (dut.rearm_q.valid && dut.rearm_q.id == watch_id[w]) watched_one_shot = 1'b0;
+        if (dut.error_q.valid && dut.error_q.cause == ERR_CHAIN_END &&
+            dut.error_q.detail[39:32] == watch_id[w]) begin
+          watched_one_shot = 1'b0;
+        end
+      end
+    end
+
+    // An outstanding watched event is in exactly one place, and the checker
+    // knows its key; one watched ahead of the other stays ahead
+    always_comb begin
+      for (int w = 0; w < Watched; w++) begin
+        int count;
+        int place;
+        int other_place;
+        logic out_now;
+        logic other_out;
+        count = 0;
+        place = -1;
+        other_place = -1;
+        out_now = 1'b0;
+        other_out = 1'b0;
+        fire_times_match[w] = 1'b1;
+        for (int i = 0; i < DEPTH; i++) begin
+          if (entry[i].valid && entry[i].id == watch_id[w]) begin
+            count++;
+            place = i;
+            if (entry[i].fire != port_checker.fire_at_q[w] || entry[i].phase != port_checker.phase_q[w]) begin
+              fire_times_match[w] = 1'b0;
+            end
+          end
+          if (entry[i].valid && entry[i].id == watch_id[1-w]) other_place = i;
+        end
+        if (dut.stage_q.valid && dut.stage_q.id == watch_id[w]) begin
+          count++;
+          place = DEPTH;
+          if (dut.stage_q.fire != port_checker.fire_at_q[w] ||
+              dut.stage_q.phase != port_checker.phase_q[w]) begin
+            fire_times_match[w] = 1'b0;
+          end
+        end
+        if (dut.stage_q.valid && dut.stage_q.id == watch_id[1-w]) other_place = DEPTH;
+        if (!ACQUIRE && dut.trigger_q.valid && !dut.trigger_q.late &&
+            dut.trigger_q.wave[EVENT_ID_W-1:0] == watch_id[w]) begin
+          count++;
+          out_now = 1'b1;
+          if (port_checker.fire_at_q[w] != now_q || dut.trigger_q.fine_delay != port_checker.phase_q[w]) begin
+            fire_times_match[w] = 1'b0;
+          end
+        end
+        if (ACQUIRE && dut.acq_q.valid && !dut.acq_q.late && dut.acq_q.id == watch_id[w]) begin
+          count++;
+          out_now = 1'b1;
+          if (port_checker.fire_at_q[w] != now_q) fire_times_match[w] = 1'b0;
+        end
+        if (dut.error_q.valid && dut.error_q.cause == ERR_LATE_EVENT &&
+            dut.error_q.detail[39:32] == watch_id[w]) begin
+          count++;
+          out_now = 1'b1;
+          if (time_t'(dut.error_q.detail[TIME_W-1:0] - time_t'(Lead)) != port_checker.fire_at_q[w]) begin
+            fire_times_match[w] = 1'b0;
+          end
+        end
+        if ((!ACQUIRE && dut.trigger_q.valid && !dut.trigger_q.late &&
+             dut.trigger_q.wave[EVENT_ID_W-1:0] == watch_id[1-w]) ||
+            (ACQUIRE && dut.acq_q.valid && !dut.acq_q.late && dut.acq_q.id == watch_id[1-w]) ||
+            (dut.error_q.valid && dut.error_q.cause == ERR_LATE_EVENT &&
+             dut.error_q.detail[39:32] == watch_id[1-w])) begin
+          other_out = 1'b1;
+        end
+        counts_match[w] = count == int'(port_checker.outstanding_q[w]);
+        order_kept[w] = !port_checker.ahead_q[w] ||
+            (port_checker.outstanding_q[0] && port_checker.outstanding_q[1] &&
+             !(other_out && !out_now) && !(!out_now && !other_out && other_place < place) &&
+             port_checker.fire_at_q[w] <= port_checker.fire_at_q[1-w] &&
+             (port_checker.fire_at_q[w] != port_checker.fire_at_q[1-w] ||
+              port_checker.phase_q[w] <= port_checker.phase_q[1-w]));
+        late_offer_held[w] = !port_checker.late_offer_q[w] ||
+            (dut.acq_q.valid && dut.acq_q.late && dut.acq_q.id == watch_id[w]);
+      end
+    end
+
+    // Nothing of a cancelled identifier is left
+    always_comb begin
+      cancel_clean = 1'b1;
+      if (port_checker.cancelled_q) begin
+        for (int i = 0; i < DEPTH; i++) begin
+          if (entry[i].valid && entry[i].id == watch_cancel_i) cancel_clean = 1'b0;
+        end
+        if (dut.stage_q.valid && dut.stage_q.id == watch_cancel_i) cancel_clean = 1'b0;
+        if (dut.rearm_q.valid && dut.rearm_q.id == watch_cancel_i) cancel_clean = 1'b0;
+        if (dut.trigger_q.valid && dut.trigger_q.wave[EVENT_ID_W-1:0] == watch_cancel_i) cancel_clean = 1'b0;
+        if (dut.acq_q.valid && dut.acq_q.id == watch_cancel_i) cancel_clean = 1'b0;
+        if (dut.error_q.valid && dut.error_q.detail[39:32] == watch_cancel_i) cancel_clean = 1'b0;
+      end
+    end
+
+    assign offer_rearm_goes = !(dut.acq_q.valid && !dut.acq_q.late && dut.rearm_q.valid) ||
+        dut.rearm_q.go;
+
+    // A head marked late is due
+    assign head_late_due = !dut.head_late_q || (entry[0].valid && entry[0].fire <= now_q);
+
+    `KRK_ASSERT(lemma_keys_in_range, keys_in_range, clk_i, rst_ni)
+    `KRK_ASSERT(lemma_slots_consistent, slots_consistent, clk_i, rst_ni)
+    `KRK_ASSERT(lemma_watched_one_shot, watched_one_shot, clk_i, rst_ni)
+    `KRK_ASSERT(lemma_counts_match, &counts_match, clk_i, rst_ni)
+    `KRK_ASSERT(lemma_fire_times_match, &fire_times_match, clk_i, rst_ni)
+    `KRK_ASSERT(lemma_order_kept, &order_kept, clk_i, rst_ni)
+    `KRK_ASSERT(lemma_cancel_clean, cancel_clean, clk_i, rst_ni)
+    `KRK_ASSERT(lemma_late_offer_held, &late_offer_held, clk_i, rst_ni)
+    `KRK_ASSERT(lemma_offer_rearm_goes, offer_rearm_goes, clk_i, rst_ni)
+    `KRK_ASSERT(lemma_head_late_due, head_late_due, clk_i, rst_ni)
+    `KRK_ASSERT(lemma_checker_time, !port_checker.time_known_q || port_checker.now_q == now_q, clk_i,
+                rst_ni)
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+
+  `KRK_COVER(cover_full, occupancy == CountWidth'(DEPTH), clk_i, rst_ni)
+  `KRK_COVER(cover_late_record, error.valid && error.cause == ERR_LATE_EVENT, clk_i, rst_ni)
+  `KRK_COVER(cover_chain_end, error.valid && error.cause == ERR_CHAIN_END, clk_i, rst_ni)
+
+endmodule
