@@ -140,6 +140,29 @@ with one compare per stage, which keeps each stage inside the 3.0 ns cycle.
 One group enters the tree per cycle, and it leaves only if it stayed complete
 through every stage.
 
+Synthesis
+---------
+
+Both modules were synthesized alone with ``make -f syn/synth.mk synth-unit``
+and timed before placement at the slow corner, with the 750 ps input delay of
+the chip constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Worst slack
+     - Flop-to-flop slack
+   * - ``krk_sequencer`` (with four ``fakeram7_2048x39``)
+     - 17,561
+     - 963 ps
+     - 1,485 ps
+   * - ``krk_barrier``
+     - 19,346
+     - 1,396 ps
+     - 2,110 ps
+
 Tests
 -----
 
