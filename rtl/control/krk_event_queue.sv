@@ -506,8 +506,8 @@ module krk_event_queue
     end
   end
 
-  // One record per cycle at most: a late pop needs a head that stayed in
-  // place, while a missed offer and a chain end follow a pop.
+  // One record per cycle at most: a late pop waits out a missed offer or a
+  // chain end, and an acquire offered on time never ends its chain.
   always_comb begin
     error_d = '0;
     if (late_record) begin
