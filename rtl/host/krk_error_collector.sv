@@ -57,6 +57,16 @@ module krk_error_collector
     return irq;
   endfunction
 
+  // Bit i is set when any bit at or below i is set, in log depth
+  function automatic source_mask_t prefix_or(source_mask_t mask);
+    source_mask_t result;
+    result = mask;
+    for (int distance = 1; distance < N_SOURCES; distance *= 2) begin
+      result = result | (result << distance);
+    end
+    return result;
+  endfunction
+
   source_mask_t staged_valid_q;
   source_mask_t staged_valid_d;
   staged_t [N_SOURCES-1:0] staged_q;
@@ -95,7 +105,7 @@ module krk_error_collector
   always_comb begin
     source_mask_t pick;
     pick  = eligible_above != '0 ? eligible_above : eligible;
-    grant = pick & (~pick + 1'b1);
+    grant = pick & ~(prefix_or(pick) << 1);
     if (!push_ready) begin
       grant = '0;
     end
@@ -107,7 +117,7 @@ module krk_error_collector
   assign staged_valid_d = (staged_valid_q & ~grant) | accept;
   assign issue_d = accept != '0 ? issue_q + 1'b1 : issue_q;
   assign serve_d = serve_q != issue_q && (eligible & ~grant) == '0 ? serve_q + 1'b1 : serve_q;
-  assign above_last_d = push_valid ? ~((grant << 1) - 1'b1) : above_last_q;
+  assign above_last_d = push_valid ? prefix_or(grant) & ~grant : above_last_q;
 
   // Build the granted record
   always_comb begin

@@ -93,6 +93,7 @@ module tb_krk_error_collector;
   timestamp_t last_raised;
   logic [N_IRQ_CAUSES-1:0] irq_expected;
   longint serial;
+  logic [7:0] order[$];
   int event_percent;
   int ready_percent;
 
@@ -135,6 +136,7 @@ module tb_krk_error_collector;
               record.time_stamp == entry.raised);
         check("records in order of arrival", record.time_stamp >= last_raised);
         last_raised <= record.time_stamp;
+        order.push_back(record.source);
         sent.delete(longint'(record.detail));
       end
     end
@@ -208,6 +210,18 @@ module tb_krk_error_collector;
     step('1, 1'b1);
     drain();
     expect_totals("simultaneous events", 0);
+
+    // Events of one cycle leave round robin from the last source served
+    $display("[%0d] round-robin order", cycle);
+    step(Sources'(6'b000111), 1'b1);
+    drain();
+    order.delete();
+    step('1, 1'b1);
+    drain();
+    check($sformatf("round-robin order %p", order),
+          order.size() == Sources && order[0] == 8'h13 && order[1] == 8'h14 && order[2] == 8'h15 &&
+          order[3] == 8'h10 && order[4] == 8'h11 && order[5] == 8'h12);
+    expect_totals("round robin", 0);
 
     // A source whose staged event has not yet left loses its next event
     $display("[%0d] second events behind staged ones", cycle);
