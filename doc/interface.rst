@@ -252,7 +252,13 @@ Missing sync
   advances by ``SYNC_PERIOD``.
 
 With ``SYNC_PERIOD`` zero, pulses after the alignment only increment
-``SYNC_COUNT``. ``SYNC_COUNT`` counts every accepted pulse.
+``SYNC_COUNT``. ``SYNC_COUNT`` counts every accepted pulse. Write
+``SYNC_PERIOD`` before the alignment: a non-zero period written later is
+measured against the old expected edge, which has usually passed, so a missing
+sync is reported at once.
+
+``LOAD_NOW`` loads ``LOAD_VALUE`` without touching ``ALIGNED`` or E. When it
+meets a sync load in the same cycle, ``LOAD_NOW`` wins.
 
 A load changes the timestamp under every unit at once. Timed events compare
 against the new value, so events whose deadlines were jumped over are reported
@@ -975,6 +981,11 @@ fires again unless it is pushed again. A cancel that finds nothing increments
 ``CANCEL_MISS``.
 
 A queue takes one new event per cycle, and a periodic re-arm goes first.
+
+An acquire that waits for the integrator to take it has not left its queue, so
+a ``CANCEL`` of its identifier removes it and counts as found. A flush empties
+the queue from the next cycle, writes no records and overrides a cancel in the
+same cycle.
 
 Latency
 -------
