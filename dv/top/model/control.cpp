@@ -334,6 +334,7 @@ void Chip::Impl::release_wait(Sequencer& s, uint64_t first, uint64_t last, uint3
   s.state = SEQ_RUNNING;
   s.issue_first = first + 1;
   s.issue_last = last + kReleaseToInsert;
+  s.exact_after_wait = true;
   char text[32];
   std::snprintf(text, sizeof text, ": wait releases with 0x%x", value);
   note(where(s) + text);
@@ -726,10 +727,17 @@ void Chip::Impl::execute(Sequencer& s) {
       return;
   }
 
-  (void)taken;
+  // A taken branch adds the fetch redirect. Right after a WAIT the
+  // specification fixes the whole path, redirect included; elsewhere the
+  // model allows for a slower loop.
   s.pc = next_pc;
   s.issue_first = issue_first + 1;
-  s.issue_last = issue_last + kIssueSlack;
+  if (s.exact_after_wait) {
+    s.issue_last = issue_last + (taken ? kBranchRedirect : kIssueSlack);
+  } else {
+    s.issue_last = issue_last + kIssueSlack + (taken ? kBranchRedirect : 0);
+  }
+  s.exact_after_wait = false;
 }
 
 void Chip::Impl::step_sequencer(Sequencer& s) {

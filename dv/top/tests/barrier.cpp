@@ -8,15 +8,12 @@ namespace {
 constexpr unsigned kReleased = 0x0a0;
 constexpr unsigned kBroken = 0x0b0;
 
-// Lead-in, BARRIER, then a trigger that shows whether it was released
-as::Program member(unsigned lead, uint32_t mask, uint32_t timeout, unsigned spin = 0, unsigned offset = 400) {
+// Lead-in, BARRIER, then a trigger that shows whether it was released. A
+// delay holds the sequencer back with a WAIT that can only time out.
+as::Program member(unsigned lead, uint32_t mask, uint32_t timeout, unsigned delay = 0, unsigned offset = 400) {
   as::Program p;
   p << as::advance(lead);
-  if (spin > 0) {
-    p << as::li(7, spin);
-    p.label("spin");
-    p.emit(as::dbnz(7, 0), "spin");
-  }
+  if (delay > 0) p << as::arm(3, as::LOCAL, 15, 15, 0) << as::wait(3, 8, 0, delay);
   p << as::barrier(mask, 1, timeout) << as::play_if(1, 0, kReleased, 0x100, offset)
     << as::play_if(1, 1, kBroken, 0x200, offset) << as::halt();
   return p;

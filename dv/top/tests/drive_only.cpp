@@ -34,7 +34,9 @@ KRK_TEST(drive_only, false) {
 
   start(tb, players | (1u << 9));
   wait_stopped(tb, players | (1u << 9), 20000);
-  settle(tb, 300);
+
+  // The players ran ahead by their whole loop
+  settle(tb, 1000);
 
   uint32_t status = tb.read(krk_seq_reg(9, KRK_SQ_STATUS));
   tb.check((status & 7) == KRK_SEQ_HALTED && ((status >> 8) & 0xff) == CAUSE_ACQUIRE_ILLEGAL,
@@ -44,7 +46,7 @@ KRK_TEST(drive_only, false) {
                record.detail == ((uint64_t{0x19} << 12) | 2),
            "ACQUIRE: LAST_ERROR %s", record.str().c_str());
   for (unsigned s = 4; s < 8; ++s) {
-    tb.check(tb.wavegen.count(s) > 20, "sequencer %u fired only %zu triggers", s, tb.wavegen.count(s));
+    tb.check(tb.wavegen.count(s) == 20, "sequencer %u fired %zu triggers, expected 20", s, tb.wavegen.count(s));
     check_sequencer(tb, s, "drive-only player");
   }
   check_sequencer(tb, 9, "drive-only ACQUIRE");

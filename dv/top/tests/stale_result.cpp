@@ -27,7 +27,7 @@ KRK_TEST(stale_result, true) {
   as::Program a(0);
   a << as::advance(100) << as::play(kWaveReadout, 0x4000) << as::acquire(3, kWindowLength, 0, kWindowOffset, true, 0)
     << as::advance(kWindowOffset + kWindowLength) << as::wait(0, 1, 2, 60) << as::advance(100)
-    << as::arm(1, as::LOCAL, 0, 3, 0) << as::wait(1, 2, 2, 100) << as::advance(50)
+    << as::arm(1, as::LOCAL, 0, 3, 0) << as::wait(1, 2, 2, 100) << as::advance(200)
     << as::play(kWaveReadout, 0x4000) << as::acquire(3, kWindowLength, 0, kWindowOffset, true, 2)
     << as::advance(kWindowOffset + kWindowLength) << as::wait(2, 3, 2, 60) << as::halt();
   tb.load_program(0, a.words(), a.origin());

@@ -16,6 +16,12 @@ void expect_timebase(Harness& tb, const std::string& what) {
     tb.check(value == expected, "%s: timebase register 0x%03x reads %u, expected %u", what.c_str(), offset, value,
              expected);
   }
+  if (tb.model.aligned()) {
+    uint64_t edge = tb.read(KRK_WIN_TIMEBASE + KRK_TB_EXPECTED_LO);
+    edge |= uint64_t{tb.read(KRK_WIN_TIMEBASE + KRK_TB_EXPECTED_HI)} << 32;
+    tb.check(edge == tb.model.expected_edge(), "%s: EXPECTED reads %llu, expected %llu", what.c_str(),
+             static_cast<unsigned long long>(edge), static_cast<unsigned long long>(tb.model.expected_edge()));
+  }
 }
 
 // A trigger at start + 20 shows that the timestamp is exact
