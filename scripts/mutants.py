@@ -90,9 +90,14 @@ def write_table(path, header, rows):
 
 def classify(lines):
     """Yield (line number, text, class) for each line that can be mutated."""
-    depth, in_block = 0, False
+    depth, in_block, macro_depth = 0, False, 0
     for number, text in enumerate(lines, 1):
         code = text.split("//")[0]
+
+        # Skip assertion and other macro calls, including their continuation lines
+        if macro_depth > 0 or re.match(r"^\s*`\w+\s*\(", code):
+            macro_depth += code.count("(") - code.count(")")
+            continue
         if re.search(r"\balways_(ff|comb)\b", code):
             in_block, depth = True, 0
         if in_block:
