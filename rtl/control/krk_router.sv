@@ -54,7 +54,7 @@ module krk_router
   logic unused_now;
   assign unused_now = ^time_i.now;
 
-  // Register the discriminator and link results onto the bus
+  // Pass the results on, registered, to the record path and the link
   logic [NumChannels-1:0] local_valid_q;
   logic [NumChannels-1:0] remote_valid_q;
   result_t local_q[NumChannels];
@@ -86,40 +86,9 @@ module krk_router
     end
   end
 
-  // Parity slots of the bus
+  // Parity results, registered into the kept results like the channel slots
   bus_result_t parity_result[NumParity];
   logic [NumParity-1:0] parity_arm_accept;
-  logic [NumParity-1:0] parity_valid_q;
-  bus_result_t parity_q[NumParity];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      parity_valid_q <= '0;
-    end else begin
-      for (int u = 0; u < NumParity; u++) begin
-        parity_valid_q[u] <= parity_result[u].valid;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    parity_q <= parity_result;
-  end
-
-  // Result bus as seen by the wait units
-  bus_result_t bus[NumBus];
-
-  for (genvar c = 0; c < NumChannels; c++) begin : g_bus_channel
-    assign bus[c] = to_bus(local_o[c]);
-    assign bus[NumChannels+c] = to_bus(remote_o[c]);
-  end
-
-  for (genvar u = 0; u < NumParity; u++) begin : g_bus_parity
-    always_comb begin
-      bus[NumMembers+u] = parity_q[u];
-      bus[NumMembers+u].valid = parity_valid_q[u];
-    end
-  end
 
   // Keep the last result of every bus slot
   logic [NumChannels-1:0] last_local_valid_d;
@@ -181,40 +150,47 @@ module krk_router
     last_parity_q <= last_parity_d;
   end
 
-  // Present last results, hiding them in a load cycle and in a parity re-arm
+  // Kept results as the wait units and parity units see them. A load hides
+  // every kept result in its own cycle, and an accepted parity arm hides the
+  // result of its unit.
   result_t last_local_view[NumChannels];
-  bus_result_t last_view[NumBus];
+  bus_result_t kept[NumBus];
+  logic [NumBus-1:0] hidden;
+  bus_result_t member_last[NumMembers];
 
-  for (genvar c = 0; c < NumChannels; c++) begin : g_last_channel
+  for (genvar c = 0; c < NumChannels; c++) begin : g_kept_channel
     always_comb begin
       last_local_view[c] = last_local_q[c];
       last_local_view[c].valid = last_local_valid_q[c] && !time_i.load;
-      last_view[c] = to_bus(last_local_view[c]);
-      last_view[NumChannels+c] = last_remote_q[c];
-      last_view[NumChannels+c].valid = last_remote_valid_q[c] && !time_i.load;
+      kept[c] = to_bus(last_local_q[c]);
+      kept[c].valid = last_local_valid_q[c];
+      kept[NumChannels+c] = last_remote_q[c];
+      kept[NumChannels+c].valid = last_remote_valid_q[c];
     end
   end
 
-  for (genvar u = 0; u < NumParity; u++) begin : g_last_parity
+  for (genvar u = 0; u < NumParity; u++) begin : g_kept_parity
     always_comb begin
-      last_view[NumMembers+u] = last_parity_q[u];
-      last_view[NumMembers+u].valid = last_parity_valid_q[u]
-          && !time_i.load
-          && !parity_arm_accept[u];
+      kept[NumMembers+u] = last_parity_q[u];
+      kept[NumMembers+u].valid = last_parity_valid_q[u];
+    end
+    assign hidden[NumMembers+u] = time_i.load || parity_arm_accept[u];
+  end
+
+  for (genvar m = 0; m < NumMembers; m++) begin : g_kept_member
+    assign hidden[m] = time_i.load;
+    always_comb begin
+      member_last[m] = kept[m];
+      member_last[m].valid = kept[m].valid && !time_i.load;
     end
   end
 
   // Members as they enter, for the parity units
   bus_result_t member[NumMembers];
-  bus_result_t member_last[NumMembers];
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_member
     assign member[c] = to_bus(local_i[c]);
     assign member[NumChannels+c] = to_bus(remote_i[c]);
-  end
-
-  for (genvar m = 0; m < NumMembers; m++) begin : g_member_last
-    assign member_last[m] = last_view[m];
   end
 
   // Register window
@@ -279,8 +255,8 @@ module krk_router
     ) u_wait (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .bus_i          (bus),
-        .last_i         (last_view),
+        .kept_i         (kept),
+        .hidden_i       (hidden),
         .epoch_i        (time_i.epoch),
         .link_gap_i     (link_gap_i),
         .arm_i          (arm_i[s]),

@@ -13,8 +13,8 @@ module krk_wait_unit
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
-    input  bus_result_t               bus_i          [  NumBus],
-    input  bus_result_t               last_i         [  NumBus],
+    input  bus_result_t               kept_i         [  NumBus],
+    input  logic         [NumBus-1:0] hidden_i,
     input  epoch_t                    epoch_i,
     input  logic                      link_gap_i,
     input  arm_req_t                  arm_i,
@@ -60,18 +60,9 @@ module krk_wait_unit
     end
   end
 
-  // Check the last result of the armed source
-  bus_result_t arm_last;
-  logic arm_last_match;
-
-  assign arm_last = last_i[arm_source];
-  assign arm_last_match = arm_source_ok
-      && arm_last.valid
-      && (arm_any_serial || arm_last.serial == arm_i.serial)
-      && arm_last.epoch == epoch_i
-      && time_reached(
-      arm_last.open_cycle, arm_i.not_before
-  );
+  // A kept result hidden in the arming cycle does not count for the arm
+  logic arm_hidden;
+  assign arm_hidden = hidden_i[arm_source];
 
   // Request slots
   for (genvar k = 0; k < NumSlots; k++) begin : g_slot
@@ -93,39 +84,37 @@ module krk_wait_unit
     slot_status_t status_q;
     logic arm_hit;
     logic release_hit;
+    logic testing;
     bus_result_t candidate;
     logic candidate_match;
-    slot_status_t gap_status;
 
     assign arm_hit = arm_i.valid && 32'(arm_i.slot) == k;
     assign release_hit = release_valid_i && 32'(release_slot_i) == k;
 
-    // Look only at the armed source slot
-    assign candidate = bus_i[source_q];
-    assign candidate_match = armed_q
-        && !status_q.filled
-        && source_ok_q
-        && candidate.valid
-        && (any_serial_q || candidate.serial == serial_q)
-        && candidate.epoch == epoch_q
-        && time_reached(
-        candidate.open_cycle, not_before_q
-    );
+    // Test the kept result of the source, which holds the result on the bus
+    // this cycle. One multiplexer serves the arm and the wait, because a kept
+    // result tested again while waiting gives the same answer as before.
+    assign source_d = arm_hit ? arm_source : source_q;
+    assign source_ok_d = arm_hit ? arm_source_ok : source_ok_q;
+    assign any_serial_d = arm_hit ? arm_any_serial : any_serial_q;
+    assign serial_d = arm_hit ? arm_i.serial : serial_q;
+    assign epoch_d = arm_hit ? epoch_i : epoch_q;
+    assign not_before_d = arm_hit ? arm_i.not_before : not_before_q;
+    assign testing = arm_hit ? !arm_hidden : armed_q && !status_q.filled;
 
-    always_comb begin
-      gap_status = '0;
-      gap_status.flags.link_gap = link_gap_i;
-    end
+    assign candidate = kept_i[source_d];
+    assign candidate_match = testing
+        && source_ok_d
+        && candidate.valid
+        && (any_serial_d || candidate.serial == serial_d)
+        && candidate.epoch == epoch_d
+        && time_reached(
+        candidate.open_cycle, not_before_d
+    );
 
     // Arm, fill, remember a gap, release
     always_comb begin
-      armed_d = armed_q;
-      source_ok_d = source_ok_q;
-      source_d = source_q;
-      any_serial_d = any_serial_q;
-      serial_d = serial_q;
-      epoch_d = epoch_q;
-      not_before_d = not_before_q;
+      armed_d  = armed_q;
       status_d = status_q;
 
       if (soft_reset_i) begin
@@ -133,18 +122,12 @@ module krk_wait_unit
         status_d = '0;
       end else if (arm_hit) begin
         armed_d = 1'b1;
-        source_ok_d = arm_source_ok;
-        source_d = arm_source;
-        any_serial_d = arm_any_serial;
-        serial_d = arm_i.serial;
-        epoch_d = epoch_i;
-        not_before_d = arm_i.not_before;
-        if (arm_last_match) begin
+        status_d = '0;
+        status_d.flags.link_gap = link_gap_i;
+        if (candidate_match) begin
           status_d.filled = 1'b1;
-          status_d.state  = arm_last.state;
-          status_d.flags  = arm_last.flags;
-        end else begin
-          status_d = gap_status;
+          status_d.state  = candidate.state;
+          status_d.flags  = candidate.flags;
         end
       end else if (release_hit) begin
         armed_d  = 1'b0;
@@ -163,16 +146,17 @@ module krk_wait_unit
         armed_q <= 1'b0;
         status_q <= '0;
         source_ok_q <= 1'b0;
+        source_q <= '0;
       end else begin
         armed_q <= armed_d;
         status_q <= status_d;
         source_ok_q <= source_ok_d;
+        source_q <= source_d;
       end
     end
 
     // Request fields are only read while armed
     always_ff @(posedge clk_i) begin
-      source_q <= source_d;
       any_serial_q <= any_serial_d;
       serial_q <= serial_d;
       epoch_q <= epoch_d;
