@@ -22,6 +22,11 @@ export VERILOG_INCLUDE_DIRS = $(KRK_ROOT)/rtl/include
 export VERILOG_DEFINES = -DKRK_ASAP7_MACROS
 export SDC_FILE = $(KRK_ROOT)/syn/constraint.sdc
 
+# Yosys infers each 256 x 18 quarter-wave sine table as a ROM and then maps it
+# to gates. Allow that size, because the RAM wrappers keep every array in flops
+# at 4,096 bits or fewer.
+export SYNTH_MEMORY_MAX_BITS = 4608
+
 # Memory macros: instruction memory, weight memory and the record buffer
 KRK_MACROS = fakeram7_2048x39 fakeram_256x128 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(KRK_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)

@@ -10,21 +10,36 @@ set sta_recovery_removal_checks_enabled 0
 set report_file $::env(WORK_HOME)/timing.rpt
 set corner WC
 
-# Read cell count and area from the synthesis statistics
+# Read cell count and area from the synthesis statistics. The last section
+# holds the whole design, also when the hierarchy is kept.
+set stat [open $::env(REPORTS_DIR)/synth_stat.txt r]
+set text [read $stat]
+close $stat
+set total [string range $text [string last "\n=== " $text] end]
 set cells unknown
 set area unknown
-set stat [open $::env(REPORTS_DIR)/synth_stat.txt r]
-foreach line [split [read $stat] "\n"] {
-  if {$cells eq "unknown" && [regexp {^\s*(\d+)\s+(\S+)\s+cells$} $line -> count value]} {
+set macros {}
+foreach line [split $total "\n"] {
+  if {$cells eq "unknown" && [regexp {^\s*(\d+)\s+(?:\S+\s+)?cells$} $line -> count]} {
     set cells $count
-    set area $value
+  }
+  if {[regexp {^\s*(\d+)\s+\S+\s+(fake\S+)$} $line -> count macro]} {
+    lappend macros "$count $macro"
   }
 }
-close $stat
+foreach line [split $text "\n"] {
+  if {[regexp {Chip area for (?:top )?module '.*': (\S+)} $line -> value]} {
+    set area [format %.1f $value]
+  }
+}
 
-# Write the detailed paths
+# Write the constraint check and the detailed paths
+set out [open $report_file w]
+puts $out "== constraint check (empty when clean)"
+close $out
+check_setup -verbose >> $report_file
 report_checks -path_delay max -corner $corner -format end -group_path_count 20 \
-  -endpoint_path_count 1 -digits 1 > $report_file
+  -endpoint_path_count 1 -digits 1 >> $report_file
 report_checks -path_delay max -corner $corner -format full_clock -fields {fanout cap slew} \
   -digits 1 >> $report_file
 
@@ -44,8 +59,10 @@ set out [open $report_file a]
 puts $out "== summary"
 puts $out "design           $::env(DESIGN_NAME)"
 puts $out "cells            $cells"
-puts $out "area             $area um^2"
-puts $out [format "worst slack      %.1f ps at corner %s, period 3000 ps" $worst $corner]
+puts $out "area             $area um^2, macros included"
+puts $out "macros           [expr {[llength $macros] ? [join $macros {, }] : {none}}]"
+set period [get_property [get_clocks core_clock] period]
+puts $out [format "worst slack      %.1f ps at corner %s, period %.0f ps" $worst $corner $period]
 puts $out [format "total negative   %.1f ps over %d endpoints" $tns $violations]
 puts $out [format "flop to flop     %s ps worst slack" $internal_slack]
 puts $out "== worst path"
