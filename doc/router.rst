@@ -14,13 +14,19 @@ Structure
 
 The result bus has ``2 * N_CHANNELS + N_PARITY`` slots: local channels,
 remote channels, then parity units. Local and remote results are registered
-once on entry (the bus stage), and the same registers drive ``local_o`` and
-``remote_o``. Each parity unit looks at the results as they enter the router,
-so its result is registered into its bus slot in the same cycle as the
-channel slots. Every sequencer has a ``krk_wait_unit`` with ``N_REQ_SLOTS``
-request slots. A slot stores the bus index of its source when it is armed and
-compares only that one bus slot, so the match logic per slot is one multiplexer
-and one serial compare of the opening cycle.
+once on entry, and these registers drive ``local_o`` and ``remote_o``. In the
+same edge the router loads the kept result of each bus slot, so in every cycle
+the kept result is the result on the bus, or the newest earlier one when the
+bus slot is empty. Each parity unit looks at the results as they enter the
+router, so its result is kept in the same edge as the channel results.
+
+Every sequencer has a ``krk_wait_unit`` with ``N_REQ_SLOTS`` request slots. A
+slot stores the bus index of its source when it is armed and reads only that
+kept result, through one multiplexer that serves both the test at arming and
+the test in every waiting cycle. Testing a kept result again while waiting
+gives the answer it gave before, so reading the kept result instead of the bus
+changes nothing that the sequencer can see. The match logic of a slot is thus
+one multiplexer and one serial compare of the opening cycle.
 
 .. list-table:: Timing
    :header-rows: 1
