@@ -117,16 +117,37 @@ state 1 separation and assignment fidelity.
 Running it
 ----------
 
-``make test`` runs the test ``accuracy`` on 2,048 shots (128 rounds), and
-``make accuracy`` runs 200,000 shots (12,500 rounds). Both build the full-chip
-top-level testbench first. You can change the shot count of ``make accuracy``
-with ``ACCURACY_SHOTS`` and the seed of both with ``SEED``:
+``make test`` runs two short tests, and ``make accuracy`` runs the full
+200,000 shots (12,500 rounds). All of them build the full-chip top-level
+testbench first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Shots
+     - Trace
+   * - test ``accuracy``
+     - 2,048
+     - as above
+   * - test ``accuracy_loud``
+     - 1,024
+     - every tone and the noise 2.5 times as loud, peaks of about 1,500 codes
+   * - ``make accuracy``
+     - 200,000
+     - as above
+
+You can change the shot count of ``make accuracy`` with ``ACCURACY_SHOTS`` and
+the seed of every run with ``SEED``. The driver itself also takes the window
+length, the period and the gain, so you can run other cases by hand:
 
 .. code-block:: sh
 
    make accuracy
    make accuracy ACCURACY_SHOTS=20000 SEED=5
-   make test-accuracy
+   make test-accuracy_loud
+   python3 dv/py/accuracy.py --tb build/top-tb/full/krk_top_tb --dir build/long \
+     --shots 1024 --length 1024 --period 1088 --gain 2.5
 
 The test programs the chip through AXI4-Lite in this order:
 
@@ -193,8 +214,8 @@ The run prints its progress, then these figures:
 Each miss is printed on its own line with the shot, the channel, the float IQ,
 the hardware IQ, the float state, the hardware state and the float margin. The
 run ends with ``PASS accuracy`` or ``FAIL accuracy`` and the number of
-failures. The files of a run are in ``build/accuracy`` (``build/tests/accuracy``
-for ``make test``):
+failures. The files of a run are in ``build/accuracy``, or in
+``build/tests/NAME/run`` for a test of ``make test``:
 
 .. list-table::
    :header-rows: 1

@@ -107,6 +107,14 @@ def compare(setup, trace, dc_values, weights, params, results, shots):
     agree_prepared_float = 0
     epochs = set()
 
+    missing = sum(
+        (round_index, channel.index) not in results
+        for channel in setup.channels
+        for round_index in range(schedule.rounds)
+    )
+    if missing:
+        return [f"{missing} of {schedule.rounds * len(setup.channels)} shots have no hardware result"]
+
     for channel in setup.channels:
         p = params[channel.index]
         real, imag = weights[channel.index]
@@ -118,10 +126,7 @@ def compare(setup, trace, dc_values, weights, params, results, shots):
 
         for round_index in range(schedule.rounds):
             shot = round_index
-            hardware = results.get((round_index, channel.index))
-            if hardware is None:
-                failures.append(f"shot {shot} channel {channel.index}: no hardware result")
-                continue
+            hardware = results[(round_index, channel.index)]
             compared += 1
             epochs.add(hardware["epoch"])
             expected_open = schedule.window(round_index)
@@ -215,10 +220,12 @@ def main():
     parser.add_argument("--tb", required=True, help="top-level testbench of the full build")
     parser.add_argument("--period", type=int, default=384, help="cycles between windows")
     parser.add_argument("--length", type=int, default=256, help="window length in cycles")
+    parser.add_argument("--gain", type=float, default=1.0, help="scale of every tone and of the noise")
     arguments = parser.parse_args()
     os.makedirs(arguments.dir, exist_ok=True)
     directory = os.path.abspath(arguments.dir)
-    channels = traces.default_channels()
+    channels = traces.default_channels(gain=arguments.gain)
+    noise = traces.TraceSetup(channels, traces.Schedule(rounds=1)).noise * arguments.gain
     rounds = -(-arguments.shots // len(channels))
 
     # DC estimates frozen at the generator's offsets
@@ -229,6 +236,7 @@ def main():
     calibration = traces.TraceSetup(
         channels,
         traces.Schedule(rounds=CALIBRATION_ROUNDS, length=arguments.length, period=arguments.period),
+        noise=noise,
         populations=(1 / 3, 1 / 3, 1 / 3),
         seed=arguments.seed * 2 + 1,
     )
@@ -248,6 +256,7 @@ def main():
     setup = traces.TraceSetup(
         channels,
         traces.Schedule(rounds=rounds, length=arguments.length, period=arguments.period),
+        noise=noise,
         seed=arguments.seed * 2,
     )
     samples_path = os.path.join(directory, "samples.bin")

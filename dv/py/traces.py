@@ -77,18 +77,19 @@ def frequency_word(fraction):
     return int(round(fraction * TURN)) | 1
 
 
-def default_channels(seed=7):
+def default_channels(seed=7, gain=1.0):
     """Sixteen qubits, eight per feedline, with IF tones 41 MHz apart.
 
     The plan keeps every other tone and every image at least 0.058 turns per
-    cycle away from a channel's baseband after the six-lane sum.
+    cycle away from a channel's baseband after the six-lane sum. gain scales
+    every tone amplitude.
     """
     rng = np.random.default_rng(seed)
     channels = []
     for index in range(CHANNELS):
         slot = index >> 1
         fraction = 0.0473 + 0.0207 * slot + 0.0104 * (index & 1)
-        amplitude = 55.0 + 3.0 * slot
+        amplitude = gain * (55.0 + 3.0 * slot)
         angle = rng.uniform(0, 2 * np.pi)
 
         # State 1 moves by a dispersive phase shift, state 2 further on and weaker

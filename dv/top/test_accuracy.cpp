@@ -188,7 +188,9 @@ KRK_TEST(accuracy, true) {
   for (unsigned c = 0; c < 16; ++c) mask |= plan.channels[c].used ? 1u << c : 0;
   tb.progress("%u rounds on channels 0x%04x, windows of %u cycles every %u", plan.rounds, mask, plan.length,
               plan.period);
-  tb.set_watchdog(100000 + plan.first + uint64_t{plan.rounds} * plan.period);
+  size_t weights = 0;
+  for (const ChannelPlan& channel : plan.channels) weights += channel.weights.size();
+  tb.set_watchdog(100000 + 10 * weights);
 
   // Drive the trace from the load cycle on, and noise from its head before
   bool started = false;
@@ -213,7 +215,7 @@ KRK_TEST(accuracy, true) {
     tb.setup_channel(c, plan.channels[c].setup);
     tb.write_weights(c, 0, plan.channels[c].weights);
   }
-  tb.progress("channels and %zu weights loaded", plan.channels[0].weights.size() * __builtin_popcount(mask));
+  tb.progress("channels and %zu weights loaded", weights);
 
   // Programs, then the load that starts every NCO at its phase offset
   as::Program program = acquire_program(plan);
@@ -223,6 +225,7 @@ KRK_TEST(accuracy, true) {
     tb.write(krk_seq_reg(s, KRK_SQ_START_PC), 0);
   }
   tb.align(kAlignValue);
+  tb.set_watchdog(100000 + plan.first + uint64_t{plan.rounds} * plan.period);
   origin = tb.model.last_load_cycle();
   started = true;
   uint64_t origin_ts = tb.model.ts_at(origin);

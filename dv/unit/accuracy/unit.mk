@@ -9,6 +9,10 @@ ACCURACY_SHOTS ?= 200000
 $(eval $(call krk_cmd_test,accuracy,$(ACCURACY_DEPENDENCIES),$(ACCURACY_DRIVER) --shots 2048 \
   --dir $(BUILD)/tests/accuracy/run))
 
+# Tones and noise two and a half times as loud, up to about 1,500 codes
+$(eval $(call krk_cmd_test,accuracy_loud,$(ACCURACY_DEPENDENCIES),$(ACCURACY_DRIVER) --shots 1024 --gain 2.5 \
+  --dir $(BUILD)/tests/accuracy_loud/run))
+
 # Run the full shot count and print every figure
 .PHONY: accuracy
 accuracy: $(ACCURACY_DEPENDENCIES)
