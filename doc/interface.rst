@@ -659,8 +659,11 @@ Error record
 
 Until the result DMA is built, error records are kept in a collector: the host
 reads the latest one in ``LAST_ERROR0`` to ``LAST_ERROR3`` and counts them in
-``ERROR_COUNT``. Records that arrive while the collector's eight-entry buffer is
-full are counted in ``ERROR_DROP_COUNT``.
+``ERROR_COUNT``. The collector stages one record per source and moves one
+staged record per cycle into an eight-entry buffer, oldest first. Every source
+can raise a record in the same cycle without loss. A record is dropped, counted
+in ``ERROR_DROP_COUNT`` and raises the ``RECORD_DROP`` cause when its source
+still holds an earlier record that has not moved into the buffer yet.
 
 Result router
 ~~~~~~~~~~~~~
@@ -1034,9 +1037,10 @@ target for that path is 32 more cycles.
 Host interface
 --------------
 
-The AXI4-Lite slave takes one write and one read at a time. When a write and a
-read are both pending in the same cycle, the write is performed first, so a read
-of the address being written returns the new value. Responses:
+The AXI4-Lite slave takes one write and one read at a time. A write is pending
+once both its address and its data have arrived. When a write and a read are
+both pending in the same cycle, the write is performed first, so a read of the
+address being written returns the new value. Responses:
 
 .. list-table::
    :header-rows: 1
@@ -1045,7 +1049,8 @@ of the address being written returns the new value. Responses:
      - Response
    * - access completed
      - OKAY
-   * - address not a multiple of 4, or a write with ``wstrb`` other than 0xF
+   * - address not a multiple of 4, or a write with ``wstrb`` other than 0xF,
+       in any window
      - SLVERR
    * - access refused by the unit (in software reset, capture running)
      - SLVERR
