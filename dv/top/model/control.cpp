@@ -301,7 +301,7 @@ void Chip::Impl::step_router() {
     result.serial = 0;
     result.state = unit.ones & 1;
     result.state_certain = unit.certain;
-    result.flags = unit.flags | (unit.erasure ? FLAG_ERASURE : 0);
+    result.flags = unit.flags | (unit.erasure ? uint32_t{FLAG_ERASURE} : 0u);
     result.flags_uncertain = unit.flags_uncertain;
     result.epoch = unit.epoch;
     result.open_cycle = unit.not_before;
