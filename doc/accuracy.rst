@@ -133,6 +133,9 @@ testbench first.
    * - test ``accuracy_loud``
      - 1,024
      - every tone and the noise 2.5 times as loud, peaks of about 1,500 codes
+   * - test ``accuracy_long``
+     - 1,024
+     - as ``accuracy_loud``, with windows of 1,024 cycles every 1,088
    * - ``make accuracy``
      - 200,000
      - as above
@@ -145,9 +148,9 @@ length, the period and the gain, so you can run other cases by hand:
 
    make accuracy
    make accuracy ACCURACY_SHOTS=20000 SEED=5
-   make test-accuracy_loud
-   python3 dv/py/accuracy.py --tb build/top-tb/full/krk_top_tb --dir build/long \
-     --shots 1024 --length 1024 --period 1088 --gain 2.5
+   make test-accuracy_long
+   python3 dv/py/accuracy.py --tb build/top-tb/full/krk_top_tb --dir build/short \
+     --shots 1024 --length 64 --period 384
 
 The test programs the chip through AXI4-Lite in this order:
 
@@ -205,7 +208,7 @@ Output
 
 The run prints its progress, then these figures:
 
-* the maximum and rms IQ error in LSB, over I and Q of every shot,
+* the maximum, rms and mean IQ error in LSB, over I and Q of every shot,
 * the state agreement and the number of misses,
 * the number of shots whose erasure flag or other flags differ,
 * the assignment fidelity of hardware and float model against the prepared

@@ -184,6 +184,8 @@ def compare(setup, trace, dc_values, weights, params, results, shots):
 
     if len(epochs) > 1:
         failures.append(f"results carry several epochs: {sorted(epochs)}")
+    mean_i = float(np.mean(errors_i)) if errors_i else 0.0
+    mean_q = float(np.mean(errors_q)) if errors_q else 0.0
     errors_i = np.abs(np.asarray(errors_i))
     errors_q = np.abs(np.asarray(errors_q))
     agreement = 1.0 - len(misses) / compared if compared else 0.0
@@ -196,7 +198,8 @@ def compare(setup, trace, dc_values, weights, params, results, shots):
         log(
             f"accuracy: max IQ error {max(errors_i.max(), errors_q.max()):.3f} LSB "
             f"(I {errors_i.max():.3f}, Q {errors_q.max():.3f}), rms "
-            f"{math.sqrt(np.mean(np.concatenate([errors_i, errors_q]) ** 2)):.3f} LSB, limit {IQ_LIMIT:g} LSB"
+            f"{math.sqrt(np.mean(np.concatenate([errors_i, errors_q]) ** 2)):.3f} LSB, mean "
+            f"(I {mean_i:+.3f}, Q {mean_q:+.3f}) LSB, limit {IQ_LIMIT:g} LSB"
         )
         log(
             f"accuracy: state agreement {100 * agreement:.4f} % ({compared - len(misses)} of {compared}), "

@@ -13,6 +13,10 @@ $(eval $(call krk_cmd_test,accuracy,$(ACCURACY_DEPENDENCIES),$(ACCURACY_DRIVER) 
 $(eval $(call krk_cmd_test,accuracy_loud,$(ACCURACY_DEPENDENCIES),$(ACCURACY_DRIVER) --shots 1024 --gain 2.5 \
   --dir $(BUILD)/tests/accuracy_loud/run))
 
+# The loud tones again in the longest window, where the IQ is largest
+$(eval $(call krk_cmd_test,accuracy_long,$(ACCURACY_DEPENDENCIES),$(ACCURACY_DRIVER) --shots 1024 --gain 2.5 \
+  --length 1024 --period 1088 --dir $(BUILD)/tests/accuracy_long/run))
+
 # Run the full shot count and print every figure
 .PHONY: accuracy
 accuracy: $(ACCURACY_DEPENDENCIES)
