@@ -139,11 +139,12 @@ at the multipliers.
 Sine table
 ~~~~~~~~~~
 
-The first quadrant is split into 256 segments. The table
+The first quadrant is split into 256 segments of width 2 *h*. The table
 (``krk_sincos_table``, written by ``scripts/gen_sincos_table.py``) holds the
-sine at the middle of each segment as round(8 * 32767 * sin(x)), an 18-bit
-value with three fraction bits. The cosine of segment *i* is entry 255 - *i*, so each
-oscillator reads the table twice.
+mean of the sine over each segment, round(8 * 32767 * sin(x0) * sin(h) / h)
+for the segment middle *x0*, an 18-bit value with three fraction bits. The
+cosine of segment *i* is entry 255 - *i*, so each oscillator reads the table
+twice.
 
 A phase is split into a 2-bit quadrant, an 8-bit segment and a 12-bit
 residual. The residual gives the offset *d* from the segment middle, to which
@@ -152,15 +153,27 @@ oscillator then forms
 
 .. code-block:: text
 
-   sin(x) = sin(x0) + d cos(x0)
-   cos(x) = cos(x0) - d sin(x0)
+   sin(x) = S(x0) + d C(x0)
+   cos(x) = C(x0) - d S(x0)
 
-with *d* scaled by pi/2 as a constant product and the slopes taken from the
-top 12 bits of the entries. Both values are rounded to 16 bits and mapped to
-the quadrant by swapping and negating. Before the final rounding the error
-stays below 0.25 LSB, so every output is within one LSB of the rounded ideal
-and never reaches -32768. The oscillator has three registers: table read,
+where *S* and *C* are the table entries. The offset *d* is scaled by pi/2 as
+a constant product and rounded to 2^-20 radian, and the slopes are taken from
+the top 12 bits of the entries. The products are rounded to eight bits below
+the table's fraction, and the sums are rounded to 16 bits and mapped to the
+quadrant by swapping and negating. Before the final rounding the error stays
+below 0.19 LSB, so every output is within one LSB of the rounded ideal and
+never reaches -32768. The oscillator has three registers: table read,
 correction products, sum and quadrant.
+
+Every rounding in the oscillator is to nearest, and the table holds segment
+means, because the accumulated IQ of a long window is sensitive to a bias of
+the cosine and sine that is far below one LSB. The tangent at the segment
+middle lies above the concave sine, so middle values would raise the gain by
+h^2 / 6 (1.6e-6). A truncated angle would turn the output by 2^-21
+radian, and truncated products with only three guard bits would add a bias of
+about 0.01 LSB. Over every phase that the oscillator resolves, the outputs
+exceed the rounded ideal in magnitude by 0.0011 LSB on average, and the gain
+against 32767 exp(j phase) is 1 + 4.1e-8.
 
 Mixer
 ~~~~~
@@ -182,7 +195,10 @@ Verification
    * - ``nco_sfdr``
      - one channel at five frequency words, 65,536 interleaved lane samples
        each: every sample within one LSB of the rounded ideal, and the SFDR
-       of sine, cosine and cos + j sin at least 85 dBc
+       of sine, cosine and cos + j sin at least 85 dBc. A sweep over all 2^22
+       resolved phases then checks that the mean error, and the mean error
+       toward the sign of the ideal, stay within 0.005 LSB and that the
+       complex gain error stays below 1e-7
    * - ``nco_mixer``
      - the whole bank against a model with the ideal rounded cosine and sine:
        each output inside the interval that one LSB of table error allows,
@@ -196,7 +212,7 @@ Verification
        and reset in traffic
 
 ``make sfdr`` runs the capture at twelve frequency words and prints each
-figure. The lowest is 97.3 dBc, for the sine at one sixth of the sample rate,
+figure. The lowest is 95.5 dBc, for the sine at one sixth of the sample rate,
 where the rounding error repeats every six samples. The frequency words with
 many low bits set, the irrational ratios and the words near Nyquist all reach
 106 dBc or more.

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Write the quarter-wave sine table of krk_sincos.
 
-Entry i holds round(32767 * sin((i + 0.5) * pi / 2 / 256) * 8), the sine at the
-middle of segment i of the first quadrant with three fraction bits. The cosine
-of the same segment is entry 255 - i.
+Entry i holds the mean of 32767 * sin(x) over segment i of the first quadrant
+with three fraction bits, round(32767 * sin(xi) * sin(h) / h * 8), where xi is
+the segment middle and h half the segment width. The cosine of the same
+segment is entry 255 - i.
 """
 
 import argparse
@@ -20,7 +21,16 @@ OUTPUT = pathlib.Path(__file__).resolve().parent.parent / "rtl/readout/krk_sinco
 def table():
     entries = 1 << INDEX_BITS
     step = math.pi / 2 / entries
-    return [round(AMPLITUDE * math.sin((i + 0.5) * step) * (1 << FRACTION_BITS)) for i in range(entries)]
+    half = step / 2
+
+    # Store the segment mean rather than the middle value. The linear
+    # correction about the middle lies above the concave sine, so middle
+    # values would leave a gain error of h^2 / 6, about 1.6e-6.
+    mean_scale = math.sin(half) / half
+    return [
+        round(AMPLITUDE * math.sin((i + 0.5) * step) * mean_scale * (1 << FRACTION_BITS))
+        for i in range(entries)
+    ]
 
 
 def render(values):

@@ -22,19 +22,28 @@ module krk_sincos
 
   // The offset from the segment middle is 2 * residual - 4095 in units of
   // 2^-21 of a quadrant. HalfPi turns it into 2^-20 radian units, so that
-  // the correction products need only 13 x 13 bits.
+  // the correction products need only 13 x 13 bits. The scaled offset is
+  // rounded to nearest because truncation would turn every output by
+  // 2^-21 radian. It is odd and never ties, so the angle stays symmetric.
   localparam int OffsetWidth = ResidualWidth + 1;
   localparam int HalfPiWidth = 16;
   localparam logic signed [HalfPiWidth-1:0] HalfPi = 16'sd25736;
   localparam int HalfPiShift = 15;
+  localparam int ScaledWidth = OffsetWidth + HalfPiWidth;
+  localparam logic signed [ScaledWidth-1:0] AngleHalf = ScaledWidth'(1) <<< (HalfPiShift - 1);
   localparam int AngleWidth = OffsetWidth;
+  localparam int AngleFraction = 20;
 
-  // Slopes use the top bits of the table entries
+  // Slopes use the top bits of the table entries. The correction is rounded
+  // and keeps eight guard bits, because truncation and the round-half-up
+  // ties on three guard bits bias the outputs by about 0.01 LSB.
   localparam int SlopeDrop = 6;
   localparam int SlopeWidth = TableWidth - SlopeDrop;
   localparam int CorrectionWidth = AngleWidth + SlopeWidth;
-  localparam int CorrectionShift = 11;
-  localparam int GuardBits = 3;
+  localparam int GuardBits = 8;
+  localparam int CorrectionShift = AngleFraction - SlopeDrop - GuardBits;
+  localparam logic signed [CorrectionWidth-1:0] CorrectionHalf =
+      CorrectionWidth'(1) <<< (CorrectionShift - 1);
   localparam int FineWidth = TableWidth + GuardBits + 2;
   localparam int ValueShift = TableFraction + GuardBits;
   localparam int ValueWidth = SINCOS_W + 1;
@@ -46,14 +55,14 @@ module krk_sincos
   logic [QuadrantWidth-1:0] quadrant;
   logic [IndexWidth-1:0] index;
   logic signed [OffsetWidth-1:0] offset;
-  logic signed [OffsetWidth+HalfPiWidth-1:0] offset_scaled;
+  logic signed [ScaledWidth-1:0] offset_scaled;
   logic signed [AngleWidth-1:0] angle;
 
   assign quadrant = phase_i[NCO_PHASE_W-1-:QuadrantWidth];
   assign index = phase_i[IndexLsb+:IndexWidth];
   assign offset = {~phase_i[IndexLsb-1], phase_i[ResidualLsb+:ResidualWidth-1], 1'b1};
   assign offset_scaled = offset * HalfPi;
-  assign angle = AngleWidth'(offset_scaled >>> HalfPiShift);
+  assign angle = AngleWidth'((offset_scaled + AngleHalf) >>> HalfPiShift);
 
   // Read the segment sine and cosine
   logic [TableWidth-1:0] sine_entry;
@@ -98,8 +107,8 @@ module krk_sincos
     quadrant_correct_q <= quadrant_lookup_q;
     sine_base_q <= sine_entry_q;
     cosine_base_q <= cosine_entry_q;
-    sine_correction_q <= CorrectionWidth'(angle_q * sine_slope);
-    cosine_correction_q <= CorrectionWidth'(angle_q * cosine_slope);
+    sine_correction_q <= CorrectionWidth'(angle_q * sine_slope) + CorrectionHalf;
+    cosine_correction_q <= CorrectionWidth'(angle_q * cosine_slope) + CorrectionHalf;
   end
 
   // Apply the correction and round
@@ -140,6 +149,7 @@ module krk_sincos
   assign cos_o = cos_q;
 
   `KRK_ASSERT_INIT(phase_split_fits, ResidualLsb >= 0)
+  `KRK_ASSERT_INIT(correction_shift_positive, CorrectionShift > 0)
   `KRK_ASSERT(sine_value_fits, sin_mapped[ValueWidth-1] == sin_mapped[ValueWidth-2], clk_i, rst_ni)
   `KRK_ASSERT(cosine_value_fits, cos_mapped[ValueWidth-1] == cos_mapped[ValueWidth-2], clk_i,
               rst_ni)

@@ -4,8 +4,11 @@
 Runs the NCO channel capture for a set of frequency words and computes the
 SFDR of the sine, the cosine and the complex exponential cos + j sin from a
 Blackman-Harris windowed FFT of 65,536 consecutive output samples (the six
-lanes interleaved in time order). Prints every figure, then PASS when all of
-them reach the target.
+lanes interleaved in time order). A second capture visits every phase that the
+oscillator resolves once and measures the bias of the sine and cosine against
+round(32767 sin) and round(32767 cos) and the complex gain against the exact
+32767 exp(j phase). Prints every figure, then PASS when all of them reach the
+target.
 """
 
 import argparse
@@ -19,6 +22,16 @@ import numpy as np
 TARGET_DBC = 85.0
 SAMPLES = 65536
 MAIN_LOBE_BINS = 8
+AMPLITUDE = 32767
+
+# The oscillator resolves the top 22 phase bits and uses the middle of the
+# dropped low bits, so a step of 2^10 times an odd number with the offset at
+# that middle visits each resolved phase exactly once
+SWEEP_SAMPLES = 1 << 22
+SWEEP_FREQUENCY = 0x2AAAA400
+SWEEP_OFFSET = 0x00000200
+BIAS_LIMIT = 0.005
+GAIN_LIMIT = 1e-7
 
 # Many low bits set, irrational-looking ratios, near Nyquist, rational and low
 FULL_SET = [
@@ -35,6 +48,7 @@ FULL_SET = [
     0x00100001,
     0x55555555,
 ]
+DEFAULT_OFFSET = 0x01234567
 QUICK_SET = [FULL_SET[0], FULL_SET[3], FULL_SET[4], FULL_SET[6], FULL_SET[10]]
 
 
@@ -77,6 +91,38 @@ def measure(path):
     return results
 
 
+def capture(args, offset, samples, frequencies):
+    command = [args.sim, *args.plusargs, "--out", str(args.out), "--samples", str(samples),
+               "--offset", f"0x{offset:08x}"]
+    for frequency in frequencies:
+        command += ["--freq", f"0x{frequency:08x}"]
+    run = subprocess.run(command, capture_output=True, text=True)
+    sys.stdout.write(run.stdout)
+    sys.stdout.write(run.stderr)
+    if run.returncode != 0:
+        print(f"FAIL capture exited with status {run.returncode}")
+    return run.returncode == 0
+
+
+def bias_and_gain(path):
+    """Bias of each output toward its own sign, mean error and complex gain error."""
+    words = np.fromfile(path, dtype="<i2").astype(np.float64)
+    sine, cosine = words[:SWEEP_SAMPLES], words[SWEEP_SAMPLES:]
+    phase = (SWEEP_OFFSET + SWEEP_FREQUENCY * np.arange(SWEEP_SAMPLES, dtype=np.uint64)) % 2**32
+    angle = 2 * np.pi * phase.astype(np.float64) / 2**32
+    exact = AMPLITUDE * np.exp(1j * angle)
+    figures = {}
+    for name, values, ideal in (("sin", sine, exact.imag), ("cos", cosine, exact.real)):
+        rounded = np.round(ideal)
+        error = values - rounded
+        figures[f"{name} bias"] = float(np.mean(error * np.sign(rounded)))
+        figures[f"{name} mean"] = float(np.mean(error))
+    output = cosine + 1j * sine
+    gain = np.vdot(exact, output) / np.vdot(exact, exact)
+    figures["gain"] = complex(gain - 1)
+    return figures
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--sim", required=True, help="NCO channel capture program")
@@ -89,15 +135,13 @@ def main():
     args.out.mkdir(parents=True, exist_ok=True)
 
     # Capture every frequency in one simulation
-    command = [args.sim, *args.plusargs, "--out", str(args.out), "--samples", str(SAMPLES)]
-    for frequency in frequencies:
-        command += ["--freq", f"0x{frequency:08x}"]
     print(f"capturing {len(frequencies)} frequencies, {SAMPLES} samples each", flush=True)
-    run = subprocess.run(command, capture_output=True, text=True)
-    sys.stdout.write(run.stdout)
-    sys.stdout.write(run.stderr)
-    if run.returncode != 0:
-        print(f"FAIL capture exited with status {run.returncode}")
+    if not capture(args, DEFAULT_OFFSET, SAMPLES, frequencies):
+        return 1
+
+    # Capture the phase sweep
+    print(f"capturing the phase sweep, {SWEEP_SAMPLES} samples", flush=True)
+    if not capture(args, SWEEP_OFFSET, SWEEP_SAMPLES, [SWEEP_FREQUENCY]):
         return 1
 
     # Measure and compare with the target
@@ -114,13 +158,28 @@ def main():
         print(f"frequency 0x{frequency:08x} ({frequency / 2**32:.6f} fs): " + ", ".join(figures),
               flush=True)
 
+    # Measure the bias and the gain of the sweep
+    figures = bias_and_gain(args.out / f"nco_{SWEEP_FREQUENCY:08x}.bin")
+    gain = figures.pop("gain")
+    print("phase sweep: " + ", ".join(f"{name} {value:+.5f} LSB" for name, value in figures.items())
+          + f", gain error {gain.real:+.2e} {gain.imag:+.2e}j", flush=True)
+    errors = 0
+    for name, value in figures.items():
+        if abs(value) > BIAS_LIMIT:
+            errors += 1
+            print(f"FAIL {name} {value:+.5f} LSB beyond {BIAS_LIMIT} LSB")
+    if abs(gain) > GAIN_LIMIT:
+        errors += 1
+        print(f"FAIL gain error {abs(gain):.2e} beyond {GAIN_LIMIT:.0e}")
+
     count = 3 * len(frequencies)
     if failures:
         print(f"FAIL sfdr: {failures} of {count} figures below {TARGET_DBC} dBc (lowest {lowest:.1f})")
+    if failures or errors:
         return 1
-    print(f"PASS sfdr: all {count} figures at or above {TARGET_DBC} dBc (lowest {lowest:.1f})")
+    print(f"PASS sfdr: all {count} figures at or above {TARGET_DBC} dBc (lowest {lowest:.1f}), "
+          f"bias within {BIAS_LIMIT} LSB, gain error {abs(gain):.1e}")
     return 0
-
 
 if __name__ == "__main__":
     sys.exit(main())
