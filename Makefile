@@ -148,6 +148,7 @@ endef
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top/top.mk
+-include syn/synth.mk
 
 # Run every test, even after a failure, then summarize
 test:
