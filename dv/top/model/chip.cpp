@@ -77,25 +77,41 @@ void Chip::Impl::raise_error(unsigned source, unsigned cause, uint64_t detail, u
   record.detail_mask = detail_mask;
   record.cycle = cycle;
   collector.count++;
-  if (collector.last && collector.last->cycle == cycle) {
-    collector.last_ambiguous = true;
-  } else {
-    collector.last_cycle_records.clear();
-    collector.last_ambiguous = false;
-  }
-  collector.last = record;
-  collector.last_cycle_records.push_back(record);
   collector.taken.push_back(record);
 
-  // The collector buffers eight records and drains at a rate the
-  // specification leaves open, so drops are certain only well past eight
-  ++collector.buffered;
-  if (collector.buffered >= 7) {
-    collector.irq_uncertain |= 1u << 9;
-    collector.last_ambiguous = true;
+  // Each source stages one record, and a second one while the first waits
+  // is dropped. Which records wait depends on the cycle-level order in
+  // which a burst reaches the collector, so a drop is only ever possible.
+  Collector& c = collector;
+  if (c.staged.empty()) {
+    c.burst.clear();
+    c.drop_possible = false;
   }
-  if (collector.buffered >= 11) raise_irq(9);
+  for (const ExpectedError& staged : c.staged) {
+    if (staged.source == source) {
+      c.drop_possible = true;
+      c.irq_uncertain |= 1u << 9;
+    }
+  }
+  c.staged.push_back(record);
   note("error record " + record.str());
+}
+
+void Chip::Impl::move_error() {
+  Collector& c = collector;
+  if (c.staged.empty()) return;
+  ExpectedError record = c.staged.front();
+  c.staged.pop_front();
+  c.burst.push_back(record);
+  c.last = record;
+
+  // LAST_ERROR holds one of the records of the last cycle, or, after a
+  // possible drop, any record of the burst
+  c.last_cycle_records.clear();
+  for (const ExpectedError& other : c.burst) {
+    if (c.drop_possible || other.cycle == record.cycle) c.last_cycle_records.push_back(other);
+  }
+  c.last_ambiguous = c.last_cycle_records.size() > 1;
 }
 
 void Chip::Impl::apply_load(uint64_t value) {
@@ -146,6 +162,7 @@ void Chip::Impl::step_timebase(bool sync) {
         t.sync_arm = false;
         t.aligned = true;
         t.expected = t.load_value + t.sync_period;
+        t.missing_margin = t.sync_period / 2;
         note("sync accepted, aligning");
       } else if (t.aligned && t.sync_period != 0 && t.known) {
         if (edge_ts != t.expected) {
@@ -157,6 +174,7 @@ void Chip::Impl::step_timebase(bool sync) {
           note("sync alarm: edge at " + std::to_string(edge_ts) + ", expected " + std::to_string(t.expected));
         }
         t.expected += t.sync_period;
+        t.missing_margin = t.sync_period / 2;
       }
     }
   } else {
@@ -164,14 +182,16 @@ void Chip::Impl::step_timebase(bool sync) {
     t.high_run = 0;
   }
 
-  // Missing sync
+  // Missing sync. The half period is the one in force when E was set, so a
+  // period written after an alignment is measured against the old E.
   if (t.aligned && t.sync_period != 0 && t.known) {
-    uint64_t limit = t.expected + t.sync_period / 2;
+    uint64_t limit = t.expected + t.missing_margin;
     if (static_cast<int64_t>(t.at(cycle) - limit) > 0) {
       t.missing_count = saturating_increment(t.missing_count);
       raise_error(SOURCE_TIMEBASE, CAUSE_SYNC_MISSING, t.expected);
       raise_irq(3);
       t.expected += t.sync_period;
+      t.missing_margin = t.sync_period / 2;
     }
   }
 }
@@ -458,7 +478,7 @@ void Chip::step(uint64_t cycle, const PortInputs& inputs) {
     return;
   }
   m.in_reset = false;
-  if (m.collector.buffered > 0) --m.collector.buffered;
+  m.move_error();
 
   m.step_timebase(inputs.sync);
 

@@ -48,7 +48,9 @@ struct Collector {
   std::optional<ExpectedError> last;
   std::vector<ExpectedError> last_cycle_records;  // candidates for LAST_ERROR
   bool last_ambiguous = false;
-  unsigned buffered = 0;
+  std::deque<ExpectedError> staged;  // one per source, moved oldest first
+  std::vector<ExpectedError> burst;
+  bool drop_possible = false;
   uint32_t irq_uncertain = 0;
   std::vector<ExpectedError> taken;
   uint32_t irq_status = 0;
@@ -80,6 +82,7 @@ struct Timebase {
   bool aligned = false;
   bool alarm = false;
   uint64_t expected = 0;
+  uint32_t missing_margin = 0;
   uint32_t glitch_count = 0;
   uint32_t alarm_count = 0;
   uint32_t missing_count = 0;
@@ -337,6 +340,7 @@ struct Chip::Impl {
   uint64_t cycle_of(uint64_t ts) const;
   void raise_error(unsigned source, unsigned cause, uint64_t detail, uint64_t detail_mask = ~uint64_t{0});
   void raise_irq(unsigned bit) { collector.irq_status |= 1u << bit; }
+  void move_error();
 
   // reset and host
   void hard_reset();

@@ -67,6 +67,11 @@ KRK_TEST(host, false) {
   }
   tb.expect_read(KRK_WIN_GLOBAL + KRK_SCRATCH, scratch, 0xffffffff, "SCRATCH after refused writes");
 
+  // Alignment and strobes are checked before the window is decoded
+  tb.expect_resp(tb.read_resp(0x400002, &data), Resp::Slverr, "misaligned read of an unmapped window");
+  tb.expect_resp(tb.write_resp(0x400001, 0), Resp::Slverr, "misaligned write to an unmapped window");
+  tb.expect_resp(tb.write_resp(0x400000, 0, 0x3), Resp::Slverr, "partial-strobe write to an unmapped window");
+
   // A read and a write presented together: the write goes first
   tb.progress("read and write in the same cycle");
   tb.axil.set_stall(0.0);

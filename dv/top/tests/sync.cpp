@@ -99,14 +99,18 @@ KRK_TEST(sync, true) {
   // Expected period without realignment: on time, then late by five
   tb.progress("alarm without realignment");
   tb.write(KRK_WIN_TIMEBASE + KRK_TB_SYNC_PERIOD, kPeriod);
-  uint64_t value = tb.ts() + 400;
+  expect_timebase(tb, "period written before the alignment");
+  uint64_t value = tb.ts() + 150;
   tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_LO, static_cast<uint32_t>(value));
   tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_HI, static_cast<uint32_t>(value >> 32));
   tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_SYNC_ARM);
   tb.sync.pulse(tb.cycle_of_ts(value), 6);
   tb.run_until_ts(value + 10);
+  expect_timebase(tb, "alignment with a period");
   uint64_t expected = value + kPeriod;
   tb.sync.pulse(tb.cycle_of_ts(expected), 6);
+  tb.run_until_ts(expected + 20);
+  expect_timebase(tb, "sync on time");
   tb.sync.pulse(tb.cycle_of_ts(expected + kPeriod + 5), 6);
   tb.run_until_ts(expected + kPeriod + 40);
   expect_timebase(tb, "late sync");
