@@ -395,9 +395,11 @@ passed by the time the acquire is taken, because the acquire left its queue late
 or a load moved the timestamp forward, the window opens on the first sample that
 reaches the integrator after the acquire was taken and whose timestamp has
 reached *D*. The opening time in the result is always the timestamp of the
-first integrated sample. The late flag is that of the acquire event: an acquire
-that its queue releases late but still within six cycles of *D* opens on *D*,
-because its samples are still on their way through ingress and mixer.
+first integrated sample. The result carries the late flag when its acquire
+event was late or when the window opened on a sample after *D*. An acquire that
+its queue releases late but still within six cycles of *D* opens on *D*,
+because its samples are still on their way through ingress and mixer, and is
+flagged late by its event alone.
 
 Results leave the integrator in acquire order per channel, at most one per
 cycle. A window that ends before an older window of its channel waits for it.
@@ -1265,7 +1267,7 @@ Timebase
    * - 0x020
      - ``EPOCH``
      - RO
-     - alignment epoch, bits 1:0
+     - alignment epoch, bits 1:0, reset 0
    * - 0x024
      - ``GLITCH_COUNT``
      - counter
@@ -1308,7 +1310,7 @@ Ingress (per feedline)
    * - 0x008
      - ``FROZEN_RUN``
      - RW
-     - bits 15:0, run length that freezes a lane, 0 disables
+     - bits 15:0, run length that freezes a lane, 0 disables, reset 0
    * - 0x010
      - ``OVERRANGE_COUNT``
      - counter

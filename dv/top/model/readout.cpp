@@ -130,6 +130,9 @@ void Chip::Impl::integrate(Channel& c, Window& window, uint64_t sample_cycle, co
     window.open_cycle = sample_cycle;
     window.open_ts = sample.ts;
     window.epoch = sample.epoch;
+
+    // A window that opens on a sample after its deadline is late
+    if (static_cast<uint32_t>(sample.ts) != acquire.deadline) window.flags |= FLAG_LATE;
   }
   if (!sample.value.phase_known) window.iq_known = false;
 
