@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added six cases
 (SR-1 to SR-6). Each row gives the failing case, its severity, the fix now in
 the specification, and the test or run that covers it. A test name is the name
-``make test`` prints. Where the cover does not exist yet, the row says so.
+``make test`` prints and ``make test-NAME`` runs. Where the cover does not exist yet, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -23,15 +23,15 @@ the specification, and the test or run that covers it. A test name is the name
      - high
      - Each unit is bound to one owner by ``PARITY_OWNER``. An ``ARM_PARITY``
        by any other sequencer halts it as not owner.
-     - top ``parity_owner``
+     - ``top_parity_owner``
    * - DR-2
      - A cancel of a periodic identifier in the cycle it fires missed the
        re-armed copy, which kept firing every period.
      - high
      - The cancel is also compared with the firing entry and suppresses its
        re-arm.
-     - unit ``event_queue`` (cancel at every offset), formal
-       ``formal-event-queue``
+     - ``event_queue_trigger`` (cancel at every offset from two cycles before
+       to two after the fire), ``formal-event-queue`` (k-induction)
    * - DR-3
      - Sixteen results at one per link word, with the CRC verdict at the
        trailer, arrived 34 to 36 cycles after the local path.
@@ -46,33 +46,33 @@ the specification, and the test or run that covers it. A test name is the name
      - medium
      - ``ACQUIRE`` arms with its own deadline, ``ARM`` takes cursor plus a
        signed offset, arming checks the kept last result.
-     - top ``active_reset``, unit ``router``
+     - ``top_active_reset``, ``router_random`` (result before the arm)
    * - DR-5
      - A context was held until its window ended, so 1,024-cycle windows every
        512 cycles were refused every third time.
      - medium
      - A booking register per context.
-     - unit ``integrator``, top ``overlap``
+     - ``integrator``, ``top_overlap`` (windows of 96 every 48 cycles)
    * - DR-6
      - A barrier hung when a member never started or halted first, or with
        cyclic mismatched masks.
      - high
      - Level-sensitive break and a timeout, with an error record.
-     - top ``barrier``, unit ``barrier``
+     - ``top_barrier``, ``barrier``
    * - DR-7
      - A periodic event behind the timestamp re-armed behind it for ever and
        flooded the record path.
      - high
      - Minimum periods, and a chain end with a record when the next deadline
        is not ahead.
-     - unit ``event_queue``, top ``sync``
+     - ``event_queue_trigger`` (forward jump), ``top_sync``
    * - DR-8
      - A realignment while an acquire was between its queue and its window lost
        the window or opened it unflagged.
      - medium
      - The integrator keeps each deadline, opens on reach-or-pass with the late
        flag, and sets the sync flag for a load in the lead or the window.
-     - unit ``integrator``, top ``sync``
+     - ``integrator`` (jumps in the lead and the window), ``top_sync``
    * - DR-9
      - Local results plus a peer's results over the link exceed one record per
        cycle, so local records were lost.
@@ -86,34 +86,35 @@ the specification, and the test or run that covers it. A test name is the name
      - medium
      - The mixer rounds to 22 bits, so the sum stays below 2^46.6, and the
        reported IQ saturates with the clip flag.
-     - unit ``integrator`` (full-scale case), ``make accuracy``
+     - ``integrator`` (full-scale case), ``make accuracy``
    * - DR-11
      - Fire, re-arm and insert in one cycle put an adder, a compare and a
        five-way select in series.
      - medium
      - Each entry stores its next deadline, one insert per cycle with the
        re-arm first.
-     - ``make synth`` timing of the queue, not run yet
+     - ``make synth-unit UNIT=krk_event_queue``: 1,483 ps of flop-to-flop
+       slack at the slow corner before placement
    * - SR-1
      - After a timestamp load, the previous round's last result with the same
        tag and a later opening time filled a new request at once.
      - high
      - An alignment epoch on results and requests, and every load clears the
        kept results.
-     - unit ``router``, top ``stale_result``
+     - ``router_random``, ``top_stale_result``
    * - SR-2
      - Back-to-back windows of 49 cycles needed 13 weight words in 12.25 read
        slots, so wrong weights were applied without a flag.
      - high
      - A booked window's first word is read into its own buffer in slot 2 or 3
        ahead of host accesses.
-     - unit ``integrator`` (lengths 48 to 51 back to back), top ``overlap``
+     - ``integrator`` (lengths 48 to 51 back to back), ``top_overlap``
    * - SR-3
      - A context that still held an unsent result could be booked, and the new
        window overwrote it.
      - high
      - A context is busy until its result has left the integrator.
-     - unit ``integrator``
+     - ``integrator`` (booking a context that holds an unsent result)
    * - SR-4
      - Two results of one channel in one link packet collided on its single
        remote slot.
@@ -127,13 +128,14 @@ the specification, and the test or run that covers it. A test name is the name
      - medium
      - ``sync_i`` is synchronous to the shared reference clock, captured in an
        ordinary flop and constrained with input delays.
-     - unit ``timebase`` (exact load cycle), top ``sync``; the input delays are
-       in ``syn/constraint.sdc``
+     - ``timebase`` (exact load cycle at three widths), ``top_sync``; the input
+       delays are in ``syn/constraint.sdc``. Two chips on one pulse are not
+       simulated together yet
    * - SR-6
      - Acquires refused while two long windows ran owed ordered results that
        nothing could store.
      - high
      - An order store of eight acquires per channel, and back-pressure that
        leaves further acquires in their queue to become late.
-     - unit ``integrator`` (refusals in a row), unit ``event_queue`` (acquire
+     - ``integrator`` (refusals in a row), ``event_queue_acquire`` (acquire
        ready low)
