@@ -471,6 +471,9 @@ separate the two:
      - 
      - at most 0.5 LSB of the reported IQ
 
+The table stores the mean of each segment and rounds its angle and correction
+to nearest, so its error has no mean and its gain differs from 32767 by less
+than 1e-7. A biased table would act as a gain error that grows with the IQ.
 With ``SHIFT`` of 21 or more the first two terms have a standard deviation
 below 0.21 LSB of the reported IQ for any window and weights, so the reported IQ
 stays within 2 LSB of the float model. Smaller shifts trade this guarantee for
