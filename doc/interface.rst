@@ -687,7 +687,10 @@ carries the same epoch, and opened at or after the not-before cycle in
 serial-number arithmetic. The first qualifying result fills the slot and later
 ones are ignored. At arming the slot's kept result is tested the same way, so a
 result that arrived before the arm is not lost. An arm and a qualifying result
-in the same cycle fill the slot. Re-arming a slot discards what it held.
+in the same cycle fill the slot. Re-arming a slot discards what it held. A load
+clears every result kept up to and including its cycle, so an arm in the load
+cycle finds nothing kept. The epoch has two bits, so a result from exactly four
+loads earlier would carry the same epoch again.
 
 A completed ``WAIT`` disarms its slot. A ``WAIT`` on a slot that is not armed
 ends by timeout.
@@ -714,8 +717,11 @@ one result:
 * the OR of the members' flags,
 * opening time equal to the arm's not-before cycle, and the arm's epoch.
 
-Re-arming restarts the unit. A unit armed with both masks empty completes at
-once with state 0.
+Like a request slot, an armed unit also tests the kept result of each masked
+channel, so members that arrived before the arm count. Re-arming restarts the
+unit, discards its previous result and cancels a completion due in the same
+cycle. A unit armed with both masks empty completes at once with state 0. Parity
+units stay armed across timestamp loads.
 
 Wait and timeout
 ~~~~~~~~~~~~~~~~
@@ -1425,7 +1431,8 @@ Router
      - ``LAST_RESULT(c, w)``
      - RO
      - kept result of local channel *c* as a result record, word *w*; reading
-       word 0 holds words 1 to 3; record type 0 when none is kept
+       word 0 of a channel holds its words 1 to 3 until word 0 of another
+       channel is read; record type 0 when none is kept
 
 Feedback link
 ~~~~~~~~~~~~~
