@@ -520,6 +520,61 @@ module tb_krk_timebase;
     read_reg(ExpectedHi, low);
   endtask
 
+  // A wider SYNC_WIDTH written in the alignment cycle accepts the same pulse
+  // again one cycle later, which is checked against the new E and realigns.
+  // That load was prepared a cycle ahead, so it uses the old width.
+  task automatic test_width_change_at_alignment();
+    int unsigned width = 3;
+    int unsigned period = 300;
+    longint unsigned value = 64'd900000;
+    longint unsigned edge_cycle;
+    int unsigned syncs_before;
+    int unsigned alarms_before;
+    int unsigned epoch_before;
+    $display("test SYNC_WIDTH widened in the alignment cycle with REALIGN set");
+    write_reg(SyncWidth, width);
+    write_reg(SyncPeriod, period);
+    write_reg(LoadLo, value[31:0]);
+    write_reg(LoadHi, value[63:32]);
+    write_reg(Ctrl, 32'h6);
+    run(3);
+    syncs_before = m_syncs;
+    alarms_before = m_alarms;
+    epoch_before = m_epoch;
+
+    // Hold the pulse one cycle past its width and time the write into the alignment cycle
+    edge_cycle = cycle;
+    set_sync(1'b1);
+    for (int i = 0; i <= width; i++) begin
+      if (i == width - 1) begin
+        req.valid = 1'b1;
+        req.write = 1'b1;
+        req.addr = WIN_TIMEBASE | REG_ADDR_W'(SyncWidth);
+        req.wdata = width + 1;
+        next_req = req;
+      end
+      advance();
+    end
+    set_sync(1'b0);
+
+    // Alignment shows in e + width + 1, the realignment one cycle later
+    expect_value("cycle of the alignment", cycle, edge_cycle + width + 1);
+    expect_value("timestamp at alignment", time_info.now, value + width + 1);
+    expect_value("load flag at alignment", time_info.load, 1);
+    advance();
+    expect_value("timestamp after the second acceptance", time_info.now,
+                 value + period + width + 1);
+    expect_value("load flag after the second acceptance", time_info.load, 1);
+    expect_value("epoch after two loads", time_info.epoch, (epoch_before + 2) % 4);
+    run(5);
+    expect_reg(SyncCount, syncs_before + 2);
+    expect_reg(AlarmCount, alarms_before + 1);
+    expect_reg(ExpectedLo, value + 2 * period);
+    write_reg(Ctrl, 32'h0);
+    write_reg(SyncPeriod, 0);
+    write_reg(Status, 32'h2);
+  endtask
+
   task automatic test_random(int cycles);
     $display("test random pulses and register traffic for %0d cycles", cycles);
     write_reg(SyncPeriod, 60);
@@ -570,6 +625,7 @@ module tb_krk_timebase;
     test_alignment(1);
     test_alignment(7);
     test_period_and_alarm();
+    test_width_change_at_alignment();
     test_random(100000);
     $display("reset in mid-traffic and an access in its first cycle");
     set_sync(1'b1);
