@@ -324,6 +324,7 @@ module tb_krk_sequencer
   // Check that every request gets exactly one answer
   int reg_requests;
   int reg_acks;
+  longint reg_ack_cycle;
   int imem_requests;
   int imem_acks;
 
@@ -331,7 +332,10 @@ module tb_krk_sequencer
     @(negedge clk);
     if (rst_n) begin
       if (reg_req.valid) reg_requests++;
-      if (reg_rsp.ack) reg_acks++;
+      if (reg_rsp.ack) begin
+        reg_acks++;
+        reg_ack_cycle = cyc;
+      end
       if (imem_req.valid) imem_requests++;
       if (imem_rsp.ack) imem_acks++;
       check(reg_acks <= reg_requests, "register answer without a request");
@@ -993,6 +997,7 @@ module tb_krk_sequencer
     load(0, prog);
     start_at(0, t0);
     step(4);
+    reg_ack_cycle = -1;
     fork
       reg_write(RegQueueCancel, 32'h0000_01aa);
     join_none
@@ -1002,7 +1007,38 @@ module tb_krk_sequencer
     foreach (cancel_log[i]) if (cancel_log[i].id == 8'haa) host_cancels++;
     check(host_cancels == 1, $sformatf("host cancel sent %0d times", host_cancels));
     check(cancel_log.size() == 41, $sformatf("%0d cancels in all", cancel_log.size()));
+    check_cancel_answer(8'haa, 1);
+
+    // A host cancel of both queues is answered once both have gone out, here
+    // the acquire queue at once and the trigger queue after the program's run
+    clear_logs();
+    load(0, prog);
+    start_at(0, t0);
+    step(4);
+    reg_ack_cycle = -1;
+    fork
+      reg_write(RegQueueCancel, 32'h0000_03bb);
+    join_none
+    wait_end();
+    wait fork;
+    check(cancel_log.size() == 42, $sformatf("%0d cancels in all", cancel_log.size()));
+    check_cancel_answer(8'hbb, 2);
     unused_sink = 64'(t0);
+  endtask
+
+  // Check that a host cancel went out on its queues before its write was answered
+  task automatic check_cancel_answer(event_id_t id, int queues);
+    int sent = 0;
+    foreach (cancel_log[i]) begin
+      if (cancel_log[i].id == id) begin
+        sent++;
+        check(reg_ack_cycle > cancel_log[i].cycle,
+              $sformatf("cancel %02h answered in cycle %0d, sent to the %s queue in cycle %0d",
+                        id, reg_ack_cycle, cancel_log[i].acquire ? "acquire" : "trigger",
+                        cancel_log[i].cycle));
+      end
+    end
+    check(sent == queues, $sformatf("host cancel %02h sent %0d times", id, sent));
   endtask
 
   // Test: faults that halt the sequencer
