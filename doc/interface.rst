@@ -1264,7 +1264,9 @@ Timebase
    * - 0x014
      - ``SYNC_WIDTH``
      - RW
-     - 1 to 255 cycles, reset 4; zero acts as 1
+     - 1 to 255 cycles, reset 4; zero acts as 1; write it only while
+       ``sync_i`` is low, because a pulse in progress is measured against the
+       old and the new width
    * - 0x018
      - ``SYNC_PERIOD``
      - RW
@@ -1634,7 +1636,8 @@ Sequencer (per sequencer)
    * - 0x0A0
      - ``QUEUE_CANCEL``
      - pulse
-     - bits 7:0 identifier, bit 8 trigger queue, bit 9 acquire queue
+     - bits 7:0 identifier, bit 8 trigger queue, bit 9 acquire queue; the write
+       is answered once the cancel has reached every selected queue
    * - 0x0A4
      - ``QUEUE_FLUSH``
      - pulse
