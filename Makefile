@@ -175,7 +175,7 @@ formal:
 # Mutants
 
 MUTANT_TIMEOUT ?= 300
-MUTANT_JOBS ?= 2
+MUTANT_JOBS ?= 4
 MUTANT_FLAGS := --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS)
 
 mutants-draw:
