@@ -49,8 +49,8 @@ leaves out the port budgets, so it shows what the unit itself needs.
 The flow only reruns synthesis when a source, a library or the SDC file has
 changed. Note that it depends on every file of the file list, so a change to
 any unit synthesizes the unit you name again. A unit takes from under a minute
-(``krk_ingress``) to about half an hour (``krk_router``). ``make synth`` takes
-hours, so run it in the background.
+(``krk_ingress``) to over an hour and a half (``krk_nco_mixer``), and
+``make synth`` takes hours, so run the large ones in the background.
 
 Flow settings
 -------------
@@ -166,6 +166,12 @@ and ``krk_nco_mixer``, and each channel of the bank holds one
      - none
      - 1,042.4
      - 1,691.8
+   * - ``krk_nco_mixer``
+     - 742,195
+     - 88,047.2
+     - none
+     - 538.1
+     - 1,053.1
    * - ``krk_ingress``
      - 5,719
      - 776.5
@@ -206,8 +212,9 @@ and ``krk_nco_mixer``, and each channel of the bank holds one
 No unit has a failing path. In every unit the worst path starts or ends at a
 port, so a 750 ps port budget takes part of its margin. In ``krk_host`` it runs
 from ``now_i`` to ``start_o`` with no flop in between, so it carries both
-budgets. The ingress has the least margin (552.2 ps), on the path from the
-converter samples to the lane sum.
+budgets. The NCO and mixer bank has the least margin (538.1 ps), from the
+timestamp input to a phase accumulator, and the ingress follows (552.2 ps),
+from the converter samples to the lane sum.
 
 The event queue fires, re-arms and inserts in one cycle. Its worst path
 between flops runs from a stored entry through the deadline compare and the
