@@ -110,16 +110,16 @@ The netlist is timed before placement, so there is no wire load and the clock
 is ideal. Recovery and removal checks are turned off, because the reset nets
 are not buffered until placement. Every flop data pin, macro pin and output is
 timed. Expect some of the margin below to go to wires and clock skew in
-layout, which ``make pnr`` measures.
+layout.
 
 Measured results
 ----------------
 
 All figures are at the slow corner with the 3,000 ps period. Each unit was
 measured with ``make synth-unit UNIT=MODULE`` and the module's default
-parameters. ``krk_sincos`` and ``krk_mixer`` are parts of ``krk_nco_channel``
-and ``krk_nco_mixer``, and each channel of the bank holds one
-``krk_nco_channel`` and one ``krk_mixer``.
+parameters. The bank (``krk_nco_mixer``) holds one ``krk_nco_channel`` and one
+``krk_mixer`` per channel, and each ``krk_nco_channel`` holds six
+``krk_sincos``.
 
 .. list-table::
    :header-rows: 1
@@ -217,9 +217,10 @@ timestamp input to a phase accumulator, and the ingress follows (552.2 ps),
 from the converter samples to the lane sum.
 
 The event queue fires, re-arms and inserts in one cycle. Its worst path
-between flops runs from a stored entry through the deadline compare and the
-insert select back into an entry, and arrives after 1,426.4 ps, with 1,483.4 ps
-of slack.
+between flops starts at the identifier of a stored entry and runs through the
+cancel compare, the count of cancelled entries below each position, the
+compaction shift and the insert select into the deadline of the head entry. It
+arrives after 1,426.4 ps, with 1,483.4 ps of slack.
 
 What was not run
 ----------------
