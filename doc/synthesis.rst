@@ -219,7 +219,7 @@ from the converter samples to the lane sum.
 The event queue fires, re-arms and inserts in one cycle. Its worst path
 between flops starts at the identifier of a stored entry and runs through the
 cancel compare, the count of cancelled entries below each position, the
-compaction shift and the insert select into the deadline of the head entry. It
+compaction shift and the insert select into the deadline of another entry. It
 arrives after 1,426.4 ps, with 1,483.4 ps of slack.
 
 What was not run
