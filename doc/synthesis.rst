@@ -119,7 +119,10 @@ All figures are at the slow corner with the 3,000 ps period. Each unit was
 measured with ``make synth-unit UNIT=MODULE`` and the module's default
 parameters. The bank (``krk_nco_mixer``) holds one ``krk_nco_channel`` and one
 ``krk_mixer`` per channel, and each ``krk_nco_channel`` holds six
-``krk_sincos``.
+``krk_sincos``. The ``krk_sincos`` row was measured after the sine table
+gained its unbiased segment means and rounded correction. The
+``krk_nco_channel`` and ``krk_nco_mixer`` rows were measured before that change
+and have not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -149,11 +152,11 @@ parameters. The bank (``krk_nco_mixer``) holds one ``krk_nco_channel`` and one
      - 883.2
      - 1,490.0
    * - ``krk_sincos``
-     - 4,646
-     - 531.7
+     - 4,772
+     - 545.2
      - none
-     - 1,289.9
-     - 1,849.6
+     - 1,286.2
+     - 1,893.7
    * - ``krk_nco_channel``
      - 28,482
      - 3,291.4
