@@ -233,3 +233,10 @@ the capture buffer, which are not yet in the RTL. The link transmitter and
 receiver are not yet in the RTL either. The drive-only chip was not
 synthesized with these targets. Hold timing at the fast corner and timing
 after placement belong to ``make pnr``.
+
+``make synth`` of the full chip has not finished. Its first run stopped at the
+flow's memory check on the error collector's staging array, which now sits in
+flops. The second run kept the large modules apart and was still mapping them
+after an hour, when it was stopped. The unit runs add up to more than 2.5
+million cells, so expect the full chip to take several hours, and ``make pnr``
+to need unit-by-unit or reduced-size runs.
