@@ -102,7 +102,7 @@ known issues).
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 552 ps in `krk_ingress` | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag, bounded at depth 16 | `make formal-router` |
-| Mutants | 30 faults, survivors killed or proved equivalent | MUTANT_RESULT | `make mutants` |
+| Mutants | 30 faults, survivors killed or proved equivalent | 29 killed by their catching tests, 1 survivor (M027) waived as equivalent with its reason | `make mutants` |
 
 ## Known issues
 
@@ -128,9 +128,10 @@ weakness found by a test, a probe or by reading.
   unit by unit or at reduced sizes. Neither `make pnr`, hold timing at the
   fast corner nor the gate-level simulation from X has been run.
 - `make coverage` does not exist yet.
-- CI takes far longer than the ten-minute aim: `lint`, `test` and `elab`
-  took about 14 minutes on a fresh clone, most of it building the top-level
-  testbench, and `mutants-ci` builds one unit test per mutant.
+- CI takes far longer than the ten-minute aim: `bash .ci/run` on a fresh clone
+  with an empty HOME took about 24 minutes on a busy 8-core machine, of which
+  `lint`, `test` and `elab` took 14, most of it building the top-level
+  testbench, and `mutants-ci` the rest, building one unit test per mutant.
 - Area is high. The 32 event queues come to about 0.94 million cells, the NCO
   and mixer bank to 0.74 million and the router to 0.33 million, mostly the
   64 per-slot source multiplexers of its wait units. Each integrator keeps its
