@@ -218,6 +218,13 @@ window opened, and requests for results carry the epoch in force when they were
 armed, so that a result from before a load never satisfies a request made after
 it.
 
+Because the epoch has two bits, a result also counts the loads it has seen,
+from the cycle the integrator took its acquire to the cycle the result reaches
+the wait units, both included, saturating at four. A parity result counts the
+loads from the arm of its unit. A result that has seen four loads never fills a
+request slot and never joins a parity unit, since a request armed four loads
+later would carry the same epoch. It is still recorded, with the sync flag.
+
 Sync
 ----
 
@@ -400,6 +407,18 @@ event was late or when the window opened on a sample after *D*. An acquire that
 its queue releases late but still within six cycles of *D* opens on *D*,
 because its samples are still on their way through ingress and mixer, and is
 flagged late by its event alone.
+
+A load can leave a held acquire far ahead of the new timestamp. In the cycle
+after a load, every acquire that the integrator holds, whose window has not
+opened and whose deadline lies more than ``ACQ_LEAD`` cycles after the new
+timestamp in serial-number arithmetic, is retired. Only a load that moves the
+timestamp backward does that, because an acquire is taken at most ``ACQ_LEAD``
+cycles before its deadline. A retired acquire opens no window. It yields its
+result in its place in the window order, with the erasure, refused and sync
+flags, state 0, zero IQ, opening time *D* and the epoch in force when it was
+taken, and it writes an error record with the acquire-retired cause. It frees
+its context or booking at once. Windows that are open at the load keep
+integrating for their *N* cycles and carry the sync flag.
 
 Results leave the integrator in acquire order per channel, at most one per
 cycle. A window that ends before an older window of its channel waits for it.
@@ -661,6 +680,10 @@ Error record
      - acquire refused
      - 0x60
      - serial in 35:32, deadline cycle low 32 bits in 31:0
+   * - 0x90 + channel
+     - acquire retired by a load
+     - 0x61
+     - as above
 
 Until the result DMA is built, error records are kept in a collector: the host
 reads the latest one in ``LAST_ERROR0`` to ``LAST_ERROR3`` and counts them in
@@ -689,8 +712,8 @@ ones are ignored. At arming the slot's kept result is tested the same way, so a
 result that arrived before the arm is not lost. An arm and a qualifying result
 in the same cycle fill the slot. Re-arming a slot discards what it held. A load
 clears every result kept up to and including its cycle, so an arm in the load
-cycle finds nothing kept. The epoch has two bits, so a result from exactly four
-loads earlier would carry the same epoch again.
+cycle finds nothing kept. A result that has seen four loads (see `Time`_)
+qualifies for no request.
 
 A completed ``WAIT`` disarms its slot. A ``WAIT`` on a slot that is not armed
 ends by timeout.
@@ -995,6 +1018,11 @@ fires again unless it is pushed again. A cancel that finds nothing increments
 ``CANCEL_MISS``.
 
 A queue takes one new event per cycle, and a periodic re-arm goes first.
+
+A load does not move queued events. After a backward load their deadlines lie
+further ahead and they fire when the timestamp reaches them again. To discard
+them at once, flush the queue with ``QUEUE_FLUSH``, cancel them by identifier,
+or hold the sequencer in ``SOFT_RESET``, which also clears its queues.
 
 An acquire that waits for the integrator to take it has not left its queue, so
 a ``CANCEL`` of its identifier removes it and counts as found. A flush empties
@@ -1794,11 +1822,24 @@ and at most one result per channel. A later result, or a second result of a
 channel already in the packet, starts the next packet.
 
 The receiver checks the CRC before any result of a packet is used, then puts
-every result of the packet on the remote-channel bus slots in one cycle. A
-packet with a bad CRC, a word count that does not match, or a missing ``sop``
-is dropped, counted and reported by an error record. A sequence number that
-skips ahead is a gap: it is counted, reported, and sets link_gap on every
-pending wait. There is no retry.
+every result of the packet on the remote-channel bus slots in one cycle. The
+results of a good packet whose trailer is at the receive port in cycle *t*
+reach every wait unit in cycle *t* + 5. A remote result carries the epoch in
+force in the receiver when it is released, has seen no load, and has the
+remote flag set in addition to the six flags of its entry.
+
+The words of a packet are on consecutive cycles. A packet with a bad CRC, a
+header count of 0 or over 16, a cycle without ``valid`` before its trailer, or
+a ``sop`` before its trailer, is dropped, counted and reported by an error
+record. A ``sop`` inside a packet ends that packet as a framing error and
+starts a new one. A word without ``sop`` outside a packet is ignored and
+counted as a framing error once per run of such words.
+
+The receiver expects the sequence number of the previous good packet plus one.
+After a reset, a software reset or while ``RX_CTRL`` enable is clear it has no
+expectation, and the first good packet sets it. A good packet with any other
+sequence number than the expected one is a gap: it is counted, reported, sets
+link_gap on every pending wait, and its results are used. There is no retry.
 
 Record path and result DMA
 --------------------------
@@ -1816,6 +1857,16 @@ every lap, so the host finds new records by polling memory. The host owns
 record written after space frees is an overflow record with the count in bits
 31:0. An error response stops the DMA with ``STATUS`` error and the
 ``DMA_ERROR`` cause until its software reset.
+
+The notification follows ``PENDING``, the number of records written and
+acknowledged that the host has not consumed (``HEAD`` - ``TAIL``). A write of
+``NOTIFY_ARM`` while ``PENDING`` is non-zero fires ``NOTIFY`` at once, so a
+record that arrives between the host's last poll and its arm is never
+stranded. Otherwise the armed notification waits for ``PENDING`` to become
+non-zero, then fires in the first cycle in which ``PENDING`` reaches
+``COALESCE_COUNT`` or ``COALESCE_TIMER`` cycles have passed since it became
+non-zero, whichever comes first. Firing disarms it. A ``COALESCE_COUNT`` of 0
+or 1 fires on the first record.
 
 Local results have strict priority over remote results and error records, and
 error records are dropped first when the record buffer passes its watermark.

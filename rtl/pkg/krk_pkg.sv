@@ -255,7 +255,8 @@ package krk_pkg;
     ERR_LINK_CRC = 8'h50,
     ERR_LINK_FRAMING = 8'h51,
     ERR_LINK_GAP = 8'h52,
-    ERR_ACQUIRE_REFUSED = 8'h60
+    ERR_ACQUIRE_REFUSED = 8'h60,
+    ERR_ACQUIRE_RETIRED = 8'h61
   } error_cause_e;
 
   // The source field holds the unit base ORed with the instance index
@@ -274,6 +275,41 @@ package krk_pkg;
     error_cause_e cause;
     logic [43:0] detail;
   } error_event_t;
+
+  // ---------------------------------------------------------------------------
+  // Feedback link
+  // ---------------------------------------------------------------------------
+
+  localparam int LINK_SEQ_W = 16;
+  localparam int LINK_COUNT_W = 8;
+  localparam int LINK_MAX_RESULTS = 16;
+  localparam int LINK_ENTRY_W = 32;
+  localparam int LINK_TIME_W = 16;
+  localparam int LINK_CRC_W = 16;
+
+  // Result flags that a link entry carries, erasure in bit 0
+  typedef struct packed {
+    logic clip;
+    logic late;
+    logic sync;
+    logic invalid;
+    logic taint;
+    logic erasure;
+  } link_flags_t;
+
+  typedef struct packed {
+    logic [CHANNEL_W-1:0] channel;
+    logic [SERIAL_W-1:0] serial;
+    logic [STATE_W-1:0] state;
+    link_flags_t flags;
+    logic [LINK_TIME_W-1:0] open_time;
+  } link_entry_t;
+
+  typedef struct packed {
+    logic [LINK_SEQ_W-1:0] seq_number;
+    logic [LINK_COUNT_W-1:0] count;
+    logic [39:0] reserved;
+  } link_header_t;
 
   // ---------------------------------------------------------------------------
   // Timebase

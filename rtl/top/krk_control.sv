@@ -34,9 +34,39 @@ module krk_control
     output logic [REG_DATA_W-1:0] s_axil_rdata_o,
     output logic [           1:0] s_axil_rresp_o,
 
+    // AXI4 master of the result DMA, write channels
+    output logic                    m_axi_awvalid_o,
+    input  logic                    m_axi_awready_i,
+    output logic [  DMA_ADDR_W-1:0] m_axi_awaddr_o,
+    output logic [             7:0] m_axi_awlen_o,
+    output logic [             2:0] m_axi_awsize_o,
+    output logic [             1:0] m_axi_awburst_o,
+    output logic                    m_axi_wvalid_o,
+    input  logic                    m_axi_wready_i,
+    output logic [  DMA_DATA_W-1:0] m_axi_wdata_o,
+    output logic [DMA_DATA_W/8-1:0] m_axi_wstrb_o,
+    output logic                    m_axi_wlast_o,
+    input  logic                    m_axi_bvalid_i,
+    output logic                    m_axi_bready_o,
+    input  logic [             1:0] m_axi_bresp_i,
+
+    // Feedback link, transmit side idle in the drive-only build
+    input  logic              link_rx_valid_i,
+    input  logic              link_rx_sop_i,
+    input  logic [LINK_W-1:0] link_rx_data_i,
+    output logic              link_tx_valid_o,
+    output logic              link_tx_sop_o,
+    output logic [LINK_W-1:0] link_tx_data_o,
+
     // Pulse triggers
-    output trigger_t [N_SEQUENCERS-1:0] trigger_o,
-    output logic                        irq_o,
+    output logic [N_SEQUENCERS-1:0]                    trig_valid_o,
+    output logic [N_SEQUENCERS-1:0][       WAVE_W-1:0] trig_wave_o,
+    output logic [N_SEQUENCERS-1:0][        AMP_W-1:0] trig_amplitude_o,
+    output logic [N_SEQUENCERS-1:0][FRAME_PHASE_W-1:0] trig_frame_phase_o,
+    output logic [N_SEQUENCERS-1:0][      PHASE_W-1:0] trig_fine_delay_o,
+    output logic [N_SEQUENCERS-1:0]                    trig_late_o,
+
+    output logic irq_o,
 
     // Readout subsystem, unused in the drive-only build
     output time_info_t                          time_o,
@@ -51,8 +81,15 @@ module krk_control
     output reg_req_t                            readout_req_o,
     input  reg_rsp_t                            readout_rsp_i,
     output reg_req_t                            weight_req_o,
-    input  reg_rsp_t                            weight_rsp_i
+    input  reg_rsp_t                            weight_rsp_i,
+    output reg_req_t                            capture_req_o,
+    input  reg_rsp_t                            capture_rsp_i,
+    output reg_req_t                            capture_data_req_o,
+    input  reg_rsp_t                            capture_data_rsp_i
 );
+
+  localparam logic [2:0] BeatSize = 3'($clog2(DMA_DATA_W / 8));
+  localparam logic [1:0] BurstIncr = 2'b01;
 
   localparam target_mask_t TargetPresent = FULL_BUILD ? control_targets() | readout_targets() :
                                                         control_targets();
@@ -99,6 +136,7 @@ module krk_control
   barrier_rsp_t barrier_rsp[N_SEQUENCERS];
   result_t router_local[N_CHANNELS];
   result_t router_remote[N_CHANNELS];
+  trigger_t [N_SEQUENCERS-1:0] trigger;
 
   logic record_valid;
   error_record_t record;
@@ -260,7 +298,7 @@ module krk_control
         .push_ready_o       (tq_push_ready),
         .push_event_i       (tq_push),
         .cancel_i           (tq_cancel),
-        .trigger_o          (trigger_o[s]),
+        .trigger_o          (trigger[s]),
         .acq_event_o        (unused_trigger_acq),
         .acq_ready_i        (1'b0),
         .error_o            (trigger_queue_error[s]),
@@ -384,7 +422,9 @@ module krk_control
       ingress_rsp_i,
       nco_rsp_i,
       readout_rsp_i,
-      weight_rsp_i
+      weight_rsp_i,
+      capture_rsp_i,
+      capture_data_rsp_i
     };
   end
 
@@ -403,6 +443,46 @@ module krk_control
       .irq_set_o     (collector_irq)
   );
 
+  // Pulse-trigger ports
+  for (genvar s = 0; s < N_SEQUENCERS; s++) begin : g_trigger
+    assign trig_valid_o[s] = trigger[s].valid;
+    assign trig_wave_o[s] = trigger[s].wave;
+    assign trig_amplitude_o[s] = trigger[s].amplitude;
+    assign trig_frame_phase_o[s] = trigger[s].frame_phase;
+    assign trig_fine_delay_o[s] = trigger[s].fine_delay;
+    assign trig_late_o[s] = trigger[s].late;
+  end
+
+  // Idle link transmitter until it is built
+  assign link_tx_valid_o = 1'b0;
+  assign link_tx_sop_o   = 1'b0;
+  assign link_tx_data_o  = '0;
+
+  // Idle result DMA until it is built
+  assign m_axi_awvalid_o = 1'b0;
+  assign m_axi_awaddr_o  = '0;
+  assign m_axi_awlen_o   = '0;
+  assign m_axi_awsize_o  = BeatSize;
+  assign m_axi_awburst_o = BurstIncr;
+  assign m_axi_wvalid_o  = 1'b0;
+  assign m_axi_wdata_o   = '0;
+  assign m_axi_wstrb_o   = '1;
+  assign m_axi_wlast_o   = 1'b0;
+  assign m_axi_bready_o  = 1'b1;
+
+  // Inputs of the link receiver and the result DMA, which are later work
+  logic unused_link_dma_inputs;
+
+  assign unused_link_dma_inputs = ^{
+    link_rx_valid_i,
+    link_rx_sop_i,
+    link_rx_data_i,
+    m_axi_awready_i,
+    m_axi_wready_i,
+    m_axi_bvalid_i,
+    m_axi_bresp_i
+  };
+
   // Register windows of the readout subsystem
   assign ingress_req_o = reg_req[TGT_INGRESS+:N_FEEDLINES];
   assign nco_req_o = reg_req[TGT_NCO];
@@ -416,24 +496,23 @@ module krk_control
     reg_rsp[TGT_WEIGHTS] = FULL_BUILD ? weight_rsp_i : '0;
     reg_rsp[TGT_LINK] = '0;
     reg_rsp[TGT_DMA] = '0;
-    reg_rsp[TGT_CAPTURE] = '0;
-    reg_rsp[TGT_CAPTURE_DATA] = '0;
+    reg_rsp[TGT_CAPTURE] = FULL_BUILD ? capture_rsp_i : '0;
+    reg_rsp[TGT_CAPTURE_DATA] = FULL_BUILD ? capture_data_rsp_i : '0;
   end
+
+  assign capture_req_o = reg_req[TGT_CAPTURE];
+  assign capture_data_req_o = reg_req[TGT_CAPTURE_DATA];
 
   // Requests to the windows of later units go nowhere
   logic unused_later_requests;
 
-  assign unused_later_requests = ^{
-    reg_req[TGT_LINK], reg_req[TGT_DMA], reg_req[TGT_CAPTURE], reg_req[TGT_CAPTURE_DATA]
-  };
+  assign unused_later_requests = ^{reg_req[TGT_LINK], reg_req[TGT_DMA]};
 
   assign time_o = time_info;
 
   // Absent windows never see a request
-  `KRK_ASSERT(
-      no_request_to_later_units,
-      !reg_req[TGT_LINK].valid && !reg_req[TGT_DMA].valid && !reg_req[TGT_CAPTURE].valid && !reg_req[TGT_CAPTURE_DATA].valid,
-      clk_i, rst_ni)
+  `KRK_ASSERT(no_request_to_later_units, !reg_req[TGT_LINK].valid && !reg_req[TGT_DMA].valid,
+              clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_ni)
 
 endmodule

@@ -69,12 +69,8 @@ module krk_qrs_top
     output logic irq_o
 );
 
-  localparam logic [2:0] BeatSize = 3'($clog2(DMA_DATA_W / 8));
-  localparam logic [1:0] BurstIncr = 2'b01;
-
   logic rst_n;
   adc_word_t [N_FEEDLINES-1:0] adc;
-  trigger_t [N_SEQUENCERS-1:0] trigger;
   time_info_t time_info;
   acq_event_t [N_CHANNELS-1:0] acq_event;
   logic [N_CHANNELS-1:0] acq_ready;
@@ -89,6 +85,10 @@ module krk_qrs_top
   reg_rsp_t readout_rsp;
   reg_req_t weight_req;
   reg_rsp_t weight_rsp;
+
+  // Capture buffer windows, answered DECERR until the buffer is built
+  reg_req_t unused_capture_req;
+  reg_req_t unused_capture_data_req;
 
   // Release the reset synchronously
   krk_reset_sync u_reset_sync (
@@ -107,41 +107,70 @@ module krk_qrs_top
   krk_control #(
       .FULL_BUILD(1'b1)
   ) u_control (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .sync_i          (sync_i),
-      .s_axil_awvalid_i(s_axil_awvalid_i),
-      .s_axil_awready_o(s_axil_awready_o),
-      .s_axil_awaddr_i (s_axil_awaddr_i),
-      .s_axil_wvalid_i (s_axil_wvalid_i),
-      .s_axil_wready_o (s_axil_wready_o),
-      .s_axil_wdata_i  (s_axil_wdata_i),
-      .s_axil_wstrb_i  (s_axil_wstrb_i),
-      .s_axil_bvalid_o (s_axil_bvalid_o),
-      .s_axil_bready_i (s_axil_bready_i),
-      .s_axil_bresp_o  (s_axil_bresp_o),
-      .s_axil_arvalid_i(s_axil_arvalid_i),
-      .s_axil_arready_o(s_axil_arready_o),
-      .s_axil_araddr_i (s_axil_araddr_i),
-      .s_axil_rvalid_o (s_axil_rvalid_o),
-      .s_axil_rready_i (s_axil_rready_i),
-      .s_axil_rdata_o  (s_axil_rdata_o),
-      .s_axil_rresp_o  (s_axil_rresp_o),
-      .trigger_o       (trigger),
-      .irq_o           (irq_o),
-      .time_o          (time_info),
-      .acq_event_o     (acq_event),
-      .acq_ready_i     (acq_ready),
-      .local_result_i  (local_result),
-      .readout_error_i ({ingress_error, integrator_error}),
-      .ingress_req_o   (ingress_req),
-      .ingress_rsp_i   (ingress_rsp),
-      .nco_req_o       (nco_req),
-      .nco_rsp_i       (nco_rsp),
-      .readout_req_o   (readout_req),
-      .readout_rsp_i   (readout_rsp),
-      .weight_req_o    (weight_req),
-      .weight_rsp_i    (weight_rsp)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .sync_i            (sync_i),
+      .s_axil_awvalid_i  (s_axil_awvalid_i),
+      .s_axil_awready_o  (s_axil_awready_o),
+      .s_axil_awaddr_i   (s_axil_awaddr_i),
+      .s_axil_wvalid_i   (s_axil_wvalid_i),
+      .s_axil_wready_o   (s_axil_wready_o),
+      .s_axil_wdata_i    (s_axil_wdata_i),
+      .s_axil_wstrb_i    (s_axil_wstrb_i),
+      .s_axil_bvalid_o   (s_axil_bvalid_o),
+      .s_axil_bready_i   (s_axil_bready_i),
+      .s_axil_bresp_o    (s_axil_bresp_o),
+      .s_axil_arvalid_i  (s_axil_arvalid_i),
+      .s_axil_arready_o  (s_axil_arready_o),
+      .s_axil_araddr_i   (s_axil_araddr_i),
+      .s_axil_rvalid_o   (s_axil_rvalid_o),
+      .s_axil_rready_i   (s_axil_rready_i),
+      .s_axil_rdata_o    (s_axil_rdata_o),
+      .s_axil_rresp_o    (s_axil_rresp_o),
+      .m_axi_awvalid_o   (m_axi_awvalid_o),
+      .m_axi_awready_i   (m_axi_awready_i),
+      .m_axi_awaddr_o    (m_axi_awaddr_o),
+      .m_axi_awlen_o     (m_axi_awlen_o),
+      .m_axi_awsize_o    (m_axi_awsize_o),
+      .m_axi_awburst_o   (m_axi_awburst_o),
+      .m_axi_wvalid_o    (m_axi_wvalid_o),
+      .m_axi_wready_i    (m_axi_wready_i),
+      .m_axi_wdata_o     (m_axi_wdata_o),
+      .m_axi_wstrb_o     (m_axi_wstrb_o),
+      .m_axi_wlast_o     (m_axi_wlast_o),
+      .m_axi_bvalid_i    (m_axi_bvalid_i),
+      .m_axi_bready_o    (m_axi_bready_o),
+      .m_axi_bresp_i     (m_axi_bresp_i),
+      .link_rx_valid_i   (link_rx_valid_i),
+      .link_rx_sop_i     (link_rx_sop_i),
+      .link_rx_data_i    (link_rx_data_i),
+      .link_tx_valid_o   (link_tx_valid_o),
+      .link_tx_sop_o     (link_tx_sop_o),
+      .link_tx_data_o    (link_tx_data_o),
+      .trig_valid_o      (trig_valid_o),
+      .trig_wave_o       (trig_wave_o),
+      .trig_amplitude_o  (trig_amplitude_o),
+      .trig_frame_phase_o(trig_frame_phase_o),
+      .trig_fine_delay_o (trig_fine_delay_o),
+      .trig_late_o       (trig_late_o),
+      .irq_o             (irq_o),
+      .time_o            (time_info),
+      .acq_event_o       (acq_event),
+      .acq_ready_i       (acq_ready),
+      .local_result_i    (local_result),
+      .readout_error_i   ({ingress_error, integrator_error}),
+      .ingress_req_o     (ingress_req),
+      .ingress_rsp_i     (ingress_rsp),
+      .nco_req_o         (nco_req),
+      .nco_rsp_i         (nco_rsp),
+      .readout_req_o     (readout_req),
+      .readout_rsp_i     (readout_rsp),
+      .weight_req_o      (weight_req),
+      .weight_rsp_i      (weight_rsp),
+      .capture_req_o     (unused_capture_req),
+      .capture_rsp_i     ('0),
+      .capture_data_req_o(unused_capture_data_req),
+      .capture_data_rsp_i('0)
   );
 
   krk_readout u_readout (
@@ -163,45 +192,6 @@ module krk_qrs_top
       .weight_req_i      (weight_req),
       .weight_rsp_o      (weight_rsp)
   );
-
-  // Pulse-trigger ports
-  for (genvar s = 0; s < N_SEQUENCERS; s++) begin : g_trigger
-    assign trig_valid_o[s] = trigger[s].valid;
-    assign trig_wave_o[s] = trigger[s].wave;
-    assign trig_amplitude_o[s] = trigger[s].amplitude;
-    assign trig_frame_phase_o[s] = trigger[s].frame_phase;
-    assign trig_fine_delay_o[s] = trigger[s].fine_delay;
-    assign trig_late_o[s] = trigger[s].late;
-  end
-
-  // Idle link transmitter and result DMA until those units are built
-  assign link_tx_valid_o = 1'b0;
-  assign link_tx_sop_o   = 1'b0;
-  assign link_tx_data_o  = '0;
-  assign m_axi_awvalid_o = 1'b0;
-  assign m_axi_awaddr_o  = '0;
-  assign m_axi_awlen_o   = '0;
-  assign m_axi_awsize_o  = BeatSize;
-  assign m_axi_awburst_o = BurstIncr;
-  assign m_axi_wvalid_o  = 1'b0;
-  assign m_axi_wdata_o   = '0;
-  assign m_axi_wstrb_o   = '1;
-  assign m_axi_wlast_o   = 1'b0;
-  assign m_axi_bready_o  = 1'b1;
-
-  // The link receiver and the result DMA, which take these inputs, are later
-  // work, so the inputs are collected here and left unused
-  logic unused_later_inputs;
-
-  assign unused_later_inputs = ^{
-    link_rx_valid_i,
-    link_rx_sop_i,
-    link_rx_data_i,
-    m_axi_awready_i,
-    m_axi_wready_i,
-    m_axi_bvalid_i,
-    m_axi_bresp_i
-  };
 
   `KRK_ASSERT_KNOWN(trigger_valid_known, trig_valid_o, clk_i, rst_n)
   `KRK_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_n)
