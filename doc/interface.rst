@@ -1583,13 +1583,22 @@ Capture
    * - 0x000
      - ``CTRL``
      - RW
-     - bit 0 start (pulse), bit 1 start on the next window opening of the
-       selected channel, bit 2 source is a channel's complex mixer output
-       (else a raw feedline), bits 11:8 channel or feedline
+     - bit 0 start (pulse), bit 1 arm a start on the next window of the
+       trigger channel (pulse), bit 2 source is a channel's complex mixer
+       output (else a raw feedline), bit 3 software reset (level), bits 11:8
+       source channel or feedline, bits 15:12 trigger channel
    * - 0x004
      - ``STATUS``
      - RO
-     - bit 0 busy, bit 1 done
+     - bit 0 busy, bit 1 done, bit 2 armed
+   * - 0x008, 0x00C
+     - ``START_TIME_LO``, ``_HI``
+     - RO
+     - timestamp of the port cycle held in entry 0
+   * - 0x010
+     - ``COUNT``
+     - RO
+     - entries written by the current or last capture, 0 to 2,048
 
 Sequencer (per sequencer)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1677,7 +1686,7 @@ Memory windows
 Instruction *n* of sequencer *s* is at 0x100000 + 0x8000 *s* + 8 *n* (low half)
 and + 4 (high half). Weight *n* of channel *c* is at 0x200000 + 0x1000 *c* +
 4 *n*. Entry *n* of the capture buffer is at 0x300000 + 16 *n*, words 0 to 2
-holding its 78 bits.
+holding its 78 bits and word 3 reading zero.
 
 Resets
 ------
@@ -1711,6 +1720,9 @@ unit while it is held:
    * - DMA (later build)
      - ring state and status, after completing outstanding AXI bursts
      - no new burst starts; records arriving meanwhile are dropped and counted
+   * - Capture ``CTRL`` bit 3
+     - the running or armed capture, done and ``COUNT``; not the buffer
+     - the data window answers SLVERR; ``CTRL`` stays writable
 
 Contention
 ----------
@@ -1874,3 +1886,46 @@ Remote results enter the record path only for channels set in
 ``REMOTE_RECORD_ENABLE``. Local results arrive at no more than two thirds of a
 record per cycle, against one beat per cycle, so no local result is lost while
 the ring has space.
+
+Capture buffer
+--------------
+
+The full chip has a capture buffer of 2,048 entries of 78 bits for calibration.
+A capture writes one entry per cycle, from entry 0 to entry 2,047, each holding
+the source of one port cycle in time order, and then stops with ``STATUS``
+done. The source is set in ``CTRL`` before the start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Entry bits
+   * - raw feedline *f* (``CTRL`` bit 2 clear, bit 8 selects *f*)
+     - sample of lane *k* in 12 *k* + 11 to 12 *k*, two's complement, overrange
+       flag of lane *k* in bit 72 + *k*; all zero for a cycle with
+       ``adc_valid_i`` low
+   * - mixer output of channel *c* (``CTRL`` bit 2 set, bits 11:8 select *c*)
+     - I in 21:0, Q in 43:22, both two's complement as they enter the
+       integrator, taint in bit 44, valid in bit 45, zero above
+
+A raw entry holds the samples as they were at the converter port, before DC
+removal. A mixer entry holds the complex sample of one port cycle as the
+integrator of channel *c* sees it. ``START_TIME`` gives the timestamp of the
+port cycle in entry 0, so entry *n* holds port cycle ``START_TIME`` + *n* unless
+a load changed the timestamp during the capture.
+
+A write of ``CTRL`` with bit 0 set starts a capture at once, and
+``START_TIME`` tells which port cycle entry 0 holds. A write with bit 1 set arms
+a start instead: the first acquire that the integrator of the trigger channel
+takes afterwards, refused or not, sets the start point to its deadline cycle
+*D*, and the capture starts with port cycle *D*, or with the first port cycle
+whose timestamp has passed *D* when that cycle is already gone. A start while a
+capture runs restarts it from entry 0. Arming stops a running capture and
+clears done.
+
+While a capture runs, is armed or waits for its start point, the data window
+answers reads with SLVERR. Writes to the data window are ignored and answered
+OKAY. Bit 3 of ``CTRL`` is the software reset of the unit: while it is set the
+capture stops, armed and done clear, ``COUNT`` reads zero, the data window
+answers SLVERR and a start or an arm in the same write is ignored. The buffer
+contents survive it and ``rst_ni``. ``CTRL`` stays writable throughout.

@@ -37,6 +37,7 @@ rtl/readout/krk_integrator_context.sv
 rtl/readout/krk_integrator.sv
 rtl/readout/krk_discriminator.sv
 rtl/readout/krk_readout_regs.sv
+rtl/readout/krk_capture.sv
 rtl/top/krk_control.sv
 rtl/top/krk_readout.sv
 rtl/top/krk_qrs_top.sv

@@ -168,10 +168,17 @@
 #define KRK_CAP_CTRL_START (1u << 0)
 #define KRK_CAP_CTRL_ON_WINDOW (1u << 1)
 #define KRK_CAP_CTRL_SOURCE_CHANNEL (1u << 2)
+#define KRK_CAP_CTRL_SOFT_RESET (1u << 3)
 #define KRK_CAP_CTRL_SELECT_LSB 8u
+#define KRK_CAP_CTRL_TRIGGER_LSB 12u
 #define KRK_CAP_STATUS 0x004u
 #define KRK_CAP_STATUS_BUSY (1u << 0)
 #define KRK_CAP_STATUS_DONE (1u << 1)
+#define KRK_CAP_STATUS_ARMED (1u << 2)
+#define KRK_CAP_START_TIME_LO 0x008u
+#define KRK_CAP_START_TIME_HI 0x00cu
+#define KRK_CAP_COUNT 0x010u
+#define KRK_CAP_ENTRIES 2048u
 
 /* Sequencer, per sequencer at KRK_WIN_SEQUENCER + s * KRK_SEQUENCER_STRIDE */
 #define KRK_SQ_CTRL 0x000u

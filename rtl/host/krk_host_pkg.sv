@@ -48,6 +48,8 @@ package krk_host_pkg;
     mask[TGT_NCO] = 1'b1;
     mask[TGT_READOUT] = 1'b1;
     mask[TGT_WEIGHTS] = 1'b1;
+    mask[TGT_CAPTURE] = 1'b1;
+    mask[TGT_CAPTURE_DATA] = 1'b1;
     return mask;
   endfunction
 

@@ -85,10 +85,10 @@ module krk_qrs_top
   reg_rsp_t readout_rsp;
   reg_req_t weight_req;
   reg_rsp_t weight_rsp;
-
-  // Capture buffer windows, answered DECERR until the buffer is built
-  reg_req_t unused_capture_req;
-  reg_req_t unused_capture_data_req;
+  reg_req_t capture_req;
+  reg_rsp_t capture_rsp;
+  reg_req_t capture_data_req;
+  reg_rsp_t capture_data_rsp;
 
   // Release the reset synchronously
   krk_reset_sync u_reset_sync (
@@ -167,10 +167,10 @@ module krk_qrs_top
       .readout_rsp_i     (readout_rsp),
       .weight_req_o      (weight_req),
       .weight_rsp_i      (weight_rsp),
-      .capture_req_o     (unused_capture_req),
-      .capture_rsp_i     ('0),
-      .capture_data_req_o(unused_capture_data_req),
-      .capture_data_rsp_i('0)
+      .capture_req_o     (capture_req),
+      .capture_rsp_i     (capture_rsp),
+      .capture_data_req_o(capture_data_req),
+      .capture_data_rsp_i(capture_data_rsp)
   );
 
   krk_readout u_readout (
@@ -190,7 +190,11 @@ module krk_qrs_top
       .readout_req_i     (readout_req),
       .readout_rsp_o     (readout_rsp),
       .weight_req_i      (weight_req),
-      .weight_rsp_o      (weight_rsp)
+      .weight_rsp_o      (weight_rsp),
+      .capture_req_i     (capture_req),
+      .capture_rsp_o     (capture_rsp),
+      .capture_data_req_i(capture_data_req),
+      .capture_data_rsp_o(capture_data_rsp)
   );
 
   `KRK_ASSERT_KNOWN(trigger_valid_known, trig_valid_o, clk_i, rst_n)

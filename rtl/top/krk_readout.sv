@@ -27,7 +27,11 @@ module krk_readout
     input  reg_req_t                   readout_req_i,
     output reg_rsp_t                   readout_rsp_o,
     input  reg_req_t                   weight_req_i,
-    output reg_rsp_t                   weight_rsp_o
+    output reg_rsp_t                   weight_rsp_o,
+    input  reg_req_t                   capture_req_i,
+    output reg_rsp_t                   capture_rsp_o,
+    input  reg_req_t                   capture_data_req_i,
+    output reg_rsp_t                   capture_data_rsp_o
 );
 
   ingress_word_t [N_FEEDLINES-1:0] ingress_word;
@@ -118,6 +122,21 @@ module krk_readout
       .order_count_i       (order_count),
       .refused_i           (refused),
       .result_i            (delivered)
+  );
+
+  // Capture buffer
+  krk_capture u_capture (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .time_i     (time_i),
+      .adc_i      (adc_i),
+      .sample_i   (sample),
+      .acq_event_i(acq_event_i),
+      .acq_ready_i(acq_ready_o),
+      .reg_req_i  (capture_req_i),
+      .reg_rsp_o  (capture_rsp_o),
+      .data_req_i (capture_data_req_i),
+      .data_rsp_o (capture_data_rsp_o)
   );
 
   // Every result carries a channel tag of its own channel
