@@ -120,7 +120,8 @@ weakness found by a test, a probe or by reading.
   collector, and the DMA register window answers DECERR. The record-rate test
   of DR-9 does not exist yet, and the `NOTIFY`, `DMA_ERROR` and `LINK`
   interrupt causes are never raised.
-- The capture buffer is not built and its two windows answer DECERR.
+- The capture buffer is built but not yet tested beyond the build's lint,
+  elaboration and the existing top-level tests.
 - `make synth` of the full chip did not finish. The first attempt stopped at
   the flow's memory check on the error collector's staging array, which was
   then moved into flops; the second was still mapping after an hour. The unit
