@@ -24,5 +24,8 @@ rtl/control/krk_router.sv
 rtl/host/krk_global_regs.sv
 rtl/host/krk_error_collector.sv
 rtl/host/krk_host.sv
+rtl/link/krk_crc16.sv
+rtl/link/krk_link_rx.sv
+rtl/link/krk_link_regs.sv
 rtl/top/krk_control.sv
 rtl/top/krk_qrs_drive_top.sv

@@ -37,6 +37,10 @@ rtl/readout/krk_integrator_context.sv
 rtl/readout/krk_integrator.sv
 rtl/readout/krk_discriminator.sv
 rtl/readout/krk_readout_regs.sv
+rtl/link/krk_crc16.sv
+rtl/link/krk_link_tx.sv
+rtl/link/krk_link_rx.sv
+rtl/link/krk_link_regs.sv
 rtl/top/krk_control.sv
 rtl/top/krk_readout.sv
 rtl/top/krk_qrs_top.sv

@@ -99,9 +99,11 @@ module krk_control
   localparam int ErrTriggerQueue = ErrSequencer + N_SEQUENCERS;
   localparam int ErrTimebase = ErrTriggerQueue + N_SEQUENCERS;
   localparam int ErrBarrier = ErrTimebase + 1;
-  localparam int ErrAcquireQueue = ErrBarrier + 1;
+  localparam int ErrLinkRx = ErrBarrier + 1;
+  localparam int ErrAcquireQueue = ErrLinkRx + 1;
   localparam int ErrReadout = ErrAcquireQueue + N_SEQUENCERS;
-  localparam int NumErrorSources = FULL_BUILD ? ErrReadout + N_READOUT_ERRORS : ErrAcquireQueue;
+  localparam int ErrLinkTx = ErrReadout + N_READOUT_ERRORS;
+  localparam int NumErrorSources = FULL_BUILD ? ErrLinkTx + 1 : ErrAcquireQueue;
   localparam int DropWidth = $clog2(NumErrorSources + 1);
   localparam int CountW = QUEUE_PTR_W + 1;
 
@@ -144,10 +146,32 @@ module krk_control
   logic [N_IRQ_CAUSES-1:0] collector_irq;
   logic [N_IRQ_CAUSES-1:0] irq_set;
 
-  // Outputs of the record path and link export, which are later work
-  result_t unused_router_local[N_CHANNELS];
+  // Outputs of the record path, which is later work
   result_t unused_router_remote[N_CHANNELS];
   logic [N_CHANNELS-1:0] unused_remote_record_enable;
+
+  // Feedback link
+  localparam int LinkDropW = $clog2(N_CHANNELS + 1);
+
+  result_t router_export[N_CHANNELS];
+  logic link_gap;
+  logic link_tx_enable;
+  logic link_tx_soft_reset;
+  logic [N_CHANNELS-1:0] link_tx_export_mask;
+  logic link_tx_packet;
+  logic [LinkDropW-1:0] link_tx_drop_count;
+  logic [LINK_SEQ_W-1:0] link_tx_sequence;
+  error_event_t link_tx_error;
+  logic link_tx_irq_q;
+  logic link_rx_enable;
+  logic link_rx_soft_reset;
+  logic link_rx_packet;
+  logic link_rx_crc_error;
+  logic link_rx_framing_error;
+  logic link_rx_gap;
+  logic link_rx_expect_valid;
+  logic [LINK_SEQ_W-1:0] link_rx_expect;
+  error_event_t link_rx_error;
 
   // Timebase
   krk_timebase u_timebase (
@@ -200,7 +224,8 @@ module krk_control
       .irq_o           (irq_o)
   );
 
-  assign irq_set = collector_irq | (N_IRQ_CAUSES'(timebase_irq) << IRQ_SYNC_ALARM);
+  assign irq_set = collector_irq | (N_IRQ_CAUSES'(timebase_irq) << IRQ_SYNC_ALARM) |
+      (N_IRQ_CAUSES'(link_tx_irq_q) << IRQ_LINK);
 
   // Sequencers and their queues
   for (genvar s = 0; s < N_SEQUENCERS; s++) begin : g_seq
@@ -368,8 +393,7 @@ module krk_control
 
   // Local results, never valid in the drive-only build
   for (genvar c = 0; c < N_CHANNELS; c++) begin : g_router_inputs
-    assign router_local[c]  = FULL_BUILD ? local_result_i[c] : '0;
-    assign router_remote[c] = '0;
+    assign router_local[c] = FULL_BUILD ? local_result_i[c] : '0;
   end
 
   krk_router u_router (
@@ -378,7 +402,7 @@ module krk_control
       .time_i                (time_info),
       .local_i               (router_local),
       .remote_i              (router_remote),
-      .link_gap_i            (1'b0),
+      .link_gap_i            (link_gap),
       .arm_i                 (arm),
       .parity_arm_i          (parity_arm),
       .release_valid_i       (release_valid),
@@ -387,7 +411,7 @@ module krk_control
       .slot_status_o         (slot_status),
       .parity_enable_o       (parity_enable),
       .parity_owner_o        (parity_owner),
-      .local_o               (unused_router_local),
+      .local_o               (router_export),
       .remote_o              (unused_router_remote),
       .remote_record_enable_o(unused_remote_record_enable),
       .reg_req_i             (reg_req[TGT_ROUTER]),
@@ -403,15 +427,105 @@ module krk_control
       .error_o(barrier_error)
   );
 
+  // Link receiver, present in both builds
+  krk_link_rx u_link_rx (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .time_i         (time_info),
+      .enable_i       (link_rx_enable),
+      .soft_reset_i   (link_rx_soft_reset),
+      .rx_valid_i     (link_rx_valid_i),
+      .rx_sop_i       (link_rx_sop_i),
+      .rx_data_i      (link_rx_data_i),
+      .remote_o       (router_remote),
+      .link_gap_o     (link_gap),
+      .packet_ok_o    (link_rx_packet),
+      .crc_error_o    (link_rx_crc_error),
+      .framing_error_o(link_rx_framing_error),
+      .gap_o          (link_rx_gap),
+      .expect_valid_o (link_rx_expect_valid),
+      .expect_o       (link_rx_expect),
+      .error_o        (link_rx_error)
+  );
+
+  // Link transmitter, full build only
+  if (FULL_BUILD) begin : g_link_tx
+    krk_link_tx u_link_tx (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .enable_i     (link_tx_enable),
+        .soft_reset_i (link_tx_soft_reset),
+        .export_mask_i(link_tx_export_mask),
+        .local_i      (router_export),
+        .tx_valid_o   (link_tx_valid_o),
+        .tx_sop_o     (link_tx_sop_o),
+        .tx_data_o    (link_tx_data_o),
+        .sequence_o   (link_tx_sequence),
+        .packet_sent_o(link_tx_packet),
+        .drop_count_o (link_tx_drop_count),
+        .error_o      (link_tx_error)
+    );
+  end else begin : g_no_link_tx
+    logic unused_link_tx;
+
+    assign link_tx_valid_o = 1'b0;
+    assign link_tx_sop_o = 1'b0;
+    assign link_tx_data_o = '0;
+    assign link_tx_sequence = '0;
+    assign link_tx_packet = 1'b0;
+    assign link_tx_drop_count = '0;
+    assign link_tx_error = '0;
+    assign unused_link_tx = ^{link_tx_enable, link_tx_soft_reset, link_tx_export_mask, link_tx_error};
+
+    for (genvar c = 0; c < N_CHANNELS; c++) begin : g_unused_export
+      result_t unused_export;
+      assign unused_export = router_export[c];
+    end
+  end
+
+  krk_link_regs #(
+      .TX_PRESENT(FULL_BUILD)
+  ) u_link_regs (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .reg_req_i         (reg_req[TGT_LINK]),
+      .reg_rsp_o         (reg_rsp[TGT_LINK]),
+      .tx_enable_o       (link_tx_enable),
+      .tx_soft_reset_o   (link_tx_soft_reset),
+      .tx_export_mask_o  (link_tx_export_mask),
+      .tx_packet_i       (link_tx_packet),
+      .tx_drop_count_i   (link_tx_drop_count),
+      .tx_sequence_i     (link_tx_sequence),
+      .rx_enable_o       (link_rx_enable),
+      .rx_soft_reset_o   (link_rx_soft_reset),
+      .rx_packet_i       (link_rx_packet),
+      .rx_crc_error_i    (link_rx_crc_error),
+      .rx_framing_error_i(link_rx_framing_error),
+      .rx_gap_i          (link_rx_gap),
+      .rx_expect_valid_i (link_rx_expect_valid),
+      .rx_expect_i       (link_rx_expect)
+  );
+
+  // Raise the link cause for transmit drops, which the collector does not map
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_tx_irq_q <= 1'b0;
+    end else begin
+      link_tx_irq_q <= link_tx_error.valid;
+    end
+  end
+
   // Error collector
   assign error_events[ErrTimebase] = timebase_error;
   assign error_events[ErrBarrier] = barrier_error;
+  assign error_events[ErrLinkRx] = link_rx_error;
   assign error_events[ErrSequencer+:N_SEQUENCERS] = seq_error;
   assign error_events[ErrTriggerQueue+:N_SEQUENCERS] = trigger_queue_error;
 
   if (FULL_BUILD) begin : g_readout_errors
     assign error_events[ErrAcquireQueue+:N_SEQUENCERS] = acquire_queue_error;
-    assign error_events[ErrReadout+:N_READOUT_ERRORS]  = readout_error_i;
+    assign error_events[ErrReadout+:N_READOUT_ERRORS] = readout_error_i;
+    assign error_events[ErrLinkTx] = link_tx_error;
   end else begin : g_no_readout
     logic unused_readout;
 
@@ -453,11 +567,6 @@ module krk_control
     assign trig_late_o[s] = trigger[s].late;
   end
 
-  // Idle link transmitter until it is built
-  assign link_tx_valid_o = 1'b0;
-  assign link_tx_sop_o   = 1'b0;
-  assign link_tx_data_o  = '0;
-
   // Idle result DMA until it is built
   assign m_axi_awvalid_o = 1'b0;
   assign m_axi_awaddr_o  = '0;
@@ -470,18 +579,10 @@ module krk_control
   assign m_axi_wlast_o   = 1'b0;
   assign m_axi_bready_o  = 1'b1;
 
-  // Inputs of the link receiver and the result DMA, which are later work
+  // Inputs of the result DMA, which is later work
   logic unused_link_dma_inputs;
 
-  assign unused_link_dma_inputs = ^{
-    link_rx_valid_i,
-    link_rx_sop_i,
-    link_rx_data_i,
-    m_axi_awready_i,
-    m_axi_wready_i,
-    m_axi_bvalid_i,
-    m_axi_bresp_i
-  };
+  assign unused_link_dma_inputs = ^{m_axi_awready_i, m_axi_wready_i, m_axi_bvalid_i, m_axi_bresp_i};
 
   // Register windows of the readout subsystem
   assign ingress_req_o = reg_req[TGT_INGRESS+:N_FEEDLINES];
@@ -494,7 +595,6 @@ module krk_control
     reg_rsp[TGT_NCO] = FULL_BUILD ? nco_rsp_i : '0;
     reg_rsp[TGT_READOUT] = FULL_BUILD ? readout_rsp_i : '0;
     reg_rsp[TGT_WEIGHTS] = FULL_BUILD ? weight_rsp_i : '0;
-    reg_rsp[TGT_LINK] = '0;
     reg_rsp[TGT_DMA] = '0;
     reg_rsp[TGT_CAPTURE] = FULL_BUILD ? capture_rsp_i : '0;
     reg_rsp[TGT_CAPTURE_DATA] = FULL_BUILD ? capture_data_rsp_i : '0;
@@ -506,13 +606,12 @@ module krk_control
   // Requests to the windows of later units go nowhere
   logic unused_later_requests;
 
-  assign unused_later_requests = ^{reg_req[TGT_LINK], reg_req[TGT_DMA]};
+  assign unused_later_requests = ^reg_req[TGT_DMA];
 
   assign time_o = time_info;
 
   // Absent windows never see a request
-  `KRK_ASSERT(no_request_to_later_units, !reg_req[TGT_LINK].valid && !reg_req[TGT_DMA].valid,
-              clk_i, rst_ni)
+  `KRK_ASSERT(no_request_to_later_units, !reg_req[TGT_DMA].valid, clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_ni)
 
 endmodule

@@ -1,0 +1,303 @@
+// Feedback link transmitter
+
+`include "krk_assert.svh"
+
+module krk_link_tx
+  import krk_pkg::*;
+#(
+    parameter  int NumChannels = N_CHANNELS,
+    localparam int DropCountW  = $clog2(NumChannels + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                   enable_i,
+    input logic                   soft_reset_i,
+    input logic [NumChannels-1:0] export_mask_i,
+
+    input result_t local_i[NumChannels],
+
+    output logic              tx_valid_o,
+    output logic              tx_sop_o,
+    output logic [LINK_W-1:0] tx_data_o,
+
+    output logic         [LINK_SEQ_W-1:0] sequence_o,
+    output logic                          packet_sent_o,
+    output logic         [DropCountW-1:0] drop_count_o,
+    output error_event_t                  error_o
+);
+
+  // Results waiting per channel
+  localparam int QueueDepth = 2;
+  localparam int FillW = $clog2(QueueDepth + 1);
+  localparam int CountW = $clog2(NumChannels + 1);
+  localparam logic [LINK_CRC_W-1:0] CrcInit = 16'hFFFF;
+  localparam error_cause_e ErrTxDrop = error_cause_e'(8'h53);
+
+  `KRK_ASSERT_INIT(channel_count_fits, NumChannels >= 1 && NumChannels <= LINK_MAX_RESULTS)
+
+  typedef enum logic [1:0] {
+    PortIdle,
+    PortHeader,
+    PortResult,
+    PortTrailer
+  } port_word_e;
+
+  typedef logic [NumChannels-1:0] channel_mask_t;
+
+  function automatic link_entry_t to_entry(result_t result);
+    link_entry_t entry;
+    logic unused_fields;
+    unused_fields = ^{
+      result.valid,
+      result.flags.refused,
+      result.flags.remote,
+      result.flags.timeout,
+      result.flags.link_gap,
+      result.epoch,
+      result.open_time[OPEN_TIME_W-1:LINK_TIME_W],
+      result.i,
+      result.q
+    };
+    entry = '0;
+    entry.channel = result.tag[TAG_W-1:SERIAL_W];
+    entry.serial = result.tag[SERIAL_W-1:0];
+    entry.state = result.state;
+    entry.flags.erasure = result.flags.erasure;
+    entry.flags.taint = result.flags.taint;
+    entry.flags.invalid = result.flags.invalid;
+    entry.flags.sync = result.flags.sync;
+    entry.flags.late = result.flags.late;
+    entry.flags.clip = result.flags.clip;
+    entry.open_time = result.open_time[LINK_TIME_W-1:0];
+    return entry;
+  endfunction
+
+  // Lowest set bit, one-hot
+  function automatic channel_mask_t lowest(channel_mask_t mask);
+    return mask & (~mask + 1'b1);
+  endfunction
+
+  function automatic link_entry_t pick(channel_mask_t onehot, link_entry_t entries[NumChannels]);
+    link_entry_t entry;
+    entry = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      if (onehot[c]) begin
+        entry = entry | entries[c];
+      end
+    end
+    return entry;
+  endfunction
+
+  logic active;
+  channel_mask_t arrive;
+  link_entry_t incoming[NumChannels];
+
+  port_word_e port_q;
+  port_word_e port_d;
+  logic [LINK_W-1:0] data_q;
+  logic [LINK_W-1:0] data_d;
+  logic [LINK_CRC_W-1:0] crc_q;
+  logic [LINK_CRC_W-1:0] crc_in;
+  logic [LINK_CRC_W-1:0] crc_next;
+  logic [LINK_SEQ_W-1:0] seq_q;
+  logic [LINK_SEQ_W-1:0] seq_d;
+  channel_mask_t remaining_q;
+  channel_mask_t remaining_d;
+  link_entry_t send_q[NumChannels];
+  link_entry_t send_d[NumChannels];
+
+  logic [FillW-1:0] fill_q[NumChannels];
+  logic [FillW-1:0] fill_d[NumChannels];
+  link_entry_t head_q[NumChannels];
+  link_entry_t head_d[NumChannels];
+  link_entry_t tail_q[NumChannels];
+  link_entry_t tail_d[NumChannels];
+  channel_mask_t drop_q;
+  channel_mask_t drop_d;
+
+  channel_mask_t waiting;
+  channel_mask_t candidate;
+  channel_mask_t take;
+  logic port_free;
+  logic start;
+  logic [CountW-1:0] count;
+  channel_mask_t first;
+  channel_mask_t second;
+  link_header_t header;
+
+  // Take results of exported channels
+  assign active = enable_i && !soft_reset_i;
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_intake
+    assign arrive[c]   = active && export_mask_i[c] && local_i[c].valid;
+    assign incoming[c] = to_entry(local_i[c]);
+    assign waiting[c]  = fill_q[c] != '0;
+  end
+
+  // Start a packet with one result of every channel that has one
+  assign port_free = port_q == PortIdle || port_q == PortTrailer;
+  assign candidate = waiting | arrive;
+  assign start = active && port_free && candidate != '0;
+  assign take = start ? candidate : '0;
+
+  always_comb begin
+    count = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      count = count + CountW'(candidate[c]);
+    end
+  end
+
+  always_comb begin
+    header = '0;
+    header.seq_number = seq_q;
+    header.count = LINK_COUNT_W'(count);
+  end
+
+  // Advance the queues. A result that finds its queue full is dropped.
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      fill_d[c] = fill_q[c];
+      head_d[c] = head_q[c];
+      tail_d[c] = tail_q[c];
+      drop_d[c] = 1'b0;
+      if (!active) begin
+        fill_d[c] = '0;
+      end else if (take[c]) begin
+        head_d[c] = tail_q[c];
+        unique case (fill_q[c])
+          FillW'(0): fill_d[c] = '0;
+          FillW'(1): begin
+            fill_d[c] = FillW'(arrive[c]);
+            head_d[c] = incoming[c];
+          end
+          default: begin
+            fill_d[c] = FillW'(arrive[c]) + FillW'(1);
+            tail_d[c] = incoming[c];
+          end
+        endcase
+      end else if (arrive[c]) begin
+        unique case (fill_q[c])
+          FillW'(0): begin
+            fill_d[c] = FillW'(1);
+            head_d[c] = incoming[c];
+          end
+          FillW'(1): begin
+            fill_d[c] = FillW'(2);
+            tail_d[c] = incoming[c];
+          end
+          default: drop_d[c] = 1'b1;
+        endcase
+      end
+    end
+  end
+
+  // CRC over the word on the port
+  assign crc_in = port_q == PortHeader ? CrcInit : crc_q;
+
+  krk_crc16 u_crc (
+      .crc_i (crc_in),
+      .data_i(data_q),
+      .crc_o (crc_next)
+  );
+
+  // Result words carry the two lowest remaining channels
+  assign first  = lowest(remaining_q);
+  assign second = lowest(remaining_q & ~first);
+
+  // Next word on the port
+  always_comb begin
+    port_d = PortIdle;
+    data_d = '0;
+    remaining_d = remaining_q;
+    send_d = send_q;
+    seq_d = seq_q;
+
+    if (soft_reset_i) begin
+      remaining_d = '0;
+    end else if (port_q == PortHeader || port_q == PortResult) begin
+      if (remaining_q != '0) begin
+        port_d = PortResult;
+        data_d = {pick(first, send_q), pick(second, send_q)};
+        remaining_d = remaining_q & ~first & ~second;
+      end else begin
+        port_d = PortTrailer;
+        data_d = LINK_W'(crc_next);
+      end
+    end else if (start) begin
+      port_d = PortHeader;
+      data_d = header;
+      remaining_d = take;
+      seq_d = seq_q + 1'b1;
+      for (int c = 0; c < NumChannels; c++) begin
+        send_d[c] = waiting[c] ? head_q[c] : incoming[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_q <= PortIdle;
+      data_q <= '0;
+      seq_q <= '0;
+      remaining_q <= '0;
+      fill_q <= '{default: '0};
+      drop_q <= '0;
+    end else begin
+      port_q <= port_d;
+      data_q <= data_d;
+      seq_q <= seq_d;
+      remaining_q <= remaining_d;
+      fill_q <= fill_d;
+      drop_q <= drop_d;
+    end
+  end
+
+  // Queue entries and packet contents are read only where marked valid
+  always_ff @(posedge clk_i) begin
+    crc_q  <= crc_next;
+    send_q <= send_d;
+    head_q <= head_d;
+    tail_q <= tail_d;
+  end
+
+  // Drops, one record per cycle with the channel mask
+  always_comb begin
+    drop_count_o = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      drop_count_o = drop_count_o + DropCountW'(drop_q[c]);
+    end
+  end
+
+  always_comb begin
+    error_o = '0;
+    error_o.valid = drop_q != '0;
+    error_o.source = SRC_LINK_TX;
+    error_o.cause = ErrTxDrop;
+    error_o.detail = 44'(drop_q);
+  end
+
+  assign tx_valid_o = port_q != PortIdle;
+  assign tx_sop_o = port_q == PortHeader;
+  assign tx_data_o = data_q;
+  assign sequence_o = seq_q;
+  assign packet_sent_o = port_q == PortTrailer;
+
+  // Packet invariants
+  for (genvar c = 0; c < NumChannels; c++) begin : g_queue_check
+    `KRK_ASSERT(fill_in_range, 32'(fill_q[c]) <= QueueDepth, clk_i, rst_ni)
+    `KRK_ASSERT(drop_only_when_full, drop_d[c] |-> 32'(fill_q[c]) == QueueDepth && !take[c], clk_i,
+                rst_ni)
+    `KRK_ASSERT(entry_channel, fill_q[c] != '0 |-> 32'(head_q[c].channel) == c, clk_i, rst_ni)
+  end
+
+  `KRK_ASSERT(remaining_only_in_packet,
+              remaining_q != '0 |-> port_q == PortHeader || port_q == PortResult, clk_i, rst_ni)
+  `KRK_ASSERT(header_count_in_range, start |-> count != '0 && 32'(count) <= LINK_MAX_RESULTS,
+              clk_i, rst_ni)
+  `KRK_ASSERT(header_has_results, port_q == PortHeader |-> remaining_q != '0, clk_i, rst_ni)
+  `KRK_ASSERT(no_start_in_reset, soft_reset_i |-> !start, clk_i, rst_ni)
+  `KRK_ASSERT(sop_with_valid, tx_sop_o |-> tx_valid_o, clk_i, rst_ni)
+  `KRK_ASSERT_KNOWN(valid_known, tx_valid_o, clk_i, rst_ni)
+
+endmodule
