@@ -191,8 +191,7 @@ The drive-only top has the same ports without ``adc_*`` and ``link_tx_*``.
 
 The AXI4 master uses ID 0, INCR bursts (``awburst`` = 1) of 16-byte beats
 (``awsize`` = 4) and full strobes. Until the result DMA is built the master
-keeps ``awvalid`` and ``wvalid`` low and ``bready`` high, and until the link is
-built ``link_tx_valid_o`` is low and the receive port is ignored.
+keeps ``awvalid`` and ``wvalid`` low and ``bready`` high.
 
 Time
 ----
@@ -676,6 +675,10 @@ Error record
      - link gap
      - 0x52
      - expected sequence number in 31:16, received in 15:0
+   * - 0x70
+     - link transmit drop
+     - 0x53
+     - mask of the channels whose result was dropped in 15:0
    * - 0x90 + channel
      - acquire refused
      - 0x60
@@ -1069,9 +1072,15 @@ A ``BRANCH`` on the result followed by a ``PLAY`` at the target needs *L* + 29.
 Both are inside the 32-cycle target, with all sixteen channels integrating at
 once, because every channel has its own pipeline.
 
-Across the link, with a zero-latency channel between the chips, the remote
-sequencer sees a result about 16 cycles later than a local one would, and the
-target for that path is 32 more cycles.
+Across the link the target is 32 cycles more, 64 in all. With a zero-latency
+channel between the chips and the results of *k* windows whose last samples
+are at the port in cycle *L*, the transmitter sends the header in *L* + 17 and
+the trailer in *L* + 18 + ceil(*k*/2), and the results reach the wait units of
+the other chip five cycles after the trailer. With all sixteen channels in one
+packet that is *L* + 31, 14 cycles after a local wait unit. A predicated
+``PLAY`` on the other chip then fires on time from *L* + 40, and a ``BRANCH``
+followed by a ``PLAY`` from *L* + 43. A second result of a channel goes in the
+next packet, whose header follows the trailer directly.
 
 Host interface
 --------------
@@ -1141,7 +1150,7 @@ disarms it.
    * - 7
      - ``DMA_ERROR`` (later build)
    * - 8
-     - ``LINK`` (later build)
+     - ``LINK``, a link receive error or a transmit drop
    * - 9
      - ``RECORD_DROP``, an error record was dropped
 
@@ -1467,6 +1476,9 @@ Router
 Feedback link
 ~~~~~~~~~~~~~
 
+Every register resets to zero. In the drive-only build the transmit registers
+(0x000 to 0x010) read as zero and ignore writes.
+
 .. list-table::
    :header-rows: 1
 
@@ -1485,11 +1497,15 @@ Feedback link
    * - 0x008
      - ``TX_PACKET_COUNT``
      - counter
-     - packets sent
+     - packets whose trailer was sent
    * - 0x00C
      - ``TX_SEQUENCE``
      - RO
-     - next sequence number
+     - sequence number of the next header
+   * - 0x010
+     - ``TX_DROP_COUNT``
+     - counter
+     - results dropped on a full channel queue
    * - 0x020
      - ``RX_CTRL``
      - RW
@@ -1497,7 +1513,7 @@ Feedback link
    * - 0x024
      - ``RX_PACKET_COUNT``
      - counter
-     - good packets
+     - good packets, gaps included
    * - 0x028
      - ``RX_CRC_ERROR_COUNT``
      - counter
@@ -1505,7 +1521,7 @@ Feedback link
    * - 0x02C
      - ``RX_FRAMING_ERROR_COUNT``
      - counter
-     - packets dropped for framing
+     - framing errors
    * - 0x030
      - ``RX_GAP_COUNT``
      - counter
@@ -1513,7 +1529,8 @@ Feedback link
    * - 0x034
      - ``RX_SEQUENCE``
      - RO
-     - next expected sequence number
+     - bit 16 set when the receiver holds an expectation, bits 15:0 the next
+       expected sequence number
 
 Result DMA and notification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1702,12 +1719,12 @@ unit while it is held:
      - its trigger port is idle; its instruction memory answers SLVERR; its
        register window stays accessible; acquires already in the integrator
        complete and yield results
-   * - Link receiver (later build)
-     - packet state, sequence expectation
-     - received words are ignored
-   * - Link transmitter (later build)
-     - packet state, pending results
-     - ``link_tx_valid_o`` low
+   * - Link receiver ``RX_CTRL`` bit 1
+     - packet state, sequence expectation, results not yet released
+     - received words are ignored; registers stay accessible
+   * - Link transmitter ``TX_CTRL`` bit 1
+     - packet on the port, waiting results (not the sequence number)
+     - ``link_tx_valid_o`` low; registers stay accessible
    * - DMA (later build)
      - ring state and status, after completing outstanding AXI bursts
      - no new burst starts; records arriving meanwhile are dropped and counted
@@ -1768,7 +1785,7 @@ Errors
    * - glitched or off-cycle sync
      - glitch counter, or alarm with counter, error record and cause; sync flag
        on windows across a load
-   * - corrupted or lost link packet (later build)
+   * - corrupted or lost link packet
      - packet dropped, counters, error record; waits end by timeout with the
        link_gap flag
    * - broken instruction stream
@@ -1782,8 +1799,6 @@ Errors
 
 Feedback link format
 --------------------
-
-This section fixes the format for the link units, which are a later build.
 
 A packet is a header word, result words and a trailer word, each 64 bits, sent
 on consecutive cycles with ``sop`` on the header.
@@ -1805,7 +1820,11 @@ on consecutive cycles with ``sop`` on the header.
      - zero
    * - result
      - 63:32, 31:0
-     - two result entries; the second is zero when the count is odd
+     - two result entries, the first in 63:32; the second is zero when the
+       count is odd
+   * - trailer
+     - 63:16
+     - zero
    * - trailer
      - 15:0
      - CRC-16, polynomial 0x1021, initial value 0xFFFF, over the header and
@@ -1813,33 +1832,121 @@ on consecutive cycles with ``sop`` on the header.
 
 A result entry is 32 bits: channel in 31:28, serial in 27:24, state in 23:22,
 erasure, taint, invalid, sync, late and clip flags in 21:16 (erasure in bit
-16), and the low 16 bits of the opening cycle in 15:0. The receiver rebuilds the
-opening cycle as the latest cycle at or before its own timestamp with those low
-bits.
+16), and the low 16 bits of the opening cycle in 15:0. The refused flag is not
+sent, and a refused result arrives with its erasure flag.
 
-The transmitter fixes the count when it sends the header, at most 16 results
-and at most one result per channel. A later result, or a second result of a
-channel already in the packet, starts the next packet.
+Transmitter
+~~~~~~~~~~~
 
-The receiver checks the CRC before any result of a packet is used, then puts
-every result of the packet on the remote-channel bus slots in one cycle. The
-results of a good packet whose trailer is at the receive port in cycle *t*
-reach every wait unit in cycle *t* + 5. A remote result carries the epoch in
-force in the receiver when it is released, has seen no load, and has the
-remote flag set in addition to the six flags of its entry.
+While ``TX_CTRL`` enable is set and its software reset is clear, the
+transmitter takes every local result of a channel set in ``TX_EXPORT_MASK``. A
+result that leaves its discriminator in cycle *r* reaches the transmitter in
+cycle *r* + 1. Each channel has a queue of two results.
 
-The words of a packet are on consecutive cycles. A packet with a bad CRC, a
-header count of 0 or over 16, a cycle without ``valid`` before its trailer, or
-a ``sop`` before its trailer, is dropped, counted and reported by an error
-record. A ``sop`` inside a packet ends that packet as a framing error and
-starts a new one. A word without ``sop`` outside a packet is ignored and
-counted as a framing error once per run of such words.
+The port is free in a cycle in which it is idle or carries a trailer. In every
+free cycle in which a result waits or arrives, a packet starts. It takes the
+oldest waiting result of every channel, or the arriving result of a channel
+with none waiting, so it holds at most one result per channel and at most 16.
+Its header is at the port in the next cycle. A result that leaves its
+discriminator in cycle *r* is therefore in a header at *r* + 2 when the port is
+free in *r* + 1 and no older result of its channel waits, and otherwise in a
+later header. Entries go in ascending channel order. A packet of *k* results
+has its trailer at the port ceil(*k*/2) + 1 cycles after its header, and the
+header of the next packet can follow the trailer directly. A lone result is
+sent at once and never waits for others.
+
+The sequence number is 0 after reset and increases by one with every header
+sent. ``TX_SEQUENCE`` shows the number of the next header.
+
+A channel queue never overflows while its channel yields at most two results in
+any 47 consecutive cycles. A packet lasts at most ten cycles and takes one
+result of every waiting channel, so the older of two waiting results leaves
+within ten cycles. Integrated windows meet that bound, since each of the two
+contexts of a channel opens a window of at least 48 cycles only after its
+previous window ended. Refused and retired acquires yield results without a
+window and can exceed it. A result that arrives while its channel holds two
+waiting results, in a cycle in which no packet starts, is dropped. Drops
+increment ``TX_DROP_COUNT`` by the number of results and, in the cycle after
+the arrival, raise an error record with source 0x70 and cause 0x53 and the
+``LINK`` interrupt cause. No sequence number is skipped, so a wait on a dropped
+result ends by timeout without the link_gap flag.
+
+Clearing the enable stops new packets and discards the waiting results and
+every result that arrives while it is clear. A packet that has started is
+sent to its trailer.
+
+While the software reset is set, ``link_tx_valid_o`` is low from the cycle
+after the bit is set, and a packet on the port stops without its trailer. The
+receiver then counts a framing error, and because the cut packet used its
+sequence number, the next good packet is a gap. Waiting results are discarded,
+and the sequence number and the counters keep their values. A result that
+arrives in the first cycle in which the bit reads clear starts a packet, whose
+header is at the port in the next cycle.
+
+Receiver
+~~~~~~~~
+
+The receiver takes the words at its port while ``RX_CTRL`` enable is set and its
+software reset is clear. The words of a packet are on consecutive cycles. The
+receiver checks the CRC before any result of a packet is used, then puts every
+result of the packet on the remote-channel bus slots in one cycle. The results
+of a good packet whose trailer is at the receive port in cycle *t* enter the
+router in cycle *t* + 3 and reach every wait unit in cycle *t* + 5.
+
+A remote result carries the epoch in force in cycle *t* + 3, has seen no load,
+and has the remote flag set in addition to the six flags of its entry. Its
+opening cycle is rebuilt as the latest cycle at or before TS(*t*) whose low 16
+bits are those of the entry, which is exact for results less than 65,536 cycles
+old. Header bits 39:0, trailer bits 63:16 and the second entry of the last word
+of a packet with an odd count are ignored.
 
 The receiver expects the sequence number of the previous good packet plus one.
-After a reset, a software reset or while ``RX_CTRL`` enable is clear it has no
-expectation, and the first good packet sets it. A good packet with any other
-sequence number than the expected one is a gap: it is counted, reported, sets
-link_gap on every pending wait, and its results are used. There is no retry.
+After a reset, during a software reset and while ``RX_CTRL`` enable is clear it
+has no expectation, and the first good packet sets it. A good packet with any
+other sequence number than the expected one is a gap: it is counted, reported,
+and its results are used. Its results and the gap reach the router together in
+*t* + 3, and every request slot that is armed and not filled in that cycle gets
+the link_gap flag. There is no retry.
+
+A packet is dropped for one of these errors, each counted and reported by an
+error record with source 0x60:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cause
+     - Detail in 15:0
+   * - trailer bits 15:0 differ from the CRC
+     - 0x50
+     - received sequence number
+   * - a cycle without ``valid`` before the trailer
+     - 0x51
+     - words of the packet received, header included
+   * - ``sop`` before the trailer, which also starts a new packet
+     - 0x51
+     - words of the packet received, header included
+   * - header count of 0 or over 16
+     - 0x51
+     - 1
+   * - two entries of one channel, with a good CRC
+     - 0x51
+     - words of the packet, trailer included
+
+A word without ``sop`` outside a packet is ignored and counted as a framing
+error with detail 0. After any framing error the receiver ignores words without
+``sop`` up to the next cycle without ``valid``, with no further error, so a run
+of stray words or the rest of a broken packet counts once. When a ``sop`` that
+ends a packet carries a bad count, one framing error is counted, for the packet
+it ended. A record carries TS(*x* + 2), where *x* is the port cycle of the word
+that revealed the error (the empty cycle for a missing ``valid``), and the
+``LINK`` interrupt cause is raised with it.
+
+Clearing the enable and setting the software reset have the same effect.
+Received words are ignored, the packet in progress and the expectation are
+dropped, and a packet is released only when the receiver is enabled and out of
+reset in every cycle from its header to *t* + 2. A header at the port in the
+first cycle in which the receiver is enabled and out of reset again is taken.
 
 Record path and result DMA
 --------------------------

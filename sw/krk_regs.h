@@ -136,6 +136,7 @@
 #define KRK_LK_TX_EXPORT_MASK 0x004u
 #define KRK_LK_TX_PACKET_COUNT 0x008u
 #define KRK_LK_TX_SEQUENCE 0x00cu
+#define KRK_LK_TX_DROP_COUNT 0x010u
 #define KRK_LK_RX_CTRL 0x020u
 #define KRK_LK_RX_CTRL_ENABLE (1u << 0)
 #define KRK_LK_RX_CTRL_SOFT_RESET (1u << 1)
@@ -144,6 +145,7 @@
 #define KRK_LK_RX_FRAMING_ERROR_COUNT 0x02cu
 #define KRK_LK_RX_GAP_COUNT 0x030u
 #define KRK_LK_RX_SEQUENCE 0x034u
+#define KRK_LK_RX_SEQUENCE_EXPECTED (1u << 16)
 
 /* Result DMA and notification */
 #define KRK_DMA_CTRL 0x000u

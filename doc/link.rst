@@ -1,0 +1,149 @@
+Feedback link
+=============
+
+The feedback link carries local results from a full chip to another chip,
+usually a drive-only chip, which uses them as remote results. ``krk_link_tx``
+packs results into packets and exists only in the full build. ``krk_link_rx``
+checks packets and releases their results onto the router's remote slots, and
+it exists in both builds. Both use ``krk_crc16``, and ``krk_link_regs`` holds
+the register window of both. The packet format and every rule seen at the
+ports are those of the interface specification (section Feedback link format).
+This page describes how the RTL meets them.
+
+Transmitter
+-----------
+
+``krk_link_tx`` takes the registered local results that the router exports on
+``local_o``. Each channel has a two-entry queue (``head_q``, ``tail_q`` and a
+fill count) of 32-bit link entries. In a cycle in which the port is idle or
+carries a trailer, the candidate mask is the OR of the waiting channels and the
+channels whose result arrives in that cycle. When it is not zero, the header
+with the population count of that mask is registered for the port, the chosen
+entry of every candidate channel is copied into ``send_q``, and the mask is kept
+as ``remaining_q``. An arriving result therefore enters a header in its own
+cycle and needs no queue entry when its channel has none waiting.
+
+Each result word takes the two lowest channels left in ``remaining_q``. Both
+are isolated with a two's-complement AND, so the word is two one-hot
+multiplexers over sixteen entries and no search. When ``remaining_q`` is empty
+the trailer follows. The CRC is updated from the registered port word, so the
+trailer is formed from ``crc_q`` and the last result word in the cycle that
+word is on the port.
+
+.. list-table:: Transmit timing for a result that leaves its discriminator in *r*
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - result at ``local_i``
+     - *r* + 1
+   * - header at the port (port free in *r* + 1)
+     - *r* + 2
+   * - result word *w* (from 1)
+     - *r* + 2 + *w*
+   * - trailer of a packet of *k* results
+     - *r* + 3 + ceil(*k*/2)
+   * - next header, when results wait
+     - *r* + 4 + ceil(*k*/2)
+
+A queue drops the arriving result when it already holds two and no packet
+starts in that cycle. The error record carries the mask of the channels that
+dropped in the cycle and is registered, and ``krk_control`` raises the
+``LINK`` interrupt cause from the same pulse because the error collector maps
+only the receive causes to it.
+
+Disable gates the intake and the start of packets and empties the queues, and
+a packet already on the port finishes. The software reset also returns the
+port to idle at once. Neither touches the sequence counter.
+
+Receiver
+--------
+
+``krk_link_rx`` is a pipeline of four registered stages:
+
+#. the port register, which drops ``valid`` while the receiver is disabled or
+   in reset and keeps the low 40 bits of the timestamp of the port cycle,
+#. the framing stage, with the packet state, a running CRC and one entry slot
+   per channel,
+#. the release stage, which holds the entries of a good packet and the
+   timestamp of its trailer cycle,
+#. the output stage, which drives ``remote_o`` and ``link_gap_o``.
+
+The framing stage has three states. ``RxIdle`` waits for a header,
+``RxPacket`` counts the result words down to the trailer, and ``RxDiscard``
+ignores words without ``sop`` after a framing error until a cycle without
+``valid``. Each result word writes its entries into the slots of their
+channels, and a slot written twice marks the packet as a duplicate. In the
+trailer cycle the stage compares the trailer with ``crc_q``, which at that
+point covers the header and every result word, and copies the slots into the
+release stage when the packet is good. The next packet can start in the cycle
+after the trailer, because its first result word reaches the slots two cycles
+later.
+
+The release stage rebuilds every opening time in parallel. The age in cycles
+is the 16-bit difference between the low bits of the trailer timestamp and the
+entry, and the opening time is the 40-bit timestamp minus that age. A 16-bit
+subtract and a 40-bit subtract fit in one cycle. The epoch is added after the
+output register from the timebase, so the result carries the epoch of the cycle
+in which it enters the router.
+
+.. list-table:: Receive timing for a trailer at the port in *t*
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - trailer in the framing stage, CRC verdict
+     - *t* + 1
+   * - error record at the collector, counter pulse
+     - *t* + 2
+   * - entries in the release stage, opening times rebuilt
+     - *t* + 2
+   * - results on ``remote_o``, ``link_gap_o`` for a gap
+     - *t* + 3
+   * - slot status of a wait unit shows the result
+     - *t* + 5
+
+Every error is decided in the framing stage and at most one is raised per
+cycle. A ``sop`` that ends a packet and carries a bad count raises only the
+error of the packet it ended.
+
+Registers
+---------
+
+``krk_link_regs`` answers every access in the cycle after the request. The
+counters saturate and a write clears them ahead of a same-cycle increment.
+With ``TX_PRESENT`` clear (the drive-only build) the transmit control bits and
+counters are held at zero, so reads return zero and writes are ignored.
+
+CRC
+---
+
+``krk_crc16`` is combinational. Its function unrolls the bit-serial update over
+the 64 data bits, most significant first, and synthesis flattens the loop into
+one XOR tree per CRC bit.
+
+Verification
+------------
+
+``make test-link`` runs ``dv/unit/link/tb_krk_link.sv``. The testbench has its
+own transmitter and receiver models written from the specification and a
+byte-table CRC, and it checks every port and output in every cycle. It runs:
+
+* CRC vectors computed with Python's ``binascii.crc_hqx`` and 2,000 random
+  chains against the byte-table CRC,
+* a lone result, sixteen results in one cycle with second results of two
+  channels during the long packet, the export mask, disable and a software
+  reset in mid-packet with a result in the first cycle after it,
+* 6,000 cycles at the peak rate (every channel two results one or two cycles
+  apart, at most two in 47 cycles) through the receiver, with no drop,
+* a flood of one result per cycle on four channels, which drops and counts,
+* receive cases: bad CRC, gap, ``sop`` inside a packet with a good and with a
+  bad count, a cycle without ``valid`` and the rest of the packet, counts of 0
+  and 17, a truncated packet, two runs of stray words, two entries of one
+  channel, an odd count, back-to-back packets, a software reset in mid-packet
+  and in each cycle from the trailer to the release, and a disabled receiver,
+* 4,000 random packets with corruption, truncation, bad counts, missing
+  headers, duplicate channels, sequence skips, resets and disables,
+* 30,000 random cycles from the transmitter into the receiver with random
+  masks, disables and software resets,
+* the register window of both builds.
