@@ -1,0 +1,8 @@
+# Feedback link test
+
+LINK_RTL := $(addprefix rtl/link/,krk_crc16.sv krk_link_tx.sv krk_link_rx.sv krk_link_regs.sv)
+
+# The models keep whole results and entries, so parts of them are unused
+LINK_TB_FLAGS := -Wno-UNUSEDSIGNAL
+
+$(eval $(call krk_sv_test,link,tb_krk_link,$(KRK_COMMON_FILES) $(LINK_RTL) dv/unit/link/tb_krk_link.sv,71,$(LINK_TB_FLAGS)))
