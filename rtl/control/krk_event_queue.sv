@@ -7,33 +7,27 @@ module krk_event_queue
   import krk_event_queue_pkg::*;
 #(
     parameter queue_kind_e KIND = QUEUE_TRIGGER,
-    parameter int SEQ = 0,
     parameter int DEPTH = QUEUE_DEPTH,
     parameter int TIME_W = DEADLINE_W,
     localparam int CountWidth = $clog2(DEPTH + 1),
     localparam int CounterWidth = REG_DATA_W
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  deadline_t                       time_next_i,
-    input  logic                            late_fire_i,
-    input  logic                            flush_i,
-    input  logic                            push_valid_i,
-    output logic                            push_ready_o,
-    input  event_t                          push_event_i,
-    input  cancel_t                         cancel_i,
-    output trigger_t                        trigger_o,
-    output acq_event_t                      acq_event_o,
-    input  logic                            acq_ready_i,
-    output error_event_t                    error_o,
-    output logic         [  CountWidth-1:0] occupancy_o,
-    output logic                            head_valid_o,
-    output deadline_t                       head_deadline_o,
-    output phase_t                          head_phase_o,
-    input  logic                            late_count_clear_i,
-    output logic         [CounterWidth-1:0] late_count_o,
-    input  logic                            cancel_miss_clear_i,
-    output logic         [CounterWidth-1:0] cancel_miss_count_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic           [SEQ_W-1:0] index_i,
+    input  deadline_t                  time_next_i,
+    input  logic                       late_fire_i,
+    input  logic                       flush_i,
+    input  logic                       push_valid_i,
+    output logic                       push_ready_o,
+    input  event_t                     push_event_i,
+    input  cancel_t                    cancel_i,
+    output trigger_t                   trigger_o,
+    output acq_event_t                 acq_event_o,
+    input  logic                       acq_ready_i,
+    output error_event_t               error_o,
+    output queue_status_t              status_o,
+    input  queue_control_t             control_i
 );
 
   localparam int SlotWidth = $clog2(DEPTH);
@@ -43,11 +37,15 @@ module krk_event_queue
   localparam int RearmMargin = 2;
   localparam int AcqPayloadWidth = $bits(acq_payload_t);
   localparam logic [7:0] SourceBase = (KIND == QUEUE_ACQUIRE) ? SRC_ACQUIRE_QUEUE : SRC_TRIGGER_QUEUE;
-  localparam logic [7:0] Source = SourceBase | 8'(SEQ);
 
   `KRK_ASSERT_INIT(depth_range, DEPTH >= 2 && DEPTH <= 64)
   `KRK_ASSERT_INIT(time_width_range, TIME_W >= 6 && TIME_W <= DEADLINE_W)
   `KRK_ASSERT_INIT(acquire_payload_fits, AcqPayloadWidth <= EVENT_PAYLOAD_W)
+  `KRK_ASSERT_INIT(count_fits_status, CountWidth <= QUEUE_COUNT_W)
+
+  logic [7:0] source;
+
+  assign source = SourceBase | 8'(index_i);
 
   typedef logic [TIME_W-1:0] time_t;
   typedef logic [SlotWidth-1:0] slot_t;
@@ -512,17 +510,17 @@ module krk_event_queue
     error_d = '0;
     if (late_record) begin
       error_d.valid  = 1'b1;
-      error_d.source = Source;
+      error_d.source = source;
       error_d.cause  = ERR_LATE_EVENT;
       error_d.detail = {4'b0, head.id, to_deadline(head.fire)};
     end else if (offer_missed) begin
       error_d.valid  = 1'b1;
-      error_d.source = Source;
+      error_d.source = source;
       error_d.cause  = ERR_LATE_EVENT;
       error_d.detail = {4'b0, acq_q.id, acq_q.deadline};
     end else if (chain_end) begin
       error_d.valid  = 1'b1;
-      error_d.source = Source;
+      error_d.source = source;
       error_d.cause  = ERR_CHAIN_END;
       error_d.detail = {4'b0, rearm_q.id, rearm_q.deadline};
     end
@@ -531,13 +529,13 @@ module krk_event_queue
   // Saturating counters, a clear wins over a same-cycle increment
   always_comb begin
     late_count_d = late_count_q;
-    if (late_count_clear_i) begin
+    if (control_i.late_clear) begin
       late_count_d = '0;
     end else if (error_d.valid && late_count_q != '1) begin
       late_count_d = late_count_q + 1'b1;
     end
     miss_count_d = miss_count_q;
-    if (cancel_miss_clear_i) begin
+    if (control_i.cancel_miss_clear) begin
       miss_count_d = '0;
     end else if (cancel_valid && !cancel_found && miss_count_q != '1) begin
       miss_count_d = miss_count_q + 1'b1;
@@ -585,12 +583,19 @@ module krk_event_queue
   assign trigger_o = trigger_q;
   assign acq_event_o = acq_q;
   assign error_o = error_q;
-  assign occupancy_o = used_count + CountWidth'(stage_q.valid);
-  assign head_valid_o = head.valid;
-  assign head_deadline_o = head.valid ? to_deadline(head.fire) : '0;
-  assign head_phase_o = head.valid ? head.phase : '0;
-  assign late_count_o = late_count_q;
-  assign cancel_miss_count_o = miss_count_q;
+  logic [CountWidth-1:0] occupancy;
+
+  assign occupancy = used_count + CountWidth'(stage_q.valid);
+
+  always_comb begin
+    status_o = '0;
+    status_o.count = QUEUE_COUNT_W'(occupancy);
+    status_o.head_valid = head.valid;
+    status_o.head_deadline = head.valid ? to_deadline(head.fire) : '0;
+    status_o.head_phase = head.valid ? head.phase : '0;
+    status_o.late_count = late_count_q;
+    status_o.cancel_miss = miss_count_q;
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -639,7 +644,7 @@ module krk_event_queue
 
   `KRK_ASSERT(entries_in_key_order, entries_sorted, clk_i, rst_ni)
   `KRK_ASSERT(slots_owned_once, slots_match, clk_i, rst_ni)
-  `KRK_ASSERT(occupancy_in_range, occupancy_o <= CountWidth'(DEPTH), clk_i, rst_ni)
+  `KRK_ASSERT(occupancy_in_range, occupancy <= CountWidth'(DEPTH), clk_i, rst_ni)
   `KRK_ASSERT(insert_has_room, !(insert_valid && shifted_entry[DEPTH-1].valid), clk_i, rst_ni)
   `KRK_ASSERT(
       one_record_per_cycle,

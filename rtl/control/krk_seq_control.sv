@@ -6,12 +6,12 @@ module krk_seq_control
   import krk_pkg::*;
   import krk_seq_pkg::*;
 #(
-    parameter int SEQ = 0,
     parameter int ARM_SETTLE = 2,
     localparam int SettleW = $clog2(ARM_SETTLE + 1)
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
+    input  logic         [    SEQ_W-1:0]          index_i,
     input  deadline_t                             now_i,
     input  logic                                  soft_reset_i,
     input  logic                                  start_i,
@@ -75,11 +75,11 @@ module krk_seq_control
     output logic                                  halt_o
 );
 
-  localparam logic [SEQ_W-1:0] SelfIndex = SEQ_W'(SEQ);
-  localparam logic [N_SEQUENCERS-1:0] SelfMask = N_SEQUENCERS'(1) << SEQ;
-
-  `KRK_ASSERT_INIT(index_in_range, SEQ >= 0 && SEQ < N_SEQUENCERS)
   `KRK_ASSERT_INIT(settle_positive, ARM_SETTLE >= 1)
+
+  logic [N_SEQUENCERS-1:0] self_mask;
+
+  assign self_mask = N_SEQUENCERS'(1) << index_i;
 
   seq_status_e state_d;
   seq_status_e state_q;
@@ -163,7 +163,7 @@ module krk_seq_control
   logic owner_ok;
 
   assign owner = parity_owner_i[instr.arm_parity.unit];
-  assign owner_ok = owner[SEQ_W] && owner[SEQ_W-1:0] == SelfIndex;
+  assign owner_ok = owner[SEQ_W] && owner[SEQ_W-1:0] == index_i;
 
   // Evaluate the play predicate
   logic play_push;
@@ -387,7 +387,7 @@ module krk_seq_control
           arm_d.valid  = instr.acquire.arm_enable;
           arm_d.slot   = instr.acquire.arm_slot;
           arm_d.kind   = SRC_KIND_LOCAL;
-          arm_d.index  = CHANNEL_W'(SEQ);
+          arm_d.index  = CHANNEL_W'(index_i);
           arm_d.serial = instr.acquire.serial;
         end
         default: begin
@@ -434,7 +434,7 @@ module krk_seq_control
     barrier_req_d.cursor = cursor_i.cycle;
     barrier_req_d.cursor_phase = cursor_i.phase;
     if (!barrier_active_q) begin
-      barrier_req_d.mask = instr.barrier.mask | SelfMask;
+      barrier_req_d.mask = instr.barrier.mask | self_mask;
       barrier_req_d.timeout_at = now_i + instr.barrier.timeout;
     end
   end
@@ -450,7 +450,7 @@ module krk_seq_control
   always_comb begin
     error_d = '0;
     error_d.valid = running && !abort && fault_now;
-    error_d.source = SRC_SEQUENCER | 8'(SEQ);
+    error_d.source = SRC_SEQUENCER | 8'(index_i);
     error_d.cause = fault_cause;
     error_d.detail = 44'({x_q.word[INSTR_W-1-:$bits(opcode_e)], x_q.pc});
   end
@@ -528,5 +528,6 @@ module krk_seq_control
               rst_ni)
   `KRK_ASSERT_KNOWN(retire_known, retire, clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
+  `KRK_ASSERT_KNOWN(index_known, index_i, clk_i, rst_ni)
 
 endmodule

@@ -5,58 +5,46 @@
 module krk_seq_regs
   import krk_pkg::*;
   import krk_seq_pkg::*;
+  import krk_event_queue_pkg::*;
 #(
-    localparam int ImemWidth = INSTR_W + INSTR_PARITY_W,
-    localparam int CountW = QUEUE_PTR_W + 1
+    localparam int ImemWidth = INSTR_W + INSTR_PARITY_W
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  reg_req_t                                       reg_req_i,
-    output reg_rsp_t                                       reg_rsp_o,
-    input  reg_req_t                                       imem_req_i,
-    output reg_rsp_t                                       imem_rsp_o,
-    output logic                                           start_o,
-    output logic                                           stop_o,
-    output logic                                           soft_reset_o,
-    output logic                                           late_fire_o,
-    output logic        [     PC_W-1:0]                    start_pc_o,
-    output logic                                           imem_en_o,
-    output logic                                           imem_we_o,
-    output logic        [     PC_W-1:0]                    imem_addr_o,
-    output logic        [ImemWidth-1:0]                    imem_wdata_o,
-    input  logic        [  INSTR_W-1:0]                    imem_rdata_i,
-    input  seq_status_e                                    status_i,
-    input  logic        [          7:0]                    cause_i,
-    input  logic        [     PC_W-1:0]                    pc_i,
-    input  cursor_t                                        cursor_i,
-    input  logic        [ N_FRAMES-1:0][FRAME_PHASE_W-1:0] frames_i,
-    input  logic                                           host_write_allowed_i,
-    output logic                                           reg_write_o,
-    output logic        [REG_SEL_W-1:0]                    reg_index_o,
-    output logic        [   DATA_W-1:0]                    reg_wdata_o,
-    input  logic        [   DATA_W-1:0]                    reg_rdata_i,
-    input  logic        [   CountW-1:0]                    tq_count_i,
-    input  logic                                           tq_head_valid_i,
-    input  deadline_t                                      tq_head_deadline_i,
-    input  phase_t                                         tq_head_phase_i,
-    input  logic        [   DATA_W-1:0]                    tq_late_count_i,
-    input  logic        [   DATA_W-1:0]                    tq_cancel_miss_i,
-    output logic                                           tq_late_clear_o,
-    output logic                                           tq_cancel_miss_clear_o,
-    input  logic        [   CountW-1:0]                    aq_count_i,
-    input  logic                                           aq_head_valid_i,
-    input  deadline_t                                      aq_head_deadline_i,
-    input  phase_t                                         aq_head_phase_i,
-    input  logic        [   DATA_W-1:0]                    aq_late_count_i,
-    input  logic        [   DATA_W-1:0]                    aq_cancel_miss_i,
-    output logic                                           aq_late_clear_o,
-    output logic                                           aq_cancel_miss_clear_o,
-    input  cancel_t                                        seq_tq_cancel_i,
-    input  cancel_t                                        seq_aq_cancel_i,
-    output cancel_t                                        tq_cancel_o,
-    output cancel_t                                        aq_cancel_o,
-    output logic                                           tq_flush_o,
-    output logic                                           aq_flush_o
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  reg_req_t                                          reg_req_i,
+    output reg_rsp_t                                          reg_rsp_o,
+    input  reg_req_t                                          imem_req_i,
+    output reg_rsp_t                                          imem_rsp_o,
+    output logic                                              start_o,
+    output logic                                              stop_o,
+    output logic                                              soft_reset_o,
+    output logic                                              late_fire_o,
+    output logic           [     PC_W-1:0]                    start_pc_o,
+    output logic                                              imem_en_o,
+    output logic                                              imem_we_o,
+    output logic           [     PC_W-1:0]                    imem_addr_o,
+    output logic           [ImemWidth-1:0]                    imem_wdata_o,
+    input  logic           [  INSTR_W-1:0]                    imem_rdata_i,
+    input  seq_status_e                                       status_i,
+    input  logic           [          7:0]                    cause_i,
+    input  logic           [     PC_W-1:0]                    pc_i,
+    input  cursor_t                                           cursor_i,
+    input  logic           [ N_FRAMES-1:0][FRAME_PHASE_W-1:0] frames_i,
+    input  logic                                              host_write_allowed_i,
+    output logic                                              reg_write_o,
+    output logic           [REG_SEL_W-1:0]                    reg_index_o,
+    output logic           [   DATA_W-1:0]                    reg_wdata_o,
+    input  logic           [   DATA_W-1:0]                    reg_rdata_i,
+    input  queue_status_t                                     tq_status_i,
+    output queue_control_t                                    tq_control_o,
+    input  queue_status_t                                     aq_status_i,
+    output queue_control_t                                    aq_control_o,
+    input  cancel_t                                           seq_tq_cancel_i,
+    input  cancel_t                                           seq_aq_cancel_i,
+    output cancel_t                                           tq_cancel_o,
+    output cancel_t                                           aq_cancel_o,
+    output logic                                              tq_flush_o,
+    output logic                                              aq_flush_o
 );
 
   // Register offsets in the sequencer window
@@ -190,21 +178,21 @@ module krk_seq_regs
         OffCursorPhase: rdata = DATA_W'(cursor_i.phase);
         OffParityInject: rdata = DATA_W'(parity_inject_q);
         OffTqStatus: begin
-          rdata[CountW-1:0] = tq_count_i;
-          rdata[QueueHeadValid] = tq_head_valid_i;
-          rdata[QueuePhaseLsb+:PHASE_W] = tq_head_phase_i;
+          rdata[QUEUE_COUNT_W-1:0] = tq_status_i.count;
+          rdata[QueueHeadValid] = tq_status_i.head_valid;
+          rdata[QueuePhaseLsb+:PHASE_W] = tq_status_i.head_phase;
         end
-        OffTqNextDeadline: rdata = tq_head_deadline_i;
-        OffTqLateCount: rdata = tq_late_count_i;
-        OffTqCancelMiss: rdata = tq_cancel_miss_i;
+        OffTqNextDeadline: rdata = tq_status_i.head_deadline;
+        OffTqLateCount: rdata = tq_status_i.late_count;
+        OffTqCancelMiss: rdata = tq_status_i.cancel_miss;
         OffAqStatus: begin
-          rdata[CountW-1:0] = aq_count_i;
-          rdata[QueueHeadValid] = aq_head_valid_i;
-          rdata[QueuePhaseLsb+:PHASE_W] = aq_head_phase_i;
+          rdata[QUEUE_COUNT_W-1:0] = aq_status_i.count;
+          rdata[QueueHeadValid] = aq_status_i.head_valid;
+          rdata[QueuePhaseLsb+:PHASE_W] = aq_status_i.head_phase;
         end
-        OffAqNextDeadline: rdata = aq_head_deadline_i;
-        OffAqLateCount: rdata = aq_late_count_i;
-        OffAqCancelMiss: rdata = aq_cancel_miss_i;
+        OffAqNextDeadline: rdata = aq_status_i.head_deadline;
+        OffAqLateCount: rdata = aq_status_i.late_count;
+        OffAqCancelMiss: rdata = aq_status_i.cancel_miss;
         OffQueueCancel, OffQueueFlush: begin
         end
         default: mapped = 1'b0;
@@ -222,10 +210,10 @@ module krk_seq_regs
 
   assign start_o = write_ctrl && wdata[CtrlStart] && !wdata[CtrlSoftReset];
   assign stop_o = write_ctrl && wdata[CtrlStop];
-  assign tq_late_clear_o = reg_write && offset == OffTqLateCount;
-  assign tq_cancel_miss_clear_o = reg_write && offset == OffTqCancelMiss;
-  assign aq_late_clear_o = reg_write && offset == OffAqLateCount;
-  assign aq_cancel_miss_clear_o = reg_write && offset == OffAqCancelMiss;
+  assign tq_control_o.late_clear = reg_write && offset == OffTqLateCount;
+  assign tq_control_o.cancel_miss_clear = reg_write && offset == OffTqCancelMiss;
+  assign aq_control_o.late_clear = reg_write && offset == OffAqLateCount;
+  assign aq_control_o.cancel_miss_clear = reg_write && offset == OffAqCancelMiss;
   assign tq_flush_o = soft_reset_q || reg_write && offset == OffQueueFlush && wdata[0];
   assign aq_flush_o = soft_reset_q || reg_write && offset == OffQueueFlush && wdata[1];
 

@@ -66,7 +66,6 @@ module krk_control
   localparam int ErrReadout = ErrAcquireQueue + N_SEQUENCERS;
   localparam int NumErrorSources = FULL_BUILD ? ErrReadout + N_READOUT_ERRORS : ErrAcquireQueue;
   localparam int DropWidth = $clog2(NumErrorSources + 1);
-  localparam int CountW = QUEUE_PTR_W + 1;
 
   time_info_t time_info;
   deadline_t time_next;
@@ -171,153 +170,111 @@ module krk_control
     event_t tq_push;
     cancel_t tq_cancel;
     logic tq_flush;
-    logic [CountW-1:0] tq_count;
-    logic tq_head_valid;
-    deadline_t tq_head_deadline;
-    phase_t tq_head_phase;
-    logic [DATA_W-1:0] tq_late_count;
-    logic [DATA_W-1:0] tq_cancel_miss;
-    logic tq_late_clear;
-    logic tq_cancel_miss_clear;
+    queue_status_t tq_status;
+    queue_control_t tq_control;
     logic aq_push_valid;
     logic aq_push_ready;
     event_t aq_push;
     cancel_t aq_cancel;
     logic aq_flush;
-    logic [CountW-1:0] aq_count;
-    logic aq_head_valid;
-    deadline_t aq_head_deadline;
-    phase_t aq_head_phase;
-    logic [DATA_W-1:0] aq_late_count;
-    logic [DATA_W-1:0] aq_cancel_miss;
-    logic aq_late_clear;
-    logic aq_cancel_miss_clear;
+    queue_status_t aq_status;
+    queue_control_t aq_control;
     acq_event_t unused_trigger_acq;
 
     krk_sequencer #(
-        .SEQ       (s),
         .FULL_BUILD(FULL_BUILD)
     ) u_sequencer (
-        .clk_i                 (clk_i),
-        .rst_ni                (rst_ni),
-        .time_i                (time_info),
-        .start_i               (start[s]),
-        .reg_req_i             (reg_req[TGT_SEQUENCER+s]),
-        .reg_rsp_o             (reg_rsp[TGT_SEQUENCER+s]),
-        .imem_req_i            (reg_req[TGT_IMEM+s]),
-        .imem_rsp_o            (reg_rsp[TGT_IMEM+s]),
-        .soft_reset_o          (soft_reset[s]),
-        .late_fire_o           (late_fire[s]),
-        .tq_push_valid_o       (tq_push_valid),
-        .tq_push_ready_i       (tq_push_ready),
-        .tq_push_o             (tq_push),
-        .tq_cancel_o           (tq_cancel),
-        .tq_flush_o            (tq_flush),
-        .tq_count_i            (tq_count),
-        .tq_head_valid_i       (tq_head_valid),
-        .tq_head_deadline_i    (tq_head_deadline),
-        .tq_head_phase_i       (tq_head_phase),
-        .tq_late_count_i       (tq_late_count),
-        .tq_cancel_miss_i      (tq_cancel_miss),
-        .tq_late_clear_o       (tq_late_clear),
-        .tq_cancel_miss_clear_o(tq_cancel_miss_clear),
-        .aq_push_valid_o       (aq_push_valid),
-        .aq_push_ready_i       (aq_push_ready),
-        .aq_push_o             (aq_push),
-        .aq_cancel_o           (aq_cancel),
-        .aq_flush_o            (aq_flush),
-        .aq_count_i            (aq_count),
-        .aq_head_valid_i       (aq_head_valid),
-        .aq_head_deadline_i    (aq_head_deadline),
-        .aq_head_phase_i       (aq_head_phase),
-        .aq_late_count_i       (aq_late_count),
-        .aq_cancel_miss_i      (aq_cancel_miss),
-        .aq_late_clear_o       (aq_late_clear),
-        .aq_cancel_miss_clear_o(aq_cancel_miss_clear),
-        .arm_o                 (arm[s]),
-        .parity_arm_o          (parity_arm[s]),
-        .release_valid_o       (release_valid[s]),
-        .release_slot_o        (release_slot[s]),
-        .slot_status_i         (slot_status[s]),
-        .parity_owner_i        (parity_binding),
-        .barrier_req_o         (barrier_req[s]),
-        .barrier_rsp_i         (barrier_rsp[s]),
-        .error_o               (seq_error[s]),
-        .done_o                (seq_done[s]),
-        .halt_o                (seq_halt[s])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .index_i        (SEQ_W'(s)),
+        .time_i         (time_info),
+        .start_i        (start[s]),
+        .reg_req_i      (reg_req[TGT_SEQUENCER+s]),
+        .reg_rsp_o      (reg_rsp[TGT_SEQUENCER+s]),
+        .imem_req_i     (reg_req[TGT_IMEM+s]),
+        .imem_rsp_o     (reg_rsp[TGT_IMEM+s]),
+        .soft_reset_o   (soft_reset[s]),
+        .late_fire_o    (late_fire[s]),
+        .tq_push_valid_o(tq_push_valid),
+        .tq_push_ready_i(tq_push_ready),
+        .tq_push_o      (tq_push),
+        .tq_cancel_o    (tq_cancel),
+        .tq_flush_o     (tq_flush),
+        .tq_status_i    (tq_status),
+        .tq_control_o   (tq_control),
+        .aq_push_valid_o(aq_push_valid),
+        .aq_push_ready_i(aq_push_ready),
+        .aq_push_o      (aq_push),
+        .aq_cancel_o    (aq_cancel),
+        .aq_flush_o     (aq_flush),
+        .aq_status_i    (aq_status),
+        .aq_control_o   (aq_control),
+        .arm_o          (arm[s]),
+        .parity_arm_o   (parity_arm[s]),
+        .release_valid_o(release_valid[s]),
+        .release_slot_o (release_slot[s]),
+        .slot_status_i  (slot_status[s]),
+        .parity_owner_i (parity_binding),
+        .barrier_req_o  (barrier_req[s]),
+        .barrier_rsp_i  (barrier_rsp[s]),
+        .error_o        (seq_error[s]),
+        .done_o         (seq_done[s]),
+        .halt_o         (seq_halt[s])
     );
 
     krk_event_queue #(
-        .KIND(QUEUE_TRIGGER),
-        .SEQ (s)
+        .KIND(QUEUE_TRIGGER)
     ) u_trigger_queue (
-        .clk_i              (clk_i),
-        .rst_ni             (rst_ni),
-        .time_next_i        (time_next),
-        .late_fire_i        (late_fire[s]),
-        .flush_i            (tq_flush),
-        .push_valid_i       (tq_push_valid),
-        .push_ready_o       (tq_push_ready),
-        .push_event_i       (tq_push),
-        .cancel_i           (tq_cancel),
-        .trigger_o          (trigger_o[s]),
-        .acq_event_o        (unused_trigger_acq),
-        .acq_ready_i        (1'b0),
-        .error_o            (trigger_queue_error[s]),
-        .occupancy_o        (tq_count),
-        .head_valid_o       (tq_head_valid),
-        .head_deadline_o    (tq_head_deadline),
-        .head_phase_o       (tq_head_phase),
-        .late_count_clear_i (tq_late_clear),
-        .late_count_o       (tq_late_count),
-        .cancel_miss_clear_i(tq_cancel_miss_clear),
-        .cancel_miss_count_o(tq_cancel_miss)
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .index_i     (SEQ_W'(s)),
+        .time_next_i (time_next),
+        .late_fire_i (late_fire[s]),
+        .flush_i     (tq_flush),
+        .push_valid_i(tq_push_valid),
+        .push_ready_o(tq_push_ready),
+        .push_event_i(tq_push),
+        .cancel_i    (tq_cancel),
+        .trigger_o   (trigger_o[s]),
+        .acq_event_o (unused_trigger_acq),
+        .acq_ready_i (1'b0),
+        .error_o     (trigger_queue_error[s]),
+        .status_o    (tq_status),
+        .control_i   (tq_control)
     );
 
     if (FULL_BUILD) begin : g_acquire
       trigger_t unused_acquire_trigger;
 
       krk_event_queue #(
-          .KIND(QUEUE_ACQUIRE),
-          .SEQ (s)
+          .KIND(QUEUE_ACQUIRE)
       ) u_acquire_queue (
-          .clk_i              (clk_i),
-          .rst_ni             (rst_ni),
-          .time_next_i        (time_next),
-          .late_fire_i        (late_fire[s]),
-          .flush_i            (aq_flush),
-          .push_valid_i       (aq_push_valid),
-          .push_ready_o       (aq_push_ready),
-          .push_event_i       (aq_push),
-          .cancel_i           (aq_cancel),
-          .trigger_o          (unused_acquire_trigger),
-          .acq_event_o        (acq_event_o[s]),
-          .acq_ready_i        (acq_ready_i[s]),
-          .error_o            (acquire_queue_error[s]),
-          .occupancy_o        (aq_count),
-          .head_valid_o       (aq_head_valid),
-          .head_deadline_o    (aq_head_deadline),
-          .head_phase_o       (aq_head_phase),
-          .late_count_clear_i (aq_late_clear),
-          .late_count_o       (aq_late_count),
-          .cancel_miss_clear_i(aq_cancel_miss_clear),
-          .cancel_miss_count_o(aq_cancel_miss)
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .index_i     (SEQ_W'(s)),
+          .time_next_i (time_next),
+          .late_fire_i (late_fire[s]),
+          .flush_i     (aq_flush),
+          .push_valid_i(aq_push_valid),
+          .push_ready_o(aq_push_ready),
+          .push_event_i(aq_push),
+          .cancel_i    (aq_cancel),
+          .trigger_o   (unused_acquire_trigger),
+          .acq_event_o (acq_event_o[s]),
+          .acq_ready_i (acq_ready_i[s]),
+          .error_o     (acquire_queue_error[s]),
+          .status_o    (aq_status),
+          .control_i   (aq_control)
       );
     end else begin : g_no_acquire
       // The sequencer halts on ACQUIRE here, so nothing is ever pushed
       logic unused_acquire;
 
       assign aq_push_ready = 1'b0;
-      assign aq_count = '0;
-      assign aq_head_valid = 1'b0;
-      assign aq_head_deadline = '0;
-      assign aq_head_phase = '0;
-      assign aq_late_count = '0;
-      assign aq_cancel_miss = '0;
+      assign aq_status = '0;
       assign acq_event_o[s] = '0;
       assign acquire_queue_error[s] = '0;
-      assign unused_acquire = ^{aq_push_valid, aq_push, aq_cancel, aq_flush, aq_late_clear,
-                                aq_cancel_miss_clear, acq_ready_i[s]};
+      assign unused_acquire = ^{aq_push_valid, aq_push, aq_cancel, aq_flush, aq_control, acq_ready_i[s]};
 
       `KRK_ASSERT(no_acquire_push, !aq_push_valid, clk_i, rst_ni)
     end

@@ -94,18 +94,26 @@ module krk_event_queue_formal
   phase_t head_phase;
   logic [31:0] late_count;
   logic [31:0] miss_count;
+  queue_status_t status;
   deadline_t time_next_wide;
+
+  assign occupancy = CountWidth'(status.count);
+  assign head_valid = status.head_valid;
+  assign head_deadline = status.head_deadline;
+  assign head_phase = status.head_phase;
+  assign late_count = status.late_count;
+  assign miss_count = status.cancel_miss;
 
   assign time_next_wide = DEADLINE_W'(time_next);
 
   krk_event_queue #(
       .KIND  (Kind),
-      .SEQ   (3),
       .DEPTH (DEPTH),
       .TIME_W(TIME_W)
   ) dut (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .index_i            (SEQ_W'(3)),
       .time_next_i        (time_next_wide),
       .late_fire_i        (late_fire_i),
       .flush_i            (flush_i),
@@ -117,14 +125,8 @@ module krk_event_queue_formal
       .acq_event_o        (acq_event),
       .acq_ready_i        (acq_ready_i),
       .error_o            (error),
-      .occupancy_o        (occupancy),
-      .head_valid_o       (head_valid),
-      .head_deadline_o    (head_deadline),
-      .head_phase_o       (head_phase),
-      .late_count_clear_i (late_count_clear_i),
-      .late_count_o       (late_count),
-      .cancel_miss_clear_i(cancel_miss_clear_i),
-      .cancel_miss_count_o(miss_count)
+      .status_o           (status),
+      .control_i          ('{late_clear: late_count_clear_i, cancel_miss_clear: cancel_miss_clear_i})
   );
 
   krk_event_queue_checker #(

@@ -47,13 +47,21 @@ module tb_krk_event_queue;
   logic [31:0] late_count;
   logic miss_clear;
   logic [31:0] miss_count;
+  queue_status_t status;
+
+  assign occupancy = CountWidth'(status.count);
+  assign head_valid = status.head_valid;
+  assign head_deadline = status.head_deadline;
+  assign head_phase = status.head_phase;
+  assign late_count = status.late_count;
+  assign miss_count = status.cancel_miss;
 
   krk_event_queue #(
-      .KIND(queue_kind_e'(ACQUIRE)),
-      .SEQ (Seq)
+      .KIND(queue_kind_e'(ACQUIRE))
   ) dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
+      .index_i            (SEQ_W'(Seq)),
       .time_next_i        (time_next),
       .late_fire_i        (late_fire),
       .flush_i            (flush),
@@ -65,14 +73,8 @@ module tb_krk_event_queue;
       .acq_event_o        (acq_event),
       .acq_ready_i        (acq_ready),
       .error_o            (error),
-      .occupancy_o        (occupancy),
-      .head_valid_o       (head_valid),
-      .head_deadline_o    (head_deadline),
-      .head_phase_o       (head_phase),
-      .late_count_clear_i (late_clear),
-      .late_count_o       (late_count),
-      .cancel_miss_clear_i(miss_clear),
-      .cancel_miss_count_o(miss_count)
+      .status_o           (status),
+      .control_i          ('{late_clear: late_clear, cancel_miss_clear: miss_clear})
   );
 
   // ---------------------------------------------------------------------------

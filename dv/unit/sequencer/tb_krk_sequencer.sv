@@ -2,6 +2,7 @@
 
 module tb_krk_sequencer
   import krk_pkg::*;
+  import krk_event_queue_pkg::*;
 #(
     parameter bit FULL_BUILD = 1'b1
 );
@@ -10,7 +11,6 @@ module tb_krk_sequencer
 
   localparam int Seq = 5;
   localparam int OtherSeq = 9;
-  localparam int CountW = QUEUE_PTR_W + 1;
   localparam longint WatchdogCycles = 400000;
   localparam logic [63:0] TsBase = 64'h0000_0000_ffff_f000;
 
@@ -66,27 +66,15 @@ module tb_krk_sequencer
   event_t tq_push;
   cancel_t tq_cancel;
   logic tq_flush;
-  logic [CountW-1:0] tq_count;
-  logic tq_head_valid;
-  deadline_t tq_head_deadline;
-  phase_t tq_head_phase;
-  logic [31:0] tq_late_count;
-  logic [31:0] tq_cancel_miss;
-  logic tq_late_clear;
-  logic tq_cancel_miss_clear;
+  queue_status_t tq_status;
+  queue_control_t tq_control;
   logic aq_push_valid;
   logic aq_push_ready;
   event_t aq_push;
   cancel_t aq_cancel;
   logic aq_flush;
-  logic [CountW-1:0] aq_count;
-  logic aq_head_valid;
-  deadline_t aq_head_deadline;
-  phase_t aq_head_phase;
-  logic [31:0] aq_late_count;
-  logic [31:0] aq_cancel_miss;
-  logic aq_late_clear;
-  logic aq_cancel_miss_clear;
+  queue_status_t aq_status;
+  queue_control_t aq_control;
   arm_req_t arm;
   parity_arm_t parity_arm;
   logic release_valid;
@@ -100,11 +88,11 @@ module tb_krk_sequencer
   logic halt;
 
   krk_sequencer #(
-      .SEQ       (Seq),
       .FULL_BUILD(FULL_BUILD)
   ) dut (
       .clk_i                 (clk),
       .rst_ni                (rst_n),
+      .index_i               (SEQ_W'(Seq)),
       .time_i                (time_info),
       .start_i               (start),
       .reg_req_i             (reg_req),
@@ -118,27 +106,15 @@ module tb_krk_sequencer
       .tq_push_o             (tq_push),
       .tq_cancel_o           (tq_cancel),
       .tq_flush_o            (tq_flush),
-      .tq_count_i            (tq_count),
-      .tq_head_valid_i       (tq_head_valid),
-      .tq_head_deadline_i    (tq_head_deadline),
-      .tq_head_phase_i       (tq_head_phase),
-      .tq_late_count_i       (tq_late_count),
-      .tq_cancel_miss_i      (tq_cancel_miss),
-      .tq_late_clear_o       (tq_late_clear),
-      .tq_cancel_miss_clear_o(tq_cancel_miss_clear),
+      .tq_status_i           (tq_status),
+      .tq_control_o          (tq_control),
       .aq_push_valid_o       (aq_push_valid),
       .aq_push_ready_i       (aq_push_ready),
       .aq_push_o             (aq_push),
       .aq_cancel_o           (aq_cancel),
       .aq_flush_o            (aq_flush),
-      .aq_count_i            (aq_count),
-      .aq_head_valid_i       (aq_head_valid),
-      .aq_head_deadline_i    (aq_head_deadline),
-      .aq_head_phase_i       (aq_head_phase),
-      .aq_late_count_i       (aq_late_count),
-      .aq_cancel_miss_i      (aq_cancel_miss),
-      .aq_late_clear_o       (aq_late_clear),
-      .aq_cancel_miss_clear_o(aq_cancel_miss_clear),
+      .aq_status_i           (aq_status),
+      .aq_control_o          (aq_control),
       .arm_o                 (arm),
       .parity_arm_o          (parity_arm),
       .release_valid_o       (release_valid),
@@ -245,7 +221,7 @@ module tb_krk_sequencer
       if (done) done_count++;
       if (halt) halt_count++;
       if (tq_flush) flush_cycles++;
-      if (tq_late_clear || tq_cancel_miss_clear || aq_late_clear || aq_cancel_miss_clear) begin
+      if (tq_control != '0 || aq_control != '0) begin
         clear_pulses++;
       end
       if (!FULL_BUILD) begin
@@ -525,14 +501,17 @@ module tb_krk_sequencer
     end
 
     // Queue status comes from the queue ports
-    tq_count = 5'd7;
-    tq_head_valid = 1'b1;
-    tq_head_deadline = 32'hdead_beef;
-    tq_head_phase = 3'd5;
-    tq_late_count = 32'd123;
-    tq_cancel_miss = 32'd45;
-    aq_count = 5'd16;
-    aq_late_count = 32'd9;
+    tq_status = '{
+        count: 5'd7,
+        head_valid: 1'b1,
+        head_deadline: 32'hdead_beef,
+        head_phase: 3'd5,
+        late_count: 32'd123,
+        cancel_miss: 32'd45
+    };
+    aq_status = '0;
+    aq_status.count = 5'd16;
+    aq_status.late_count = 32'd9;
     reg_expect(RegTqStatus, 32'h0005_0107, "trigger queue status");
     reg_expect(RegTqNextDeadline, 32'hdead_beef, "trigger queue next deadline");
     reg_expect(RegTqLateCount, 32'd123, "trigger queue late count");
@@ -1291,18 +1270,8 @@ module tb_krk_sequencer
     reg_req = '0;
     imem_req = '0;
     ready_percent = 100;
-    tq_count = '0;
-    tq_head_valid = 1'b0;
-    tq_head_deadline = '0;
-    tq_head_phase = '0;
-    tq_late_count = '0;
-    tq_cancel_miss = '0;
-    aq_count = '0;
-    aq_head_valid = 1'b0;
-    aq_head_deadline = '0;
-    aq_head_phase = '0;
-    aq_late_count = '0;
-    aq_cancel_miss = '0;
+    tq_status = '0;
+    aq_status = '0;
     parity_owner = '0;
     fill_request = '0;
     gap_request = '0;

@@ -1,7 +1,8 @@
 # Sequencer and barrier tests
 
 SEQ_TB := dv/unit/sequencer
-SEQ_FILES := $(KRK_COMMON_FILES) rtl/control/krk_seq_pkg.sv rtl/control/krk_seq_fetch.sv \
+SEQ_FILES := $(KRK_COMMON_FILES) rtl/control/krk_event_queue_pkg.sv \
+  rtl/control/krk_seq_pkg.sv rtl/control/krk_seq_fetch.sv \
   rtl/control/krk_seq_alu.sv rtl/control/krk_seq_timeline.sv rtl/control/krk_seq_control.sv \
   rtl/control/krk_seq_regs.sv rtl/control/krk_sequencer.sv +incdir+$(SEQ_TB)
 
