@@ -849,6 +849,33 @@ and jumps when the result is not zero. ``BRANCH`` conditions:
 ``SEQ_DONE`` interrupt cause. Execution that runs past address 4,095 halts with
 a program-counter error.
 
+Issue rate
+~~~~~~~~~~
+
+A running sequencer issues one instruction per cycle while it follows memory
+order and no instruction waits. A taken ``JUMP``, ``BRANCH`` or ``DBNZ`` adds
+two cycles before its target issues, and a ``BRANCH`` or ``DBNZ`` that is not
+taken adds none. A loop of *n* instructions closed by a taken ``DBNZ``
+therefore takes *n* + 2 cycles per iteration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+   * - each instruction in memory order
+     - 1
+   * - taken ``JUMP``, ``BRANCH`` or ``DBNZ``
+     - 1 + 2
+   * - one iteration of a loop of 1, 2 or 4 instructions
+     - 3, 4 or 6
+
+A ``PLAY`` or ``ACQUIRE`` whose queue has room does not wait, so sixteen
+``PLAY`` instructions in a row push sixteen events in sixteen consecutive
+cycles. An instruction that waits (``WAIT`` for its result, ``BARRIER`` for its
+group, a timed instruction for room in a full queue) holds every instruction
+behind it.
+
 Registers
 ~~~~~~~~~
 

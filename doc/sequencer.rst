@@ -17,8 +17,8 @@ Instructions pass through four steps:
        byte parity and fills a three-entry fetch buffer
    * - Decode
      - ``krk_seq_fetch``
-     - classifies the buffer head, flags illegal fields and selects the
-       register operands
+     - classifies the buffer head, or the word arriving from memory when the
+       buffer is empty, flags illegal fields and selects the register operands
    * - Execute
      - ``krk_seq_control``, ``krk_seq_alu``, ``krk_seq_timeline``
      - reads the register file, computes, moves the cursor and frames, arms
@@ -32,6 +32,13 @@ written at the end of the execute cycle, so an instruction always sees the
 results of the one before it and the pipeline needs no bypass. The register
 window and the host side of the instruction memory are in ``krk_seq_regs``.
 
+A word read from memory is decoded in the cycle it arrives when the fetch
+buffer is empty, and enters execute in the next cycle without passing through
+the buffer. This is what keeps a taken jump to two extra cycles: the target is
+read in the cycle after the jump executes, decoded in the cycle after that and
+executed in the third. Without the bypass the word would wait one more cycle
+in the buffer.
+
 Timing
 ------
 
@@ -41,16 +48,21 @@ Timing
    * - Case
      - Cycles
    * - start to first instruction in execute
-     - 4
+     - 3
+   * - instructions in memory order that do not wait
+     - 1 each
    * - taken ``JUMP``, ``BRANCH`` or ``DBNZ``, extra cycles before the target
        executes
-     - 3
+     - 2
+   * - loop of 1, 2 or 4 instructions closed by a taken ``DBNZ``, per
+       iteration
+     - 3, 4 or 6
    * - result shown by the router in cycle *R* to the ``WAIT`` completing
      - 0 (the ``WAIT`` completes in *R*)
    * - predicated ``PLAY`` right after that ``WAIT``, push accepted by the queue
      - *R* + 2
    * - ``BRANCH`` on the result, ``PLAY`` at the target, push accepted
-     - *R* + 6
+     - *R* + 5
    * - last member's ``BARRIER`` request to the barrier's answer
      - 5, plus 1 for each other group that completes in the same cycle at a
        lower index
@@ -59,7 +71,11 @@ Timing
 
 With the queue's four cycles from push to port, a predicated ``PLAY`` fires on
 time with a deadline of *R* + 6 or later and a ``PLAY`` behind a ``BRANCH``
-with *R* + 10 or later, against the budgets of *R* + 9 and *R* + 12.
+with *R* + 9 or later, against the budgets of *R* + 9 and *R* + 12.
+
+A ``PLAY`` whose push buffer has room retires in one cycle, so sixteen
+``PLAY`` instructions in a row push one event per cycle into a queue that
+accepts every cycle.
 
 A host access that reads or writes the instruction memory takes the memory
 port for one cycle, and the sequencer fetches nothing in that cycle. Writes of
@@ -171,7 +187,11 @@ Tests
 programs through the register window, with simple queue, router and barrier
 stand-ins, and checks pushed events, arms, cancels, wait results, the latency
 after a result, every halt cause, ``STOP``, the software reset, host writes to
-a running program and a reset in mid-traffic. ``make test-barrier`` runs
+a running program and a reset in mid-traffic. It also measures and prints the
+issue rates in the timing table: sixteen back-to-back ``PLAY`` pushes, the
+extra cycles of 32 taken ``JUMP``, ``BRANCH`` and ``DBNZ`` instructions against
+32 ``NOP``, and the cycles per iteration of the three loops from the
+difference between 10 and 50 iterations. ``make test-barrier`` runs
 ``dv/unit/barrier/tb_krk_barrier.sv``: a normal release with the largest
 cursor, a member never started, a member halted before the others arrive,
 cyclic mismatched masks, timeouts, completion against a timeout, a reset

@@ -67,6 +67,8 @@ module krk_seq_fetch
   logic ram_we;
   logic [PC_W-1:0] ram_addr;
   logic [ImemWidth-1:0] ram_rdata;
+  logic forward;
+  logic pop_buffer;
   logic buffer_write;
   logic [FETCH_COUNT_W-1:0] write_index;
   fetch_entry_t write_entry;
@@ -116,8 +118,12 @@ module krk_seq_fetch
     end
   end
 
-  assign buffer_write = !clear && (inflight_q || token_issue);
-  assign write_index  = wrap_add(head_q, count_q);
+  // Decode the word straight from memory when the buffer is empty. A word
+  // popped that way is never written to the buffer.
+  assign forward = count_q == '0 && inflight_q;
+  assign pop_buffer = pop_i && !forward;
+  assign buffer_write = !clear && (inflight_q || token_issue) && !(pop_i && forward);
+  assign write_index = wrap_add(head_q, count_q);
 
   always_ff @(posedge clk_i) begin
     if (buffer_write) begin
@@ -125,7 +131,7 @@ module krk_seq_fetch
     end
   end
 
-  assign head_entry = buffer_q[head_q];
+  assign head_entry = forward ? write_entry : buffer_q[head_q];
   assign next_decode_pc = {1'b0, head_entry.pc} + 1'b1;
 
   // Track the fetch address, the next address to decode and the buffer
@@ -151,10 +157,10 @@ module krk_seq_fetch
       head_d = '0;
       count_d = '0;
     end else begin
-      if (pop_i) begin
+      if (pop_buffer) begin
         head_d = wrap_add(head_q, FETCH_COUNT_W'(1));
       end
-      count_d = count_q + FETCH_COUNT_W'(buffer_write) - FETCH_COUNT_W'(pop_i);
+      count_d = count_q + FETCH_COUNT_W'(buffer_write) - FETCH_COUNT_W'(pop_buffer);
     end
 
     if (restart_i) begin
@@ -259,13 +265,14 @@ module krk_seq_fetch
     decoded.sync_target = now_i + TS_W'(instr.advance.cycles) + 1'b1;
   end
 
-  assign head_valid_o = count_q != '0;
+  assign head_valid_o = count_q != '0 || inflight_q;
   assign head_o = decoded;
 
   // Buffer and fetch invariants
   `KRK_ASSERT(count_in_range, 32'(count_q) <= CountMax, clk_i, rst_ni)
-  `KRK_ASSERT(pop_needs_entry, pop_i |-> count_q != '0, clk_i, rst_ni)
-  `KRK_ASSERT(no_overflow, buffer_write && !pop_i |-> 32'(count_q) < CountMax, clk_i, rst_ni)
+  `KRK_ASSERT(pop_needs_entry, pop_i |-> count_q != '0 || inflight_q, clk_i, rst_ni)
+  `KRK_ASSERT(no_overflow, buffer_write && !pop_buffer |-> 32'(count_q) < CountMax, clk_i, rst_ni)
+  `KRK_ASSERT(forward_not_buffered, pop_i && forward |-> !buffer_write, clk_i, rst_ni)
   `KRK_ASSERT(host_or_fetch, !(host_en_i && fetch_issue), clk_i, rst_ni)
   `KRK_ASSERT(fetch_in_range, fetch_issue |-> fetch_pc_q < PastEnd, clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(head_valid_known, head_valid_o, clk_i, rst_ni)

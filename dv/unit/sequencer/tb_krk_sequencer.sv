@@ -13,6 +13,9 @@ module tb_krk_sequencer
   localparam int OtherSeq = 9;
   localparam longint WatchdogCycles = 400000;
   localparam logic [63:0] TsBase = 64'h0000_0000_ffff_f000;
+  localparam int TakenPenaltyMax = 2;
+
+  typedef logic [63:0] program_t[$];
 
   // Register addresses
   localparam logic [23:0] SeqBase = WIN_SEQUENCER + 24'(Seq * SEQUENCER_STRIDE);
@@ -197,6 +200,7 @@ module tb_krk_sequencer
   logic [SLOT_W-1:0] release_slots[$];
   error_rec_t error_log[$];
   int done_count;
+  longint done_cycle;
   int halt_count;
   int ready_percent;
   int flush_cycles;
@@ -218,7 +222,10 @@ module tb_krk_sequencer
         release_slots.push_back(release_slot);
       end
       if (error.valid) error_log.push_back('{cycle: cyc, err: error});
-      if (done) done_count++;
+      if (done) begin
+        done_count++;
+        done_cycle = cyc;
+      end
       if (halt) halt_count++;
       if (tq_flush) flush_cycles++;
       if (tq_control != '0 || aq_control != '0) begin
@@ -416,6 +423,16 @@ module tb_krk_sequencer
       waited++;
       if (waited > limit) begin
         check(0, "program did not end");
+        return;
+      end
+    end
+
+    // Events still in the push buffers reach their queues after the end
+    while (tq_push_valid || aq_push_valid) begin
+      step();
+      waited++;
+      if (waited > limit) begin
+        check(0, "push buffers did not drain");
         return;
       end
     end
@@ -1126,6 +1143,102 @@ module tb_krk_sequencer
     unused_sink = 64'(t0);
   endtask
 
+  // Run a program to its end and return the cycles from start to done
+  task automatic run_length(logic [63:0] words[$], output longint cycles);
+    longint t0;
+    run(words, t0);
+    expect_done("timed program");
+    cycles = done_cycle - t0;
+  endtask
+
+  // Build a loop of the given length around a DBNZ on r1
+  function automatic program_t loop_program(int length, int iterations);
+    program_t prog;
+    prog = '{asm_li(1, 32'(iterations))};
+    for (int i = 1; i < length; i++) prog.push_back(asm_nop());
+    prog.push_back(asm_dbnz(1, 1));
+    prog.push_back(asm_halt());
+    return prog;
+  endfunction
+
+  // Build a chain of taken flow instructions, each to the next address
+  function automatic program_t flow_program(opcode_e op, int count);
+    program_t prog;
+    prog = '{asm_li(1, 32'(count + 1))};
+    for (int i = 1; i <= count; i++) begin
+      unique case (op)
+        OP_JUMP: prog.push_back(asm_jump(i + 1));
+        OP_BRANCH: prog.push_back(asm_branch(COND_NE, 1, 0, 0, 0, i + 1));
+        default: prog.push_back(asm_dbnz(1, i + 1));
+      endcase
+    end
+    prog.push_back(asm_halt());
+    return prog;
+  endfunction
+
+  // Test: issue rate, taken-flow penalty and loop rates
+  task automatic test_issue_rate();
+    program_t prog;
+    longint t0;
+    longint short_run;
+    longint long_run;
+    longint straight;
+    int penalty;
+    int rate;
+    int gaps;
+    opcode_e flow_ops[3];
+    int loop_lengths[3];
+    $display("[%0d] issue rate", cyc);
+    ready_percent = 100;
+
+    // Sixteen back-to-back plays into a queue with room
+    prog = '{};
+    for (int i = 0; i < 16; i++) prog.push_back(asm_play(i, i, 0, i, 0, 200));
+    prog.push_back(asm_halt());
+    run(prog, t0);
+    unused_sink = 64'(t0);
+    check(trig_log.size() == 16, $sformatf("%0d back-to-back plays", trig_log.size()));
+    gaps = 0;
+    for (int i = 1; i < trig_log.size(); i++) begin
+      if (trig_log[i].cycle != trig_log[i-1].cycle + 1) gaps++;
+    end
+    check(gaps == 0, $sformatf("%0d gaps between back-to-back pushes", gaps));
+    $display("[%0d] straight-line issue: 16 plays pushed in %0d cycles", cyc,
+             trig_log.size() == 16 ? int'(trig_log[15].cycle - trig_log[0].cycle) + 1 : -1);
+
+    // Extra cycles of a taken flow instruction against a NOP
+    prog = '{asm_li(1, 32'd1)};
+    for (int i = 0; i < 32; i++) prog.push_back(asm_nop());
+    prog.push_back(asm_halt());
+    run_length(prog, straight);
+    $display("[%0d] %0d instructions from start to done in %0d cycles", cyc, prog.size(), straight);
+    flow_ops = '{OP_JUMP, OP_BRANCH, OP_DBNZ};
+    foreach (flow_ops[k]) begin
+      run_length(flow_program(flow_ops[k], 32), long_run);
+      penalty = int'(long_run - straight) / 32;
+      check(long_run - straight == 64'(32 * penalty), $sformatf(
+            "%s penalty varies (%0d cycles over 32)", flow_ops[k].name(), long_run - straight));
+      check(penalty <= TakenPenaltyMax, $sformatf(
+            "taken %s costs %0d extra cycles", flow_ops[k].name(), penalty));
+      $display("[%0d] taken %s: %0d extra cycles", cyc, flow_ops[k].name(), penalty);
+    end
+
+    // Cycles per iteration of loops of one, two and four instructions
+    loop_lengths = '{1, 2, 4};
+    foreach (loop_lengths[k]) begin
+      run_length(loop_program(loop_lengths[k], 10), short_run);
+      run_length(loop_program(loop_lengths[k], 50), long_run);
+      rate = int'(long_run - short_run) / 40;
+      check(long_run - short_run == 64'(40 * rate), $sformatf(
+            "loop of %0d varies (%0d cycles over 40 iterations)", loop_lengths[k],
+            long_run - short_run));
+      check(rate == loop_lengths[k] + TakenPenaltyMax, $sformatf(
+            "loop of %0d takes %0d cycles per iteration", loop_lengths[k], rate));
+      $display("[%0d] loop of %0d instructions: %0d cycles per iteration", cyc, loop_lengths[k],
+               rate);
+    end
+  endtask
+
   task automatic soft_reset_pulse();
     reg_write(RegCtrl, CtrlSoftReset);
     reg_write(RegCtrl, 32'h0);
@@ -1295,6 +1408,7 @@ module tb_krk_sequencer
     test_alu();
     test_events();
     test_backpressure();
+    test_issue_rate();
     test_wait();
     test_parity();
     test_barrier();
