@@ -235,15 +235,12 @@ module krk_barrier
   assign rsp_o   = rsp_q;
   assign error_o = error_q;
 
-  // Group invariants
+  // Group invariants. The answer checks compare the next answer with this
+  // cycle, because Verilator misjudges |=> and $past inside generate blocks.
   for (genvar s = 0; s < NumSeq; s++) begin : g_check
-    `KRK_ASSERT(answer_only_waiting,
-                rsp_q[s].release_now || rsp_q[s].broken |-> $past(requested[s]), clk_i, rst_ni)
+    `KRK_ASSERT(answer_only_waiting, responded_d[s] |-> requested[s], clk_i, rst_ni)
     `KRK_ASSERT(release_or_break, !(rsp_q[s].release_now && rsp_q[s].broken), clk_i, rst_ni)
-    `KRK_ASSERT(
-        no_answer_twice,
-        rsp_q[s].release_now || rsp_q[s].broken |=> !rsp_q[s].release_now && !rsp_q[s].broken,
-        clk_i, rst_ni)
+    `KRK_ASSERT(no_answer_twice, responded_q[s] |-> !responded_d[s], clk_i, rst_ni)
     `KRK_ASSERT(waiting_is_active, requested[s] |-> active[s], clk_i, rst_ni)
   end
 
