@@ -139,3 +139,46 @@ the specification, and the test or run that covers it. A test name is the name
        leaves further acquires in their queue to become late.
      - ``integrator`` (refusals in a row), ``event_queue_acquire`` (acquire
        ready low)
+   * - CR-1
+     - A sequencer that must run ahead of the timeline spent most of a short
+       loop refilling: a taken ``JUMP``, ``BRANCH`` or ``DBNZ`` cost three
+       extra cycles, because the target word waited a cycle in the empty fetch
+       buffer before decode, and no issue rate was specified.
+     - medium
+     - The word arriving from memory is decoded straight away when the buffer
+       is empty. A taken jump costs two extra cycles, and the issue rates are
+       in the specification.
+     - ``sequencer_full``, ``sequencer_drive`` (back-to-back ``PLAY``, taken
+       jumps against ``NOP``, loops of 1, 2 and 4 instructions),
+       ``top_latency``
+   * - CR-2
+     - Twelve queue status signals and four counter clears per sequencer were
+       repeated as loose ports through four modules and a testbench, where a
+       swapped pair would still connect.
+     - low
+     - One queue status struct and one queue control struct per queue.
+     - ``sequencer_full`` (queue status registers), ``event_queue_trigger``,
+       ``event_queue_acquire``, ``formal-event-queue``
+   * - CR-3
+     - The sequencer index was a parameter of the sequencer, its execute stage
+       and both event queues, so synthesis mapped 16 and 32 different copies.
+     - low
+     - The index is an input port tied to a constant at each instance.
+     - ``sequencer_full`` (error source, barrier mask and acquire arm of
+       sequencer 5), ``top_halts``, ``top_barrier``
+   * - CR-4
+     - Two barrier checks (an answer only to a waiting member, never two
+       answers in a row) used ``$past`` and ``|=>`` inside a generate block,
+       which Verilator 5.052 does not evaluate reliably.
+     - medium
+     - Both compare the next answer with the current cycle. Each fired on a
+       scratch copy with the matching fault.
+     - ``barrier``
+   * - CR-5
+     - Mutant M027 (reset value of ``book_sync_q``) was waived by reading alone.
+     - low
+     - Proved equivalent with eqy from reset for every input sequence. The
+       sync flags, their valid bits and the nets that read them form one
+       partition, and a change of the booking's sync value fails the same
+       configuration.
+     - ``make mutant-equiv ID=M027``

@@ -34,10 +34,10 @@ window and the host side of the instruction memory are in ``krk_seq_regs``.
 
 A word read from memory is decoded in the cycle it arrives when the fetch
 buffer is empty, and enters execute in the next cycle without passing through
-the buffer. This is what keeps a taken jump to two extra cycles: the target is
-read in the cycle after the jump executes, decoded in the cycle after that and
-executed in the third. Without the bypass the word would wait one more cycle
-in the buffer.
+the buffer. This keeps a taken jump to two extra cycles. The target is read in
+the cycle after the jump executes, decoded in the next cycle and executed in
+the one after. Without the bypass the word would wait one more cycle in the
+buffer.
 
 Timing
 ------
