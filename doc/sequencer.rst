@@ -171,9 +171,9 @@ the chip constraints.
      - Worst slack
      - Flop-to-flop slack
    * - ``krk_sequencer`` (with four ``fakeram7_2048x39``)
-     - 17,561
-     - 963 ps
-     - 1,485 ps
+     - 17,594
+     - 760 ps
+     - 1,356 ps
    * - ``krk_barrier``
      - 19,346
      - 1,396 ps
