@@ -96,6 +96,11 @@ package krk_pkg;
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [EVENT_ID_W-1:0] event_id_t;
 
+  // Loads a result has seen, saturating at LOAD_COUNT_MAX
+  localparam int LOAD_COUNT_W = 3;
+  localparam int LOAD_COUNT_MAX = 4;
+  typedef logic [LOAD_COUNT_W-1:0] load_count_t;
+
   // ---------------------------------------------------------------------------
   // Converter and readout datapath
   // ---------------------------------------------------------------------------
@@ -160,6 +165,7 @@ package krk_pkg;
     logic valid;
     tag_t tag;
     epoch_t epoch;
+    load_count_t loads;
     logic [OPEN_TIME_W-1:0] open_time;
     result_flags_t flags;
     logic signed [ACC_W-1:0] acc_i;
@@ -185,6 +191,7 @@ package krk_pkg;
     logic [STATE_W-1:0] state;
     result_flags_t flags;
     epoch_t epoch;
+    load_count_t loads;
     logic [OPEN_TIME_W-1:0] open_time;
     logic signed [IQ_W-1:0] i;
     logic signed [IQ_W-1:0] q;
@@ -197,6 +204,7 @@ package krk_pkg;
     logic [STATE_W-1:0] state;
     result_flags_t flags;
     epoch_t epoch;
+    load_count_t loads;
     deadline_t open_cycle;
   } bus_result_t;
 

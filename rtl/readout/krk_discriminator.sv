@@ -8,6 +8,7 @@ module krk_discriminator
 (
     input  logic           clk_i,
     input  logic           rst_ni,
+    input  logic           load_i,
     input  disc_params_t   params_i,
     input  window_result_t window_i,
     output result_t        result_o
@@ -197,6 +198,23 @@ module krk_discriminator
     result_q_q     <= decide_q_q;
   end
 
+  // Count the loads of every stage cycle
+  function automatic load_count_t count_load(load_count_t loads, logic load);
+    if (load && loads != load_count_t'(LOAD_COUNT_MAX)) begin
+      return loads + 1'b1;
+    end
+    return loads;
+  endfunction
+
+  load_count_t loads_q[DISCRIMINATOR_LATENCY];
+
+  always_ff @(posedge clk_i) begin
+    loads_q[0] <= window_i.loads;
+    for (int s = 1; s < DISCRIMINATOR_LATENCY; s++) begin
+      loads_q[s] <= count_load(loads_q[s-1], load_i);
+    end
+  end
+
   // Valid bits of every stage
   logic [DISCRIMINATOR_LATENCY-1:0] valid_q;
 
@@ -214,6 +232,7 @@ module krk_discriminator
     result_o.state = result_state_q;
     result_o.flags = result_meta_q.flags;
     result_o.epoch = result_meta_q.epoch;
+    result_o.loads = count_load(loads_q[DISCRIMINATOR_LATENCY-1], load_i);
     result_o.open_time = result_meta_q.open_time;
     result_o.i = result_i_q;
     result_o.q = result_q_q;

@@ -42,6 +42,7 @@ module tb_krk_discriminator;
   logic [Channels-1:0] refused;
   logic [Channels-1:0] result_pulse;
   window_result_t window_in;
+  logic load_in;
   result_t result_out;
 
   krk_readout_regs #(
@@ -65,6 +66,7 @@ module tb_krk_discriminator;
   krk_discriminator dut (
     .clk_i   (clk),
     .rst_ni  (rst_ni),
+    .load_i  (load_in),
     .params_i(params[Channel]),
     .window_i(window_in),
     .result_o(result_out)
@@ -141,6 +143,12 @@ module tb_krk_discriminator;
     if (!rst_ni) begin
       expected.delete();
     end
+    // Results in the pipeline count the load of this cycle
+    foreach (expected[e]) begin
+      if (load_in && expected[e].result.loads != load_count_t'(LOAD_COUNT_MAX)) begin
+        expected[e].result.loads++;
+      end
+    end
     if (window_in.valid && rst_ni) begin
       expected.push_back('{cycle + longint'(DISCRIMINATOR_LATENCY), discriminate(window_in, model_active)});
     end
@@ -162,6 +170,7 @@ module tb_krk_discriminator;
       next_window.valid = 1'b1;
     end
     window_in <= next_window;
+    load_in <= $urandom_range(0, 15) == 0;
     cycle++;
   end
 
@@ -241,6 +250,7 @@ module tb_krk_discriminator;
     window_result_t w = '0;
     w.tag = TAG_W'($urandom);
     w.epoch = 2'($urandom);
+    w.loads = load_count_t'($urandom_range(0, LOAD_COUNT_MAX));
     w.open_time = {8'($urandom), 32'($urandom)};
     w.acc_i = ACC_W'(acc_i);
     w.acc_q = ACC_W'(acc_q);
@@ -504,6 +514,7 @@ module tb_krk_discriminator;
     order_count = '0;
     refused = '0;
     result_pulse = '0;
+    load_in = 1'b0;
     window_in = '0;
     window_rate = 100;
     // Drop the reset after time zero, so that it is an edge in every simulator
