@@ -5,11 +5,10 @@
 module krk_integrator
   import krk_pkg::*;
   import krk_integrator_pkg::*;
-#(
-    parameter int CHANNEL = 0
-) (
+(
     input  logic                               clk_i,
     input  logic                               rst_ni,
+    input  logic           [    CHANNEL_W-1:0] channel_i,
     input  time_info_t                         time_i,
     input  cplx_sample_t                       sample_i,
     input  acq_event_t                         acq_i,
@@ -21,8 +20,6 @@ module krk_integrator
     output logic           [   N_CONTEXTS-1:0] context_busy_o,
     output logic           [ORDER_COUNT_W-1:0] order_count_o
 );
-
-  `KRK_ASSERT_INIT(channel_in_range, CHANNEL >= 0 && CHANNEL < 2 ** CHANNEL_W)
 
   localparam int Delay = SAMPLE_TO_INTEGRATOR;
   localparam int HighW = OPEN_TIME_W - DEADLINE_W;
@@ -97,13 +94,27 @@ module krk_integrator
       (LENGTH_W + 1)'(WEIGHT_DEPTH);
 
   // Find a context that is free before the deadline sample
+  function automatic logic clear_before(deadline_t deadline, deadline_t end_time);
+    deadline_t gap;
+    gap = deadline - end_time - DEADLINE_W'(BOOK_GAP);
+    return !gap[DEADLINE_W-1];
+  endfunction
+
   for (genvar c = 0; c < N_CONTEXTS; c++) begin : g_bookable
     localparam int Other = N_CONTEXTS - 1 - c;
+    logic [N_HELD-1:0] older_clear;
+
+    // Older windows of the other context must end in time for ours to open
+    for (genvar h = 0; h < N_HELD; h++) begin : g_held
+      held_window_t held;
+      assign held = status[Other].held[h];
+      assign older_clear[h] = !held.valid || !seq_after(status[c].newest_seq, held.seq) ||
+          (held.opened && clear_before(acq_i.deadline, held.end_time));
+    end
+
     assign bookable[c] = status[c].book_free && (!status[c].busy || (time_reached(
         acq_i.deadline, status[c].newest_end
-    ) && (!status[Other].busy || seq_after(
-        status[Other].oldest_seq, status[c].newest_seq
-    ))));
+    ) && &older_clear));
   end
 
   always_comb begin
@@ -166,49 +177,109 @@ module krk_integrator
     end
   end
 
-  // Keep every acquire taken in order
+  // Note the load of the last cycle for the retirement check
+  logic retire_check_q;
+  deadline_t load_time_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_check_q <= 1'b0;
+    end else begin
+      retire_check_q <= time_i.load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    load_time_q <= now_low;
+  end
+
+  // Keep every acquire taken in order. The store is a register array rather
+  // than a FIFO because entries count loads and are retired in place.
+  localparam int OrderPtrW = $clog2(ACQ_ORDER_DEPTH);
+
   order_entry_t push_entry;
   order_entry_t head_entry;
-  logic push_ready;
+  order_entry_t order_q[ACQ_ORDER_DEPTH];
+  order_entry_t order_d[ACQ_ORDER_DEPTH];
+  logic [OrderPtrW-1:0] write_ptr_q;
+  logic [OrderPtrW-1:0] read_ptr_q;
+  logic [ORDER_COUNT_W-1:0] order_count;
   logic head_valid;
   logic head_done;
-  logic [ORDER_COUNT_W-1:0] order_count;
+  logic head_retired_leaves;
+  logic [N_CONTEXTS-1:0] retire_run;
+  logic [N_CONTEXTS-1:0] retire_book;
 
   always_comb begin
     push_entry.refused = !accept;
+    push_entry.retired = 1'b0;
     push_entry.context_id = pick;
+    push_entry.seq = seq_q;
     push_entry.serial = acq_i.payload.serial;
     push_entry.epoch = time_i.epoch;
+    push_entry.loads = count_load('0, time_i.load);
     push_entry.open_time = {deadline_high, acq_i.deadline};
   end
 
-  krk_fifo #(
-      .T    (order_entry_t),
-      .DEPTH(ACQ_ORDER_DEPTH)
-  ) u_order (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(take),
-      .push_ready_o(push_ready),
-      .push_data_i (push_entry),
-      .pop_valid_o (head_valid),
-      .pop_ready_i (head_done),
-      .pop_data_o  (head_entry),
-      .count_o     (order_count)
-  );
+  // Count loads in every entry and mark the windows a load retires
+  always_comb begin
+    for (int e = 0; e < ACQ_ORDER_DEPTH; e++) begin
+      order_entry_t entry;
+      logic [CONTEXT_W-1:0] context_id;
+      entry = order_q[e];
+      context_id = entry.context_id;
+      order_d[e] = entry;
+      order_d[e].loads = count_load(entry.loads, time_i.load);
+      if (!entry.refused && ((retire_run[context_id] &&
+          entry.seq == status[context_id].held[HELD_RUN].seq) || (retire_book[context_id] &&
+          entry.seq == status[context_id].held[HELD_BOOK].seq))) begin
+        order_d[e].retired = 1'b1;
+      end
+      if (take && write_ptr_q == OrderPtrW'(e)) begin
+        order_d[e] = push_entry;
+      end
+    end
+  end
 
-  assign acq_ready_o = alive_q && push_ready;
+  always_ff @(posedge clk_i) begin
+    order_q <= order_d;
+  end
 
-  // Report a refused acquire
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      order_count <= '0;
+    end else begin
+      if (take) begin
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      if (head_valid && head_done) begin
+        read_ptr_q <= read_ptr_q + 1'b1;
+      end
+      order_count <= order_count + ORDER_COUNT_W'(take) - ORDER_COUNT_W'(head_valid && head_done);
+    end
+  end
+
+  assign head_valid = order_count != '0;
+  assign head_entry = order_q[read_ptr_q];
+  assign acq_ready_o = alive_q && order_count != ORDER_COUNT_W'(ACQ_ORDER_DEPTH);
+
+  // Report a refused acquire at once and a retired one as it leaves. A
+  // retired result waits out a cycle with a refusal, so the error port
+  // carries one record per cycle.
   error_event_t error_q;
   error_event_t error_d;
 
   always_comb begin
-    error_d.valid  = refuse;
-    error_d.source = 8'(SRC_INTEGRATOR) | 8'(CHANNEL);
+    error_d.valid  = refuse || head_retired_leaves;
+    error_d.source = 8'(SRC_INTEGRATOR) | 8'(channel_i);
     error_d.cause  = ERR_ACQUIRE_REFUSED;
     error_d.detail = {8'b0, acq_i.payload.serial, acq_i.deadline};
+    if (!refuse) begin
+      error_d.cause  = ERR_ACQUIRE_RETIRED;
+      error_d.detail = {8'b0, head_entry.serial, head_entry.open_time[DEADLINE_W-1:0]};
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -249,7 +320,8 @@ module krk_integrator
   );
 
   for (genvar c = 0; c < N_CONTEXTS; c++) begin : g_context
-    assign head[c] = head_valid && !head_entry.refused && head_entry.context_id == CONTEXT_W'(c);
+    assign head[c] = head_valid && !head_entry.refused && !head_entry.retired &&
+        head_entry.context_id == CONTEXT_W'(c);
     assign pop[c]  = head[c] && done[c];
 
     krk_integrator_context u_context (
@@ -260,11 +332,15 @@ module krk_integrator
         .tag_time_i     (tag_time_q[Delay-1]),
         .tag_epoch_i    (tag_epoch_q[Delay-1]),
         .tag_jump_i     (tag_load_q[Delay-1]),
+        .retire_check_i (retire_check_q),
+        .load_time_i    (load_time_q),
         .mult_i_i       (mult_i_q),
         .mult_q_i       (mult_q_q),
         .book_i         (book[c]),
         .window_i       (window),
         .status_o       (status[c]),
+        .retire_run_o   (retire_run[c]),
+        .retire_book_o  (retire_book[c]),
         .head_i         (head[c]),
         .pop_i          (pop[c]),
         .done_o         (done[c]),
@@ -288,20 +364,24 @@ module krk_integrator
   // Send the oldest result once it is complete
   window_meta_t head_meta;
 
-  assign head_done = head_entry.refused || done[head_entry.context_id];
+  assign head_retired_leaves = head_valid && head_entry.retired && !take;
+  assign head_done = head_entry.refused || (head_entry.retired && !take) ||
+      (!head_entry.retired && done[head_entry.context_id]);
   assign head_meta = meta[head_entry.context_id];
 
   always_comb begin
     result_o = '0;
     result_o.valid = head_valid && head_done;
-    result_o.tag = {CHANNEL_W'(CHANNEL), head_entry.serial};
-    if (head_entry.refused) begin
+    result_o.tag = {channel_i, head_entry.serial};
+    result_o.loads = count_load(head_entry.loads, time_i.load);
+    if (head_entry.refused || head_entry.retired) begin
       result_o.epoch = head_entry.epoch;
       result_o.open_time = head_entry.open_time;
       result_o.flags.erasure = 1'b1;
       result_o.flags.refused = 1'b1;
+      result_o.flags.sync = head_entry.retired;
     end else begin
-      result_o.tag = {CHANNEL_W'(CHANNEL), head_meta.serial};
+      result_o.tag = {channel_i, head_meta.serial};
       result_o.epoch = head_meta.epoch;
       result_o.open_time = head_meta.open_time;
       result_o.flags.taint = head_meta.taint;
@@ -328,12 +408,17 @@ module krk_integrator
   `KRK_ASSERT(busy_contexts_in_order_store, ORDER_COUNT_W'(busy_count) <= order_count, clk_i,
               rst_ni)
   `KRK_ASSERT(head_context_busy,
-              head_valid && !head_entry.refused |-> status[head_entry.context_id].busy, clk_i,
-              rst_ni)
+              head_valid && !head_entry.refused && !head_entry.retired |->
+              status[head_entry.context_id].busy, clk_i, rst_ni)
+  `KRK_ASSERT(retired_leave_alone, head_retired_leaves |-> !refuse, clk_i, rst_ni)
+  `KRK_ASSERT(loads_saturate, result_o.valid |-> result_o.loads <= load_count_t'(LOAD_COUNT_MAX),
+              clk_i, rst_ni)
   `KRK_ASSERT(one_booking, $onehot0(book), clk_i, rst_ni)
   `KRK_ASSERT(refusal_reported, refuse |=> error_o.valid, clk_i, rst_ni)
   `KRK_COVER(both_contexts_busy, status[0].busy && status[1].busy, clk_i, rst_ni)
   `KRK_COVER(refused_for_contexts, take && length_ok && span_ok && !pick_valid, clk_i, rst_ni)
   `KRK_COVER(held_result, done[0] && done[1], clk_i, rst_ni)
+  `KRK_COVER(retired_run, |retire_run, clk_i, rst_ni)
+  `KRK_COVER(retired_booking, |retire_book, clk_i, rst_ni)
 
 endmodule

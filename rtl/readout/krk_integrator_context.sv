@@ -13,11 +13,15 @@ module krk_integrator_context
     input  open_time_t                        tag_time_i,
     input  epoch_t                            tag_epoch_i,
     input  logic                              tag_jump_i,
+    input  logic                              retire_check_i,
+    input  deadline_t                         load_time_i,
     input  logic signed     [      MIX_W-1:0] mult_i_i,
     input  logic signed     [      MIX_W-1:0] mult_q_i,
     input  logic                              book_i,
     input  window_t                           window_i,
     output context_status_t                   status_o,
+    output logic                              retire_run_o,
+    output logic                              retire_book_o,
     input  logic                              head_i,
     input  logic                              pop_i,
     output logic                              done_o,
@@ -99,14 +103,21 @@ module krk_integrator_context
   logic [BASE_W-1:0] entering_base;
   logic [LENGTH_W-1:0] entering_length;
   logic first_target_valid;
+  logic retire_run;
+  logic retire_book;
   weight_t weight;
+
+  // Retire waiting windows that a backward load left far ahead
+  assign retire_run = retire_check_i && run_valid_q && !run_open_q &&
+      far_ahead(run_q.deadline, load_time_i);
+  assign retire_book = retire_check_i && book_valid_q && far_ahead(book_q.deadline, load_time_i);
 
   // Decide whether the waiting window opens on this sample
   assign tag_cycle = tag_time_i[DEADLINE_W-1:0];
   assign run_waiting = run_valid_q && !run_open_q;
   assign open_allowed = run_waiting && run_age_q >= AGE_W'(OPEN_AGE) && time_reached(
       tag_cycle, run_q.deadline
-  ) && (!pend_valid_q || head_i);
+  ) && (!pend_valid_q || head_i) && !retire_run;
   assign open_now = open_allowed && first_valid_q;
   assign take = (run_valid_q && run_open_q) || open_now;
   assign last = run_valid_q && run_open_q && remaining_q == LENGTH_W'(1);
@@ -169,6 +180,25 @@ module krk_integrator_context
       entering_length = book_q.length;
     end
 
+    // Drop retired windows, moving a booking that stays up into the run slot
+    if (retire_run) begin
+      run_valid_d = book_valid_q && !retire_book;
+      run_open_d = 1'b0;
+      run_d = book_q;
+      run_age_d = book_age_d;
+      run_sync_d = book_sync_d;
+      book_valid_d = 1'b0;
+      enter_run = book_valid_q && !retire_book;
+      entering_base = book_q.base;
+      entering_length = book_q.length;
+    end else if (retire_book) begin
+      book_valid_d = 1'b0;
+      if (last) begin
+        run_valid_d = 1'b0;
+        enter_run = 1'b0;
+      end
+    end
+
     // Place a new booking
     if (book_i) begin
       if (!run_valid_d) begin
@@ -203,9 +233,11 @@ module krk_integrator_context
     end
   end
 
-  // Fetch the first word of the next window to open
+  // Fetch the first word of the next window to open. No read starts in a
+  // retiring cycle, and a word for a retired window is dropped.
   assign first_target_valid = run_waiting || book_valid_q;
-  assign first_read_o = first_slot_i && first_target_valid && !first_valid_q;
+  assign first_read_o = first_slot_i && first_target_valid && !first_valid_q && !retire_run &&
+      !retire_book;
   assign first_addr_o = run_waiting ? run_q.base : book_q.base;
 
   always_comb begin
@@ -215,14 +247,14 @@ module krk_integrator_context
       first_word_d  = rdata_i;
       first_valid_d = 1'b1;
     end
-    if (open_now) begin
+    if (open_now || retire_run || (retire_book && !run_waiting)) begin
       first_valid_d = 1'b0;
     end
   end
 
   // Stream the following words, one ahead of the word in use
   assign stream_read_o = stream_slot_i && run_valid_q && fetch_left_q != '0 &&
-      (!next_valid_q || next_word_use);
+      (!next_valid_q || next_word_use) && !retire_run;
   assign stream_addr_o = fetch_addr_q;
 
   always_comb begin
@@ -259,6 +291,9 @@ module krk_integrator_context
     end
     if (open_now) begin
       word_d = first_word_q;
+    end
+    if (retire_run) begin
+      next_valid_d = 1'b0;
     end
   end
 
@@ -354,8 +389,27 @@ module krk_integrator_context
   assign status_o.book_free = !book_valid_q;
   assign status_o.newest_end = book_valid_q ? book_q.end_time :
       run_valid_q ? run_q.end_time : pend_end_q;
-  assign status_o.oldest_seq = pend_valid_q ? pend_seq_q : run_q.seq;
   assign status_o.newest_seq = book_valid_q ? book_q.seq : run_valid_q ? run_q.seq : pend_seq_q;
+  assign status_o.held[HELD_PEND] = '{
+          valid: pend_valid_q,
+          opened: 1'b1,
+          seq: pend_seq_q,
+          end_time: pend_end_q
+      };
+  assign status_o.held[HELD_RUN] = '{
+          valid: run_valid_q,
+          opened: run_open_q,
+          seq: run_q.seq,
+          end_time: run_q.end_time
+      };
+  assign status_o.held[HELD_BOOK] = '{
+          valid: book_valid_q,
+          opened: 1'b0,
+          seq: book_q.seq,
+          end_time: book_q.end_time
+      };
+  assign retire_run_o = retire_run;
+  assign retire_book_o = retire_book;
 
   assign done_o = done_q;
   assign meta_o = pend_meta_q;
@@ -379,6 +433,8 @@ module krk_integrator_context
   `KRK_ASSERT(result_not_overwritten, acc_valid_q && acc_last_q |-> !done_q, clk_i, rst_ni)
   `KRK_ASSERT(accumulator_free_at_open, acc_valid_q && acc_first_q |-> !done_q || pop_i, clk_i,
               rst_ni)
+  `KRK_ASSERT(retire_only_waiting, retire_run |-> !open_now && !last, clk_i, rst_ni)
+  `KRK_COVER(retire_with_booking_kept, retire_run && book_valid_q && !retire_book, clk_i, rst_ni)
   `KRK_COVER(open_late, open_now && tag_cycle != run_q.deadline, clk_i, rst_ni)
   `KRK_COVER(open_behind_pending, open_now && pend_valid_q, clk_i, rst_ni)
   `KRK_COVER(word_bypass, next_word_use && stream_return_i && !next_valid_q, clk_i, rst_ni)

@@ -15,6 +15,18 @@ package krk_integrator_pkg;
   localparam int OPEN_AGE = krk_pkg::SAMPLE_TO_INTEGRATOR;
   localparam int AGE_W = $clog2(OPEN_AGE + 1);
 
+  // A booked window opens on time only when every older window of the other
+  // context has opened and ends this many cycles before its deadline. The
+  // older result has then left when the predecessor in its own context must
+  // be first in line.
+  localparam int BOOK_GAP = 3;
+
+  // Held windows of a context: ended, running or waiting, and booked
+  localparam int N_HELD = 3;
+  localparam int HELD_PEND = 0;
+  localparam int HELD_RUN = 1;
+  localparam int HELD_BOOK = 2;
+
   typedef logic [krk_pkg::OPEN_TIME_W-1:0] open_time_t;
 
   // Accepted acquire waiting in a context
@@ -31,9 +43,12 @@ package krk_integrator_pkg;
   // Order store entry, one per acquire taken
   typedef struct packed {
     logic refused;
+    logic retired;
     logic [CONTEXT_W-1:0] context_id;
+    logic [ORDER_SEQ_W-1:0] seq;
     logic [krk_pkg::SERIAL_W-1:0] serial;
     krk_pkg::epoch_t epoch;
+    krk_pkg::load_count_t loads;
     open_time_t open_time;
   } order_entry_t;
 
@@ -48,13 +63,20 @@ package krk_integrator_pkg;
     logic late;
   } window_meta_t;
 
+  typedef struct packed {
+    logic valid;
+    logic opened;
+    logic [ORDER_SEQ_W-1:0] seq;
+    krk_pkg::deadline_t end_time;
+  } held_window_t;
+
   // Context state seen by the booking logic
   typedef struct packed {
     logic busy;
     logic book_free;
     krk_pkg::deadline_t newest_end;
-    logic [ORDER_SEQ_W-1:0] oldest_seq;
     logic [ORDER_SEQ_W-1:0] newest_seq;
+    held_window_t [N_HELD-1:0] held;
   } context_status_t;
 
   // Serial-number order of two acquire sequence numbers: a was taken after b
@@ -62,6 +84,21 @@ package krk_integrator_pkg;
     logic [ORDER_SEQ_W-1:0] diff;
     diff = a - b;
     return !diff[ORDER_SEQ_W-1] && diff != '0;
+  endfunction
+
+  // Count a load into a saturating load count
+  function automatic krk_pkg::load_count_t count_load(krk_pkg::load_count_t loads, logic load);
+    if (load && loads != krk_pkg::load_count_t'(krk_pkg::LOAD_COUNT_MAX)) begin
+      return loads + 1'b1;
+    end
+    return loads;
+  endfunction
+
+  // A deadline lies more than ACQ_LEAD cycles after the given timestamp
+  function automatic logic far_ahead(krk_pkg::deadline_t deadline, krk_pkg::deadline_t now);
+    krk_pkg::deadline_t ahead;
+    ahead = deadline - now;
+    return !ahead[krk_pkg::DEADLINE_W-1] && ahead > krk_pkg::DEADLINE_W'(krk_pkg::ACQ_LEAD);
   endfunction
 
 endpackage

@@ -74,11 +74,10 @@ module krk_readout
   for (genvar c = 0; c < N_CHANNELS; c++) begin : g_channel
     window_result_t window;
 
-    krk_integrator #(
-        .CHANNEL(c)
-    ) u_integrator (
+    krk_integrator u_integrator (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
+        .channel_i     (CHANNEL_W'(c)),
         .time_i        (time_i),
         .sample_i      (sample[c]),
         .acq_i         (acq_event_i[c]),
@@ -94,6 +93,7 @@ module krk_readout
     krk_discriminator u_discriminator (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
+        .load_i  (time_i.load),
         .params_i(params[c]),
         .window_i(window),
         .result_o(result_o[c])

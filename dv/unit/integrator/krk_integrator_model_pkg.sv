@@ -9,6 +9,7 @@ package krk_integrator_model_pkg;
   localparam longint OpenAfterTake = longint'(SAMPLE_TO_INTEGRATOR);
   localparam longint ResultDelay = longint'(INTEGRATOR_LATENCY);
   localparam int Contexts = 2;
+  localparam int BookGap = 3;
 
   // Serial-number compare of 32-bit cycles: a is at or after b
   function automatic bit reached(bit [31:0] a, bit [31:0] b);
@@ -83,6 +84,11 @@ package krk_integrator_model_pkg;
   // An acquire as the integrator holds it
   class window_model;
     bit refused;
+    bit retired;
+    longint retire_cycle;
+    int loads;
+    bit [1:0] take_epoch;
+    bit [OPEN_TIME_W-1:0] take_time;
     int context_id;
     bit [SERIAL_W-1:0] serial;
     bit [31:0] deadline;
@@ -131,6 +137,7 @@ package krk_integrator_model_pkg;
     // Booking record for the tests
     int booked_context[$];
     int refused_count;
+    int retired_count;
 
     function new(int channel_index);
       channel = channel_index;
@@ -177,8 +184,9 @@ package krk_integrator_model_pkg;
     endfunction
 
     // Record the cycle's timestamp and state the outputs of the cycle
-    function void begin_cycle(longint cycle, time_info_t time_info, bit in_reset);
+    function void begin_cycle(longint cycle, time_info_t time_info, bit in_reset, bit acq_valid);
       bit [2:0] slot = ring_slot(cycle);
+      bit taking;
       if (in_reset) clear();
       now_ring[slot] = time_info.now;
       epoch_ring[slot] = time_info.epoch;
@@ -186,6 +194,10 @@ package krk_integrator_model_pkg;
       ring_cycle[slot] = cycle;
 
       exp_ready = alive && order.size() < ACQ_ORDER_DEPTH;
+      taking = acq_valid && exp_ready;
+      if (time_info.load && !in_reset) begin
+        foreach (order[w]) if (order[w].loads < LOAD_COUNT_MAX) order[w].loads++;
+      end
       for (int c = 0; c < Contexts; c++) exp_busy[c] = contexts[c].size() != 0;
       exp_count = order.size();
       exp_error_valid = next_error_valid;
@@ -195,16 +207,65 @@ package krk_integrator_model_pkg;
       if (order.size() != 0) begin
         window_model head = order[0];
         if (head.refused ? head.accept_cycle < cycle :
+            head.retired ? head.retire_cycle < cycle && !taking :
             head.last_cycle >= 0 && head.last_cycle + ResultDelay <= cycle) begin
           exp_result = head;
         end
       end
+      if (exp_result != null && exp_result.retired) begin
+        next_error_valid = 1'b1;
+        next_error.valid = 1'b1;
+        next_error.source = 8'(SRC_INTEGRATOR) | 8'(channel);
+        next_error.cause = ERR_ACQUIRE_RETIRED;
+        next_error.detail = {8'h0, exp_result.serial, exp_result.deadline};
+      end
+    endfunction
+
+    function bit [31:0] window_end(window_model window);
+      bit [31:0] first = window.open_cycle >= 0 ? window.open_time[31:0] : window.deadline;
+      return first + window.length;
+    endfunction
+
+    // Every window of the other context older than the newest one of this
+    // context has opened and ends BookGap cycles before the deadline
+    function bit older_clear(int context_id, bit [31:0] deadline);
+      int other = 1 - context_id;
+      int newest = contexts[context_id][contexts[context_id].size()-1].order_id;
+      foreach (contexts[other][w]) begin
+        window_model window = contexts[other][w];
+        if (window.order_id < newest && (window.open_cycle < 0 ||
+            !reached(deadline - BookGap, window_end(window)))) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // Retire the waiting windows that a load in the previous cycle left far ahead
+    function void retire(longint cycle, bit [31:0] load_time);
+      for (int c = 0; c < Contexts; c++) begin
+        window_model kept[$];
+        foreach (contexts[c][w]) begin
+          window_model window = contexts[c][w];
+          bit [31:0] ahead = window.deadline - load_time;
+          if (window.open_cycle < 0 && window.accept_cycle < cycle && !ahead[31] &&
+              ahead > ACQ_LEAD) begin
+            window.retired = 1'b1;
+            window.retire_cycle = cycle;
+            window.sync = 1'b1;
+            window.epoch = window.take_epoch;
+            window.open_time = window.take_time;
+            retired_count++;
+          end else begin
+            kept.push_back(window);
+          end
+        end
+        contexts[c] = kept;
+      end
     endfunction
 
     function bit [31:0] newest_end(int context_id);
-      window_model newest = contexts[context_id][contexts[context_id].size()-1];
-      bit [31:0] first = newest.open_cycle >= 0 ? newest.open_time[31:0] : newest.deadline;
-      return first + newest.length;
+      return window_end(contexts[context_id][contexts[context_id].size()-1]);
     endfunction
 
     function int not_ended(int context_id);
@@ -227,18 +288,24 @@ package krk_integrator_model_pkg;
       window.base = int'(event_in.payload.base);
       window.acq_late = event_in.late;
       window.accept_cycle = cycle;
+      window.loads = int'(time_info.load);
+      begin
+        bit [63:0] now = time_info.now;
+        bit [31:0] ahead = window.deadline - now[31:0];
+        bit [63:0] full = now + {{32{ahead[31]}}, ahead};
+        window.take_epoch = time_info.epoch;
+        window.take_time = full[OPEN_TIME_W-1:0];
+      end
       length_ok = window.length >= WINDOW_MIN && window.length <= WINDOW_MAX &&
           window.base * 4 + window.length <= WEIGHT_DEPTH;
 
       for (int c = 0; c < Contexts; c++) busy[c] = contexts[c].size() != 0;
       for (int c = 0; c < Contexts; c++) begin
-        int other = 1 - c;
         bookable[c] = 1'b0;
         if (!busy[c]) begin
           bookable[c] = 1'b1;
         end else if (not_ended(c) <= 1 && reached(window.deadline, newest_end(c))) begin
-          int newest = contexts[c][contexts[c].size()-1].order_id;
-          bookable[c] = !busy[other] || contexts[other][0].order_id > newest;
+          bookable[c] = older_clear(c, window.deadline);
         end
       end
       if (!busy[0]) pick = 0;
@@ -253,12 +320,9 @@ package krk_integrator_model_pkg;
         contexts[pick].push_back(window);
         booked_context.push_back(pick);
       end else begin
-        bit [63:0] now = time_info.now;
-        bit [31:0] ahead = window.deadline - now[31:0];
-        bit [63:0] full = now + {{32{ahead[31]}}, ahead};
         window.refused = 1'b1;
-        window.epoch = time_info.epoch;
-        window.open_time = full[OPEN_TIME_W-1:0];
+        window.epoch = window.take_epoch;
+        window.open_time = window.take_time;
         booked_context.push_back(-1);
         refused_count++;
         next_error_valid = 1'b1;
@@ -276,6 +340,10 @@ package krk_integrator_model_pkg;
       if (in_reset) begin
         clear();
         return;
+      end
+      if (load_ring[ring_slot(cycle-1)] && ring_cycle[ring_slot(cycle-1)] == cycle - 1) begin
+        bit [63:0] load_now = now_ring[ring_slot(cycle-1)];
+        retire(cycle, load_now[31:0]);
       end
       for (int c = 0; c < Contexts; c++) begin
         window_model target = null;
@@ -311,7 +379,7 @@ package krk_integrator_model_pkg;
       end
       if (exp_result != null) begin
         void'(order.pop_front());
-        if (!exp_result.refused) begin
+        if (!exp_result.refused && !exp_result.retired) begin
           if (contexts[exp_result.context_id].size() == 0 ||
               contexts[exp_result.context_id][0] != exp_result) begin
             fail("result left ahead of its context");
@@ -427,6 +495,7 @@ package krk_integrator_model_pkg;
     result.valid = 1'b1;
     result.tag = window.tag;
     result.epoch = window.epoch;
+    result.loads = window.loads;
     result.open_time = window.open_time;
     result.flags = window.flags;
     result.flags.clip = clip;

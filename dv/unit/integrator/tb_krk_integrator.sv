@@ -7,6 +7,7 @@ module tb_krk_integrator;
   localparam int Channel = 5;
   localparam longint Watchdog = 3_000_000;
   localparam int FullScale = 2 ** (MIX_W - 1);
+  localparam int EdgeLengths[3] = '{WINDOW_MIN, 333, WINDOW_MAX};
 
   typedef enum int {
     SAMPLES_RANDOM,
@@ -51,11 +52,10 @@ module tb_krk_integrator;
   disc_params_t params;
   result_t result_out;
 
-  krk_integrator #(
-    .CHANNEL(Channel)
-  ) dut (
+  krk_integrator dut (
     .clk_i         (clk),
     .rst_ni        (rst_ni),
+    .channel_i     (CHANNEL_W'(Channel)),
     .time_i        (time_in),
     .sample_i      (sample_in),
     .acq_i         (acq_in),
@@ -71,6 +71,7 @@ module tb_krk_integrator;
   krk_discriminator u_discriminator (
     .clk_i   (clk),
     .rst_ni  (rst_ni),
+    .load_i  (time_in.load),
     .params_i(params),
     .window_i(window_out),
     .result_o(result_out)
@@ -135,7 +136,7 @@ module tb_krk_integrator;
     window_model expected;
     @(posedge clk);
     in_reset = !rst_ni;
-    model.begin_cycle(cycle, time_in, in_reset);
+    model.begin_cycle(cycle, time_in, in_reset, acq_in.valid === 1'b1);
 
     check(acq_ready === model.exp_ready, $sformatf("acq_ready %0b, expected %0b", acq_ready,
                                                    model.exp_ready));
@@ -162,8 +163,12 @@ module tb_krk_integrator;
       check(window_out.open_time == expected.open_time, $sformatf(
             "serial %0d open time %h, expected %h", expected.serial, window_out.open_time,
             expected.open_time));
-      check(window_out.flags.refused == expected.refused, "refused flag");
-      check(window_out.flags.erasure == expected.refused, "erasure flag");
+      check(window_out.flags.refused == (expected.refused || expected.retired), $sformatf(
+            "serial %0d refused flag %0b", expected.serial, window_out.flags.refused));
+      check(window_out.flags.erasure == (expected.refused || expected.retired), "erasure flag");
+      check(int'(window_out.loads) == expected.loads, $sformatf(
+            "serial %0d load count %0d, expected %0d", expected.serial, window_out.loads,
+            expected.loads));
       check(window_out.flags.taint == expected.taint, "taint flag");
       check(window_out.flags.invalid == expected.invalid, "invalid flag");
       check(window_out.flags.sync == expected.sync, $sformatf("serial %0d sync flag %0b",
@@ -172,7 +177,7 @@ module tb_krk_integrator;
                                                               expected.serial, expected.late));
       check({window_out.flags.link_gap, window_out.flags.timeout, window_out.flags.remote,
              window_out.flags.clip} == '0, "flags the integrator never sets");
-      if (expected.refused) begin
+      if (expected.refused || expected.retired) begin
         check(window_out.acc_i == '0 && window_out.acc_q == '0, "refused IQ");
       end else begin
         check(model.accumulators_match(expected, longint'(window_out.acc_i),
@@ -185,8 +190,14 @@ module tb_krk_integrator;
       disc_expect.push_back('{cycle + longint'(DISCRIMINATOR_LATENCY), discriminate(window_out, params)});
     end
 
-    // Discriminator output
+    // Discriminator output, counting the loads of the pipeline cycles
     if (in_reset) disc_expect.delete();
+    foreach (disc_expect[e]) begin
+      if (time_in.load && disc_expect[e].cycle < cycle + longint'(DISCRIMINATOR_LATENCY) &&
+          disc_expect[e].result.loads != load_count_t'(LOAD_COUNT_MAX)) begin
+        disc_expect[e].result.loads++;
+      end
+    end
     if (disc_expect.size() != 0 && disc_expect[0].cycle == cycle) begin
       check(result_out.valid === 1'b1, "discriminator result missing");
       for (int f = 0; f < FLAGS_W; f++) flag_seen[f] += int'(result_out.flags[f]);
@@ -591,6 +602,153 @@ module tb_krk_integrator;
     end
   endtask
 
+  // A backward load of 10^6 cycles with windows open, held and booked
+  task automatic scenario_backward_load();
+    bit [SERIAL_W-1:0] s[4];
+    bit [SERIAL_W-1:0] serial;
+    int first = result_log.size();
+    int errors = error_log.size();
+    longint load_cycle;
+    $display("scenario: backward load of 10^6 cycles with windows open, held and booked");
+
+    // A runs a long window and B holds a finished result. Acquires are taken
+    // ACQ_LEAD cycles ahead, so the load comes just before the long window
+    // ends, with B waiting to open and A booked.
+    acquire(30, 1024, 0, 0, s[0]);
+    acquire(40, 48, 10, 0, s[1]);
+    acquire(1057, 100, 20, 0, s[2]);
+    acquire(1058, 60, 30, 0, s[3]);
+    while (model.held() < 4) @(negedge clk);
+    check(context_busy == 2'b11, "both contexts busy before the load");
+
+    load_value = now_value - 64'd1_000_000;
+    load_request = 1'b1;
+    wait_cycles(1);
+    load_cycle = cycle;
+    wait_quiet();
+
+    check(result_log.size() - first == 4, "one result per held acquire");
+    for (int r = 0; r < 4 && first + r < result_log.size(); r++) begin
+      window_result_t window = result_log[first+r].window;
+      bit retired = r >= 2;
+      check(window.tag[SERIAL_W-1:0] == s[r], $sformatf("result %0d in acquire order", r));
+      check(window.flags.refused == retired && window.flags.erasure == retired, $sformatf(
+            "result %0d refused only when retired", r));
+      check(window.flags.sync == (r != 1), $sformatf("result %0d sync flag", r));
+      check(window.loads == 1, $sformatf("result %0d counts one load", r));
+      check(result_log[first+r].cycle - load_cycle <= longint'(WINDOW_MAX) + 16, $sformatf(
+            "result %0d within %0d cycles of the load", r, WINDOW_MAX + 16));
+    end
+    if (result_log.size() - first == 4) begin
+      $display("  results leave %0d to %0d cycles after the load",
+               result_log[first].cycle - load_cycle, result_log[first+3].cycle - load_cycle);
+    end
+    check(error_log.size() - errors == 2, "two retirement records");
+    for (int e = errors; e < error_log.size(); e++) begin
+      check(error_log[e].cause == ERR_ACQUIRE_RETIRED, "retirement record cause");
+    end
+
+    // The channel runs overlapping windows again
+    first = result_log.size();
+    for (int w = 0; w < 6; w++) acquire(30 + 60 * w, 100, w, 0, serial);
+    wait_quiet();
+    check(result_log.size() - first == 6, "six windows after the load");
+    for (int r = first; r < result_log.size(); r++) begin
+      check(result_log[r].window.flags[5:0] == '0, $sformatf(
+            "window %0d after the load flags %b", r - first, result_log[r].window.flags));
+    end
+  endtask
+
+  // A load that leaves a waiting window exactly ACQ_LEAD, or one more, cycles ahead
+  task automatic scenario_retire_edge();
+    bit [SERIAL_W-1:0] serial;
+    $display("scenario: retirement at ACQ_LEAD and ACQ_LEAD + 1 cycles ahead");
+    for (int ahead = ACQ_LEAD - 1; ahead <= ACQ_LEAD + 2; ahead++) begin
+      int first = result_log.size();
+      bit [31:0] deadline;
+      acquire(30, 48, 0, 0, serial);
+      deadline = now_value[31:0] + 32'd30;
+      wait_cycles(25);
+      load_value = {now_value[63:32], deadline - 32'(ahead)};
+      load_request = 1'b1;
+      wait_quiet();
+      check(result_log.size() - first == 1, "one result");
+      if (result_log.size() - first == 1) begin
+        check(result_log[first].window.flags.refused == (ahead > ACQ_LEAD), $sformatf(
+              "window %0d cycles ahead of the load retired %0b", ahead,
+              result_log[first].window.flags.refused));
+      end
+    end
+  endtask
+
+  // Three, four and five loads while a window integrates
+  task automatic scenario_load_count();
+    bit [SERIAL_W-1:0] serial;
+    $display("scenario: load count of three, four and five loads in one window");
+    for (int loads = 3; loads <= 5; loads++) begin
+      int first = result_log.size();
+      acquire(30, 200, 0, 0, serial);
+      wait_cycles(50);
+      for (int l = 0; l < loads; l++) begin
+        load_value = now_value + 64'd3;
+        load_request = 1'b1;
+        wait_cycles(20);
+      end
+      wait_quiet();
+      check(result_log.size() - first == 1, "one result");
+      if (result_log.size() - first == 1) begin
+        check(int'(result_log[first].window.loads) == (loads > LOAD_COUNT_MAX ? LOAD_COUNT_MAX :
+              loads), $sformatf("%0d loads counted as %0d", loads,
+              result_log[first].window.loads));
+        check(result_log[first].window.flags.sync, "sync flag with loads");
+      end
+    end
+  endtask
+
+  // Staggered chains at the tightest spacing that the booking rule accepts
+  task automatic booking_chain(int length, int gap, output int refused_count,
+                               output int late_count);
+    bit [SERIAL_W-1:0] serial;
+    int first = result_log.size();
+    int start = 30;
+    int deadlines[5];
+    deadlines[0] = start;
+    deadlines[1] = start + length - gap;
+    deadlines[2] = start + length;
+    deadlines[3] = start + 2 * length - gap;
+    deadlines[4] = start + 2 * length;
+    foreach (deadlines[w]) begin
+      acquire(deadlines[w], length, (w * 37) % ((WEIGHT_DEPTH - length) / 4 + 1), 0, serial);
+    end
+    wait_quiet();
+    refused_count = 0;
+    late_count = 0;
+    check(result_log.size() - first == 5, "five chain results");
+    for (int r = first; r < result_log.size(); r++) begin
+      refused_count += int'(result_log[r].window.flags.refused);
+      late_count += int'(result_log[r].window.flags.late);
+    end
+  endtask
+
+  task automatic scenario_booking_sweep();
+    int refused_count;
+    int late_count;
+    $display("scenario: staggered windows of every length from %0d to %0d", WINDOW_MIN,
+             WINDOW_MAX);
+    for (int length = WINDOW_MIN; length <= WINDOW_MAX; length++) begin
+      booking_chain(length, BookGap, refused_count, late_count);
+      check(refused_count == 0 && late_count == 0, $sformatf(
+            "length %0d chain: %0d refused, %0d late", length, refused_count, late_count));
+      if (length % 100 == 0) $display("  length %0d, cycle %0d", length, cycle);
+    end
+    foreach (EdgeLengths[k]) begin
+      booking_chain(EdgeLengths[k], BookGap - 1, refused_count, late_count);
+      check(refused_count == 1 && late_count == 0, $sformatf(
+            "length %0d chain one cycle tighter: %0d refused, %0d late", EdgeLengths[k],
+            refused_count, late_count));
+    end
+  endtask
+
   task automatic scenario_bad_samples();
     bit [SERIAL_W-1:0] serial;
     $display("scenario: invalid and tainted samples");
@@ -697,6 +855,9 @@ module tb_krk_integrator;
     wait_cycles(2);
 
     scenario_weights();
+    if (mode == "booking") begin
+      scenario_booking_sweep();
+    end
     if (mode == "all") begin
       scenario_booking();
       scenario_overlap();
@@ -707,18 +868,23 @@ module tb_krk_integrator;
       scenario_host_traffic();
       scenario_late();
       scenario_jumps();
+      scenario_backward_load();
+      scenario_retire_edge();
+      scenario_load_count();
       scenario_bad_samples();
       scenario_reset();
       scenario_full_scale();
       scenario_wrap();
     end
-    scenario_random(random_windows);
+    if (mode != "booking") scenario_random(random_windows);
 
     check(model.failures == 0, "model consistency");
     check(windows_seen > 0, "windows integrated");
     check(busy_seen[3] > 0, "both contexts busy at once");
-    for (int f = 0; f < 7; f++) check(flag_seen[f] > 0, $sformatf("result flag %0d seen", f));
-    for (int s = 0; s < 3; s++) check(state_seen[s] > 0, $sformatf("state %0d seen", s));
+    if (mode != "booking") begin
+      for (int f = 0; f < 7; f++) check(flag_seen[f] > 0, $sformatf("result flag %0d seen", f));
+      for (int s = 0; s < 3; s++) check(state_seen[s] > 0, $sformatf("state %0d seen", s));
+    end
     $display("flags seen: erasure %0d taint %0d invalid %0d sync %0d late %0d refused %0d clip %0d",
              flag_seen[0], flag_seen[1], flag_seen[2], flag_seen[3], flag_seen[4], flag_seen[5],
              flag_seen[6]);

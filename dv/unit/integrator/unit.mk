@@ -11,5 +11,7 @@ INTEGRATOR_TB := $(KRK_COMMON_FILES) $(INTEGRATOR_RTL) $(INTEGRATOR_MODEL) \
 INTEGRATOR_TB_FLAGS := -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME
 
 $(eval $(call krk_sv_test,integrator,tb_krk_integrator,$(INTEGRATOR_TB),31,$(INTEGRATOR_TB_FLAGS)))
+$(eval $(call krk_sv_test,integrator_booking,tb_krk_integrator,$(INTEGRATOR_TB),33,\
+  $(INTEGRATOR_TB_FLAGS),+mode=booking))
 $(eval $(call krk_sv_test,integrator_random,tb_krk_integrator,$(INTEGRATOR_TB),32,\
   $(INTEGRATOR_TB_FLAGS),+mode=random +windows=6000))
