@@ -15,6 +15,7 @@ module krk_parity_unit
     input  logic        arm_valid_i,
     input  parity_arm_t arm_i,
     input  epoch_t      epoch_i,
+    input  logic        load_i,
     input  logic        cancel_i,
     output logic        armed_o,
     output bus_result_t result_o
@@ -34,6 +35,8 @@ module krk_parity_unit
   deadline_t not_before_q;
   epoch_t epoch_d;
   epoch_t epoch_q;
+  load_count_t loads_d;
+  load_count_t loads_q;
   logic parity_d;
   logic parity_q;
   logic erasure_d;
@@ -50,10 +53,12 @@ module krk_parity_unit
   bus_result_t taken[NumMembers];
 
   for (genvar m = 0; m < NumMembers; m++) begin : g_member
-    assign from_last[m] = last_i[m].valid && last_i[m].epoch == epoch_q && time_reached(
+    assign from_last[m] = last_i[m].valid && last_i[m].epoch == epoch_q &&
+        last_i[m].loads != load_count_t'(LOAD_COUNT_MAX) && time_reached(
         last_i[m].open_cycle, not_before_q
     );
-    assign from_input[m] = member_i[m].valid && member_i[m].epoch == epoch_q && time_reached(
+    assign from_input[m] = member_i[m].valid && member_i[m].epoch == epoch_q &&
+        member_i[m].loads != load_count_t'(LOAD_COUNT_MAX) && time_reached(
         member_i[m].open_cycle, not_before_q
     );
     assign take[m] = pending_q[m] && (from_last[m] || from_input[m]);
@@ -83,6 +88,14 @@ module krk_parity_unit
   assign remaining = pending_q & ~take;
   assign complete  = armed_q && remaining == '0 && !cancel_i && !arm_valid_i;
 
+  // Count loads from the arm, the arm cycle included
+  function automatic load_count_t count_load(load_count_t loads, logic load);
+    if (load && loads != load_count_t'(LOAD_COUNT_MAX)) begin
+      return loads + 1'b1;
+    end
+    return loads;
+  endfunction
+
   // Drive the bus slot for one cycle on completion
   always_comb begin
     result_o = '0;
@@ -91,6 +104,7 @@ module krk_parity_unit
     result_o.flags = flags_step;
     result_o.flags.erasure = erasure_step;
     result_o.epoch = epoch_q;
+    result_o.loads = count_load(loads_q, load_i);
     result_o.open_cycle = not_before_q;
   end
 
@@ -100,6 +114,7 @@ module krk_parity_unit
     pending_d = remaining;
     not_before_d = not_before_q;
     epoch_d = epoch_q;
+    loads_d = count_load(loads_q, load_i);
     parity_d = parity_step;
     erasure_d = erasure_step;
     flags_d = flags_step;
@@ -112,6 +127,7 @@ module krk_parity_unit
       pending_d = {arm_i.remote_mask[NumChannels-1:0], arm_i.local_mask[NumChannels-1:0]};
       not_before_d = arm_i.not_before;
       epoch_d = epoch_i;
+      loads_d = count_load('0, load_i);
       parity_d = 1'b0;
       erasure_d = 1'b0;
       flags_d = '0;
@@ -135,6 +151,7 @@ module krk_parity_unit
   always_ff @(posedge clk_i) begin
     not_before_q <= not_before_d;
     epoch_q <= epoch_d;
+    loads_q <= loads_d;
     parity_q <= parity_d;
     erasure_q <= erasure_d;
     flags_q <= flags_d;

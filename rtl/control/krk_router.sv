@@ -47,12 +47,21 @@ module krk_router
     slot.state = result.state;
     slot.flags = result.flags;
     slot.epoch = result.epoch;
+    slot.loads = result.loads;
     slot.open_cycle = result.open_time[DEADLINE_W-1:0];
     return slot;
   endfunction
 
   logic unused_now;
   assign unused_now = ^time_i.now;
+
+  // Kept results count the load of the cycle in which they are tested
+  function automatic load_count_t count_load(load_count_t loads, logic load);
+    if (load && loads != load_count_t'(LOAD_COUNT_MAX)) begin
+      return loads + 1'b1;
+    end
+    return loads;
+  endfunction
 
   // Pass the results on, registered, to the record path and the link
   logic [NumChannels-1:0] local_valid_q;
@@ -164,8 +173,10 @@ module krk_router
       last_local_view[c].valid = last_local_valid_q[c] && !time_i.load;
       kept[c] = to_bus(last_local_q[c]);
       kept[c].valid = last_local_valid_q[c];
+      kept[c].loads = count_load(last_local_q[c].loads, time_i.load);
       kept[NumChannels+c] = last_remote_q[c];
       kept[NumChannels+c].valid = last_remote_valid_q[c];
+      kept[NumChannels+c].loads = count_load(last_remote_q[c].loads, time_i.load);
     end
   end
 
@@ -173,6 +184,7 @@ module krk_router
     always_comb begin
       kept[NumMembers+u] = last_parity_q[u];
       kept[NumMembers+u].valid = last_parity_valid_q[u];
+      kept[NumMembers+u].loads = count_load(last_parity_q[u].loads, time_i.load);
     end
     assign hidden[NumMembers+u] = time_i.load || parity_arm_accept[u];
   end
@@ -238,6 +250,7 @@ module krk_router
         .arm_valid_i(parity_arm_accept[u]),
         .arm_i      (owner_arm),
         .epoch_i    (time_i.epoch),
+        .load_i     (time_i.load),
         .cancel_i   (cancel),
         .armed_o    (armed),
         .result_o   (parity_result[u])

@@ -108,6 +108,7 @@ module krk_wait_unit
         && candidate.valid
         && (any_serial_d || candidate.serial == serial_d)
         && candidate.epoch == epoch_d
+        && candidate.loads != load_count_t'(LOAD_COUNT_MAX)
         && time_reached(
         candidate.open_cycle, not_before_d
     );

@@ -30,6 +30,7 @@ module krk_router_check
     logic [STATE_W-1:0] state;
     result_flags_t flags;
     epoch_t epoch;
+    load_count_t loads;
     deadline_t open_cycle;
   } seen_t;
 
@@ -42,6 +43,7 @@ module krk_router_check
     seen.state = result.state;
     seen.flags = result.flags;
     seen.epoch = result.epoch;
+    seen.loads = result.loads;
     seen.open_cycle = result.open_time[DEADLINE_W-1:0];
     return seen;
   endfunction
@@ -50,13 +52,15 @@ module krk_router_check
                                      deadline_t not_before);
     deadline_t distance;
     distance = seen.open_cycle - not_before;
-    return seen.valid && seen.serial == serial && seen.epoch == epoch && !distance[DEADLINE_W-1];
+    return seen.valid && seen.serial == serial && seen.epoch == epoch &&
+        seen.loads != load_count_t'(LOAD_COUNT_MAX) && !distance[DEADLINE_W-1];
   endfunction
 
   logic unused_time;
   assign unused_time = ^time_i.now;
 
-  // Results as the wait units see them, one cycle after the router input
+  // Results as the wait units see them, one cycle after the router input,
+  // counting a load in that cycle
   seen_t arrived_q[NumSources];
   seen_t arrived  [NumSources];
 
@@ -78,6 +82,9 @@ module krk_router_check
   always_comb begin
     for (int src = 0; src < NumSources; src++) begin
       arrived[src] = arrived_q[src];
+      if (time_i.load && arrived_q[src].loads != load_count_t'(LOAD_COUNT_MAX)) begin
+        arrived[src].loads = arrived_q[src].loads + 1'b1;
+      end
       kept[src] = arrived_q[src].valid ? arrived_q[src] : kept_q[src];
       if (time_i.load) begin
         kept[src] = '0;

@@ -32,6 +32,7 @@ package krk_router_model_pkg;
     logic [STATE_W-1:0] state;
     result_flags_t flags;
     epoch_t epoch;
+    load_count_t loads;
     deadline_t open_cycle;
     result_t full;
   } seen_t;
@@ -53,6 +54,7 @@ package krk_router_model_pkg;
     logic [2*NumChannels-1:0] waiting_for;
     deadline_t not_before;
     epoch_t epoch;
+    load_count_t loads;
     logic parity;
     logic erasure;
     result_flags_t flags;
@@ -65,9 +67,15 @@ package krk_router_model_pkg;
     seen.state = result.state;
     seen.flags = result.flags;
     seen.epoch = result.epoch;
+    seen.loads = result.loads;
     seen.open_cycle = result.open_time[DEADLINE_W-1:0];
     seen.full = result;
     return seen;
+  endfunction
+
+  // Loads seen so far, saturating
+  function automatic load_count_t count_load(load_count_t loads, logic load);
+    return load && loads != load_count_t'(LOAD_COUNT_MAX) ? loads + 1'b1 : loads;
   endfunction
 
   function automatic logic at_or_after(deadline_t a, deadline_t b);
@@ -101,6 +109,7 @@ package krk_router_model_pkg;
     int unsigned parity_erasures;
     int unsigned stale_rejects;
     int unsigned epoch_rejects;
+    int unsigned load_rejects;
     int unsigned gaps_marked;
 
     function new();
@@ -111,6 +120,7 @@ package krk_router_model_pkg;
       parity_erasures = 0;
       stale_rejects = 0;
       epoch_rejects = 0;
+      load_rejects = 0;
       gaps_marked = 0;
     endfunction
 
@@ -144,7 +154,7 @@ package krk_router_model_pkg;
     function automatic logic qualifies(seen_t seen, logic any_serial, logic [SERIAL_W-1:0] serial,
                                        epoch_t epoch, deadline_t not_before);
       return seen.valid && (any_serial || seen.serial == serial) && seen.epoch == epoch
-          && at_or_after(seen.open_cycle, not_before);
+          && seen.loads != load_count_t'(LOAD_COUNT_MAX) && at_or_after(seen.open_cycle, not_before);
     endfunction
 
     function automatic result_record_t record_of(seen_t seen);
@@ -286,6 +296,7 @@ package krk_router_model_pkg;
             r = '0;
           end else if (r.armed && !r.status.filled && r.known_source) begin
             seen_t seen = entered[r.source];
+            seen.loads = count_load(seen.loads, in.time_info.load);
             if (qualifies(seen, r.any_serial, r.serial, r.epoch, r.not_before)) begin
               r.status = '0;
               r.status.filled = 1'b1;
@@ -295,6 +306,7 @@ package krk_router_model_pkg;
             end else begin
               if (seen.valid && (r.any_serial || seen.serial == r.serial)) begin
                 if (seen.epoch != r.epoch) epoch_rejects++;
+                else if (seen.loads == load_count_t'(LOAD_COUNT_MAX)) load_rejects++;
                 else stale_rejects++;
               end
               if (in.link_gap) begin
@@ -315,6 +327,7 @@ package krk_router_model_pkg;
         p = parity_units[u];
         completed[u] = '0;
         if (p.armed) begin
+          p.loads = count_load(p.loads, in.time_info.load);
           for (int m = 0; m < 2 * NumChannels; m++) begin
             seen_t member;
             logic  found;
@@ -347,6 +360,7 @@ package krk_router_model_pkg;
             completed[u].flags = p.flags;
             completed[u].flags.erasure = p.erasure;
             completed[u].epoch = p.epoch;
+            completed[u].loads = p.loads;
             completed[u].open_cycle = p.not_before;
             p.armed = 1'b0;
             parity_results++;
@@ -363,6 +377,7 @@ package krk_router_model_pkg;
           p.waiting_for = {in.parity_arm[s].remote_mask, in.parity_arm[s].local_mask};
           p.not_before = in.parity_arm[s].not_before;
           p.epoch = in.time_info.epoch;
+          p.loads = count_load('0, in.time_info.load);
         end
         parity_units[u] = p;
       end

@@ -210,6 +210,7 @@ module tb_krk_router;
     result.tag = {CHANNEL_W'(channel), SERIAL_W'(serial)};
     result.state = STATE_W'(state);
     result.epoch = result_epoch;
+    result.loads = '0;
     result.open_time = {8'($urandom), open_cycle};
     result.flags = '0;
     result.flags.remote = is_remote;
@@ -401,6 +402,78 @@ module tb_krk_router;
     cycle();
     release_slot_of(4, 1);
     cycle();
+  endtask
+
+  // Requests armed four loads after a result carry its epoch again
+  task automatic test_load_count();
+    deadline_t opened;
+    epoch_t old_epoch;
+    $display("router: results that have seen three, four and five loads");
+    opened = ago(5);
+    old_epoch = epoch;
+    arm_slot(6, 0, SRC_KIND_LOCAL, 12, 4, opened - 10);
+    cycle();
+    repeat (4) begin
+      load_timestamp();
+      cycle();
+    end
+    if (epoch != old_epoch) fail("epoch after four loads");
+
+    // Four loads: the epoch matches, the count rejects it
+    next.local_result[12] = make_result(12, 4, opened, old_epoch, 1, 1'b0);
+    next.local_result[12].loads = 3'd4;
+    settle(3);
+    expect_status(6, 0, 1'b0, 0, "result after four loads");
+
+    // Five loads saturate at four
+    next.local_result[12] = make_result(12, 4, opened, old_epoch, 1, 1'b0);
+    next.local_result[12].loads = 3'd4;
+    cycle();
+    load_timestamp();
+    settle(3);
+    expect_status(6, 0, 1'b0, 0, "result after five loads");
+    old_epoch = epoch;
+    arm_slot(6, 0, SRC_KIND_LOCAL, 12, 4, opened - 10);
+    cycle();
+
+    // Three loads before the bus cycle and a fourth in it
+    next.local_result[12] = make_result(12, 4, opened, old_epoch, 1, 1'b0);
+    next.local_result[12].loads = 3'd3;
+    cycle();
+    load_timestamp();
+    settle(3);
+    expect_status(6, 0, 1'b0, 0, "fourth load in the bus cycle");
+
+    // Three loads: the epoch differs, so the epoch rule rejects it
+    arm_slot(6, 1, SRC_KIND_LOCAL, 13, 2, opened - 10);
+    cycle();
+    next.local_result[13] = make_result(13, 2, opened, epoch - 2'd3, 1, 1'b0);
+    next.local_result[13].loads = 3'd3;
+    settle(3);
+    expect_status(6, 1, 1'b0, 0, "result after three loads");
+
+    // Three loads and the same epoch still fill
+    next.local_result[13] = make_result(13, 2, opened, epoch, 2, 1'b0);
+    next.local_result[13].loads = 3'd3;
+    settle(3);
+    expect_status(6, 1, 1'b1, 2, "result of the current epoch after three loads");
+
+    // A parity member after four loads never joins
+    bind_unit(2, 6);
+    arm_parity(6, 2, 16'h4000, 16'h0000, opened - 10);
+    arm_slot(6, 2, SRC_KIND_PARITY, 2, 0, opened - 10);
+    cycle();
+    next.local_result[14] = make_result(14, 1, opened, epoch, 1, 1'b0);
+    next.local_result[14].loads = 3'd4;
+    settle(3);
+    expect_status(6, 2, 1'b0, 0, "parity member after four loads");
+    next.local_result[14] = make_result(14, 1, opened, epoch, 1, 1'b0);
+    settle(3);
+    expect_status(6, 2, 1'b1, 1, "parity member without loads");
+    for (int k = 0; k < 3; k++) begin
+      release_slot_of(6, k);
+      cycle();
+    end
   endtask
 
   task automatic test_parity_members();
@@ -616,6 +689,9 @@ module tb_krk_router;
             1'b0
         );
         next.local_result[c].flags = result_flags_t'($urandom_range(255));
+        if ($urandom_range(99) < 10) begin
+          next.local_result[c].loads = load_count_t'($urandom_range(LOAD_COUNT_MAX));
+        end
       end
       if ($urandom_range(999) < result_chance / 2) begin
         next.remote_result[c] = make_result(
@@ -759,6 +835,7 @@ module tb_krk_router;
     test_result_before_arm();
     test_same_cycle();
     test_load_between();
+    test_load_count();
     test_parity_members();
     test_parity_rearm();
     test_link_gap();
@@ -786,6 +863,7 @@ module tb_krk_router;
     if (model.parity_erasures < 10) fail("few erased parity results");
     if (model.stale_rejects < 100) fail("few stale results rejected");
     if (model.epoch_rejects < 10) fail("few results of another epoch rejected");
+    if (model.load_rejects < 10) fail("few results rejected for four loads");
     if (model.gaps_marked < 10) fail("few link gaps marked");
 
     if (errors != 0) begin
