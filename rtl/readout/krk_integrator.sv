@@ -107,9 +107,12 @@ module krk_integrator
     // Older windows of the other context must end in time for ours to open
     for (genvar h = 0; h < N_HELD; h++) begin : g_held
       held_window_t held;
+      logic older;
+      logic ends_in_time;
       assign held = status[Other].held[h];
-      assign older_clear[h] = !held.valid || !seq_after(status[c].newest_seq, held.seq) ||
-          (held.opened && clear_before(acq_i.deadline, held.end_time));
+      assign older = held.valid && seq_after(status[c].newest_seq, held.seq);
+      assign ends_in_time = held.opened && clear_before(acq_i.deadline, held.end_time);
+      assign older_clear[h] = !older || ends_in_time;
     end
 
     assign bookable[c] = status[c].book_free && (!status[c].busy || (time_reached(
@@ -261,8 +264,8 @@ module krk_integrator
     end
   end
 
-  assign head_valid = order_count != '0;
-  assign head_entry = order_q[read_ptr_q];
+  assign head_valid  = order_count != '0;
+  assign head_entry  = order_q[read_ptr_q];
   assign acq_ready_o = alive_q && order_count != ORDER_COUNT_W'(ACQ_ORDER_DEPTH);
 
   // Report a refused acquire at once and a retired one as it leaves. A
@@ -322,7 +325,7 @@ module krk_integrator
   for (genvar c = 0; c < N_CONTEXTS; c++) begin : g_context
     assign head[c] = head_valid && !head_entry.refused && !head_entry.retired &&
         head_entry.context_id == CONTEXT_W'(c);
-    assign pop[c]  = head[c] && done[c];
+    assign pop[c] = head[c] && done[c];
 
     krk_integrator_context u_context (
         .clk_i          (clk_i),
@@ -396,7 +399,7 @@ module krk_integrator
   assign order_count_o = order_count;
 
   logic unused_inputs;
-  assign unused_inputs = ^{acq_i.id, time_i.now[TS_W-1:OPEN_TIME_W]};
+  assign unused_inputs = ^{acq_i.id, time_i.now[TS_W-1:OPEN_TIME_W], head_entry.seq};
 
   // Order store and booking invariants
   logic [1:0] busy_count;
@@ -407,9 +410,10 @@ module krk_integrator
               clk_i, rst_ni)
   `KRK_ASSERT(busy_contexts_in_order_store, ORDER_COUNT_W'(busy_count) <= order_count, clk_i,
               rst_ni)
-  `KRK_ASSERT(head_context_busy,
-              head_valid && !head_entry.refused && !head_entry.retired |->
-              status[head_entry.context_id].busy, clk_i, rst_ni)
+  `KRK_ASSERT(
+      head_context_busy,
+      head_valid && !head_entry.refused && !head_entry.retired |-> status[head_entry.context_id].busy,
+      clk_i, rst_ni)
   `KRK_ASSERT(retired_leave_alone, head_retired_leaves |-> !refuse, clk_i, rst_ni)
   `KRK_ASSERT(loads_saturate, result_o.valid |-> result_o.loads <= load_count_t'(LOAD_COUNT_MAX),
               clk_i, rst_ni)

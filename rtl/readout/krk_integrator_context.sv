@@ -108,8 +108,9 @@ module krk_integrator_context
   weight_t weight;
 
   // Retire waiting windows that a backward load left far ahead
-  assign retire_run = retire_check_i && run_valid_q && !run_open_q &&
-      far_ahead(run_q.deadline, load_time_i);
+  assign retire_run = retire_check_i && run_valid_q && !run_open_q && far_ahead(
+      run_q.deadline, load_time_i
+  );
   assign retire_book = retire_check_i && book_valid_q && far_ahead(book_q.deadline, load_time_i);
 
   // Decide whether the waiting window opens on this sample
@@ -195,7 +196,7 @@ module krk_integrator_context
       book_valid_d = 1'b0;
       if (last) begin
         run_valid_d = 1'b0;
-        enter_run = 1'b0;
+        enter_run   = 1'b0;
       end
     end
 
