@@ -139,3 +139,39 @@ the specification, and the test or run that covers it. A test name is the name
        leaves further acquires in their queue to become late.
      - ``integrator`` (refusals in a row), ``event_queue_acquire`` (acquire
        ready low)
+   * - CR-1
+     - A backward load of 10^6 cycles left booked windows holding their
+       contexts until the timestamp reached their deadlines again, and every
+       later result of the channel waited behind them.
+     - high
+     - In the cycle after a load, held acquires whose window has not opened
+       and whose deadline lies more than ``ACQ_LEAD`` cycles ahead are retired
+       with the erasure, refused and sync flags and an acquire-retired error
+       record, and free their context at once.
+     - ``integrator`` (backward load with windows open, held and booked, and
+       the retirement boundary)
+   * - CR-2
+     - The two-bit epoch repeats after four loads, so a result from four loads
+       earlier filled a request with the same tag.
+     - high
+     - Results carry a saturating load count from the acquire to the request
+       test. A result that has seen four loads fills no slot and joins no
+       parity unit.
+     - ``integrator`` (three, four and five loads in one window),
+       ``router_random`` (four loads against a waiting request, three loads
+       rejected by the epoch), ``formal-router``
+   * - CR-3
+     - A booking behind an older window of the other context was refused when
+       that window ended 3 to 16 cycles before the new deadline, although the
+       new window could have opened on time.
+     - medium
+     - Exact rule: the older windows of the other context must have opened and
+       end at least three cycles before the deadline.
+     - ``integrator_booking`` (chains of every length from 48 to 1,024, and
+       one cycle tighter), ``integrator``
+   * - CR-4
+     - The channel index was a parameter of the integrator, so synthesis built
+       sixteen different copies.
+     - low
+     - The index is an input port tied at the instance.
+     - ``integrator``, ``make lint``, ``make elab``

@@ -47,7 +47,11 @@ Every acquire that is taken, accepted or refused, enters an order store of
 in the first cycle after reset. Results leave from the head of the store, at
 most one per cycle, as soon as the head is complete. A refused entry is
 complete in the cycle after it was taken. A window is complete
-``INTEGRATOR_LATENCY`` cycles after its last sample entered.
+``INTEGRATOR_LATENCY`` cycles after its last sample entered. A retired entry is
+complete from the cycle after its retirement, but it does not leave in a cycle
+in which an acquire is taken, so that its error record and a refusal never meet
+on ``error_o``. The store is a register array rather than a FIFO, because every
+entry counts loads and a retirement marks entries in place.
 
 Booking
 ~~~~~~~
@@ -62,14 +66,24 @@ these that applies:
 #. otherwise it is refused.
 
 A busy context can be booked when its booking slot is free, its newest window
-ends before *D* and no window of the other context is older than that newest
-window. The end of a window is its first sample's timestamp plus its length:
-the opening timestamp once it has opened, *D* before. The last condition
-ensures that the newest result of the context does not wait behind the other
-context, so the context is free when the new window's first product reaches the
-accumulators. A context that holds a finished result behind an older window of
-the other context therefore cannot be booked. Windows of 1,024 cycles opened
-every 512 cycles alternate between the contexts with no refusal.
+ends at or before *D*, and every window of the other context that is older than
+that newest window has opened and ends at or before *D* - 3 (``BOOK_GAP``). The
+end of a window is its first sample's timestamp plus its length: the opening
+timestamp once it has opened, *D* before. The windows of a context are those in
+its ended, run and booking slots, so the booking logic compares *D* with up to
+three end times of the other context.
+
+The gap of three cycles is exact. An older window of the other context that
+ends at *E* takes its last sample into the integrator in cycle *E* + 5 and its
+result leaves in cycle *E* + 8. The newest result of the booked context is then
+first in line from *E* + 9, and the new window opens on the sample of *D*, which
+reaches the integrator in cycle *D* + 6. With *E* = *D* - 2 the window would
+open one cycle late. Requiring the older window to have opened keeps a late
+window, whose end is not yet known, from delaying the new one. Windows of
+1,024 cycles opened every 512 cycles alternate between the contexts with no
+refusal, as do chains of any length in which each window opens at least three
+cycles after the previous one and no earlier than the end of the one before
+that.
 
 An acquire is also refused when its length is outside 48 to 1,024 or its base
 plus length passes the end of the weight memory.
@@ -84,13 +98,35 @@ a jump at a load. A window opens on the first sample that meets all of these:
 * it was at the port in the cycle the acquire was taken or later,
 * its tag has reached *D* in serial-number arithmetic,
 * the context's previous window has taken its last sample, and the previous
-  window's result is at the head of the order store or has left.
+  window's result is at the head of the order store or has left,
+* it is not the cycle after a load in which the window is retired.
 
 In normal operation the acquire is taken ``ACQ_LEAD`` cycles before *D* and the
 window opens on the sample of *D*. An acquire taken after *D*, or a forward
 load that jumps over *D*, opens the window on the sample of the cycle the
 acquire was taken or on the first sample after the jump. The window then runs
 for its full length by count, whatever the tags do.
+
+Loads
+~~~~~
+
+The integrator registers ``time_i.load`` and the low 32 bits of the loaded
+timestamp. In the cycle after a load, each context compares the deadline of its
+waiting run window and of its booking with that timestamp and retires each one
+whose deadline lies more than ``ACQ_LEAD`` cycles ahead. A retired run slot
+takes the booking if the booking stays, a retired booking is dropped, and the
+order store marks the entry with the same sequence number as retired. A first
+or next weight word that was read for a retired window is discarded, and no
+weight read starts in that cycle. An acquire taken in the load cycle or the
+cycle after it is booked against the contexts as they were before the
+retirement. Windows that are open keep running and their results keep their
+place.
+
+Each order store entry holds a 3-bit load count. It starts at 1 when the
+acquire is taken in a load cycle, otherwise at 0, and counts every later load
+up to ``LOAD_COUNT_MAX``. The result leaves with the count including its own
+cycle. The discriminator counts the loads of its six stages in the same way,
+and the router those of the cycles in which the result is tested.
 
 Result flags
 ~~~~~~~~~~~~
@@ -110,17 +146,19 @@ Result flags
    * - late
      - the acquire carried its late flag, or the opening tag differs from *D*
    * - refused, erasure
-     - the acquire was refused
+     - the acquire was refused or retired
 
-A refused result carries zero accumulators, the epoch in force when the acquire
-was taken and *D* extended to 40 bits as the timestamp nearest to the one in
-that cycle. Any other result carries the epoch and the timestamp of its first
-sample. A refusal also raises ``error_o`` in the next cycle.
+A refused or retired result carries zero accumulators, the epoch in force when
+the acquire was taken and *D* extended to 40 bits as the timestamp nearest to
+the one in that cycle, and a retired result also carries the sync flag. Any
+other result carries the epoch and the timestamp of its first sample. A refusal
+raises ``error_o`` in the cycle after the acquire was taken, and a retirement in
+the cycle after its result left.
 
 Ports
 ~~~~~
 
-.. list-table:: ``krk_integrator`` (parameter ``CHANNEL``)
+.. list-table:: ``krk_integrator``
    :header-rows: 1
 
    * - Port
@@ -131,6 +169,10 @@ Ports
      - in
      - logic
      - clock and asynchronous reset
+   * - ``channel_i``
+     - in
+     - ``CHANNEL_W`` bits
+     - channel index for the tag and the error source, tied at the instance
    * - ``time_i``
      - in
      - ``time_info_t``
@@ -154,7 +196,7 @@ Ports
    * - ``error_o``
      - out
      - ``error_event_t``
-     - refused acquire
+     - refused or retired acquire
    * - ``context_busy_o``
      - out
      - 2 bits
@@ -186,6 +228,10 @@ as the formula does.
      - in
      - logic
      - clock and asynchronous reset
+   * - ``load_i``
+     - in
+     - logic
+     - load strobe, counted into the result's load count
    * - ``params_i``
      - in
      - ``disc_params_t``
@@ -260,6 +306,23 @@ booking order, windows of 1,024 cycles every 512 cycles, back-to-back windows of
 48 to 51 and random lengths, a held result, refusals that fill the order store,
 full-scale samples and weights over 1,024 cycles, host traffic during windows,
 late acquires, loads at each cycle of the lead and the window, bad samples and
-reset in mid-window. ``make test-discriminator`` checks the register map,
+reset in mid-window.
+
+A backward load of 10^6 cycles is applied while context A runs a window of
+1,024 cycles, B holds a finished result behind it, a window waits to open in B
+and A holds a booking. Every acquire yields exactly one result, in acquire
+order, the two waiting ones retired with two error records. The load falls in
+the last cycles of the long window, so all four results leave 10 to 13 cycles
+after it, and the test allows 1,040 cycles. The channel then runs six overlapping windows with no
+flag. Loads that leave a waiting window 7 to 10 cycles ahead show the retirement
+boundary at ``ACQ_LEAD``, and three, four and five loads in one window give load
+counts of 3, 4 and 4 through the discriminator.
+
+``make test-integrator_booking`` runs, for every length from 48 to 1,024, a
+chain of five windows whose openings alternate gaps of *N* - 3 and 3 cycles,
+so that from the third window on each opens exactly at the end of the one
+before the previous one, and every window opens while the previous one
+integrates. No window is refused or late. The same chain one cycle tighter, at lengths 48,
+333 and 1,024, has exactly one refusal. ``make test-discriminator`` checks the register map,
 counters, weight routing, boundaries, margins, clipping, every shift, and
 commits while results stream through.

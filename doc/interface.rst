@@ -219,9 +219,10 @@ armed, so that a result from before a load never satisfies a request made after
 it.
 
 Because the epoch has two bits, a result also counts the loads it has seen,
-from the cycle the integrator took its acquire to the cycle the result reaches
-the wait units, both included, saturating at four. A parity result counts the
-loads from the arm of its unit. A result that has seen four loads never fills a
+from the cycle the integrator took its acquire to the cycle in which a request
+slot or a parity unit tests it (see `Result router`_), both included,
+saturating at four. A parity result counts the loads from the cycle its unit
+was armed, that cycle included. A result that has seen four loads never fills a
 request slot and never joins a parity unit, since a request armed four loads
 later would carry the same epoch. It is still recorded, with the sync flag.
 
@@ -386,16 +387,28 @@ these that applies:
 #. context A when it is idle,
 #. context B when it is idle,
 #. a booking of context A, when A has no booking yet, its newest window ends
-   before *D*, and no window of context B is older than that newest window,
-#. the same booking of context B.
+   at or before *D*, and every window of context B that is older than that
+   newest window has opened and ends at or before *D* - 3,
+#. the same booking of context B, with the roles of A and B exchanged.
 
-An acquire is refused when none applies, when *N* is outside 48 to 1,024, or
-when *B* + *N* exceeds 1,024. The third condition keeps the results in order:
-a context never holds a finished result that an older window of the other
-context still blocks while a new window would overwrite it. A refused acquire opens no window but still yields a
-result, in its place in the window order, with the erasure and refused flags
-only, state 0, zero IQ, opening time *D* and the epoch in force when it was
-taken, and it writes an error record.
+A window ends *N* cycles after its opening cycle, or after its deadline while
+it has not opened, in serial-number arithmetic. The windows of a context are
+those whose results have not left the integrator. An acquire is refused when
+none applies, when *N* is outside 48 to 1,024, or when *B* + *N* exceeds 1,024.
+
+A window also waits to open until the result of the previous window of its
+context is the next to leave the integrator. The third condition makes that
+true by *D*, because the older windows of context B are then three cycles past
+their end and their results have left. It is exact: with *D* - 2 the new window
+would open one cycle late. Staggered windows of any length therefore never
+meet a refusal when each opens at least three cycles after the previous one
+and no earlier than the end of the one before that. A late acquire or a load
+can still make a window wait, and it then opens late with the late flag.
+
+A refused acquire opens no window but still yields a result, in its place in
+the window order, with the erasure and refused flags only, state 0, zero IQ,
+opening time *D* and the epoch in force when it was taken, and it writes an
+error record.
 
 A window opens on the sample of port cycle *D*. When that sample has already
 passed by the time the acquire is taken, because the acquire left its queue late
@@ -413,12 +426,17 @@ after a load, every acquire that the integrator holds, whose window has not
 opened and whose deadline lies more than ``ACQ_LEAD`` cycles after the new
 timestamp in serial-number arithmetic, is retired. Only a load that moves the
 timestamp backward does that, because an acquire is taken at most ``ACQ_LEAD``
-cycles before its deadline. A retired acquire opens no window. It yields its
-result in its place in the window order, with the erasure, refused and sync
-flags, state 0, zero IQ, opening time *D* and the epoch in force when it was
-taken, and it writes an error record with the acquire-retired cause. It frees
-its context or booking at once. Windows that are open at the load keep
-integrating for their *N* cycles and carry the sync flag.
+cycles before its deadline. Acquires taken in the load cycle are included, and
+a window that would open in the cycle after the load is retired instead. A
+retired acquire opens no window. It yields its result in its place in the
+window order, with the erasure, refused and sync flags, state 0, zero IQ,
+opening time *D* and the epoch in force when it was taken, and it writes an
+error record with the acquire-retired cause when that result leaves. It frees
+its context or booking for the acquires taken from the second cycle after the
+load on. Windows that are open at the load keep integrating for their *N*
+cycles and carry the sync flag. A retired result leaves as soon as the results
+ahead of it have left, except in a cycle in which the integrator takes an
+acquire.
 
 Results leave the integrator in acquire order per channel, at most one per
 cycle. A window that ends before an older window of its channel waits for it.
@@ -698,7 +716,9 @@ Result router
 
 The router drives a result bus with one slot per local channel, one per remote
 channel and one per parity unit. A local result leaves its discriminator in the
-cycle *r* and reaches every wait unit in cycle *r* + 2. The router also keeps
+cycle *r*, in which the parity units test it. It is on the result bus in cycle
+*r* + 1, in which the request slots test it, and reaches every wait unit in
+cycle *r* + 2. The router also keeps
 the last result of every slot. Every timestamp load and every reset clears the
 kept results.
 
@@ -1433,7 +1453,7 @@ The first eight registers are the shadow discriminator set.
    * - 0x028
      - ``REFUSED_COUNT``
      - counter
-     - refused acquires
+     - refused and retired acquires
    * - 0x02C
      - ``RESULT_COUNT``
      - counter

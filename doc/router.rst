@@ -65,6 +65,12 @@ An accepted parity arm in cycle *a* drops the kept result of that unit in the
 same way, and a unit that would complete in cycle *a* is restarted instead, so
 a slot re-armed on the unit never sees the result of the previous arm.
 
+A kept result carries the load count it entered with, and the wait and parity
+units see that count plus a load in the current cycle. A load in any cycle
+between entry and test would have dropped the kept result, so the count seen is
+exactly the number of loads up to the test. A request slot and a parity unit
+skip a result whose count is ``LOAD_COUNT_MAX``, whatever its epoch.
+
 Request slots
 -------------
 
@@ -110,7 +116,9 @@ kept result of every masked channel together with the results entering that
 cycle, and from then on it tests the entering results. The earlier of the two
 counts when both qualify. A software reset of the owner cancels the unit and
 ignores the owner's arms while it is held. The unit stays armed across a
-timestamp load, and its members must still carry its own epoch.
+timestamp load, and its members must still carry its own epoch. The unit counts
+the loads from its arm cycle on, and its result leaves with that count, so a
+slot rejects a parity result after four loads like any other.
 
 Registers
 ---------
@@ -143,7 +151,8 @@ Verification
 ``make test-router_random`` runs ``dv/unit/router/tb_krk_router.sv`` against
 the model in ``krk_router_model_pkg``. It runs the directed cases (latency,
 stale result of an earlier round, result before the arm, arm and result in one
-cycle, load between result and arm, parity members in state 2 or erased,
+cycle, load between result and arm, results after three, four and five loads
+with the epoch of the waiting request, parity members in state 2 or erased,
 parity re-arm and ownership, link gap, software reset, register window) and
 120,000 cycles of random traffic with a reset in mid-traffic every 20,000
 cycles. The delivery properties of ``dv/formal/router/krk_router_check.sv``
