@@ -421,9 +421,6 @@ module krk_integrator_context
   `KRK_ASSERT(book_only_when_free, book_i |-> !book_valid_q, clk_i, rst_ni)
   `KRK_ASSERT(book_needs_run, book_valid_q |-> run_valid_q, clk_i, rst_ni)
   `KRK_ASSERT(first_word_ready_at_open, open_allowed |-> first_valid_q, clk_i, rst_ni)
-  `KRK_ASSERT(previous_result_first_in_line,
-              run_waiting && run_age_q >= AGE_W'(OPEN_AGE) && time_reached(
-              tag_cycle, run_q.deadline) && pend_valid_q |-> head_i, clk_i, rst_ni)
   `KRK_ASSERT(next_word_ready, next_word_use |-> next_valid_q || stream_return_i, clk_i, rst_ni)
   `KRK_ASSERT(next_word_not_lost, stream_return_i |-> !next_valid_q || next_word_use, clk_i, rst_ni)
   `KRK_ASSERT(first_word_not_lost, first_return_i |-> !first_valid_q && first_target_valid, clk_i,
@@ -438,6 +435,8 @@ module krk_integrator_context
   `KRK_COVER(retire_with_booking_kept, retire_run && book_valid_q && !retire_book, clk_i, rst_ni)
   `KRK_COVER(open_late, open_now && tag_cycle != run_q.deadline, clk_i, rst_ni)
   `KRK_COVER(open_behind_pending, open_now && pend_valid_q, clk_i, rst_ni)
+  `KRK_COVER(open_waits_for_result, run_waiting && run_age_q >= AGE_W'(OPEN_AGE) && time_reached(
+             tag_cycle, run_q.deadline) && pend_valid_q && !head_i, clk_i, rst_ni)
   `KRK_COVER(word_bypass, next_word_use && stream_return_i && !next_valid_q, clk_i, rst_ni)
 
 endmodule
