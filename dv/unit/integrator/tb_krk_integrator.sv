@@ -820,6 +820,11 @@ module tb_krk_integrator;
       if ($urandom_range(0, 150) == 0) begin
         load_value = now_value + 64'($urandom_range(0, 40)) - 20;
         load_request = 1'b1;
+      end else if ($urandom_range(0, 400) == 0 && acq_queue.size() == 0) begin
+        // A queue keeps later acquires until the timestamp reaches them, so
+        // the large load waits until none are left here
+        load_value = now_value - 64'd1_000_000;
+        load_request = 1'b1;
       end
       if ($urandom_range(0, 60) == 0) params = random_params();
       if (w % 500 == 499) begin
@@ -889,8 +894,8 @@ module tb_krk_integrator;
              flag_seen[0], flag_seen[1], flag_seen[2], flag_seen[3], flag_seen[4], flag_seen[5],
              flag_seen[6]);
     $display("states seen: %0d %0d %0d", state_seen[0], state_seen[1], state_seen[2]);
-    $display("%0d checks, %0d windows, %0d refused, %0d cycles", checks, windows_seen,
-             model.refused_count, cycle);
+    $display("%0d checks, %0d windows, %0d refused, %0d retired, %0d cycles", checks,
+             windows_seen, model.refused_count, model.retired_count, cycle);
     if (failures == 0 && model.failures == 0) begin
       $display("PASS tb_krk_integrator mode %s", mode);
     end else begin
