@@ -391,9 +391,10 @@ these that applies:
    newest window has opened and ends at or before *D* - 3,
 #. the same booking of context B, with the roles of A and B exchanged.
 
-A window ends *N* cycles after its opening cycle, or after its deadline while
-it has not opened, in serial-number arithmetic. The windows of a context are
-those whose results have not left the integrator. An acquire is refused when
+A window ends at its opening time plus *N*, or at *D* plus *N* while it has not
+opened, and the ends are compared in serial-number arithmetic. The windows of a
+context are those that are not retired and whose results have not left the
+integrator. An acquire is refused when
 none applies, when *N* is outside 48 to 1,024, or when *B* + *N* exceeds 1,024.
 
 A window also waits to open until the result of the previous window of its
