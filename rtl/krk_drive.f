@@ -24,5 +24,9 @@ rtl/control/krk_router.sv
 rtl/host/krk_global_regs.sv
 rtl/host/krk_error_collector.sv
 rtl/host/krk_host.sv
+rtl/host/krk_record_path.sv
+rtl/host/krk_dma_engine.sv
+rtl/host/krk_dma_regs.sv
+rtl/host/krk_dma.sv
 rtl/top/krk_control.sv
 rtl/top/krk_qrs_drive_top.sv

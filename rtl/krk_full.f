@@ -37,6 +37,10 @@ rtl/readout/krk_integrator_context.sv
 rtl/readout/krk_integrator.sv
 rtl/readout/krk_discriminator.sv
 rtl/readout/krk_readout_regs.sv
+rtl/host/krk_record_path.sv
+rtl/host/krk_dma_engine.sv
+rtl/host/krk_dma_regs.sv
+rtl/host/krk_dma.sv
 rtl/top/krk_control.sv
 rtl/top/krk_readout.sv
 rtl/top/krk_qrs_top.sv

@@ -31,6 +31,7 @@ package krk_host_pkg;
     mask = '0;
     mask[TGT_TIMEBASE] = 1'b1;
     mask[TGT_ROUTER] = 1'b1;
+    mask[TGT_DMA] = 1'b1;
     for (int s = 0; s < N_SEQUENCERS; s++) begin
       mask[TGT_SEQUENCER+s] = 1'b1;
       mask[TGT_IMEM+s] = 1'b1;

@@ -88,9 +88,6 @@ module krk_control
     input  reg_rsp_t                            capture_data_rsp_i
 );
 
-  localparam logic [2:0] BeatSize = 3'($clog2(DMA_DATA_W / 8));
-  localparam logic [1:0] BurstIncr = 2'b01;
-
   localparam target_mask_t TargetPresent = FULL_BUILD ? control_targets() | readout_targets() :
                                                         control_targets();
 
@@ -142,12 +139,13 @@ module krk_control
   error_record_t record;
   logic [DropWidth-1:0] record_drop;
   logic [N_IRQ_CAUSES-1:0] collector_irq;
+  logic [N_IRQ_CAUSES-1:0] dma_irq;
   logic [N_IRQ_CAUSES-1:0] irq_set;
 
-  // Outputs of the record path and link export, which are later work
-  result_t unused_router_local[N_CHANNELS];
-  result_t unused_router_remote[N_CHANNELS];
-  logic [N_CHANNELS-1:0] unused_remote_record_enable;
+  // Results passed on by the router to the record path
+  result_t record_local[N_CHANNELS];
+  result_t record_remote[N_CHANNELS];
+  logic [N_CHANNELS-1:0] remote_record_enable;
 
   // Timebase
   krk_timebase u_timebase (
@@ -200,7 +198,7 @@ module krk_control
       .irq_o           (irq_o)
   );
 
-  assign irq_set = collector_irq | (N_IRQ_CAUSES'(timebase_irq) << IRQ_SYNC_ALARM);
+  assign irq_set = collector_irq | dma_irq | (N_IRQ_CAUSES'(timebase_irq) << IRQ_SYNC_ALARM);
 
   // Sequencers and their queues
   for (genvar s = 0; s < N_SEQUENCERS; s++) begin : g_seq
@@ -387,9 +385,9 @@ module krk_control
       .slot_status_o         (slot_status),
       .parity_enable_o       (parity_enable),
       .parity_owner_o        (parity_owner),
-      .local_o               (unused_router_local),
-      .remote_o              (unused_router_remote),
-      .remote_record_enable_o(unused_remote_record_enable),
+      .local_o               (record_local),
+      .remote_o              (record_remote),
+      .remote_record_enable_o(remote_record_enable),
       .reg_req_i             (reg_req[TGT_ROUTER]),
       .reg_rsp_o             (reg_rsp[TGT_ROUTER])
   );
@@ -458,30 +456,38 @@ module krk_control
   assign link_tx_sop_o   = 1'b0;
   assign link_tx_data_o  = '0;
 
-  // Idle result DMA until it is built
-  assign m_axi_awvalid_o = 1'b0;
-  assign m_axi_awaddr_o  = '0;
-  assign m_axi_awlen_o   = '0;
-  assign m_axi_awsize_o  = BeatSize;
-  assign m_axi_awburst_o = BurstIncr;
-  assign m_axi_wvalid_o  = 1'b0;
-  assign m_axi_wdata_o   = '0;
-  assign m_axi_wstrb_o   = '1;
-  assign m_axi_wlast_o   = 1'b0;
-  assign m_axi_bready_o  = 1'b1;
+  // Record path and result DMA, fed by the router and the error collector
+  krk_dma u_dma (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .local_i        (record_local),
+      .remote_i       (record_remote),
+      .remote_enable_i(remote_record_enable),
+      .error_valid_i  (record_valid),
+      .error_record_i (record),
+      .reg_req_i      (reg_req[TGT_DMA]),
+      .reg_rsp_o      (reg_rsp[TGT_DMA]),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .irq_set_o      (dma_irq)
+  );
 
-  // Inputs of the link receiver and the result DMA, which are later work
-  logic unused_link_dma_inputs;
+  // Inputs of the link receiver, which is later work
+  logic unused_link_inputs;
 
-  assign unused_link_dma_inputs = ^{
-    link_rx_valid_i,
-    link_rx_sop_i,
-    link_rx_data_i,
-    m_axi_awready_i,
-    m_axi_wready_i,
-    m_axi_bvalid_i,
-    m_axi_bresp_i
-  };
+  assign unused_link_inputs = ^{link_rx_valid_i, link_rx_sop_i, link_rx_data_i};
 
   // Register windows of the readout subsystem
   assign ingress_req_o = reg_req[TGT_INGRESS+:N_FEEDLINES];
@@ -495,7 +501,6 @@ module krk_control
     reg_rsp[TGT_READOUT] = FULL_BUILD ? readout_rsp_i : '0;
     reg_rsp[TGT_WEIGHTS] = FULL_BUILD ? weight_rsp_i : '0;
     reg_rsp[TGT_LINK] = '0;
-    reg_rsp[TGT_DMA] = '0;
     reg_rsp[TGT_CAPTURE] = FULL_BUILD ? capture_rsp_i : '0;
     reg_rsp[TGT_CAPTURE_DATA] = FULL_BUILD ? capture_data_rsp_i : '0;
   end
@@ -506,13 +511,12 @@ module krk_control
   // Requests to the windows of later units go nowhere
   logic unused_later_requests;
 
-  assign unused_later_requests = ^{reg_req[TGT_LINK], reg_req[TGT_DMA]};
+  assign unused_later_requests = ^reg_req[TGT_LINK];
 
   assign time_o = time_info;
 
   // Absent windows never see a request
-  `KRK_ASSERT(no_request_to_later_units, !reg_req[TGT_LINK].valid && !reg_req[TGT_DMA].valid,
-              clk_i, rst_ni)
+  `KRK_ASSERT(no_request_to_later_units, !reg_req[TGT_LINK].valid, clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_ni)
 
 endmodule

@@ -1,0 +1,300 @@
+// Result and error record path
+
+`include "krk_assert.svh"
+
+module krk_record_path
+  import krk_pkg::*;
+#(
+    parameter int NumChannels = N_CHANNELS,
+    parameter int BufferDepth = 128,
+    parameter int Watermark = 96,
+    parameter int ErrorDepth = 4,
+    localparam int BufferCountW = $clog2(BufferDepth + 1),
+    localparam int DropW = $clog2(2 * NumChannels + 2)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic enable_i,
+    input logic soft_reset_i,
+
+    input result_t                   local_i        [NumChannels],
+    input result_t                   remote_i       [NumChannels],
+    input logic    [NumChannels-1:0] remote_enable_i,
+
+    input logic          error_valid_i,
+    input error_record_t error_record_i,
+
+    // Record buffer write port and occupancy
+    input  logic [BufferCountW-1:0] buffer_count_i,
+    output logic                    push_valid_o,
+    output logic [    RECORD_W-1:0] push_record_o,
+
+    output logic [DropW-1:0] drop_count_o,
+    output logic [DropW-1:0] discard_count_o,
+    output logic             busy_o
+);
+
+  localparam int StageDepth = 2;
+  localparam int ErrorCountW = $clog2(ErrorDepth + 1);
+
+  `KRK_ASSERT_INIT(watermark_below_depth, Watermark > 0 && Watermark < BufferDepth)
+
+  typedef logic [NumChannels-1:0] channel_mask_t;
+
+  // Result to record, field by field
+  function automatic result_record_t to_record(result_t result, record_type_e rtype);
+    result_record_t record;
+    logic unused_fields;
+    unused_fields = ^{result.valid, result};
+    record = '0;
+    record.rtype = rtype;
+    record.tag = result.tag;
+    record.state = result.state;
+    record.flags = result.flags;
+    record.epoch = result.epoch;
+    record.i = result.i;
+    record.q = result.q;
+    record.open_time = result.open_time;
+    return record;
+  endfunction
+
+  // Bit i is set when any bit at or below i is set
+  function automatic channel_mask_t prefix_or(channel_mask_t mask);
+    channel_mask_t result;
+    result = mask;
+    for (int distance = 1; distance < NumChannels; distance *= 2) begin
+      result = result | (result << distance);
+    end
+    return result;
+  endfunction
+
+  // Round-robin pick above the last grant, lowest index first
+  function automatic channel_mask_t round_robin(channel_mask_t request, channel_mask_t above);
+    channel_mask_t pick;
+    pick = (request & above) != '0 ? request & above : request;
+    return pick & ~(prefix_or(pick) << 1);
+  endfunction
+
+  logic accepting;
+  logic [BufferCountW:0] occupancy;
+  logic buffer_space;
+  logic below_watermark;
+
+  assign accepting = enable_i && !soft_reset_i;
+  assign occupancy = (BufferCountW + 1)'(buffer_count_i) + (BufferCountW + 1)'(push_valid_o);
+  assign buffer_space = occupancy < (BufferCountW + 1)'(BufferDepth);
+  assign below_watermark = occupancy < (BufferCountW + 1)'(Watermark);
+
+  // Local staging, two records per channel
+  logic [NumChannels-1:0][StageDepth-1:0] local_valid_q;
+  logic [NumChannels-1:0] local_write_q;
+  logic [NumChannels-1:0] local_read_q;
+  result_record_t [NumChannels-1:0][StageDepth-1:0] local_stage_q;
+
+  channel_mask_t local_pending;
+  channel_mask_t local_arrive;
+  channel_mask_t local_accept;
+  channel_mask_t local_drop;
+  channel_mask_t local_grant;
+  channel_mask_t local_above_q;
+
+  // Remote staging, one record per channel
+  channel_mask_t remote_valid_q;
+  result_record_t [NumChannels-1:0] remote_stage_q;
+
+  channel_mask_t remote_arrive;
+  channel_mask_t remote_accept;
+  channel_mask_t remote_drop;
+  channel_mask_t remote_grant;
+  channel_mask_t remote_above_q;
+
+  // Error records in arrival order
+  logic error_push;
+  logic error_push_ready;
+  logic error_head_valid;
+  logic error_pop;
+  logic error_drop_head;
+  logic error_drop_arrival;
+  error_record_t error_head;
+  logic [ErrorCountW-1:0] unused_error_count;
+
+  // Stage arrivals
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      local_pending[c] = local_valid_q[c] != '0;
+      local_arrive[c]  = local_i[c].valid && accepting;
+      local_accept[c]  = local_arrive[c] && (local_valid_q[c] != '1 || local_grant[c]);
+      remote_arrive[c] = remote_i[c].valid && remote_enable_i[c] && accepting;
+      remote_accept[c] = remote_arrive[c] && (!remote_valid_q[c] || remote_grant[c]);
+    end
+  end
+
+  assign local_drop  = local_arrive & ~local_accept;
+  assign remote_drop = remote_arrive & ~remote_accept;
+
+  // Choose one record per cycle, local results first
+  logic local_turn;
+  logic remote_turn;
+  logic error_turn;
+
+  assign local_turn = local_pending != '0 && buffer_space;
+  assign remote_turn = local_pending == '0 && remote_valid_q != '0 && buffer_space;
+  assign error_turn = local_pending == '0 && remote_valid_q == '0 && error_head_valid;
+
+  assign local_grant = local_turn ? round_robin(local_pending, local_above_q) : '0;
+  assign remote_grant = remote_turn ? round_robin(remote_valid_q, remote_above_q) : '0;
+
+  // Drop an error record at the head past the watermark instead of holding it
+  assign error_pop = error_turn;
+  assign error_drop_head = !below_watermark;
+  assign error_push = error_valid_i && accepting;
+  assign error_drop_arrival = error_push && !error_push_ready;
+
+  krk_fifo #(
+      .T    (error_record_t),
+      .DEPTH(ErrorDepth)
+  ) u_error_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (soft_reset_i),
+      .push_valid_i(error_push),
+      .push_ready_o(error_push_ready),
+      .push_data_i (error_record_i),
+      .pop_valid_o (error_head_valid),
+      .pop_ready_i (error_pop),
+      .pop_data_o  (error_head),
+      .count_o     (unused_error_count)
+  );
+
+  // Select the granted record
+  logic push_valid_d;
+  logic [RECORD_W-1:0] push_record_d;
+
+  always_comb begin
+    push_valid_d  = 1'b0;
+    push_record_d = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      if (local_grant[c]) begin
+        push_record_d = push_record_d | local_stage_q[c][local_read_q[c]];
+      end
+      if (remote_grant[c]) begin
+        push_record_d = push_record_d | remote_stage_q[c];
+      end
+    end
+    if (local_turn || remote_turn) begin
+      push_valid_d = 1'b1;
+    end else if (error_pop && !error_drop_head) begin
+      push_valid_d  = 1'b1;
+      push_record_d = error_head;
+    end
+    if (soft_reset_i) begin
+      push_valid_d = 1'b0;
+    end
+  end
+
+  // Count drops and discarded arrivals
+  logic [DropW-1:0] drop_count_d;
+  logic [DropW-1:0] discard_count_d;
+
+  always_comb begin
+    drop_count_d = DropW'(error_drop_arrival) + DropW'(error_pop && error_drop_head);
+    discard_count_d = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      drop_count_d = drop_count_d + DropW'(local_drop[c]) + DropW'(remote_drop[c]);
+      if (soft_reset_i && enable_i) begin
+        discard_count_d = discard_count_d + DropW'(local_i[c].valid) +
+            DropW'(remote_i[c].valid && remote_enable_i[c]);
+      end
+    end
+    if (soft_reset_i && enable_i) begin
+      discard_count_d = discard_count_d + DropW'(error_valid_i);
+    end
+  end
+
+  // Staging control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      local_valid_q <= '0;
+      local_write_q <= '0;
+      local_read_q <= '0;
+      local_above_q <= '0;
+      remote_valid_q <= '0;
+      remote_above_q <= '0;
+      push_valid_o <= 1'b0;
+      drop_count_o <= '0;
+      discard_count_o <= '0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (local_grant[c]) begin
+          local_valid_q[c][local_read_q[c]] <= 1'b0;
+          local_read_q[c] <= !local_read_q[c];
+        end
+        if (local_accept[c]) begin
+          local_valid_q[c][local_write_q[c]] <= 1'b1;
+          local_write_q[c] <= !local_write_q[c];
+        end
+        if (remote_accept[c]) begin
+          remote_valid_q[c] <= 1'b1;
+        end else if (remote_grant[c]) begin
+          remote_valid_q[c] <= 1'b0;
+        end
+      end
+      if (local_turn) begin
+        local_above_q <= prefix_or(local_grant) & ~local_grant;
+      end
+      if (remote_turn) begin
+        remote_above_q <= prefix_or(remote_grant) & ~remote_grant;
+      end
+      if (soft_reset_i) begin
+        local_valid_q  <= '0;
+        local_write_q  <= '0;
+        local_read_q   <= '0;
+        remote_valid_q <= '0;
+      end
+      push_valid_o <= push_valid_d;
+      drop_count_o <= drop_count_d;
+      discard_count_o <= discard_count_d;
+    end
+  end
+
+  // Staged records
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumChannels; c++) begin
+      if (local_accept[c]) begin
+        local_stage_q[c][local_write_q[c]] <= to_record(local_i[c], REC_RESULT);
+      end
+      if (remote_accept[c]) begin
+        remote_stage_q[c] <= to_record(remote_i[c], REC_REMOTE);
+      end
+    end
+    push_record_o <= push_record_d;
+  end
+
+  assign busy_o = local_pending != '0 || remote_valid_q != '0 || error_head_valid || push_valid_o;
+
+  // Local results are lost only after the buffer has been full under a local backlog
+  logic local_stalled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      local_stalled_q <= 1'b0;
+    end else if (local_pending == '0) begin
+      local_stalled_q <= 1'b0;
+    end else if (!buffer_space) begin
+      local_stalled_q <= 1'b1;
+    end
+  end
+
+  `KRK_ASSERT(local_loss_only_when_stalled, local_drop != '0 |-> local_stalled_q || !buffer_space,
+              clk_i, rst_ni)
+  `KRK_ASSERT(one_source_per_cycle, $onehot0({local_turn, remote_turn, error_pop}), clk_i, rst_ni)
+  `KRK_ASSERT(local_grant_one_hot, $onehot0(local_grant), clk_i, rst_ni)
+  `KRK_ASSERT(remote_grant_one_hot, $onehot0(remote_grant), clk_i, rst_ni)
+  `KRK_ASSERT(no_push_when_full, push_valid_d |-> buffer_space, clk_i, rst_ni)
+  `KRK_ASSERT(no_push_in_reset, soft_reset_i |=> !push_valid_o, clk_i, rst_ni)
+  `KRK_ASSERT_KNOWN(push_valid_known, push_valid_o, clk_i, rst_ni)
+  `KRK_COVER(local_burst, $countones(local_arrive) == NumChannels, clk_i, rst_ni)
+  `KRK_COVER(error_dropped_at_watermark, error_pop && error_drop_head, clk_i, rst_ni)
+
+endmodule
