@@ -152,6 +152,7 @@
 #define KRK_DMA_STATUS 0x004u
 #define KRK_DMA_STATUS_ERROR (1u << 0)
 #define KRK_DMA_STATUS_BUSY (1u << 1)
+#define KRK_DMA_STATUS_ARMED (1u << 2)
 #define KRK_DMA_RING_BASE_LO 0x008u
 #define KRK_DMA_RING_BASE_HI 0x00cu
 #define KRK_DMA_RING_SIZE 0x010u
@@ -162,6 +163,7 @@
 #define KRK_DMA_COALESCE_TIMER 0x024u
 #define KRK_DMA_NOTIFY_ARM 0x028u
 #define KRK_DMA_PENDING 0x02cu
+#define KRK_DMA_RECORD_DROP_COUNT 0x030u
 
 /* Capture */
 #define KRK_CAP_CTRL 0x000u

@@ -1,0 +1,1232 @@
+// Record path and result DMA testbench
+
+module tb_krk_dma;
+
+  import krk_pkg::*;
+
+  localparam int NumChannels = N_CHANNELS;
+  localparam int BufferDepth = 128;
+  localparam int Watermark = 96;
+  localparam int MaxBurst = 16;
+  localparam int MaxOutstanding = 4;
+  localparam longint PeakSpacing = 48;
+  localparam longint WatchdogCycles = 3_000_000;
+
+  // Register offsets in the DMA window
+  localparam logic [11:0] RegCtrl = 12'h000;
+  localparam logic [11:0] RegStatus = 12'h004;
+  localparam logic [11:0] RegBaseLo = 12'h008;
+  localparam logic [11:0] RegBaseHi = 12'h00C;
+  localparam logic [11:0] RegRingSize = 12'h010;
+  localparam logic [11:0] RegHead = 12'h014;
+  localparam logic [11:0] RegTail = 12'h018;
+  localparam logic [11:0] RegDropCount = 12'h01C;
+  localparam logic [11:0] RegCoalesceCount = 12'h020;
+  localparam logic [11:0] RegCoalesceTimer = 12'h024;
+  localparam logic [11:0] RegNotifyArm = 12'h028;
+  localparam logic [11:0] RegPending = 12'h02C;
+  localparam logic [11:0] RegRecordDropCount = 12'h030;
+
+  localparam logic [1:0] Okay = 2'b00;
+  localparam logic [1:0] SlvErr = 2'b10;
+  localparam logic [1:0] DecErr = 2'b11;
+
+  localparam int CtrlEnable = 1;
+  localparam int CtrlSoftReset = 2;
+
+  // Sources of sent records, for the order check
+  localparam int SourceRemote = NumChannels;
+  localparam int SourceError = 2 * NumChannels;
+  localparam int NumSources = SourceError + 1;
+
+  logic clk;
+  logic rst_n;
+
+  result_t local_result[NumChannels];
+  result_t remote_result[NumChannels];
+  logic [NumChannels-1:0] remote_enable;
+  logic error_valid;
+  error_record_t error_record;
+  reg_req_t reg_req;
+  reg_rsp_t reg_rsp;
+
+  logic awvalid;
+  logic awready;
+  logic [DMA_ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic wvalid;
+  logic wready;
+  logic [DMA_DATA_W-1:0] wdata;
+  logic [DMA_DATA_W/8-1:0] wstrb;
+  logic wlast;
+  logic bvalid;
+  logic bready;
+  logic [1:0] bresp;
+  logic [N_IRQ_CAUSES-1:0] irq_set;
+
+  krk_dma #(
+      .NumChannels(NumChannels),
+      .BufferDepth(BufferDepth),
+      .Watermark  (Watermark)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .local_i        (local_result),
+      .remote_i       (remote_result),
+      .remote_enable_i(remote_enable),
+      .error_valid_i  (error_valid),
+      .error_record_i (error_record),
+      .reg_req_i      (reg_req),
+      .reg_rsp_o      (reg_rsp),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(awready),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_awsize_o (awsize),
+      .m_axi_awburst_o(awburst),
+      .m_axi_wvalid_o (wvalid),
+      .m_axi_wready_i (wready),
+      .m_axi_wdata_o  (wdata),
+      .m_axi_wstrb_o  (wstrb),
+      .m_axi_wlast_o  (wlast),
+      .m_axi_bvalid_i (bvalid),
+      .m_axi_bready_o (bready),
+      .m_axi_bresp_i  (bresp),
+      .irq_set_o      (irq_set)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  longint cycle;
+  int errors;
+  int checks;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL watchdog expired at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  task automatic fail(string message);
+    $display("FAIL cycle %0d: %s", cycle, message);
+    errors++;
+    if (errors > 20) begin
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  task automatic expect_equal(string what, longint actual, longint expected);
+    checks++;
+    if (actual != expected) begin
+      fail($sformatf("%s is %0d, expected %0d", what, actual, expected));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference records, laid out from the record tables
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [126:0] body;
+    int source;
+    int sequence_number;
+  } sent_t;
+
+  sent_t sent[longint];
+  int source_sent[NumSources];
+  int source_seen[NumSources];
+  int source_found[NumSources];
+  longint next_id;
+  longint found_records;
+  longint overflow_sum;
+  longint sent_enabled;
+
+  function automatic logic [126:0] result_body(result_t result, logic [2:0] rtype);
+    logic [126:0] body;
+    body = '0;
+    body[126:124] = rtype;
+    body[123:116] = result.tag;
+    body[115:114] = result.state;
+    body[113:104] = result.flags;
+    body[103:102] = result.epoch;
+    body[87:64] = result.i;
+    body[63:40] = result.q;
+    body[39:0] = result.open_time;
+    return body;
+  endfunction
+
+  function automatic result_t make_result(int channel, longint id, logic remote);
+    result_t result;
+    result.valid = 1'b1;
+    result.tag = {4'(channel), 4'($urandom)};
+    result.state = 2'($urandom_range(0, 2));
+    result.flags = 10'($urandom);
+    result.flags.remote = remote;
+    result.epoch = 2'($urandom);
+    result.open_time = 40'(id);
+    result.i = 24'($urandom);
+    result.q = 24'($urandom);
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  int local_mode;  // 0 none, 1 peak rate, 2 random
+  int remote_mode;  // 0 none, 1 every third cycle on every channel, 2 random
+  int error_mode;  // 0 none, 1 every cycle, 2 random
+  int random_percent;
+  bit model_enable;
+  bit model_soft_reset;
+  int oneshot_local[$];
+  longint local_last[NumChannels];
+  longint local_before_last[NumChannels];
+  longint local_phase;
+  longint remote_last[NumChannels];
+  longint discarded;
+
+  function automatic bit local_allowed(int channel);
+    return cycle - local_before_last[channel] >= PeakSpacing && cycle != local_last[channel];
+  endfunction
+
+  task automatic record_sent(int source, logic [126:0] body, longint id);
+    sent_t entry;
+    entry.body = body;
+    entry.source = source;
+    entry.sequence_number = source_sent[source];
+    source_sent[source]++;
+    sent[id] = entry;
+    sent_enabled++;
+  endtask
+
+  // Drive the inputs for the coming cycle, after the main thread has moved
+  initial forever begin
+    @(negedge clk);
+    #1;
+    if (rst_n) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        logic send;
+        send = 1'b0;
+        case (local_mode)
+          1: send = (cycle - local_phase) % PeakSpacing < 2;
+          2: send = $urandom_range(0, 99) < random_percent;
+          default: ;
+        endcase
+        foreach (oneshot_local[k]) begin
+          if (oneshot_local[k] == c) begin
+            send = 1'b1;
+          end
+        end
+        send = send && local_allowed(c);
+        local_result[c] = '0;
+        if (send) begin
+          local_result[c] = make_result(c, next_id, 1'b0);
+          local_before_last[c] = local_last[c];
+          local_last[c] = cycle;
+          if (model_enable && !model_soft_reset) begin
+            record_sent(c, result_body(local_result[c], 3'd1), next_id);
+          end else if (model_enable) begin
+            discarded++;
+          end
+          next_id++;
+        end
+
+        send = 1'b0;
+        case (remote_mode)
+          1: send = cycle % 3 == 0;
+          2: send = $urandom_range(0, 99) < random_percent;
+          default: ;
+        endcase
+        send = send && cycle - remote_last[c] >= 3;
+        remote_result[c] = '0;
+        if (send) begin
+          remote_last[c] = cycle;
+          remote_result[c] = make_result(c, next_id, 1'b1);
+          if (remote_enable[c] && model_enable && !model_soft_reset) begin
+            record_sent(SourceRemote + c, result_body(remote_result[c], 3'd2), next_id);
+          end else if (remote_enable[c] && model_enable) begin
+            discarded++;
+          end
+          next_id++;
+        end
+      end
+      oneshot_local.delete();
+
+      error_valid = 1'b0;
+      case (error_mode)
+        1: error_valid = 1'b1;
+        2: error_valid = $urandom_range(0, 99) < random_percent;
+        default: ;
+      endcase
+      error_record = '0;
+      if (error_valid) begin
+        error_record.rtype = REC_ERROR;
+        error_record.source = 8'($urandom);
+        error_record.cause = error_cause_e'(8'h10);
+        error_record.detail = {12'd0, 32'($urandom)};
+        error_record.time_stamp = 64'(next_id);
+        if (model_enable && !model_soft_reset) begin
+          record_sent(SourceError, error_record[126:0], next_id);
+        end else if (model_enable) begin
+          discarded++;
+        end
+        next_id++;
+      end
+    end
+  end
+
+  task automatic stop_stimulus();
+    local_mode  = 0;
+    remote_mode = 0;
+    error_mode  = 0;
+    @(negedge clk);
+    @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // AXI4 slave memory
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint address;
+    longint beats;
+  } burst_t;
+
+  typedef struct {
+    logic [DMA_DATA_W-1:0] data;
+    logic last;
+  } beat_t;
+
+  typedef struct {
+    longint due;
+    logic [1:0] resp;
+    longint beats;
+  } response_t;
+
+  logic [DMA_DATA_W-1:0] memory[longint];
+  burst_t aw_queue[$];
+  beat_t w_queue[$];
+  response_t b_queue[$];
+  int aw_ready_percent;
+  int w_ready_percent;
+  int b_delay_min;
+  int b_delay_max;
+  int bursts_answered;
+  int error_burst;  // burst number answered with error_resp, -1 for none
+  logic [1:0] error_resp;
+  int outstanding;
+  int max_outstanding;
+  int aw_count;
+  longint beats_addressed;
+  longint acked_records;
+  longint ring_base;
+  longint ring_size;
+  bit slave_error_seen;
+
+  // Check an address against the ring, in issue order
+  task automatic check_address(longint address, longint beats);
+    longint expected;
+    expected = ring_base + (beats_addressed % ring_size) * 16;
+    checks++;
+    if (address != expected) begin
+      fail($sformatf("burst address %h, expected %h", address, expected));
+    end
+    if (beats < 1 || beats > MaxBurst) begin
+      fail($sformatf("burst of %0d beats", beats));
+    end
+    if ((address % 4096) / 16 + beats > 256) begin
+      fail($sformatf("burst at %h of %0d beats crosses a 4 KB boundary", address, beats));
+    end
+    if (address + beats * 16 > ring_base + longint'(ring_size) * 16) begin
+      fail($sformatf("burst at %h of %0d beats crosses the ring end", address, beats));
+    end
+    beats_addressed += beats;
+  endtask
+
+  // Drive ready and response for this cycle, then take its handshakes
+  initial forever begin
+    @(negedge clk);
+    #2;
+    awready = rst_n && $urandom_range(0, 99) < aw_ready_percent;
+    wready  = rst_n && $urandom_range(0, 99) < w_ready_percent;
+    if (rst_n && b_queue.size() > 0 && b_queue[0].due <= cycle) begin
+      bvalid = 1'b1;
+      bresp  = b_queue[0].resp;
+    end else begin
+      bvalid = 1'b0;
+      bresp  = Okay;
+    end
+    if (!rst_n) begin
+      aw_queue.delete();
+      w_queue.delete();
+      b_queue.delete();
+      outstanding = 0;
+    end else begin
+      if (awvalid && awready) begin
+        burst_t burst;
+        burst.address = longint'(awaddr);
+        burst.beats = longint'(awlen) + 1;
+        if (awsize != 3'd4 || awburst != 2'b01) begin
+          fail($sformatf("burst size %0d type %0d", awsize, awburst));
+        end
+        check_address(burst.address, burst.beats);
+        aw_queue.push_back(burst);
+        aw_count++;
+        outstanding++;
+        if (outstanding > max_outstanding) begin
+          max_outstanding = outstanding;
+        end
+        if (outstanding > MaxOutstanding) begin
+          fail($sformatf("%0d bursts outstanding", outstanding));
+        end
+      end
+      if (wvalid && wready) begin
+        beat_t beat;
+        beat.data = wdata;
+        beat.last = wlast;
+        if (wstrb != '1) begin
+          fail("partial write strobe");
+        end
+        w_queue.push_back(beat);
+      end
+      if (bvalid && bready) begin
+        response_t response;
+        response = b_queue.pop_front();
+        outstanding--;
+        if (response.resp == Okay && !slave_error_seen) begin
+          acked_records += response.beats;
+        end else if (response.resp != Okay) begin
+          slave_error_seen = 1'b1;
+        end
+      end
+
+      // Complete a burst once its address and all its data have arrived
+      if (aw_queue.size() > 0 && w_queue.size() >= aw_queue[0].beats) begin
+        burst_t burst;
+        response_t response;
+        burst = aw_queue.pop_front();
+        for (int k = 0; k < burst.beats; k++) begin
+          beat_t beat;
+          beat = w_queue.pop_front();
+          if (beat.last != (k == burst.beats - 1)) begin
+            fail($sformatf("wlast %0d on beat %0d of %0d", beat.last, k, burst.beats));
+          end
+          memory[(burst.address>>4)+longint'(k)] = beat.data;
+        end
+        response.due = cycle + longint'($urandom_range(b_delay_min, b_delay_max));
+        response.resp = bursts_answered == error_burst ? error_resp : Okay;
+        response.beats = burst.beats;
+        bursts_answered++;
+        b_queue.push_back(response);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interrupt causes
+  // ---------------------------------------------------------------------------
+
+  longint notify_cycles[$];
+  int dma_error_pulses;
+  int record_drop_pulses;
+
+  initial forever begin
+    @(negedge clk);
+    #2;
+    if (rst_n) begin
+      if (irq_set[IRQ_NOTIFY]) begin
+        notify_cycles.push_back(cycle);
+      end
+      if (irq_set[IRQ_DMA_ERROR]) begin
+        dma_error_pulses++;
+      end
+      if (irq_set[IRQ_RECORD_DROP]) begin
+        record_drop_pulses++;
+      end
+      if ((irq_set & ~N_IRQ_CAUSES'(1 << IRQ_NOTIFY | 1 << IRQ_DMA_ERROR |
+                                     1 << IRQ_RECORD_DROP)) != '0) begin
+        fail($sformatf("unexpected causes %b", irq_set));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register access, one at a time
+  // ---------------------------------------------------------------------------
+
+  bit bus_busy;
+
+  task automatic reg_access(input bit write, input logic [11:0] offset, input logic [31:0] data,
+                            output logic [31:0] rdata, output logic [1:0] resp);
+    while (bus_busy) begin
+      @(negedge clk);
+    end
+    bus_busy = 1'b1;
+    reg_req.valid = 1'b1;
+    reg_req.write = write;
+    reg_req.addr = WIN_DMA | REG_ADDR_W'(offset);
+    reg_req.wdata = data;
+    @(negedge clk);
+    reg_req = '0;
+    if (!reg_rsp.ack) begin
+      fail($sformatf("no answer at offset %h", offset));
+    end
+    rdata = reg_rsp.rdata;
+    resp = reg_rsp.resp;
+    bus_busy = 1'b0;
+  endtask
+
+  task automatic reg_write(logic [11:0] offset, logic [31:0] data, logic [1:0] expected = Okay);
+    logic [31:0] rdata;
+    logic [1:0] resp;
+    reg_access(1'b1, offset, data, rdata, resp);
+    checks++;
+    if (resp != expected) begin
+      fail($sformatf("write of %h at %h answered %b, expected %b", data, offset, resp, expected));
+    end
+  endtask
+
+  task automatic reg_read(logic [11:0] offset, output logic [31:0] data);
+    logic [1:0] resp;
+    reg_access(1'b0, offset, '0, data, resp);
+    if (resp != Okay) begin
+      fail($sformatf("read at %h answered %b", offset, resp));
+    end
+  endtask
+
+  task automatic expect_reg(string what, logic [11:0] offset, longint expected);
+    logic [31:0] value;
+    reg_read(offset, value);
+    expect_equal(what, longint'(value), expected);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Host consumer of the ring
+  // ---------------------------------------------------------------------------
+
+  bit consumer_on;
+  bit consumer_active;
+  int consumer_pause;
+  longint host_tail;
+  bit host_phase;
+  longint last_overflow_count;
+  int overflow_records;
+
+  // Check one ring record against the sent records
+  task automatic check_record(logic [DMA_DATA_W-1:0] record);
+    longint id;
+    logic [2:0] rtype;
+    checks++;
+    if (record[127] != host_phase) begin
+      fail($sformatf("record at %0d has phase %0d, expected %0d", host_tail, record[127],
+                     host_phase));
+    end
+    rtype = record[126:124];
+    if (rtype == 3'd5) begin
+      if (record[123:32] != '0 || record[31:0] == '0) begin
+        fail($sformatf("overflow record %h", record));
+      end
+      overflow_sum += longint'(record[31:0]);
+      overflow_records++;
+      last_overflow_count = longint'(record[31:0]);
+      return;
+    end
+    id = rtype == 3'd4 ? longint'(record[63:0]) : longint'(record[39:0]);
+    if (!sent.exists(id)) begin
+      fail($sformatf("record %h was never sent or is written twice", record));
+      return;
+    end
+    if (sent[id].body != record[126:0]) begin
+      fail($sformatf("record %h, expected body %h", record, sent[id].body));
+    end
+    if (sent[id].sequence_number < source_seen[sent[id].source]) begin
+      fail($sformatf("record of source %0d out of order", sent[id].source));
+    end
+    source_seen[sent[id].source] = sent[id].sequence_number + 1;
+    source_found[sent[id].source]++;
+    sent.delete(id);
+    found_records++;
+  endtask
+
+  // Read the ring up to HEAD and hand the space back
+  task automatic consume();
+    logic [31:0] head;
+    reg_read(RegHead, head);
+    while (host_tail != longint'(head)) begin
+      longint index;
+      index = (ring_base >> 4) + host_tail;
+      if (!memory.exists(index)) begin
+        fail($sformatf("ring index %0d below HEAD was never written", host_tail));
+      end else begin
+        check_record(memory[index]);
+      end
+      host_tail++;
+      if (host_tail == ring_size) begin
+        host_tail  = 0;
+        host_phase = !host_phase;
+      end
+    end
+    reg_write(RegTail, 32'(host_tail));
+  endtask
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (consumer_on && rst_n) begin
+        consumer_active = 1'b1;
+        consume();
+        consumer_active = 1'b0;
+        repeat (consumer_pause) @(negedge clk);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scenario helpers
+  // ---------------------------------------------------------------------------
+
+  task automatic hard_reset();
+    consumer_on = 1'b0;
+    while (consumer_active || bus_busy) begin
+      @(negedge clk);
+    end
+    rst_n = 1'b0;
+    reg_req = '0;
+    local_mode = 0;
+    remote_mode = 0;
+    error_mode = 0;
+    remote_enable = '0;
+    model_enable = 1'b0;
+    model_soft_reset = 1'b0;
+    for (int c = 0; c < NumChannels; c++) begin
+      local_result[c] = '0;
+      remote_result[c] = '0;
+      local_last[c] = -1000;
+      remote_last[c] = -1000;
+      local_before_last[c] = -1000;
+    end
+    error_valid = 1'b0;
+    error_record = '0;
+    aw_ready_percent = 100;
+    w_ready_percent = 100;
+    b_delay_min = 1;
+    b_delay_max = 1;
+    error_burst = -1;
+    error_resp = SlvErr;
+    bursts_answered = 0;
+    max_outstanding = 0;
+    aw_count = 0;
+    beats_addressed = 0;
+    acked_records = 0;
+    slave_error_seen = 1'b0;
+    memory.delete();
+    sent.delete();
+    source_sent = '{default: 0};
+    source_seen = '{default: 0};
+    source_found = '{default: 0};
+    found_records = 0;
+    overflow_sum = 0;
+    overflow_records = 0;
+    sent_enabled = 0;
+    discarded = 0;
+    host_tail = 0;
+    host_phase = 1'b1;
+    notify_cycles.delete();
+    dma_error_pulses = 0;
+    record_drop_pulses = 0;
+    consumer_pause = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic setup_ring(longint base, longint size);
+    ring_base = base;
+    ring_size = size;
+    reg_write(RegBaseLo, base[31:0]);
+    reg_write(RegBaseHi, base[63:32]);
+    reg_write(RegRingSize, 32'(size));
+    beats_addressed = 0;
+    host_tail = 0;
+    host_phase = 1'b1;
+  endtask
+
+  task automatic enable_dma();
+    reg_write(RegCtrl, CtrlEnable);
+    model_enable = 1'b1;
+  endtask
+
+  // Wait until the DMA is idle and the host has read everything
+  task automatic drain(longint limit = 200_000);
+    logic [31:0] status;
+    logic [31:0] head;
+    longint start;
+    start = cycle;
+    stop_stimulus();
+    forever begin
+      repeat (20) @(negedge clk);
+      reg_read(RegStatus, status);
+      reg_read(RegHead, head);
+      if (!status[1] && longint'(head) == host_tail && aw_queue.size() == 0 &&
+          b_queue.size() == 0)
+        break;
+      if (!consumer_on) begin
+        consume();
+      end
+      if (cycle - start > limit) begin
+        fail("the DMA did not drain");
+        break;
+      end
+    end
+  endtask
+
+  // Every record that entered is in the ring or counted as dropped
+  task automatic check_accounting(string name, bit expect_no_drop);
+    logic [31:0] drops;
+    logic [31:0] record_drops;
+    reg_read(RegDropCount, drops);
+    reg_read(RegRecordDropCount, record_drops);
+    $display("%s: %0d sent, %0d in the ring, %0d dropped on the ring, %0d in the record path",
+             name, sent_enabled, found_records, drops, record_drops);
+    expect_equal({name, ": records sent"}, sent_enabled, found_records + longint'(drops) +
+                 longint'(record_drops));
+    expect_equal({name, ": records missing"}, longint'(sent.size()), longint'(drops) +
+                 longint'(record_drops));
+    if (expect_no_drop) begin
+      foreach (sent[id]) begin
+        $display("%s: record %0d of source %0d is missing", name, id, sent[id].source);
+      end
+      expect_equal({name, ": ring drops"}, longint'(drops), 0);
+      expect_equal({name, ": record path drops"}, longint'(record_drops), 0);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  task automatic test_registers();
+    logic [31:0] value;
+    logic [31:0] bad_sizes[8] = '{0, 1, 8, 15, 17, 48, 32'h0020_0000, 32'h8000_0000};
+    $display("dma: register window after reset");
+    hard_reset();
+    expect_reg("CTRL after reset", RegCtrl, 0);
+    expect_reg("STATUS after reset", RegStatus, 0);
+    expect_reg("RING_SIZE after reset", RegRingSize, 16);
+    expect_reg("HEAD after reset", RegHead, 0);
+    expect_reg("TAIL after reset", RegTail, 0);
+    expect_reg("PENDING after reset", RegPending, 0);
+    expect_reg("DROP_COUNT after reset", RegDropCount, 0);
+
+    $display("dma: ring set-up writes");
+    reg_write(RegBaseLo, 32'h1234_5678);
+    expect_reg("RING_BASE_LO low bits", RegBaseLo, 32'h1234_5000);
+    reg_write(RegBaseHi, 32'h0000_00AB);
+    expect_reg("RING_BASE_HI", RegBaseHi, 32'hAB);
+    foreach (bad_sizes[k]) begin
+      reg_write(RegRingSize, bad_sizes[k], SlvErr);
+    end
+    expect_reg("RING_SIZE after refused writes", RegRingSize, 16);
+    reg_write(RegRingSize, 32'h0010_0000);
+    expect_reg("RING_SIZE of 2^20", RegRingSize, 32'h0010_0000);
+    reg_write(RegRingSize, 64);
+    expect_reg("RING_SIZE", RegRingSize, 64);
+    reg_write(RegTail, 1, SlvErr);
+    expect_reg("TAIL after a write beyond HEAD", RegTail, 0);
+    reg_write(RegTail, 0);
+    reg_write(RegCoalesceCount, 32'hDEAD_BEEF);
+    expect_reg("COALESCE_COUNT", RegCoalesceCount, 32'hDEAD_BEEF);
+    reg_write(RegCoalesceTimer, 32'h0BAD_CAFE);
+    expect_reg("COALESCE_TIMER", RegCoalesceTimer, 32'h0BAD_CAFE);
+    expect_reg("NOTIFY_ARM reads zero", RegNotifyArm, 0);
+
+    $display("dma: unmapped offsets");
+    begin
+      logic [1:0] resp;
+      reg_access(1'b0, 12'h034, '0, value, resp);
+      expect_equal("response at 0x034", longint'(resp), longint'(DecErr));
+      reg_access(1'b1, 12'hFFC, 32'h1, value, resp);
+      expect_equal("response at 0xFFC", longint'(resp), longint'(DecErr));
+    end
+
+    $display("dma: set-up refused while enabled");
+    reg_write(RegCtrl, CtrlEnable);
+    reg_write(RegRingSize, 32, SlvErr);
+    reg_write(RegBaseLo, 32'h1000, SlvErr);
+    reg_write(RegBaseHi, 32'h1, SlvErr);
+    expect_reg("RING_SIZE kept", RegRingSize, 64);
+    expect_reg("CTRL", RegCtrl, CtrlEnable);
+    reg_write(RegCtrl, 0);
+    repeat (50) @(negedge clk);
+    expect_equal("bursts while idle", aw_count, 0);
+  endtask
+
+  // Several laps of small rings with the phase bit and the address splits
+  task automatic test_wrap(longint base, longint size, int percent, int cycles);
+    $display("dma: ring of %0d records at %h, %0d%% ready, %0d cycles", size, base, percent,
+             cycles);
+    hard_reset();
+    aw_ready_percent = percent;
+    w_ready_percent = percent;
+    b_delay_min = 1;
+    b_delay_max = 12;
+    setup_ring(base, size);
+    enable_dma();
+    consumer_on = 1'b1;
+    consumer_pause = 5;
+    remote_enable = 16'hA5A5;
+    random_percent = 2;
+    local_mode = 2;
+    remote_mode = 2;
+    error_mode = 2;
+    repeat (cycles) @(negedge clk);
+    drain();
+    check_accounting("wrap", 1'b0);
+    if (size >= 256) begin
+      expect_reg("ring drops of a large ring", RegDropCount, 0);
+      for (int c = 0; c < NumChannels; c++) begin
+        expect_equal($sformatf("local results of channel %0d in the ring", c), source_found[c],
+                     source_sent[c]);
+      end
+    end
+    expect_equal("head laps", beats_addressed, acked_records);
+    if (beats_addressed < 2 * size) begin
+      fail($sformatf("only %0d records for a ring of %0d", beats_addressed, size));
+    end
+  endtask
+
+  // Long response delays keep four bursts outstanding
+  task automatic test_outstanding();
+    $display("dma: four bursts outstanding");
+    hard_reset();
+    b_delay_min = 60;
+    b_delay_max = 80;
+    setup_ring(64'h0000_0000_0004_0000, 4096);
+    enable_dma();
+    consumer_on = 1'b1;
+    random_percent = 30;
+    local_mode = 2;
+    repeat (4000) @(negedge clk);
+    drain();
+    check_accounting("outstanding", 1'b0);
+    expect_equal("most bursts outstanding", max_outstanding, MaxOutstanding);
+  endtask
+
+  // The peak local rate with one beat per cycle loses no local result
+  task automatic test_peak(bit with_others);
+    $display("dma: peak local rate%s", with_others ? " with remote results and errors" : "");
+    hard_reset();
+    b_delay_min = 2;
+    b_delay_max = 6;
+    setup_ring(64'h0000_0001_0000_0000, 8192);
+    enable_dma();
+    consumer_on = 1'b1;
+    local_phase = cycle + 3;
+    local_mode = 1;
+    if (with_others) begin
+      remote_enable = '1;
+      remote_mode = 1;
+      error_mode = 1;
+    end
+    repeat (20 * PeakSpacing) @(negedge clk);
+    drain();
+    check_accounting(with_others ? "peak with others" : "peak", !with_others);
+    for (int c = 0; c < NumChannels; c++) begin
+      expect_equal($sformatf("local results of channel %0d in the ring", c), source_found[c],
+                   source_sent[c]);
+    end
+  endtask
+
+  // A full ring drops records, then writes the overflow record first
+  task automatic test_full_ring();
+    logic [31:0] drops;
+    $display("dma: full ring, drops and the overflow record");
+    hard_reset();
+    b_delay_min = 1;
+    b_delay_max = 4;
+    setup_ring(64'h0000_0000_0010_0000, 32);
+    enable_dma();
+    random_percent = 3;
+    local_mode = 2;
+    error_mode = 2;
+    repeat (1500) @(negedge clk);
+    expect_reg("PENDING of a full ring", RegPending, 31);
+    reg_read(RegDropCount, drops);
+    if (drops == 0) begin
+      fail("no drops on a full ring");
+    end
+    local_mode = 0;
+    error_mode = 0;
+    repeat (100) @(negedge clk);
+    reg_read(RegDropCount, drops);
+    consume();
+    if (overflow_records != 0) begin
+      fail("overflow record before space freed");
+    end
+    local_mode = 2;
+    repeat (200) @(negedge clk);
+    consume();
+    expect_equal("overflow records after space freed", overflow_records, 1);
+    expect_equal("overflow count", last_overflow_count, longint'(drops));
+    consumer_on = 1'b1;
+    repeat (1000) @(negedge clk);
+    drain();
+    check_accounting("full ring", 1'b0);
+    reg_read(RegDropCount, drops);
+    expect_equal("overflow counts against DROP_COUNT", overflow_sum, longint'(drops));
+  endtask
+
+  // An error response stops the DMA until its software reset
+  task automatic test_error_response(logic [1:0] resp);
+    logic [31:0] value;
+    longint acked;
+    longint aw_before;
+    $display("dma: %s response", resp == SlvErr ? "SLVERR" : "DECERR");
+    hard_reset();
+    b_delay_min = 1;
+    b_delay_max = 20;
+    error_burst = 7;
+    error_resp = resp;
+    setup_ring(64'h0000_0000_0020_0000, 1024);
+    enable_dma();
+    random_percent = 4;
+    local_mode = 2;
+    wait (slave_error_seen);
+    repeat (100) @(negedge clk);
+    aw_before = aw_count;
+    acked = acked_records;
+    repeat (500) @(negedge clk);
+    expect_equal("bursts after the error", aw_count, aw_before);
+    reg_read(RegStatus, value);
+    expect_equal("STATUS error", longint'(value[0]), 1);
+    expect_equal("DMA_ERROR causes", dma_error_pulses, 1);
+    expect_reg("HEAD frozen at the acknowledged records", RegHead, acked % 1024);
+    reg_read(RegDropCount, value);
+    if (value == 0) begin
+      fail("records after the error are not counted");
+    end
+
+    $display("dma: software reset after the error");
+    local_mode = 0;
+    repeat (5) @(negedge clk);
+    reg_write(RegCtrl, CtrlEnable | CtrlSoftReset);
+    model_soft_reset = 1'b1;
+    repeat (10) @(negedge clk);
+    expect_reg("STATUS in software reset", RegStatus, 0);
+    expect_reg("HEAD in software reset", RegHead, 0);
+    reg_write(RegCtrl, CtrlEnable);
+    model_soft_reset = 1'b0;
+    expect_reg("STATUS after software reset", RegStatus, 0);
+    error_burst = -1;
+    slave_error_seen = 1'b0;
+    beats_addressed = 0;
+    acked_records = 0;
+    host_tail = 0;
+    host_phase = 1'b1;
+    sent.delete();
+    sent_enabled = 0;
+    found_records = 0;
+    source_seen = '{default: 0};
+    source_found = '{default: 0};
+    source_sent = '{default: 0};
+    reg_write(RegDropCount, 0);
+    reg_write(RegRecordDropCount, 0);
+    consumer_on = 1'b1;
+    local_mode = 2;
+    repeat (2000) @(negedge clk);
+    drain();
+    check_accounting("after error", 1'b1);
+  endtask
+
+  // Software reset in mid-burst, then an access in the first cycle after it
+  task automatic test_soft_reset();
+    logic [31:0] value;
+    longint aw_at_reset;
+    longint discard_before;
+    $display("dma: software reset in mid-burst");
+    hard_reset();
+    aw_ready_percent = 40;
+    w_ready_percent = 30;
+    b_delay_min = 5;
+    b_delay_max = 30;
+    setup_ring(64'h0000_0000_0030_0000, 256);
+    enable_dma();
+    consumer_on = 1'b1;
+    random_percent = 20;
+    local_mode = 2;
+    error_mode = 2;
+    wait (outstanding >= 2 && wvalid && !wready);
+    @(negedge clk);
+    aw_at_reset = aw_count + (awvalid ? 1 : 0);
+    consumer_on = 1'b0;
+    wait (!bus_busy);
+    discard_before = discarded;
+    reg_write(RegCtrl, CtrlEnable | CtrlSoftReset);
+    model_soft_reset = 1'b1;
+    repeat (200) @(negedge clk);
+    local_mode = 0;
+    error_mode = 0;
+    repeat (100) @(negedge clk);
+    if (aw_count > aw_at_reset) begin
+      fail("a burst started in software reset");
+    end
+    expect_equal("bursts left outstanding", outstanding, 0);
+    expect_equal("data beats left over", w_queue.size(), 0);
+    expect_reg("HEAD in software reset", RegHead, 0);
+    expect_reg("PENDING in software reset", RegPending, 0);
+    reg_read(RegDropCount, value);
+    expect_equal("records counted in software reset", longint'(value), discarded -
+                 discard_before);
+
+    // Release, then a register access and a record in the first cycle
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b1;
+    reg_req.addr  = WIN_DMA | REG_ADDR_W'(RegCtrl);
+    reg_req.wdata = CtrlEnable;
+    @(negedge clk);
+    reg_req = '0;
+    model_soft_reset = 1'b0;
+    sent.delete();
+    sent_enabled = 0;
+    found_records = 0;
+    source_seen = '{default: 0};
+    source_found = '{default: 0};
+    source_sent = '{default: 0};
+    beats_addressed = 0;
+    acked_records = 0;
+    host_tail = 0;
+    host_phase = 1'b1;
+    oneshot_local.push_back(3);
+    expect_reg("HEAD in the first cycle after software reset", RegHead, 0);
+    reg_write(RegDropCount, 0);
+    reg_write(RegRecordDropCount, 0);
+    aw_ready_percent = 100;
+    w_ready_percent = 100;
+    repeat (60) @(negedge clk);
+    expect_reg("HEAD after the first record", RegHead, 1);
+    consume();
+    expect_equal("first record after reset found", found_records, 1);
+    consumer_on = 1'b1;
+    local_mode = 2;
+    repeat (1000) @(negedge clk);
+    drain();
+    check_accounting("after software reset", 1'b1);
+  endtask
+
+  // Disable, remote enables and the error watermark
+  task automatic test_record_path();
+    logic [31:0] value;
+    $display("dma: records while disabled are neither kept nor counted");
+    hard_reset();
+    setup_ring(64'h0000_0000_0040_0000, 1024);
+    remote_enable = '1;
+    random_percent = 20;
+    local_mode = 2;
+    remote_mode = 2;
+    error_mode = 2;
+    repeat (300) @(negedge clk);
+    stop_stimulus();
+    expect_equal("bursts while disabled", aw_count, 0);
+    expect_reg("DROP_COUNT while disabled", RegDropCount, 0);
+    expect_reg("RECORD_DROP_COUNT while disabled", RegRecordDropCount, 0);
+
+    $display("dma: remote results only of enabled channels");
+    enable_dma();
+    consumer_on = 1'b1;
+    remote_enable = 16'h00F0;
+    random_percent = 5;
+    remote_mode = 2;
+    repeat (1000) @(negedge clk);
+    drain();
+    check_accounting("remote enables", 1'b1);
+    for (int c = 0; c < NumChannels; c++) begin
+      if (c < 4 || c >= 8) begin
+        expect_equal($sformatf("remote records of disabled channel %0d", c),
+                     source_sent[SourceRemote+c], 0);
+      end
+    end
+
+    $display("dma: error records dropped past the watermark keep room for local results");
+    consumer_on = 1'b0;
+    aw_ready_percent = 0;
+    remote_mode = 0;
+    error_mode = 1;
+    repeat (300) @(negedge clk);
+    reg_read(RegRecordDropCount, value);
+    if (value == 0) begin
+      fail("no error record dropped past the watermark");
+    end
+    if (record_drop_pulses == 0) begin
+      fail("no RECORD_DROP cause");
+    end
+    local_phase = cycle + 3;
+    local_mode  = 1;
+    repeat (8) @(negedge clk);
+    local_mode = 0;
+    repeat (100) @(negedge clk);
+    error_mode = 0;
+    aw_ready_percent = 100;
+    consumer_on = 1'b1;
+    drain();
+    check_accounting("watermark", 1'b0);
+    for (int c = 0; c < NumChannels; c++) begin
+      expect_equal($sformatf("local results of channel %0d past the watermark", c),
+                   source_found[c], source_sent[c]);
+    end
+  endtask
+
+  // Wait for an acknowledged record count, then note the cycle
+  task automatic wait_acked(longint count, output longint at);
+    while (acked_records < count) begin
+      @(posedge clk);
+    end
+    at = cycle;
+  endtask
+
+  // Notification by count, by timer and by an arm with records pending
+  task automatic test_notify();
+    longint at;
+    longint fired;
+    $display("dma: notification by count");
+    hard_reset();
+    setup_ring(64'h0000_0000_0050_0000, 256);
+    reg_write(RegCoalesceCount, 5);
+    reg_write(RegCoalesceTimer, 100_000);
+    enable_dma();
+    reg_write(RegNotifyArm, 1);
+    for (int k = 0; k < 4; k++) begin
+      oneshot_local.push_back(k);
+      repeat (60) @(negedge clk);
+    end
+    expect_equal("notifications below the count", notify_cycles.size(), 0);
+    oneshot_local.push_back(9);
+    wait_acked(5, at);
+    repeat (10) @(negedge clk);
+    expect_equal("notifications at the count", notify_cycles.size(), 1);
+    if (notify_cycles.size() == 1 && (notify_cycles[0] < at || notify_cycles[0] > at + 3)) begin
+      fail($sformatf("count notification at %0d, fifth record at %0d", notify_cycles[0], at));
+    end
+    oneshot_local.push_back(10);
+    repeat (60) @(negedge clk);
+    expect_equal("notifications once disarmed", notify_cycles.size(), 1);
+
+    $display("dma: notification by timer");
+    consume();
+    notify_cycles.delete();
+    reg_write(RegCoalesceTimer, 200);
+    reg_write(RegNotifyArm, 1);
+    repeat (20) @(negedge clk);
+    oneshot_local.push_back(11);
+    wait_acked(7, at);
+    repeat (300) @(negedge clk);
+    expect_equal("timer notifications", notify_cycles.size(), 1);
+    if (notify_cycles.size() == 1) begin
+      fired = notify_cycles[0] - at;
+      if (fired < 200 || fired > 203) begin
+        fail($sformatf("timer notification %0d cycles after the record", fired));
+      end
+    end
+
+    $display("dma: arm with records pending fires at once");
+    notify_cycles.delete();
+    oneshot_local.push_back(12);
+    wait_acked(8, at);
+    repeat (5) @(negedge clk);
+    at = cycle;
+    reg_write(RegNotifyArm, 1);
+    repeat (5) @(negedge clk);
+    expect_equal("notifications of an arm with records pending", notify_cycles.size(), 1);
+    if (notify_cycles.size() == 1 && notify_cycles[0] > at + 3) begin
+      fail($sformatf("arm at %0d fired at %0d", at, notify_cycles[0]));
+    end
+
+    $display("dma: arm racing the record that makes PENDING non-zero");
+    reg_write(RegCoalesceCount, 1);
+    reg_write(RegCoalesceTimer, 100_000);
+    for (int offset = 0; offset < 12; offset++) begin
+      longint acked_before;
+      consume();
+      notify_cycles.delete();
+      acked_before = acked_records;
+      oneshot_local.push_back(offset % NumChannels);
+      repeat (offset) @(negedge clk);
+      reg_write(RegNotifyArm, 1);
+      repeat (40) @(negedge clk);
+      expect_equal($sformatf("notifications with the arm %0d cycles after the record", offset),
+                   notify_cycles.size(), 1);
+      expect_equal("record acknowledged", acked_records, acked_before + 1);
+    end
+    drain();
+    check_accounting("notify", 1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    string scenario;
+    if (!$value$plusargs("scenario=%s", scenario)) begin
+      scenario = "all";
+    end
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    bus_busy = 1'b0;
+    next_id = 1;
+    local_phase = 0;
+    rst_n = 1'b0;
+
+    if (scenario == "all" || scenario == "directed" || scenario == "registers") begin
+      test_registers();
+    end
+    if (scenario == "all" || scenario == "directed" || scenario == "wrap") begin
+      test_wrap(64'h0000_0000_0000_0000, 16, 100, 3000);
+      test_wrap(64'h0000_0000_FFFF_E000, 1024, 70, 6000);
+    end
+    if (scenario == "all" || scenario == "directed" || scenario == "outstanding") begin
+      test_outstanding();
+    end
+    if (scenario == "all" || scenario == "directed" || scenario == "peak") begin
+      test_peak(1'b0);
+      test_peak(1'b1);
+    end
+    if (scenario == "all" || scenario == "directed" || scenario == "full") begin
+      test_full_ring();
+    end
+    if (scenario == "all" || scenario == "directed" || scenario == "error") begin
+      test_error_response(SlvErr);
+      test_error_response(DecErr);
+    end
+    if (scenario == "all" || scenario == "directed" || scenario == "soft_reset") begin
+      test_soft_reset();
+    end
+    if (scenario == "all" || scenario == "directed" || scenario == "record_path") begin
+      test_record_path();
+    end
+    if (scenario == "all" || scenario == "directed" || scenario == "notify") begin
+      test_notify();
+    end
+    if (scenario == "all" || scenario == "random") begin
+      test_wrap(64'h0000_0000_0060_0000, 64, 60, 20000);
+      test_wrap(64'h0000_7FFF_FFFF_F000, 512, 85, 20000);
+      test_wrap(64'h0000_0000_0070_0000, 16, 40, 10000);
+    end
+
+    if (errors == 0) begin
+      $display("PASS dma: %0d checks in %0d cycles", checks, cycle);
+    end else begin
+      $display("FAIL dma: %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

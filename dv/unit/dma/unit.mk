@@ -1,0 +1,11 @@
+# Record path and result DMA tests
+
+DMA_FILES := $(KRK_COMMON_FILES) $(addprefix rtl/host/,krk_record_path.sv krk_dma_engine.sv \
+  krk_dma_regs.sv krk_dma.sv) dv/unit/dma/tb_krk_dma.sv
+
+# The helpers take whole int and longint arguments and use a few bits of them,
+# and the model counts in int and longint alike
+DMA_TB_FLAGS := -Wno-UNUSEDSIGNAL -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
+
+$(eval $(call krk_sv_test,dma_directed,tb_krk_dma,$(DMA_FILES),81,$(DMA_TB_FLAGS),+scenario=directed))
+$(eval $(call krk_sv_test,dma_random,tb_krk_dma,$(DMA_FILES),82,$(DMA_TB_FLAGS),+scenario=random))
