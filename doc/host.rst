@@ -1,5 +1,5 @@
-Host interface and error collector
-==================================
+Host interface, error collector and result DMA
+==============================================
 
 The host interface (``krk_host``) turns AXI4-Lite transfers into accesses on
 the internal register bus. It holds one write and one read, decodes the address
@@ -72,6 +72,9 @@ SLVERR when it refuses the access.
    * - router
      - 0x005000, 4 KB
      - both
+   * - result DMA
+     - 0x007000, 4 KB
+     - both
    * - sequencer *s*
      - 0x010000 + 0x1000 *s*
      - both
@@ -81,7 +84,7 @@ SLVERR when it refuses the access.
    * - weights
      - 0x200000, 0x1000 per channel
      - full
-   * - link, DMA, capture, capture buffer
+   * - link, capture, capture buffer
      - as in the register map
      - later build
 
@@ -117,9 +120,9 @@ buffer is full, or when a source raises events faster than the buffer takes
 them while other sources are also waiting. Events that arrive at free staging
 registers are all kept, even when every source raises one in the same cycle.
 
-The buffer output is a valid and ready stream of 128-bit error records, which
-the result DMA will take later. Today the host takes one record per cycle: it
-counts it in ``ERROR_COUNT`` and keeps it in ``LAST_ERROR0`` to ``3``.
+The buffer output is a stream of 128-bit error records, one per cycle, that is
+never held back. Each record is counted in ``ERROR_COUNT``, kept in
+``LAST_ERROR0`` to ``3`` and passed to the record path.
 
 Interrupt causes are raised from the events as they arrive, before any drop:
 
@@ -147,6 +150,53 @@ A dropped record raises ``RECORD_DROP``. ``SEQ_DONE`` and ``SEQ_HALT`` are also
 raised by the done and halt pulses of the sequencers, which set
 ``SEQ_DONE_STATUS`` and ``SEQ_HALT_STATUS``.
 
+Record path and result DMA
+--------------------------
+
+``krk_dma`` sits in the control subsystem of both builds. It holds the record
+path (``krk_record_path``), the DMA engine (``krk_dma_engine``) and the
+register window (``krk_dma_regs``). The router passes on its registered local
+and remote results and ``REMOTE_RECORD_ENABLE``, and the error collector
+passes on its records. In the drive-only build the local results are never
+valid, so the chip records its error records and the remote results that you
+enable.
+
+The record path stages two local records per channel, one remote record per
+channel and four error records, and builds each result record field by field
+as it is staged. Two round-robin arbiters, one over the local staging and one
+over the remote staging, pick at most one record per cycle, local first. The
+picked record is registered and written into the record buffer in the next
+cycle. The record path decides with the buffer count of the engine plus that
+registered record, so it never writes into a full buffer.
+
+The record buffer is ``krk_ram_1r1w`` of 128 x 128 bits, which is two
+``fakeregfile_128x64`` macros side by side. The engine keeps three pointers
+into it: written, claimed by a burst or a drop, and read. A burst planner
+decides in each cycle whether to start a burst, start an overflow burst or
+drop the oldest unclaimed record. Its decision uses the ring space, the
+distance to the next multiple of 16 ring indexes, the unclaimed records and a
+wait counter of 8 cycles. A started burst loads the AW register and pushes a
+descriptor (length, ring phase, overflow count) into a four-entry queue for the
+W side and its length into a four-entry queue for the responses. The W side
+reads one record per cycle from the buffer while its four-entry output queue
+has room for the data in flight, puts the ring phase into bit 127, and
+presents the queue head on W. Because the macro returns data only in the cycle
+after the read, every read lands in the output queue, and W never reads the
+macro output directly. A drop is taken only when the W side has read every
+claimed record, so drops and reads move the read pointer in order.
+
+The register window holds ``TAIL`` and the notification. ``PENDING`` is
+(``HEAD`` - ``TAIL``) masked by the ring size. A 32-bit counter holds the
+cycles since ``PENDING`` became non-zero. The notification fires from the
+armed state when ``PENDING`` reaches ``COALESCE_COUNT`` or the counter reaches
+``COALESCE_TIMER``, and an arm with ``PENDING`` non-zero fires at once. The
+``NOTIFY``, ``DMA_ERROR`` and ``RECORD_DROP`` causes reach ``IRQ_STATUS``
+through the same set inputs as the other causes.
+
+The path from ``TAIL`` through the ring space, the burst length and the next
+issue index to the AW address register is the longest in the engine. It has
+not been timed in synthesis yet.
+
 Tests
 -----
 
@@ -158,3 +208,23 @@ reset, the interrupt clear against a cause in the same cycle, the timed start,
 and the error count and last error. ``make test-error_collector`` checks the
 collector against a scoreboard: simultaneous events, drops behind a full
 buffer, order of arrival, timestamps and interrupt causes under random traffic.
+
+``make test-dma_directed`` and ``make test-dma_random`` run ``krk_dma`` with its
+own AXI4 slave memory, which accepts the address and the data with random
+delays, answers each burst after a random delay and can answer a chosen burst
+with SLVERR or DECERR. The testbench is also the host. It reads the ring up to
+``HEAD``, checks every record against the records it sent (content, ring
+phase, order of each source), writes ``TAIL``, and at the end checks that
+every record sent is in the ring or counted as dropped. The slave checks each
+burst address against the next ring index, the burst length, 4 KB and ring
+end crossings, ``wlast``, the strobes and at most four bursts outstanding.
+The directed test covers the register window and refused writes, ring wraps
+with the phase bit on rings of 16 and 1,024 records (the latter across a 4 GB
+boundary), four bursts outstanding, the peak local rate at one beat per cycle
+with and without remote results and error records at full rate, a full ring
+with drops and the overflow record, both error responses followed by the
+software reset, the software reset in mid-burst with an access and a record
+in the first cycle after it, records while disabled, remote enables, the error
+watermark, and notification by count, by timer, by an arm with records pending
+and by an arm at twelve offsets around the record that makes ``PENDING``
+non-zero. The random test runs long ring wraps with random delays.

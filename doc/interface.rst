@@ -190,9 +190,10 @@ for cycle *c* is driven from a register and is valid for the whole of cycle *c*.
 The drive-only top has the same ports without ``adc_*`` and ``link_tx_*``.
 
 The AXI4 master uses ID 0, INCR bursts (``awburst`` = 1) of 16-byte beats
-(``awsize`` = 4) and full strobes. Until the result DMA is built the master
-keeps ``awvalid`` and ``wvalid`` low and ``bready`` high, and until the link is
-built ``link_tx_valid_o`` is low and the receive port is ignored.
+(``awsize`` = 4) and full strobes. It only writes, and only for the result DMA,
+so ``awvalid`` and ``wvalid`` stay low while the DMA is disabled and idle.
+Until the link is built ``link_tx_valid_o`` is low and the receive port is
+ignored.
 
 Time
 ----
@@ -685,10 +686,12 @@ Error record
      - 0x61
      - as above
 
-Until the result DMA is built, error records are kept in a collector: the host
-reads the latest one in ``LAST_ERROR0`` to ``LAST_ERROR3`` and counts them in
-``ERROR_COUNT``. The collector stages one record per source and moves one
-staged record per cycle into an eight-entry buffer, oldest first. Every source
+Error records pass through a collector on their way to the record path. The
+host reads the latest one in ``LAST_ERROR0`` to ``LAST_ERROR3`` and counts them
+in ``ERROR_COUNT``, whether or not the result DMA is enabled. The collector
+stages one record per source and moves one staged record per cycle into an
+eight-entry buffer, oldest first. The buffer hands one record per cycle to the
+record path and is never held back by it. Every source
 can raise a record in the same cycle without loss. A record is dropped, counted
 in ``ERROR_DROP_COUNT`` and raises the ``RECORD_DROP`` cause when its source
 still holds an earlier record that has not moved into the buffer yet.
@@ -1125,7 +1128,7 @@ disarms it.
    * - Bit
      - Cause
    * - 0
-     - ``NOTIFY`` (result DMA, later build)
+     - ``NOTIFY``, the result DMA notification fired
    * - 1
      - ``SEQ_DONE``, a sequencer reached ``HALT`` or was stopped
    * - 2
@@ -1139,11 +1142,11 @@ disarms it.
    * - 6
      - ``BARRIER``, a broken barrier
    * - 7
-     - ``DMA_ERROR`` (later build)
+     - ``DMA_ERROR``, an AXI4 error response to the result DMA
    * - 8
      - ``LINK`` (later build)
    * - 9
-     - ``RECORD_DROP``, an error record was dropped
+     - ``RECORD_DROP``, the collector or the record path dropped a record
 
 Register map
 ------------
@@ -1528,39 +1531,42 @@ Result DMA and notification
    * - 0x000
      - ``CTRL``
      - RW
-     - bit 0 enable, bit 1 software reset (level)
+     - bit 0 enable, bit 1 software reset (level); reset 0
    * - 0x004
      - ``STATUS``
      - RO
-     - bit 0 error (AXI error response, cleared by software reset), bit 1 busy
+     - bit 0 error (an AXI4 error response, cleared by the software reset),
+       bit 1 busy (records in the record path or the buffer, or a burst not
+       complete), bit 2 notification armed
    * - 0x008, 0x00C
      - ``RING_BASE_LO``, ``_HI``
      - RW
-     - ring base, 4 KB aligned
+     - ring base address, bits 11:0 read as zero; reset 0
    * - 0x010
      - ``RING_SIZE``
      - RW
-     - ring size in records, a power of two from 16 to 2^20
+     - ring size in records, a power of two from 16 to 2^20; reset 16
    * - 0x014
      - ``HEAD``
      - RO
-     - index of the next record the DMA writes
+     - index of the next record the DMA acknowledges
    * - 0x018
      - ``TAIL``
      - RW
-     - index of the next record the host reads
+     - index of the next record the host reads; reset 0
    * - 0x01C
      - ``DROP_COUNT``
      - counter
-     - records dropped on a full ring
+     - records dropped at the ring: ring full, after an error response, or
+       arriving in software reset
    * - 0x020
      - ``COALESCE_COUNT``
      - RW
-     - pending records that fire the notification
+     - pending records that fire the notification; reset 0
    * - 0x024
      - ``COALESCE_TIMER``
      - RW
-     - cycles the oldest pending record may wait
+     - cycles the oldest pending record may wait; reset 0
    * - 0x028
      - ``NOTIFY_ARM``
      - pulse
@@ -1568,7 +1574,22 @@ Result DMA and notification
    * - 0x02C
      - ``PENDING``
      - RO
-     - records written and not yet consumed (HEAD - TAIL)
+     - records acknowledged and not yet consumed, (``HEAD`` - ``TAIL``) modulo
+       ``RING_SIZE``
+   * - 0x030
+     - ``RECORD_DROP_COUNT``
+     - counter
+     - records dropped in the record path before the buffer
+
+A write of ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE`` sets the ring up:
+``HEAD``, ``TAIL`` and the issue position return to 0 and the next record is on
+the first lap. Such a write is refused with SLVERR, and changes nothing, while
+``CTRL`` enable or software reset is set or ``STATUS`` busy is set. A
+``RING_SIZE`` that is not a power of two from 16 to 2^20 is refused the same
+way. A ``TAIL`` is accepted only when it lies from the current ``TAIL`` up to
+``HEAD`` in ring order and is below ``RING_SIZE``. Any other ``TAIL`` is
+refused with SLVERR and the old value is kept, so the host can never hand the
+DMA space that it has not been given.
 
 Capture
 ~~~~~~~
@@ -1708,9 +1729,16 @@ unit while it is held:
    * - Link transmitter (later build)
      - packet state, pending results
      - ``link_tx_valid_o`` low
-   * - DMA (later build)
-     - ring state and status, after completing outstanding AXI bursts
-     - no new burst starts; records arriving meanwhile are dropped and counted
+   * - DMA ``CTRL`` bit 1
+     - after the bursts already started are complete: the record path staging,
+       the record buffer, ``HEAD``, ``TAIL``, the issue position and ring
+       phase (as after a ring set-up), a pending overflow count, ``STATUS``
+       error and the notification arm
+     - no new burst starts, but every started burst is completed with all its
+       data beats and its response; records that arrive are dropped and counted
+       in ``DROP_COUNT`` when ``CTRL`` enable is set; the register window stays
+       accessible; ``DROP_COUNT``, ``RECORD_DROP_COUNT`` and the set-up
+       registers keep their values
 
 Contention
 ----------
@@ -1777,8 +1805,11 @@ Errors
      - erasure result with the refused flag, error record
    * - late event
      - dropped or fired flagged, counted, error record
-   * - host ring full or AXI error (later build)
-     - records dropped and counted, overflow record, DMA error status
+   * - host ring full
+     - records dropped and counted, overflow record when space frees
+   * - AXI4 error response to the result DMA
+     - DMA stopped with error status and ``DMA_ERROR`` cause until its software
+       reset, later records dropped and counted
 
 Feedback link format
 --------------------
@@ -1844,19 +1875,160 @@ link_gap on every pending wait, and its results are used. There is no retry.
 Record path and result DMA
 --------------------------
 
-This section fixes the ring protocol for the result DMA, which is a later
-build.
+The record path turns local results, remote results and error records into
+128-bit records (see Result record and Error record) and passes them through a
+buffer of 128 records to the result DMA. The DMA writes them to a ring of
+``RING_SIZE`` records at ``RING_BASE`` in host memory, record *n* after the ring
+set-up at index *n* modulo ``RING_SIZE``, 16 bytes per index. The host owns
+``TAIL``. It reads the records from ``TAIL`` up to ``HEAD`` and then writes the
+index after the last record it has read into ``TAIL``.
 
-The DMA writes 16-byte records to a ring of ``RING_SIZE`` records at
-``RING_BASE``. It writes AXI4 INCR bursts of up to 16 beats that cross no 4 KB
-boundary and no ring end, with up to four bursts outstanding, and advances
-``HEAD`` only on OKAY responses, in order. The ring-phase bit of each record is
-the lap parity: it is 1 on the first lap after the ring is set up and toggles on
-every lap, so the host finds new records by polling memory. The host owns
-``TAIL``. When the ring is full, records are dropped and counted, and the first
-record written after space frees is an overflow record with the count in bits
-31:0. An error response stops the DMA with ``STATUS`` error and the
-``DMA_ERROR`` cause until its software reset.
+.. list-table:: Record path sizes
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - record buffer
+     - 128 records
+   * - error watermark
+     - 96 records
+   * - local result staging
+     - 2 records per channel
+   * - remote result staging
+     - 1 record per channel
+   * - error record staging
+     - 4 records
+   * - longest burst
+     - 16 beats
+   * - bursts outstanding
+     - 4
+   * - burst wait
+     - 8 cycles
+
+Record path
+~~~~~~~~~~~
+
+Each source has its own staging, and a record that finds its staging full is
+dropped and counted in ``RECORD_DROP_COUNT``, which also raises the
+``RECORD_DROP`` cause.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Peak input rate
+   * - local result of channel *c*
+     - sixteen results in one cycle, at most one per cycle and two per 48
+       cycles on each channel
+   * - remote result of channel *c* with bit *c* of ``REMOTE_RECORD_ENABLE``
+       set
+     - sixteen results in one cycle from the link, at most one per three cycles
+       on each channel, because a packet carries at most one result of a
+       channel and takes at least three words
+   * - error record
+     - one per cycle from the error collector
+
+In each cycle one record enters the buffer unless it is full. A staged local
+result goes first, taken from the channels in round-robin order. Without one, a
+staged remote result goes, also in round-robin order of the channels. Without
+either, the oldest staged error record goes. An error record whose turn comes
+while the buffer holds 96 records or more is dropped and counted in
+``RECORD_DROP_COUNT`` instead. The records of one source keep their order. A
+record leaves the buffer when its beat is read for a burst or when it is
+dropped at the ring.
+
+Local results have strict priority, so they are limited only by the rate at
+which the DMA empties the buffer. The DMA takes one record per cycle from the
+buffer when the AXI4 slave accepts one beat per cycle, and also when the ring
+is full, because records are then dropped at one per cycle. Sixteen channels
+with two results each are then staged for at most 32 cycles, less than the 48
+cycles before their next results, so no local result is lost. A local result
+is lost only after the buffer has stayed full, which needs an AXI4 slave slower
+than two thirds of a beat per cycle on average.
+
+While ``CTRL`` enable is clear, no record enters the record path and none is
+counted. Records that entered before are still written. To set up a new ring,
+you clear enable, wait until ``STATUS`` busy reads 0 and then write the set-up
+registers.
+
+Bursts
+~~~~~~
+
+A burst holds 1 to 16 records and ends at the latest before the next ring
+index that is a multiple of 16. Because the ring base is 4 KB aligned and the
+ring size is a multiple of 16 records, a burst crosses no 4 KB boundary and no
+ring end. A burst also ends where the ring space ends. The DMA keeps at most
+``RING_SIZE`` - 1 records that the host has not consumed, counting the records
+of bursts not yet acknowledged.
+
+A burst starts in the first cycle in which it can reach its end with the
+records in the buffer. Otherwise it starts with the records present once they
+have waited 8 cycles, counted from the later of the cycle the first of them
+entered the buffer and the start of the previous burst. A burst cannot start
+while four bursts are outstanding, while the address of the previous burst has
+not been accepted, while the ring has no space, after an error response or in
+software reset, and these cycles add to the wait.
+
+The address of a burst is presented from the cycle after it starts, and its
+data beats follow in order on W, either before or after the address is
+accepted. ``awvalid`` and ``wvalid`` never wait for ``awready`` or
+``wready``, and each is held with a stable payload until it is accepted.
+``bready`` is high while a burst is outstanding. A burst is outstanding from
+its start until its response.
+
+Responses arrive in order. An OKAY response advances ``HEAD`` by the length of
+its burst. Bit 127 of every record is the ring phase, which is 1 on the first
+lap after the ring is set up, 0 on the second lap and so on. After a reset or a
+software reset the ring is on its first lap again. A host that polls memory
+finds the record at ``TAIL`` new when its phase bit is that of the host's own
+lap.
+
+Full ring and overflow record
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the ring has no space, the record at the head of the buffer is dropped,
+one per cycle, counted in ``DROP_COUNT`` and added to the overflow count. When
+space frees, the next burst is a burst of one beat that holds the overflow
+record, and the overflow count restarts at 0.
+
+.. list-table:: Overflow record
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 127
+     - ring phase
+   * - 126:124
+     - record type 5
+   * - 123:32
+     - zero
+   * - 31:0
+     - records dropped on a full ring since the previous overflow record,
+       saturating at 2^32 - 1
+
+Error response
+~~~~~~~~~~~~~~
+
+A SLVERR or DECERR response sets ``STATUS`` error and raises ``DMA_ERROR``.
+``HEAD`` keeps its value and does not move again, not even on OKAY responses of
+later bursts. No burst starts after the response, and the bursts already
+started are completed with all their beats. The records in the buffer and the
+records that arrive later are dropped and counted in ``DROP_COUNT`` but not in
+the overflow count. The DMA stays stopped until its software reset.
+
+Software reset
+~~~~~~~~~~~~~~
+
+You set ``CTRL`` bit 1, wait until ``STATUS`` busy reads 0 and clear the bit.
+The DMA first completes every burst it has started and takes their responses,
+and starts none. It then clears its state as listed in Resets and holds it
+clear until the bit is cleared. Records that arrive in the meantime are dropped
+and counted in ``DROP_COUNT`` when ``CTRL`` enable is set. In the first cycle
+after the bit is cleared the DMA takes records and register accesses as usual,
+and writes the next record at index 0 on the first lap of the ring it had.
+
+Notification
+~~~~~~~~~~~~
 
 The notification follows ``PENDING``, the number of records written and
 acknowledged that the host has not consumed (``HEAD`` - ``TAIL``). A write of
@@ -1866,11 +2038,12 @@ stranded. Otherwise the armed notification waits for ``PENDING`` to become
 non-zero, then fires in the first cycle in which ``PENDING`` reaches
 ``COALESCE_COUNT`` or ``COALESCE_TIMER`` cycles have passed since it became
 non-zero, whichever comes first. Firing disarms it. A ``COALESCE_COUNT`` of 0
-or 1 fires on the first record.
+or 1 fires on the first record, and a ``COALESCE_TIMER`` of 0 fires as soon as
+``PENDING`` is non-zero.
 
-Local results have strict priority over remote results and error records, and
-error records are dropped first when the record buffer passes its watermark.
-Remote results enter the record path only for channels set in
-``REMOTE_RECORD_ENABLE``. Local results arrive at no more than two thirds of a
-record per cycle, against one beat per cycle, so no local result is lost while
-the ring has space.
+``HEAD`` moves in the cycle after the OKAY response is taken, and ``NOTIFY`` is
+set in ``IRQ_STATUS`` two cycles after the cycle in which the notification
+fires. An arm that meets a change of ``PENDING`` in the same cycle sees the old
+value. Because ``PENDING`` only grows while the notification is armed, unless
+you write ``TAIL``, the arm never misses a record either way. A ``TAIL`` write
+that brings ``PENDING`` to zero restarts the timer.
