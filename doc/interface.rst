@@ -1973,8 +1973,9 @@ The address of a burst is presented from the cycle after it starts, and its
 data beats follow in order on W, either before or after the address is
 accepted. ``awvalid`` and ``wvalid`` never wait for ``awready`` or
 ``wready``, and each is held with a stable payload until it is accepted.
-``bready`` is high while a burst is outstanding. A burst is outstanding from
-its start until its response.
+``bready`` is always high, also in reset, and a response that arrives with no
+burst outstanding is ignored. A burst is outstanding from its start until its
+response.
 
 Responses arrive in order. An OKAY response advances ``HEAD`` by the length of
 its burst. Bit 127 of every record is the ring phase, which is 1 on the first

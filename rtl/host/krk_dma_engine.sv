@@ -204,8 +204,10 @@ module krk_dma_engine
   logic response;
   logic response_okay;
 
-  assign m_axi_bready_o = outstanding_q != '0;
-  assign response = m_axi_bvalid_i && m_axi_bready_o;
+  // Keep bready high, also in reset, so that the master never stalls a response.
+  // A response with no burst outstanding breaks the protocol and is ignored.
+  assign m_axi_bready_o = 1'b1;
+  assign response = m_axi_bvalid_i && outstanding_q != '0;
   assign response_okay = m_axi_bresp_i == RespOkay;
 
   // Ring state update
@@ -482,7 +484,6 @@ module krk_dma_engine
               rst_ni)
   `KRK_ASSERT_KNOWN(aw_valid_known, m_axi_awvalid_o, clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(w_valid_known, m_axi_wvalid_o, clk_i, rst_ni)
-  `KRK_ASSERT_KNOWN(b_ready_known, m_axi_bready_o, clk_i, rst_ni)
   `KRK_COVER(four_outstanding, outstanding_q == OutstandingW'(MaxOutstanding), clk_i, rst_ni)
   `KRK_COVER(overflow_written, start_overflow, clk_i, rst_ni)
 

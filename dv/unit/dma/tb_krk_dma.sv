@@ -458,6 +458,18 @@ module tb_krk_dma;
     end
   end
 
+  // At the peak local rate local results never wait on a full buffer
+  bit watch_local_stall;
+  bit local_stall_seen;
+
+  initial forever begin
+    @(negedge clk);
+    if (rst_n && watch_local_stall && dut.u_record_path.local_stalled_q && !local_stall_seen) begin
+      fail("local results wait on a full record buffer");
+      local_stall_seen = 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Register access, one at a time
   // ---------------------------------------------------------------------------
@@ -831,12 +843,15 @@ module tb_krk_dma;
     consumer_on = 1'b1;
     local_phase = cycle + 3;
     local_mode = 1;
+    watch_local_stall = !with_others;
+    local_stall_seen = 1'b0;
     if (with_others) begin
       remote_enable = '1;
       remote_mode = 1;
       error_mode = 1;
     end
     repeat (20 * PeakSpacing) @(negedge clk);
+    watch_local_stall = 1'b0;
     drain();
     check_accounting(with_others ? "peak with others" : "peak", !with_others);
     for (int c = 0; c < NumChannels; c++) begin
