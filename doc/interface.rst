@@ -1589,7 +1589,9 @@ the first lap. Such a write is refused with SLVERR, and changes nothing, while
 way. A ``TAIL`` is accepted only when it lies from the current ``TAIL`` up to
 ``HEAD`` in ring order and is below ``RING_SIZE``. Any other ``TAIL`` is
 refused with SLVERR and the old value is kept, so the host can never hand the
-DMA space that it has not been given.
+DMA space that it has not been given. The check uses the ``HEAD`` of the cycle
+in which the write is performed, which is never behind a ``HEAD`` that the host
+has read.
 
 Capture
 ~~~~~~~
