@@ -194,8 +194,30 @@ armed state when ``PENDING`` reaches ``COALESCE_COUNT`` or the counter reaches
 through the same set inputs as the other causes.
 
 The path from ``TAIL`` through the ring space, the burst length and the next
-issue index to the AW address register is the longest in the engine. It has
-not been timed in synthesis yet.
+issue index to the ring phase and the AW address register is the longest in
+the engine. Each module was synthesized alone with ``make synth-unit`` and
+timed at the slow corner against the 3.0 ns clock, with the input delays of
+the project constraints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Worst slack
+     - Flop-to-flop slack
+   * - ``krk_dma_engine`` (two ``fakeregfile_128x64``)
+     - 5,775
+     - 1,031 ps
+     - 1,655 ps
+   * - ``krk_record_path``
+     - 28,356
+     - 1,159 ps
+     - 1,745 ps
+   * - ``krk_dma_regs``
+     - 2,366
+     - 1,296 ps
+     - 2,038 ps
 
 Tests
 -----
