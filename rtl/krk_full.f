@@ -42,6 +42,10 @@ rtl/link/krk_crc16.sv
 rtl/link/krk_link_tx.sv
 rtl/link/krk_link_rx.sv
 rtl/link/krk_link_regs.sv
+rtl/host/krk_record_path.sv
+rtl/host/krk_dma_engine.sv
+rtl/host/krk_dma_regs.sv
+rtl/host/krk_dma.sv
 rtl/top/krk_control.sv
 rtl/top/krk_readout.sv
 rtl/top/krk_qrs_top.sv
