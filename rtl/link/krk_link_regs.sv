@@ -86,7 +86,7 @@ module krk_link_regs
     end
   end
 
-  // Counters saturate, and a write clears them ahead of an increment
+  // Count with saturation, a write clearing ahead of an increment
   logic [REG_DATA_W-1:0] counter_q[NumCounters];
   logic [REG_DATA_W-1:0] counter_d[NumCounters];
   logic [DropCountW-1:0] increment[NumCounters];
@@ -123,7 +123,7 @@ module krk_link_regs
     end
   end
 
-  // Read data and response
+  // Answer the access
   reg_rsp_t rsp_d;
   reg_rsp_t rsp_q;
 

@@ -140,7 +140,7 @@ module krk_link_rx
       .crc_o (crc_next)
   );
 
-  // Framing, CRC and sequence checks
+  // Check framing, CRC and sequence
   always_comb begin
     state_d = state_q;
     count_d = count_q;

@@ -192,7 +192,7 @@ module krk_link_tx
     end
   end
 
-  // CRC over the word on the port
+  // Update the CRC with the word on the port
   assign crc_in = port_q == PortHeader ? CrcInit : crc_q;
 
   krk_crc16 u_crc (
@@ -201,11 +201,11 @@ module krk_link_tx
       .crc_o (crc_next)
   );
 
-  // Result words carry the two lowest remaining channels
+  // Fill each result word from the two lowest remaining channels
   assign first  = lowest(remaining_q);
   assign second = lowest(remaining_q & ~first);
 
-  // Next word on the port
+  // Form the next word on the port
   always_comb begin
     port_d = PortIdle;
     data_d = '0;
@@ -261,7 +261,7 @@ module krk_link_tx
     tail_q <= tail_d;
   end
 
-  // Drops, one record per cycle with the channel mask
+  // Report drops, one record per cycle with the channel mask
   always_comb begin
     drop_count_o = '0;
     for (int c = 0; c < NumChannels; c++) begin
