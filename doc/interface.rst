@@ -1897,7 +1897,7 @@ A remote result carries the epoch in force in cycle *t* + 3, has seen no load,
 and has the remote flag set in addition to the six flags of its entry. Its
 opening cycle is rebuilt as the latest cycle at or before TS(*t*) whose low 16
 bits are those of the entry, which is exact for results less than 65,536 cycles
-old. Header bits 39:0, trailer bits 63:16 and the second entry of the last word
+old when both chips have aligned their timestamps to the same sync pulse. Header bits 39:0, trailer bits 63:16 and the second entry of the last word
 of a packet with an odd count are ignored.
 
 The receiver expects the sequence number of the previous good packet plus one.
