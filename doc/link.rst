@@ -115,6 +115,14 @@ counters saturate and a write clears them ahead of a same-cycle increment.
 With ``TX_PRESENT`` clear (the drive-only build) the transmit control bits and
 counters are held at zero, so reads return zero and writes are ignored.
 
+Timing
+------
+
+``make synth-unit`` was run on both units alone at full size. At the slow
+corner and 3.0 ns the receiver maps to 7,332 cells with 2.11 ns of
+flop-to-flop slack, its worst path being the CRC update, and the transmitter
+to 8,386 cells with 2.07 ns.
+
 CRC
 ---
 
