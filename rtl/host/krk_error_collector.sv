@@ -51,7 +51,7 @@ module krk_error_collector
       ERR_FROZEN_LANE: irq[IRQ_INGRESS] = 1'b1;
       ERR_SYNC_ALARM, ERR_SYNC_MISSING: irq[IRQ_SYNC_ALARM] = 1'b1;
       ERR_BARRIER_BROKEN, ERR_BARRIER_TIMEOUT: irq[IRQ_BARRIER] = 1'b1;
-      ERR_LINK_CRC, ERR_LINK_FRAMING, ERR_LINK_GAP: irq[IRQ_LINK] = 1'b1;
+      ERR_LINK_CRC, ERR_LINK_FRAMING, ERR_LINK_GAP, ERR_LINK_TX_DROP: irq[IRQ_LINK] = 1'b1;
       default: ;
     endcase
     return irq;

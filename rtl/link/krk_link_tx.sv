@@ -32,7 +32,6 @@ module krk_link_tx
   localparam int FillW = $clog2(QueueDepth + 1);
   localparam int CountW = $clog2(NumChannels + 1);
   localparam logic [LINK_CRC_W-1:0] CrcInit = 16'hFFFF;
-  localparam error_cause_e ErrTxDrop = error_cause_e'(8'h53);
 
   `KRK_ASSERT_INIT(channel_count_fits, NumChannels >= 1 && NumChannels <= LINK_MAX_RESULTS)
 
@@ -274,7 +273,7 @@ module krk_link_tx
     error_o = '0;
     error_o.valid = drop_q != '0;
     error_o.source = SRC_LINK_TX;
-    error_o.cause = ErrTxDrop;
+    error_o.cause = ERR_LINK_TX_DROP;
     error_o.detail = 44'(drop_q);
   end
 

@@ -263,6 +263,7 @@ package krk_pkg;
     ERR_LINK_CRC = 8'h50,
     ERR_LINK_FRAMING = 8'h51,
     ERR_LINK_GAP = 8'h52,
+    ERR_LINK_TX_DROP = 8'h53,
     ERR_ACQUIRE_REFUSED = 8'h60,
     ERR_ACQUIRE_RETIRED = 8'h61
   } error_cause_e;

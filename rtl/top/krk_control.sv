@@ -159,7 +159,6 @@ module krk_control
   logic [LinkDropW-1:0] link_tx_drop_count;
   logic [LINK_SEQ_W-1:0] link_tx_sequence;
   error_event_t link_tx_error;
-  logic link_tx_irq_q;
   logic link_rx_enable;
   logic link_rx_soft_reset;
   logic link_rx_packet;
@@ -221,8 +220,7 @@ module krk_control
       .irq_o           (irq_o)
   );
 
-  assign irq_set = collector_irq | dma_irq | (N_IRQ_CAUSES'(timebase_irq) << IRQ_SYNC_ALARM) |
-      (N_IRQ_CAUSES'(link_tx_irq_q) << IRQ_LINK);
+  assign irq_set = collector_irq | dma_irq | (N_IRQ_CAUSES'(timebase_irq) << IRQ_SYNC_ALARM);
 
   // Sequencers and their queues
   for (genvar s = 0; s < N_SEQUENCERS; s++) begin : g_seq
@@ -455,15 +453,6 @@ module krk_control
       .rx_expect_valid_i (link_rx_expect_valid),
       .rx_expect_i       (link_rx_expect)
   );
-
-  // Raise the link cause for transmit drops, which the collector does not map
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_tx_irq_q <= 1'b0;
-    end else begin
-      link_tx_irq_q <= link_tx_error.valid;
-    end
-  end
 
   // Error collector
   assign error_events[ErrTimebase] = timebase_error;
