@@ -6,7 +6,7 @@
 #include <cstdlib>
 #include <cstring>
 
-#include "Vdut.h"
+#include "link_channel.h"
 #include "ports.h"
 #include "verilated.h"
 
@@ -14,7 +14,6 @@ namespace krk {
 
 namespace {
 
-constexpr unsigned kTriggerPorts = 16;
 constexpr uint64_t kAccessLimit = 20000;
 
 }  // namespace
@@ -24,24 +23,156 @@ std::map<std::string, TestEntry>& test_registry() {
   return registry;
 }
 
-TestRegistration::TestRegistration(const char* name, TestFunction function, bool full_only) {
-  test_registry()[name] = TestEntry{name, function, full_only};
+TestRegistration::TestRegistration(const char* name, TestFunction function, bool full_only, bool two_chip) {
+  test_registry()[name] = TestEntry{name, function, full_only, two_chip};
 }
 
-Harness::Harness(const Options& options, int argc, char** argv)
-    : model(kFullBuild), options_(options), context_(new VerilatedContext) {
+// Bench
+
+Bench::Bench(const Options& options, int argc, char** argv) : options_(options), context_(new VerilatedContext) {
   context_->commandArgs(argc, argv);
   context_->randReset(2);
-  dut_.reset(new Vdut(context_.get(), "top"));
-  rng_.seed(options.seed);
+  set_watchdog(options.max_cycles);
+}
+
+Bench::~Bench() {
+  for (auto& chip : chips_) chip->final();
+}
+
+Harness& Bench::add_chip(std::unique_ptr<DutPorts> dut, const std::string& name) {
+  uint64_t seed = options_.seed + 1000 * chips_.size();
+  chips_.emplace_back(new Harness(*this, std::move(dut), name, seed));
+  return *chips_.back();
+}
+
+void Bench::connect_link() {
+  channel_.reset(new LinkChannel);
+  channel_->seed(options_.seed * 7 + 5);
+}
+
+LinkChannel& Bench::channel() {
+  if (!channel_) {
+    std::printf("FAIL %s: the link channel exists only in a two-chip run\n", options_.test.c_str());
+    std::exit(1);
+  }
+  return *channel_;
+}
+
+void Bench::tick(uint64_t cycles) {
+  for (uint64_t n = 0; n < cycles; ++n) {
+    if (cycle_ >= watchdog_) {
+      std::printf("ERROR [%8llu] watchdog: cycle limit reached at cycle %llu\n",
+                  static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(cycle_));
+      ++errors_;
+      std::exit(finish());
+    }
+
+    // The full chip's transmit word of this cycle is registered, so it is
+    // known once its inputs are driven and can cross a zero-delay channel
+    for (size_t index = 0; index < chips_.size(); ++index) {
+      if (index == 1 && channel_) {
+        LinkSignals word = channel_->step(cycle_, chips_[0]->outputs_->link);
+        chips_[1]->link.set_rx(word);
+      }
+      chips_[index]->drive_inputs(cycle_);
+    }
+    for (auto& chip : chips_) chip->sample_outputs(cycle_);
+    for (auto& hook : hooks_) hook(cycle_);
+
+    // Rising edge that ends the cycle
+    context_->timeInc(1);
+    for (auto& chip : chips_) chip->clock(true);
+    context_->timeInc(1);
+    if (context_->gotFinish()) {
+      std::printf("ERROR [%8llu] simulation stopped by the design ($finish or $stop)\n",
+                  static_cast<unsigned long long>(cycle_));
+      ++errors_;
+      std::exit(finish());
+    }
+    ++cycle_;
+  }
+}
+
+void Bench::reset(unsigned low_cycles) {
+  for (auto& chip : chips_) chip->set_reset(true);
+  tick(low_cycles);
+  for (auto& chip : chips_) chip->set_reset(false);
+}
+
+void Bench::vfail(const std::string& chip, const char* format, va_list args) {
+  char text[2048];
+  std::vsnprintf(text, sizeof text, format, args);
+  ++errors_;
+  std::string prefix = chips_.size() > 1 && !chip.empty() ? chip + ": " : "";
+  bool model = std::strncmp(text, "model:", 6) == 0;
+  if (errors_ <= 40 || model) {
+    std::printf("ERROR [%8llu] %s%s\n", static_cast<unsigned long long>(cycle_), prefix.c_str(), text);
+  }
+  if (errors_ == 40) std::printf("ERROR further errors are counted only\n");
+}
+
+void Bench::progress(const std::string& text) {
+  std::printf("[%8llu] %s: %s\n", static_cast<unsigned long long>(cycle_), options_.test.c_str(), text.c_str());
+  std::fflush(stdout);
+}
+
+int Bench::finish() {
+  if (finished_) return errors_ == 0 ? 0 : 1;
+  finished_ = true;
+
+  // Let the models' queued triggers and outstanding predictions come due,
+  // then report anything unmatched
+  uint64_t limit = cycle_ + 20000;
+  auto busy = [&] {
+    for (auto& chip : chips_) {
+      if (chip->model.queued_triggers() > 0 || chip->scoreboard.pending() > 0) return true;
+    }
+    return false;
+  };
+  while (busy() && cycle_ < limit && cycle_ < watchdog_) tick();
+  if (channel_) tick(64);
+  for (auto& chip : chips_) {
+    chip->scoreboard.drain(cycle_);
+    chip->link.drain(cycle_);
+    std::string label = chips_.size() > 1 ? chip->name() + " chip, " : "";
+    std::printf("%s: %s%llu cycles, %llu triggers matched (%llu late), %zu triggers recorded\n", options_.test.c_str(),
+                label.c_str(), static_cast<unsigned long long>(cycle_),
+                static_cast<unsigned long long>(chip->scoreboard.matched()),
+                static_cast<unsigned long long>(chip->scoreboard.matched_late()), chip->wavegen.triggers().size());
+    if (chip->link.packets_checked() > 0 || chip->link.packets_received() > 0) {
+      std::printf("%s: %slink %llu packets sent and checked, %llu received\n", options_.test.c_str(), label.c_str(),
+                  static_cast<unsigned long long>(chip->link.packets_checked()),
+                  static_cast<unsigned long long>(chip->link.packets_received()));
+    }
+  }
+  if (errors_ == 0) {
+    std::printf("PASS %s\n", options_.test.c_str());
+    return 0;
+  }
+  std::printf("FAIL %s: %llu errors\n", options_.test.c_str(), static_cast<unsigned long long>(errors_));
+  return 1;
+}
+
+// One chip
+
+Harness::Harness(Bench& bench, std::unique_ptr<DutPorts> dut, const std::string& name, uint64_t seed)
+    : sync(bench.sync),
+      model(dut->full()),
+      bench_(bench),
+      dut_(std::move(dut)),
+      inputs_(new PinInputs),
+      outputs_(new PinOutputs),
+      name_(name.empty() ? (dut_->full() ? "full" : "drive") : name),
+      full_(dut_->full()) {
+  rng_.seed(seed);
 
   // Seed every model from the test seed
-  axil.seed(options.seed * 7 + 1);
-  converter.seed(options.seed * 7 + 2);
-  qubits.seed(options.seed * 7 + 3);
-  dma_memory.seed(options.seed * 7 + 4);
+  axil.seed(seed * 7 + 1);
+  converter.seed(seed * 7 + 2);
+  qubits.seed(seed * 7 + 3);
+  dma_memory.seed(seed * 7 + 4);
   qubits.attach(&converter);
-  set_watchdog(options.max_cycles);
+  link.attach(&model);
 
   // Route model and protocol errors into the test verdict
   auto sink = [this](const std::string& message) { fail("%s", message.c_str()); };
@@ -49,83 +180,79 @@ Harness::Harness(const Options& options, int argc, char** argv)
   dma_memory.set_error_sink(sink);
   link.set_error_sink(sink);
   scoreboard.set_error_sink(sink);
-  scoreboard.set_verbose(options.verbose);
+  scoreboard.set_verbose(options().verbose);
   model.set_error_sink([this](const std::string& message) { fail("model: %s", message.c_str()); });
-  if (options.verbose) {
+  if (options().verbose) {
     model.set_log([this](const std::string& message) {
-      std::printf("[%8llu] model %s\n", static_cast<unsigned long long>(cycle_), message.c_str());
+      std::printf("[%8llu] %s model %s\n", static_cast<unsigned long long>(cycle()), name_.c_str(), message.c_str());
     });
   }
 
   // Settle the clock low before the first cycle
-  dut_->clk_i = 0;
-  dut_->rst_ni = 1;
+  dut_->set_clock(false);
+  dut_->set_reset(false);
   dut_->eval();
 }
 
-Harness::~Harness() {
+Harness::~Harness() = default;
+
+void Harness::final() {
   if (dut_) dut_->final();
 }
 
-void Harness::drive_inputs() {
-  Vdut& dut = *dut_;
-  dut.clk_i = 0;
-  dut.rst_ni = reset_asserted_ ? 0 : 1;
+Harness& Harness::peer() {
+  for (size_t index = 0; index < bench_.chips(); ++index) {
+    if (&bench_.chip(index) != this) return bench_.chip(index);
+  }
+  fail("peer(): this run has one chip");
+  std::exit(finish());
+}
 
-  // AXI4-Lite master
-  AxiLiteSignals bus;
-  if (!reset_asserted_) axil.drive(bus, cycle_);
-  dut.s_axil_awvalid_i = bus.awvalid;
-  dut.s_axil_awaddr_i = bus.awaddr & 0xFFFFFF;
-  dut.s_axil_wvalid_i = bus.wvalid;
-  dut.s_axil_wdata_i = bus.wdata;
-  dut.s_axil_wstrb_i = bus.wstrb;
-  dut.s_axil_bready_i = bus.bready;
-  dut.s_axil_arvalid_i = bus.arvalid;
-  dut.s_axil_araddr_i = bus.araddr & 0xFFFFFF;
-  dut.s_axil_rready_i = bus.rready;
+bool Harness::has_peer() const { return bench_.chips() > 1; }
 
-  // AXI4 slave memory
-  AxiSignals memory;
-  dma_memory.drive(memory, cycle_);
-  dut.m_axi_awready_i = memory.awready;
-  dut.m_axi_wready_i = memory.wready;
-  dut.m_axi_bvalid_i = memory.bvalid;
-  dut.m_axi_bresp_i = memory.bresp;
+uint64_t Harness::cycle() const { return bench_.cycle(); }
+void Harness::set_watchdog(uint64_t max_cycles) { bench_.set_watchdog(max_cycles); }
+void Harness::on_cycle(std::function<void(uint64_t)> hook) { bench_.on_cycle(std::move(hook)); }
+void Harness::tick(uint64_t cycles) { bench_.tick(cycles); }
+uint64_t Harness::errors() const { return bench_.errors(); }
+int Harness::finish() { return bench_.finish(); }
+const Options& Harness::options() const { return bench_.options(); }
 
-  // Link receive port
-  LinkSignals link_signals;
-  link.drive(link_signals, cycle_);
-  dut.link_rx_valid_i = link_signals.rx_valid;
-  dut.link_rx_sop_i = link_signals.rx_sop;
-  dut.link_rx_data_i = link_signals.rx_data;
+void Harness::drive_inputs(uint64_t cycle) {
+  PinInputs& pins = *inputs_;
+  pins = PinInputs{};
+  pins.reset = reset_asserted_;
+  dut_->set_clock(false);
 
-  // Sync and converters
+  // Bus masters, link and sync
+  if (!reset_asserted_) axil.drive(pins.axil, cycle);
+  dma_memory.drive(pins.axi, cycle);
+  link.drive(pins.link, cycle);
+  pins.sync = sync.level(cycle);
+
   model::PortInputs inputs;
   inputs.reset = reset_asserted_;
-  inputs.sync = sync.level(cycle_);
-  dut.sync_i = inputs.sync;
-#ifndef KRK_DRIVE_ONLY
+  inputs.sync = pins.sync;
+  inputs.link_valid = pins.link.rx_valid;
+  inputs.link_sop = pins.link.rx_sop;
+  inputs.link_data = pins.link.rx_data;
+
   // Keep the tones coherent with the NCOs, which restart at every load
-  std::optional<uint64_t> load = model.pending_load_cycle();
-  if (load && *load == cycle_) converter.set_reference_cycle(cycle_);
-  converter.generate(cycle_, inputs.adc);
-  for (unsigned f = 0; f < 2; ++f) {
-    const AdcCycle& adc = inputs.adc[f];
-    set_bits(dut.adc_valid_i, f, 1, adc.valid);
-    set_bits(dut.adc_overrange_i, f * 6, 6, adc.overrange);
-    for (unsigned k = 0; k < 6; ++k) {
-      set_bits(dut.adc_sample_i, (f * 6 + k) * 12, 12, static_cast<uint16_t>(adc.sample[k]) & 0xFFF);
-    }
+  if (full_) {
+    std::optional<uint64_t> load = model.pending_load_cycle();
+    if (load && *load == cycle) converter.set_reference_cycle(cycle);
+    converter.generate(cycle, inputs.adc);
+    pins.adc = inputs.adc;
   }
-#endif
-  dut.eval();
+  dut_->drive(pins);
+  dut_->eval();
+  dut_->sample(*outputs_);
 
   // Step the model on the same inputs, collecting this cycle's predictions
-  model.step(cycle_, inputs);
+  model.step(cycle, inputs);
   std::vector<model::ExpectedTrigger> expected = model.take_triggers();
   scoreboard.expect(expected);
-  if (options_.loopback) {
+  if (options().loopback) {
     for (const auto& trigger : expected) {
       loopback_.push_back(Trigger{trigger.first, trigger.port, trigger.wave, trigger.amplitude, trigger.frame_phase,
                                   trigger.fine_delay, trigger.late});
@@ -133,74 +260,44 @@ void Harness::drive_inputs() {
   }
 }
 
-void Harness::sample_outputs() {
-  Vdut& dut = *dut_;
+void Harness::sample_outputs(uint64_t cycle) {
+  PinOutputs& pins = *outputs_;
 
   // Registers settle at the first edge of a reset that starts from random
   // state, so the outputs of that cycle are not checked
-  if (reset_asserted_ && cycle_ == reset_cycle_) {
-    scoreboard.end_cycle(cycle_);
+  if (reset_asserted_ && cycle == reset_cycle_) {
+    scoreboard.end_cycle(cycle);
     return;
   }
 
   // AXI4-Lite handshakes at the closing edge
-  AxiLiteSignals bus;
-  bus.awvalid = dut.s_axil_awvalid_i;
-  bus.wvalid = dut.s_axil_wvalid_i;
-  bus.bready = dut.s_axil_bready_i;
-  bus.arvalid = dut.s_axil_arvalid_i;
-  bus.rready = dut.s_axil_rready_i;
-  bus.awready = dut.s_axil_awready_o;
-  bus.wready = dut.s_axil_wready_o;
-  bus.bvalid = dut.s_axil_bvalid_o;
-  bus.bresp = dut.s_axil_bresp_o;
-  bus.arready = dut.s_axil_arready_o;
-  bus.rvalid = dut.s_axil_rvalid_o;
-  bus.rdata = dut.s_axil_rdata_o;
-  bus.rresp = dut.s_axil_rresp_o;
-  if (!reset_asserted_) axil.sample(bus, cycle_);
+  AxiLiteSignals bus = pins.axil;
+  bus.awvalid = inputs_->axil.awvalid;
+  bus.wvalid = inputs_->axil.wvalid;
+  bus.bready = inputs_->axil.bready;
+  bus.arvalid = inputs_->axil.arvalid;
+  bus.rready = inputs_->axil.rready;
+  if (!reset_asserted_) axil.sample(bus, cycle);
 
   // AXI4 master of the result DMA
-  AxiSignals memory;
-  memory.awvalid = dut.m_axi_awvalid_o;
-  memory.awaddr = dut.m_axi_awaddr_o;
-  memory.awlen = dut.m_axi_awlen_o;
-  memory.awsize = dut.m_axi_awsize_o;
-  memory.awburst = dut.m_axi_awburst_o;
-  memory.wvalid = dut.m_axi_wvalid_o;
-  for (unsigned w = 0; w < 4; ++w) memory.wdata[w] = static_cast<uint32_t>(get_bits(dut.m_axi_wdata_o, 32 * w, 32));
-  memory.wstrb = dut.m_axi_wstrb_o;
-  memory.wlast = dut.m_axi_wlast_o;
-  memory.bready = dut.m_axi_bready_o;
-  if (!reset_asserted_) dma_memory.sample(memory, cycle_);
+  AxiSignals memory = pins.axi;
+  memory.awready = inputs_->axi.awready;
+  memory.wready = inputs_->axi.wready;
+  memory.bvalid = inputs_->axi.bvalid;
+  memory.bresp = inputs_->axi.bresp;
+  if (!reset_asserted_) dma_memory.sample(memory, cycle);
 
   // Link transmit port
-  LinkSignals link_signals;
-#ifndef KRK_DRIVE_ONLY
-  link_signals.tx_valid = dut.link_tx_valid_o;
-  link_signals.tx_sop = dut.link_tx_sop_o;
-  link_signals.tx_data = dut.link_tx_data_o;
-#endif
-  if (!reset_asserted_) link.sample(link_signals, cycle_);
+  if (!reset_asserted_) link.sample(pins.link, cycle);
 
   // Pulse triggers
   std::vector<Trigger> observed;
-  for (unsigned port = 0; port < kTriggerPorts && !options_.loopback; ++port) {
-    if (!get_bits(dut.trig_valid_o, port, 1)) continue;
-    Trigger trigger;
-    trigger.cycle = cycle_;
-    trigger.port = port;
-    trigger.wave = static_cast<unsigned>(get_bits(dut.trig_wave_o, port * 10, 10));
-    trigger.amplitude = static_cast<unsigned>(get_bits(dut.trig_amplitude_o, port * 16, 16));
-    trigger.frame_phase = static_cast<unsigned>(get_bits(dut.trig_frame_phase_o, port * 16, 16));
-    trigger.fine_delay = static_cast<unsigned>(get_bits(dut.trig_fine_delay_o, port * 3, 3));
-    trigger.late = get_bits(dut.trig_late_o, port, 1);
-    observed.push_back(trigger);
-  }
+  if (!options().loopback) observed = pins.triggers;
+  for (Trigger& trigger : observed) trigger.cycle = cycle;
   for (auto entry = loopback_.begin(); entry != loopback_.end();) {
-    if (entry->cycle <= cycle_) {
+    if (entry->cycle <= cycle) {
       observed.push_back(*entry);
-      observed.back().cycle = cycle_;
+      observed.back().cycle = cycle;
       entry = loopback_.erase(entry);
     } else {
       ++entry;
@@ -209,50 +306,41 @@ void Harness::sample_outputs() {
   for (const Trigger& trigger : observed) {
     if (trigger.fine_delay > 5) fail("trigger with fine delay %u: %s", trigger.fine_delay, trigger.str().c_str());
     wavegen.record(trigger);
-    qubits.on_trigger(trigger);
+    // In a two-chip run the drive-only chip plays on the full chip's qubits
+    if (!full_ && has_peer()) {
+      peer().qubits.on_trigger(trigger);
+    } else {
+      qubits.on_trigger(trigger);
+    }
     scoreboard.observe(trigger);
-    if (options_.verbose) std::printf("[%8llu] trigger %s\n", static_cast<unsigned long long>(cycle_), trigger.str().c_str());
+    if (options().verbose) {
+      std::printf("[%8llu] %s trigger %s\n", static_cast<unsigned long long>(cycle), name_.c_str(),
+                  trigger.str().c_str());
+    }
   }
-  scoreboard.end_cycle(cycle_);
+  scoreboard.end_cycle(cycle);
 
   // Interrupt agrees with the model
-  irq_ = dut.irq_o;
+  irq_ = pins.irq;
 }
 
-void Harness::tick(uint64_t cycles) {
-  for (uint64_t n = 0; n < cycles; ++n) {
-    if (cycle_ >= watchdog_) {
-      fail("watchdog: cycle limit reached at cycle %llu", static_cast<unsigned long long>(cycle_));
-      std::exit(finish());
-    }
-    drive_inputs();
-    sample_outputs();
-    for (auto& hook : hooks_) hook(cycle_);
-
-    // Rising edge that ends the cycle
-    context_->timeInc(1);
-    dut_->clk_i = 1;
-    dut_->eval();
-    context_->timeInc(1);
-    if (context_->gotFinish()) {
-      fail("simulation stopped by the design ($finish or $stop)");
-      std::exit(finish());
-    }
-    ++cycle_;
-  }
+void Harness::clock(bool level) {
+  dut_->set_clock(level);
+  dut_->eval();
 }
 
 void Harness::set_reset(bool asserted) {
   if (asserted && !reset_asserted_) {
-    reset_cycle_ = cycle_;
+    reset_cycle_ = cycle();
     axil.reset();
     dma_memory.reset();
-    model.reset(cycle_);
+    link.reset(cycle());
+    model.reset(cycle());
   }
   reset_asserted_ = asserted;
 
   // Assert asynchronously, in the middle of the cycle
-  dut_->rst_ni = asserted ? 0 : 1;
+  dut_->set_reset(asserted);
   dut_->eval();
 }
 
@@ -264,9 +352,9 @@ void Harness::reset(unsigned low_cycles) {
 
 Resp Harness::write_resp(uint32_t addr, uint32_t data, uint8_t strobe) {
   size_t index = axil.issue_write(addr, data, strobe);
-  uint64_t limit = cycle_ + kAccessLimit;
+  uint64_t limit = cycle() + kAccessLimit;
   while (!axil.operation(index).done) {
-    if (cycle_ >= limit) {
+    if (cycle() >= limit) {
       fail("AXI-Lite write to 0x%06x got no response", addr);
       return Resp::Slverr;
     }
@@ -279,9 +367,9 @@ Resp Harness::write_resp(uint32_t addr, uint32_t data, uint8_t strobe) {
 
 Resp Harness::read_resp(uint32_t addr, uint32_t* data) {
   size_t index = axil.issue_read(addr);
-  uint64_t limit = cycle_ + kAccessLimit;
+  uint64_t limit = cycle() + kAccessLimit;
   while (!axil.operation(index).done) {
-    if (cycle_ >= limit) {
+    if (cycle() >= limit) {
       fail("AXI-Lite read of 0x%06x got no response", addr);
       *data = 0;
       return Resp::Slverr;
@@ -358,7 +446,7 @@ void Harness::setup_channel(unsigned channel, const ChannelSetup& setup) {
 
 bool Harness::aligned() const { return model.ts_known(); }
 
-uint64_t Harness::ts() const { return model.ts_at(cycle_); }
+uint64_t Harness::ts() const { return model.ts_at(cycle()); }
 
 uint64_t Harness::cycle_of_ts(uint64_t ts) const { return model.cycle_at(ts); }
 
@@ -370,10 +458,10 @@ void Harness::align(uint64_t value, unsigned width) {
   write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, control | KRK_TB_CTRL_SYNC_ARM);
 
   // Send the pulse and wait for the load to show
-  uint64_t edge = cycle_ + 3;
+  uint64_t edge = cycle() + 3;
   sync.pulse(edge, width + 2);
   uint64_t shows = edge + (width == 0 ? 1 : width) + 1;
-  while (cycle_ <= shows) tick();
+  while (cycle() <= shows) tick();
   if (!model.ts_known() || model.last_load_cycle() != shows) {
     fail("alignment: model did not load the timestamp in cycle %llu", static_cast<unsigned long long>(shows));
   }
@@ -404,9 +492,9 @@ void Harness::start_now(unsigned sequencer) {
 }
 
 bool Harness::wait_until(const std::function<bool()>& condition, uint64_t max_cycles, const std::string& what) {
-  uint64_t limit = cycle_ + max_cycles;
+  uint64_t limit = cycle() + max_cycles;
   while (!condition()) {
-    if (cycle_ >= limit) {
+    if (cycle() >= limit) {
       fail("timed out after %llu cycles waiting for %s", static_cast<unsigned long long>(max_cycles), what.c_str());
       return false;
     }
@@ -438,26 +526,18 @@ ErrorRecord Harness::read_last_error() {
 
 uint32_t Harness::result_count(unsigned channel) { return read(krk_readout_reg(channel, KRK_RO_RESULT_COUNT)); }
 
-void Harness::vfail(const char* format, va_list args) {
-  char text[2048];
-  std::vsnprintf(text, sizeof text, format, args);
-  ++errors_;
-  if (errors_ <= 40 || std::strncmp(text, "model:", 6) == 0) std::printf("ERROR [%8llu] %s\n", static_cast<unsigned long long>(cycle_), text);
-  if (errors_ == 40) std::printf("ERROR further errors are counted only\n");
-}
-
 void Harness::check(bool ok, const char* format, ...) {
   if (ok) return;
   va_list args;
   va_start(args, format);
-  vfail(format, args);
+  bench_.vfail(name_, format, args);
   va_end(args);
 }
 
 void Harness::fail(const char* format, ...) {
   va_list args;
   va_start(args, format);
-  vfail(format, args);
+  bench_.vfail(name_, format, args);
   va_end(args);
 }
 
@@ -467,39 +547,17 @@ void Harness::progress(const char* format, ...) {
   va_start(args, format);
   std::vsnprintf(text, sizeof text, format, args);
   va_end(args);
-  std::printf("[%8llu] %s: %s\n", static_cast<unsigned long long>(cycle_), options_.test.c_str(), text);
-  std::fflush(stdout);
+  bench_.progress(has_peer() ? name_ + ": " + text : std::string(text));
 }
 
 void Harness::info(const char* format, ...) {
-  if (!options_.verbose) return;
+  if (!options().verbose) return;
   char text[1024];
   va_list args;
   va_start(args, format);
   std::vsnprintf(text, sizeof text, format, args);
   va_end(args);
-  std::printf("[%8llu] %s\n", static_cast<unsigned long long>(cycle_), text);
-}
-
-int Harness::finish() {
-  if (finished_) return errors_ == 0 ? 0 : 1;
-  finished_ = true;
-
-  // Let the model's queued triggers and outstanding predictions come due,
-  // then report anything unmatched
-  uint64_t limit = cycle_ + 20000;
-  while ((model.queued_triggers() > 0 || scoreboard.pending() > 0) && cycle_ < limit && cycle_ < watchdog_) tick();
-  scoreboard.drain(cycle_);
-  std::printf("%s: %llu cycles, %llu triggers matched (%llu late), %zu triggers recorded\n",
-              options_.test.c_str(), static_cast<unsigned long long>(cycle_),
-              static_cast<unsigned long long>(scoreboard.matched()),
-              static_cast<unsigned long long>(scoreboard.matched_late()), wavegen.triggers().size());
-  if (errors_ == 0) {
-    std::printf("PASS %s\n", options_.test.c_str());
-    return 0;
-  }
-  std::printf("FAIL %s: %llu errors\n", options_.test.c_str(), static_cast<unsigned long long>(errors_));
-  return 1;
+  std::printf("[%8llu] %s\n", static_cast<unsigned long long>(cycle()), text);
 }
 
 }  // namespace krk

@@ -18,16 +18,18 @@
 #include "records.h"
 #include "scoreboard.h"
 
-class Vdut;
 class VerilatedContext;
 
 namespace krk {
 
-#ifdef KRK_DRIVE_ONLY
-constexpr bool kFullBuild = false;
-#else
-constexpr bool kFullBuild = true;
-#endif
+class Bench;
+class DutPorts;
+class LinkChannel;
+struct PinInputs;
+struct PinOutputs;
+
+// Build of the first chip of the run, set by the runner
+extern const bool kFullBuild;
 
 struct Options {
   std::string test;
@@ -39,22 +41,32 @@ struct Options {
   bool loopback = false;
 };
 
+// One chip of the run: its Verilated top, its neighbours, its reference model
+// and its scoreboard. The clock, the sync source and the verdict belong to
+// the Bench and are shared by every chip.
 class Harness {
  public:
-  Harness(const Options& options, int argc, char** argv);
+  Harness(Bench& bench, std::unique_ptr<DutPorts> dut, const std::string& name, uint64_t seed);
   ~Harness();
   Harness(const Harness&) = delete;
   Harness& operator=(const Harness&) = delete;
 
-  // Clock. One tick is one clk_i cycle. cycle() is the port cycle that the
-  // next tick drives, counted from construction.
-  void tick(uint64_t cycles = 1);
-  uint64_t cycle() const { return cycle_; }
-  void set_watchdog(uint64_t max_cycles) { watchdog_ = cycle_ + max_cycles; }
-  void on_cycle(std::function<void(uint64_t)> hook) { hooks_.push_back(std::move(hook)); }
+  bool full() const { return full_; }
+  const std::string& name() const { return name_; }
+  // The other chip of a two-chip run; fails the test in a one-chip run
+  Harness& peer();
+  bool has_peer() const;
+  Bench& bench() { return bench_; }
 
-  // Hardware reset: rst_ni low for low_cycles, then released. The model
-  // restarts from its reset state.
+  // Clock. One tick is one clk_i cycle of every chip. cycle() is the port
+  // cycle that the next tick drives, counted from construction.
+  void tick(uint64_t cycles = 1);
+  uint64_t cycle() const;
+  void set_watchdog(uint64_t max_cycles);
+  void on_cycle(std::function<void(uint64_t)> hook);
+
+  // Hardware reset of this chip: rst_ni low for low_cycles, then released.
+  // The model restarts from its reset state.
   void reset(unsigned low_cycles = 4);
   void set_reset(bool asserted);
   bool in_reset() const { return reset_asserted_; }
@@ -106,19 +118,19 @@ class Harness {
   void fail(const char* format, ...) __attribute__((format(printf, 2, 3)));
   void progress(const char* format, ...) __attribute__((format(printf, 2, 3)));
   void info(const char* format, ...) __attribute__((format(printf, 2, 3)));
-  uint64_t errors() const { return errors_; }
+  uint64_t errors() const;
   int finish();
 
   // Level of irq_o in the cycle last sampled
   bool irq() const { return irq_; }
 
-  const Options& options() const { return options_; }
+  const Options& options() const;
   std::mt19937_64& rng() { return rng_; }
 
-  // Testbench models
+  // Testbench models. The sync source is the Bench's, shared by the chips.
   AxiLiteMaster axil;
   Converter converter;
-  SyncSource sync;
+  SyncSource& sync;
   WaveGen wavegen;
   QubitModel qubits;
   AxiMemory dma_memory;
@@ -129,40 +141,96 @@ class Harness {
   Scoreboard scoreboard;
 
  private:
-  void drive_inputs();
-  void sample_outputs();
-  void vfail(const char* format, va_list args);
+  friend class Bench;
+  void drive_inputs(uint64_t cycle);
+  void sample_outputs(uint64_t cycle);
+  void clock(bool level);
+  void final();
 
-  Options options_;
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vdut> dut_;
+  Bench& bench_;
+  std::unique_ptr<DutPorts> dut_;
+  std::unique_ptr<PinInputs> inputs_;
+  std::unique_ptr<PinOutputs> outputs_;
+  std::string name_;
+  bool full_ = true;
   std::mt19937_64 rng_;
-  std::vector<std::function<void(uint64_t)>> hooks_;
-  uint64_t cycle_ = 0;
-  uint64_t watchdog_ = 0;
-  uint64_t errors_ = 0;
   bool reset_asserted_ = false;
   uint64_t reset_cycle_ = 0;
-  bool finished_ = false;
   bool irq_ = false;
   std::vector<Trigger> loopback_;
 };
 
-// A named top-level test
+// The clock, sync source, chips and verdict of one run. A two-chip run has
+// the full chip first and the drive-only chip second, joined by a link
+// channel from the full chip's transmit port to the drive-only chip's
+// receive port.
+class Bench {
+ public:
+  Bench(const Options& options, int argc, char** argv);
+  ~Bench();
+  Bench(const Bench&) = delete;
+  Bench& operator=(const Bench&) = delete;
+
+  // Adds a chip; make_full_ports() and make_drive_ports() give the tops
+  Harness& add_chip(std::unique_ptr<DutPorts> dut, const std::string& name = "");
+  // Joins the first chip's transmit port to the second chip's receive port
+  void connect_link();
+  size_t chips() const { return chips_.size(); }
+  Harness& chip(size_t index) { return *chips_.at(index); }
+  LinkChannel& channel();
+  bool has_channel() const { return channel_ != nullptr; }
+  VerilatedContext* context() { return context_.get(); }
+
+  void tick(uint64_t cycles = 1);
+  uint64_t cycle() const { return cycle_; }
+  void set_watchdog(uint64_t max_cycles) { watchdog_ = cycle_ + max_cycles; }
+  uint64_t watchdog() const { return watchdog_; }
+  void on_cycle(std::function<void(uint64_t)> hook) { hooks_.push_back(std::move(hook)); }
+  // Resets every chip together
+  void reset(unsigned low_cycles = 4);
+
+  void vfail(const std::string& chip, const char* format, va_list args);
+  void progress(const std::string& text);
+  uint64_t errors() const { return errors_; }
+  int finish();
+
+  const Options& options() const { return options_; }
+  SyncSource sync;
+
+ private:
+  Options options_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::vector<std::unique_ptr<Harness>> chips_;
+  std::unique_ptr<LinkChannel> channel_;
+  std::vector<std::function<void(uint64_t)>> hooks_;
+  uint64_t cycle_ = 0;
+  uint64_t watchdog_ = 0;
+  uint64_t errors_ = 0;
+  bool finished_ = false;
+};
+
+// A named top-level test. A two-chip test gets the full chip, whose peer()
+// is the drive-only chip.
 using TestFunction = void (*)(Harness&);
 struct TestEntry {
   const char* name;
   TestFunction function;
   bool full_only;
+  bool two_chip;
 };
 std::map<std::string, TestEntry>& test_registry();
 struct TestRegistration {
-  TestRegistration(const char* name, TestFunction function, bool full_only);
+  TestRegistration(const char* name, TestFunction function, bool full_only, bool two_chip = false);
 };
 
 #define KRK_TEST(name, full_only)                                               \
   static void test_##name(::krk::Harness&);                                     \
   static ::krk::TestRegistration registration_##name(#name, test_##name, full_only); \
+  static void test_##name(::krk::Harness& tb)
+
+#define KRK_TWO_CHIP_TEST(name)                                                          \
+  static void test_##name(::krk::Harness&);                                              \
+  static ::krk::TestRegistration registration_##name(#name, test_##name, true, true);    \
   static void test_##name(::krk::Harness& tb)
 
 }  // namespace krk

@@ -6,12 +6,31 @@
 #include <string>
 
 #include "harness.h"
+#include "ports.h"
+
+// The runner is compiled once per executable with KRK_BENCH set to 0 (full
+// chip), 1 (drive-only chip) or 2 (full chip and drive-only chip)
+#ifndef KRK_BENCH
+#error "KRK_BENCH must be defined"
+#endif
+
+namespace krk {
+extern const bool kFullBuild = KRK_BENCH != 1;
+}  // namespace krk
 
 namespace {
 
+constexpr bool kTwoChip = KRK_BENCH == 2;
+
+const char* bench_name() {
+  if (kTwoChip) return "two-chip";
+  return krk::kFullBuild ? "full" : "drive-only";
+}
+
 void list_tests() {
   for (const auto& [name, entry] : krk::test_registry()) {
-    std::printf("%s%s\n", name.c_str(), entry.full_only ? " (full build)" : "");
+    if (entry.two_chip != kTwoChip) continue;
+    std::printf("%s%s\n", name.c_str(), entry.full_only && !kTwoChip ? " (full build)" : "");
   }
 }
 
@@ -42,7 +61,7 @@ int main(int argc, char** argv) {
   }
 
   auto found = krk::test_registry().find(options.test);
-  if (found == krk::test_registry().end()) {
+  if (found == krk::test_registry().end() || found->second.two_chip != kTwoChip) {
     std::printf("FAIL unknown test '%s'; tests in this build:\n", options.test.c_str());
     list_tests();
     return 2;
@@ -53,9 +72,18 @@ int main(int argc, char** argv) {
   }
 
   std::printf("%s: seed %llu, %s build\n", options.test.c_str(), static_cast<unsigned long long>(options.seed),
-              krk::kFullBuild ? "full" : "drive-only");
-  krk::Harness harness(options, argc, argv);
-  harness.reset();
+              bench_name());
+  krk::Bench bench(options, argc, argv);
+#if KRK_BENCH == 1
+  krk::Harness& harness = bench.add_chip(krk::make_drive_ports(bench.context(), "drive"));
+#else
+  krk::Harness& harness = bench.add_chip(krk::make_full_ports(bench.context(), "full"));
+#endif
+#if KRK_BENCH == 2
+  bench.add_chip(krk::make_drive_ports(bench.context(), "drive"));
+  bench.connect_link();
+#endif
+  bench.reset();
   found->second.function(harness);
-  return harness.finish();
+  return bench.finish();
 }

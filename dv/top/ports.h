@@ -2,9 +2,13 @@
 
 #pragma once
 
+#include <array>
 #include <cstdint>
+#include <memory>
 #include <type_traits>
+#include <vector>
 
+#include "models.h"
 #include "verilated.h"
 
 namespace krk {
@@ -51,5 +55,41 @@ inline int64_t sign_extend(uint64_t value, unsigned width) {
   value &= (uint64_t{1} << width) - 1;
   return static_cast<int64_t>((value ^ sign) - sign);
 }
+
+// Pins of one chip for one cycle
+struct PinInputs {
+  bool reset = false;
+  AxiLiteSignals axil;
+  AxiSignals axi;
+  LinkSignals link;
+  bool sync = false;
+  std::array<AdcCycle, 2> adc{};
+};
+
+struct PinOutputs {
+  AxiLiteSignals axil;
+  AxiSignals axi;
+  LinkSignals link;
+  std::vector<Trigger> triggers;
+  bool irq = false;
+};
+
+// One Verilated top behind a port-level interface, so that the harness is
+// compiled once for both builds
+class DutPorts {
+ public:
+  virtual ~DutPorts() = default;
+  virtual bool full() const = 0;
+  virtual void set_clock(bool level) = 0;
+  virtual void set_reset(bool asserted) = 0;
+  virtual void drive(const PinInputs& pins) = 0;
+  virtual void sample(PinOutputs& pins) = 0;
+  virtual void eval() = 0;
+  virtual void final() = 0;
+};
+
+// Defined next to each Verilated model, in dut_full.cpp and dut_drive.cpp
+std::unique_ptr<DutPorts> make_full_ports(VerilatedContext* context, const char* name);
+std::unique_ptr<DutPorts> make_drive_ports(VerilatedContext* context, const char* name);
 
 }  // namespace krk

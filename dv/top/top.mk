@@ -1,46 +1,105 @@
 # Top-level tests
 #
-# One Verilator build of each top carries the harness, the models and every
-# test; the test is chosen with +test=NAME.
+# Each top is verilated once into its own model library (prefixes Vkrk_full
+# and Vkrk_drive). The harness, the models and every test are compiled once
+# and linked three times: the full chip (krk_top_full), the drive-only chip
+# (krk_top_drive) and both chips joined by the link (krk_top_two). The test
+# is chosen with +test=NAME.
 
 TOP_TB_DIR := $(BUILD)/top-tb
-TOP_TB_SOURCES := $(sort $(wildcard dv/top/*.cpp dv/top/model/*.cpp dv/top/tests/*.cpp))
-TOP_TB_HEADERS := $(sort $(wildcard dv/top/*.h dv/top/model/*.h)) sw/krk_regs.h
-TOP_TB_CFLAGS := -std=c++17 -I$(CURDIR)/dv/top -I$(CURDIR)/sw
-TOP_TB_FLAGS := --cc --exe --assert -Wall $(VLT) --x-assign unique --x-initial unique --prefix Vdut -O2 \
-  -o krk_top_tb
+TOP_TB_OBJ := $(TOP_TB_DIR)/obj
+VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+TOP_TB_RUNNERS := dv/top/main.cpp dv/top/dut_full.cpp dv/top/dut_drive.cpp
+TOP_TB_SOURCES := $(filter-out $(TOP_TB_RUNNERS), \
+  $(sort $(wildcard dv/top/*.cpp dv/top/model/*.cpp dv/top/tests/*.cpp)))
+TOP_TB_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_TB_OBJ)/%.o,$(TOP_TB_SOURCES))
 
-# Verilate only when the design or the list of harness sources changes, so
-# that a harness edit recompiles the harness alone
-define krk_top_tb_build
-$(TOP_TB_DIR)/$(1)/sources: FORCE
+TOP_TB_VFLAGS := --cc --assert -Wall $(VLT) --x-assign unique --x-initial unique -O2 \
+  --output-split 20000 --output-split-cfuncs 2000
+
+# The generated code is compiled with the model's own makefile. Its hot
+# evaluation files get OPT_FAST and the large cold constructor and
+# initialization files get OPT_SLOW.
+TOP_TB_OPT_FAST ?= -Os
+TOP_TB_OPT_SLOW ?= -O0
+TOP_TB_CXXFLAGS := -std=c++17 -O1 -MMD -MP -Idv/top -Isw -I$(VERILATOR_ROOT_DIR)/include \
+  -I$(VERILATOR_ROOT_DIR)/include/vltstd -DVERILATOR=1 -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TIMING=0 \
+  -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -DVM_TRACE_SAIF=0 -DVM_VPI=0 -faligned-new \
+  -Wno-unused-parameter
+TOP_TB_RUNTIME := $(TOP_TB_DIR)/full/verilated.o $(TOP_TB_DIR)/full/verilated_threads.o
+TOP_TB_LDLIBS := -pthread -latomic
+
+# Verilate one top and build its model library: build, top module
+define krk_top_model
+$(TOP_TB_DIR)/$(1)/Vkrk_$(1).mk: $(KRK_SOURCES) $(VLT) dv/top/top.mk
 	@mkdir -p $(TOP_TB_DIR)/$(1)
-	@echo $(TOP_TB_SOURCES) | cmp -s - $$@ || echo $(TOP_TB_SOURCES) > $$@
-
-$(TOP_TB_DIR)/$(1)/Vdut.mk: $(KRK_SOURCES) $(VLT) dv/top/top.mk $(TOP_TB_DIR)/$(1)/sources
 	@echo "verilate $(2) for the top-level testbench"
-	@$(VERILATOR) $(TOP_TB_FLAGS) -CFLAGS "$(TOP_TB_CFLAGS) $(3)" --top-module $(2) -Mdir $(TOP_TB_DIR)/$(1) \
-	  -f rtl/krk_$(1).f $(TOP_TB_SOURCES) > $(TOP_TB_DIR)/$(1)/verilate.log 2>&1 || \
+	@$(VERILATOR) $(TOP_TB_VFLAGS) --prefix Vkrk_$(1) --top-module $(2) -Mdir $(TOP_TB_DIR)/$(1) \
+	  -f rtl/krk_$(1).f > $(TOP_TB_DIR)/$(1)/verilate.log 2>&1 || \
 	  { grep -E '^%(Error|Warning)' $(TOP_TB_DIR)/$(1)/verilate.log | head -n 10; \
 	    echo "FAIL top-level testbench, $(1) build (log in $(TOP_TB_DIR)/$(1)/verilate.log)"; exit 1; }
 
-$(TOP_TB_DIR)/$(1)/krk_top_tb: $(TOP_TB_DIR)/$(1)/Vdut.mk $(TOP_TB_SOURCES) $(TOP_TB_HEADERS)
-	@echo "build top-level testbench, $(1) build"
-	+@$(MAKE) --no-print-directory -C $(TOP_TB_DIR)/$(1) -f Vdut.mk -j 4 krk_top_tb \
+$(TOP_TB_DIR)/$(1)/Vkrk_$(1)__ALL.a: $(TOP_TB_DIR)/$(1)/Vkrk_$(1).mk
+	@echo "compile the $(1) model"
+	+@$(MAKE) --no-print-directory -C $(TOP_TB_DIR)/$(1) -f Vkrk_$(1).mk OPT_FAST="$(TOP_TB_OPT_FAST)" \
+	  OPT_SLOW="$(TOP_TB_OPT_SLOW)" Vkrk_$(1)__ALL.a $(if $(filter full,$(1)),verilated.o verilated_threads.o) \
 	  > $(TOP_TB_DIR)/$(1)/build.log 2>&1 || \
 	  { grep -E 'error' $(TOP_TB_DIR)/$(1)/build.log | head -n 10; \
-	    echo "FAIL top-level testbench, $(1) build (log in $(TOP_TB_DIR)/$(1)/build.log)"; exit 1; }
+	    echo "FAIL top-level testbench, $(1) model (log in $(TOP_TB_DIR)/$(1)/build.log)"; exit 1; }
+
+$(TOP_TB_OBJ)/dut_$(1).o: dv/top/dut_$(1).cpp $(TOP_TB_DIR)/$(1)/Vkrk_$(1).mk
+	@mkdir -p $$(@D)
+	@$(CXX) $(TOP_TB_CXXFLAGS) -I$(TOP_TB_DIR)/$(1) -c -o $$@ $$<
 endef
 
-$(eval $(call krk_top_tb_build,full,krk_qrs_top,))
-$(eval $(call krk_top_tb_build,drive,krk_qrs_drive_top,-DKRK_DRIVE_ONLY))
+$(eval $(call krk_top_model,full,krk_qrs_top))
+$(eval $(call krk_top_model,drive,krk_qrs_drive_top))
 
-top-tb: $(TOP_TB_DIR)/full/krk_top_tb $(TOP_TB_DIR)/drive/krk_top_tb
+$(TOP_TB_RUNTIME): $(TOP_TB_DIR)/full/Vkrk_full__ALL.a
 
-# A top-level test: make name (top_ is prepended), test, build (full or
-# drive) and seed
+$(TOP_TB_OBJ)/%.o: dv/top/%.cpp
+	@mkdir -p $(@D)
+	@echo "compile $<"
+	@$(CXX) $(TOP_TB_CXXFLAGS) -c -o $@ $<
+
+# One runner per executable: name, bench number
+define krk_top_runner
+$(TOP_TB_OBJ)/main_$(1).o: dv/top/main.cpp
+	@mkdir -p $$(@D)
+	@$(CXX) $(TOP_TB_CXXFLAGS) -DKRK_BENCH=$(2) -c -o $$@ $$<
+endef
+
+$(eval $(call krk_top_runner,full,0))
+$(eval $(call krk_top_runner,drive,1))
+$(eval $(call krk_top_runner,two,2))
+
+-include $(TOP_TB_OBJECTS:.o=.d) $(TOP_TB_OBJ)/main_full.d $(TOP_TB_OBJ)/main_drive.d $(TOP_TB_OBJ)/main_two.d \
+  $(TOP_TB_OBJ)/dut_full.d $(TOP_TB_OBJ)/dut_drive.d
+
+TOP_TB_FULL_INPUTS := $(TOP_TB_OBJ)/dut_full.o $(TOP_TB_DIR)/full/Vkrk_full__ALL.a
+TOP_TB_DRIVE_INPUTS := $(TOP_TB_OBJ)/dut_drive.o $(TOP_TB_DIR)/drive/Vkrk_drive__ALL.a
+
+$(TOP_TB_DIR)/krk_top_full: $(TOP_TB_OBJ)/main_full.o $(TOP_TB_OBJECTS) $(TOP_TB_FULL_INPUTS) $(TOP_TB_RUNTIME)
+	@echo "link $(@F)"
+	@$(CXX) -o $@ $^ $(TOP_TB_LDLIBS)
+
+$(TOP_TB_DIR)/krk_top_drive: $(TOP_TB_OBJ)/main_drive.o $(TOP_TB_OBJECTS) $(TOP_TB_DRIVE_INPUTS) $(TOP_TB_RUNTIME)
+	@echo "link $(@F)"
+	@$(CXX) -o $@ $^ $(TOP_TB_LDLIBS)
+
+$(TOP_TB_DIR)/krk_top_two: $(TOP_TB_OBJ)/main_two.o $(TOP_TB_OBJECTS) $(TOP_TB_FULL_INPUTS) $(TOP_TB_DRIVE_INPUTS) \
+    $(TOP_TB_RUNTIME)
+	@echo "link $(@F)"
+	@$(CXX) -o $@ $^ $(TOP_TB_LDLIBS)
+
+# The models first, because their verilation is the longest path
+top-tb: $(TOP_TB_DIR)/full/Vkrk_full__ALL.a $(TOP_TB_DIR)/drive/Vkrk_drive__ALL.a $(TOP_TB_DIR)/krk_top_full \
+  $(TOP_TB_DIR)/krk_top_drive $(TOP_TB_DIR)/krk_top_two
+
+# A top-level test: make name (top_ is prepended), test, executable (full,
+# drive or two) and seed
 define krk_top_test
-$(call krk_cmd_test,top_$(1),$(TOP_TB_DIR)/$(3)/krk_top_tb,$(TOP_TB_DIR)/$(3)/krk_top_tb +test=$(2) \
+$(call krk_cmd_test,top_$(1),$(TOP_TB_DIR)/krk_top_$(3),$(TOP_TB_DIR)/krk_top_$(3) +test=$(2) \
   +seed=$(or $(SEED),$(4)) +verilator+seed+$(or $(SEED),$(4)) +verilator+rand+reset+2)
 endef
 
@@ -61,3 +120,9 @@ $(eval $(call krk_top_test,random_reset,random_reset,full,24))
 $(eval $(call krk_top_test,drive_only,drive_only,drive,31))
 $(eval $(call krk_top_test,host_drive,host,drive,32))
 $(eval $(call krk_top_test,halts_drive,halts,drive,33))
+$(eval $(call krk_top_test,two_chip_sync,two_chip_sync,two,41))
+$(eval $(call krk_top_test,link_latency,link_latency,two,42))
+$(eval $(call krk_top_test,link_packet,link_packet,two,43))
+$(eval $(call krk_top_test,link_loss,link_loss,two,44))
+$(eval $(call krk_top_test,link_errors,link_errors,two,45))
+$(eval $(call krk_top_test,link_resets,link_resets,two,46))
