@@ -128,6 +128,7 @@ void Chip::Impl::apply_load(uint64_t value) {
   for (auto& kept_result : kept) kept_result.reset();
   for (auto& result : last_result) result.reset();
   for (auto& kept_result : kept_parity) kept_result.reset();
+  link_load();
   for (auto& n : nco) {
     n.frequency_latched = n.frequency;
     n.phase_latched = n.phase;
@@ -246,6 +247,7 @@ void Chip::Impl::hard_reset() {
   for (auto& bus : bus_local) bus.clear();
   for (auto& bus : bus_parity) bus.clear();
   start = StartRequest{};
+  link_reset();
 }
 
 // Host register writes
@@ -328,6 +330,9 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
   }
 
   switch (window) {
+    case KRK_WIN_LINK:
+      link_host_write(offset, data);
+      break;
     case KRK_WIN_GLOBAL:
       switch (offset) {
         case KRK_IRQ_STATUS:
@@ -493,7 +498,9 @@ void Chip::step(uint64_t cycle, const PortInputs& inputs) {
   }
 
   if (m.full) m.step_readout(inputs);
+  m.step_link_rx(inputs);
   m.step_control();
+  if (m.full) m.step_link_tx();
 }
 
 std::vector<ExpectedTrigger> Chip::take_triggers() {

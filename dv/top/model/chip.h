@@ -12,6 +12,7 @@
 
 #include "../models.h"
 #include "../records.h"
+#include "link.h"
 
 namespace krk::model {
 
@@ -85,6 +86,9 @@ struct PortInputs {
   bool reset = false;
   std::array<AdcCycle, 2> adc{};
   bool sync = false;
+  bool link_valid = false;
+  bool link_sop = false;
+  uint64_t link_data = 0;
 };
 
 class Chip;
@@ -192,6 +196,16 @@ class Chip {
   uint32_t ingress_counter(unsigned feedline, uint32_t offset) const;
   uint64_t expected_edge() const;
   bool aligned() const;
+
+  // Feedback link: local results the transmitter must send and its software
+  // resets since the last call, the receiver's counters and released results
+  std::vector<LinkExport> take_link_exports();
+  std::vector<uint64_t> take_link_tx_resets();
+  LinkCounters link_counters() const;
+  const std::vector<RemoteRelease>& remote_releases() const;
+  std::optional<RemoteRelease> kept_remote(unsigned channel) const;
+  bool link_tx_active() const;
+  uint32_t link_export_mask() const;
 
   // Model-side knobs that the register map leaves implicit
   const std::vector<uint64_t>& program(unsigned sequencer) const;

@@ -235,6 +235,7 @@ void Chip::Impl::arm_slot(Sequencer& s, unsigned index, unsigned kind, unsigned 
   const std::optional<BusResult>* kept_result = nullptr;
   if (kind == assembler::LOCAL) kept_result = &kept[source & 15];
   if (kind == assembler::PARITY) kept_result = &kept_parity[source & 3];
+  if (kind == assembler::REMOTE) kept_result = &kept_remote[source & 15];
   if (kept_result && kept_result->has_value() && qualifies(slot, **kept_result)) {
     slot.filled = true;
     slot.result = **kept_result;
@@ -248,6 +249,8 @@ void Chip::Impl::deliver(unsigned kind, unsigned index, const BusResult& result)
     kept[index] = result;
   } else if (kind == assembler::PARITY) {
     kept_parity[index] = result;
+  } else if (kind == assembler::REMOTE) {
+    kept_remote[index] = result;
   }
 
   // Request slots
@@ -359,7 +362,8 @@ void Chip::Impl::check_wait(Sequencer& s) {
     return;
   }
   if (deadline_now) {
-    uint32_t value = s.wait_default | (FLAG_TIMEOUT << 2);
+    uint32_t flags = FLAG_TIMEOUT | (slot.armed && slot.link_gap ? uint32_t{FLAG_LINK_GAP} : 0u);
+    uint32_t value = s.wait_default | (flags << 2);
     release_wait(s, std::max(cycle, s.wait_issue_first), std::max(cycle, s.wait_issue_last), value);
   }
 }

@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "chip.h"
+#include "link.h"
 
 namespace krk::model {
 
@@ -209,6 +210,7 @@ struct RequestSlot {
   BusResult result;
   uint64_t fill_cycle = 0;
   uint64_t fill_cycle_last = 0;
+  bool link_gap = false;
 };
 
 struct ParityUnit {
@@ -323,11 +325,13 @@ struct Chip::Impl {
   std::array<ParityUnit, kParityUnits> parity{};
   std::array<std::optional<BusResult>, kChannels> kept{};
   std::array<std::optional<BusResult>, kParityUnits> kept_parity{};
+  std::array<std::optional<BusResult>, kChannels> kept_remote{};
   std::array<std::optional<Result>, kChannels> last_result{};
   std::deque<BusResult> bus_local[kChannels];
   std::deque<BusResult> bus_parity[kParityUnits];
   StartRequest start;
   uint64_t start_time = 0;
+  Link link;
 
   std::vector<ExpectedTrigger> triggers;
   std::vector<Result> results;
@@ -378,6 +382,17 @@ struct Chip::Impl {
                      uint64_t last);
   void check_wait(Sequencer& s);
   void release_wait(Sequencer& s, uint64_t first, uint64_t last, uint32_t value);
+  // feedback link
+  void step_link_tx();
+  void step_link_rx(const PortInputs& inputs);
+  void link_error(unsigned cause, uint64_t detail, uint64_t mask);
+  void link_framing_error(unsigned words);
+  void link_packet_end();
+  void release_remote(const RemoteRelease& release);
+  void link_host_write(uint32_t offset, uint32_t data);
+  void link_reset();
+  void link_load();
+
   uint32_t reg(const Sequencer& s, unsigned r) const { return r == 0 ? 0 : s.regs[r]; }
   void set_reg(Sequencer& s, unsigned r, uint32_t value) {
     if (r != 0) s.regs[r] = value;

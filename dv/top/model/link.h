@@ -1,0 +1,118 @@
+// Feedback link format and the link part of the reference model
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <optional>
+#include <string>
+#include <vector>
+
+namespace krk::model {
+
+// Feedback link registers, offsets in the link window
+constexpr uint32_t kLinkTxCtrl = 0x000;
+constexpr uint32_t kLinkTxExportMask = 0x004;
+constexpr uint32_t kLinkTxPacketCount = 0x008;
+constexpr uint32_t kLinkTxSequence = 0x00C;
+constexpr uint32_t kLinkRxCtrl = 0x020;
+constexpr uint32_t kLinkRxPacketCount = 0x024;
+constexpr uint32_t kLinkRxCrcErrorCount = 0x028;
+constexpr uint32_t kLinkRxFramingErrorCount = 0x02C;
+constexpr uint32_t kLinkRxGapCount = 0x030;
+constexpr uint32_t kLinkRxSequence = 0x034;
+constexpr uint32_t kLinkCtrlEnable = 1u << 0;
+constexpr uint32_t kLinkCtrlSoftReset = 1u << 1;
+
+constexpr unsigned kLinkMaxResults = 16;
+// From the trailer at the receive port to the wait units
+constexpr unsigned kLinkReleaseDelay = 5;
+
+constexpr unsigned kCauseLinkCrc = 0x50;
+constexpr unsigned kCauseLinkFraming = 0x51;
+constexpr unsigned kCauseLinkGap = 0x52;
+constexpr unsigned kIrqLink = 8;
+
+// CRC-16 with polynomial 0x1021 and initial value 0xFFFF over the words,
+// most significant bit first, computed one bit at a time
+uint16_t link_crc(const std::vector<uint64_t>& words);
+
+// A 32-bit result entry
+struct LinkEntry {
+  unsigned channel = 0;
+  unsigned serial = 0;
+  unsigned state = 0;
+  unsigned flags = 0;  // erasure, taint, invalid, sync, late, clip in bits 0 to 5
+  unsigned open_low = 0;
+  uint32_t encode() const;
+  static LinkEntry decode(uint32_t word);
+  std::string str() const;
+};
+
+// Entry flags to result flags and back; the refused flag has no entry bit
+uint32_t entry_to_result_flags(unsigned entry_flags);
+unsigned result_to_entry_flags(uint32_t result_flags);
+
+// Builds a well-formed packet: header, result words and trailer
+std::vector<uint64_t> link_packet(uint16_t sequence, const std::vector<LinkEntry>& entries);
+
+// A local result that the transmitter must send
+struct LinkExport {
+  unsigned channel = 0;
+  unsigned serial = 0;
+  unsigned state = 0;
+  bool state_certain = true;
+  uint32_t flags = 0;
+  uint32_t flags_uncertain = 0;
+  uint64_t open_time = 0;
+  uint64_t open_slack = 0;
+  uint64_t cycle = 0;       // at the router output, earliest
+  uint64_t cycle_last = 0;  // latest
+};
+
+// A remote result as the receiver releases it
+struct RemoteRelease {
+  unsigned channel = 0;
+  unsigned serial = 0;
+  unsigned state = 0;
+  uint32_t flags = 0;
+  uint64_t open_cycle = 0;
+  uint64_t cycle = 0;  // at the wait units
+  uint16_t sequence = 0;
+  bool gap = false;
+};
+
+struct LinkCounters {
+  uint32_t rx_packets = 0;
+  uint32_t crc_errors = 0;
+  uint32_t framing_errors = 0;
+  uint32_t gaps = 0;
+  bool expectation = false;
+  uint16_t rx_sequence = 0;
+};
+
+// Link state of one chip model
+struct Link {
+  // Transmitter
+  bool tx_enable = false;
+  bool tx_soft_reset = false;
+  uint32_t export_mask = 0;
+  std::array<uint32_t, 16> seen_count{};
+  std::vector<LinkExport> exports;
+  std::vector<uint64_t> tx_resets;
+
+  // Receiver
+  bool rx_enable = false;
+  bool rx_soft_reset = false;
+  bool in_packet = false;
+  bool in_stray_run = false;
+  std::vector<uint64_t> words;
+  unsigned packet_words = 0;
+  LinkCounters counters;
+  std::deque<RemoteRelease> pending;
+  std::vector<RemoteRelease> released;
+  std::array<std::optional<RemoteRelease>, 16> kept_release{};
+};
+
+}  // namespace krk::model
