@@ -6,6 +6,8 @@
 #include <cmath>
 #include <cstdio>
 
+#include "model/chip.h"
+
 namespace krk {
 
 namespace {
@@ -399,18 +401,191 @@ void AxiMemory::sample(const AxiSignals& bus, uint64_t cycle) {
 
 // Link port
 
+void LinkPort::report(const std::string& message) {
+  if (error_) error_("link: " + message);
+}
+
 void LinkPort::drive(LinkSignals& link, uint64_t cycle) {
   (void)cycle;
-  link.rx_valid = false;
-  link.rx_sop = false;
-  link.rx_data = 0;
+  LinkSignals word = rx_;
+  rx_ = LinkSignals{};
+  if (!queue_.empty()) {
+    if (word.rx_valid) report(format("test words and channel words meet in cycle %llu", cycle));
+    word = queue_.front();
+    queue_.pop_front();
+  }
+  link.rx_valid = word.rx_valid;
+  link.rx_sop = word.rx_valid && word.rx_sop;
+  link.rx_data = word.rx_valid ? word.rx_data : 0;
+  if (link.rx_valid && link.rx_sop) ++received_;
+}
+
+size_t LinkPort::pending_exports() const {
+  size_t count = 0;
+  for (const auto& channel : pending_) count += channel.size();
+  return count;
+}
+
+void LinkPort::take_exports(uint64_t cycle) {
+  if (!model_) return;
+  for (const model::LinkExport& result : model_->take_link_exports()) pending_[result.channel].push_back(result);
+
+  // A software reset drops the results not yet sent and may cut the packet
+  // on the port
+  for (uint64_t at : model_->take_link_tx_resets()) {
+    for (auto& channel : pending_) channel.clear();
+    if (in_packet_) {
+      in_packet_ = false;
+      cut_ = true;
+    }
+    if (cut_pending_ && cut_cycle_ + 4 >= at) cut_pending_ = false;
+    (void)cycle;
+  }
+}
+
+void LinkPort::check_pending(uint64_t cycle, bool all) {
+  for (auto& channel : pending_) {
+    while (!channel.empty() && (all || cycle > channel.front().cycle_last + kExportBound)) {
+      const model::LinkExport& result = channel.front();
+      report(format("result of channel %llu serial %llu from cycle %llu was never sent", result.channel, result.serial,
+                    result.cycle));
+      channel.pop_front();
+    }
+  }
 }
 
 void LinkPort::sample(const LinkSignals& link, uint64_t cycle) {
-  if (expect_tx_idle_ && link.tx_valid && !reported_) {
-    reported_ = true;
-    if (error_) error_(format("link: link_tx_valid_o high in cycle %llu before the transmitter exists", cycle));
+  take_exports(cycle);
+  check_pending(cycle, false);
+  if (cut_pending_ && cycle > cut_cycle_ + 4) {
+    cut_pending_ = false;
+    report(format("packet cut short in cycle %llu with no transmitter reset", cut_cycle_));
   }
+
+  if (!link.tx_valid) {
+    stray_reported_ = false;
+    if (in_packet_) {
+      in_packet_ = false;
+      cut_ = true;
+      cut_pending_ = true;
+      cut_cycle_ = cycle;
+    }
+    return;
+  }
+
+  if (link.tx_sop) {
+    if (in_packet_) report(format("sop inside a packet in cycle %llu", cycle));
+    in_packet_ = true;
+    header_cycle_ = cycle;
+    words_.assign(1, link.tx_data);
+    unsigned count = (link.tx_data >> 40) & 0xff;
+    if ((link.tx_data & 0xFFFFFFFFFFull) != 0) report(format("header bits 39:0 not zero in cycle %llu", cycle));
+    if (count == 0 || count > model::kLinkMaxResults) {
+      report(format("header count %llu in cycle %llu", count, cycle));
+      in_packet_ = false;
+      return;
+    }
+    packet_words_ = 2 + (count + 1) / 2;
+
+    // Sequence number +1 per packet; a cut packet may or may not have used
+    // its number
+    uint16_t sequence = static_cast<uint16_t>(link.tx_data >> 48);
+    if (sequence_known_) {
+      bool next = sequence == next_sequence_;
+      bool repeat = cut_ && sequence == static_cast<uint16_t>(next_sequence_ - 1);
+      if (!next && !repeat) {
+        report(format("sequence number %llu in cycle %llu, expected %llu", sequence, cycle, next_sequence_));
+      }
+    }
+    sequence_known_ = true;
+    next_sequence_ = static_cast<uint16_t>(sequence + 1);
+    cut_ = false;
+    return;
+  }
+
+  if (!in_packet_) {
+    if (!stray_reported_) report(format("word without sop outside a packet in cycle %llu", cycle));
+    stray_reported_ = true;
+    return;
+  }
+  words_.push_back(link.tx_data);
+  if (words_.size() == packet_words_) {
+    in_packet_ = false;
+    end_packet(cycle);
+  }
+}
+
+void LinkPort::end_packet(uint64_t cycle) {
+  SentPacket packet;
+  packet.header_cycle = header_cycle_;
+  packet.trailer_cycle = cycle;
+  packet.sequence = static_cast<uint16_t>(words_[0] >> 48);
+
+  // CRC over the header and result words
+  std::vector<uint64_t> covered(words_.begin(), words_.end() - 1);
+  uint16_t crc = model::link_crc(covered);
+  if ((words_.back() & 0xffff) != crc) {
+    report(format("packet %llu: CRC 0x%04llx, expected 0x%04llx", packet.sequence, words_.back() & 0xffff, crc));
+  }
+
+  // Entries: one per channel, each the next exported result of its channel
+  unsigned count = (words_[0] >> 40) & 0xff;
+  if (count % 2 == 1 && (words_[words_.size() - 2] & 0xffffffffu) != 0) {
+    report(format("packet %llu: second entry of the last word not zero", packet.sequence));
+  }
+  uint32_t channels = 0;
+  for (unsigned n = 0; n < count; ++n) {
+    uint64_t pair = words_[1 + n / 2];
+    uint32_t bits = static_cast<uint32_t>(n % 2 == 0 ? pair >> 32 : pair);
+    model::LinkEntry entry = model::LinkEntry::decode(bits);
+    packet.entries.push_back(bits);
+    std::string where = format("packet %llu entry %llu", packet.sequence, n) + " (" + entry.str() + ")";
+    if ((channels >> entry.channel) & 1) report(where + ": second result of the channel in the packet");
+    channels |= 1u << entry.channel;
+    auto& queue = pending_[entry.channel];
+    if (queue.empty()) {
+      report(where + ": no exported result of the channel is waiting");
+      packet.result_cycles.push_back(0);
+      continue;
+    }
+    model::LinkExport expected = queue.front();
+    queue.pop_front();
+    packet.result_cycles.push_back(expected.cycle);
+    unsigned mask = 0x3f & ~model::result_to_entry_flags(expected.flags_uncertain);
+    uint64_t open_difference = (entry.open_low - expected.open_time) & 0xffff;
+    bool open_ok = open_difference <= expected.open_slack || 0x10000 - open_difference <= expected.open_slack;
+    bool ok = entry.serial == expected.serial && (!expected.state_certain || entry.state == expected.state) &&
+              ((entry.flags ^ model::result_to_entry_flags(expected.flags)) & mask) == 0 && open_ok;
+    if (!ok) {
+      char text[160];
+      std::snprintf(text, sizeof text, ": expected serial %u state %u flags 0x%02x open 0x%04llx", expected.serial,
+                    expected.state, model::result_to_entry_flags(expected.flags),
+                    static_cast<unsigned long long>(expected.open_time & 0xffff));
+      report(where + text);
+    }
+    if (header_cycle_ + 2 < expected.cycle) {
+      report(where + format(": sent in cycle %llu before the result reached the router in cycle %llu",
+                            header_cycle_, expected.cycle));
+    }
+  }
+  sent_.push_back(packet);
+}
+
+void LinkPort::reset(uint64_t cycle) {
+  (void)cycle;
+  for (auto& channel : pending_) channel.clear();
+  in_packet_ = false;
+  cut_ = false;
+  cut_pending_ = false;
+  sequence_known_ = false;
+  stray_reported_ = false;
+  queue_.clear();
+}
+
+void LinkPort::drain(uint64_t cycle) {
+  take_exports(cycle);
+  check_pending(cycle, true);
+  if (in_packet_) report(format("packet from cycle %llu not finished at the end", header_cycle_));
 }
 
 }  // namespace krk

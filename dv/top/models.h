@@ -10,9 +10,14 @@
 #include <string>
 #include <vector>
 
+#include "model/link.h"
 #include "records.h"
 
 namespace krk {
+
+namespace model {
+class Chip;
+}
 
 // Reports a protocol or check failure to the harness
 using ErrorSink = std::function<void(const std::string&)>;
@@ -322,8 +327,9 @@ class AxiMemory {
   ErrorSink error_;
 };
 
-// Link port: the receive side is driven idle and the transmit side is
-// checked idle until the link units exist
+// Link port of one chip. The receive side carries the words that the link
+// channel or the test hands it. The transmit side decodes every packet and
+// holds it against the local results that the chip's model exports.
 
 struct LinkSignals {
   bool rx_valid = false;
@@ -334,17 +340,63 @@ struct LinkSignals {
   uint64_t tx_data = 0;
 };
 
+// A packet seen at the transmit port
+struct SentPacket {
+  uint64_t header_cycle = 0;
+  uint64_t trailer_cycle = 0;
+  uint16_t sequence = 0;
+  std::vector<uint32_t> entries;
+  // Cycle at which each entry's result reached the router output in the
+  // model, earliest
+  std::vector<uint64_t> result_cycles;
+};
+
 class LinkPort {
  public:
+  // Cycles within which an exported result must have left the port
+  static constexpr uint64_t kExportBound = 64;
+
   void set_error_sink(ErrorSink sink) { error_ = std::move(sink); }
-  void expect_tx_idle(bool on) { expect_tx_idle_ = on; }
+  void attach(model::Chip* model) { model_ = model; }
+
+  // Receive side: the word of the current cycle, or queued words of a test
+  void set_rx(const LinkSignals& word) { rx_ = word; }
+  void send(const std::vector<LinkSignals>& words) { queue_.insert(queue_.end(), words.begin(), words.end()); }
   void drive(LinkSignals& link, uint64_t cycle);
+
+  // Transmit side
   void sample(const LinkSignals& link, uint64_t cycle);
+  void reset(uint64_t cycle);
+  void drain(uint64_t cycle);
+  const std::vector<SentPacket>& sent() const { return sent_; }
+  uint64_t packets_checked() const { return sent_.size(); }
+  uint64_t packets_received() const { return received_; }
+  size_t pending_exports() const;
 
  private:
-  bool expect_tx_idle_ = true;
-  bool reported_ = false;
+  void report(const std::string& message);
+  void take_exports(uint64_t cycle);
+  void end_packet(uint64_t cycle);
+  void check_pending(uint64_t cycle, bool all);
+
+  model::Chip* model_ = nullptr;
   ErrorSink error_;
+  LinkSignals rx_;
+  std::deque<LinkSignals> queue_;
+  uint64_t received_ = 0;
+
+  std::array<std::deque<model::LinkExport>, 16> pending_;
+  std::vector<SentPacket> sent_;
+  std::vector<uint64_t> words_;
+  uint64_t header_cycle_ = 0;
+  unsigned packet_words_ = 0;
+  bool in_packet_ = false;
+  bool sequence_known_ = false;
+  uint16_t next_sequence_ = 0;
+  bool cut_ = false;
+  uint64_t cut_cycle_ = 0;
+  bool cut_pending_ = false;
+  bool stray_reported_ = false;
 };
 
 // Readout parameters of one channel
