@@ -1,0 +1,112 @@
+// Last sample to a conditional trigger across the link
+
+#include "two_chip.h"
+
+namespace krk::tests {
+namespace {
+
+constexpr unsigned kLinkTarget = 64;
+constexpr unsigned kWaitTimeout = 120;
+constexpr unsigned kSecondWindowLag = 2;
+
+// Full chip: a readout with one window, or two windows ending two cycles
+// apart, on the sequencer's own channel
+as::Program readout_program(unsigned windows) {
+  as::Program p;
+  p << as::advance(100) << as::play(kWaveReadout, 0x4000) << as::acquire(1, kWindowLength, 0, kWindowOffset);
+  if (windows == 2) p << as::acquire(2, kWindowLength, 0, kWindowOffset + kSecondWindowLag);
+  p << as::halt();
+  return p;
+}
+
+// Drive-only chip: wait for each remote result, then a PLAY predicated on it
+// with its deadline one cycle after the last sample, so that it fires late
+// at once and shows the path
+as::Program remote_program(unsigned channel, unsigned windows, unsigned state) {
+  as::Program p;
+  p << as::advance(100) << as::arm(0, as::REMOTE, channel, 1, kWindowOffset);
+  if (windows == 2) p << as::arm(1, as::REMOTE, channel, 2, kWindowOffset + kSecondWindowLag);
+  p << as::advance(kWindowOffset + kWindowLength) << as::wait(0, 1, 3, kWaitTimeout)
+    << as::play_if(1, state, kWaveMark, 0x100, 0);
+  if (windows == 2) {
+    p << as::advance(kSecondWindowLag) << as::wait(1, 2, 3, kWaitTimeout) << as::play_if(2, state, kWaveMark, 0x200, 0);
+  }
+  p << as::halt();
+  return p;
+}
+
+// Runs one round on the channels of mask and returns the worst latency
+unsigned run(Harness& full, uint32_t mask, unsigned windows, const std::string& what) {
+  Harness& drive = full.peer();
+  std::vector<unsigned> states(16);
+  for (unsigned s = 0; s < 16; ++s) {
+    if (!((mask >> s) & 1)) continue;
+    states[s] = (full.rng()() >> 5) & 1;
+    full.qubits.set_state(s, states[s]);
+    full.load_program(s, readout_program(windows).words());
+    full.write(krk_seq_reg(s, KRK_SQ_START_PC), 0);
+    drive.load_program(s, remote_program(s, windows, states[s]).words());
+    drive.write(krk_seq_reg(s, KRK_SQ_START_PC), 0);
+    set_late_fire(drive, s, true);
+  }
+  size_t first_trigger = drive.wavegen.triggers().size();
+  size_t first_packet = full.link.sent().size();
+  uint64_t start_ts = start_both(full, mask, mask);
+  wait_both_stopped(full, mask, mask, 4000);
+  settle(full, 100);
+
+  // Last sample of each window, then its mark on the drive-only chip
+  uint64_t last_sample = full.cycle_of_ts(start_ts + 100 + kWindowOffset + kWindowLength - 1);
+  unsigned worst = 0;
+  for (unsigned s = 0; s < 16; ++s) {
+    if (!((mask >> s) & 1)) continue;
+    std::vector<Trigger> marks;
+    for (size_t n = first_trigger; n < drive.wavegen.triggers().size(); ++n) {
+      const Trigger& trigger = drive.wavegen.triggers()[n];
+      if (trigger.port == s && trigger.wave == kWaveMark) marks.push_back(trigger);
+    }
+    if (marks.size() != windows) {
+      full.fail("%s: drive-only sequencer %u fired %zu conditional triggers, expected %u", what.c_str(), s,
+                marks.size(), windows);
+      continue;
+    }
+    for (unsigned w = 0; w < windows; ++w) {
+      uint64_t last = last_sample + w * kSecondWindowLag;
+      unsigned latency = static_cast<unsigned>(marks[w].cycle - last);
+      worst = std::max(worst, latency);
+      full.check(marks[w].late, "%s: sequencer %u trigger due at L + 1 was not flagged late", what.c_str(), s);
+    }
+    uint32_t word = read_reg(drive, s, 1);
+    full.check(word == remote_word(states[s]), "%s: sequencer %u result word 0x%x, expected 0x%x", what.c_str(), s,
+               word, remote_word(states[s]));
+  }
+  size_t packets = full.link.sent().size() - first_packet;
+  full.progress("%s: %zu packets, last sample to remote conditional trigger %u cycles, target %u, margin %d",
+                what.c_str(), packets, worst, kLinkTarget, static_cast<int>(kLinkTarget) - static_cast<int>(worst));
+  full.check(worst <= kLinkTarget, "%s: link path latency %u cycles exceeds the target of %u", what.c_str(), worst,
+             kLinkTarget);
+  for (unsigned s = 0; s < 16; ++s) {
+    if ((mask >> s) & 1) check_drive_sequencer(drive, s, what);
+  }
+  return worst;
+}
+
+}  // namespace
+
+KRK_TWO_CHIP_TEST(link_latency) {
+  Harness& full = tb;
+  tb.set_watchdog(150000);
+  for (unsigned channel = 0; channel < 16; ++channel) setup_readout(full, channel, 120.0);
+  align_both(full);
+  enable_link(full, 0xffff);
+
+  run(full, 0x0001, 1, "one result");
+  run(full, 0xffff, 1, "sixteen results");
+  run(full, 0xffff, 2, "thirty-two results");
+
+  check_receiver(full.peer(), "latency");
+  check_transmitter(full, "latency");
+  check_errors(full.peer(), "drive-only chip");
+}
+
+}  // namespace krk::tests
