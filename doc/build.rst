@@ -161,6 +161,83 @@ the C++ harness, is registered with ``krk_cmd_test``, which takes the test name,
 the prerequisites that build the program and the command that runs it. The same
 pass rule applies.
 
+Top-level testbench
+-------------------
+
+The top-level testbench is a C++ harness in ``dv/top`` around the Verilated
+chips. Each top is verilated once into a model library of its own
+(``Vkrk_full`` and ``Vkrk_drive`` under ``build/top-tb``), and the harness, the
+testbench models, the reference model and every test are compiled once and
+linked into three executables. You choose the test with ``+test=NAME`` and list
+the tests of an executable with ``--list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Executable
+     - Chips
+     - Tests
+   * - ``krk_top_full``
+     - one full chip
+     - ``KRK_TEST(name, true)`` and ``KRK_TEST(name, false)``
+   * - ``krk_top_drive``
+     - one drive-only chip
+     - ``KRK_TEST(name, false)``
+   * - ``krk_top_two``
+     - a full chip and a drive-only chip
+     - ``KRK_TWO_CHIP_TEST(name)``
+
+``make top-tb`` builds all three. The generated evaluation code is compiled
+with ``TOP_TB_OPT_FAST`` (``-Os``) and the constructor and initialization code
+with ``TOP_TB_OPT_SLOW`` (``-O0``), and you can override either on the command
+line. A change to the harness or a test recompiles only that file and relinks.
+
+Each chip is one ``Harness`` with its own AXI4-Lite master, AXI4 slave memory,
+converter, qubit and waveform-generator models, reference model
+(``model::Chip``), scoreboard and link port. A test receives the first chip as
+``tb``. In a two-chip test ``tb`` is the full chip and ``tb.peer()`` the
+drive-only chip. The clock, the sync source, the watchdog and the verdict are
+shared, so ``tb.tick()`` advances both chips and one pulse on ``tb.sync``
+reaches both. The drive-only chip's triggers act on the full chip's qubit
+models, so a loop that measures on one chip and drives from the other closes.
+
+The link port of every chip decodes each packet at the transmit port and
+checks it against the local results that the chip's model exports: framing,
+count, the CRC (computed bit by bit), the sequence number, at most one result
+per channel, and every exported result sent once, in order per channel, within
+64 cycles. The receive side of the reference model is fed with the words that
+the drive-only chip's port actually gets, so it predicts the released remote
+results, the counters and the error records from them.
+
+In a two-chip run the link channel (``tb.bench().channel()``) carries the
+full chip's transmit port to the drive-only chip's receive port. The full
+chip's receive port is idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Call
+     - Effect on the channel
+   * - ``set_delay(cycles)``
+     - fixed pipeline delay, 0 by default, so that a word sent in cycle *c*
+       is received in cycle *c*
+   * - ``set_drop_probability(p)``, ``drop_packet(index)``
+     - the packet is lost
+   * - ``set_flip_probability(p)``, ``flip_bit(index, word, bit)``
+     - one bit of one word is inverted
+   * - ``set_truncate_probability(p)``, ``truncate_packet(index, words)``
+     - only the first words of the packet arrive
+   * - ``set_idle_probability(p, cycles)``, ``idle_before(index, cycles)``
+     - idle cycles before the packet, which delay it and everything after it
+   * - ``idle_inside(index, word, cycles)``, ``sop_inside(index, word)``
+     - an idle cycle, or a start-of-packet marker, inside the packet
+   * - ``inject(words)``, ``inject_packet(words)``
+     - words of the test's own after everything already queued
+
+Packets are indexed from 0 in sending order. Probabilities are drawn per packet
+from the test seed, and a fault given for an index replaces the draw.
+``packets()`` lists every packet with its cycles and fault.
+
 Known issues
 ------------
 
