@@ -65,17 +65,18 @@ KRK_TWO_CHIP_TEST(link_errors) {
   full.write(krk_seq_reg(0, KRK_SQ_START_PC), 0);
   drive.load_program(0, wait_program().words());
   drive.write(krk_seq_reg(0, KRK_SQ_START_PC), 0);
-  std::vector<unsigned> states(kRounds);
-  for (unsigned round = 0; round < kRounds; ++round) states[round] = (full.rng()() >> 11) & 1;
+  // The hook outlives this function, so it owns its state
+  auto states = std::make_shared<std::vector<unsigned>>(kRounds);
+  for (unsigned round = 0; round < kRounds; ++round) (*states)[round] = (full.rng()() >> 11) & 1;
 
   // Stray words between rounds 6 and 7, and a state per round
   uint64_t start_ts = full.ts() + 300;
-  full.on_cycle([&full, &states, &channel, start_ts](uint64_t) {
+  full.on_cycle([&full, states, &channel, start_ts](uint64_t) {
     if (!full.model.ts_known()) return;
     uint64_t now = full.ts();
     for (unsigned round = 0; round < kRounds; ++round) {
       uint64_t readout = start_ts + 100 + round * kRoundLength;
-      if (now == readout - 10) full.qubits.set_state(0, states[round]);
+      if (now == readout - 10) full.qubits.set_state(0, (*states)[round]);
     }
     if (now == start_ts + 100 + 6 * kRoundLength + 250) {
       std::vector<LinkSignals> stray(3);
@@ -107,8 +108,8 @@ KRK_TWO_CHIP_TEST(link_errors) {
       full.check((flags & FLAG_TIMEOUT) && (word & 3) == 2, "round %u (%s): result word 0x%x, expected the timeout "
                  "default", round, name, word);
     } else {
-      full.check(word == remote_word(states[round]), "round %u: result word 0x%x, expected 0x%x", round, word,
-                 remote_word(states[round]));
+      full.check(word == remote_word((*states)[round]), "round %u: result word 0x%x, expected 0x%x", round, word,
+                 remote_word((*states)[round]));
     }
   }
 

@@ -56,10 +56,12 @@ KRK_TWO_CHIP_TEST(link_loss) {
   full.bench().channel().drop_packet(2 * lost_round);
 
   // Qubit 0 starts each round in a drawn state, set before its readout
-  std::vector<unsigned> states(kRounds);
-  for (unsigned round = 0; round < kRounds; ++round) states[round] = (full.rng()() >> 9) & 1;
-  states[0] = 1;
-  states[lost_round] = 1;
+  // The hook outlives this function, so it owns its state
+  auto states = std::make_shared<std::vector<unsigned>>(kRounds);
+  auto before = std::make_shared<std::vector<unsigned>>(kRounds);
+  for (unsigned round = 0; round < kRounds; ++round) (*states)[round] = (full.rng()() >> 9) & 1;
+  (*states)[0] = 1;
+  (*states)[lost_round] = 1;
   full.load_program(0, readout_program(0).words());
   full.load_program(1, readout_program(kCarrierLag).words());
   drive.load_program(0, reset_program().words());
@@ -67,17 +69,16 @@ KRK_TWO_CHIP_TEST(link_loss) {
   drive.write(krk_seq_reg(0, KRK_SQ_START_PC), 0);
 
   uint64_t start_ts = full.ts() + 300;
-  std::vector<unsigned> before(kRounds, 0);
-  full.on_cycle([&full, &before, &states, start_ts](uint64_t) {
+  full.on_cycle([&full, before, states, start_ts](uint64_t) {
     if (!full.model.ts_known()) return;
     uint64_t now = full.ts();
     for (unsigned round = 0; round < kRounds; ++round) {
       uint64_t readout = start_ts + 100 + round * kRoundLength;
       if (now == readout - 10) {
         // A lost round leaves the qubit as it was, so keep what it has
-        if (round == lost_round + 1) states[round] = full.qubits.state(0);
-        full.qubits.set_state(0, states[round]);
-        before[round] = states[round];
+        if (round == lost_round + 1) (*states)[round] = full.qubits.state(0);
+        full.qubits.set_state(0, (*states)[round]);
+        (*before)[round] = (*states)[round];
       }
     }
   });
@@ -91,7 +92,7 @@ KRK_TWO_CHIP_TEST(link_loss) {
   // the gap flag and left the loop running
   for (unsigned round = 0; round < kRounds; ++round) {
     uint32_t word = read_reg(drive, 0, round + 1);
-    uint32_t expected = round == lost_round ? (FLAG_TIMEOUT | FLAG_LINK_GAP) << 2 : remote_word(before[round]);
+    uint32_t expected = round == lost_round ? (FLAG_TIMEOUT | FLAG_LINK_GAP) << 2 : remote_word((*before)[round]);
     full.check(word == expected, "round %u: result word 0x%x, expected 0x%x", round, word, expected);
   }
   full.check(full.qubits.state(0) == 0, "qubit 0 ends in state %u", full.qubits.state(0));
