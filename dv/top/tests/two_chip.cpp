@@ -160,7 +160,9 @@ KRK_TWO_CHIP_TEST(two_chip_sync) {
     size_t drive_first = drive.wavegen.triggers().size();
     start_both(full, 0x8081, 0x8081);
     wait_both_stopped(full, 0x8081, 0x8081, 4000);
-    settle(full, 100);
+
+    // The programs run 420 cycles ahead of their triggers
+    settle(full, 600);
     compare_triggers(full, full_first, drive_first, "alignment " + std::to_string(round + 1));
   }
 
