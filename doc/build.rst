@@ -201,13 +201,17 @@ shared, so ``tb.tick()`` advances both chips and one pulse on ``tb.sync``
 reaches both. The drive-only chip's triggers act on the full chip's qubit
 models, so a loop that measures on one chip and drives from the other closes.
 
-The link port of every chip decodes each packet at the transmit port and
-checks it against the local results that the chip's model exports: framing,
-count, the CRC (computed bit by bit), the sequence number, at most one result
-per channel, and every exported result sent once, in order per channel, within
-64 cycles. The receive side of the reference model is fed with the words that
-the drive-only chip's port actually gets, so it predicts the released remote
-results, the counters and the error records from them.
+The reference model predicts every packet of the transmitter from the local
+results of the exported channels: its header cycle, sequence number and
+entries, and any result dropped on a full channel queue. The link port of the
+chip decodes each packet at the transmit port and holds it against that
+prediction, with the framing, the CRC (computed bit by bit) and the zero
+fields. A header must come in its predicted cycle, or within 64 cycles when
+the model knows a result's cycle only to a range. A packet may stop short only
+within four cycles of a transmitter software reset. The receive side of the
+model is fed with the words that the drive-only chip's port actually gets, so
+it predicts the released remote results, the link_gap flags, the counters and
+the error records from them.
 
 In a two-chip run the link channel (``tb.bench().channel()``) carries the
 full chip's transmit port to the drive-only chip's receive port. The full

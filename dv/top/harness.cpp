@@ -71,8 +71,9 @@ void Bench::tick(uint64_t cycles) {
     // known once its inputs are driven and can cross a zero-delay channel
     for (size_t index = 0; index < chips_.size(); ++index) {
       if (index == 1 && channel_) {
-        LinkSignals word = channel_->step(cycle_, chips_[0]->outputs_->link);
-        chips_[1]->link.set_rx(word);
+        // Outputs in reset may hold random state from the first edge
+        LinkSignals sent = chips_[0]->in_reset() ? LinkSignals{} : chips_[0]->outputs_->link;
+        chips_[1]->link.set_rx(channel_->step(cycle_, sent));
       }
       chips_[index]->drive_inputs(cycle_);
     }

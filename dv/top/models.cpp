@@ -420,44 +420,38 @@ void LinkPort::drive(LinkSignals& link, uint64_t cycle) {
   if (link.rx_valid && link.rx_sop) ++received_;
 }
 
-size_t LinkPort::pending_exports() const {
-  size_t count = 0;
-  for (const auto& channel : pending_) count += channel.size();
-  return count;
-}
-
-void LinkPort::take_exports(uint64_t cycle) {
+void LinkPort::take_predictions(uint64_t cycle) {
   if (!model_) return;
-  for (const model::LinkExport& result : model_->take_link_exports()) pending_[result.channel].push_back(result);
+  for (model::LinkPacket& packet : model_->take_link_packets()) expected_.push_back(std::move(packet));
 
-  // A software reset drops the results not yet sent and may cut the packet
-  // on the port
+  // A software reset cuts the packet on the port and discards the packets
+  // not yet started
   for (uint64_t at : model_->take_link_tx_resets()) {
-    for (auto& channel : pending_) channel.clear();
+    while (!expected_.empty() && expected_.back().header_cycle + kResetSlack >= at) expected_.pop_back();
     if (in_packet_) {
       in_packet_ = false;
-      cut_ = true;
+      current_.reset();
     }
-    if (cut_pending_ && cut_cycle_ + 4 >= at) cut_pending_ = false;
-    (void)cycle;
+    if (cut_pending_ && cut_cycle_ + kResetSlack >= at) cut_pending_ = false;
   }
+  (void)cycle;
 }
 
-void LinkPort::check_pending(uint64_t cycle, bool all) {
-  for (auto& channel : pending_) {
-    while (!channel.empty() && (all || cycle > channel.front().cycle_last + kExportBound)) {
-      const model::LinkExport& result = channel.front();
-      report(format("result of channel %llu serial %llu from cycle %llu was never sent", result.channel, result.serial,
-                    result.cycle));
-      channel.pop_front();
-    }
+void LinkPort::check_missing(uint64_t cycle, bool all) {
+  while (!expected_.empty()) {
+    const model::LinkPacket& packet = expected_.front();
+    uint64_t bound = packet.header_cycle + (packet.exact ? kResetSlack : kLooseBound);
+    if (!all && cycle <= bound) break;
+    report(format("packet %llu with %llu results due in cycle %llu was not sent", packet.sequence,
+                  packet.entries.size(), packet.header_cycle));
+    expected_.pop_front();
   }
 }
 
 void LinkPort::sample(const LinkSignals& link, uint64_t cycle) {
-  take_exports(cycle);
-  check_pending(cycle, false);
-  if (cut_pending_ && cycle > cut_cycle_ + 4) {
+  take_predictions(cycle);
+  check_missing(cycle, false);
+  if (cut_pending_ && cycle > cut_cycle_ + kResetSlack) {
     cut_pending_ = false;
     report(format("packet cut short in cycle %llu with no transmitter reset", cut_cycle_));
   }
@@ -466,7 +460,7 @@ void LinkPort::sample(const LinkSignals& link, uint64_t cycle) {
     stray_reported_ = false;
     if (in_packet_) {
       in_packet_ = false;
-      cut_ = true;
+      current_.reset();
       cut_pending_ = true;
       cut_cycle_ = cycle;
     }
@@ -475,31 +469,7 @@ void LinkPort::sample(const LinkSignals& link, uint64_t cycle) {
 
   if (link.tx_sop) {
     if (in_packet_) report(format("sop inside a packet in cycle %llu", cycle));
-    in_packet_ = true;
-    header_cycle_ = cycle;
-    words_.assign(1, link.tx_data);
-    unsigned count = (link.tx_data >> 40) & 0xff;
-    if ((link.tx_data & 0xFFFFFFFFFFull) != 0) report(format("header bits 39:0 not zero in cycle %llu", cycle));
-    if (count == 0 || count > model::kLinkMaxResults) {
-      report(format("header count %llu in cycle %llu", count, cycle));
-      in_packet_ = false;
-      return;
-    }
-    packet_words_ = 2 + (count + 1) / 2;
-
-    // Sequence number +1 per packet; a cut packet may or may not have used
-    // its number
-    uint16_t sequence = static_cast<uint16_t>(link.tx_data >> 48);
-    if (sequence_known_) {
-      bool next = sequence == next_sequence_;
-      bool repeat = cut_ && sequence == static_cast<uint16_t>(next_sequence_ - 1);
-      if (!next && !repeat) {
-        report(format("sequence number %llu in cycle %llu, expected %llu", sequence, cycle, next_sequence_));
-      }
-    }
-    sequence_known_ = true;
-    next_sequence_ = static_cast<uint16_t>(sequence + 1);
-    cut_ = false;
+    start_packet(cycle, link.tx_data);
     return;
   }
 
@@ -515,77 +485,105 @@ void LinkPort::sample(const LinkSignals& link, uint64_t cycle) {
   }
 }
 
+void LinkPort::start_packet(uint64_t cycle, uint64_t header) {
+  in_packet_ = false;
+  header_cycle_ = cycle;
+  words_.assign(1, header);
+  unsigned count = (header >> 40) & 0xff;
+  uint16_t sequence = static_cast<uint16_t>(header >> 48);
+  if ((header & 0xFFFFFFFFFFull) != 0) report(format("header bits 39:0 not zero in cycle %llu", cycle));
+  if (count == 0 || count > model::kLinkMaxResults) {
+    report(format("header count %llu in cycle %llu", count, cycle));
+    return;
+  }
+  in_packet_ = true;
+  packet_words_ = 2 + (count + 1) / 2;
+
+  // The packet the model predicts next
+  current_.reset();
+  if (expected_.empty()) {
+    report(format("packet %llu in cycle %llu was not expected", sequence, cycle));
+    return;
+  }
+  current_ = expected_.front();
+  expected_.pop_front();
+  const model::LinkPacket& expected = *current_;
+  if (expected.exact && expected.header_cycle != cycle) {
+    report(format("packet %llu: header in cycle %llu, expected in cycle %llu", sequence, cycle, expected.header_cycle));
+  }
+  if (sequence != expected.sequence) {
+    report(format("packet in cycle %llu: sequence number %llu, expected %llu", cycle, sequence, expected.sequence));
+  }
+  if (count != expected.entries.size()) {
+    report(format("packet %llu: count %llu, expected %llu", sequence, count, expected.entries.size()));
+  }
+}
+
 void LinkPort::end_packet(uint64_t cycle) {
   SentPacket packet;
   packet.header_cycle = header_cycle_;
   packet.trailer_cycle = cycle;
   packet.sequence = static_cast<uint16_t>(words_[0] >> 48);
 
-  // CRC over the header and result words
+  // Trailer: CRC over the header and result words, zero above it
   std::vector<uint64_t> covered(words_.begin(), words_.end() - 1);
   uint16_t crc = model::link_crc(covered);
   if ((words_.back() & 0xffff) != crc) {
     report(format("packet %llu: CRC 0x%04llx, expected 0x%04llx", packet.sequence, words_.back() & 0xffff, crc));
   }
+  if ((words_.back() >> 16) != 0) report(format("packet %llu: trailer bits 63:16 not zero", packet.sequence));
 
-  // Entries: one per channel, each the next exported result of its channel
+  // Entries in the predicted order, which is ascending channel order
   unsigned count = (words_[0] >> 40) & 0xff;
   if (count % 2 == 1 && (words_[words_.size() - 2] & 0xffffffffu) != 0) {
     report(format("packet %llu: second entry of the last word not zero", packet.sequence));
   }
-  uint32_t channels = 0;
+  std::vector<model::LinkExport> expected;
+  if (current_) expected = current_->entries;
   for (unsigned n = 0; n < count; ++n) {
     uint64_t pair = words_[1 + n / 2];
     uint32_t bits = static_cast<uint32_t>(n % 2 == 0 ? pair >> 32 : pair);
     model::LinkEntry entry = model::LinkEntry::decode(bits);
     packet.entries.push_back(bits);
-    std::string where = format("packet %llu entry %llu", packet.sequence, n) + " (" + entry.str() + ")";
-    if ((channels >> entry.channel) & 1) report(where + ": second result of the channel in the packet");
-    channels |= 1u << entry.channel;
-    auto& queue = pending_[entry.channel];
-    if (queue.empty()) {
-      report(where + ": no exported result of the channel is waiting");
-      packet.result_cycles.push_back(0);
-      continue;
-    }
-    model::LinkExport expected = queue.front();
-    queue.pop_front();
-    packet.result_cycles.push_back(expected.cycle);
-    unsigned mask = 0x3f & ~model::result_to_entry_flags(expected.flags_uncertain);
-    uint64_t open_difference = (entry.open_low - expected.open_time) & 0xffff;
-    bool open_ok = open_difference <= expected.open_slack || 0x10000 - open_difference <= expected.open_slack;
-    bool ok = entry.serial == expected.serial && (!expected.state_certain || entry.state == expected.state) &&
-              ((entry.flags ^ model::result_to_entry_flags(expected.flags)) & mask) == 0 && open_ok;
+    if (n >= expected.size()) continue;
+    const model::LinkExport& result = expected[n];
+    unsigned mask = 0x3f & ~model::result_to_entry_flags(result.flags_uncertain);
+    uint64_t open_difference = (entry.open_low - result.open_time) & 0xffff;
+    bool open_ok = open_difference <= result.open_slack || 0x10000 - open_difference <= result.open_slack;
+    bool ok = entry.channel == result.channel && entry.serial == result.serial &&
+              (!result.state_certain || entry.state == result.state) &&
+              ((entry.flags ^ model::result_to_entry_flags(result.flags)) & mask) == 0 && open_ok;
     if (!ok) {
-      char text[160];
-      std::snprintf(text, sizeof text, ": expected serial %u state %u flags 0x%02x open 0x%04llx", expected.serial,
-                    expected.state, model::result_to_entry_flags(expected.flags),
-                    static_cast<unsigned long long>(expected.open_time & 0xffff));
-      report(where + text);
-    }
-    if (header_cycle_ + 2 < expected.cycle) {
-      report(where + format(": sent in cycle %llu before the result reached the router in cycle %llu",
-                            header_cycle_, expected.cycle));
+      char text[200];
+      std::snprintf(text, sizeof text, "packet %u entry %u is %s, expected channel %u serial %u state %u flags 0x%02x "
+                    "open 0x%04llx", packet.sequence, n, entry.str().c_str(), result.channel, result.serial,
+                    result.state, model::result_to_entry_flags(result.flags),
+                    static_cast<unsigned long long>(result.open_time & 0xffff));
+      report(text);
     }
   }
+  current_.reset();
   sent_.push_back(packet);
 }
 
 void LinkPort::reset(uint64_t cycle) {
   (void)cycle;
-  for (auto& channel : pending_) channel.clear();
+  expected_.clear();
+  current_.reset();
   in_packet_ = false;
-  cut_ = false;
   cut_pending_ = false;
-  sequence_known_ = false;
   stray_reported_ = false;
   queue_.clear();
 }
 
 void LinkPort::drain(uint64_t cycle) {
-  take_exports(cycle);
-  check_pending(cycle, true);
+  take_predictions(cycle);
+  check_missing(cycle, false);
   if (in_packet_) report(format("packet from cycle %llu not finished at the end", header_cycle_));
+  for (const model::LinkPacket& packet : expected_) {
+    report(format("packet %llu due in cycle %llu was not sent by the end", packet.sequence, packet.header_cycle));
+  }
+  expected_.clear();
 }
 
 }  // namespace krk

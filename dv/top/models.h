@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <optional>
 #include <random>
 #include <string>
 #include <vector>
@@ -329,7 +330,7 @@ class AxiMemory {
 
 // Link port of one chip. The receive side carries the words that the link
 // channel or the test hands it. The transmit side decodes every packet and
-// holds it against the local results that the chip's model exports.
+// holds it against the packets that the chip's model predicts.
 
 struct LinkSignals {
   bool rx_valid = false;
@@ -346,15 +347,15 @@ struct SentPacket {
   uint64_t trailer_cycle = 0;
   uint16_t sequence = 0;
   std::vector<uint32_t> entries;
-  // Cycle at which each entry's result reached the router output in the
-  // model, earliest
-  std::vector<uint64_t> result_cycles;
 };
 
 class LinkPort {
  public:
-  // Cycles within which an exported result must have left the port
-  static constexpr uint64_t kExportBound = 64;
+  // Cycles by which a header may miss its predicted cycle around a
+  // transmitter reset, whose register write the model sees late
+  static constexpr uint64_t kResetSlack = 4;
+  // Cycles within which a packet of results with inexact cycles must start
+  static constexpr uint64_t kLooseBound = 64;
 
   void set_error_sink(ErrorSink sink) { error_ = std::move(sink); }
   void attach(model::Chip* model) { model_ = model; }
@@ -371,13 +372,14 @@ class LinkPort {
   const std::vector<SentPacket>& sent() const { return sent_; }
   uint64_t packets_checked() const { return sent_.size(); }
   uint64_t packets_received() const { return received_; }
-  size_t pending_exports() const;
+  size_t packets_expected() const { return expected_.size(); }
 
  private:
   void report(const std::string& message);
-  void take_exports(uint64_t cycle);
+  void take_predictions(uint64_t cycle);
+  void check_missing(uint64_t cycle, bool all);
+  void start_packet(uint64_t cycle, uint64_t header);
   void end_packet(uint64_t cycle);
-  void check_pending(uint64_t cycle, bool all);
 
   model::Chip* model_ = nullptr;
   ErrorSink error_;
@@ -385,15 +387,13 @@ class LinkPort {
   std::deque<LinkSignals> queue_;
   uint64_t received_ = 0;
 
-  std::array<std::deque<model::LinkExport>, 16> pending_;
+  std::deque<model::LinkPacket> expected_;
+  std::optional<model::LinkPacket> current_;
   std::vector<SentPacket> sent_;
   std::vector<uint64_t> words_;
   uint64_t header_cycle_ = 0;
   unsigned packet_words_ = 0;
   bool in_packet_ = false;
-  bool sequence_known_ = false;
-  uint16_t next_sequence_ = 0;
-  bool cut_ = false;
   uint64_t cut_cycle_ = 0;
   bool cut_pending_ = false;
   bool stray_reported_ = false;

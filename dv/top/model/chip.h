@@ -197,9 +197,9 @@ class Chip {
   uint64_t expected_edge() const;
   bool aligned() const;
 
-  // Feedback link: local results the transmitter must send and its software
-  // resets since the last call, the receiver's counters and released results
-  std::vector<LinkExport> take_link_exports();
+  // Feedback link: packets the transmitter must send and its software resets
+  // since the last call, the link counters and the released remote results
+  std::vector<LinkPacket> take_link_packets();
   std::vector<uint64_t> take_link_tx_resets();
   LinkCounters link_counters() const;
   const std::vector<RemoteRelease>& remote_releases() const;

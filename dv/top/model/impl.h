@@ -384,10 +384,12 @@ struct Chip::Impl {
   void release_wait(Sequencer& s, uint64_t first, uint64_t last, uint32_t value);
   // feedback link
   void step_link_tx();
+  void link_tx_soft_reset();
   void step_link_rx(const PortInputs& inputs);
   void link_error(unsigned cause, uint64_t detail, uint64_t mask);
   void link_framing_error(unsigned words);
   void link_packet_end();
+  void route_remote(RemoteRelease& release);
   void release_remote(const RemoteRelease& release);
   void link_host_write(uint32_t offset, uint32_t data);
   void link_reset();

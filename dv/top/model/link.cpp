@@ -5,6 +5,7 @@
 #include <cstdio>
 
 #include "../asm.h"
+#include "krk_regs.h"
 #include "impl.h"
 
 namespace krk::model {
@@ -68,10 +69,13 @@ std::vector<uint64_t> link_packet(uint16_t sequence, const std::vector<LinkEntry
   return words;
 }
 
-// Transmitter: collect the local results of exported channels as they leave
-// the router
+// Transmitter. A result that reaches the wait units in cycle c reached the
+// transmitter in c - 1, so the packets of port cycle c - 1 are worked out in
+// model cycle c and their headers are due in c at the earliest.
 
 void Chip::Impl::step_link_tx() {
+  std::array<std::optional<LinkExport>, kChannels> arriving{};
+  bool any = false;
   for (unsigned channel = 0; channel < kChannels; ++channel) {
     uint32_t count = channels[channel].result_count;
     uint32_t& seen = link.seen_count[channel];
@@ -92,8 +96,72 @@ void Chip::Impl::step_link_tx() {
     entry.open_slack = result.full.open_time_slack;
     entry.cycle = result.cycle;
     entry.cycle_last = result.cycle_last;
-    link.exports.push_back(entry);
+    if (result.cycle != cycle || result.cycle_last != cycle) link.tx_exact = false;
+    arriving[channel] = entry;
+    any = true;
   }
+
+  // The transmitter's own cycle
+  uint64_t now = cycle - 1;
+  if (link.tx_busy && now >= link.tx_trailer) link.tx_busy = false;
+  bool free = !link.tx_busy || now == link.tx_trailer;
+  bool waiting = false;
+  for (const auto& queue : link.tx_queue) waiting |= !queue.empty();
+  if (!link.tx_enable || link.tx_soft_reset) {
+    for (auto& queue : link.tx_queue) queue.clear();
+    return;
+  }
+  if (free && (waiting || any)) {
+    LinkPacket packet;
+    packet.header_cycle = now + 1;
+    packet.sequence = link.counters.tx_sequence++;
+    packet.exact = link.tx_exact;
+    for (unsigned channel = 0; channel < kChannels; ++channel) {
+      auto& queue = link.tx_queue[channel];
+      if (!queue.empty()) {
+        packet.entries.push_back(queue.front());
+        queue.pop_front();
+        if (arriving[channel]) queue.push_back(*arriving[channel]);
+      } else if (arriving[channel]) {
+        packet.entries.push_back(*arriving[channel]);
+      }
+    }
+    unsigned count = static_cast<unsigned>(packet.entries.size());
+    link.tx_busy = true;
+    link.tx_trailer = packet.header_cycle + (count + 1) / 2 + 1;
+    link.packets.push_back(packet);
+    bool empty = true;
+    for (const auto& queue : link.tx_queue) empty &= queue.empty();
+    if (empty) link.tx_exact = true;
+    return;
+  }
+
+  // No packet starts, so a channel that already holds two results drops
+  uint32_t dropped = 0;
+  unsigned drops = 0;
+  for (unsigned channel = 0; channel < kChannels; ++channel) {
+    if (!arriving[channel]) continue;
+    auto& queue = link.tx_queue[channel];
+    if (queue.size() >= kLinkQueueDepth) {
+      dropped |= 1u << channel;
+      ++drops;
+    } else {
+      queue.push_back(*arriving[channel]);
+    }
+  }
+  if (drops > 0) {
+    link.counters.tx_drops = saturating_increment(link.counters.tx_drops, drops);
+    raise_error(kSourceLinkTx, kCauseLinkDrop, dropped, 0xffff);
+    raise_irq(kIrqLink);
+    note("link: transmitter drops the results of channels " + std::to_string(dropped));
+  }
+}
+
+void Chip::Impl::link_tx_soft_reset() {
+  for (auto& queue : link.tx_queue) queue.clear();
+  link.tx_busy = false;
+  link.tx_exact = true;
+  link.tx_resets.push_back(cycle);
 }
 
 // Receiver
@@ -101,12 +169,12 @@ void Chip::Impl::step_link_tx() {
 void Chip::Impl::link_error(unsigned cause, uint64_t detail, uint64_t mask) {
   raise_error(SOURCE_LINK_RX, cause, detail, mask);
   raise_irq(kIrqLink);
-  collector.irq_uncertain |= 1u << kIrqLink;
 }
 
 void Chip::Impl::link_framing_error(unsigned words) {
   link.counters.framing_errors = saturating_increment(link.counters.framing_errors);
-  link_error(kCauseLinkFraming, words, 0);
+  link_error(kCauseLinkFraming, words, 0xffff);
+  link.discard = true;
 }
 
 void Chip::Impl::link_packet_end() {
@@ -117,6 +185,24 @@ void Chip::Impl::link_packet_end() {
     link.counters.crc_errors = saturating_increment(link.counters.crc_errors);
     link_error(kCauseLinkCrc, sequence, 0xffff);
     note("link: CRC error in packet " + std::to_string(sequence));
+    return;
+  }
+
+  // A good CRC with two entries of one channel is a framing error
+  unsigned count = (words[0] >> 40) & 0xff;
+  std::vector<LinkEntry> entries;
+  uint32_t channels_seen = 0;
+  bool repeated = false;
+  for (unsigned n = 0; n < count; ++n) {
+    uint64_t pair = words[1 + n / 2];
+    LinkEntry entry = LinkEntry::decode(static_cast<uint32_t>(n % 2 == 0 ? pair >> 32 : pair));
+    repeated |= (channels_seen >> entry.channel) & 1;
+    channels_seen |= 1u << entry.channel;
+    entries.push_back(entry);
+  }
+  if (repeated) {
+    link_framing_error(static_cast<unsigned>(words.size()));
+    note("link: two entries of one channel in packet " + std::to_string(sequence));
     return;
   }
 
@@ -132,42 +218,43 @@ void Chip::Impl::link_packet_end() {
   counters.expectation = true;
   counters.rx_sequence = static_cast<uint16_t>(sequence + 1);
 
-  // Rebuild each opening cycle from the local timestamp
-  unsigned count = (words[0] >> 40) & 0xff;
+  // Rebuild each opening cycle from the timestamp of the trailer
   uint64_t now = now_ts();
-  for (unsigned n = 0; n < count; ++n) {
-    uint64_t pair = words[1 + n / 2];
-    uint32_t bits = static_cast<uint32_t>(n % 2 == 0 ? pair >> 32 : pair);
-    LinkEntry entry = LinkEntry::decode(bits);
+  for (size_t n = 0; n < entries.size(); ++n) {
+    const LinkEntry& entry = entries[n];
     RemoteRelease release;
     release.channel = entry.channel;
     release.serial = entry.serial;
     release.state = entry.state;
     release.flags = entry_to_result_flags(entry.flags) | FLAG_REMOTE;
     release.open_cycle = now - ((now - entry.open_low) & 0xffff);
+    release.trailer = cycle;
     release.cycle = cycle + kLinkReleaseDelay;
     release.sequence = sequence;
     release.gap = gap && n == 0;
     link.pending.push_back(release);
   }
-  if (gap && count == 0) fail("link: gap packet without results");
+}
+
+void Chip::Impl::route_remote(RemoteRelease& release) {
+  // The gap reaches the router with the packet's results and marks every
+  // armed slot that is not filled in that cycle
+  release.routed = true;
+  release.epoch = timebase.epoch;
+  if (!release.gap) return;
+  for (Sequencer& s : sequencers) {
+    for (RequestSlot& slot : s.slots) {
+      if (slot.armed && !slot.filled) slot.link_gap = true;
+    }
+  }
 }
 
 void Chip::Impl::release_remote(const RemoteRelease& release) {
-  // A gap marks every armed slot that still waits, before the packet's own
-  // results fill theirs
-  if (release.gap) {
-    for (Sequencer& s : sequencers) {
-      for (RequestSlot& slot : s.slots) {
-        if (slot.armed && !slot.filled) slot.link_gap = true;
-      }
-    }
-  }
   BusResult result;
   result.serial = release.serial;
   result.state = release.state;
   result.flags = release.flags;
-  result.epoch = timebase.epoch;
+  result.epoch = release.epoch;
   result.open_cycle = static_cast<uint32_t>(release.open_cycle);
   result.cycle = release.cycle;
   result.cycle_last = release.cycle;
@@ -175,7 +262,7 @@ void Chip::Impl::release_remote(const RemoteRelease& release) {
   result.full.serial = release.serial;
   result.full.state = release.state;
   result.full.flags = release.flags;
-  result.full.epoch = timebase.epoch;
+  result.full.epoch = release.epoch;
   result.full.open_time = release.open_cycle;
   link.released.push_back(release);
   link.kept_release[release.channel] = release;
@@ -185,6 +272,15 @@ void Chip::Impl::release_remote(const RemoteRelease& release) {
 }
 
 void Chip::Impl::step_link_rx(const PortInputs& inputs) {
+  bool active = link.rx_enable && !link.rx_soft_reset;
+
+  // A packet is released only if the receiver stayed active up to t + 2
+  if (!active) {
+    while (!link.pending.empty() && link.pending.back().trailer + 2 >= cycle) link.pending.pop_back();
+  }
+  for (RemoteRelease& release : link.pending) {
+    if (!release.routed && release.trailer + kLinkRouterDelay <= cycle) route_remote(release);
+  }
   while (!link.pending.empty() && link.pending.front().cycle <= cycle) {
     RemoteRelease release = link.pending.front();
     link.pending.pop_front();
@@ -192,48 +288,53 @@ void Chip::Impl::step_link_rx(const PortInputs& inputs) {
   }
 
   // A disabled or held receiver ignores its port and keeps no expectation
-  if (!link.rx_enable || link.rx_soft_reset) {
+  if (!active) {
     link.in_packet = false;
-    link.in_stray_run = false;
+    link.discard = false;
     link.counters.expectation = false;
     return;
   }
 
+  // An idle cycle inside a packet is itself the error, so the rest of the
+  // packet is ignored up to the next idle cycle
   if (!inputs.link_valid) {
     if (link.in_packet) {
+      link.in_packet = false;
       link_framing_error(static_cast<unsigned>(link.words.size()));
       note("link: idle cycle inside a packet");
+    } else {
+      link.discard = false;
     }
-    link.in_packet = false;
-    link.in_stray_run = false;
     return;
   }
 
   if (inputs.link_sop) {
-    if (link.in_packet) {
+    bool ended = link.in_packet;
+    if (ended) {
+      link.in_packet = false;
       link_framing_error(static_cast<unsigned>(link.words.size()));
       note("link: start of packet inside a packet");
     }
-    link.in_stray_run = false;
     link.words.assign(1, inputs.link_data);
     unsigned count = (inputs.link_data >> 40) & 0xff;
     if (count == 0 || count > kLinkMaxResults) {
-      link.in_packet = false;
-      link_framing_error(1);
+      // One error for a bad count that also ended a packet
+      if (!ended) link_framing_error(1);
+      link.discard = true;
       note("link: header count " + std::to_string(count));
       return;
     }
+    link.discard = false;
     link.in_packet = true;
     link.packet_words = 2 + (count + 1) / 2;
     return;
   }
 
   if (!link.in_packet) {
-    if (!link.in_stray_run) {
+    if (!link.discard) {
       link_framing_error(0);
       note("link: word outside a packet");
     }
-    link.in_stray_run = true;
     return;
   }
   link.words.push_back(inputs.link_data);
@@ -245,23 +346,28 @@ void Chip::Impl::step_link_rx(const PortInputs& inputs) {
 
 void Chip::Impl::link_host_write(uint32_t offset, uint32_t data) {
   switch (offset) {
-    case kLinkTxCtrl:
+    case KRK_LK_TX_CTRL: {
       if (!full) break;
-      link.tx_enable = data & kLinkCtrlEnable;
-      if ((data & kLinkCtrlSoftReset) && !link.tx_soft_reset) link.tx_resets.push_back(cycle);
-      link.tx_soft_reset = data & kLinkCtrlSoftReset;
+      bool reset = data & KRK_LK_TX_CTRL_SOFT_RESET;
+      link.tx_enable = data & KRK_LK_TX_CTRL_ENABLE;
+      if (reset && !link.tx_soft_reset) link_tx_soft_reset();
+      link.tx_soft_reset = reset;
       break;
-    case kLinkTxExportMask:
+    }
+    case KRK_LK_TX_EXPORT_MASK:
       if (full) link.export_mask = data & 0xffff;
       break;
-    case kLinkRxCtrl:
-      link.rx_enable = data & kLinkCtrlEnable;
-      link.rx_soft_reset = data & kLinkCtrlSoftReset;
+    case KRK_LK_TX_DROP_COUNT:
+      if (full) link.counters.tx_drops = 0;
       break;
-    case kLinkRxPacketCount: link.counters.rx_packets = 0; break;
-    case kLinkRxCrcErrorCount: link.counters.crc_errors = 0; break;
-    case kLinkRxFramingErrorCount: link.counters.framing_errors = 0; break;
-    case kLinkRxGapCount: link.counters.gaps = 0; break;
+    case KRK_LK_RX_CTRL:
+      link.rx_enable = data & KRK_LK_RX_CTRL_ENABLE;
+      link.rx_soft_reset = data & KRK_LK_RX_CTRL_SOFT_RESET;
+      break;
+    case KRK_LK_RX_PACKET_COUNT: link.counters.rx_packets = 0; break;
+    case KRK_LK_RX_CRC_ERROR_COUNT: link.counters.crc_errors = 0; break;
+    case KRK_LK_RX_FRAMING_ERROR_COUNT: link.counters.framing_errors = 0; break;
+    case KRK_LK_RX_GAP_COUNT: link.counters.gaps = 0; break;
     default: break;
   }
 }
@@ -278,9 +384,9 @@ void Chip::Impl::link_load() {
 
 // Public interface
 
-std::vector<LinkExport> Chip::take_link_exports() {
-  std::vector<LinkExport> out;
-  out.swap(impl_->link.exports);
+std::vector<LinkPacket> Chip::take_link_packets() {
+  std::vector<LinkPacket> out;
+  out.swap(impl_->link.packets);
   return out;
 }
 

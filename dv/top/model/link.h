@@ -11,27 +11,18 @@
 
 namespace krk::model {
 
-// Feedback link registers, offsets in the link window
-constexpr uint32_t kLinkTxCtrl = 0x000;
-constexpr uint32_t kLinkTxExportMask = 0x004;
-constexpr uint32_t kLinkTxPacketCount = 0x008;
-constexpr uint32_t kLinkTxSequence = 0x00C;
-constexpr uint32_t kLinkRxCtrl = 0x020;
-constexpr uint32_t kLinkRxPacketCount = 0x024;
-constexpr uint32_t kLinkRxCrcErrorCount = 0x028;
-constexpr uint32_t kLinkRxFramingErrorCount = 0x02C;
-constexpr uint32_t kLinkRxGapCount = 0x030;
-constexpr uint32_t kLinkRxSequence = 0x034;
-constexpr uint32_t kLinkCtrlEnable = 1u << 0;
-constexpr uint32_t kLinkCtrlSoftReset = 1u << 1;
-
 constexpr unsigned kLinkMaxResults = 16;
-// From the trailer at the receive port to the wait units
+// From the trailer at the receive port to the router and to the wait units
+constexpr unsigned kLinkRouterDelay = 3;
 constexpr unsigned kLinkReleaseDelay = 5;
+// Results a channel queue of the transmitter holds
+constexpr unsigned kLinkQueueDepth = 2;
 
+constexpr unsigned kSourceLinkTx = 0x70;
 constexpr unsigned kCauseLinkCrc = 0x50;
 constexpr unsigned kCauseLinkFraming = 0x51;
 constexpr unsigned kCauseLinkGap = 0x52;
+constexpr unsigned kCauseLinkDrop = 0x53;
 constexpr unsigned kIrqLink = 8;
 
 // CRC-16 with polynomial 0x1021 and initial value 0xFFFF over the words,
@@ -71,6 +62,15 @@ struct LinkExport {
   uint64_t cycle_last = 0;  // latest
 };
 
+// A packet that the transmitter must send. Exact is false when a result's
+// cycle is known only to a range, and then only the contents are checked.
+struct LinkPacket {
+  uint64_t header_cycle = 0;
+  uint16_t sequence = 0;
+  bool exact = true;
+  std::vector<LinkExport> entries;
+};
+
 // A remote result as the receiver releases it
 struct RemoteRelease {
   unsigned channel = 0;
@@ -78,7 +78,10 @@ struct RemoteRelease {
   unsigned state = 0;
   uint32_t flags = 0;
   uint64_t open_cycle = 0;
-  uint64_t cycle = 0;  // at the wait units
+  uint64_t trailer = 0;  // trailer at the receive port
+  uint64_t cycle = 0;    // at the wait units
+  unsigned epoch = 0;    // in force when the result enters the router
+  bool routed = false;
   uint16_t sequence = 0;
   bool gap = false;
 };
@@ -90,6 +93,8 @@ struct LinkCounters {
   uint32_t gaps = 0;
   bool expectation = false;
   uint16_t rx_sequence = 0;
+  uint32_t tx_drops = 0;
+  uint16_t tx_sequence = 0;
 };
 
 // Link state of one chip model
@@ -99,14 +104,18 @@ struct Link {
   bool tx_soft_reset = false;
   uint32_t export_mask = 0;
   std::array<uint32_t, 16> seen_count{};
-  std::vector<LinkExport> exports;
+  std::array<std::deque<LinkExport>, 16> tx_queue;
+  bool tx_busy = false;
+  uint64_t tx_trailer = 0;
+  bool tx_exact = true;
+  std::vector<LinkPacket> packets;
   std::vector<uint64_t> tx_resets;
 
   // Receiver
   bool rx_enable = false;
   bool rx_soft_reset = false;
   bool in_packet = false;
-  bool in_stray_run = false;
+  bool discard = false;
   std::vector<uint64_t> words;
   unsigned packet_words = 0;
   LinkCounters counters;

@@ -154,19 +154,19 @@ KRK_TWO_CHIP_TEST(link_errors) {
 }
 
 // An idle cycle between the result word and the trailer drops the packet,
-// and the trailer that follows is a stray word
+// and the trailer after it is ignored with no second error
 KRK_TWO_CHIP_TEST(link_idle_inside) {
   run(tb, {{7, LinkFault{LinkFault::IdleInside, 1, 0, 1}, "idle cycle inside a packet"}}, false);
   uint32_t framing = tb.peer().model.link_counters().framing_errors;
-  tb.check(framing == 2, "model counted %u framing errors, expected 2", framing);
+  tb.check(framing == 1, "model counted %u framing errors, expected 1", framing);
 }
 
-// A header count over 16 drops the packet, and its remaining words are one
-// run of stray words
+// A header count over 16 drops the packet, and its other words are ignored
+// with no second error
 KRK_TWO_CHIP_TEST(link_bad_count) {
   run(tb, {{7, LinkFault{LinkFault::FlipBit, 0, 47}, "header count over 16"}}, false);
   uint32_t framing = tb.peer().model.link_counters().framing_errors;
-  tb.check(framing == 2, "model counted %u framing errors, expected 2", framing);
+  tb.check(framing == 1, "model counted %u framing errors, expected 1", framing);
 }
 
 }  // namespace krk::tests

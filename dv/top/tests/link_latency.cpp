@@ -8,6 +8,8 @@ namespace {
 constexpr unsigned kLinkTarget = 64;
 constexpr unsigned kWaitTimeout = 120;
 constexpr unsigned kSecondWindowLag = 2;
+constexpr unsigned kOnTimePlay = 40;
+constexpr unsigned kOnTimeBranch = 43;
 
 // Full chip: a readout with one window, or two windows ending two cycles
 // apart, on the sequencer's own channel
@@ -91,6 +93,56 @@ unsigned run(Harness& full, uint32_t mask, unsigned windows, const std::string& 
   return worst;
 }
 
+// Drive-only chip: the conditional trigger at the first deadline that the
+// specification gives for sixteen results, L + 40 for a predicated PLAY and
+// L + 43 for a BRANCH and a PLAY at its target
+as::Program on_time_program(unsigned channel, unsigned state, bool branch) {
+  as::Program p;
+  p << as::advance(100) << as::arm(0, as::REMOTE, channel, 1, kWindowOffset)
+    << as::advance(kWindowOffset + kWindowLength) << as::wait(0, 1, 3, kWaitTimeout);
+  if (branch) {
+    p.emit(as::branch_mask(true, 1, 3, state, 0), "mark");
+    p << as::halt();
+    p.label("mark") << as::play(kWaveMark, 0x300, 0, kOnTimeBranch - 1);
+  } else {
+    p << as::play_if(1, state, kWaveMark, 0x300, kOnTimePlay - 1);
+  }
+  p << as::halt();
+  return p;
+}
+
+void run_on_time(Harness& full, bool branch, const std::string& what) {
+  Harness& drive = full.peer();
+  std::vector<unsigned> states(16);
+  for (unsigned s = 0; s < 16; ++s) {
+    states[s] = (full.rng()() >> 5) & 1;
+    full.qubits.set_state(s, states[s]);
+    full.load_program(s, readout_program(1).words());
+    full.write(krk_seq_reg(s, KRK_SQ_START_PC), 0);
+    drive.load_program(s, on_time_program(s, states[s], branch).words());
+    drive.write(krk_seq_reg(s, KRK_SQ_START_PC), 0);
+    set_late_fire(drive, s, true);
+  }
+  size_t first_trigger = drive.wavegen.triggers().size();
+  uint64_t start_ts = start_both(full, 0xffff, 0xffff);
+  wait_both_stopped(full, 0xffff, 0xffff, 4000);
+  settle(full, 100);
+
+  uint64_t last_sample = full.cycle_of_ts(start_ts + 100 + kWindowOffset + kWindowLength - 1);
+  unsigned expected = branch ? kOnTimeBranch : kOnTimePlay;
+  unsigned on_time = 0;
+  for (size_t n = first_trigger; n < drive.wavegen.triggers().size(); ++n) {
+    const Trigger& trigger = drive.wavegen.triggers()[n];
+    if (trigger.wave != kWaveMark) continue;
+    bool ok = trigger.cycle == last_sample + expected && !trigger.late;
+    on_time += ok;
+    full.check(ok, "%s: sequencer %u trigger at L + %lld%s, expected L + %u on time", what.c_str(), trigger.port,
+               static_cast<long long>(trigger.cycle - last_sample), trigger.late ? " late" : "", expected);
+  }
+  full.check(on_time == 16, "%s: %u of 16 conditional triggers on time", what.c_str(), on_time);
+  full.progress("%s: %u conditional triggers on time at L + %u", what.c_str(), on_time, expected);
+}
+
 }  // namespace
 
 KRK_TWO_CHIP_TEST(link_latency) {
@@ -103,6 +155,8 @@ KRK_TWO_CHIP_TEST(link_latency) {
   run(full, 0x0001, 1, "one result");
   run(full, 0xffff, 1, "sixteen results");
   run(full, 0xffff, 2, "thirty-two results");
+  run_on_time(full, false, "sixteen results, predicated PLAY");
+  run_on_time(full, true, "sixteen results, BRANCH and PLAY");
 
   check_receiver(full.peer(), "latency");
   check_transmitter(full, "latency");

@@ -100,7 +100,7 @@ KRK_TWO_CHIP_TEST(link_loss) {
   check_receiver(drive, "active reset");
   check_transmitter(full, "active reset");
   check_errors(drive, "drive-only chip");
-  uint32_t gaps = drive.read(link_reg(model::kLinkRxGapCount));
+  uint32_t gaps = drive.read(link_reg(KRK_LK_RX_GAP_COUNT));
   full.check(gaps == 1, "RX_GAP_COUNT %u, expected 1", gaps);
   full.progress("round %u lost: timeout default with the link_gap flag, %u rounds done", lost_round, kRounds);
 }

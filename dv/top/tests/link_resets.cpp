@@ -63,14 +63,16 @@ KRK_TWO_CHIP_TEST(link_resets) {
   uint64_t tx_packet = last_sample(full, start_ts, tx_round) + 20;
   while (full.cycle() < tx_packet) full.tick();
   size_t packets_before = full.link.packets_checked();
-  full.write(link_reg(model::kLinkTxCtrl), model::kLinkCtrlEnable | model::kLinkCtrlSoftReset);
+  full.write(link_reg(KRK_LK_TX_CTRL), KRK_LK_TX_CTRL_ENABLE | KRK_LK_TX_CTRL_SOFT_RESET);
   full.progress("transmitter reset asserted");
   while (full.cycle() < last_sample(full, start_ts, tx_round + 1) + 100) full.tick();
-  full.write(link_reg(model::kLinkTxCtrl), model::kLinkCtrlEnable);
+  full.write(link_reg(KRK_LK_TX_CTRL), KRK_LK_TX_CTRL_ENABLE);
   uint32_t tx_sequence = 0;
-  Resp resp = full.read_resp(link_reg(model::kLinkTxSequence), &tx_sequence);
+  Resp resp = full.read_resp(link_reg(KRK_LK_TX_SEQUENCE), &tx_sequence);
   full.expect_resp(resp, Resp::Okay, "TX_SEQUENCE read in the first cycle after the transmitter reset");
-  full.progress("transmitter reset released, TX_SEQUENCE %u", tx_sequence & 0xffff);
+  full.check(tx_sequence == full.model.link_counters().tx_sequence, "TX_SEQUENCE %u after the reset, expected %u",
+             tx_sequence, full.model.link_counters().tx_sequence);
+  full.progress("transmitter reset released, TX_SEQUENCE %u", tx_sequence);
   full.check(full.link.packets_checked() == packets_before,
              "%llu packets completed while the transmitter was held",
              static_cast<unsigned long long>(full.link.packets_checked() - packets_before));
@@ -80,11 +82,11 @@ KRK_TWO_CHIP_TEST(link_resets) {
   // gap because the receiver has no expectation
   const unsigned rx_round = 5;
   while (full.cycle() < last_sample(full, start_ts, rx_round) + 120) full.tick();
-  drive.write(link_reg(model::kLinkRxCtrl), model::kLinkCtrlEnable | model::kLinkCtrlSoftReset);
+  drive.write(link_reg(KRK_LK_RX_CTRL), KRK_LK_RX_CTRL_ENABLE | KRK_LK_RX_CTRL_SOFT_RESET);
   drive.progress("receiver reset asserted");
   full.tick(20);
   uint32_t gaps_before = drive.model.link_counters().gaps;
-  drive.write(link_reg(model::kLinkRxCtrl), model::kLinkCtrlEnable);
+  drive.write(link_reg(KRK_LK_RX_CTRL), KRK_LK_RX_CTRL_ENABLE);
   model::LinkEntry entry;
   entry.channel = 15;
   entry.serial = 15;
@@ -92,7 +94,7 @@ KRK_TWO_CHIP_TEST(link_resets) {
   entry.open_low = static_cast<unsigned>(drive.ts() - 300) & 0xffff;
   full.bench().channel().inject_packet(model::link_packet(0x4321, {entry}));
   uint32_t rx_count = 0;
-  resp = drive.read_resp(link_reg(model::kLinkRxPacketCount), &rx_count);
+  resp = drive.read_resp(link_reg(KRK_LK_RX_PACKET_COUNT), &rx_count);
   drive.expect_resp(resp, Resp::Okay, "RX_PACKET_COUNT read in the first cycle after the receiver reset");
   full.tick(20);
   std::optional<model::RemoteRelease> kept = drive.model.kept_remote(15);

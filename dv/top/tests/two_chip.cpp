@@ -31,9 +31,9 @@ void align_both(Harness& full, uint64_t value, unsigned width) {
 
 void enable_link(Harness& full, uint32_t export_mask) {
   Harness& drive = full.peer();
-  full.write(link_reg(model::kLinkTxExportMask), export_mask);
-  full.write(link_reg(model::kLinkTxCtrl), model::kLinkCtrlEnable);
-  drive.write(link_reg(model::kLinkRxCtrl), model::kLinkCtrlEnable);
+  full.write(link_reg(KRK_LK_TX_EXPORT_MASK), export_mask);
+  full.write(link_reg(KRK_LK_TX_CTRL), KRK_LK_TX_CTRL_ENABLE);
+  drive.write(link_reg(KRK_LK_RX_CTRL), KRK_LK_RX_CTRL_ENABLE);
   full.progress("link enabled, export mask 0x%04x", export_mask);
 }
 
@@ -62,20 +62,20 @@ void check_receiver(Harness& drive, const std::string& what) {
     uint32_t value;
   };
   const Counter counters[] = {
-      {model::kLinkRxPacketCount, "RX_PACKET_COUNT", expected.rx_packets},
-      {model::kLinkRxCrcErrorCount, "RX_CRC_ERROR_COUNT", expected.crc_errors},
-      {model::kLinkRxFramingErrorCount, "RX_FRAMING_ERROR_COUNT", expected.framing_errors},
-      {model::kLinkRxGapCount, "RX_GAP_COUNT", expected.gaps},
+      {KRK_LK_RX_PACKET_COUNT, "RX_PACKET_COUNT", expected.rx_packets},
+      {KRK_LK_RX_CRC_ERROR_COUNT, "RX_CRC_ERROR_COUNT", expected.crc_errors},
+      {KRK_LK_RX_FRAMING_ERROR_COUNT, "RX_FRAMING_ERROR_COUNT", expected.framing_errors},
+      {KRK_LK_RX_GAP_COUNT, "RX_GAP_COUNT", expected.gaps},
   };
   for (const Counter& counter : counters) {
     uint32_t value = drive.read(link_reg(counter.offset));
     drive.check(value == counter.value, "%s: %s %u, expected %u", what.c_str(), counter.name, value, counter.value);
   }
-  if (expected.expectation) {
-    uint32_t sequence = drive.read(link_reg(model::kLinkRxSequence)) & 0xffff;
-    drive.check(sequence == expected.rx_sequence, "%s: RX_SEQUENCE %u, expected %u", what.c_str(), sequence,
-                expected.rx_sequence);
-  }
+  uint32_t sequence = drive.read(link_reg(KRK_LK_RX_SEQUENCE));
+  bool expectation = sequence & KRK_LK_RX_SEQUENCE_EXPECTED;
+  drive.check(expectation == expected.expectation && (!expectation || (sequence & 0xffff) == expected.rx_sequence),
+              "%s: RX_SEQUENCE 0x%05x, expected %s %u", what.c_str(), sequence,
+              expected.expectation ? "an expectation of" : "no expectation, model at", expected.rx_sequence);
   drive.progress("%s: receiver counted %u good packets, %u CRC errors, %u framing errors, %u gaps", what.c_str(),
                  expected.rx_packets, expected.crc_errors, expected.framing_errors, expected.gaps);
 }
@@ -94,15 +94,16 @@ void check_drive_sequencer(Harness& drive, unsigned sequencer, const std::string
 }
 
 void check_transmitter(Harness& full, const std::string& what) {
-  uint32_t packets = full.read(link_reg(model::kLinkTxPacketCount));
+  model::LinkCounters expected = full.model.link_counters();
+  uint32_t packets = full.read(link_reg(KRK_LK_TX_PACKET_COUNT));
   uint64_t seen = full.link.packets_checked();
   full.check(packets == seen, "%s: TX_PACKET_COUNT %u, %llu packets seen at the port", what.c_str(), packets,
              static_cast<unsigned long long>(seen));
-  if (!full.link.sent().empty()) {
-    uint32_t sequence = full.read(link_reg(model::kLinkTxSequence)) & 0xffff;
-    uint16_t next = static_cast<uint16_t>(full.link.sent().back().sequence + 1);
-    full.check(sequence == next, "%s: TX_SEQUENCE %u, expected %u after the last packet", what.c_str(), sequence, next);
-  }
+  uint32_t sequence = full.read(link_reg(KRK_LK_TX_SEQUENCE));
+  full.check(sequence == expected.tx_sequence, "%s: TX_SEQUENCE %u, expected %u", what.c_str(), sequence,
+             expected.tx_sequence);
+  uint32_t drops = full.read(link_reg(KRK_LK_TX_DROP_COUNT));
+  full.check(drops == expected.tx_drops, "%s: TX_DROP_COUNT %u, expected %u", what.c_str(), drops, expected.tx_drops);
 }
 
 namespace {
