@@ -2,6 +2,7 @@
 
 module tb_krk_sequencer
   import krk_pkg::*;
+  import krk_event_queue_pkg::*;
 #(
     parameter bit FULL_BUILD = 1'b1
 );
@@ -10,9 +11,11 @@ module tb_krk_sequencer
 
   localparam int Seq = 5;
   localparam int OtherSeq = 9;
-  localparam int CountW = QUEUE_PTR_W + 1;
   localparam longint WatchdogCycles = 400000;
   localparam logic [63:0] TsBase = 64'h0000_0000_ffff_f000;
+  localparam int TakenPenaltyMax = 2;
+
+  typedef logic [63:0] program_t[$];
 
   // Register addresses
   localparam logic [23:0] SeqBase = WIN_SEQUENCER + 24'(Seq * SEQUENCER_STRIDE);
@@ -66,27 +69,15 @@ module tb_krk_sequencer
   event_t tq_push;
   cancel_t tq_cancel;
   logic tq_flush;
-  logic [CountW-1:0] tq_count;
-  logic tq_head_valid;
-  deadline_t tq_head_deadline;
-  phase_t tq_head_phase;
-  logic [31:0] tq_late_count;
-  logic [31:0] tq_cancel_miss;
-  logic tq_late_clear;
-  logic tq_cancel_miss_clear;
+  queue_status_t tq_status;
+  queue_control_t tq_control;
   logic aq_push_valid;
   logic aq_push_ready;
   event_t aq_push;
   cancel_t aq_cancel;
   logic aq_flush;
-  logic [CountW-1:0] aq_count;
-  logic aq_head_valid;
-  deadline_t aq_head_deadline;
-  phase_t aq_head_phase;
-  logic [31:0] aq_late_count;
-  logic [31:0] aq_cancel_miss;
-  logic aq_late_clear;
-  logic aq_cancel_miss_clear;
+  queue_status_t aq_status;
+  queue_control_t aq_control;
   arm_req_t arm;
   parity_arm_t parity_arm;
   logic release_valid;
@@ -100,11 +91,11 @@ module tb_krk_sequencer
   logic halt;
 
   krk_sequencer #(
-      .SEQ       (Seq),
       .FULL_BUILD(FULL_BUILD)
   ) dut (
       .clk_i                 (clk),
       .rst_ni                (rst_n),
+      .index_i               (SEQ_W'(Seq)),
       .time_i                (time_info),
       .start_i               (start),
       .reg_req_i             (reg_req),
@@ -118,27 +109,15 @@ module tb_krk_sequencer
       .tq_push_o             (tq_push),
       .tq_cancel_o           (tq_cancel),
       .tq_flush_o            (tq_flush),
-      .tq_count_i            (tq_count),
-      .tq_head_valid_i       (tq_head_valid),
-      .tq_head_deadline_i    (tq_head_deadline),
-      .tq_head_phase_i       (tq_head_phase),
-      .tq_late_count_i       (tq_late_count),
-      .tq_cancel_miss_i      (tq_cancel_miss),
-      .tq_late_clear_o       (tq_late_clear),
-      .tq_cancel_miss_clear_o(tq_cancel_miss_clear),
+      .tq_status_i           (tq_status),
+      .tq_control_o          (tq_control),
       .aq_push_valid_o       (aq_push_valid),
       .aq_push_ready_i       (aq_push_ready),
       .aq_push_o             (aq_push),
       .aq_cancel_o           (aq_cancel),
       .aq_flush_o            (aq_flush),
-      .aq_count_i            (aq_count),
-      .aq_head_valid_i       (aq_head_valid),
-      .aq_head_deadline_i    (aq_head_deadline),
-      .aq_head_phase_i       (aq_head_phase),
-      .aq_late_count_i       (aq_late_count),
-      .aq_cancel_miss_i      (aq_cancel_miss),
-      .aq_late_clear_o       (aq_late_clear),
-      .aq_cancel_miss_clear_o(aq_cancel_miss_clear),
+      .aq_status_i           (aq_status),
+      .aq_control_o          (aq_control),
       .arm_o                 (arm),
       .parity_arm_o          (parity_arm),
       .release_valid_o       (release_valid),
@@ -221,6 +200,7 @@ module tb_krk_sequencer
   logic [SLOT_W-1:0] release_slots[$];
   error_rec_t error_log[$];
   int done_count;
+  longint done_cycle;
   int halt_count;
   int ready_percent;
   int flush_cycles;
@@ -242,10 +222,13 @@ module tb_krk_sequencer
         release_slots.push_back(release_slot);
       end
       if (error.valid) error_log.push_back('{cycle: cyc, err: error});
-      if (done) done_count++;
+      if (done) begin
+        done_count++;
+        done_cycle = cyc;
+      end
       if (halt) halt_count++;
       if (tq_flush) flush_cycles++;
-      if (tq_late_clear || tq_cancel_miss_clear || aq_late_clear || aq_cancel_miss_clear) begin
+      if (tq_control != '0 || aq_control != '0) begin
         clear_pulses++;
       end
       if (!FULL_BUILD) begin
@@ -443,6 +426,16 @@ module tb_krk_sequencer
         return;
       end
     end
+
+    // Events still in the push buffers reach their queues after the end
+    while (tq_push_valid || aq_push_valid) begin
+      step();
+      waited++;
+      if (waited > limit) begin
+        check(0, "push buffers did not drain");
+        return;
+      end
+    end
     step(4);
   endtask
 
@@ -525,14 +518,17 @@ module tb_krk_sequencer
     end
 
     // Queue status comes from the queue ports
-    tq_count = 5'd7;
-    tq_head_valid = 1'b1;
-    tq_head_deadline = 32'hdead_beef;
-    tq_head_phase = 3'd5;
-    tq_late_count = 32'd123;
-    tq_cancel_miss = 32'd45;
-    aq_count = 5'd16;
-    aq_late_count = 32'd9;
+    tq_status = '{
+        count: 5'd7,
+        head_valid: 1'b1,
+        head_deadline: 32'hdead_beef,
+        head_phase: 3'd5,
+        late_count: 32'd123,
+        cancel_miss: 32'd45
+    };
+    aq_status = '0;
+    aq_status.count = 5'd16;
+    aq_status.late_count = 32'd9;
     reg_expect(RegTqStatus, 32'h0005_0107, "trigger queue status");
     reg_expect(RegTqNextDeadline, 32'hdead_beef, "trigger queue next deadline");
     reg_expect(RegTqLateCount, 32'd123, "trigger queue late count");
@@ -1147,6 +1143,102 @@ module tb_krk_sequencer
     unused_sink = 64'(t0);
   endtask
 
+  // Run a program to its end and return the cycles from start to done
+  task automatic run_length(logic [63:0] words[$], output longint cycles);
+    longint t0;
+    run(words, t0);
+    expect_done("timed program");
+    cycles = done_cycle - t0;
+  endtask
+
+  // Build a loop of the given length around a DBNZ on r1
+  function automatic program_t loop_program(int length, int iterations);
+    program_t prog;
+    prog = '{asm_li(1, 32'(iterations))};
+    for (int i = 1; i < length; i++) prog.push_back(asm_nop());
+    prog.push_back(asm_dbnz(1, 1));
+    prog.push_back(asm_halt());
+    return prog;
+  endfunction
+
+  // Build a chain of taken flow instructions, each to the next address
+  function automatic program_t flow_program(opcode_e op, int count);
+    program_t prog;
+    prog = '{asm_li(1, 32'(count + 1))};
+    for (int i = 1; i <= count; i++) begin
+      unique case (op)
+        OP_JUMP: prog.push_back(asm_jump(i + 1));
+        OP_BRANCH: prog.push_back(asm_branch(COND_NE, 1, 0, 0, 0, i + 1));
+        default: prog.push_back(asm_dbnz(1, i + 1));
+      endcase
+    end
+    prog.push_back(asm_halt());
+    return prog;
+  endfunction
+
+  // Test: issue rate, taken-flow penalty and loop rates
+  task automatic test_issue_rate();
+    program_t prog;
+    longint t0;
+    longint short_run;
+    longint long_run;
+    longint straight;
+    int penalty;
+    int rate;
+    int gaps;
+    opcode_e flow_ops[3];
+    int loop_lengths[3];
+    $display("[%0d] issue rate", cyc);
+    ready_percent = 100;
+
+    // Sixteen back-to-back plays into a queue with room
+    prog = '{};
+    for (int i = 0; i < 16; i++) prog.push_back(asm_play(i, i, 0, i, 0, 200));
+    prog.push_back(asm_halt());
+    run(prog, t0);
+    unused_sink = 64'(t0);
+    check(trig_log.size() == 16, $sformatf("%0d back-to-back plays", trig_log.size()));
+    gaps = 0;
+    for (int i = 1; i < trig_log.size(); i++) begin
+      if (trig_log[i].cycle != trig_log[i-1].cycle + 1) gaps++;
+    end
+    check(gaps == 0, $sformatf("%0d gaps between back-to-back pushes", gaps));
+    $display("[%0d] straight-line issue: 16 plays pushed in %0d cycles", cyc,
+             trig_log.size() == 16 ? int'(trig_log[15].cycle - trig_log[0].cycle) + 1 : -1);
+
+    // Extra cycles of a taken flow instruction against a NOP
+    prog = '{asm_li(1, 32'd1)};
+    for (int i = 0; i < 32; i++) prog.push_back(asm_nop());
+    prog.push_back(asm_halt());
+    run_length(prog, straight);
+    $display("[%0d] %0d instructions from start to done in %0d cycles", cyc, prog.size(), straight);
+    flow_ops = '{OP_JUMP, OP_BRANCH, OP_DBNZ};
+    foreach (flow_ops[k]) begin
+      run_length(flow_program(flow_ops[k], 32), long_run);
+      penalty = int'(long_run - straight) / 32;
+      check(long_run - straight == 64'(32 * penalty), $sformatf(
+            "%s penalty varies (%0d cycles over 32)", flow_ops[k].name(), long_run - straight));
+      check(penalty <= TakenPenaltyMax, $sformatf(
+            "taken %s costs %0d extra cycles", flow_ops[k].name(), penalty));
+      $display("[%0d] taken %s: %0d extra cycles", cyc, flow_ops[k].name(), penalty);
+    end
+
+    // Cycles per iteration of loops of one, two and four instructions
+    loop_lengths = '{1, 2, 4};
+    foreach (loop_lengths[k]) begin
+      run_length(loop_program(loop_lengths[k], 10), short_run);
+      run_length(loop_program(loop_lengths[k], 50), long_run);
+      rate = int'(long_run - short_run) / 40;
+      check(long_run - short_run == 64'(40 * rate), $sformatf(
+            "loop of %0d varies (%0d cycles over 40 iterations)", loop_lengths[k],
+            long_run - short_run));
+      check(rate == loop_lengths[k] + TakenPenaltyMax, $sformatf(
+            "loop of %0d takes %0d cycles per iteration", loop_lengths[k], rate));
+      $display("[%0d] loop of %0d instructions: %0d cycles per iteration", cyc, loop_lengths[k],
+               rate);
+    end
+  endtask
+
   task automatic soft_reset_pulse();
     reg_write(RegCtrl, CtrlSoftReset);
     reg_write(RegCtrl, 32'h0);
@@ -1291,18 +1383,8 @@ module tb_krk_sequencer
     reg_req = '0;
     imem_req = '0;
     ready_percent = 100;
-    tq_count = '0;
-    tq_head_valid = 1'b0;
-    tq_head_deadline = '0;
-    tq_head_phase = '0;
-    tq_late_count = '0;
-    tq_cancel_miss = '0;
-    aq_count = '0;
-    aq_head_valid = 1'b0;
-    aq_head_deadline = '0;
-    aq_head_phase = '0;
-    aq_late_count = '0;
-    aq_cancel_miss = '0;
+    tq_status = '0;
+    aq_status = '0;
     parity_owner = '0;
     fill_request = '0;
     gap_request = '0;
@@ -1326,6 +1408,7 @@ module tb_krk_sequencer
     test_alu();
     test_events();
     test_backpressure();
+    test_issue_rate();
     test_wait();
     test_parity();
     test_barrier();
