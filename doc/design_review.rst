@@ -39,7 +39,9 @@ the specification, and the test or run that covers it. A test name is the name
      - Two results per word with 16-bit opening times, release of a checked
        packet in one cycle on per-channel remote slots, count fixed at the
        header.
-     - not built yet: the two-chip latency test comes with the link
+     - ``top_link_latency`` (sixteen and thirty-two results, last sample to a
+       conditional trigger on the drive-only chip), ``link`` (packing and
+       counts)
    * - DR-4
      - Arming took the cursor as not-before and ignored earlier results, so the
        natural active-reset order always timed out.
@@ -79,7 +81,8 @@ the specification, and the test or run that covers it. A test name is the name
      - high
      - Remote results are recorded only when enabled, local results have
        strict priority.
-     - not built yet: the record-path rate test comes with the DMA
+     - ``dma_directed`` (peak local rate with remote results and errors at
+       full rate, no local loss)
    * - DR-10
      - A full-scale tone with full-scale weights over 1,024 cycles wrapped a
        48-bit accumulator.
@@ -121,7 +124,8 @@ the specification, and the test or run that covers it. A test name is the name
      - medium
      - At most one result per channel in a packet, a second one starts the next
        packet.
-     - not built yet: specified in the link format, test planned with the link
+     - ``top_link_packet`` (two windows of one channel ending two cycles apart
+       during a long packet), ``link``
    * - SR-5
      - An asynchronous sync input made the alignment uncertain by one cycle
        between chips, with false alarms later.
@@ -129,8 +133,8 @@ the specification, and the test or run that covers it. A test name is the name
      - ``sync_i`` is synchronous to the shared reference clock, captured in an
        ordinary flop and constrained with input delays.
      - ``timebase`` (exact load cycle at three widths), ``top_sync``; the input
-       delays are in ``syn/constraint.sdc``. Two chips on one pulse are not
-       simulated together yet
+       delays are in ``syn/constraint.sdc``; ``top_two_chip_sync`` (two chips
+       on one pulse, triggers of one deadline in the same cycle and phase)
    * - SR-6
      - Acquires refused while two long windows ran owed ordered results that
        nothing could store.
