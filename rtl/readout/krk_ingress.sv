@@ -4,17 +4,16 @@
 
 module krk_ingress
   import krk_pkg::*;
-#(
-    parameter int FEEDLINE = 0
-) (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  adc_word_t     adc_i,
-    output ingress_word_t ingress_o,
-    input  reg_req_t      reg_req_i,
-    output reg_rsp_t      reg_rsp_o,
-    output error_event_t  error_o,
-    output logic          irq_o
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic          [FEEDLINE_W-1:0] feedline_i,
+    input  adc_word_t                      adc_i,
+    output ingress_word_t                  ingress_o,
+    input  reg_req_t                       reg_req_i,
+    output reg_rsp_t                       reg_rsp_o,
+    output error_event_t                   error_o,
+    output logic                           irq_o
 );
 
   localparam int RunWidth = 16;
@@ -28,7 +27,6 @@ module krk_ingress
   localparam int LaneWidth = 3;
   localparam int StrideWidth = $clog2(INGRESS_STRIDE);
 
-  localparam logic [REG_ADDR_W-1:0] Base = WIN_INGRESS + REG_ADDR_W'(FEEDLINE * INGRESS_STRIDE);
   localparam logic [StrideWidth-1:0] OffsetDcCtrl = StrideWidth'('h000);
   localparam logic [StrideWidth-1:0] OffsetDcValue = StrideWidth'('h004);
   localparam logic [StrideWidth-1:0] OffsetFrozenRun = StrideWidth'('h008);
@@ -70,7 +68,10 @@ module krk_ingress
   logic [StrideWidth-1:0] offset;
   logic request_write;
 
-  assign in_window = request_q.addr[REG_ADDR_W-1:StrideWidth] == Base[REG_ADDR_W-1:StrideWidth];
+  logic [REG_ADDR_W-StrideWidth-1:0] window_base;
+
+  assign window_base = WIN_INGRESS[REG_ADDR_W-1:StrideWidth] + (REG_ADDR_W - StrideWidth)'(feedline_i);
+  assign in_window = request_q.addr[REG_ADDR_W-1:StrideWidth] == window_base;
   assign offset = request_q.addr[StrideWidth-1:0];
   assign request_write = request_q.valid && request_q.write && in_window;
 
@@ -304,7 +305,7 @@ module krk_ingress
       end
     end
     error_d.valid = |freeze_event_q;
-    error_d.source = SRC_INGRESS | 8'(FEEDLINE);
+    error_d.source = SRC_INGRESS | 8'(feedline_i);
     error_d.cause = ERR_FROZEN_LANE;
     error_d.detail = '0;
     error_d.detail[12+:LaneWidth] = event_lane;
@@ -360,7 +361,7 @@ module krk_ingress
 
   assign reg_rsp_o = response_q;
 
-  `KRK_ASSERT_INIT(feedline_in_range, FEEDLINE >= 0 && FEEDLINE < N_FEEDLINES)
+  `KRK_ASSERT_KNOWN(feedline_known, feedline_i, clk_i, rst_ni)
   `KRK_ASSERT_INIT(stride_power_of_two, INGRESS_STRIDE == 2 ** StrideWidth)
   `KRK_ASSERT_INIT(lane_count_three_bits, LaneCountWidth == 3)
   `KRK_ASSERT_KNOWN(adc_valid_known, adc_i.valid, clk_i, rst_ni)

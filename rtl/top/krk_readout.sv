@@ -45,17 +45,16 @@ module krk_readout
 
   // Ingress per feedline
   for (genvar f = 0; f < N_FEEDLINES; f++) begin : g_feedline
-    krk_ingress #(
-        .FEEDLINE(f)
-    ) u_ingress (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .adc_i    (adc_i[f]),
-        .ingress_o(ingress_word[f]),
-        .reg_req_i(ingress_req_i[f]),
-        .reg_rsp_o(ingress_rsp_o[f]),
-        .error_o  (ingress_error_o[f]),
-        .irq_o    (unused_ingress_irq[f])
+    krk_ingress u_ingress (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .feedline_i(FEEDLINE_W'(f)),
+        .adc_i     (adc_i[f]),
+        .ingress_o (ingress_word[f]),
+        .reg_req_i (ingress_req_i[f]),
+        .reg_rsp_o (ingress_rsp_o[f]),
+        .error_o   (ingress_error_o[f]),
+        .irq_o     (unused_ingress_irq[f])
     );
   end
 

@@ -154,6 +154,7 @@ class Bench {
     rng_.seed(4242);
 
     // Give the asynchronous reset a falling edge
+    top_->feedline_i = kFeedline;
     top_->clk_i = 0;
     top_->rst_ni = 1;
     top_->eval();

@@ -9,7 +9,7 @@ $(INGRESS_BIN): $(KRK_SOURCES) $(VLT) $(MAKEFILE_LIST) $(INGRESS_TB)/tb_ingress.
 	@mkdir -p $(BUILD)/tests/ingress
 	@echo "build ingress"
 	+@$(VERILATOR) --cc --exe --build -j 4 --assert -Wall $(VLT) --x-assign unique \
-	  --x-initial unique --public-flat-rw -GFEEDLINE=1 --top-module krk_ingress \
+	  --x-initial unique --public-flat-rw --top-module krk_ingress \
 	  -Mdir $(BUILD)/tests/ingress/obj +incdir+rtl/include rtl/pkg/krk_pkg.sv \
 	  rtl/readout/krk_ingress.sv $(INGRESS_TB)/tb_ingress.cpp \
 	  > $(BUILD)/tests/ingress/build.log 2>&1 || \
