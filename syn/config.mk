@@ -21,6 +21,7 @@ export VERILOG_FILES = $(addprefix $(KRK_ROOT)/,$(filter %.sv,$(shell cat $(KRK_
 export VERILOG_INCLUDE_DIRS = $(KRK_ROOT)/rtl/include
 export VERILOG_DEFINES = -DKRK_ASAP7_MACROS
 export SDC_FILE = $(KRK_ROOT)/syn/constraint.sdc
+export SYNTH_CANONICALIZE_TCL = $(KRK_ROOT)/syn/merge_modules.tcl
 
 # Yosys infers each 256 x 18 quarter-wave sine table as a ROM and then maps it
 # to gates. Allow that size, because the RAM wrappers keep every array in flops

@@ -3,13 +3,16 @@
 SYNTH_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 SYNTH_BUILD ?= $(abspath $(or $(BUILD),build)/synth)
 SYNTH_CORES ?= 2
-SYNTH_TOP ?= krk_qrs_top
+SYNTH_MEMORY_KB ?= 12000000
 
 # Run the stock flow from its own folder with the work area in the build folder.
-# TMPDIR is kept short because abc hangs on a long one.
-krk_flow = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+# TMPDIR is kept short because abc hangs on a long one. The virtual memory cap
+# stops a runaway run before it takes the machine.
+krk_flow = ulimit -v $(SYNTH_MEMORY_KB) && TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(SYNTH_DIR)/config.mk WORK_HOME=$(SYNTH_BUILD)/$(1) \
   DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) NUM_CORES=$(SYNTH_CORES) $(2)
+
+krk_netlist = $(SYNTH_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
 # Synthesize one module, then time its netlist at the slow corner
 define krk_synth_recipe
@@ -17,22 +20,30 @@ define krk_synth_recipe
 	@[ -n "$(1)" ] || { echo "FAIL synth-unit: name a module, as in UNIT=krk_event_queue"; exit 1; }
 	@mkdir -p $(SYNTH_BUILD)/$(1)
 	@echo "synthesize $(1) (log in $(SYNTH_BUILD)/$(1)/synth.log)"
-	@$(call krk_flow,$(1),$(2)) synth > $(SYNTH_BUILD)/$(1)/synth.log 2>&1 || \
-	  { grep -E 'ERROR|Error' $(SYNTH_BUILD)/$(1)/synth.log | head -n 20; \
-	    echo "FAIL $(1): synthesis failed"; exit 1; }
+	@start=$$(date +%s); $(call krk_flow,$(1),$(2)) $(call krk_netlist,$(1)) \
+	  > $(SYNTH_BUILD)/$(1)/synth.log 2>&1 || \
+	  { grep -E 'ERROR|Error|bad_alloc|Killed' $(SYNTH_BUILD)/$(1)/synth.log | head -n 20; \
+	    echo "FAIL $(1): synthesis failed"; exit 1; }; \
+	  echo "synthesis of $(1) took $$(( $$(date +%s) - start )) s"
 	@echo "time $(1) at the slow corner (report in $(SYNTH_BUILD)/$(1)/timing.rpt)"
-	@$(call krk_flow,$(1),$(2)) run RUN_SCRIPT=$(SYNTH_DIR)/timing.tcl RUN_LOG_NAME_STEM=timing \
-	  > $(SYNTH_BUILD)/$(1)/timing.log 2>&1 || \
-	  { tail -n 20 $(SYNTH_BUILD)/$(1)/timing.log; echo "FAIL $(1): timing failed"; exit 1; }
+	@start=$$(date +%s); $(call krk_flow,$(1),$(2)) run RUN_SCRIPT=$(SYNTH_DIR)/timing.tcl \
+	  RUN_LOG_NAME_STEM=timing > $(SYNTH_BUILD)/$(1)/timing.log 2>&1 || \
+	  { tail -n 20 $(SYNTH_BUILD)/$(1)/timing.log; echo "FAIL $(1): timing failed"; exit 1; }; \
+	  echo "timing of $(1) took $$(( $$(date +%s) - start )) s"
 	@sed -n '/^== summary/,$$p' $(SYNTH_BUILD)/$(1)/timing.rpt
 endef
 
-.PHONY: synth synth-unit
+.PHONY: synth synth-full synth-drive synth-unit
 
 synth-unit:
 	$(call krk_synth_recipe,$(UNIT))
 
-# Keep the large modules of the full chip apart, so that abc maps each of them
-# alone. This bounds the run time and memory of a netlist of millions of cells.
-synth:
-	$(call krk_synth_recipe,$(SYNTH_TOP),SYNTH_HIERARCHICAL=1)
+# Keep every module of a chip apart, so that abc maps each distinct module once
+# and alone. This bounds the run time and memory of a chip of millions of cells.
+synth: synth-full
+
+synth-full:
+	$(call krk_synth_recipe,krk_qrs_top,KRK_BUILD=full SYNTH_HIERARCHICAL=1)
+
+synth-drive:
+	$(call krk_synth_recipe,krk_qrs_drive_top,KRK_BUILD=drive SYNTH_HIERARCHICAL=1)
