@@ -209,10 +209,16 @@ def copy_tree(root, target):
     shutil.copytree(root, target, ignore=ignore)
 
 
-def run_test(tree, test, timeout):
+def run_test(tree, test, timeout, quick_build=False):
     """Run one test in a tree and return PASS, FAIL, NOBUILD or TIMEOUT."""
     command = ["make", "--no-print-directory", "-C", str(tree), f"test-{test}",
                f"TEST_TIMEOUT={timeout}"]
+
+    # Compile a mutant's bench without optimization. The C++ compile is most of
+    # its time, and the unit tests run for seconds. Verilator's own make reads
+    # these through MAKEFLAGS.
+    if quick_build:
+        command += [f"{name}=-O0" for name in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL")]
     log = tree / "build" / f"mutant-{test}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     try:
@@ -247,7 +253,7 @@ def run_mutant(root, row, timeout):
     lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
 
-    verdict = run_test(tree, row["test"], timeout)
+    verdict = run_test(tree, row["test"], timeout, quick_build=True)
     return {"FAIL": "KILLED", "PASS": "SURVIVED"}.get(verdict, verdict)
 
 
@@ -268,28 +274,36 @@ def run(args):
     if args.only:
         rows = [r for r in rows if r["id"] in args.only]
 
-    # Check every catching test on the unchanged tree first
-    baseline = {}
-    for test in sorted({r["test"] for r in rows if r["test"]}):
-        baseline[test] = run_test(root, test, args.timeout)
-        print(f"mutants: baseline {test} {baseline[test]}")
-
     verdicts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # Check every catching test on the unchanged tree, in the pool. The
+        # checks are queued first, so every one has started before a mutant
+        # waits on its own.
+        baseline = {}
+        for test in sorted({r["test"] for r in rows if r["test"]}):
+            baseline[test] = pool.submit(run_test, root, test, args.timeout)
+            baseline[test].add_done_callback(
+                lambda future, test=test: print(f"mutants: baseline {test} {future.result()}",
+                                                flush=True))
+
+        # Each mutant builds its own bench once and runs only its catching test
+        def run_row(row):
+            if baseline[row["test"]].result() != "PASS":
+                return "BASELINE"
+            return run_mutant(root, row, args.timeout)
+
         futures = {}
         for row in rows:
             if not row["test"]:
                 verdicts[row["id"]] = "NOTEST"
-            elif baseline[row["test"]] != "PASS":
-                verdicts[row["id"]] = "BASELINE"
             else:
-                futures[pool.submit(run_mutant, root, row, args.timeout)] = row
+                futures[pool.submit(run_row, row)] = row
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             verdicts[row["id"]] = future.result()
             waived = f" (waived: {row['waiver']})" if row["waiver"] else ""
             print(f"{verdicts[row['id']]} {row['id']} {row['file']}:{row['line']} "
-                  f"{row['test']}{waived}")
+                  f"{row['test']}{waived}", flush=True)
 
     # Count kills, and survivors that carry a waiver
     passed = failed = 0
