@@ -14,7 +14,8 @@ krk_flow = ulimit -v $(SYNTH_MEMORY_KB) && TMPDIR=/tmp $(MAKE) --no-print-direct
 
 krk_netlist = $(SYNTH_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
-# Synthesize one module, then time its netlist at the slow corner
+# Synthesize one module, then time its netlist at the slow corner. The timing
+# step loads only the slow-corner libraries, to save memory.
 define krk_synth_recipe
 	@[ -n "$(FLOW_HOME)" ] || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
 	@[ -n "$(1)" ] || { echo "FAIL synth-unit: name a module, as in UNIT=krk_event_queue"; exit 1; }
@@ -26,7 +27,7 @@ define krk_synth_recipe
 	    echo "FAIL $(1): synthesis failed"; exit 1; }; \
 	  echo "synthesis of $(1) took $$(( $$(date +%s) - start )) s"
 	@echo "time $(1) at the slow corner (report in $(SYNTH_BUILD)/$(1)/timing.rpt)"
-	@start=$$(date +%s); $(call krk_flow,$(1),$(2)) run RUN_SCRIPT=$(SYNTH_DIR)/timing.tcl \
+	@start=$$(date +%s); $(call krk_flow,$(1),$(2)) CORNERS=WC run RUN_SCRIPT=$(SYNTH_DIR)/timing.tcl \
 	  RUN_LOG_NAME_STEM=timing > $(SYNTH_BUILD)/$(1)/timing.log 2>&1 || \
 	  { tail -n 20 $(SYNTH_BUILD)/$(1)/timing.log; echo "FAIL $(1): timing failed"; exit 1; }; \
 	  echo "timing of $(1) took $$(( $$(date +%s) - start )) s"
