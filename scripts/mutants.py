@@ -15,6 +15,10 @@ UNIT_DIRS = ["rtl/readout", "rtl/control", "rtl/host"]
 COLUMNS = ["id", "file", "line", "unit", "class", "old", "new", "test", "waiver"]
 MAX_WAIVERS = 2
 
+# The test's own time-out bounds the run. Allow this much more for building a
+# bench, because on a loaded machine a build can take longer than the test.
+BUILD_LIMIT = 3600
+
 # Files whose name matches a pattern belong to that unit, otherwise the unit
 # is the file name without krk_ and .sv
 UNIT_OF_FILE = [
@@ -224,7 +228,7 @@ def run_test(tree, test, timeout, quick_build=False):
     try:
         with open(log, "w") as output:
             subprocess.run(command, stdout=output, stderr=subprocess.STDOUT,
-                           timeout=4 * timeout)
+                           timeout=timeout + BUILD_LIMIT)
     except subprocess.TimeoutExpired:
         return "TIMEOUT"
     result = tree / "build" / "tests" / test / "result"
