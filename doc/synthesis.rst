@@ -5,9 +5,10 @@ The block is synthesized with the stock OpenROAD flow scripts on the ASAP7
 platform and timed with OpenSTA at the slow corner against the 333.33 MHz
 clock. The setup is in ``syn/``. ``config.mk`` is the flow configuration of
 both chips, ``constraint.sdc`` holds the timing constraints, ``synth.mk`` adds
-the make targets and ``timing.tcl`` writes the timing report. You can
-synthesize one unit at a time or the whole full chip, and both produce the same
-report.
+the make targets, ``timing.tcl`` writes the timing report, and
+``merge_modules.tcl`` with ``merge_modules.py`` merges identical module copies
+before synthesis. You can synthesize one unit, the full chip or the drive-only
+chip, and each run produces the same report.
 
 Running
 -------
@@ -19,10 +20,33 @@ from the repository root:
 
    make synth-unit UNIT=krk_event_queue   # one module at its default parameters
    make synth                             # the full chip, krk_qrs_top
+   make synth-drive                       # the drive-only chip, krk_qrs_drive_top
 
-``synth-unit`` takes any module of the full-chip file list as ``UNIT``. Each
-run works in ``build/synth/MODULE/``, which is the flow's ``WORK_HOME``, and
-prints its progress and then the summary of the timing report.
+``make synth`` is the same as ``make synth-full``. ``synth-unit`` takes any
+module of the full-chip file list as ``UNIT`` and flattens it. Add
+``SYNTH_HIERARCHICAL=1`` to keep the unit's modules apart as the chip targets
+do. Each run works in ``build/synth/MODULE/``, which is the flow's
+``WORK_HOME``, prints its progress, the time each step took and then the
+summary of the timing report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``FLOW_HOME``
+     - none
+     - the ``flow`` folder of OpenROAD-flow-scripts
+   * - ``SYNTH_CORES``
+     - 2
+     - cores given to the flow (``NUM_CORES``)
+   * - ``SYNTH_MEMORY_KB``
+     - 12,000,000
+     - virtual memory cap of every flow step, in KiB
+   * - ``SYNTH_BUILD``
+     - ``build/synth``
+     - folder that holds one work area per module
 
 .. list-table::
    :header-rows: 1
@@ -30,11 +54,13 @@ prints its progress and then the summary of the timing report.
    * - File in ``build/synth/MODULE/``
      - Contents
    * - ``synth.log``
-     - output of the flow's synthesis steps
+     - output of the flow's synthesis steps, with the merge report
    * - ``results/asap7/MODULE/base/1_2_yosys.v``
      - synthesized netlist
    * - ``reports/asap7/MODULE/base/synth_stat.txt``
-     - cell count and area by cell type
+     - cell count and area by cell type, per module when the hierarchy is kept
+   * - ``logs/asap7/MODULE/base/1_2_yosys.log``
+     - Yosys log, which ends with the elapsed time and peak memory
    * - ``timing.rpt``
      - constraint check, the 20 worst endpoints, the worst path with fanout,
        load and slew, and the summary
@@ -44,13 +70,79 @@ prints its progress and then the summary of the timing report.
 The summary gives the cell count and the area (macros included, in um²), the
 macros, the worst setup slack, the total negative slack with the number of
 failing endpoints, and the worst slack between two flops. The last figure
-leaves out the port budgets, so it shows what the unit itself needs.
+leaves out the port budgets, so it shows what the unit itself needs. With the
+hierarchy kept, the count and area include every instance of every module.
 
 The flow only reruns synthesis when a source, a library or the SDC file has
 changed. Note that it depends on every file of the file list, so a change to
-any unit synthesizes the unit you name again. A unit takes from under a minute
-(``krk_ingress``) to over an hour and a half (``krk_nco_mixer``), and
-``make synth`` takes hours, so run the large ones in the background.
+any unit synthesizes the unit you name again. Run the chip targets in the
+background, because they take hours.
+
+Hierarchy and merged copies
+---------------------------
+
+The chip targets keep every module apart (``SYNTH_HIERARCHICAL=1``), so that
+abc maps each module on its own and maps a module used many times only once.
+The slang front end elaborates a module once per instance, though, so without
+help the 96 sine units would reach abc as 96 modules. The flow's canonicalize
+step therefore runs ``merge_modules.tcl``. It writes the elaborated design,
+merges every module whose body matches that of another module once the
+generated names are numbered by first use, and reads the result back. A merge
+works from the leaves up, so two parents become equal when their children
+have been merged. A module that is left with one copy takes its plain name
+(``krk_nco_channel``). The merge report is in ``synth.log``.
+
+A parameter that differs between instances keeps the copies apart, so a unit
+that takes its instance index as a parameter is mapped once per instance. The
+ingress takes its feedline index as an input port (``feedline_i``), tied at
+the instance, for this reason. Note that a constant tied to the port of a kept
+module does not propagate into it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module on the full chip
+     - Instances
+     - Distinct modules after the merge
+   * - ``krk_sincos_table``
+     - 192
+     - 1
+   * - ``krk_sincos``
+     - 96
+     - 1
+   * - ``krk_nco_channel``, ``krk_mixer``
+     - 16 each
+     - 1 each
+   * - ``krk_discriminator``
+     - 16
+     - 1
+   * - ``krk_integrator_context``, ``krk_integrator_weights``
+     - 32, 16
+     - 1 each
+   * - ``krk_integrator``
+     - 16
+     - 16, one per ``CHANNEL``
+   * - ``krk_event_queue``
+     - 32
+     - 32, one per ``SEQ`` and ``KIND``
+   * - ``krk_sequencer``, ``krk_seq_control``
+     - 16 each
+     - 16 each, one per ``SEQ``
+   * - ``krk_seq_fetch``, ``krk_seq_alu``, ``krk_seq_regs``, ``krk_seq_timeline``
+     - 16 each
+     - 1 each
+   * - ``krk_wait_unit``
+     - 16
+     - 1
+   * - ``krk_parity_unit``
+     - 4
+     - 1
+   * - ``krk_ingress``
+     - 2
+     - 1
+   * - all modules
+     - 849
+     - 317
 
 Flow settings
 -------------
@@ -67,15 +159,16 @@ Flow settings
      - ``-noabc``, then the flow's own abc mapping against the slow-corner
        libraries with the 3,000 ps period
    * - Sources
-     - the ``.sv`` files of ``rtl/krk_full.f``, or ``rtl/krk_drive.f`` with
-       ``KRK_BUILD=drive``
+     - the ``.sv`` files of ``rtl/krk_full.f``, or ``rtl/krk_drive.f`` for
+       ``synth-drive``
    * - Macros
      - ``fakeram7_2048x39``, ``fakeram_256x128`` and ``fakeregfile_128x64``
        from the platform
    * - Corners
      - ``WC`` for setup, ``WC`` and ``BC`` loaded
    * - Hierarchy
-     - flattened for ``synth-unit``, large modules kept for ``synth``
+     - flattened for ``synth-unit``, every module kept and identical copies
+       merged for ``synth`` and ``synth-drive``
 
 Because the RAM wrappers place a macro for every array over 4,096 bits, the
 flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) is raised only to 4,608 bits.
@@ -122,7 +215,8 @@ parameters. The bank (``krk_nco_mixer``) holds one ``krk_nco_channel`` and one
 ``krk_sincos``. The ``krk_sincos`` row was measured after the sine table
 gained its unbiased segment means and rounded correction. The
 ``krk_nco_channel`` and ``krk_nco_mixer`` rows were measured before that change
-and have not been run again.
+and have not been run again. The ``krk_ingress`` row was measured with its
+feedline index as a port.
 
 .. list-table::
    :header-rows: 1
@@ -176,11 +270,11 @@ and have not been run again.
      - 538.1
      - 1,053.1
    * - ``krk_ingress``
-     - 5,719
-     - 776.5
+     - 5,411
+     - 745.6
      - none
-     - 552.2
-     - 1,075.9
+     - 602.5
+     - 1,143.7
    * - ``krk_sequencer``
      - 17,561
      - 15,647.9
@@ -193,6 +287,12 @@ and have not been run again.
      - none
      - 1,062.9
      - 1,716.3
+   * - ``krk_wait_unit``
+     - 15,414
+     - 1,534.3
+     - none
+     - 1,228.8
+     - 1,948.3
    * - ``krk_timebase``
      - 5,915
      - 870.1
@@ -215,9 +315,9 @@ and have not been run again.
 No unit has a failing path. In every unit the worst path starts or ends at a
 port, so a 750 ps port budget takes part of its margin. In ``krk_host`` it runs
 from ``now_i`` to ``start_o`` with no flop in between, so it carries both
-budgets. The NCO and mixer bank has the least margin (538.1 ps), from the
-timestamp input to a phase accumulator, and the ingress follows (552.2 ps),
-from the converter samples to the lane sum.
+budgets. Of the flattened runs, the NCO and mixer bank has the least margin
+(538.1 ps), from the timestamp input to a phase accumulator, and the ingress
+follows (602.5 ps), from the converter samples to the lane sum.
 
 The event queue fires, re-arms and inserts in one cycle. Its worst path
 between flops starts at the identifier of a stored entry and runs through the
@@ -225,18 +325,216 @@ cancel compare, the count of cancelled entries below each position, the
 compaction shift and the insert select into the deadline of another entry. It
 arrives after 1,426.4 ps, with 1,483.4 ps of slack.
 
+The router and the NCO and mixer bank were also synthesized with the
+hierarchy kept and the copies merged, with ``make synth-unit UNIT=MODULE
+SYNTH_HIERARCHICAL=1``. The counts include every instance. Both are larger
+than the flattened runs because no logic is shared or folded across a kept
+module's ports. The wall times were taken on a machine with a load average of
+about 40 on 8 cores, where each flow step got 12% to 17% of a core, so the
+CPU time is the better guide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module, hierarchy kept
+     - Cells
+     - Area (um²)
+     - Worst slack (ps)
+     - Flop-to-flop slack (ps)
+     - Synthesis, wall and CPU (s)
+   * - ``krk_router``
+     - 296,849
+     - 31,537.2
+     - 1,196.5
+     - 1,863.3
+     - 1,401 and 171
+   * - ``krk_nco_mixer``
+     - 801,141
+     - 96,426.9
+     - 1,496.6
+     - 1,687.3
+     - 1,237 and 202
+
+The flattened bank took over an hour and a half, and the merged bank maps
+five distinct modules. In the router the worst path runs from the arm request
+port (``arm_i``) into the status of a request slot of wait unit 0, and the
+worst path between flops from a kept result to the kept valid bit of parity
+unit 0. In the bank the worst path runs from the timestamp input to a lane
+phase register of a channel, and the worst path between flops from a cosine
+output of a sine unit to a product register of the mixer. Timing took 1,097 s
+for the router and 1,229 s for the bank.
+
+Chips
+-----
+
+Neither chip has been synthesized to the end yet, so there is no chip-level
+cell count, area or timing. Both runs were started from this tree, with every
+module kept and the copies merged, on the loaded machine described above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chip and target
+     - Modules before and after the merge
+     - Where the run stopped
+   * - Full, ``make synth``
+     - 849 and 317
+     - stopped by hand after 63 minutes, in the optimization before flop
+       mapping and abc, at 3.2 GB of memory
+   * - Drive-only, ``make synth-drive``
+     - 380 and 272
+     - still running in abc at the time of the last check, after 73 minutes,
+       with 3 of its 70 design modules mapped
+
+The merge left the 32 event queues, the 16 sequencers (through
+``krk_seq_control``) and the 16 integrators as distinct modules, because each
+takes its index as a parameter (``SEQ`` or ``CHANNEL``). They hold about 1.8
+million of the full chip's cells. At the rate at which the router and the bank
+were synthesized (4 to 6 ms of CPU per distinct cell), that is two to three
+CPU hours. With those indices turned into tied ports as for the ingress, the
+full chip has about 250,000 distinct cells, which is about 20 CPU minutes.
+
+Timing the whole chip needs more memory than the 12 GB cap of
+``SYNTH_MEMORY_KB``. OpenSTA held 2.1 GB for the 296,849 cells of the router
+with both corners loaded, and 221 MB for the ingress with the slow corner
+alone against 323 MB with both. The full chip has over three million cells
+once flattened, so by the same rates a flat timing run needs about 19 GB
+with both corners and about 13 GB with the slow corner alone. The timing step
+now loads the slow corner alone. Timing the chip within the cap will need
+timing models of the large modules, written with OpenSTA, in place of their
+netlists.
+
+Area
+----
+
+The event queues, the NCO and mixer bank and the router make up most of the
+chip. The figures below come from the per-module sections of
+``synth_stat.txt`` in the hierarchical runs above.
+
+.. list-table:: Router, ``make synth-unit UNIT=krk_router SYNTH_HIERARCHICAL=1``
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Cells per instance
+     - Cells in all
+     - Area in all (um²)
+   * - ``krk_wait_unit``
+     - 16
+     - 15,132
+     - 242,112
+     - 24,035.1
+   * - ``krk_parity_unit``
+     - 4
+     - 7,585
+     - 30,340
+     - 3,506.1
+   * - ``krk_router``, own logic
+     - 1
+     - 20,410
+     - 20,410
+     - 3,574.6
+   * - ``krk_router_regs``
+     - 1
+     - 3,987
+     - 3,987
+     - 421.5
+
+The wait units hold 82% of the router's cells. Each of their 64 request slots
+selects the kept result of its source from 36 bus slots of 51 bits, and Yosys
+builds that selection from an array index as a tree of two-input
+multiplexers, which ASAP7 has no cell for. Selecting with a decoded one-hot
+source and an AND-OR tree instead, in ``krk_wait_unit``, was tried on a copy.
+It gives the same result, passes ``make test-router_random`` and keeps the
+timing, and ``make synth-unit UNIT=krk_wait_unit`` measured this:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``krk_wait_unit``
+     - Cells
+     - Area (um²)
+     - Worst slack (ps)
+   * - Array index (in the RTL)
+     - 15,414
+     - 1,534.3
+     - 1,228.8
+   * - One-hot AND-OR select
+     - 9,102
+     - 1,040.3
+     - 1,247.7
+
+Across the 16 wait units that saves about 101,000 cells and 7,900 um², a third
+of the router's cells and a quarter of its area. The router's own logic is
+mostly the registered copies of the 32 results and the 16 full last results
+that the host reads, which the specification needs.
+
+.. list-table:: NCO and mixer bank, ``make synth-unit UNIT=krk_nco_mixer SYNTH_HIERARCHICAL=1``
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Cells per instance
+     - Cells in all
+     - Area in all (um²)
+   * - ``krk_sincos_table``
+     - 192
+     - 865
+     - 166,080
+     - 16,936.1
+   * - ``krk_sincos``, own logic
+     - 96
+     - 3,221
+     - 309,216
+     - 38,652.2
+   * - ``krk_mixer``
+     - 16
+     - 18,104
+     - 289,664
+     - 35,396.0
+   * - ``krk_nco_channel``, own logic
+     - 16
+     - 1,486
+     - 23,776
+     - 3,743.0
+   * - ``krk_nco_mixer``, own logic
+     - 1
+     - 12,405
+     - 12,405
+     - 1,699.6
+
+Sine and cosine take 59% of the bank, the 192 tables mapped to gates and the
+first-order correction of each lane. The mixer's 192 real multiplies take
+most of the rest. Both follow from the six phases per cycle that the
+converter rate sets.
+
+Each of the 32 event queues (29,317 cells flattened) keeps its 16 sorted keys
+in flops and passes them through the cancel compaction and the insert select
+in one cycle, as the specification requires. The payload already sits apart
+from the sorted keys, so no cheap reduction was found there. Giving each queue
+and sequencer its index as a port instead of a parameter lets the merge map
+them once, which cuts the run time and not the area.
+
+Each integrator delays the timestamp, its epoch and the load bit by
+``SAMPLE_TO_INTEGRATOR`` (6) cycles to line up with its sample, which is 258
+flops per channel. One delay line in ``krk_readout``, fed to the 16
+integrators through a port, would save about 3,870 flops and 1,100 um².
+
 What was not run
 ----------------
 
-The host interface was measured without the record FIFO, the result DMA and
-the capture buffer, which are not yet in the RTL. The link transmitter and
-receiver are not yet in the RTL either. The drive-only chip was not
-synthesized with these targets. Hold timing at the fast corner and timing
-after placement belong to ``make pnr``.
-
-``make synth`` of the full chip has not finished. Its first run stopped at the
-flow's memory check on the error collector's staging array, which now sits in
-flops. The second run kept the large modules apart and was still mapping them
-after an hour, when it was stopped. The unit runs add up to more than 2.5
-million cells, so expect the full chip to take several hours, and ``make pnr``
-to need unit-by-unit or reduced-size runs.
+- Neither chip finished synthesis, so no chip-level cell count, area, worst
+  slack or worst path exists. The chip figures above say where each run
+  stopped.
+- No chip netlist was timed, so no path between two units of the chip (the
+  router and a sequencer, for example) was timed. Every slack above is that of
+  one unit, with the port budgets of the constraints.
+- The ``krk_nco_channel`` and ``krk_nco_mixer`` rows of the flattened table
+  predate the current sine table.
+- The host interface was measured without the record FIFO, the result DMA and
+  the capture buffer, and the link transmitter and receiver were not measured,
+  because they are not yet in the RTL.
+- The one-hot select of the wait unit was measured on a copy and is not in the
+  RTL.
+- Hold timing at the fast corner and timing after placement belong to
+  ``make pnr`` and were not run.
