@@ -140,9 +140,9 @@ module does not propagate into it.
    * - ``krk_ingress``
      - 2
      - 1
-   * - all modules
-     - 849
-     - 317
+   * - all design modules, cell and macro models left out
+     - 644
+     - 112
 
 Flow settings
 -------------
@@ -368,8 +368,10 @@ Chips
 -----
 
 Neither chip has been synthesized to the end yet, so there is no chip-level
-cell count, area or timing. Both runs were started from this tree, with every
-module kept and the copies merged, on the loaded machine described above.
+cell count, area or timing. Both runs were started with every module kept and
+the copies merged, on the loaded machine described above, and were stopped
+when it was clear that they could not end in the time available. The module
+counts leave out the cell and macro models.
 
 .. list-table::
    :header-rows: 1
@@ -378,13 +380,14 @@ module kept and the copies merged, on the loaded machine described above.
      - Modules before and after the merge
      - Where the run stopped
    * - Full, ``make synth``
-     - 849 and 317
+     - 644 and 112
      - stopped by hand after 63 minutes, in the optimization before flop
        mapping and abc, at 3.2 GB of memory
    * - Drive-only, ``make synth-drive``
-     - 380 and 272
-     - still running in abc at the time of the last check, after 73 minutes,
-       with 3 of its 70 design modules mapped
+     - 175 and 67
+     - stopped by hand after 104 minutes, in abc with 7 modules mapped (the
+       barrier, the error collector and five trigger queues), at 1.6 GB of
+       memory
 
 The merge left the 32 event queues, the 16 sequencers (through
 ``krk_seq_control``) and the 16 integrators as distinct modules, because each
@@ -394,8 +397,8 @@ were synthesized (4 to 6 ms of CPU per distinct cell), that is two to three
 CPU hours. With those indices turned into tied ports as for the ingress, the
 full chip has about 250,000 distinct cells, which is about 20 CPU minutes.
 
-Timing the whole chip needs more memory than the 12 GB cap of
-``SYNTH_MEMORY_KB``. OpenSTA held 2.1 GB for the 296,849 cells of the router
+Timing the whole chip flat is expected to need more memory than the 12 GB cap
+of ``SYNTH_MEMORY_KB``. OpenSTA held 2.1 GB for the 296,849 cells of the router
 with both corners loaded, and 221 MB for the ingress with the slow corner
 alone against 323 MB with both. The full chip has over three million cells
 once flattened, so by the same rates a flat timing run needs about 19 GB
@@ -445,8 +448,9 @@ selects the kept result of its source from 36 bus slots of 51 bits, and Yosys
 builds that selection from an array index as a tree of two-input
 multiplexers, which ASAP7 has no cell for. Selecting with a decoded one-hot
 source and an AND-OR tree instead, in ``krk_wait_unit``, was tried on a copy.
-It gives the same result, passes ``make test-router_random`` and keeps the
-timing, and ``make synth-unit UNIT=krk_wait_unit`` measured this:
+It selects the same result for every valid source, passes
+``make test-router_random`` and keeps the timing, and
+``make synth-unit UNIT=krk_wait_unit`` measured this:
 
 .. list-table::
    :header-rows: 1
