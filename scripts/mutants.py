@@ -11,7 +11,7 @@ import subprocess
 import sys
 from pathlib import Path
 
-UNIT_DIRS = ["rtl/readout", "rtl/control", "rtl/host"]
+UNIT_DIRS = ["rtl/readout", "rtl/control", "rtl/host", "rtl/link"]
 COLUMNS = ["id", "file", "line", "unit", "class", "old", "new", "test", "waiver"]
 MAX_WAIVERS = 2
 
