@@ -246,6 +246,7 @@ void Chip::Impl::hard_reset() {
   for (auto& bus : bus_local) bus.clear();
   for (auto& bus : bus_parity) bus.clear();
   start = StartRequest{};
+  reset_capture();
 }
 
 // Host register writes
@@ -433,6 +434,7 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
       }
       break;
     }
+    case KRK_WIN_CAPTURE: capture_write(offset, data); break;
     case KRK_WIN_ROUTER:
       if (offset < 4 * kParityUnits) {
         ParityUnit& unit = parity[offset / 4];
@@ -492,8 +494,11 @@ void Chip::step(uint64_t cycle, const PortInputs& inputs) {
     m.start.armed = false;
   }
 
+  if (m.full) m.capture_sample(inputs);
   if (m.full) m.step_readout(inputs);
+  size_t held_before = m.capture_trigger_held();
   m.step_control();
+  m.capture_acquires(held_before);
 }
 
 std::vector<ExpectedTrigger> Chip::take_triggers() {

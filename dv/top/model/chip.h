@@ -89,6 +89,29 @@ struct PortInputs {
 
 class Chip;
 
+// Capture entry of one port cycle for both sources: the raw feedline and the
+// mixer output of the channel selected in CTRL at that cycle
+struct CaptureEntry {
+  std::array<uint32_t, 3> raw{};
+  std::array<uint32_t, 3> mixer{};
+  int64_t i = 0;
+  int64_t q = 0;
+  int64_t tolerance = 0;
+  bool taint = false;
+  bool valid = false;
+  bool mixer_known = true;
+};
+
+struct CaptureView {
+  bool armed = false;
+  bool waiting = false;
+  bool busy = false;
+  bool done = false;
+  bool start_exact = false;
+  uint64_t start_cycle = 0;
+  uint64_t start_ts = 0;
+};
+
 // Complex weight
 struct Weight {
   int16_t i = 0;
@@ -192,6 +215,10 @@ class Chip {
   uint32_t ingress_counter(unsigned feedline, uint32_t offset) const;
   uint64_t expected_edge() const;
   bool aligned() const;
+
+  // Capture buffer
+  CaptureView capture() const;
+  std::optional<CaptureEntry> capture_entry(uint64_t cycle) const;
 
   // Model-side knobs that the register map leaves implicit
   const std::vector<uint64_t>& program(unsigned sequencer) const;

@@ -7,6 +7,7 @@
 #include <deque>
 #include <functional>
 #include <list>
+#include <memory>
 #include <optional>
 #include <string>
 #include <vector>
@@ -305,6 +306,8 @@ struct StartRequest {
   uint64_t time = 0;
 };
 
+struct Capture;
+
 struct Chip::Impl {
   bool full = true;
   ErrorSink error;
@@ -331,6 +334,7 @@ struct Chip::Impl {
 
   std::vector<ExpectedTrigger> triggers;
   std::vector<Result> results;
+  std::shared_ptr<Capture> capture;
 
   // helpers
   void fail(const std::string& message) const;
@@ -356,6 +360,13 @@ struct Chip::Impl {
   bool acquire_store_full(unsigned channel) const;
   void emit_results(unsigned channel);
   void finish_result(unsigned channel, Window& window, uint64_t leave_first, uint64_t leave_last);
+
+  // capture buffer
+  void reset_capture();
+  void capture_write(uint32_t offset, uint32_t data);
+  void capture_sample(const PortInputs& inputs);
+  size_t capture_trigger_held() const;
+  void capture_acquires(size_t held_before);
 
   // control
   void step_control();

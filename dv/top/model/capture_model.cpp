@@ -1,0 +1,188 @@
+// Reference model: capture buffer
+
+#include <cstdlib>
+
+#include "impl.h"
+#include "krk_regs.h"
+
+namespace krk::model {
+
+namespace {
+
+constexpr size_t kRecordCycles = 3 * KRK_CAP_ENTRIES;
+constexpr uint32_t kIqMask = (1u << 22) - 1;
+
+void set_field(std::array<uint32_t, 3>& words, unsigned lsb, unsigned width, uint32_t value) {
+  for (unsigned bit = 0; bit < width; ++bit) {
+    unsigned position = lsb + bit;
+    if ((value >> bit) & 1) words[position / 32] |= 1u << (position % 32);
+  }
+}
+
+int64_t shift_right(int64_t value, unsigned shift) { return value >> shift; }
+
+}  // namespace
+
+struct Capture {
+  bool channel_source = false;
+  unsigned select = 0;
+  unsigned trigger = 0;
+  bool soft_reset = false;
+  bool armed = false;
+  bool waiting = false;
+  bool busy = false;
+  bool done = false;
+  bool start_exact = false;
+  uint64_t start_cycle = 0;
+  uint64_t start_ts = 0;
+  std::deque<std::pair<uint64_t, CaptureEntry>> record;
+};
+
+void Chip::Impl::reset_capture() {
+  if (!capture) capture = std::make_shared<Capture>();
+  *capture = Capture{};
+}
+
+void Chip::Impl::capture_write(uint32_t offset, uint32_t data) {
+  Capture& k = *capture;
+  if (offset != KRK_CAP_CTRL) return;
+  k.channel_source = data & KRK_CAP_CTRL_SOURCE_CHANNEL;
+  k.select = (data >> KRK_CAP_CTRL_SELECT_LSB) & 15;
+  k.trigger = (data >> KRK_CAP_CTRL_TRIGGER_LSB) & 15;
+  k.soft_reset = data & KRK_CAP_CTRL_SOFT_RESET;
+
+  // Software reset wins over a start or an arm in the same write
+  if (k.soft_reset) {
+    k.armed = k.waiting = k.busy = k.done = false;
+    return;
+  }
+
+  // A register start happens at once, in a cycle the ports do not show
+  if (data & KRK_CAP_CTRL_START) {
+    k.busy = true;
+    k.armed = k.waiting = k.done = false;
+    k.start_exact = false;
+    k.start_cycle = cycle;
+    k.start_ts = now_ts();
+  }
+  if (data & KRK_CAP_CTRL_ON_WINDOW) {
+    k.armed = true;
+    k.waiting = k.busy = k.done = false;
+  }
+}
+
+void Chip::Impl::capture_sample(const PortInputs& inputs) {
+  Capture& k = *capture;
+  CaptureEntry entry;
+
+  // Raw feedline
+  const AdcCycle& raw = inputs.adc[k.select & 1];
+  if (raw.valid) {
+    for (unsigned lane = 0; lane < 6; ++lane) {
+      set_field(entry.raw, 12 * lane, 12, static_cast<uint16_t>(raw.sample[lane]) & 0xfff);
+      set_field(entry.raw, 72 + lane, 1, (raw.overrange >> lane) & 1);
+    }
+  }
+
+  // Mixer output from the ingress state before this cycle's update
+  const Nco& n = nco[k.select];
+  unsigned feedline = n.feedline & 1;
+  const AdcCycle& adc = inputs.adc[feedline];
+  const Ingress& g = ingress[feedline];
+  entry.valid = adc.valid;
+  entry.mixer_known = n.known && timebase.known;
+  if (adc.valid) {
+    int64_t correction = shift_right(g.dc + (int64_t{1} << 15), 16);
+    uint32_t base =
+        n.phase_latched + static_cast<uint32_t>(6ull * n.frequency_latched * (cycle - timebase.last_load_cycle));
+    int64_t si = 0;
+    int64_t sq = 0;
+    int64_t magnitude = 0;
+    for (unsigned lane = 0; lane < 6; ++lane) {
+      int16_t x = adc.sample[lane];
+      bool same = g.run_length[lane] > 0 && x == g.last_code[lane];
+      uint32_t run = same ? g.run_length[lane] + 1 : 1;
+      bool frozen = g.frozen_run != 0 && ((same && g.frozen[lane]) || run == g.frozen_run);
+      entry.taint |= ((adc.overrange >> lane) & 1) || x == -2048 || x == 2047 || frozen;
+
+      int64_t y = x - correction;
+      uint32_t phase = base + lane * n.frequency_latched;
+      si += y * nco_cos(phase);
+      sq -= y * nco_sin(phase);
+      magnitude += std::llabs(y);
+    }
+    entry.i = shift_right(si + 256, 9);
+    entry.q = shift_right(sq + 256, 9);
+
+    // Each table value may be one LSB off the rounded ideal
+    entry.tolerance = magnitude / 512 + 1;
+  }
+  set_field(entry.mixer, 0, 22, static_cast<uint32_t>(entry.i) & kIqMask);
+  set_field(entry.mixer, 22, 22, static_cast<uint32_t>(entry.q) & kIqMask);
+  set_field(entry.mixer, 44, 1, entry.taint);
+  set_field(entry.mixer, 45, 1, entry.valid);
+
+  k.record.emplace_back(cycle, entry);
+  if (k.record.size() > kRecordCycles) k.record.pop_front();
+
+  // Capture progress by port cycle
+  if (k.waiting && cycle >= k.start_cycle) {
+    k.waiting = false;
+    k.busy = true;
+  }
+  if (k.busy && cycle >= k.start_cycle + KRK_CAP_ENTRIES - 1) {
+    k.busy = false;
+    k.done = true;
+  }
+}
+
+size_t Chip::Impl::capture_trigger_held() const {
+  if (!full) return 0;
+  return channels[capture->trigger].held.size();
+}
+
+void Chip::Impl::capture_acquires(size_t held_before) {
+  Capture& k = *capture;
+  if (!full || !k.armed || k.soft_reset) return;
+  const Channel& c = channels[k.trigger];
+  if (c.held.size() <= held_before) return;
+
+  // The newest acquire sets the start point, refused or not
+  uint32_t deadline = c.held.back().acquire.deadline;
+  int64_t ahead = serial_difference(deadline, now32());
+  k.armed = false;
+  k.waiting = true;
+  if (ahead >= 0) {
+    k.start_exact = true;
+    k.start_cycle = cycle + static_cast<uint64_t>(ahead);
+    k.start_ts = now_ts() + static_cast<uint64_t>(ahead);
+  } else {
+    k.start_exact = false;
+    k.start_cycle = cycle;
+    k.start_ts = now_ts();
+  }
+  note("capture start point " + std::to_string(deadline) + (k.start_exact ? "" : ", passed"));
+}
+
+CaptureView Chip::capture() const {
+  const Capture& k = *impl_->capture;
+  CaptureView view;
+  view.armed = k.armed;
+  view.waiting = k.waiting;
+  view.busy = k.busy;
+  view.done = k.done;
+  view.start_exact = k.start_exact;
+  view.start_cycle = k.start_cycle;
+  view.start_ts = k.start_ts;
+  return view;
+}
+
+std::optional<CaptureEntry> Chip::capture_entry(uint64_t cycle) const {
+  const auto& record = impl_->capture->record;
+  if (record.empty() || cycle < record.front().first || cycle > record.back().first) return std::nullopt;
+  const auto& found = record[cycle - record.front().first];
+  if (found.first != cycle) return std::nullopt;
+  return found.second;
+}
+
+}  // namespace krk::model
