@@ -117,14 +117,25 @@ unsigned check_raw(Harness& tb, const Buffer& buffer, uint64_t start_cycle, unsi
 
 int64_t sign22(uint32_t value) { return static_cast<int64_t>(static_cast<int32_t>(value << 10) >> 10); }
 
+using MixerEntries = std::vector<std::optional<model::CaptureEntry>>;
+
+// The model keeps a few captures' worth of cycles, fewer than a read of the
+// whole buffer takes, so its entries are copied out once the capture is done
+MixerEntries model_entries(Harness& tb, uint64_t start_cycle) {
+  MixerEntries entries;
+  for (unsigned n = 0; n < kEntries; ++n) entries.push_back(tb.model.capture_entry(start_cycle + n));
+  return entries;
+}
+
 // Every entry against the model's mixer output of its port cycle
-void check_mixer(Harness& tb, const Buffer& buffer, uint64_t start_cycle, const std::string& what) {
+void check_mixer(Harness& tb, const Buffer& buffer, const MixerEntries& entries, const std::string& what) {
   unsigned wrong = 0;
   unsigned tainted = 0;
   unsigned invalid = 0;
   int64_t worst = 0;
+  int64_t widest = 0;
   for (unsigned n = 0; n < kEntries; ++n) {
-    std::optional<model::CaptureEntry> expected = tb.model.capture_entry(start_cycle + n);
+    const std::optional<model::CaptureEntry>& expected = entries[n];
     if (!expected || !expected->mixer_known) {
       tb.fail("%s: the model has no mixer output for entry %u", what.c_str(), n);
       return;
@@ -137,6 +148,7 @@ void check_mixer(Harness& tb, const Buffer& buffer, uint64_t start_cycle, const 
     bool upper_zero = (entry[1] >> 14) == 0 && entry[2] == 0;
     int64_t error = std::max(std::llabs(i - expected->i), std::llabs(q - expected->q));
     worst = std::max(worst, error);
+    widest = std::max(widest, expected->tolerance);
     tainted += taint;
     invalid += !valid;
     bool same = error <= expected->tolerance && taint == expected->taint && valid == expected->valid && upper_zero;
@@ -148,8 +160,52 @@ void check_mixer(Harness& tb, const Buffer& buffer, uint64_t start_cycle, const 
     }
   }
   tb.check(wrong == 0, "%s: %u of %u entries differ from the model", what.c_str(), wrong, kEntries);
-  tb.progress("%s: %u entries checked against the model, %u differ, %u tainted, %u invalid, largest IQ error %lld",
-              what.c_str(), kEntries, wrong, tainted, invalid, static_cast<long long>(worst));
+  tb.progress("%s: %u entries checked against the model, %u differ, %u tainted, %u invalid, IQ error up to %lld "
+              "within tolerances up to %lld",
+              what.c_str(), kEntries, wrong, tainted, invalid, static_cast<long long>(worst),
+              static_cast<long long>(widest));
+}
+
+// Port cycle of entry 0 and feedline of a raw capture
+struct RawCapture {
+  uint64_t start_cycle;
+  unsigned feedline;
+};
+
+// A capture cut short by a reset: entries below the cut hold the cut
+// capture, the rest what the buffer held before
+void check_cut(Harness& tb, const Buffer& buffer, RawCapture fresh_capture, RawCapture old_capture,
+               uint32_t count_before, uint64_t most, const std::string& what) {
+  unsigned last_new = 0;
+  unsigned first_old = kEntries;
+  unsigned neither = 0;
+  unsigned misplaced = 0;
+  for (unsigned n = 0; n < kEntries; ++n) {
+    std::optional<Entry> fresh = converter_entry(tb, fresh_capture.start_cycle + n, fresh_capture.feedline);
+    std::optional<Entry> old = converter_entry(tb, old_capture.start_cycle + n, old_capture.feedline);
+    auto same = [&](const std::optional<Entry>& entry) {
+      return entry && buffer[n][0] == (*entry)[0] && buffer[n][1] == (*entry)[1] && buffer[n][2] == (*entry)[2];
+    };
+    bool is_new = same(fresh);
+    bool is_old = same(old);
+    if (is_new && is_old) continue;
+    if (!is_new && !is_old && ++neither <= 4) {
+      tb.fail("%s: entry %u reads %s, neither the cut capture's %s nor the old %s", what.c_str(), n,
+              entry_str(buffer[n]).c_str(), fresh ? entry_str(*fresh).c_str() : "?",
+              old ? entry_str(*old).c_str() : "?");
+    }
+    if (is_new) {
+      if (first_old < n) ++misplaced;
+      last_new = n + 1;
+    }
+    if (is_old) first_old = std::min(first_old, n);
+  }
+  tb.check(neither == 0, "%s: %u entries are neither the cut capture's nor the old ones", what.c_str(), neither);
+  tb.check(misplaced == 0, "%s: %u new entries lie above an old one", what.c_str(), misplaced);
+  tb.check(last_new >= count_before && last_new <= most,
+           "%s: new entries end at %u, COUNT was %u before the reset and at most %llu port cycles had passed",
+           what.c_str(), last_new, count_before, static_cast<unsigned long long>(most));
+  tb.progress("%s: %u new entries, COUNT %u before the reset", what.c_str(), last_new, count_before);
 }
 
 // STATUS and COUNT polled through a capture
@@ -356,6 +412,18 @@ KRK_TEST(capture_mixer, true) {
   tb.start_at((1u << kTrigger) | (1u << kSource), start_ts);
   tb.progress("sequencers start at timestamp %llu, acquire deadline %llu", static_cast<unsigned long long>(start_ts),
               static_cast<unsigned long long>(deadline));
+
+  // Read the data window after the acquire has left its queue and before
+  // the start point
+  tb.run_until_ts(deadline - model::kAcqLead + 2);
+  tb.axil.set_stall(0.0);
+  TimedRead waiting = timed_read(tb, KRK_CAPTURE_ADDR(0, 0));
+  tb.axil.set_stall(0.3);
+  tb.check(waiting.resp == Resp::Slverr && waiting.last < tb.cycle_of_ts(deadline),
+           "data window read in cycles %llu to %llu before the start point %llu answered %s, expected SLVERR",
+           static_cast<unsigned long long>(waiting.first), static_cast<unsigned long long>(waiting.last),
+           static_cast<unsigned long long>(tb.cycle_of_ts(deadline)), resp_name(waiting.resp));
+  tb.check(tb.model.capture().waiting, "the model has no start point when the data window is read");
   std::vector<Poll> polls = watch_capture(tb, 8000, "mixer capture");
   uint64_t start_time = read_start_time(tb);
   model::CaptureView view = tb.model.capture();
@@ -368,8 +436,9 @@ KRK_TEST(capture_mixer, true) {
   check_polls(tb, polls, start_cycle, "mixer capture");
   expect_status(tb, KRK_CAP_STATUS_DONE, kEntries, "mixer capture after done");
 
+  MixerEntries expected = model_entries(tb, start_cycle);
   Buffer buffer = read_buffer(tb, 1, "mixer capture");
-  check_mixer(tb, buffer, start_cycle, "mixer capture");
+  check_mixer(tb, buffer, expected, "mixer capture");
   wait_stopped(tb, (1u << kTrigger) | (1u << kSource), 4000);
   check_sequencer(tb, kTrigger, "mixer capture");
 }
@@ -466,35 +535,8 @@ KRK_TEST(capture_rules, true) {
 
   // Entries below the cut hold the new capture and the rest the restarted one
   Buffer cut = read_buffer(tb, 1, "after the cut capture");
-  unsigned last_new = 0;
-  unsigned first_old = kEntries;
-  unsigned neither = 0;
-  unsigned misplaced = 0;
-  for (unsigned n = 0; n < kEntries; ++n) {
-    std::optional<Entry> fresh = converter_entry(tb, cut_start + n, 0);
-    std::optional<Entry> old = converter_entry(tb, restart_start + n, 1);
-    auto same = [&](const std::optional<Entry>& entry) {
-      return entry && cut[n][0] == (*entry)[0] && cut[n][1] == (*entry)[1] && cut[n][2] == (*entry)[2];
-    };
-    bool is_new = same(fresh);
-    bool is_old = same(old);
-    if (is_new && is_old) continue;
-    if (!is_new && !is_old && ++neither <= 4) {
-      tb.fail("cut capture: entry %u reads %s, neither the cut capture's %s nor the old %s", n,
-              entry_str(cut[n]).c_str(), fresh ? entry_str(*fresh).c_str() : "?", old ? entry_str(*old).c_str() : "?");
-    }
-    if (is_new) {
-      if (first_old < n) ++misplaced;
-      last_new = n + 1;
-    }
-    if (is_old) first_old = std::min(first_old, n);
-  }
-  tb.check(neither == 0, "cut capture: %u entries are neither the cut capture's nor the old ones", neither);
-  tb.check(misplaced == 0, "cut capture: %u new entries lie above an old one", misplaced);
-  tb.check(last_new >= count_before && last_new <= cut_cycle - cut_start + 1,
-           "cut capture: new entries end at %u, COUNT was %u before the reset and %llu cycles had passed", last_new,
-           count_before, static_cast<unsigned long long>(cut_cycle - cut_start));
-  tb.progress("cut capture: %u new entries, COUNT %u before the reset", last_new, count_before);
+  check_cut(tb, cut, {cut_start, 0}, {restart_start, 1}, count_before, cut_cycle - cut_start + 1,
+            "software reset in mid-capture");
 
   // Start in the first cycle after a release
   tb.write(capture_reg(KRK_CAP_CTRL), KRK_CAP_CTRL_SOFT_RESET);
@@ -552,15 +594,28 @@ KRK_TEST(capture_rules, true) {
 
   check_errors(tb, "capture rules");
 
-  // Hardware reset: control clears and the buffer survives
-  tb.progress("hardware reset");
+  // Hardware reset in mid-capture: control clears and the buffer survives
+  tb.progress("hardware reset in mid-capture");
+  tb.write(capture_reg(KRK_CAP_CTRL), source_raw(1));
+  tb.write(capture_reg(KRK_CAP_CTRL), source_raw(1) | KRK_CAP_CTRL_START);
+  uint64_t reset_start = tb.cycle_of_ts(read_start_time(tb));
+  tb.wait_until([&] { return tb.read(capture_reg(KRK_CAP_COUNT)) >= 400; }, 3000, "COUNT to reach 400");
+  uint32_t count_at_reset = tb.read(capture_reg(KRK_CAP_COUNT));
+  uint64_t reset_cycle = tb.cycle();
+  tb.axil.set_stall(0.0);
   tb.reset();
+  TimedRead first = timed_read(tb, KRK_CAPTURE_ADDR(0, 0));
+  tb.check(first.resp == Resp::Okay, "first data read after rst_ni answered %s", resp_name(first.resp));
+  tb.progress("first data read after rst_ni issued in cycle %llu, answered in %llu",
+              static_cast<unsigned long long>(first.first), static_cast<unsigned long long>(first.last));
+  tb.axil.set_stall(0.1);
   tb.expect_read(capture_reg(KRK_CAP_CTRL), 0, 0xffffffff, "CTRL after rst_ni");
   expect_status(tb, 0, 0, "after rst_ni");
-  Buffer after_reset = read_buffer(tb, 9, "after rst_ni");
-  unsigned lost = 0;
-  for (unsigned n = 0; n < kEntries; n += 9) lost += after_reset[n] != on_window[n];
-  tb.check(lost == 0, "rst_ni changed %u entries of the buffer", lost);
+  tb.tick(2500);
+  expect_status(tb, 0, 0, "2,500 cycles after rst_ni");
+  Buffer after_reset = read_buffer(tb, 1, "after rst_ni");
+  check_cut(tb, after_reset, {reset_start, 1}, {armed_start, 0}, count_at_reset, reset_cycle - reset_start + 1,
+            "rst_ni in mid-capture");
 }
 
 // Both capture windows are absent from the drive-only chip
