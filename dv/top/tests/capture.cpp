@@ -13,7 +13,6 @@ using Entry = std::array<uint32_t, 4>;
 using Buffer = std::vector<Entry>;
 
 constexpr unsigned kEntries = KRK_CAP_ENTRIES;
-constexpr uint32_t kCtrlReadable = KRK_CAP_CTRL_SOURCE_CHANNEL | KRK_CAP_CTRL_SOFT_RESET | 0xff00u;
 
 uint32_t capture_reg(uint32_t offset) { return KRK_WIN_CAPTURE + offset; }
 
@@ -383,7 +382,7 @@ KRK_TEST(capture_mixer, true) {
   uint32_t control = source_mixer(kSource, kTrigger);
   tb.write(capture_reg(KRK_CAP_CTRL), control);
   tb.write(capture_reg(KRK_CAP_CTRL), control | KRK_CAP_CTRL_ON_WINDOW);
-  tb.expect_read(capture_reg(KRK_CAP_CTRL), control, kCtrlReadable, "CTRL after the arm");
+  tb.expect_read(capture_reg(KRK_CAP_CTRL), control, 0xffffffff, "CTRL after the arm");
   expect_status(tb, KRK_CAP_STATUS_ARMED, 0, "armed");
   expect_data_resp(tb, 0, Resp::Slverr, "armed");
 
@@ -488,7 +487,7 @@ KRK_TEST(capture_rules, true) {
   tb.progress("software reset after a capture");
   Buffer kept = read_buffer(tb, 5, "before the software reset");
   tb.write(capture_reg(KRK_CAP_CTRL), KRK_CAP_CTRL_SOFT_RESET);
-  tb.expect_read(capture_reg(KRK_CAP_CTRL), KRK_CAP_CTRL_SOFT_RESET, kCtrlReadable, "CTRL in software reset");
+  tb.expect_read(capture_reg(KRK_CAP_CTRL), KRK_CAP_CTRL_SOFT_RESET, 0xffffffff, "CTRL in software reset");
   expect_status(tb, 0, 0, "software reset after done");
   expect_data_resp(tb, 5, Resp::Slverr, "software reset");
   tb.write(capture_reg(KRK_CAP_CTRL), KRK_CAP_CTRL_SOFT_RESET | KRK_CAP_CTRL_START | source_raw(1));
@@ -567,6 +566,7 @@ KRK_TEST(capture_rules, true) {
   tb.wait_until([&] { return tb.read(capture_reg(KRK_CAP_COUNT)) >= 300; }, 3000, "COUNT to reach 300");
   tb.write(capture_reg(KRK_CAP_CTRL), armed | KRK_CAP_CTRL_ON_WINDOW);
   uint32_t stopped = tb.read(capture_reg(KRK_CAP_COUNT));
+  tb.expect_read(capture_reg(KRK_CAP_CTRL), armed, 0xffffffff, "CTRL after the arm");
   tb.check(stopped < kEntries, "COUNT %u after arming a running capture", stopped);
   tb.progress("COUNT reads %u after arming a running capture", stopped);
   tb.expect_read(capture_reg(KRK_CAP_STATUS), KRK_CAP_STATUS_ARMED, 0xffffffff, "STATUS after arming a running capture");
