@@ -133,6 +133,7 @@ void check_mixer(Harness& tb, const Buffer& buffer, const MixerEntries& entries,
   unsigned invalid = 0;
   int64_t worst = 0;
   int64_t widest = 0;
+  int64_t peak = 0;
   for (unsigned n = 0; n < kEntries; ++n) {
     const std::optional<model::CaptureEntry>& expected = entries[n];
     if (!expected || !expected->mixer_known) {
@@ -148,6 +149,7 @@ void check_mixer(Harness& tb, const Buffer& buffer, const MixerEntries& entries,
     int64_t error = std::max(std::llabs(i - expected->i), std::llabs(q - expected->q));
     worst = std::max(worst, error);
     widest = std::max(widest, expected->tolerance);
+    peak = std::max<int64_t>({peak, std::llabs(i), std::llabs(q)});
     tainted += taint;
     invalid += !valid;
     bool same = error <= expected->tolerance && taint == expected->taint && valid == expected->valid && upper_zero;
@@ -159,10 +161,10 @@ void check_mixer(Harness& tb, const Buffer& buffer, const MixerEntries& entries,
     }
   }
   tb.check(wrong == 0, "%s: %u of %u entries differ from the model", what.c_str(), wrong, kEntries);
-  tb.progress("%s: %u entries checked against the model, %u differ, %u tainted, %u invalid, IQ error up to %lld "
-              "within tolerances up to %lld",
-              what.c_str(), kEntries, wrong, tainted, invalid, static_cast<long long>(worst),
-              static_cast<long long>(widest));
+  tb.progress("%s: %u entries checked against the model, %u differ, %u tainted, %u invalid, IQ up to %lld, "
+              "error up to %lld within tolerances up to %lld",
+              what.c_str(), kEntries, wrong, tainted, invalid, static_cast<long long>(peak),
+              static_cast<long long>(worst), static_cast<long long>(widest));
 }
 
 // Port cycle of entry 0 and feedline of a raw capture
@@ -438,6 +440,22 @@ KRK_TEST(capture_mixer, true) {
   MixerEntries expected = model_entries(tb, start_cycle);
   Buffer buffer = read_buffer(tb, 1, "mixer capture");
   check_mixer(tb, buffer, expected, "mixer capture");
+
+  // A timestamp load in mid-capture restarts the NCO under a tone
+  tb.progress("timestamp load in mid-capture");
+  tb.converter.inject(kSource, 1, tb.cycle(), 0, 3 * kEntries);
+  tb.write(capture_reg(KRK_CAP_CTRL), control | KRK_CAP_CTRL_START);
+  uint64_t load_start = tb.cycle_of_ts(read_start_time(tb));
+  tb.tick(600);
+  tb.align(kAlignValue + 1000000);
+  uint64_t load_cycle = tb.model.last_load_cycle();
+  tb.check(load_cycle > load_start && load_cycle < load_start + kEntries, "the load in cycle %llu missed the capture",
+           static_cast<unsigned long long>(load_cycle));
+  std::vector<Poll> load_polls = watch_capture(tb, 6000, "load in mid-capture");
+  check_polls(tb, load_polls, load_start, "load in mid-capture");
+  MixerEntries loaded = model_entries(tb, load_start);
+  Buffer across = read_buffer(tb, 1, "load in mid-capture");
+  check_mixer(tb, across, loaded, "load in mid-capture");
   wait_stopped(tb, (1u << kTrigger) | (1u << kSource), 4000);
   check_sequencer(tb, kTrigger, "mixer capture");
 }
