@@ -24,7 +24,6 @@ int64_t shift_right(int64_t value, unsigned shift) { return value >> shift; }
 }  // namespace
 
 struct Capture {
-  bool channel_source = false;
   unsigned select = 0;
   unsigned trigger = 0;
   bool soft_reset = false;
@@ -46,7 +45,6 @@ void Chip::Impl::reset_capture() {
 void Chip::Impl::capture_write(uint32_t offset, uint32_t data) {
   Capture& k = *capture;
   if (offset != KRK_CAP_CTRL) return;
-  k.channel_source = data & KRK_CAP_CTRL_SOURCE_CHANNEL;
   k.select = (data >> KRK_CAP_CTRL_SELECT_LSB) & 15;
   k.trigger = (data >> KRK_CAP_CTRL_TRIGGER_LSB) & 15;
   k.soft_reset = data & KRK_CAP_CTRL_SOFT_RESET;

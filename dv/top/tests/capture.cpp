@@ -49,7 +49,7 @@ uint64_t read_start_time(Harness& tb) {
   return low | (high << 32);
 }
 
-// Entries first, first + stride, ... below kEntries; word 3 must read zero
+// Every stride-th entry from entry 0, with word 3 checked for zero
 Buffer read_buffer(Harness& tb, unsigned stride, const std::string& what) {
   Buffer buffer(kEntries);
   unsigned nonzero = 0;
