@@ -262,7 +262,7 @@ before any run. Later draws only add rows, and a row is removed only when it
 does not build or its line is gone.
 
 ``make mutants-draw`` lists the mutable lines of ``rtl/readout``,
-``rtl/control`` and ``rtl/host``, shuffles them with ``shuf``, whose random
+``rtl/control``, ``rtl/host`` and ``rtl/link``, shuffles them with ``shuf``, whose random
 source is derived from the phrase in ``scripts/mutant-seed.txt``, and takes
 half of the rows from control lines. A control line is a line inside
 ``always_ff`` or ``always_comb`` that names a state, valid, ready or enable
@@ -273,9 +273,12 @@ swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``+`` and ``-`` swapped, ``&&`` and
 constant bit index plus one, and an inverted ``if`` condition. After a draw you
 fill in the catching test of each row of your unit.
 
-``make mutants`` first runs each catching test on the unchanged tree. Then it
-copies the tree to ``build/mutants/ID/`` for each row, applies the fault and
-runs ``make test-TEST`` there. Each row gets one verdict.
+``make mutants`` runs each catching test on the unchanged tree and, in the
+same pool of ``MUTANT_JOBS`` parallel jobs, copies the tree to
+``build/mutants/ID/`` for each row, applies the fault and runs only the row's
+``make test-TEST`` there. A mutant's bench is compiled with ``-O0``, which
+builds much faster than the optimized bench and runs fast enough for one test.
+Each row gets one verdict.
 
 .. list-table::
    :header-rows: 1

@@ -25,6 +25,9 @@ Ports
    * - ``clk_i``, ``rst_ni``
      - logic
      - clock, asynchronous active-low reset
+   * - ``feedline_i``
+     - ``logic [FEEDLINE_W-1:0]``
+     - index of the feedline, tied at the instance
    * - ``adc_i``
      - ``adc_word_t``
      - converter word of port cycle *c*
@@ -33,7 +36,7 @@ Ports
      - cleaned word of port cycle *c*, in cycle *c* + 2
    * - ``reg_req_i``, ``reg_rsp_o``
      - ``reg_req_t``, ``reg_rsp_t``
-     - register window ``WIN_INGRESS`` + ``FEEDLINE`` * ``INGRESS_STRIDE``
+     - register window ``WIN_INGRESS`` + ``feedline_i`` * ``INGRESS_STRIDE``
    * - ``error_o``
      - ``error_event_t``
      - frozen-lane error event, in the cycle of the sample's output
@@ -41,8 +44,9 @@ Ports
      - logic
      - one-cycle pulse with every error event
 
-The parameter ``FEEDLINE`` selects the register window and the error source
-(``SRC_INGRESS`` plus ``FEEDLINE``).
+The input ``feedline_i`` selects the register window and the error source
+(``SRC_INGRESS`` plus ``feedline_i``). It is a port rather than a parameter, so
+both feedlines share one module in synthesis.
 
 Pipeline
 ~~~~~~~~
