@@ -446,11 +446,12 @@ chip. The figures below come from the per-module sections of
 The wait units hold 82% of the router's cells. Each of their 64 request slots
 selects the kept result of its source from 36 bus slots of 51 bits, and Yosys
 builds that selection from an array index as a tree of two-input
-multiplexers, which ASAP7 has no cell for. Selecting with a decoded one-hot
-source and an AND-OR tree instead, in ``krk_wait_unit``, was tried on a copy.
-It selects the same result for every valid source, passes
-``make test-router_random`` and keeps the timing, and
-``make synth-unit UNIT=krk_wait_unit`` measured this:
+multiplexers, which ASAP7 has no cell for. The RTL now selects with a decoded
+one-hot source and an AND-OR tree instead. It selects the same result for every
+valid source, passes ``make test-router_random`` and ``make formal-router``,
+and keeps the timing. ``make synth-unit UNIT=krk_wait_unit`` measured this,
+the first row before the change (with the load count in the bus result, the
+RTL measures 9,170 cells, 1,059.8 um² and 1,255.2 ps):
 
 .. list-table::
    :header-rows: 1
@@ -459,11 +460,11 @@ It selects the same result for every valid source, passes
      - Cells
      - Area (um²)
      - Worst slack (ps)
-   * - Array index (in the RTL)
+   * - Array index (before)
      - 15,414
      - 1,534.3
      - 1,228.8
-   * - One-hot AND-OR select
+   * - One-hot AND-OR select (in the RTL)
      - 9,102
      - 1,040.3
      - 1,247.7
