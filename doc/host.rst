@@ -161,7 +161,7 @@ passes on its records. In the drive-only build the local results are never
 valid, so the chip records its error records and the remote results that you
 enable.
 
-The record path stages two local records per channel, one remote record per
+The record path stages four local records per channel, one remote record per
 channel and four error records, and builds each result record field by field
 as it is staged. Two round-robin arbiters, one over the local staging and one
 over the remote staging, pick at most one record per cycle, local first. The

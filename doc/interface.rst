@@ -2087,8 +2087,9 @@ dropped and counted in ``RECORD_DROP_COUNT``, which also raises the
    * - Source
      - Peak input rate
    * - local result of channel *c*
-     - sixteen results in one cycle, at most one per cycle and two per 48
-       cycles on each channel
+     - sixteen results in one cycle, at most one per cycle on each channel;
+       two per 48 cycles from windows, and a refused or retired acquire adds
+       one result right behind the window before it
    * - remote result of channel *c* with bit *c* of ``REMOTE_RECORD_ENABLE``
        set
      - sixteen results in one cycle from the link, at most one per three cycles
@@ -2109,11 +2110,15 @@ dropped at the ring.
 Local results have strict priority, so they are limited only by the rate at
 which the DMA empties the buffer. The DMA takes one record per cycle from the
 buffer when the AXI4 slave accepts one beat per cycle, and also when the ring
-is full, because records are then dropped at one per cycle. Sixteen channels
-with two results each are then staged for at most 32 cycles, less than the 48
-cycles before their next results, so no local result is lost. A local result
-is lost only after the buffer has stayed full, which needs an AXI4 slave slower
-than two thirds of a beat per cycle on average.
+is full, because records are then dropped at one per cycle. Each channel
+stages four local results. Sixteen channels with two results each are then
+staged for at most 32 cycles, less than the 48 cycles before their next
+results, and the two spare places take the results of refused or retired
+acquires in between, so no local result is lost. A local result is lost only
+after the buffer has stayed full, which needs an AXI4 slave slower than two
+thirds of a beat per cycle on average, or when a channel has more than four
+results waiting, which takes three or more refused or retired acquires behind
+one window while every channel runs at the peak rate.
 
 While ``CTRL`` enable is clear, no record enters the record path and none is
 counted. Records that entered before are still written. To set up a new ring,

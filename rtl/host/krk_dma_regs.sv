@@ -90,9 +90,10 @@ module krk_dma_regs
   logic setup_d;
   reg_rsp_t rsp_d;
 
-  // Records written and not consumed
+  // Records written and not consumed. TAIL clears with a ring set-up write and
+  // HEAD one cycle later in the engine, so that cycle reads no record pending.
   index_t pending;
-  assign pending = (head_i - tail_q) & ring_mask_q;
+  assign pending = setup_q ? '0 : (head_i - tail_q) & ring_mask_q;
 
   // Checks of ring writes
   logic   ring_locked;

@@ -35,7 +35,10 @@ module krk_record_path
     output logic             busy_o
 );
 
-  localparam int StageDepth = 2;
+  // Four records per channel cover a refused or retired result between two
+  // windows that end while all sixteen channels wait for their turn
+  localparam int StageDepth = 4;
+  localparam int StageW = $clog2(StageDepth);
   localparam int ErrorCountW = $clog2(ErrorDepth + 1);
 
   `KRK_ASSERT_INIT(watermark_below_depth, Watermark > 0 && Watermark < BufferDepth)
@@ -86,10 +89,10 @@ module krk_record_path
   assign buffer_space = occupancy < (BufferCountW + 1)'(BufferDepth);
   assign below_watermark = occupancy < (BufferCountW + 1)'(Watermark);
 
-  // Local staging, two records per channel
+  // Local staging per channel
   logic [NumChannels-1:0][StageDepth-1:0] local_valid_q;
-  logic [NumChannels-1:0] local_write_q;
-  logic [NumChannels-1:0] local_read_q;
+  logic [NumChannels-1:0][StageW-1:0] local_write_q;
+  logic [NumChannels-1:0][StageW-1:0] local_read_q;
   result_record_t [NumChannels-1:0][StageDepth-1:0] local_stage_q;
 
   channel_mask_t local_pending;
@@ -228,11 +231,11 @@ module krk_record_path
       for (int c = 0; c < NumChannels; c++) begin
         if (local_grant[c]) begin
           local_valid_q[c][local_read_q[c]] <= 1'b0;
-          local_read_q[c] <= !local_read_q[c];
+          local_read_q[c] <= local_read_q[c] + 1'b1;
         end
         if (local_accept[c]) begin
           local_valid_q[c][local_write_q[c]] <= 1'b1;
-          local_write_q[c] <= !local_write_q[c];
+          local_write_q[c] <= local_write_q[c] + 1'b1;
         end
         if (remote_accept[c]) begin
           remote_valid_q[c] <= 1'b1;
@@ -273,21 +276,12 @@ module krk_record_path
 
   assign busy_o = local_pending != '0 || remote_valid_q != '0 || error_head_valid || push_valid_o;
 
-  // Local results are lost only after the buffer has been full under a local backlog
-  logic local_stalled_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      local_stalled_q <= 1'b0;
-    end else if (local_pending == '0) begin
-      local_stalled_q <= 1'b0;
-    end else if (!buffer_space) begin
-      local_stalled_q <= 1'b1;
-    end
+  // A local result is dropped only when its channel's staging is full
+  for (genvar c = 0; c < NumChannels; c++) begin : g_stage_check
+    `KRK_ASSERT(local_drop_only_when_full,
+                local_drop[c] |-> local_valid_q[c] == '1 && !local_grant[c], clk_i, rst_ni)
   end
 
-  `KRK_ASSERT(local_loss_only_when_stalled, local_drop != '0 |-> local_stalled_q || !buffer_space,
-              clk_i, rst_ni)
   `KRK_ASSERT(one_source_per_cycle, $onehot0({local_turn, remote_turn, error_pop}), clk_i, rst_ni)
   `KRK_ASSERT(local_grant_one_hot, $onehot0(local_grant), clk_i, rst_ni)
   `KRK_ASSERT(remote_grant_one_hot, $onehot0(remote_grant), clk_i, rst_ni)
@@ -296,5 +290,6 @@ module krk_record_path
   `KRK_ASSERT_KNOWN(push_valid_known, push_valid_o, clk_i, rst_ni)
   `KRK_COVER(local_burst, $countones(local_arrive) == NumChannels, clk_i, rst_ni)
   `KRK_COVER(error_dropped_at_watermark, error_pop && error_drop_head, clk_i, rst_ni)
+  `KRK_COVER(local_dropped, local_drop != '0, clk_i, rst_ni)
 
 endmodule

@@ -464,7 +464,7 @@ module tb_krk_dma;
 
   initial forever begin
     @(negedge clk);
-    if (rst_n && watch_local_stall && dut.u_record_path.local_stalled_q && !local_stall_seen) begin
+    if (rst_n && watch_local_stall && dut.u_record_path.local_pending != '0 && !dut.u_record_path.buffer_space && !local_stall_seen) begin
       fail("local results wait on a full record buffer");
       local_stall_seen = 1'b1;
     end
