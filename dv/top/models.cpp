@@ -333,28 +333,88 @@ void QubitModel::on_trigger(const Trigger& trigger) {
 
 // AXI4 slave memory
 
+void AxiMemory::report(const std::string& message) {
+  if (++reports_ > 20) return;
+  if (error_) error_("AXI4 master: " + message + (reports_ == 20 ? " (further reports suppressed)" : ""));
+}
+
 void AxiMemory::reset() {
   bursts_.clear();
+  early_beats_.clear();
   responses_.clear();
+  outstanding_ = 0;
   bvalid_ = false;
+  held_aw_ = false;
+  held_w_ = false;
+}
+
+Beat AxiMemory::read(uint64_t addr) const {
+  auto found = memory_.find(addr & ~uint64_t{15});
+  return found == memory_.end() ? Beat{} : found->second;
+}
+
+void AxiMemory::clear(uint64_t addr, uint64_t records) {
+  for (uint64_t n = 0; n < records; ++n) memory_.erase(addr + 16 * n);
 }
 
 void AxiMemory::drive(AxiSignals& bus, uint64_t cycle) {
-  (void)cycle;
-  bus.awready = bursts_.size() < 4 && !hold();
-  bus.wready = !bursts_.empty() && !hold();
-  if (!bvalid_ && !responses_.empty() && !hold()) bvalid_ = true;
+  // Publish the data of answered bursts
+  while (!pending_.empty() && pending_.front().cycle <= cycle) {
+    Pending& done = pending_.front();
+    for (size_t n = 0; n < done.data.size(); ++n) {
+      uint64_t addr = done.addr + 16 * n;
+      memory_[addr] = done.data[n];
+      if (visible_hook_) visible_hook_(addr, done.data[n], cycle);
+    }
+    pending_.pop_front();
+  }
+
+  // Accept more addresses than the master may use, so that its own limit is
+  // what the check sees
+  bus.awready = outstanding_ < 8 && !roll(address_stall_);
+  bool room = !bursts_.empty() || early_beats_.size() < data_lead_;
+  bus.wready = room && !roll(data_stall_);
+  if (!bvalid_ && !responses_.empty() && responses_.front().ready_cycle <= cycle) bvalid_ = true;
   bus.bvalid = bvalid_;
-  bus.bresp = bvalid_ ? responses_.front().second : 0;
+  bus.bresp = bvalid_ ? static_cast<uint8_t>(responses_.front().resp) : 0;
   awready_ = bus.awready;
   wready_ = bus.wready;
 }
 
-void AxiMemory::sample(const AxiSignals& bus, uint64_t cycle) {
-  auto report = [this](const std::string& message) {
-    if (error_) error_("AXI4 master: " + message);
-  };
+void AxiMemory::complete(Burst& burst, uint64_t cycle) {
+  Response response;
+  response.index = burst.index;
+  response.addr = burst.addr;
+  response.data = burst.data;
+  unsigned spread = response_max_ > response_min_ ? response_max_ - response_min_ : 0;
+  response.ready_cycle = cycle + 1 + response_min_ + (spread ? rng_() % (spread + 1) : 0);
+  if (!responses_.empty()) response.ready_cycle = std::max(response.ready_cycle, responses_.back().ready_cycle);
+  for (const auto& error : error_bursts_) {
+    if (error.first == burst.index) response.resp = error.second;
+  }
+  responses_.push_back(std::move(response));
+}
 
+void AxiMemory::take_beat(const Beat& data, bool last, uint64_t cycle) {
+  if (bursts_.empty()) {
+    early_beats_.push_back(EarlyBeat{data, last});
+    return;
+  }
+  Burst& burst = bursts_.front();
+  burst.data.push_back(data);
+  ++burst.received;
+  bool expected_last = burst.received == burst.beats;
+  if (last != expected_last) {
+    report(format("wlast %llu on beat %llu of a %llu-beat burst", last, burst.received, burst.beats) +
+           format(" in cycle %llu", cycle));
+  }
+  if (expected_last) {
+    complete(burst, cycle);
+    bursts_.pop_front();
+  }
+}
+
+void AxiMemory::sample(const AxiSignals& bus, uint64_t cycle) {
   if (expect_idle_) {
     if ((bus.awvalid || bus.wvalid || !bus.bready) && !idle_reported_) {
       idle_reported_ = true;
@@ -364,37 +424,77 @@ void AxiMemory::sample(const AxiSignals& bus, uint64_t cycle) {
     return;
   }
 
+  // Valid held until ready, with a stable payload
+  if (held_aw_ && (!bus.awvalid || bus.awaddr != last_.awaddr || bus.awlen != last_.awlen ||
+                   bus.awsize != last_.awsize || bus.awburst != last_.awburst)) {
+    report(format("address channel dropped or changed before awready in cycle %llu", cycle));
+  }
+  if (held_w_ && (!bus.wvalid || bus.wdata != last_.wdata || bus.wstrb != last_.wstrb || bus.wlast != last_.wlast)) {
+    report(format("data channel dropped or changed before wready in cycle %llu", cycle));
+  }
+
   // Address channel
+  if (bus.awvalid && !held_aw_) address_valid_cycle_ = cycle;
   if (bus.awvalid && awready_) {
-    if (bus.awburst != 1 || bus.awsize != 4) report("burst type or size other than INCR of 16 bytes");
-    uint64_t end = bus.awaddr + (uint64_t{bus.awlen} + 1) * 16 - 1;
-    if ((bus.awaddr >> 12) != (end >> 12)) report(format("burst at 0x%llx crosses a 4 KB boundary", bus.awaddr));
-    if (bus.awlen > 15) report("burst longer than 16 beats");
-    bursts_.push_back(Burst{bus.awaddr, unsigned{bus.awlen} + 1u});
+    uint64_t bytes = (uint64_t{bus.awlen} + 1) * 16;
+    uint64_t end = bus.awaddr + bytes - 1;
+    if (bus.awburst != 1 || bus.awsize != 4) {
+      report(format("burst type %llu size %llu, expected INCR of 16 bytes", bus.awburst, bus.awsize));
+    }
+    if (bus.awlen > 15) report(format("burst at 0x%llx of %llu beats", bus.awaddr, bus.awlen + 1ull));
+    if (bus.awaddr % 16 != 0) report(format("burst address 0x%llx is not 16-byte aligned", bus.awaddr));
+    if ((bus.awaddr >> 12) != (end >> 12)) {
+      report(format("burst at 0x%llx of %llu beats crosses a 4 KB boundary", bus.awaddr, bus.awlen + 1ull));
+    }
+    if (ring_bytes_ != 0 && (bus.awaddr < ring_base_ || end >= ring_base_ + ring_bytes_)) {
+      report(format("burst at 0x%llx of %llu beats leaves the ring", bus.awaddr, bus.awlen + 1ull) +
+             format(" at 0x%llx of 0x%llx bytes", ring_base_, ring_bytes_));
+    }
+    ++outstanding_;
+    max_outstanding_ = std::max(max_outstanding_, outstanding_);
+    if (outstanding_ > 4) report(format("%llu bursts outstanding in cycle %llu", outstanding_, cycle));
+    last_address_cycle_ = cycle;
+    log_.push_back(BurstLog{bus.awaddr, unsigned{bus.awlen} + 1u, address_valid_cycle_, cycle, 0, Resp::Okay});
+    Burst burst;
+    burst.index = address_count_++;
+    burst.addr = bus.awaddr;
+    burst.beats = std::min(unsigned{bus.awlen} + 1u, 16u);
+    bursts_.push_back(burst);
+
+    // Data that led the address belongs to this burst
+    while (!early_beats_.empty() && bursts_.size() == 1) {
+      EarlyBeat beat = early_beats_.front();
+      early_beats_.pop_front();
+      take_beat(beat.data, beat.last, cycle);
+    }
   }
 
   // Data channel
-  if (bus.wvalid && wready_ && !bursts_.empty()) {
-    Burst& burst = bursts_.front();
-    if (bus.wstrb != 0xFFFF) report("partial write strobe");
+  if (bus.wvalid && wready_) {
+    if (bus.wstrb != 0xFFFF) report(format("write strobe 0x%04llx in cycle %llu", bus.wstrb, cycle));
     records_.push_back(bus.wdata);
-    ++burst.received;
-    bool last = burst.received == burst.beats;
-    if (bus.wlast != last) report(format("wlast wrong on beat %llu of %llu", burst.received, burst.beats));
-    if (last) {
-      bool error = std::find(error_bursts_.begin(), error_bursts_.end(), bursts_accepted_) != error_bursts_.end();
-      responses_.emplace_back(bursts_accepted_, error ? 2 : 0);
-      ++bursts_accepted_;
-      bursts_.pop_front();
-    }
+    take_beat(bus.wdata, bus.wlast, cycle);
   }
 
   // Response channel
   if (bvalid_ && bus.bready) {
-    bvalid_ = false;
+    Response& response = responses_.front();
+    log_[response.index].response_cycle = cycle;
+    log_[response.index].resp = response.resp;
+    if (response.resp != Resp::Okay) ++error_responses_;
+    if (response.resp == Resp::Okay) {
+      okay_records_ += response.data.size();
+      pending_.push_back(Pending{cycle + 1 + visibility_delay_, response.addr, std::move(response.data)});
+    }
     responses_.pop_front();
+    bvalid_ = false;
+    --outstanding_;
     ++bursts_done_;
   }
+
+  held_aw_ = bus.awvalid && !awready_;
+  held_w_ = bus.wvalid && !wready_;
+  last_ = bus;
 }
 
 // Link port

@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <random>
 #include <string>
 #include <vector>
@@ -282,42 +283,148 @@ struct AxiSignals {
   uint8_t bresp = 0;
 };
 
+// One 16-byte beat, word 0 holding bits 31:0
+using Beat = std::array<uint32_t, 4>;
+
 class AxiMemory {
  public:
+  // A burst as the slave saw it
+  struct BurstLog {
+    uint64_t addr = 0;
+    unsigned beats = 0;
+    uint64_t valid_cycle = 0;  // awvalid first high
+    uint64_t address_cycle = 0;
+    uint64_t response_cycle = 0;
+    Resp resp = Resp::Okay;
+  };
+
   void seed(uint64_t seed) { rng_.seed(seed); }
   void set_error_sink(ErrorSink sink) { error_ = std::move(sink); }
-  // While the DMA is not built the master must stay idle
+  // While the DMA is not enabled the master must stay idle
   void expect_idle(bool on) { expect_idle_ = on; }
-  void set_stall(double probability) { stall_ = probability; }
-  // Answers SLVERR to the burst with this index, counted from zero
-  void inject_error(uint64_t burst) { error_bursts_.push_back(burst); }
+
+  // Probabilities that AWREADY or WREADY is held low in a cycle, and the
+  // range of cycles from a burst's last beat to its response
+  void set_stall(double probability) { set_stall(probability, probability); }
+  void set_stall(double address, double data) {
+    address_stall_ = address;
+    data_stall_ = data;
+  }
+  void set_response_delay(unsigned minimum, unsigned maximum) {
+    response_min_ = minimum;
+    response_max_ = maximum;
+  }
+  // Beats that may arrive ahead of their address
+  void set_data_lead(unsigned beats) { data_lead_ = beats; }
+  // Answers resp to the burst with this index, counted from zero in address
+  // order
+  void inject_error(uint64_t burst, Resp resp = Resp::Slverr) { error_bursts_.emplace_back(burst, resp); }
+  void clear_errors() { error_bursts_.clear(); }
+
+  // Ring bounds for the burst checks
+  void set_ring(uint64_t base, uint64_t records) {
+    ring_base_ = base;
+    ring_bytes_ = records * 16;
+  }
+  // Cycles from a response handshake until the host sees the burst's data
+  void set_visibility_delay(unsigned cycles) { visibility_delay_ = cycles; }
+  // Called for every record that becomes visible, in address order
+  void on_visible(std::function<void(uint64_t addr, const Beat&, uint64_t cycle)> hook) {
+    visible_hook_ = std::move(hook);
+  }
 
   void drive(AxiSignals& bus, uint64_t cycle);
   void sample(const AxiSignals& bus, uint64_t cycle);
+  // Hardware reset of the master: bursts in flight are forgotten, memory stays
   void reset();
 
+  // Memory as the host sees it. Bytes never written read as zero.
+  Beat read(uint64_t addr) const;
+  void clear(uint64_t addr, uint64_t records);
+
   uint64_t bursts() const { return bursts_done_; }
-  const std::vector<std::array<uint32_t, 4>>& records() const { return records_; }
+  // Records answered OKAY
+  uint64_t okay_records() const { return okay_records_; }
+  uint64_t error_responses() const { return error_responses_; }
+  uint64_t bursts_accepted() const { return address_count_; }
+  unsigned outstanding() const { return outstanding_; }
+  unsigned max_outstanding() const { return max_outstanding_; }
+  void clear_max_outstanding() { max_outstanding_ = outstanding_; }
+  uint64_t last_address_cycle() const { return last_address_cycle_; }
+  bool idle() const { return outstanding_ == 0 && early_beats_.empty(); }
+  // A burst has some of its beats and not all
+  bool mid_burst() const { return !bursts_.empty() && bursts_.front().received > 0; }
+  const std::vector<BurstLog>& burst_log() const { return log_; }
+  // Every beat written, in arrival order
+  const std::vector<Beat>& records() const { return records_; }
 
  private:
   struct Burst {
-    uint64_t addr;
-    unsigned beats;
+    uint64_t index = 0;
+    uint64_t addr = 0;
+    unsigned beats = 0;
     unsigned received = 0;
+    std::vector<Beat> data;
   };
-  bool hold() { return stall_ > 0 && std::bernoulli_distribution(stall_)(rng_); }
-  std::deque<Burst> bursts_;
-  std::deque<std::pair<uint64_t, uint8_t>> responses_;
-  std::vector<uint64_t> error_bursts_;
-  std::vector<std::array<uint32_t, 4>> records_;
+  struct Response {
+    uint64_t index = 0;
+    uint64_t ready_cycle = 0;
+    Resp resp = Resp::Okay;
+    uint64_t addr = 0;
+    std::vector<Beat> data;
+  };
+  struct Pending {
+    uint64_t cycle = 0;
+    uint64_t addr = 0;
+    std::vector<Beat> data;
+  };
+  struct EarlyBeat {
+    Beat data;
+    bool last = false;
+  };
+
+  bool roll(double probability) { return probability > 0 && std::bernoulli_distribution(probability)(rng_); }
+  void report(const std::string& message);
+  void take_beat(const Beat& data, bool last, uint64_t cycle);
+  void complete(Burst& burst, uint64_t cycle);
+
+  std::deque<Burst> bursts_;           // address accepted, data incomplete
+  std::deque<EarlyBeat> early_beats_;  // data ahead of its address
+  std::deque<Response> responses_;
+  std::deque<Pending> pending_;
+  std::vector<std::pair<uint64_t, Resp>> error_bursts_;
+  std::map<uint64_t, Beat> memory_;
+  std::vector<Beat> records_;
+  std::vector<BurstLog> log_;
+  std::function<void(uint64_t, const Beat&, uint64_t)> visible_hook_;
+
+  // Outputs of this cycle and the master's payload held from the last
   bool awready_ = false;
   bool wready_ = false;
   bool bvalid_ = false;
-  uint64_t bursts_accepted_ = 0;
+  bool held_aw_ = false;
+  bool held_w_ = false;
+  AxiSignals last_{};
+
+  uint64_t ring_base_ = 0;
+  uint64_t ring_bytes_ = 0;
+  uint64_t address_count_ = 0;
   uint64_t bursts_done_ = 0;
-  double stall_ = 0.2;
+  uint64_t okay_records_ = 0;
+  uint64_t error_responses_ = 0;
+  uint64_t address_valid_cycle_ = 0;
+  unsigned outstanding_ = 0;
+  unsigned max_outstanding_ = 0;
+  uint64_t last_address_cycle_ = 0;
+  double address_stall_ = 0.2;
+  double data_stall_ = 0.2;
+  unsigned response_min_ = 0;
+  unsigned response_max_ = 4;
+  unsigned data_lead_ = 8;
+  unsigned visibility_delay_ = 4;
   bool expect_idle_ = true;
   bool idle_reported_ = false;
+  unsigned reports_ = 0;
   std::mt19937_64 rng_{4};
   ErrorSink error_;
 };

@@ -114,6 +114,21 @@ void Chip::Impl::move_error() {
   c.last_ambiguous = c.last_cycle_records.size() > 1;
 }
 
+void Chip::Impl::copy_records(size_t results_before, size_t errors_before) {
+  if (!collect_records) return;
+  for (size_t n = errors_before; n < collector.taken.size(); ++n) {
+    RecordEntry entry;
+    entry.error = true;
+    entry.error_record = collector.taken[n];
+    record_entries.push_back(entry);
+  }
+  for (size_t n = results_before; n < results.size(); ++n) {
+    RecordEntry entry;
+    entry.result = results[n];
+    record_entries.push_back(entry);
+  }
+}
+
 void Chip::Impl::apply_load(uint64_t value) {
   Timebase& t = timebase;
   t.history.push_back(Timebase::Segment{cycle, value});
@@ -466,7 +481,10 @@ void Chip::reset(uint64_t cycle) {
 void Chip::host_write(uint32_t addr, uint32_t data, uint8_t strobe, uint64_t cycle) {
   if (strobe != 0xF) return;
   impl_->cycle = cycle;
+  size_t results_before = impl_->results.size();
+  size_t errors_before = impl_->collector.taken.size();
   impl_->host_write(addr, data, cycle);
+  impl_->copy_records(results_before, errors_before);
 }
 
 void Chip::step(uint64_t cycle, const PortInputs& inputs) {
@@ -478,6 +496,8 @@ void Chip::step(uint64_t cycle, const PortInputs& inputs) {
     return;
   }
   m.in_reset = false;
+  size_t results_before = m.results.size();
+  size_t errors_before = m.collector.taken.size();
   m.move_error();
 
   m.step_timebase(inputs.sync);
@@ -494,6 +514,7 @@ void Chip::step(uint64_t cycle, const PortInputs& inputs) {
 
   if (m.full) m.step_readout(inputs);
   m.step_control();
+  m.copy_records(results_before, errors_before);
 }
 
 std::vector<ExpectedTrigger> Chip::take_triggers() {
@@ -511,6 +532,13 @@ std::vector<Result> Chip::take_results() {
 std::vector<ExpectedError> Chip::take_errors() {
   std::vector<ExpectedError> out;
   out.swap(impl_->collector.taken);
+  return out;
+}
+
+std::vector<RecordEntry> Chip::take_record_entries() {
+  std::vector<RecordEntry> out;
+  out.swap(impl_->record_entries);
+  impl_->collect_records = true;
   return out;
 }
 

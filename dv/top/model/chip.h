@@ -81,6 +81,13 @@ struct ExpectedError {
   std::string str() const;
 };
 
+// A local result or an error record as it enters the record path
+struct RecordEntry {
+  bool error = false;
+  Result result;
+  ExpectedError error_record;
+};
+
 struct PortInputs {
   bool reset = false;
   std::array<AdcCycle, 2> adc{};
@@ -161,6 +168,10 @@ class Chip {
   std::vector<ExpectedTrigger> take_triggers();
   std::vector<Result> take_results();
   std::vector<ExpectedError> take_errors();
+  // The same results and error records, in the order made, for the record
+  // path; taking these leaves the two lists above alone. Collection starts
+  // with the first call.
+  std::vector<RecordEntry> take_record_entries();
 
   // Timeline
   bool ts_known() const;

@@ -331,6 +331,8 @@ struct Chip::Impl {
 
   std::vector<ExpectedTrigger> triggers;
   std::vector<Result> results;
+  std::vector<RecordEntry> record_entries;
+  bool collect_records = false;
 
   // helpers
   void fail(const std::string& message) const;
@@ -341,6 +343,7 @@ struct Chip::Impl {
   void raise_error(unsigned source, unsigned cause, uint64_t detail, uint64_t detail_mask = ~uint64_t{0});
   void raise_irq(unsigned bit) { collector.irq_status |= 1u << bit; }
   void move_error();
+  void copy_records(size_t results_before, size_t errors_before);
 
   // reset and host
   void hard_reset();

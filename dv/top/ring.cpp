@@ -1,0 +1,310 @@
+// Host side of the result ring
+
+#include "ring.h"
+
+#include <algorithm>
+#include <limits>
+
+namespace krk {
+
+namespace {
+
+// Cycles a check allows for HEAD, PENDING and the interrupt register to
+// follow a response
+constexpr uint64_t kNotifySlack = 16;
+// Records buffered in the chip when the DMA stops may be dropped
+constexpr uint64_t kCloseMargin = 800;
+constexpr uint64_t kOpenMargin = 40;
+
+uint32_t dma(uint32_t offset) { return KRK_WIN_DMA + offset; }
+
+}  // namespace
+
+RingReader::RingReader(Harness& tb) : tb_(tb), alive_(std::make_shared<bool>(true)) {
+  records_.set_compare([&tb](const ResultRecord& observed, const model::Result& expected, std::string* why) {
+    return tb.scoreboard.compare(observed, expected, why);
+  });
+  records_.set_error_sink([&tb](const std::string& message) { tb.fail("%s", message.c_str()); });
+
+  // Start collecting the model's entries; the DMA takes none until set up
+  tb.model.take_record_entries();
+  closed_since_ = 0;
+  std::shared_ptr<bool> alive = alive_;
+  tb.on_cycle([alive, this](uint64_t cycle) {
+    if (*alive) on_cycle(cycle);
+  });
+  tb.dma_memory.on_visible([alive, this](uint64_t addr, const Beat& beat, uint64_t cycle) {
+    if (*alive) on_visible(addr, beat, cycle);
+  });
+}
+
+RingReader::~RingReader() {
+  *alive_ = false;
+  tb_.dma_memory.on_visible(nullptr);
+}
+
+// HEAD stops at the first error response, so later answers do not count
+uint64_t RingReader::answered() const {
+  if (stopped_) return answered_at_stop_;
+  return tb_.dma_memory.okay_records() - okay_base_;
+}
+
+bool RingReader::excused(uint64_t cycle) const {
+  if (!(enabled_ && !soft_reset_) && cycle >= closed_since_) return true;
+  for (const auto& interval : excused_) {
+    if (cycle >= interval.first && cycle <= interval.second) return true;
+  }
+  return false;
+}
+
+void RingReader::control(bool enable, bool soft_reset) {
+  bool was_open = enabled_ && !soft_reset_;
+  tb_.write(dma(KRK_DMA_CTRL), (enable ? KRK_DMA_CTRL_ENABLE : 0) | (soft_reset ? KRK_DMA_CTRL_SOFT_RESET : 0));
+  enabled_ = enable;
+  soft_reset_ = soft_reset;
+  bool open = enabled_ && !soft_reset_;
+  uint64_t now = tb_.cycle();
+  if (was_open && !open) closed_since_ = now > kCloseMargin ? now - kCloseMargin : 0;
+  if (!was_open && open) excuse(closed_since_, now + kOpenMargin);
+}
+
+void RingReader::set_coalescing(uint32_t count, uint32_t timer) {
+  setup_.coalesce_count = count;
+  setup_.coalesce_timer = timer;
+  tb_.write(dma(KRK_DMA_COALESCE_COUNT), count);
+  tb_.write(dma(KRK_DMA_COALESCE_TIMER), timer);
+}
+
+void RingReader::setup(const RingSetup& setup) {
+  setup_ = setup;
+  AxiMemory& memory = tb_.dma_memory;
+  memory.clear(setup.base, setup.size);
+  memory.set_ring(setup.base, setup.size);
+  memory.expect_idle(false);
+  read_ = 0;
+  tail_ = 0;
+  visible_ = 0;
+  visible_cycles_.clear();
+  types_.clear();
+  okay_base_ = memory.okay_records();
+  error_base_ = memory.error_responses();
+  stopped_ = false;
+  asleep_ = false;
+  pending_ = false;
+  configured_ = true;
+
+  // Program the ring, then enable
+  tb_.write(dma(KRK_DMA_RING_BASE_LO), static_cast<uint32_t>(setup.base));
+  tb_.write(dma(KRK_DMA_RING_BASE_HI), static_cast<uint32_t>(setup.base >> 32));
+  tb_.write(dma(KRK_DMA_RING_SIZE), setup.size);
+  tb_.write(dma(KRK_DMA_TAIL), 0);
+  set_coalescing(setup.coalesce_count, setup.coalesce_timer);
+  uint32_t enables = tb_.read(KRK_WIN_GLOBAL + KRK_IRQ_ENABLE);
+  tb_.write(KRK_WIN_GLOBAL + KRK_IRQ_ENABLE, enables | KRK_IRQ_NOTIFY);
+  control(true, false);
+  tb_.progress("ring of %u records at 0x%llx, coalescing %u records or %u cycles", setup.size,
+               static_cast<unsigned long long>(setup.base), setup.coalesce_count, setup.coalesce_timer);
+}
+
+void RingReader::on_visible(uint64_t addr, const Beat& beat, uint64_t cycle) {
+  if (!configured_) {
+    tb_.fail("ring: record written at 0x%llx before the ring was set up", static_cast<unsigned long long>(addr));
+    return;
+  }
+  // Bursts answered after an error response sit past the gap it leaves,
+  // where the host never reads
+  if (tb_.dma_memory.error_responses() != error_base_) return;
+  uint64_t expected = slot_addr(visible_);
+  if (addr != expected) {
+    tb_.fail("ring: record %llu written at 0x%llx, expected slot 0x%llx", static_cast<unsigned long long>(visible_),
+             static_cast<unsigned long long>(addr), static_cast<unsigned long long>(expected));
+  }
+  unsigned phase = beat[3] >> 31;
+  if (phase != phase_of(visible_)) {
+    tb_.fail("ring: record %llu at 0x%llx has phase %u on lap %llu", static_cast<unsigned long long>(visible_),
+             static_cast<unsigned long long>(addr), phase, static_cast<unsigned long long>(visible_ / setup_.size));
+  }
+  if (visible_ - tail_ >= setup_.size) {
+    tb_.fail("ring: record %llu overwrote an unread record at 0x%llx (TAIL returned %llu)",
+             static_cast<unsigned long long>(visible_), static_cast<unsigned long long>(addr),
+             static_cast<unsigned long long>(tail_));
+  }
+  ++visible_;
+  visible_cycles_.push_back(cycle);
+}
+
+void RingReader::on_cycle(uint64_t cycle) {
+  for (const model::RecordEntry& entry : tb_.model.take_record_entries()) {
+    uint64_t ts = entry.error && tb_.model.ts_known() ? tb_.model.ts_at(entry.error_record.cycle) : 0;
+    records_.add(entry, ts);
+  }
+  if (!configured_) return;
+  if (!stopped_ && tb_.dma_memory.error_responses() != error_base_) {
+    answered_at_stop_ = answered();
+    stopped_ = true;
+  }
+
+  // PENDING as the host can bound it: answered records not yet returned
+  uint64_t pending = answered() - tail_;
+  if (pending > 0 && !pending_) pending_since_ = cycle;
+  pending_ = pending > 0;
+
+  // The notification fires only when armed and when a rule allows it
+  bool irq = tb_.irq();
+  uint64_t count = std::max<uint64_t>(setup_.coalesce_count, 1);
+  if (irq && !last_irq_) {
+    if (!armed_) {
+      tb_.fail("ring: irq_o rose with the notification not armed");
+    } else {
+      bool by_count = pending >= count;
+      bool by_timer = pending > 0 && cycle - pending_since_ + 2 >= setup_.coalesce_timer;
+      bool at_arm = pending > 0 && pending_since_ <= arm_cycle_ + kNotifySlack;
+      if (!by_count && !by_timer && !at_arm) {
+        tb_.fail("ring: NOTIFY fired with %llu records pending for %llu cycles (count %u, timer %u)",
+                 static_cast<unsigned long long>(pending),
+                 static_cast<unsigned long long>(pending > 0 ? cycle - pending_since_ : 0), setup_.coalesce_count,
+                 setup_.coalesce_timer);
+      }
+    }
+    armed_ = false;
+  }
+  last_irq_ = irq;
+
+  // An armed host never sleeps past the rule with records pending
+  if (asleep_ && armed_ && pending > 0) {
+    uint64_t due = pending_since_ + setup_.coalesce_timer;
+    if (pending >= count) due = std::min(due, cycle);
+    due = std::max(due, arm_cycle_);
+    if (cycle > due + kNotifySlack && sleep_reports_ < 5) {
+      ++sleep_reports_;
+      tb_.fail("ring: host asleep with %llu records pending since cycle %llu and no NOTIFY (armed in cycle %llu)",
+               static_cast<unsigned long long>(pending), static_cast<unsigned long long>(pending_since_),
+               static_cast<unsigned long long>(arm_cycle_));
+    }
+  }
+}
+
+unsigned RingReader::poll(bool return_tail) {
+  if (!configured_ || !reading_) return 0;
+  unsigned found = 0;
+  for (;;) {
+    Beat beat = tb_.dma_memory.read(slot_addr(read_));
+    if ((beat[3] >> 31) != phase_of(read_)) break;
+    records_.observe(beat);
+    types_.push_back((beat[3] >> 28) & 7);
+    if (((beat[3] >> 28) & 7) == RECORD_OVERFLOW) {
+      ++overflow_records_;
+      overflow_total_ += beat[0];
+      tb_.progress("overflow record counts %u dropped records", beat[0]);
+    }
+    ++read_;
+    if (!visible_cycles_.empty()) visible_cycles_.pop_front();
+    ++found;
+  }
+  if (read_ > visible_) {
+    tb_.fail("ring: host read %llu records, only %llu were written", static_cast<unsigned long long>(read_),
+             static_cast<unsigned long long>(visible_));
+  }
+  if (found > 0 && return_tail) {
+    tb_.write(dma(KRK_DMA_TAIL), static_cast<uint32_t>(read_ % setup_.size));
+    tail_ = read_;
+  }
+  return found;
+}
+
+void RingReader::sleep_until(uint64_t end) {
+  while (asleep_ && tb_.cycle() < end) {
+    if (tb_.irq()) {
+      asleep_ = false;
+      ++wakes_;
+      tb_.write(KRK_WIN_GLOBAL + KRK_IRQ_STATUS, KRK_IRQ_NOTIFY);
+      return;
+    }
+    tb_.tick();
+  }
+}
+
+void RingReader::run(uint64_t cycles) {
+  uint64_t end = tb_.cycle() + cycles;
+  while (tb_.cycle() < end) {
+    if (asleep_) {
+      sleep_until(end);
+      continue;
+    }
+    if (!reading_ || !configured_ || !enabled_) {
+      tb_.tick();
+      continue;
+    }
+    if (poll() > 0) continue;
+
+    // Nothing left: arm, then sleep
+    armed_ = true;
+    arm_cycle_ = tb_.cycle();
+    sleep_reports_ = 0;
+    tb_.write(dma(KRK_DMA_NOTIFY_ARM), 1);
+    asleep_ = true;
+  }
+}
+
+bool RingReader::arm_and_sleep(uint64_t max_cycles) {
+  armed_ = true;
+  arm_cycle_ = tb_.cycle();
+  sleep_reports_ = 0;
+  tb_.write(dma(KRK_DMA_NOTIFY_ARM), 1);
+  asleep_ = true;
+  uint64_t wakes = wakes_;
+  sleep_until(tb_.cycle() + max_cycles);
+  return wakes_ != wakes;
+}
+
+void RingReader::drain(uint64_t quiet_cycles, uint64_t max_cycles) {
+  uint64_t limit = tb_.cycle() + max_cycles;
+  uint64_t quiet_from = tb_.cycle();
+  while (tb_.cycle() < limit) {
+    run(32);
+    bool quiet = tb_.dma_memory.idle() && visible_ == read_ && answered() == visible_;
+    if (!quiet) quiet_from = tb_.cycle();
+    if (tb_.cycle() - quiet_from >= quiet_cycles) {
+      asleep_ = false;
+      armed_ = false;
+      return;
+    }
+  }
+  tb_.fail("ring: no quiet point within %llu cycles (%llu records written, %llu read)",
+           static_cast<unsigned long long>(max_cycles), static_cast<unsigned long long>(visible_),
+           static_cast<unsigned long long>(read_));
+}
+
+model::RecordModel::Counts RingReader::check(const std::string& what, const model::RecordModel::Rules& rules) {
+  model::RecordModel::Counts counts = records_.match(rules, [this](uint64_t cycle) { return excused(cycle); });
+  tb_.progress("%s: %s", what.c_str(), counts.str().c_str());
+  if (!rules.ring_may_fill && counts.local_excused == 0 && counts.error_excused == 0) {
+    tb_.expect_read(dma(KRK_DMA_DROP_COUNT), 0, 0xffffffff, what + ": DROP_COUNT");
+    tb_.check(counts.overflow_records == 0, "%s: %llu overflow records with no drop", what.c_str(),
+              static_cast<unsigned long long>(counts.overflow_records));
+  }
+  return counts;
+}
+
+void RingReader::check_registers(const std::string& what, bool error_expected) {
+  uint32_t size = setup_.size;
+  uint32_t head = tb_.read(dma(KRK_DMA_HEAD));
+  uint32_t tail = tb_.read(dma(KRK_DMA_TAIL));
+  uint32_t pending = tb_.read(dma(KRK_DMA_PENDING));
+  uint32_t status = tb_.read(dma(KRK_DMA_STATUS));
+  uint64_t answered_now = answered();
+  tb_.check(head == answered_now % size, "%s: HEAD %u, expected %llu", what.c_str(), head,
+            static_cast<unsigned long long>(answered_now % size));
+  tb_.check(tail == tail_ % size, "%s: TAIL %u, expected %llu", what.c_str(), tail,
+            static_cast<unsigned long long>(tail_ % size));
+  tb_.check(pending == answered_now - tail_, "%s: PENDING %u, expected %llu", what.c_str(), pending,
+            static_cast<unsigned long long>(answered_now - tail_));
+  bool error = status & KRK_DMA_STATUS_ERROR;
+  tb_.check(error == error_expected, "%s: STATUS 0x%x, error bit expected %d", what.c_str(), status, error_expected);
+  if (!error_expected) {
+    tb_.check(!(status & KRK_DMA_STATUS_BUSY) || !tb_.dma_memory.idle(), "%s: STATUS busy with the master idle",
+              what.c_str());
+  }
+}
+
+}  // namespace krk

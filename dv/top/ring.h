@@ -1,0 +1,118 @@
+// Host side of the result ring
+
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "harness.h"
+#include "model/records_model.h"
+
+namespace krk {
+
+struct RingSetup {
+  uint64_t base = 0x0000001234560000ull;
+  uint32_t size = 256;
+  uint32_t coalesce_count = 8;
+  uint32_t coalesce_timer = 300;
+};
+
+// Reads the ring as a host driver would: it polls by the phase bit while
+// records remain, returns them with TAIL, arms the notification and sleeps
+// until irq_o. It checks that it never misses a record, that the DMA never
+// overwrites an unread one and that it never sleeps past the notification
+// rule with records pending.
+class RingReader {
+ public:
+  explicit RingReader(Harness& tb);
+  ~RingReader();
+  RingReader(const RingReader&) = delete;
+  RingReader& operator=(const RingReader&) = delete;
+
+  // Clears the ring memory, programs the DMA and enables it
+  void setup(const RingSetup& setup);
+  // Writes CTRL
+  void control(bool enable, bool soft_reset);
+  void set_coalescing(uint32_t count, uint32_t timer);
+  const RingSetup& ring() const { return setup_; }
+
+  // Runs the host loop for a number of cycles; it may stop asleep
+  void run(uint64_t cycles);
+  // Runs the host loop until the memory is quiet and every record is read
+  void drain(uint64_t quiet_cycles, uint64_t max_cycles);
+  // Reads every record that shows and returns TAIL, without sleeping
+  unsigned poll(bool return_tail = true);
+  // Stops reading: a stopped host neither polls nor wakes
+  void set_reading(bool on) {
+    reading_ = on;
+    if (!on) asleep_ = false;
+  }
+  // Arms the notification without polling first and sleeps until irq_o or
+  // for at most max_cycles; returns whether it woke
+  bool arm_and_sleep(uint64_t max_cycles);
+
+  // Entries made from cycle first to cycle last may be dropped
+  void excuse(uint64_t first, uint64_t last) { excused_.emplace_back(first, last); }
+  bool excused(uint64_t cycle) const;
+
+  // Matches the ring so far against the model and checks the drop counters
+  model::RecordModel::Counts check(const std::string& what, const model::RecordModel::Rules& rules);
+  // HEAD, TAIL, PENDING and STATUS at a quiet point
+  void check_registers(const std::string& what, bool error_expected = false);
+
+  uint64_t read_count() const { return read_; }
+  // Record type of each record read since the last setup
+  const std::vector<unsigned>& types() const { return types_; }
+  uint64_t visible_count() const { return visible_; }
+  uint64_t wakes() const { return wakes_; }
+  uint64_t overflow_records() const { return overflow_records_; }
+  uint64_t overflow_total() const { return overflow_total_; }
+  uint64_t answered() const;
+
+ private:
+  void on_cycle(uint64_t cycle);
+  void on_visible(uint64_t addr, const Beat& beat, uint64_t cycle);
+  uint64_t slot_addr(uint64_t index) const { return setup_.base + 16 * (index % setup_.size); }
+  unsigned phase_of(uint64_t index) const { return ((index / setup_.size) + 1) & 1; }
+  void sleep_until(uint64_t end);
+
+  Harness& tb_;
+  std::shared_ptr<bool> alive_;
+  model::RecordModel records_;
+  RingSetup setup_;
+  bool configured_ = false;
+  bool reading_ = true;
+  bool enabled_ = false;
+  bool soft_reset_ = false;
+  uint64_t closed_since_ = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> excused_;
+
+  // Host view since the last setup
+  uint64_t read_ = 0;
+  uint64_t tail_ = 0;  // records returned with the last TAIL write
+  uint64_t visible_ = 0;
+  uint64_t okay_base_ = 0;
+  uint64_t error_base_ = 0;
+  bool stopped_ = false;  // an error response was seen
+  uint64_t answered_at_stop_ = 0;
+  std::deque<uint64_t> visible_cycles_;  // of records not yet read
+  std::vector<unsigned> types_;
+  uint64_t overflow_records_ = 0;
+  uint64_t overflow_total_ = 0;
+
+  // Notification
+  bool armed_ = false;
+  bool asleep_ = false;
+  bool last_irq_ = false;
+  uint64_t arm_cycle_ = 0;
+  uint64_t pending_since_ = 0;
+  bool pending_ = false;
+  uint64_t wakes_ = 0;
+  uint64_t sleep_reports_ = 0;
+};
+
+}  // namespace krk

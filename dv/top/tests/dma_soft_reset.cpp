@@ -1,0 +1,84 @@
+// DMA software reset in the middle of a burst
+
+#include "../ring.h"
+#include "../ring_traffic.h"
+#include "common.h"
+
+namespace krk::tests {
+
+KRK_TEST(dma_soft_reset, true) {
+  tb.set_watchdog(600000);
+  RingReader ring(tb);
+  setup_record_channels(tb, 0xffff, 48);
+  align(tb);
+  AxiMemory& memory = tb.dma_memory;
+  memory.set_stall(0.2, 0.6);
+  memory.set_response_delay(20, 40);
+  RingSetup setup;
+  setup.size = 512;
+  setup.coalesce_count = 16;
+  setup.coalesce_timer = 100;
+  ring.setup(setup);
+
+  WindowPlan plan;
+  plan.length = 48;
+  plan.step = 48;
+  plan.pairs = 8;
+  plan.repeats = 8;
+  for (unsigned s = 0; s < 16; ++s) tb.load_program(s, window_program(tb, plan).words());
+  start(tb, 0xffff, 200);
+
+  // Assert the reset while a burst has part of its data
+  ring.run(600);
+  ring.set_reading(false);
+  tb.wait_until([&] { return memory.mid_burst(); }, 4000, "a burst in the middle of its data");
+  tb.progress("software reset with %u bursts outstanding", memory.outstanding());
+  uint64_t written = tb.cycle();
+  ring.control(true, true);
+  uint64_t held = tb.cycle();
+
+  // Outstanding bursts finish and no new one starts
+  tb.wait_until([&] { return memory.idle(); }, 2000, "the outstanding bursts to finish");
+  tb.tick(400);
+  ring.set_reading(true);
+  unsigned last = ring.poll(false);
+  tb.progress("the host read %u records of the bursts finished after the reset", last);
+  const auto& log = memory.burst_log();
+  unsigned late_bursts = 0;
+  for (const auto& burst : log) {
+    if (burst.valid_cycle > held) ++late_bursts;
+  }
+  tb.check(late_bursts == 0, "%u bursts started during the software reset (asserted in cycles %llu to %llu)",
+           late_bursts, static_cast<unsigned long long>(written), static_cast<unsigned long long>(held));
+  uint32_t drops = tb.read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT);
+  tb.progress("%u records dropped while the reset was held", drops);
+  tb.check(drops > 0, "no record counted as dropped while the software reset was held");
+
+  // Release, with a read of HEAD in the first cycle after
+  size_t release = tb.axil.issue_write(KRK_WIN_DMA + KRK_DMA_CTRL, 0);
+  size_t head_read = tb.axil.issue_read(KRK_WIN_DMA + KRK_DMA_HEAD);
+  size_t status_read = tb.axil.issue_read(KRK_WIN_DMA + KRK_DMA_STATUS);
+  tb.wait_until([&] { return tb.axil.operation(status_read).done; }, 200, "the release and the reads after it");
+  const auto& write = tb.axil.operation(release);
+  const auto& head = tb.axil.operation(head_read);
+  const auto& status = tb.axil.operation(status_read);
+  tb.check(write.resp == Resp::Okay && head.resp == Resp::Okay && status.resp == Resp::Okay,
+           "release: responses %s, %s, %s", resp_name(write.resp), resp_name(head.resp), resp_name(status.resp));
+  tb.check(head.data == 0, "release: HEAD %u right after the software reset, expected 0", head.data);
+  tb.check((status.data & KRK_DMA_STATUS_ERROR) == 0, "release: STATUS 0x%x right after the software reset",
+           status.data);
+  tb.progress("released in cycle %llu, HEAD read in cycle %llu", static_cast<unsigned long long>(write.done_cycle),
+              static_cast<unsigned long long>(head.done_cycle));
+  ring.control(false, false);
+
+  // A fresh ring takes the rest of the traffic
+  ring.setup(setup);
+  run_until_stopped(tb, ring, 0xffff, 60000);
+  ring.drain(600, 40000);
+  model::RecordModel::Rules rules;
+  model::RecordModel::Counts counts = ring.check("software reset", rules);
+  tb.check(counts.local_excused < 16ull * 16 * plan.repeats, "software reset: every result was excused");
+  ring.check_registers("after the software reset");
+}
+
+}  // namespace krk::tests

@@ -1,0 +1,92 @@
+// Record rate: sixteen channels at the shortest windows
+
+#include "../ring.h"
+#include "../ring_traffic.h"
+#include "common.h"
+
+namespace krk::tests {
+
+namespace {
+
+constexpr unsigned kShortest = 48;
+
+struct RateRun {
+  uint64_t windows = 0;
+  uint64_t refused = 0;
+};
+
+RateRun run_rate(Harness& tb, RingReader& ring, unsigned repeats) {
+  WindowPlan plan;
+  plan.length = kShortest;
+  plan.step = kShortest;
+  plan.pairs = 8;
+  plan.repeats = repeats;
+  plan.refused_window = true;
+  RateRun run;
+  run.windows = 16ull * repeats * (2 * plan.pairs + 1);
+  run.refused = 16ull * repeats;
+  for (unsigned s = 0; s < 16; ++s) tb.load_program(s, window_program(tb, plan).words());
+  start(tb, 0xffff, 200);
+  run_until_stopped(tb, ring, 0xffff, 60000);
+  ring.drain(600, 60000);
+  return run;
+}
+
+}  // namespace
+
+KRK_TEST(record_rate, true) {
+  tb.set_watchdog(800000);
+  RingReader ring(tb);
+  setup_record_channels(tb, 0xffff, kShortest);
+  align(tb);
+  tb.write(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, 0xffff);
+
+  // One beat per cycle with late responses: no record may be lost
+  tb.progress("highest local rate, one beat per cycle, refused windows in bursts of sixteen");
+  tb.dma_memory.set_stall(0.0, 0.0);
+  tb.dma_memory.set_response_delay(8, 24);
+  RingSetup setup;
+  setup.size = 1024;
+  setup.coalesce_count = 32;
+  setup.coalesce_timer = 64;
+  ring.setup(setup);
+  RateRun fast = run_rate(tb, ring, 6);
+  model::RecordModel::Rules rules;
+  rules.errors_may_drop = true;
+  model::RecordModel::Counts counts = ring.check("one beat per cycle", rules);
+  tb.check(counts.local_matched == fast.windows, "one beat per cycle: %llu of %llu results reached the ring",
+           static_cast<unsigned long long>(counts.local_matched), static_cast<unsigned long long>(fast.windows));
+  tb.check(counts.error_expected >= fast.refused, "one beat per cycle: the model raised %llu error records, expected %llu",
+           static_cast<unsigned long long>(counts.error_expected), static_cast<unsigned long long>(fast.refused));
+  uint32_t drops = tb.read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT);
+  uint32_t collector_drops = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);
+  tb.progress("one beat per cycle: DROP_COUNT %u, ERROR_DROP_COUNT %u", drops, collector_drops);
+  tb.check(counts.error_missing == uint64_t{drops} + collector_drops,
+           "one beat per cycle: %llu error records missing, DROP_COUNT %u and ERROR_DROP_COUNT %u",
+           static_cast<unsigned long long>(counts.error_missing), drops, collector_drops);
+  ring.check_registers("one beat per cycle");
+
+  // Slow memory: every record lost is counted, and an overflow record
+  // reports the count
+  tb.progress("highest local rate, memory at a third of a beat per cycle");
+  tb.write(KRK_WIN_DMA + KRK_DMA_DROP_COUNT, 0);
+  tb.write(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT, 0);
+  tb.dma_memory.set_stall(0.3, 0.67);
+  tb.dma_memory.set_response_delay(20, 60);
+  run_rate(tb, ring, 4);
+  rules.ring_may_fill = true;
+  counts = ring.check("slow memory", rules);
+  drops = tb.read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT);
+  collector_drops = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);
+  uint64_t missing = counts.local_missing + counts.error_missing;
+  tb.progress("slow memory: %llu records missing, DROP_COUNT %u, ERROR_DROP_COUNT %u",
+              static_cast<unsigned long long>(missing), drops, collector_drops);
+  tb.check(missing == uint64_t{drops} + collector_drops,
+           "slow memory: %llu records missing, DROP_COUNT %u and ERROR_DROP_COUNT %u",
+           static_cast<unsigned long long>(missing), drops, collector_drops);
+  tb.check(counts.overflow_total <= drops, "slow memory: overflow records count %llu, DROP_COUNT %u",
+           static_cast<unsigned long long>(counts.overflow_total), drops);
+  ring.check_registers("slow memory");
+}
+
+}  // namespace krk::tests
