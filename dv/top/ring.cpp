@@ -152,6 +152,8 @@ void RingReader::on_cycle(uint64_t cycle) {
   // The notification fires only when armed and when a rule allows it
   bool irq = tb_.irq();
   uint64_t count = std::max<uint64_t>(setup_.coalesce_count, 1);
+  if (pending >= count && !count_reached_) count_since_ = cycle;
+  count_reached_ = pending >= count;
   if (irq && !last_irq_) {
     if (!armed_) {
       tb_.fail("ring: irq_o rose with the notification not armed");
@@ -173,9 +175,9 @@ void RingReader::on_cycle(uint64_t cycle) {
   // An armed host never sleeps past the rule with records pending
   if (asleep_ && armed_ && pending > 0) {
     uint64_t due = pending_since_ + setup_.coalesce_timer;
-    if (pending >= count) due = std::min(due, cycle);
-    due = std::max(due, arm_cycle_);
-    if (cycle > due + kNotifySlack && sleep_reports_ < 5) {
+    if (count_reached_) due = std::min(due, count_since_);
+    if (pending_since_ <= arm_cycle_) due = arm_cycle_;
+    if (cycle > due + kNotifySlack && sleep_reports_ == 0) {
       ++sleep_reports_;
       tb_.fail("ring: host asleep with %llu records pending since cycle %llu and no NOTIFY (armed in cycle %llu)",
                static_cast<unsigned long long>(pending), static_cast<unsigned long long>(pending_since_),

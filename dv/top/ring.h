@@ -111,6 +111,8 @@ class RingReader {
   uint64_t arm_cycle_ = 0;
   uint64_t pending_since_ = 0;
   bool pending_ = false;
+  uint64_t count_since_ = 0;
+  bool count_reached_ = false;
   uint64_t wakes_ = 0;
   uint64_t sleep_reports_ = 0;
 };
