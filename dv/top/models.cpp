@@ -424,7 +424,10 @@ void AxiMemory::sample(const AxiSignals& bus, uint64_t cycle) {
     return;
   }
 
-  // Valid held until ready, with a stable payload
+  // Responses are taken at once, and valid is held until ready with a stable
+  // payload
+  if (outstanding_ > 0 && !bus.bready) report(format("bready low with a burst outstanding in cycle %llu", cycle));
+
   if (held_aw_ && (!bus.awvalid || bus.awaddr != last_.awaddr || bus.awlen != last_.awlen ||
                    bus.awsize != last_.awsize || bus.awburst != last_.awburst)) {
     report(format("address channel dropped or changed before awready in cycle %llu", cycle));

@@ -12,9 +12,11 @@ namespace {
 // Cycles a check allows for HEAD, PENDING and the interrupt register to
 // follow a response
 constexpr uint64_t kNotifySlack = 16;
-// Records buffered in the chip when the DMA stops may be dropped
-constexpr uint64_t kCloseMargin = 800;
-constexpr uint64_t kOpenMargin = 40;
+// A software reset drops the records in the buffer, which may have waited
+// this long; a disable keeps them
+constexpr uint64_t kResetMargin = 800;
+constexpr uint64_t kDisableMargin = 8;
+constexpr uint64_t kOpenMargin = 8;
 
 uint32_t dma(uint32_t offset) { return KRK_WIN_DMA + offset; }
 
@@ -58,14 +60,29 @@ bool RingReader::excused(uint64_t cycle) const {
 }
 
 void RingReader::control(bool enable, bool soft_reset) {
-  bool was_open = enabled_ && !soft_reset_;
   tb_.write(dma(KRK_DMA_CTRL), (enable ? KRK_DMA_CTRL_ENABLE : 0) | (soft_reset ? KRK_DMA_CTRL_SOFT_RESET : 0));
+  note_control(enable, soft_reset);
+}
+
+void RingReader::note_control(bool enable, bool soft_reset) {
+  bool was_open = enabled_ && !soft_reset_;
   enabled_ = enable;
   soft_reset_ = soft_reset;
   bool open = enabled_ && !soft_reset_;
   uint64_t now = tb_.cycle();
-  if (was_open && !open) closed_since_ = now > kCloseMargin ? now - kCloseMargin : 0;
+  uint64_t margin = soft_reset ? kResetMargin : kDisableMargin;
+  if (was_open && !open) closed_since_ = now > margin ? now - margin : 0;
   if (!was_open && open) excuse(closed_since_, now + kOpenMargin);
+}
+
+void RingReader::wait_not_busy(uint64_t max_cycles) {
+  uint64_t limit = tb_.cycle() + max_cycles;
+  while (tb_.read(dma(KRK_DMA_STATUS)) & KRK_DMA_STATUS_BUSY) {
+    if (tb_.cycle() >= limit) {
+      tb_.fail("ring: STATUS busy for %llu cycles", static_cast<unsigned long long>(max_cycles));
+      return;
+    }
+  }
 }
 
 void RingReader::set_coalescing(uint32_t count, uint32_t timer) {
@@ -75,11 +92,10 @@ void RingReader::set_coalescing(uint32_t count, uint32_t timer) {
   tb_.write(dma(KRK_DMA_COALESCE_TIMER), timer);
 }
 
-void RingReader::setup(const RingSetup& setup) {
-  setup_ = setup;
+void RingReader::clear_view() {
   AxiMemory& memory = tb_.dma_memory;
-  memory.clear(setup.base, setup.size);
-  memory.set_ring(setup.base, setup.size);
+  memory.clear(setup_.base, setup_.size);
+  memory.set_ring(setup_.base, setup_.size);
   memory.expect_idle(false);
   read_ = 0;
   tail_ = 0;
@@ -91,13 +107,28 @@ void RingReader::setup(const RingSetup& setup) {
   stopped_ = false;
   asleep_ = false;
   pending_ = false;
+  count_reached_ = false;
   configured_ = true;
+}
+
+void RingReader::restart() {
+  clear_view();
+  armed_ = false;
+  tb_.progress("host starts over at index 0 of the ring");
+}
+
+void RingReader::setup(const RingSetup& setup) {
+  // The old ring takes what the DMA still holds
+  if (enabled_ || soft_reset_) control(false, false);
+  wait_not_busy(20000);
+  if (configured_) poll();
+  setup_ = setup;
+  clear_view();
 
   // Program the ring, then enable
   tb_.write(dma(KRK_DMA_RING_BASE_LO), static_cast<uint32_t>(setup.base));
   tb_.write(dma(KRK_DMA_RING_BASE_HI), static_cast<uint32_t>(setup.base >> 32));
   tb_.write(dma(KRK_DMA_RING_SIZE), setup.size);
-  tb_.write(dma(KRK_DMA_TAIL), 0);
   set_coalescing(setup.coalesce_count, setup.coalesce_timer);
   uint32_t enables = tb_.read(KRK_WIN_GLOBAL + KRK_IRQ_ENABLE);
   tb_.write(KRK_WIN_GLOBAL + KRK_IRQ_ENABLE, enables | KRK_IRQ_NOTIFY);
@@ -124,8 +155,8 @@ void RingReader::on_visible(uint64_t addr, const Beat& beat, uint64_t cycle) {
     tb_.fail("ring: record %llu at 0x%llx has phase %u on lap %llu", static_cast<unsigned long long>(visible_),
              static_cast<unsigned long long>(addr), phase, static_cast<unsigned long long>(visible_ / setup_.size));
   }
-  if (visible_ - tail_ >= setup_.size) {
-    tb_.fail("ring: record %llu overwrote an unread record at 0x%llx (TAIL returned %llu)",
+  if (visible_ - tail_ >= setup_.size - 1) {
+    tb_.fail("ring: record %llu leaves fewer than one free slot at 0x%llx (TAIL returned %llu)",
              static_cast<unsigned long long>(visible_), static_cast<unsigned long long>(addr),
              static_cast<unsigned long long>(tail_));
   }
@@ -268,7 +299,6 @@ void RingReader::drain(uint64_t quiet_cycles, uint64_t max_cycles) {
     if (!quiet) quiet_from = tb_.cycle();
     if (tb_.cycle() - quiet_from >= quiet_cycles) {
       asleep_ = false;
-      armed_ = false;
       return;
     }
   }
@@ -301,12 +331,8 @@ void RingReader::check_registers(const std::string& what, bool error_expected) {
             static_cast<unsigned long long>(tail_ % size));
   tb_.check(pending == answered_now - tail_, "%s: PENDING %u, expected %llu", what.c_str(), pending,
             static_cast<unsigned long long>(answered_now - tail_));
-  bool error = status & KRK_DMA_STATUS_ERROR;
-  tb_.check(error == error_expected, "%s: STATUS 0x%x, error bit expected %d", what.c_str(), status, error_expected);
-  if (!error_expected) {
-    tb_.check(!(status & KRK_DMA_STATUS_BUSY) || !tb_.dma_memory.idle(), "%s: STATUS busy with the master idle",
-              what.c_str());
-  }
+  uint32_t expected = (error_expected ? KRK_DMA_STATUS_ERROR : 0) | (armed_ ? KRK_DMA_STATUS_ARMED : 0);
+  tb_.check(status == expected, "%s: STATUS 0x%x, expected 0x%x", what.c_str(), status, expected);
 }
 
 }  // namespace krk

@@ -33,10 +33,17 @@ class RingReader {
   RingReader(const RingReader&) = delete;
   RingReader& operator=(const RingReader&) = delete;
 
-  // Clears the ring memory, programs the DMA and enables it
+  // Disables the DMA and reads what it still writes, then clears the ring
+  // memory, sets the ring up and enables it
   void setup(const RingSetup& setup);
-  // Writes CTRL
+  // Writes CTRL, or notes a CTRL write made elsewhere
   void control(bool enable, bool soft_reset);
+  void note_control(bool enable, bool soft_reset);
+  // Waits until STATUS busy reads 0
+  void wait_not_busy(uint64_t max_cycles);
+  // Starts the host's view over at index 0 on the first lap of the same
+  // ring, as a software reset does
+  void restart();
   void set_coalescing(uint32_t count, uint32_t timer);
   const RingSetup& ring() const { return setup_; }
 
@@ -75,6 +82,7 @@ class RingReader {
 
  private:
   void on_cycle(uint64_t cycle);
+  void clear_view();
   void on_visible(uint64_t addr, const Beat& beat, uint64_t cycle);
   uint64_t slot_addr(uint64_t index) const { return setup_.base + 16 * (index % setup_.size); }
   unsigned phase_of(uint64_t index) const { return ((index / setup_.size) + 1) & 1; }

@@ -62,18 +62,24 @@ KRK_TEST(dma_coalesce, true) {
            static_cast<unsigned long long>(by_timer), static_cast<unsigned long long>(ring.read_count() - read));
   ring.check("by timer", rules);
 
-  // A count of 0 or 1 fires on the first record
-  for (uint32_t count : {0u, 1u}) {
-    tb.progress("coalescing count %u", count);
-    ring.set_coalescing(count, 1000000);
+  // A count of 0 or 1 and a timer of 0 fire on the first record
+  const std::pair<uint32_t, uint32_t> firsts[] = {{0, 1000000}, {1, 1000000}, {1000, 0}};
+  for (const auto& [count, timer] : firsts) {
+    tb.progress("coalescing count %u, timer %u", count, timer);
+    ring.set_coalescing(count, timer);
     wakes = ring.wakes();
     sparse_windows(tb, 3, 600);
     run_until_stopped(tb, ring, 0x0001, 40000);
     ring.run(5000);
-    tb.check(ring.wakes() - wakes >= 3, "count %u: %llu wakes for three pairs", count,
+    tb.check(ring.wakes() - wakes >= 3, "count %u, timer %u: %llu wakes for three pairs", count, timer,
              static_cast<unsigned long long>(ring.wakes() - wakes));
   }
-  ring.check("count 0 and 1", rules);
+  ring.check("first record", rules);
+
+  // An armed host shows in STATUS
+  ring.set_coalescing(1000, 1000000);
+  ring.run(300);
+  tb.expect_read(KRK_WIN_DMA + KRK_DMA_STATUS, KRK_DMA_STATUS_ARMED, 0xffffffff, "STATUS with the host asleep");
 
   // An arm while records are pending fires at once, so a record that came
   // after the host's last poll is never stranded

@@ -61,21 +61,24 @@ void error_case(Harness& tb, RingReader& ring, Resp resp, unsigned burst_offset)
   uint32_t causes = tb.read(KRK_WIN_GLOBAL + KRK_IRQ_STATUS);
   tb.check(causes & KRK_IRQ_DMA_ERROR, "%s: IRQ_STATUS 0x%03x without DMA_ERROR", what.c_str(), causes);
 
+  uint32_t drops = tb.read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT);
+  tb.progress("%s: DROP_COUNT %u after the error", what.c_str(), drops);
+  tb.check(drops > 0, "%s: no record counted as dropped after the error", what.c_str());
+
   // Software reset clears the error; the cause is cleared by the host
   ring.control(true, true);
-  tb.wait_until([&] { return memory.idle(); }, 2000, "the master to finish its bursts");
-  tb.tick(20);
-  ring.control(false, false);
+  ring.wait_not_busy(4000);
+  tb.check(memory.idle(), "%s: STATUS not busy with a burst outstanding", what.c_str());
+  ring.restart();
+  ring.control(true, false);
   tb.expect_read(KRK_WIN_DMA + KRK_DMA_STATUS, 0, KRK_DMA_STATUS_ERROR, what + ": STATUS after the software reset");
-  tb.expect_read(KRK_WIN_DMA + KRK_DMA_HEAD, 0, 0xffffffff, what + ": HEAD after the software reset");
   tb.write(KRK_WIN_GLOBAL + KRK_IRQ_STATUS, KRK_IRQ_DMA_ERROR);
   tb.expect_read(KRK_WIN_GLOBAL + KRK_IRQ_STATUS, 0, KRK_IRQ_DMA_ERROR, what + ": DMA_ERROR after its clear");
-  ring.excuse(stop > 800 ? stop - 800 : 0, tb.cycle() + 40);
+  ring.excuse(stop > 800 ? stop - 800 : 0, tb.cycle());
   model::RecordModel::Rules rules;
   ring.check(what, rules);
 
-  // The DMA runs again from a new ring
-  ring.setup(setup);
+  // The DMA runs again on the same ring from index 0
   for (unsigned s = 0; s < 4; ++s) tb.load_program(s, window_program(tb, plan).words());
   start(tb, 0x000f, 200);
   run_until_stopped(tb, ring, 0x000f, 40000);

@@ -32,12 +32,12 @@ KRK_TEST(dma_full_ring, true) {
   start(tb, 0xffff, 200);
   run_until_stopped(tb, ring, 0xffff, 40000);
   tb.tick(600);
-  tb.check(ring.visible_count() == setup.size, "%llu records written to a ring of %u with the host stopped",
+  tb.check(ring.visible_count() == setup.size - 1, "%llu records written to a ring of %u with the host stopped",
            static_cast<unsigned long long>(ring.visible_count()), setup.size);
   uint32_t drops = tb.read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT);
   uint32_t pending = tb.read(KRK_WIN_DMA + KRK_DMA_PENDING);
   tb.progress("full ring: DROP_COUNT %u, PENDING %u", drops, pending);
-  tb.check(pending == setup.size, "full ring: PENDING %u, expected %u", pending, setup.size);
+  tb.check(pending == setup.size - 1, "full ring: PENDING %u, expected %u", pending, setup.size - 1);
   tb.check(drops > 0, "full ring: no drop counted");
 
   // Space frees: the next record is the overflow record with the count
@@ -53,9 +53,10 @@ KRK_TEST(dma_full_ring, true) {
   run_until_stopped(tb, ring, 0x0003, 20000);
   ring.drain(600, 20000);
   const std::vector<unsigned>& types = ring.types();
-  tb.check(types.size() > setup.size && types[setup.size] == RECORD_OVERFLOW,
-           "record %u after the full ring has type %u, expected the overflow record", setup.size,
-           types.size() > setup.size ? types[setup.size] : 0);
+  size_t next = setup.size - 1;
+  tb.check(types.size() > next && types[next] == RECORD_OVERFLOW,
+           "record %zu after the full ring has type %u, expected the overflow record", next,
+           types.size() > next ? types[next] : 0);
   tb.check(ring.overflow_records() == 1, "%llu overflow records, expected 1",
            static_cast<unsigned long long>(ring.overflow_records()));
   drops = tb.read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT);
@@ -64,14 +65,19 @@ KRK_TEST(dma_full_ring, true) {
   model::RecordModel::Rules rules;
   rules.ring_may_fill = true;
   model::RecordModel::Counts counts = ring.check("full ring", rules);
-  tb.check(counts.local_missing + counts.error_missing == drops, "full ring: %llu records missing, DROP_COUNT %u",
-           static_cast<unsigned long long>(counts.local_missing + counts.error_missing), drops);
+  uint32_t path_drops = tb.read(KRK_WIN_DMA + KRK_DMA_RECORD_DROP_COUNT);
+  uint32_t collector_drops = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);
+  tb.check(counts.local_missing + counts.error_missing == uint64_t{drops} + path_drops + collector_drops,
+           "full ring: %llu records missing, DROP_COUNT %u, RECORD_DROP_COUNT %u, ERROR_DROP_COUNT %u",
+           static_cast<unsigned long long>(counts.local_missing + counts.error_missing), drops, path_drops,
+           collector_drops);
   ring.check_registers("after the full ring");
 
   // A disabled DMA takes no record; enabled again, it loses none
   tb.progress("DMA disabled during traffic");
-  tb.write(KRK_WIN_DMA + KRK_DMA_DROP_COUNT, 0);
   ring.setup(setup);
+  tb.write(KRK_WIN_DMA + KRK_DMA_DROP_COUNT, 0);
+  tb.write(KRK_WIN_DMA + KRK_DMA_RECORD_DROP_COUNT, 0);
   plan.repeats = 3;
   plan.refused_window = false;
   for (unsigned s = 0; s < 4; ++s) tb.load_program(s, window_program(tb, plan).words());
@@ -92,6 +98,8 @@ KRK_TEST(dma_full_ring, true) {
   tb.check(counts.local_excused > 0 && counts.local_excused < 4ull * 16 * plan.repeats,
            "disabled DMA: %llu of %llu results dropped", static_cast<unsigned long long>(counts.local_excused),
            4ull * 16 * plan.repeats);
+  tb.expect_read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT, 0, 0xffffffff, "disabled DMA: DROP_COUNT");
+  tb.expect_read(KRK_WIN_DMA + KRK_DMA_RECORD_DROP_COUNT, 0, 0xffffffff, "disabled DMA: RECORD_DROP_COUNT");
   ring.check_registers("after the disabled stretch");
 }
 

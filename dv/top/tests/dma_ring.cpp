@@ -20,6 +20,9 @@ void count_splits(Harness& tb, const RingSetup& setup, size_t first_burst, const
     if (end == ring_end) ++ring_ends;
     else if (end % 4096 == 0) ++page_ends;
     longest = std::max(longest, log[n].beats);
+    uint64_t index = (log[n].addr - setup.base) / 16;
+    tb.check(index % 16 + log[n].beats <= 16, "%s: burst of %u records at index %llu runs past a multiple of 16",
+             what.c_str(), log[n].beats, static_cast<unsigned long long>(index));
   }
   tb.progress("%s: %zu bursts, %u end on a 4 KB boundary inside the ring, %u at the ring end, longest %u beats",
               what.c_str(), log.size() - first_burst, page_ends, ring_ends, longest);

@@ -38,41 +38,44 @@ KRK_TEST(dma_soft_reset, true) {
   uint64_t held = tb.cycle();
 
   // Outstanding bursts finish and no new one starts
-  tb.wait_until([&] { return memory.idle(); }, 2000, "the outstanding bursts to finish");
+  ring.wait_not_busy(4000);
+  tb.check(memory.idle(), "STATUS not busy with a burst outstanding");
   tb.tick(400);
-  ring.set_reading(true);
-  unsigned last = ring.poll(false);
-  tb.progress("the host read %u records of the bursts finished after the reset", last);
   const auto& log = memory.burst_log();
   unsigned late_bursts = 0;
   for (const auto& burst : log) {
-    if (burst.valid_cycle > held) ++late_bursts;
+    if (burst.valid_cycle > held + 1) ++late_bursts;
   }
   tb.check(late_bursts == 0, "%u bursts started during the software reset (asserted in cycles %llu to %llu)",
            late_bursts, static_cast<unsigned long long>(written), static_cast<unsigned long long>(held));
   uint32_t drops = tb.read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT);
   tb.progress("%u records dropped while the reset was held", drops);
   tb.check(drops > 0, "no record counted as dropped while the software reset was held");
+  ring.set_reading(true);
+  unsigned last = ring.poll(false);
+  tb.progress("the host read %u records of the bursts finished after the reset", last);
 
-  // Release, with a read of HEAD in the first cycle after
-  size_t release = tb.axil.issue_write(KRK_WIN_DMA + KRK_DMA_CTRL, 0);
+  // Release with the DMA enabled and a read of HEAD right behind; records
+  // go to index 0 of the same ring at once
+  ring.restart();
+  size_t release = tb.axil.issue_write(KRK_WIN_DMA + KRK_DMA_CTRL, KRK_DMA_CTRL_ENABLE);
   size_t head_read = tb.axil.issue_read(KRK_WIN_DMA + KRK_DMA_HEAD);
   size_t status_read = tb.axil.issue_read(KRK_WIN_DMA + KRK_DMA_STATUS);
-  tb.wait_until([&] { return tb.axil.operation(status_read).done; }, 200, "the release and the reads after it");
+  tb.wait_until([&] { return tb.axil.operation(release).done; }, 200, "the release");
+  ring.note_control(true, false);
+  tb.wait_until([&] { return tb.axil.operation(status_read).done; }, 200, "the reads after the release");
   const auto& write = tb.axil.operation(release);
   const auto& head = tb.axil.operation(head_read);
   const auto& status = tb.axil.operation(status_read);
   tb.check(write.resp == Resp::Okay && head.resp == Resp::Okay && status.resp == Resp::Okay,
            "release: responses %s, %s, %s", resp_name(write.resp), resp_name(head.resp), resp_name(status.resp));
   tb.check(head.data == 0, "release: HEAD %u right after the software reset, expected 0", head.data);
-  tb.check((status.data & KRK_DMA_STATUS_ERROR) == 0, "release: STATUS 0x%x right after the software reset",
-           status.data);
+  tb.check((status.data & (KRK_DMA_STATUS_ERROR | KRK_DMA_STATUS_ARMED)) == 0,
+           "release: STATUS 0x%x right after the software reset", status.data);
   tb.progress("released in cycle %llu, HEAD read in cycle %llu", static_cast<unsigned long long>(write.done_cycle),
               static_cast<unsigned long long>(head.done_cycle));
-  ring.control(false, false);
 
-  // A fresh ring takes the rest of the traffic
-  ring.setup(setup);
+  // The rest of the traffic reaches the ring
   run_until_stopped(tb, ring, 0xffff, 60000);
   ring.drain(600, 40000);
   model::RecordModel::Rules rules;

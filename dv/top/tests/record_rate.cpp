@@ -32,6 +32,23 @@ RateRun run_rate(Harness& tb, RingReader& ring, unsigned repeats) {
   return run;
 }
 
+// Every record the ring lacks is counted once: on the ring, in the record
+// path or in the error collector. Returns RECORD_DROP_COUNT.
+uint32_t check_drops(Harness& tb, const model::RecordModel::Counts& counts, const std::string& what) {
+  uint32_t ring_drops = tb.read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT);
+  uint32_t path_drops = tb.read(KRK_WIN_DMA + KRK_DMA_RECORD_DROP_COUNT);
+  uint32_t collector_drops = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);
+  uint64_t missing = counts.local_missing + counts.error_missing;
+  tb.progress("%s: %llu records missing, DROP_COUNT %u, RECORD_DROP_COUNT %u, ERROR_DROP_COUNT %u", what.c_str(),
+              static_cast<unsigned long long>(missing), ring_drops, path_drops, collector_drops);
+  tb.check(missing == uint64_t{ring_drops} + path_drops + collector_drops,
+           "%s: %llu records missing, counters hold %llu", what.c_str(), static_cast<unsigned long long>(missing),
+           static_cast<unsigned long long>(uint64_t{ring_drops} + path_drops + collector_drops));
+  tb.check(counts.overflow_total <= ring_drops, "%s: overflow records count %llu, DROP_COUNT %u", what.c_str(),
+           static_cast<unsigned long long>(counts.overflow_total), ring_drops);
+  return path_drops;
+}
+
 }  // namespace
 
 KRK_TEST(record_rate, true) {
@@ -58,34 +75,26 @@ KRK_TEST(record_rate, true) {
            static_cast<unsigned long long>(counts.local_matched), static_cast<unsigned long long>(fast.windows));
   tb.check(counts.error_expected >= fast.refused, "one beat per cycle: the model raised %llu error records, expected %llu",
            static_cast<unsigned long long>(counts.error_expected), static_cast<unsigned long long>(fast.refused));
-  uint32_t drops = tb.read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT);
-  uint32_t collector_drops = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);
-  tb.progress("one beat per cycle: DROP_COUNT %u, ERROR_DROP_COUNT %u", drops, collector_drops);
-  tb.check(counts.error_missing == uint64_t{drops} + collector_drops,
-           "one beat per cycle: %llu error records missing, DROP_COUNT %u and ERROR_DROP_COUNT %u",
-           static_cast<unsigned long long>(counts.error_missing), drops, collector_drops);
+  check_drops(tb, counts, "one beat per cycle");
+  tb.expect_read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT, 0, 0xffffffff, "one beat per cycle: DROP_COUNT");
   ring.check_registers("one beat per cycle");
 
   // Slow memory: every record lost is counted, and an overflow record
   // reports the count
   tb.progress("highest local rate, memory at a third of a beat per cycle");
   tb.write(KRK_WIN_DMA + KRK_DMA_DROP_COUNT, 0);
+  tb.write(KRK_WIN_DMA + KRK_DMA_RECORD_DROP_COUNT, 0);
   tb.write(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT, 0);
+  tb.write(KRK_WIN_GLOBAL + KRK_IRQ_STATUS, KRK_IRQ_RECORD_DROP);
   tb.dma_memory.set_stall(0.3, 0.67);
   tb.dma_memory.set_response_delay(20, 60);
   run_rate(tb, ring, 4);
   rules.ring_may_fill = true;
   counts = ring.check("slow memory", rules);
-  drops = tb.read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT);
-  collector_drops = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);
-  uint64_t missing = counts.local_missing + counts.error_missing;
-  tb.progress("slow memory: %llu records missing, DROP_COUNT %u, ERROR_DROP_COUNT %u",
-              static_cast<unsigned long long>(missing), drops, collector_drops);
-  tb.check(missing == uint64_t{drops} + collector_drops,
-           "slow memory: %llu records missing, DROP_COUNT %u and ERROR_DROP_COUNT %u",
-           static_cast<unsigned long long>(missing), drops, collector_drops);
-  tb.check(counts.overflow_total <= drops, "slow memory: overflow records count %llu, DROP_COUNT %u",
-           static_cast<unsigned long long>(counts.overflow_total), drops);
+  uint32_t path_drops = check_drops(tb, counts, "slow memory");
+  uint32_t causes = tb.read(KRK_WIN_GLOBAL + KRK_IRQ_STATUS);
+  tb.check((path_drops == 0) == !(causes & KRK_IRQ_RECORD_DROP),
+           "slow memory: RECORD_DROP_COUNT %u with IRQ_STATUS 0x%03x", path_drops, causes);
   ring.check_registers("slow memory");
 }
 
