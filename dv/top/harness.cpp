@@ -96,6 +96,7 @@ void Harness::drive_inputs() {
   // Link receive port
   LinkSignals link_signals;
   link.drive(link_signals, cycle_);
+  if (link_source) link_source(link_signals, cycle_);
   dut.link_rx_valid_i = link_signals.rx_valid;
   dut.link_rx_sop_i = link_signals.rx_sop;
   dut.link_rx_data_i = link_signals.rx_data;

@@ -123,6 +123,8 @@ class Harness {
   QubitModel qubits;
   AxiMemory dma_memory;
   LinkPort link;
+  // Drives the link receive port in place of the idle link when set
+  std::function<void(LinkSignals&, uint64_t)> link_source;
 
   // Reference model and scoreboard
   model::Chip model;

@@ -51,6 +51,13 @@ uint64_t RingReader::answered() const {
   return tb_.dma_memory.okay_records() - okay_base_;
 }
 
+void RingReader::expect_remote(const model::Result& result) {
+  model::RecordEntry entry;
+  entry.remote = true;
+  entry.result = result;
+  records_.add(entry, 0);
+}
+
 bool RingReader::excused(uint64_t cycle) const {
   if (!(enabled_ && !soft_reset_) && cycle >= closed_since_) return true;
   for (const auto& interval : excused_) {
@@ -271,19 +278,22 @@ void RingReader::run(uint64_t cycles) {
     if (poll() > 0) continue;
 
     // Nothing left: arm, then sleep
-    armed_ = true;
-    arm_cycle_ = tb_.cycle();
-    sleep_reports_ = 0;
-    tb_.write(dma(KRK_DMA_NOTIFY_ARM), 1);
+    arm();
     asleep_ = true;
   }
 }
 
-bool RingReader::arm_and_sleep(uint64_t max_cycles) {
+// The arm counts from the write's response, when the DMA has taken it
+void RingReader::arm() {
   armed_ = true;
   arm_cycle_ = tb_.cycle();
   sleep_reports_ = 0;
   tb_.write(dma(KRK_DMA_NOTIFY_ARM), 1);
+  arm_cycle_ = tb_.cycle();
+}
+
+bool RingReader::arm_and_sleep(uint64_t max_cycles) {
+  arm();
   asleep_ = true;
   uint64_t wakes = wakes_;
   sleep_until(tb_.cycle() + max_cycles);

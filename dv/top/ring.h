@@ -62,6 +62,9 @@ class RingReader {
   // for at most max_cycles; returns whether it woke
   bool arm_and_sleep(uint64_t max_cycles);
 
+  // A remote result that the link receiver releases, with its cycle
+  void expect_remote(const model::Result& result);
+
   // Entries made from cycle first to cycle last may be dropped
   void excuse(uint64_t first, uint64_t last) { excused_.emplace_back(first, last); }
   bool excused(uint64_t cycle) const;
@@ -83,6 +86,7 @@ class RingReader {
  private:
   void on_cycle(uint64_t cycle);
   void clear_view();
+  void arm();
   void on_visible(uint64_t addr, const Beat& beat, uint64_t cycle);
   uint64_t slot_addr(uint64_t index) const { return setup_.base + 16 * (index % setup_.size); }
   unsigned phase_of(uint64_t index) const { return ((index / setup_.size) + 1) & 1; }

@@ -45,6 +45,89 @@ uint64_t start_windows(Harness& tb, uint32_t mask, const WindowPlan& plan) {
   return tests::start(tb, mask, 200);
 }
 
+namespace {
+
+// CRC-16 with polynomial 0x1021 from 0xFFFF, most significant bit first
+uint16_t link_crc(const std::vector<uint64_t>& words) {
+  uint16_t crc = 0xFFFF;
+  for (uint64_t word : words) {
+    for (int bit = 63; bit >= 0; --bit) {
+      bool feedback = (((word >> bit) & 1) != 0) != ((crc & 0x8000) != 0);
+      crc = static_cast<uint16_t>(crc << 1);
+      if (feedback) crc ^= 0x1021;
+    }
+  }
+  return crc;
+}
+
+}  // namespace
+
+LinkPeer::LinkPeer(Harness& tb, RingReader& ring) : tb_(tb), ring_(ring) {
+  tb.write(KRK_WIN_LINK + KRK_LK_RX_CTRL, KRK_LK_RX_CTRL_ENABLE);
+  tb.link_source = [this](LinkSignals& link, uint64_t cycle) { drive(link, cycle); };
+}
+
+LinkPeer::~LinkPeer() { tb_.link_source = nullptr; }
+
+void LinkPeer::send(uint32_t mask, unsigned packets) {
+  mask_ = mask;
+  packets_ = packets;
+}
+
+void LinkPeer::build() {
+  // Entries with random serials, states and flags, opened a while ago
+  std::vector<uint32_t> entries;
+  in_flight_.clear();
+  uint64_t now = tb_.ts();
+  for (unsigned channel = 0; channel < 16; ++channel) {
+    if (!((mask_ >> channel) & 1)) continue;
+    model::Result result;
+    result.channel = channel;
+    result.serial = static_cast<unsigned>(tb_.rng()() & 15);
+    result.state = static_cast<unsigned>(tb_.rng()() % 3);
+    uint32_t entry_flags = (tb_.rng()() % 4 == 0) ? static_cast<uint32_t>(tb_.rng()() & 0x3f) : 0;
+    result.flags = (entry_flags & 0x1f) | ((entry_flags & 0x20) ? FLAG_CLIP : 0) | FLAG_REMOTE;
+    result.open_time = now - 200 - tb_.rng()() % 800;
+    result.iq_checked = false;
+    in_flight_.push_back(result);
+    entries.push_back((channel << 28) | (result.serial << 24) | (result.state << 22) | (entry_flags << 16) |
+                      static_cast<uint32_t>(result.open_time & 0xffff));
+  }
+
+  // Header, result words and trailer
+  std::vector<uint64_t> words;
+  words.push_back((uint64_t{sequence_++} << 48) | (uint64_t{entries.size()} << 40));
+  for (size_t n = 0; n < entries.size(); n += 2) {
+    uint64_t second = n + 1 < entries.size() ? entries[n + 1] : 0;
+    words.push_back((uint64_t{entries[n]} << 32) | second);
+  }
+  uint16_t crc = link_crc(words);
+  for (size_t n = 0; n < words.size(); ++n) words_.push_back(Word{words[n], n == 0, false});
+  words_.push_back(Word{crc, false, true});
+  --packets_;
+}
+
+void LinkPeer::drive(LinkSignals& link, uint64_t cycle) {
+  if (words_.empty() && packets_ > 0 && mask_ != 0 && tb_.aligned()) build();
+  if (words_.empty()) return;
+  Word word = words_.front();
+  words_.pop_front();
+  link.rx_valid = true;
+  link.rx_sop = word.sop;
+  link.rx_data = word.data;
+  if (!word.trailer) return;
+
+  // The receiver releases the packet five cycles after its trailer
+  ++sent_;
+  for (model::Result result : in_flight_) {
+    if (!((recorded_ >> result.channel) & 1)) continue;
+    result.cycle = cycle + 5;
+    result.cycle_last = cycle + 5;
+    result.epoch = tb_.model.epoch();
+    ring_.expect_remote(result);
+  }
+}
+
 void run_until_stopped(Harness& tb, RingReader& ring, uint32_t mask, uint64_t max_cycles) {
   uint64_t limit = tb.cycle() + max_cycles;
   auto running = [&] {

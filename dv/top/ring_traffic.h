@@ -3,6 +3,8 @@
 #pragma once
 
 #include <cstdint>
+#include <deque>
+#include <vector>
 
 #include "asm.h"
 #include "harness.h"
@@ -37,6 +39,41 @@ assembler::Program window_program(Harness& tb, const WindowPlan& plan);
 uint64_t start_windows(Harness& tb, uint32_t mask, const WindowPlan& plan);
 
 class RingReader;
+
+// A peer chip that sends results over the link, one per channel of a mask
+// in each packet, packets back to back
+class LinkPeer {
+ public:
+  LinkPeer(Harness& tb, RingReader& ring);
+  ~LinkPeer();
+  LinkPeer(const LinkPeer&) = delete;
+  LinkPeer& operator=(const LinkPeer&) = delete;
+
+  void send(uint32_t mask, unsigned packets);
+  // Channels of REMOTE_RECORD_ENABLE, whose results the ring must show
+  void set_recorded(uint32_t mask) { recorded_ = mask; }
+  bool idle() const { return words_.empty() && packets_ == 0; }
+  uint64_t packets_sent() const { return sent_; }
+
+ private:
+  struct Word {
+    uint64_t data = 0;
+    bool sop = false;
+    bool trailer = false;
+  };
+  void build();
+  void drive(LinkSignals& link, uint64_t cycle);
+
+  Harness& tb_;
+  RingReader& ring_;
+  std::deque<Word> words_;
+  std::vector<model::Result> in_flight_;
+  uint32_t mask_ = 0;
+  uint32_t recorded_ = 0;
+  unsigned packets_ = 0;
+  uint16_t sequence_ = 0;
+  uint64_t sent_ = 0;
+};
 
 // Runs the host on the ring until the model's sequencers of mask stop and
 // their acquire queues are empty

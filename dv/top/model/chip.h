@@ -84,6 +84,7 @@ struct ExpectedError {
 // A local result or an error record as it enters the record path
 struct RecordEntry {
   bool error = false;
+  bool remote = false;
   Result result;
   ExpectedError error_record;
 };

@@ -28,12 +28,15 @@ bool same_error(const ErrorRecord& observed, const ExpectedError& expected) {
 }  // namespace
 
 std::string RecordModel::Counts::str() const {
-  char text[320];
+  char text[400];
   std::snprintf(text, sizeof text,
-                "local %llu expected, %llu matched, %llu missing, %llu excused; errors %llu expected, %llu matched, "
+                "local %llu expected, %llu matched, %llu missing, %llu excused; remote %llu expected, %llu matched, "
+                "%llu missing; errors %llu expected, %llu matched, "
                 "%llu missing, %llu excused; %llu overflow records counting %llu; %llu unexpected",
                 static_cast<unsigned long long>(local_expected), static_cast<unsigned long long>(local_matched),
                 static_cast<unsigned long long>(local_missing), static_cast<unsigned long long>(local_excused),
+                static_cast<unsigned long long>(remote_expected), static_cast<unsigned long long>(remote_matched),
+                static_cast<unsigned long long>(remote_missing),
                 static_cast<unsigned long long>(error_expected), static_cast<unsigned long long>(error_matched),
                 static_cast<unsigned long long>(error_missing), static_cast<unsigned long long>(error_excused),
                 static_cast<unsigned long long>(overflow_records), static_cast<unsigned long long>(overflow_total),
@@ -60,6 +63,7 @@ RecordModel::Counts RecordModel::match(const Rules& rules, const MayDrop& may_dr
 
   // Sort the ring by kind, keeping ring order
   std::array<std::vector<ResultRecord>, kChannels> local;
+  std::array<std::vector<ResultRecord>, kChannels> remote;
   std::map<unsigned, std::vector<ErrorRecord>> errors;
   for (const auto& words : observed_) {
     unsigned type = record_type(words);
@@ -67,6 +71,9 @@ RecordModel::Counts RecordModel::match(const Rules& rules, const MayDrop& may_dr
     if (type == RECORD_RESULT) {
       ResultRecord record = decode_result(raw);
       local[record.channel].push_back(record);
+    } else if (type == RECORD_REMOTE) {
+      ResultRecord record = decode_result(raw);
+      remote[record.channel].push_back(record);
     } else if (type == RECORD_ERROR) {
       ErrorRecord record = decode_error(raw);
       errors[record.source].push_back(record);
@@ -84,11 +91,15 @@ RecordModel::Counts RecordModel::match(const Rules& rules, const MayDrop& may_dr
 
   // Expected entries by channel and by error source, in model order
   std::array<std::vector<const Entry*>, kChannels> expected_local;
+  std::array<std::vector<const Entry*>, kChannels> expected_remote;
   std::map<unsigned, std::vector<const Entry*>> expected_errors;
   for (const Entry& entry : entries_) {
     if (entry.entry.error) {
       expected_errors[entry.entry.error_record.source].push_back(&entry);
       ++counts.error_expected;
+    } else if (entry.entry.remote) {
+      expected_remote[entry.entry.result.channel].push_back(&entry);
+      ++counts.remote_expected;
     } else {
       expected_local[entry.entry.result.channel].push_back(&entry);
       ++counts.local_expected;
@@ -134,6 +145,39 @@ RecordModel::Counts RecordModel::match(const Rules& rules, const MayDrop& may_dr
       next = found + 1;
     }
     for (size_t skipped = next; skipped < expected.size(); ++skipped) missed_result(*expected[skipped]);
+  }
+
+  // Remote results: in order per channel, any of them may be dropped
+  auto missed_remote = [&](const Entry& entry) {
+    ++counts.remote_missing;
+    if (!rules.remote_may_drop && !(may_drop && may_drop(entry.cycle))) {
+      fail("remote result lost: " + entry.entry.result.str());
+    }
+  };
+  for (unsigned channel = 0; channel < kChannels; ++channel) {
+    const auto& expected = expected_remote[channel];
+    size_t next = 0;
+    for (const ResultRecord& record : remote[channel]) {
+      size_t found = next;
+      while (found < expected.size() && (record.serial != expected[found]->entry.result.serial ||
+                                         record.open_time != (expected[found]->entry.result.open_time & kOpenMask))) {
+        ++found;
+      }
+      if (found == expected.size()) {
+        ++counts.unexpected;
+        fail("ring remote result " + record.str() + " is none the peer sent next on channel " +
+             std::to_string(channel));
+        continue;
+      }
+      for (size_t skipped = next; skipped < found; ++skipped) missed_remote(*expected[skipped]);
+      const Result& result = expected[found]->entry.result;
+      if (record.state != result.state || record.flags != result.flags || record.epoch != result.epoch) {
+        fail("ring remote result " + record.str() + ", expected " + result.str());
+      }
+      ++counts.remote_matched;
+      next = found + 1;
+    }
+    for (size_t skipped = next; skipped < expected.size(); ++skipped) missed_remote(*expected[skipped]);
   }
 
   // Error records: each once, in order per source

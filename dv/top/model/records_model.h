@@ -27,6 +27,9 @@ class RecordModel {
     uint64_t local_matched = 0;
     uint64_t local_missing = 0;
     uint64_t local_excused = 0;
+    uint64_t remote_expected = 0;
+    uint64_t remote_matched = 0;
+    uint64_t remote_missing = 0;
     uint64_t error_expected = 0;
     uint64_t error_matched = 0;
     uint64_t error_missing = 0;
@@ -42,6 +45,8 @@ class RecordModel {
     bool ring_may_fill = false;
     // Error records may be lost at the buffer watermark or in the collector
     bool errors_may_drop = false;
+    // Remote results may be lost in their staging
+    bool remote_may_drop = true;
     // Largest difference between an error record's timestamp and the model's
     // cycle of the error
     uint64_t timestamp_slack = 24;

@@ -1,6 +1,7 @@
 // Drive-only chip: error records on the host ring
 
 #include "../ring.h"
+#include "../ring_traffic.h"
 #include "common.h"
 
 namespace krk::tests {
@@ -18,7 +19,7 @@ KRK_TEST(record_drive, false) {
   tb.dma_memory.set_stall(0.3, 0.3);
   tb.dma_memory.set_response_delay(0, 20);
   RingSetup setup;
-  setup.size = 16;
+  setup.size = 256;
   setup.coalesce_count = 3;
   setup.coalesce_timer = 60;
   ring.setup(setup);
@@ -38,13 +39,23 @@ KRK_TEST(record_drive, false) {
     program << as::halt();
     tb.load_program(s, program.words());
   }
-  tb.progress("illegal words on sequencers 0 to 7, late triggers on 8 to 11");
+  // A peer sends results of eight channels, four of them recorded
+  tb.write(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, 0x0033);
+  LinkPeer peer(tb, ring);
+  peer.set_recorded(0x0033);
+  peer.send(0x00ff, 40);
+
+  tb.progress("illegal words on sequencers 0 to 7, late triggers on 8 to 11, remote results of 0 to 7");
   start(tb, 0x0fff, 200);
   for (unsigned round = 0; round < 40; ++round) ring.run(250);
   ring.drain(600, 20000);
 
   model::RecordModel::Rules rules;
+  rules.remote_may_drop = false;
   model::RecordModel::Counts counts = ring.check("drive-only records", rules);
+  tb.check(counts.remote_matched == 40 * 4, "drive-only: %llu remote results on the ring, expected 160",
+           static_cast<unsigned long long>(counts.remote_matched));
+  tb.expect_read(KRK_WIN_LINK + KRK_LK_RX_PACKET_COUNT, 40, 0xffffffff, "drive-only: RX_PACKET_COUNT");
   tb.check(counts.error_matched == 8 + 16, "drive-only: %llu error records on the ring, expected 24",
            static_cast<unsigned long long>(counts.error_matched));
   tb.check(counts.local_expected == 0, "drive-only: the model made %llu local results",

@@ -4,6 +4,8 @@
 #include "../ring_traffic.h"
 #include "common.h"
 
+#include <memory>
+
 namespace krk::tests {
 
 namespace {
@@ -15,7 +17,7 @@ struct RateRun {
   uint64_t refused = 0;
 };
 
-RateRun run_rate(Harness& tb, RingReader& ring, unsigned repeats) {
+RateRun run_rate(Harness& tb, RingReader& ring, unsigned repeats, LinkPeer* peer = nullptr) {
   WindowPlan plan;
   plan.length = kShortest;
   plan.step = kShortest;
@@ -26,6 +28,7 @@ RateRun run_rate(Harness& tb, RingReader& ring, unsigned repeats) {
   run.windows = 16ull * repeats * (2 * plan.pairs + 1);
   run.refused = 16ull * repeats;
   for (unsigned s = 0; s < 16; ++s) tb.load_program(s, window_program(tb, plan).words());
+  if (peer) peer->send(0xffff, repeats * plan.pairs * plan.length / 10 + 20);
   start(tb, 0xffff, 200);
   run_until_stopped(tb, ring, 0xffff, 60000);
   ring.drain(600, 60000);
@@ -38,7 +41,7 @@ uint32_t check_drops(Harness& tb, const model::RecordModel::Counts& counts, cons
   uint32_t ring_drops = tb.read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT);
   uint32_t path_drops = tb.read(KRK_WIN_DMA + KRK_DMA_RECORD_DROP_COUNT);
   uint32_t collector_drops = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);
-  uint64_t missing = counts.local_missing + counts.error_missing;
+  uint64_t missing = counts.local_missing + counts.remote_missing + counts.error_missing;
   tb.progress("%s: %llu records missing, DROP_COUNT %u, RECORD_DROP_COUNT %u, ERROR_DROP_COUNT %u", what.c_str(),
               static_cast<unsigned long long>(missing), ring_drops, path_drops, collector_drops);
   tb.check(missing == uint64_t{ring_drops} + path_drops + collector_drops,
@@ -58,8 +61,9 @@ KRK_TEST(record_rate, true) {
   align(tb);
   tb.write(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, 0xffff);
 
-  // One beat per cycle with late responses: no record may be lost
-  tb.progress("highest local rate, one beat per cycle, refused windows in bursts of sixteen");
+  // One beat per cycle with late responses, a peer sending sixteen remote
+  // results every ten cycles: no local result may be lost
+  tb.progress("highest local rate, one beat per cycle, refused windows in bursts of sixteen, peer at full rate");
   tb.dma_memory.set_stall(0.0, 0.0);
   tb.dma_memory.set_response_delay(8, 24);
   RingSetup setup;
@@ -67,7 +71,12 @@ KRK_TEST(record_rate, true) {
   setup.coalesce_count = 32;
   setup.coalesce_timer = 64;
   ring.setup(setup);
-  RateRun fast = run_rate(tb, ring, 6);
+  std::unique_ptr<LinkPeer> peer(new LinkPeer(tb, ring));
+  peer->set_recorded(0xffff);
+  RateRun fast = run_rate(tb, ring, 6, peer.get());
+  tb.expect_read(KRK_WIN_LINK + KRK_LK_RX_PACKET_COUNT, static_cast<uint32_t>(peer->packets_sent()), 0xffffffff,
+                 "one beat per cycle: RX_PACKET_COUNT");
+  peer.reset();
   model::RecordModel::Rules rules;
   rules.errors_may_drop = true;
   model::RecordModel::Counts counts = ring.check("one beat per cycle", rules);
