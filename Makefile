@@ -149,6 +149,7 @@ endef
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top/top.mk
 -include syn/synth.mk
+-include dv/eqy/eqy.mk
 
 # Run every test, even after a failure, then summarize
 test:

@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added six cases
-(SR-1 to SR-6). Each row gives the failing case, its severity, the fix now in
+(SR-1 to SR-6). A later reading of the landed RTL added the rows CR-1 to CR-9. Each row gives the failing case, its severity, the fix now in
 the specification, and the test or run that covers it. A test name is the name
 ``make test`` prints and ``make test-NAME`` runs. Where the cover does not exist yet, the row says so.
 
@@ -139,3 +139,82 @@ the specification, and the test or run that covers it. A test name is the name
        leaves further acquires in their queue to become late.
      - ``integrator`` (refusals in a row), ``event_queue_acquire`` (acquire
        ready low)
+   * - CR-1
+     - A sequencer that must run ahead of the timeline spent most of a short
+       loop refilling: a taken ``JUMP``, ``BRANCH`` or ``DBNZ`` cost three
+       extra cycles, because the target word waited a cycle in the empty fetch
+       buffer before decode, and no issue rate was specified.
+     - medium
+     - The word arriving from memory is decoded straight away when the buffer
+       is empty. A taken jump costs two extra cycles, and the issue rates are
+       in the specification.
+     - ``sequencer_full``, ``sequencer_drive`` (back-to-back ``PLAY``, taken
+       jumps against ``NOP``, loops of 1, 2 and 4 instructions),
+       ``top_latency``
+   * - CR-2
+     - Twelve queue status signals and four counter clears per sequencer were
+       repeated as loose ports through four modules and a testbench, where a
+       swapped pair would still connect.
+     - low
+     - One queue status struct and one queue control struct per queue.
+     - ``sequencer_full`` (queue status registers), ``event_queue_trigger``,
+       ``event_queue_acquire``, ``formal-event-queue``
+   * - CR-3
+     - The sequencer index was a parameter of the sequencer, its execute stage
+       and both event queues, so synthesis mapped 16 and 32 different copies.
+     - low
+     - The index is an input port tied to a constant at each instance.
+     - ``sequencer_full`` (error source, barrier mask and acquire arm of
+       sequencer 5), ``top_halts``, ``top_barrier``
+   * - CR-4
+     - Two barrier checks (an answer only to a waiting member, never two
+       answers in a row) used ``$past`` and ``|=>`` inside a generate block,
+       which Verilator 5.052 does not evaluate reliably.
+     - medium
+     - Both compare the next answer with the current cycle. Each fired on a
+       scratch copy with the matching fault.
+     - ``barrier``
+   * - CR-5
+     - Mutant M027 (reset value of ``book_sync_q``) was waived by reading alone.
+     - low
+     - Proved equivalent with eqy from reset for every input sequence. The
+       sync flags, their valid bits and the nets that read them form one
+       partition, and a change of the booking's sync value fails the same
+       configuration.
+     - ``make mutant-equiv ID=M027``
+   * - CR-6
+     - A backward load of 10^6 cycles left booked windows holding their
+       contexts until the timestamp reached their deadlines again, and every
+       later result of the channel waited behind them.
+     - high
+     - In the cycle after a load, held acquires whose window has not opened
+       and whose deadline lies more than ``ACQ_LEAD`` cycles ahead are retired
+       with the erasure, refused and sync flags and an acquire-retired error
+       record, and free their context at once.
+     - ``integrator`` (backward load with windows open, held and booked, and
+       the retirement boundary)
+   * - CR-7
+     - The two-bit epoch repeats after four loads, so a result from four loads
+       earlier filled a request with the same tag.
+     - high
+     - Results carry a saturating load count from the acquire to the request
+       test. A result that has seen four loads fills no slot and joins no
+       parity unit.
+     - ``integrator`` (three, four and five loads in one window),
+       ``router_random`` (four loads against a waiting request, three loads
+       rejected by the epoch), ``formal-router``
+   * - CR-8
+     - A booking behind an older window of the other context was refused when
+       that window ended 3 to 16 cycles before the new deadline, although the
+       new window could have opened on time.
+     - medium
+     - Exact rule: the older windows of the other context must have opened and
+       end at least three cycles before the deadline.
+     - ``integrator_booking`` (chains of every length from 48 to 1,024, and
+       one cycle tighter), ``integrator``
+   * - CR-9
+     - The channel index was a parameter of the integrator, so synthesis built
+       sixteen different copies.
+     - low
+     - The index is an input port tied at the instance.
+     - ``integrator``, ``make lint``, ``make elab``

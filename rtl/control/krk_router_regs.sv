@@ -49,6 +49,8 @@ module krk_router_regs
   // Form the record of a last result
   function automatic result_record_t to_record(result_t result);
     result_record_t record;
+    logic unused_loads;
+    unused_loads = ^result.loads;
     record = '0;
     if (result.valid) begin
       record.rtype = REC_RESULT;
