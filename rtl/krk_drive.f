@@ -27,5 +27,9 @@ rtl/host/krk_host.sv
 rtl/link/krk_crc16.sv
 rtl/link/krk_link_rx.sv
 rtl/link/krk_link_regs.sv
+rtl/host/krk_record_path.sv
+rtl/host/krk_dma_engine.sv
+rtl/host/krk_dma_regs.sv
+rtl/host/krk_dma.sv
 rtl/top/krk_control.sv
 rtl/top/krk_qrs_drive_top.sv

@@ -88,9 +88,6 @@ module krk_control
     input  reg_rsp_t                            capture_data_rsp_i
 );
 
-  localparam logic [2:0] BeatSize = 3'($clog2(DMA_DATA_W / 8));
-  localparam logic [1:0] BurstIncr = 2'b01;
-
   localparam target_mask_t TargetPresent = FULL_BUILD ? control_targets() | readout_targets() :
                                                         control_targets();
 
@@ -143,16 +140,17 @@ module krk_control
   error_record_t record;
   logic [DropWidth-1:0] record_drop;
   logic [N_IRQ_CAUSES-1:0] collector_irq;
+  logic [N_IRQ_CAUSES-1:0] dma_irq;
   logic [N_IRQ_CAUSES-1:0] irq_set;
 
-  // Outputs of the record path, which is later work
-  result_t unused_router_remote[N_CHANNELS];
-  logic [N_CHANNELS-1:0] unused_remote_record_enable;
+  // Results passed on by the router to the record path
+  result_t record_local[N_CHANNELS];
+  result_t record_remote[N_CHANNELS];
+  logic [N_CHANNELS-1:0] remote_record_enable;
 
   // Feedback link
   localparam int LinkDropW = $clog2(N_CHANNELS + 1);
 
-  result_t router_export[N_CHANNELS];
   logic link_gap;
   logic link_tx_enable;
   logic link_tx_soft_reset;
@@ -223,7 +221,7 @@ module krk_control
       .irq_o           (irq_o)
   );
 
-  assign irq_set = collector_irq | (N_IRQ_CAUSES'(timebase_irq) << IRQ_SYNC_ALARM) |
+  assign irq_set = collector_irq | dma_irq | (N_IRQ_CAUSES'(timebase_irq) << IRQ_SYNC_ALARM) |
       (N_IRQ_CAUSES'(link_tx_irq_q) << IRQ_LINK);
 
   // Sequencers and their queues
@@ -368,9 +366,9 @@ module krk_control
       .slot_status_o         (slot_status),
       .parity_enable_o       (parity_enable),
       .parity_owner_o        (parity_owner),
-      .local_o               (router_export),
-      .remote_o              (unused_router_remote),
-      .remote_record_enable_o(unused_remote_record_enable),
+      .local_o               (record_local),
+      .remote_o              (record_remote),
+      .remote_record_enable_o(remote_record_enable),
       .reg_req_i             (reg_req[TGT_ROUTER]),
       .reg_rsp_o             (reg_rsp[TGT_ROUTER])
   );
@@ -413,7 +411,7 @@ module krk_control
         .enable_i     (link_tx_enable),
         .soft_reset_i (link_tx_soft_reset),
         .export_mask_i(link_tx_export_mask),
-        .local_i      (router_export),
+        .local_i      (record_local),
         .tx_valid_o   (link_tx_valid_o),
         .tx_sop_o     (link_tx_sop_o),
         .tx_data_o    (link_tx_data_o),
@@ -433,11 +431,6 @@ module krk_control
     assign link_tx_drop_count = '0;
     assign link_tx_error = '0;
     assign unused_link_tx = ^{link_tx_enable, link_tx_soft_reset, link_tx_export_mask, link_tx_error};
-
-    for (genvar c = 0; c < N_CHANNELS; c++) begin : g_unused_export
-      result_t unused_export;
-      assign unused_export = router_export[c];
-    end
   end
 
   krk_link_regs #(
@@ -524,22 +517,33 @@ module krk_control
     assign trig_late_o[s] = trigger[s].late;
   end
 
-  // Idle result DMA until it is built
-  assign m_axi_awvalid_o = 1'b0;
-  assign m_axi_awaddr_o  = '0;
-  assign m_axi_awlen_o   = '0;
-  assign m_axi_awsize_o  = BeatSize;
-  assign m_axi_awburst_o = BurstIncr;
-  assign m_axi_wvalid_o  = 1'b0;
-  assign m_axi_wdata_o   = '0;
-  assign m_axi_wstrb_o   = '1;
-  assign m_axi_wlast_o   = 1'b0;
-  assign m_axi_bready_o  = 1'b1;
-
-  // Inputs of the result DMA, which is later work
-  logic unused_link_dma_inputs;
-
-  assign unused_link_dma_inputs = ^{m_axi_awready_i, m_axi_wready_i, m_axi_bvalid_i, m_axi_bresp_i};
+  // Record path and result DMA, fed by the router and the error collector
+  krk_dma u_dma (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .local_i        (record_local),
+      .remote_i       (record_remote),
+      .remote_enable_i(remote_record_enable),
+      .error_valid_i  (record_valid),
+      .error_record_i (record),
+      .reg_req_i      (reg_req[TGT_DMA]),
+      .reg_rsp_o      (reg_rsp[TGT_DMA]),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .irq_set_o      (dma_irq)
+  );
 
   // Register windows of the readout subsystem
   assign ingress_req_o = reg_req[TGT_INGRESS+:N_FEEDLINES];
@@ -552,7 +556,6 @@ module krk_control
     reg_rsp[TGT_NCO] = FULL_BUILD ? nco_rsp_i : '0;
     reg_rsp[TGT_READOUT] = FULL_BUILD ? readout_rsp_i : '0;
     reg_rsp[TGT_WEIGHTS] = FULL_BUILD ? weight_rsp_i : '0;
-    reg_rsp[TGT_DMA] = '0;
     reg_rsp[TGT_CAPTURE] = FULL_BUILD ? capture_rsp_i : '0;
     reg_rsp[TGT_CAPTURE_DATA] = FULL_BUILD ? capture_data_rsp_i : '0;
   end
@@ -560,15 +563,8 @@ module krk_control
   assign capture_req_o = reg_req[TGT_CAPTURE];
   assign capture_data_req_o = reg_req[TGT_CAPTURE_DATA];
 
-  // Requests to the windows of later units go nowhere
-  logic unused_later_requests;
-
-  assign unused_later_requests = ^reg_req[TGT_DMA];
-
   assign time_o = time_info;
 
-  // Absent windows never see a request
-  `KRK_ASSERT(no_request_to_later_units, !reg_req[TGT_DMA].valid, clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_ni)
 
 endmodule
