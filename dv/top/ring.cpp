@@ -192,14 +192,22 @@ void RingReader::on_cycle(uint64_t cycle) {
   uint64_t count = std::max<uint64_t>(setup_.coalesce_count, 1);
   if (pending >= count && !count_reached_) count_since_ = cycle;
   count_reached_ = pending >= count;
+  // NOTIFY shows a few cycles after the notification fires, so any of the
+  // last few cycles may have fired it
+  recent_.push_back(Recent{pending, pending_since_});
+  if (recent_.size() > 4) recent_.pop_front();
   if (irq && !last_irq_) {
     if (!armed_) {
       tb_.fail("ring: irq_o rose with the notification not armed");
     } else {
-      bool by_count = pending >= count;
-      bool by_timer = pending > 0 && cycle - pending_since_ + 2 >= setup_.coalesce_timer;
-      bool at_arm = pending > 0 && pending_since_ <= arm_cycle_ + kNotifySlack;
-      if (!by_count && !by_timer && !at_arm) {
+      bool allowed = false;
+      for (const Recent& state : recent_) {
+        bool by_count = state.pending >= count;
+        bool by_timer = state.pending > 0 && cycle - state.since + 2 >= setup_.coalesce_timer;
+        bool at_arm = state.pending > 0 && state.since <= arm_cycle_ + kNotifySlack;
+        allowed |= by_count || by_timer || at_arm;
+      }
+      if (!allowed) {
         tb_.fail("ring: NOTIFY fired with %llu records pending for %llu cycles (count %u, timer %u)",
                  static_cast<unsigned long long>(pending),
                  static_cast<unsigned long long>(pending > 0 ? cycle - pending_since_ : 0), setup_.coalesce_count,
@@ -214,7 +222,10 @@ void RingReader::on_cycle(uint64_t cycle) {
   if (asleep_ && armed_ && pending > 0) {
     uint64_t due = pending_since_ + setup_.coalesce_timer;
     if (count_reached_) due = std::min(due, count_since_);
-    if (pending_since_ <= arm_cycle_) due = arm_cycle_;
+    // HEAD moves the cycle after the response, and an arm that meets the
+    // change sees the old PENDING, so only records pending before the arm
+    // was issued make it fire at once
+    if (pending_since_ + 1 < arm_issue_cycle_) due = arm_cycle_;
     if (cycle > due + kNotifySlack && sleep_reports_ == 0) {
       ++sleep_reports_;
       tb_.fail("ring: host asleep with %llu records pending since cycle %llu and no NOTIFY (armed in cycle %llu)",
@@ -283,10 +294,10 @@ void RingReader::run(uint64_t cycles) {
   }
 }
 
-// The arm counts from the write's response, when the DMA has taken it
 void RingReader::arm() {
   armed_ = true;
   arm_cycle_ = tb_.cycle();
+  arm_issue_cycle_ = arm_cycle_;
   sleep_reports_ = 0;
   tb_.write(dma(KRK_DMA_NOTIFY_ARM), 1);
   arm_cycle_ = tb_.cycle();
@@ -320,6 +331,9 @@ void RingReader::drain(uint64_t quiet_cycles, uint64_t max_cycles) {
 model::RecordModel::Counts RingReader::check(const std::string& what, const model::RecordModel::Rules& rules) {
   model::RecordModel::Counts counts = records_.match(rules, [this](uint64_t cycle) { return excused(cycle); });
   tb_.progress("%s: %s", what.c_str(), counts.str().c_str());
+  tb_.progress("%s: host read %llu of %llu records written since the ring set-up, %llu wakes", what.c_str(),
+               static_cast<unsigned long long>(read_), static_cast<unsigned long long>(visible_),
+               static_cast<unsigned long long>(wakes_));
   if (!rules.ring_may_fill && counts.local_excused == 0 && counts.error_excused == 0) {
     tb_.expect_read(dma(KRK_DMA_DROP_COUNT), 0, 0xffffffff, what + ": DROP_COUNT");
     tb_.check(counts.overflow_records == 0, "%s: %llu overflow records with no drop", what.c_str(),

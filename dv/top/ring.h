@@ -120,11 +120,17 @@ class RingReader {
   bool armed_ = false;
   bool asleep_ = false;
   bool last_irq_ = false;
-  uint64_t arm_cycle_ = 0;
+  uint64_t arm_cycle_ = 0;  // response of the NOTIFY_ARM write
+  uint64_t arm_issue_cycle_ = 0;
   uint64_t pending_since_ = 0;
   bool pending_ = false;
   uint64_t count_since_ = 0;
   bool count_reached_ = false;
+  struct Recent {
+    uint64_t pending = 0;
+    uint64_t since = 0;
+  };
+  std::deque<Recent> recent_;
   uint64_t wakes_ = 0;
   uint64_t sleep_reports_ = 0;
 };

@@ -194,8 +194,9 @@ RecordModel::Counts RecordModel::match(const Rules& rules, const MayDrop& may_dr
       }
       for (size_t skipped = next; skipped < found; ++skipped) missed_error(*expected[skipped]);
       uint64_t ts = expected[found]->ts;
-      uint64_t difference = record.timestamp > ts ? record.timestamp - ts : ts - record.timestamp;
-      if (difference > rules.timestamp_slack) {
+      bool early = record.timestamp + rules.timestamp_slack < ts;
+      bool late = record.timestamp > ts + rules.timestamp_late_slack;
+      if (early || late) {
         fail("ring error record " + record.str() + " carries timestamp " + std::to_string(record.timestamp) +
              ", the model raised it at " + std::to_string(ts));
       }

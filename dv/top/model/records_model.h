@@ -47,9 +47,10 @@ class RecordModel {
     bool errors_may_drop = false;
     // Remote results may be lost in their staging
     bool remote_may_drop = true;
-    // Largest difference between an error record's timestamp and the model's
-    // cycle of the error
+    // Largest differences between an error record's timestamp and the
+    // model's cycle of the error, before and after it
     uint64_t timestamp_slack = 24;
+    uint64_t timestamp_late_slack = 24;
   };
 
   void set_compare(Compare compare) { compare_ = std::move(compare); }

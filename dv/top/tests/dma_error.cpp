@@ -77,6 +77,7 @@ void error_case(Harness& tb, RingReader& ring, Resp resp, unsigned burst_offset)
   ring.excuse(stop > 800 ? stop - 800 : 0, tb.cycle());
   model::RecordModel::Rules rules;
   ring.check(what, rules);
+  tb.write(KRK_WIN_DMA + KRK_DMA_DROP_COUNT, 0);
 
   // The DMA runs again on the same ring from index 0
   for (unsigned s = 0; s < 4; ++s) tb.load_program(s, window_program(tb, plan).words());

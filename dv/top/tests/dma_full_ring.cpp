@@ -27,7 +27,6 @@ KRK_TEST(dma_full_ring, true) {
   plan.step = 48;
   plan.pairs = 8;
   plan.repeats = 2;
-  plan.refused_window = true;
   for (unsigned s = 0; s < 16; ++s) tb.load_program(s, window_program(tb, plan).words());
   start(tb, 0xffff, 200);
   run_until_stopped(tb, ring, 0xffff, 40000);
@@ -79,7 +78,6 @@ KRK_TEST(dma_full_ring, true) {
   tb.write(KRK_WIN_DMA + KRK_DMA_DROP_COUNT, 0);
   tb.write(KRK_WIN_DMA + KRK_DMA_RECORD_DROP_COUNT, 0);
   plan.repeats = 3;
-  plan.refused_window = false;
   for (unsigned s = 0; s < 4; ++s) tb.load_program(s, window_program(tb, plan).words());
   start(tb, 0x000f, 200);
   ring.run(300);

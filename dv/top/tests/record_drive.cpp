@@ -43,19 +43,26 @@ KRK_TEST(record_drive, false) {
   tb.write(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, 0x0033);
   LinkPeer peer(tb, ring);
   peer.set_recorded(0x0033);
-  peer.send(0x00ff, 40);
 
-  tb.progress("illegal words on sequencers 0 to 7, late triggers on 8 to 11, remote results of 0 to 7");
+  tb.progress("illegal words on sequencers 0 to 7, late triggers on 8 to 11");
   start(tb, 0x0fff, 200);
-  for (unsigned round = 0; round < 40; ++round) ring.run(250);
+  ring.run(3000);
+  tb.progress("remote results of channels 0 to 7");
+  peer.send(0x00ff, 40);
+  for (unsigned round = 0; round < 20; ++round) ring.run(250);
   ring.drain(600, 20000);
 
+  // A late trigger's error comes when the sequencer issues the PLAY, and
+  // the issue rate is bounded only from above
   model::RecordModel::Rules rules;
   rules.remote_may_drop = false;
+  rules.timestamp_late_slack = 2000;
   model::RecordModel::Counts counts = ring.check("drive-only records", rules);
   tb.check(counts.remote_matched == 40 * 4, "drive-only: %llu remote results on the ring, expected 160",
            static_cast<unsigned long long>(counts.remote_matched));
   tb.expect_read(KRK_WIN_LINK + KRK_LK_RX_PACKET_COUNT, 40, 0xffffffff, "drive-only: RX_PACKET_COUNT");
+  tb.expect_read(KRK_WIN_DMA + KRK_DMA_RECORD_DROP_COUNT, 0, 0xffffffff, "drive-only: RECORD_DROP_COUNT");
+  tb.expect_read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT, 0, 0xffffffff, "drive-only: ERROR_DROP_COUNT");
   tb.check(counts.error_matched == 8 + 16, "drive-only: %llu error records on the ring, expected 24",
            static_cast<unsigned long long>(counts.error_matched));
   tb.check(counts.local_expected == 0, "drive-only: the model made %llu local results",

@@ -17,16 +17,16 @@ struct RateRun {
   uint64_t refused = 0;
 };
 
-RateRun run_rate(Harness& tb, RingReader& ring, unsigned repeats, LinkPeer* peer = nullptr) {
+RateRun run_rate(Harness& tb, RingReader& ring, unsigned repeats, bool refused, LinkPeer* peer = nullptr) {
   WindowPlan plan;
   plan.length = kShortest;
   plan.step = kShortest;
   plan.pairs = 8;
   plan.repeats = repeats;
-  plan.refused_window = true;
+  plan.refused_window = refused;
   RateRun run;
-  run.windows = 16ull * repeats * (2 * plan.pairs + 1);
-  run.refused = 16ull * repeats;
+  run.windows = 16ull * repeats * (2 * plan.pairs + (refused ? 1 : 0));
+  run.refused = refused ? 16ull * repeats : 0;
   for (unsigned s = 0; s < 16; ++s) tb.load_program(s, window_program(tb, plan).words());
   if (peer) peer->send(0xffff, repeats * plan.pairs * plan.length / 10 + 20);
   start(tb, 0xffff, 200);
@@ -63,7 +63,7 @@ KRK_TEST(record_rate, true) {
 
   // One beat per cycle with late responses, a peer sending sixteen remote
   // results every ten cycles: no local result may be lost
-  tb.progress("highest local rate, one beat per cycle, refused windows in bursts of sixteen, peer at full rate");
+  tb.progress("highest local rate, one beat per cycle, peer at full rate");
   tb.dma_memory.set_stall(0.0, 0.0);
   tb.dma_memory.set_response_delay(8, 24);
   RingSetup setup;
@@ -73,7 +73,7 @@ KRK_TEST(record_rate, true) {
   ring.setup(setup);
   std::unique_ptr<LinkPeer> peer(new LinkPeer(tb, ring));
   peer->set_recorded(0xffff);
-  RateRun fast = run_rate(tb, ring, 6, peer.get());
+  RateRun fast = run_rate(tb, ring, 6, false, peer.get());
   tb.expect_read(KRK_WIN_LINK + KRK_LK_RX_PACKET_COUNT, static_cast<uint32_t>(peer->packets_sent()), 0xffffffff,
                  "one beat per cycle: RX_PACKET_COUNT");
   peer.reset();
@@ -90,14 +90,14 @@ KRK_TEST(record_rate, true) {
 
   // Slow memory: every record lost is counted, and an overflow record
   // reports the count
-  tb.progress("highest local rate, memory at a third of a beat per cycle");
+  tb.progress("highest local rate, refused windows in bursts of sixteen, memory at a third of a beat per cycle");
   tb.write(KRK_WIN_DMA + KRK_DMA_DROP_COUNT, 0);
   tb.write(KRK_WIN_DMA + KRK_DMA_RECORD_DROP_COUNT, 0);
   tb.write(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT, 0);
   tb.write(KRK_WIN_GLOBAL + KRK_IRQ_STATUS, KRK_IRQ_RECORD_DROP);
   tb.dma_memory.set_stall(0.3, 0.67);
   tb.dma_memory.set_response_delay(20, 60);
-  run_rate(tb, ring, 4);
+  run_rate(tb, ring, 4, true);
   rules.ring_may_fill = true;
   counts = ring.check("slow memory", rules);
   uint32_t path_drops = check_drops(tb, counts, "slow memory");
@@ -105,6 +105,50 @@ KRK_TEST(record_rate, true) {
   tb.check((path_drops == 0) == !(causes & KRK_IRQ_RECORD_DROP),
            "slow memory: RECORD_DROP_COUNT %u with IRQ_STATUS 0x%03x", path_drops, causes);
   ring.check_registers("slow memory");
+}
+
+// Refused windows at the highest local rate: a refused window adds a third
+// result and an error record per channel in one window time
+KRK_TEST(record_refused, true) {
+  tb.set_watchdog(400000);
+  RingReader ring(tb);
+  setup_record_channels(tb, 0xffff, 48);
+  align(tb);
+  tb.dma_memory.set_stall(0.0, 0.0);
+  tb.dma_memory.set_response_delay(8, 24);
+  RingSetup setup;
+  setup.size = 1024;
+  setup.coalesce_count = 32;
+  setup.coalesce_timer = 64;
+  ring.setup(setup);
+
+  // Whatever is lost must be counted
+  tb.progress("sixteen channels at the highest rate, a refused window on each once per run");
+  WindowPlan plan;
+  plan.length = 48;
+  plan.step = 48;
+  plan.pairs = 8;
+  plan.repeats = 4;
+  plan.refused_window = true;
+  for (unsigned s = 0; s < 16; ++s) tb.load_program(s, window_program(tb, plan).words());
+  start(tb, 0xffff, 200);
+  run_until_stopped(tb, ring, 0xffff, 60000);
+  ring.drain(600, 40000);
+
+  model::RecordModel::Rules rules;
+  rules.ring_may_fill = true;
+  model::RecordModel::Counts counts = ring.check("refused windows", rules);
+  uint32_t ring_drops = tb.read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT);
+  uint32_t path_drops = tb.read(KRK_WIN_DMA + KRK_DMA_RECORD_DROP_COUNT);
+  uint32_t collector_drops = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);
+  uint64_t missing = counts.local_missing + counts.error_missing;
+  tb.progress("refused windows: %llu records missing, DROP_COUNT %u, RECORD_DROP_COUNT %u, ERROR_DROP_COUNT %u",
+              static_cast<unsigned long long>(missing), ring_drops, path_drops, collector_drops);
+  tb.check(missing == uint64_t{ring_drops} + path_drops + collector_drops,
+           "refused windows: %llu records missing, counters hold %llu", static_cast<unsigned long long>(missing),
+           static_cast<unsigned long long>(uint64_t{ring_drops} + path_drops + collector_drops));
+  tb.check(ring_drops == 0, "refused windows: DROP_COUNT %u with a ring that has space", ring_drops);
+  ring.check_registers("refused windows");
 }
 
 }  // namespace krk::tests
