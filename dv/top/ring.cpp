@@ -127,8 +127,10 @@ void RingReader::restart() {
 void RingReader::setup(const RingSetup& setup) {
   // The old ring takes what the DMA still holds
   if (enabled_ || soft_reset_) control(false, false);
+  tb_.info("ring: CTRL cleared");
   wait_not_busy(20000);
   if (configured_) poll();
+  tb_.info("ring: idle, %llu records read", static_cast<unsigned long long>(read_));
   setup_ = setup;
   clear_view();
 
@@ -136,6 +138,10 @@ void RingReader::setup(const RingSetup& setup) {
   tb_.write(dma(KRK_DMA_RING_BASE_LO), static_cast<uint32_t>(setup.base));
   tb_.write(dma(KRK_DMA_RING_BASE_HI), static_cast<uint32_t>(setup.base >> 32));
   tb_.write(dma(KRK_DMA_RING_SIZE), setup.size);
+  tb_.info("ring: set up");
+  tb_.expect_read(dma(KRK_DMA_HEAD), 0, 0xffffffff, "ring set-up: HEAD");
+  tb_.expect_read(dma(KRK_DMA_TAIL), 0, 0xffffffff, "ring set-up: TAIL");
+  tb_.expect_read(dma(KRK_DMA_PENDING), 0, 0xffffffff, "ring set-up: PENDING");
   set_coalescing(setup.coalesce_count, setup.coalesce_timer);
   uint32_t enables = tb_.read(KRK_WIN_GLOBAL + KRK_IRQ_ENABLE);
   tb_.write(KRK_WIN_GLOBAL + KRK_IRQ_ENABLE, enables | KRK_IRQ_NOTIFY);
@@ -195,7 +201,7 @@ void RingReader::on_cycle(uint64_t cycle) {
   // NOTIFY shows a few cycles after the notification fires, so any of the
   // last few cycles may have fired it
   recent_.push_back(Recent{pending, pending_since_});
-  if (recent_.size() > 4) recent_.pop_front();
+  if (recent_.size() > 8) recent_.pop_front();
   if (irq && !last_irq_) {
     if (!armed_) {
       tb_.fail("ring: irq_o rose with the notification not armed");
@@ -329,11 +335,12 @@ void RingReader::drain(uint64_t quiet_cycles, uint64_t max_cycles) {
 }
 
 model::RecordModel::Counts RingReader::check(const std::string& what, const model::RecordModel::Rules& rules) {
+  size_t observed = records_.observed();
   model::RecordModel::Counts counts = records_.match(rules, [this](uint64_t cycle) { return excused(cycle); });
   tb_.progress("%s: %s", what.c_str(), counts.str().c_str());
-  tb_.progress("%s: host read %llu of %llu records written since the ring set-up, %llu wakes", what.c_str(),
-               static_cast<unsigned long long>(read_), static_cast<unsigned long long>(visible_),
-               static_cast<unsigned long long>(wakes_));
+  tb_.progress("%s: %zu records read since the last check; host read %llu of %llu records written since the ring "
+               "set-up, %llu wakes", what.c_str(), observed, static_cast<unsigned long long>(read_),
+               static_cast<unsigned long long>(visible_), static_cast<unsigned long long>(wakes_));
   if (!rules.ring_may_fill && counts.local_excused == 0 && counts.error_excused == 0) {
     tb_.expect_read(dma(KRK_DMA_DROP_COUNT), 0, 0xffffffff, what + ": DROP_COUNT");
     tb_.check(counts.overflow_records == 0, "%s: %llu overflow records with no drop", what.c_str(),

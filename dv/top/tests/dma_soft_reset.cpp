@@ -12,8 +12,8 @@ KRK_TEST(dma_soft_reset, true) {
   setup_record_channels(tb, 0xffff, 48);
   align(tb);
   AxiMemory& memory = tb.dma_memory;
-  memory.set_stall(0.2, 0.6);
-  memory.set_response_delay(20, 40);
+  memory.set_stall(0.1, 0.1);
+  memory.set_response_delay(4, 16);
   RingSetup setup;
   setup.size = 512;
   setup.coalesce_count = 16;
@@ -28,8 +28,12 @@ KRK_TEST(dma_soft_reset, true) {
   for (unsigned s = 0; s < 16; ++s) tb.load_program(s, window_program(tb, plan).words());
   start(tb, 0xffff, 200);
 
-  // Assert the reset while a burst has part of its data
+  // Assert the reset while a burst has part of its data, with slow
+  // responses so that several are outstanding
   ring.run(600);
+  memory.set_stall(0.2, 0.5);
+  memory.set_response_delay(30, 50);
+  ring.run(60);
   ring.set_reading(false);
   tb.wait_until([&] { return memory.mid_burst(); }, 4000, "a burst in the middle of its data");
   tb.progress("software reset with %u bursts outstanding", memory.outstanding());
@@ -57,6 +61,8 @@ KRK_TEST(dma_soft_reset, true) {
 
   // Release with the DMA enabled and a read of HEAD right behind; records
   // go to index 0 of the same ring at once
+  memory.set_stall(0.1, 0.1);
+  memory.set_response_delay(4, 16);
   ring.restart();
   size_t release = tb.axil.issue_write(KRK_WIN_DMA + KRK_DMA_CTRL, KRK_DMA_CTRL_ENABLE);
   size_t head_read = tb.axil.issue_read(KRK_WIN_DMA + KRK_DMA_HEAD);

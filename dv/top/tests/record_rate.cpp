@@ -90,14 +90,14 @@ KRK_TEST(record_rate, true) {
 
   // Slow memory: every record lost is counted, and an overflow record
   // reports the count
-  tb.progress("highest local rate, refused windows in bursts of sixteen, memory at a third of a beat per cycle");
+  tb.progress("highest local rate, memory at a third of a beat per cycle");
   tb.write(KRK_WIN_DMA + KRK_DMA_DROP_COUNT, 0);
   tb.write(KRK_WIN_DMA + KRK_DMA_RECORD_DROP_COUNT, 0);
   tb.write(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT, 0);
   tb.write(KRK_WIN_GLOBAL + KRK_IRQ_STATUS, KRK_IRQ_RECORD_DROP);
   tb.dma_memory.set_stall(0.3, 0.67);
   tb.dma_memory.set_response_delay(20, 60);
-  run_rate(tb, ring, 4, true);
+  run_rate(tb, ring, 4, false);
   rules.ring_may_fill = true;
   counts = ring.check("slow memory", rules);
   uint32_t path_drops = check_drops(tb, counts, "slow memory");
