@@ -32,7 +32,6 @@ module krk_link_tx
   localparam int FillW = $clog2(QueueDepth + 1);
   localparam int CountW = $clog2(NumChannels + 1);
   localparam logic [LINK_CRC_W-1:0] CrcInit = 16'hFFFF;
-  localparam error_cause_e ErrTxDrop = error_cause_e'(8'h53);
 
   `KRK_ASSERT_INIT(channel_count_fits, NumChannels >= 1 && NumChannels <= LINK_MAX_RESULTS)
 
@@ -193,7 +192,7 @@ module krk_link_tx
     end
   end
 
-  // CRC over the word on the port
+  // Update the CRC with the word on the port
   assign crc_in = port_q == PortHeader ? CrcInit : crc_q;
 
   krk_crc16 u_crc (
@@ -202,11 +201,11 @@ module krk_link_tx
       .crc_o (crc_next)
   );
 
-  // Result words carry the two lowest remaining channels
+  // Fill each result word from the two lowest remaining channels
   assign first  = lowest(remaining_q);
   assign second = lowest(remaining_q & ~first);
 
-  // Next word on the port
+  // Form the next word on the port
   always_comb begin
     port_d = PortIdle;
     data_d = '0;
@@ -262,7 +261,7 @@ module krk_link_tx
     tail_q <= tail_d;
   end
 
-  // Drops, one record per cycle with the channel mask
+  // Report drops, one record per cycle with the channel mask
   always_comb begin
     drop_count_o = '0;
     for (int c = 0; c < NumChannels; c++) begin
@@ -274,7 +273,7 @@ module krk_link_tx
     error_o = '0;
     error_o.valid = drop_q != '0;
     error_o.source = SRC_LINK_TX;
-    error_o.cause = ErrTxDrop;
+    error_o.cause = ERR_LINK_TX_DROP;
     error_o.detail = 44'(drop_q);
   end
 
