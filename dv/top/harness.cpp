@@ -229,6 +229,7 @@ void Harness::drive_inputs(uint64_t cycle) {
   if (!reset_asserted_) axil.drive(pins.axil, cycle);
   dma_memory.drive(pins.axi, cycle);
   link.drive(pins.link, cycle);
+  if (link_source) link_source(pins.link, cycle);
   pins.sync = sync.level(cycle);
 
   model::PortInputs inputs;
