@@ -123,6 +123,7 @@ void Chip::Impl::apply_load(uint64_t value) {
   t.last_load_cycle = cycle;
   t.loaded_this_cycle = true;
   t.epoch = (t.epoch + 1) & 3;
+  ++t.load_total;
 
   // Every load clears the kept results and restarts the NCOs
   for (auto& kept_result : kept) kept_result.reset();
@@ -203,6 +204,7 @@ void Chip::Impl::reset_sequencer(Sequencer& s) {
   s.cause = 0;
   s.pc = 0;
   s.regs.fill(0);
+  s.unknown.fill(0);
   s.frames.fill(0);
   s.cursor = 0;
   s.cursor_phase = 0;
@@ -356,13 +358,9 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
         case KRK_TB_CTRL:
           t.sync_arm = data & KRK_TB_CTRL_SYNC_ARM;
           t.realign = data & KRK_TB_CTRL_REALIGN;
-          if (data & KRK_TB_CTRL_LOAD_NOW) {
-            // The load cycle is not visible at the ports, so exact timing is
-            // lost until the next sync alignment
-            t.pending = Timebase::Segment{at + 1, t.load_value};
-            t.aligned = t.aligned;
-            fail("LOAD_NOW makes the model timestamp inexact; align with sync instead");
-          }
+          // Like every register write, LOAD_NOW acts in its response
+          // cycle, so the next cycle shows the value
+          if (data & KRK_TB_CTRL_LOAD_NOW) t.pending = Timebase::Segment{at + 1, t.load_value};
           break;
         case KRK_TB_SYNC_WIDTH: t.sync_width = data & 0xff; break;
         case KRK_TB_SYNC_PERIOD: t.sync_period = data; break;
@@ -532,6 +530,7 @@ SequencerView Chip::sequencer(unsigned index) const {
   view.cause = s.cause;
   view.pc = s.pc;
   view.regs = s.regs;
+  view.regs_unknown = s.unknown;
   view.frames = s.frames;
   view.cursor = s.cursor;
   view.cursor_phase = s.cursor_phase;
@@ -596,6 +595,24 @@ unsigned Chip::queued_triggers() const {
   unsigned count = 0;
   for (const Sequencer& s : impl_->sequencers) count += static_cast<unsigned>(s.trigger.entries.size());
   return count;
+}
+
+bool Chip::acquire_near(uint64_t first_cycle, uint64_t last_cycle) const {
+  const Impl& m = *impl_;
+  uint64_t now = m.now_ts();
+  auto near = [&](uint32_t deadline) {
+    uint64_t cycle = m.cycle_of(now + serial_difference(deadline, static_cast<uint32_t>(now)));
+    return cycle >= first_cycle && cycle <= last_cycle;
+  };
+  for (unsigned index = 0; index < kChannels; ++index) {
+    for (const Event& event : m.sequencers[index].acquire.entries) {
+      if (near(event.deadline)) return true;
+    }
+    for (const Window& window : m.channels[index].held) {
+      if (!window.done && near(window.acquire.deadline)) return true;
+    }
+  }
+  return false;
 }
 
 uint64_t Chip::expected_edge() const { return impl_->timebase.expected; }

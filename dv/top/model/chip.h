@@ -124,6 +124,7 @@ struct SequencerView {
   unsigned cause = 0;
   unsigned pc = 0;
   std::array<uint32_t, 16> regs{};
+  std::array<uint32_t, 16> regs_unknown{};  // bits from results whose state or flags are open
   std::array<uint16_t, 4> frames{};
   uint64_t cursor = 0;
   unsigned cursor_phase = 0;
@@ -186,6 +187,10 @@ class Chip {
   std::vector<ExpectedError> last_error_candidates() const;
   // Trigger events still queued in the model
   unsigned queued_triggers() const;
+  // Whether an acquire queued or held has its deadline in a port cycle of
+  // the range, where a load would make the outcome depend on timing the
+  // specification leaves open
+  bool acquire_near(uint64_t first_cycle, uint64_t last_cycle) const;
   uint32_t seq_done_status() const;
   uint32_t seq_halt_status() const;
   uint32_t timebase_counter(uint32_t offset) const;

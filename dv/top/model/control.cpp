@@ -217,7 +217,19 @@ void Chip::Impl::push_event(Sequencer& s, Event event, bool acquire) {
 bool Chip::Impl::qualifies(const RequestSlot& slot, const BusResult& result) const {
   if (slot.kind != assembler::PARITY && slot.serial != result.serial) return false;
   if (slot.epoch != result.epoch) return false;
-  return reached(result.open_cycle, slot.not_before);
+  if (!reached(result.open_cycle, slot.not_before)) return false;
+  if (result.loads_uncertain && result.loads + 1 == kLoadLimit) {
+    fail("a result reaches the wait units next to its fourth load, so whether it qualifies is not fixed");
+  }
+  return result.loads < kLoadLimit;
+}
+
+// Loads from the take (or the parity arm) to the cycle the result reaches
+// the wait units, saturating at four
+void Chip::Impl::count_loads(BusResult& result) const {
+  uint64_t seen = timebase.load_total - result.loads_before;
+  result.loads = static_cast<unsigned>(std::min<uint64_t>(seen, kLoadLimit));
+  if (timebase.pending && timebase.pending->cycle <= result.cycle_last) result.loads_uncertain = true;
 }
 
 void Chip::Impl::arm_slot(Sequencer& s, unsigned index, unsigned kind, unsigned source, unsigned serial,
@@ -269,6 +281,10 @@ void Chip::Impl::deliver(unsigned kind, unsigned index, const BusResult& result)
     uint32_t bit = 1u << index;
     if (!unit.armed || !(unit.local_mask & bit) || (unit.arrived & bit)) continue;
     if (result.epoch != unit.epoch || !reached(result.open_cycle, unit.not_before)) continue;
+    if (result.loads_uncertain && result.loads + 1 == kLoadLimit) {
+      fail("parity member " + std::to_string(index) + " arrives next to its fourth load, so whether it joins is not fixed");
+    }
+    if (result.loads >= kLoadLimit) continue;
     unit.arrived |= bit;
     if (result.state == 1) ++unit.ones;
     if (result.state == 2 || (result.flags & FLAG_ERASURE)) unit.erasure = true;
@@ -286,6 +302,7 @@ void Chip::Impl::step_router() {
     while (!bus.empty() && bus.front().cycle <= cycle) {
       BusResult result = bus.front();
       bus.pop_front();
+      count_loads(result);
       Channel& c = channels[channel];
       c.result_count = saturating_increment(c.result_count);
       last_result[channel] = result.full;
@@ -307,6 +324,8 @@ void Chip::Impl::step_router() {
     result.open_cycle = unit.not_before;
     result.cycle = std::max(unit.last_arrival, cycle) + 1;
     result.cycle_last = std::max(unit.last_arrival_late, cycle) + 6;
+    result.loads_before = unit.loads_before;
+    result.loads_uncertain = unit.loads_uncertain;
     result.full.channel = u;
     result.full.state = result.state;
     result.full.flags = result.flags;
@@ -319,6 +338,7 @@ void Chip::Impl::step_router() {
     while (!bus.empty() && bus.front().cycle <= cycle) {
       BusResult result = bus.front();
       bus.pop_front();
+      count_loads(result);
       deliver(assembler::PARITY, u, result);
     }
   }
@@ -326,8 +346,8 @@ void Chip::Impl::step_router() {
 
 // Waits
 
-void Chip::Impl::release_wait(Sequencer& s, uint64_t first, uint64_t last, uint32_t value) {
-  set_reg(s, s.wait_rd, value);
+void Chip::Impl::release_wait(Sequencer& s, uint64_t first, uint64_t last, uint32_t value, uint32_t unknown) {
+  set_reg(s, s.wait_rd, value, unknown);
   RequestSlot& slot = s.slots[s.wait_slot];
   slot.armed = false;
   slot.filled = false;
@@ -352,15 +372,17 @@ void Chip::Impl::check_wait(Sequencer& s) {
     if (slot.fill_cycle_last > deadline_cycle && s.wait_issue_first <= deadline_cycle) {
       fail(where(s) + ": result and timeout order not fixed");
     }
-    if (!slot.result.state_certain) fail(where(s) + ": waits on a result whose state the model cannot fix");
+    // A state or flag that the model cannot fix leaves its bits unknown, and
+    // a later instruction that depends on them is reported
     uint32_t value = slot.result.state | (slot.result.flags << 2);
+    uint32_t unknown = (slot.result.state_certain ? 0u : 3u) | (slot.result.flags_uncertain << 2);
     release_wait(s, std::max(slot.fill_cycle, s.wait_issue_first), std::max(slot.fill_cycle_last, s.wait_issue_last),
-                 value);
+                 value, unknown);
     return;
   }
   if (deadline_now) {
     uint32_t value = s.wait_default | (FLAG_TIMEOUT << 2);
-    release_wait(s, std::max(cycle, s.wait_issue_first), std::max(cycle, s.wait_issue_last), value);
+    release_wait(s, std::max(cycle, s.wait_issue_first), std::max(cycle, s.wait_issue_last), value, 0);
   }
 }
 
@@ -493,6 +515,14 @@ void Chip::Impl::execute(Sequencer& s) {
       uint32_t b = reg(s, static_cast<unsigned>(bits(word, 49, 46)));
       uint32_t mask = static_cast<uint32_t>(bits(word, 45, 30));
       uint32_t value = static_cast<uint32_t>(bits(word, 29, 14));
+      uint32_t unknown = unknown_bits(s, static_cast<unsigned>(bits(word, 53, 50)));
+      if (cond == MASK_EQ || cond == MASK_NE) {
+        // Known bits that already differ decide the branch
+        bool decided = ((a ^ value) & mask & ~unknown) != 0;
+        if ((unknown & mask) != 0 && !decided) fail(where(s) + ": BRANCH on a result bit the model cannot fix");
+      } else if (unknown != 0 || unknown_bits(s, static_cast<unsigned>(bits(word, 49, 46))) != 0) {
+        fail(where(s) + ": BRANCH on a register the model cannot fix");
+      }
       bool condition = false;
       switch (cond) {
         case EQ: condition = a == b; break;
@@ -515,6 +545,7 @@ void Chip::Impl::execute(Sequencer& s) {
     }
     case OP_DBNZ: {
       unsigned rs = static_cast<unsigned>(bits(word, 53, 50));
+      if (unknown_bits(s, rs) != 0) fail(where(s) + ": DBNZ on a register the model cannot fix");
       uint32_t value = reg(s, rs) - 1;
       set_reg(s, rs, value);
       if (value != 0) {
@@ -529,6 +560,8 @@ void Chip::Impl::execute(Sequencer& s) {
       unsigned rd = static_cast<unsigned>(bits(word, 53, 50));
       uint32_t a = reg(s, static_cast<unsigned>(bits(word, 49, 46)));
       uint32_t b = op == OP_ALU ? reg(s, static_cast<unsigned>(bits(word, 45, 42))) : static_cast<uint32_t>(bits(word, 31, 0));
+      uint32_t unknown = unknown_bits(s, static_cast<unsigned>(bits(word, 49, 46)));
+      if (op == OP_ALU) unknown |= unknown_bits(s, static_cast<unsigned>(bits(word, 45, 42)));
       uint32_t result = 0;
       switch (func) {
         case ADD: result = a + b; break;
@@ -543,7 +576,19 @@ void Chip::Impl::execute(Sequencer& s) {
           halt(s, CAUSE_ILLEGAL, op);
           return;
       }
-      set_reg(s, rd, result);
+      // Bitwise functions keep unknown bits in place, the others spread them
+      if (unknown != 0) {
+        if (func == AND && op == OP_ALUI) {
+          unknown &= b;
+        } else if (func == SHR && op == OP_ALUI) {
+          unknown >>= (b & 31);
+        } else if (func == SHL && op == OP_ALUI) {
+          unknown <<= (b & 31);
+        } else if (func != AND && func != OR && func != XOR) {
+          unknown = ~0u;
+        }
+      }
+      set_reg(s, rd, result, unknown);
       break;
     }
     case OP_ADVANCE:
@@ -558,6 +603,9 @@ void Chip::Impl::execute(Sequencer& s) {
           return;
         }
       } else {
+        if (unknown_bits(s, static_cast<unsigned>(bits(word, 53, 50))) != 0) {
+          fail(where(s) + ": ADVANCE_R by a register the model cannot fix");
+        }
         uint32_t value = reg(s, static_cast<unsigned>(bits(word, 53, 50)));
         phase = value & 7;
         cycles = value >> 3;
@@ -590,6 +638,9 @@ void Chip::Impl::execute(Sequencer& s) {
       if (pred_enable) {
         bool negate = bits(word, 16, 16);
         uint32_t value = reg(s, static_cast<unsigned>(bits(word, 15, 12)));
+        if ((unknown_bits(s, static_cast<unsigned>(bits(word, 15, 12))) & 3) != 0) {
+          fail(where(s) + ": PLAY predicated on a state the model cannot fix");
+        }
         bool match = (value & 3) == bits(word, 11, 10);
         if (match == negate) break;
       }
@@ -662,6 +713,9 @@ void Chip::Impl::execute(Sequencer& s) {
       s.frames[bits(word, 57, 56)] += static_cast<uint16_t>(bits(word, 15, 0));
       break;
     case OP_FRAME_ADD_R:
+      if ((unknown_bits(s, static_cast<unsigned>(bits(word, 53, 50))) & 0xffff) != 0) {
+        fail(where(s) + ": FRAME_ADD_R by a register the model cannot fix");
+      }
       s.frames[bits(word, 57, 56)] += static_cast<uint16_t>(reg(s, static_cast<unsigned>(bits(word, 53, 50))));
       break;
     case OP_ARM: {
@@ -697,6 +751,9 @@ void Chip::Impl::execute(Sequencer& s) {
       unit.certain = true;
       unit.last_arrival = issue_first;
       unit.last_arrival_late = issue_last;
+      unit.loads_before = timebase.load_total - (timebase.loaded_this_cycle ? 1 : 0);
+      unit.loads_uncertain = (timebase.load_total > 0 && timebase.last_load_cycle >= issue_first) ||
+                             (timebase.pending && timebase.pending->cycle <= issue_last);
       kept_parity[u].reset();
       arm_slot(s, static_cast<unsigned>(bits(word, 55, 54)), PARITY, u, 0, not_before);
       break;

@@ -24,6 +24,15 @@ constexpr unsigned kStartSlack = 6;
 constexpr unsigned kLateFireSlack = 6;
 constexpr unsigned kHostStartSlack = 24;
 
+// Loads a result may see before it qualifies for nothing, and the cause of
+// an acquire retired by a load
+constexpr unsigned kLoadLimit = 4;
+constexpr unsigned kCauseRetired = 0x61;
+
+// Cycles around the integrator's own take and leave cycles that the model,
+// working at port timing, cannot place exactly
+constexpr unsigned kTakeSlack = 3;
+
 enum SeqState : unsigned {
   SEQ_IDLE = 0,
   SEQ_RUNNING = 1,
@@ -73,6 +82,7 @@ struct Timebase {
   uint64_t last_load_cycle = 0;
   bool loaded_this_cycle = false;
   unsigned epoch = 0;
+  uint64_t load_total = 0;  // loads applied since reset
 
   uint64_t load_value = 0;
   bool sync_arm = false;
@@ -148,6 +158,8 @@ struct AcquireEvent {
   bool late = false;
   bool late_uncertain = false;
   uint64_t taken_cycle = 0;
+  uint64_t loads_before = 0;   // load_total before the take cycle
+  bool loads_uncertain = false;
 };
 
 struct Window {
@@ -170,6 +182,10 @@ struct Window {
   bool iq_known = true;
   uint64_t ready_cycle = 0;       // integrator output, earliest
   uint64_t ready_cycle_last = 0;  // integrator output, latest
+  bool retired = false;
+  bool left = false;              // result predicted, context still busy
+  uint64_t leave_first = 0;
+  uint64_t leave_last = 0;
 };
 
 struct Channel {
@@ -195,6 +211,9 @@ struct BusResult {
   uint32_t open_cycle = 0;
   uint64_t cycle = 0;       // at the wait units, earliest
   uint64_t cycle_last = 0;  // latest
+  uint64_t loads_before = 0;
+  bool loads_uncertain = false;
+  unsigned loads = 0;       // loads seen when it reaches the wait units
   Result full;
 };
 
@@ -227,6 +246,8 @@ struct ParityUnit {
   bool certain = true;
   uint64_t last_arrival = 0;
   uint64_t last_arrival_late = 0;
+  uint64_t loads_before = 0;
+  bool loads_uncertain = false;
 };
 
 struct Event {
@@ -267,6 +288,7 @@ struct Sequencer {
   bool soft_reset = false;
   bool parity_inject = false;
   std::array<uint32_t, 16> regs{};
+  std::array<uint32_t, 16> unknown{};  // register bits the model cannot fix
   std::array<uint16_t, 4> frames{};
   uint64_t cursor = 0;
   unsigned cursor_phase = 0;
@@ -356,6 +378,9 @@ struct Chip::Impl {
   bool acquire_store_full(unsigned channel) const;
   void emit_results(unsigned channel);
   void finish_result(unsigned channel, Window& window, uint64_t leave_first, uint64_t leave_last);
+  int choose_context(const Channel& c, const AcquireEvent& acquire, bool count_leaving) const;
+  void retire_held(unsigned channel);
+  void count_loads(BusResult& result) const;
 
   // control
   void step_control();
@@ -377,11 +402,14 @@ struct Chip::Impl {
   void leave_barrier(Sequencer& s, bool broken, uint64_t cursor, unsigned cursor_phase, uint64_t first,
                      uint64_t last);
   void check_wait(Sequencer& s);
-  void release_wait(Sequencer& s, uint64_t first, uint64_t last, uint32_t value);
+  void release_wait(Sequencer& s, uint64_t first, uint64_t last, uint32_t value, uint32_t unknown);
   uint32_t reg(const Sequencer& s, unsigned r) const { return r == 0 ? 0 : s.regs[r]; }
-  void set_reg(Sequencer& s, unsigned r, uint32_t value) {
-    if (r != 0) s.regs[r] = value;
+  void set_reg(Sequencer& s, unsigned r, uint32_t value, uint32_t unknown = 0) {
+    if (r == 0) return;
+    s.regs[r] = value;
+    s.unknown[r] = unknown;
   }
+  uint32_t unknown_bits(const Sequencer& s, unsigned r) const { return r == 0 ? 0 : s.unknown[r]; }
 };
 
 }  // namespace krk::model

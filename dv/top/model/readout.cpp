@@ -50,7 +50,45 @@ Discriminated discriminate(int64_t acc_i, int64_t acc_q, const DiscParams& param
   return out;
 }
 
-bool Chip::Impl::acquire_store_full(unsigned channel) const { return channels[channel].held.size() >= kAcqOrderDepth; }
+bool Chip::Impl::acquire_store_full(unsigned channel) const {
+  size_t held = 0;
+  for (const Window& window : channels[channel].held) {
+    if (!window.left || cycle < window.leave_first) ++held;
+  }
+  return held >= kAcqOrderDepth;
+}
+
+// Idle context A, idle context B, then a booking behind the current window
+// of A or B when no window of the other context is older. A context stays
+// busy until its result leaves; near that cycle the model tries both ways.
+int Chip::Impl::choose_context(const Channel& c, const AcquireEvent& acquire, bool count_leaving) const {
+  bool length_ok = acquire.length >= 48 && acquire.length <= 1024 && acquire.base + acquire.length <= 1024;
+  if (!length_ok) return -1;
+  std::array<std::vector<size_t>, 2> windows;
+  for (size_t n = 0; n < c.held.size(); ++n) {
+    const Window& window = c.held[n];
+    if (window.refused) continue;
+    if (window.left) {
+      bool busy = cycle + kTakeSlack < window.leave_first;
+      bool maybe = cycle <= window.leave_last + kTakeSlack;
+      if (!busy && !(maybe && count_leaving)) continue;
+    }
+    windows[window.context].push_back(n);
+  }
+  if (windows[0].empty()) return 0;
+  if (windows[1].empty()) return 1;
+  for (int context = 0; context < 2; ++context) {
+    const std::vector<size_t>& own = windows[context];
+    const std::vector<size_t>& other = windows[1 - context];
+    if (own.size() != 1) continue;
+    const Window& newest = c.held[own.back()];
+    uint32_t end = newest.acquire.deadline + newest.acquire.length - 1;
+    bool ends_before = serial_difference(end, acquire.deadline) < 0;
+    bool other_older = other.front() < own.back();
+    if (ends_before && !other_older) return context;
+  }
+  return -1;
+}
 
 void Chip::Impl::take_acquire(unsigned channel, const AcquireEvent& acquire) {
   Channel& c = channels[channel];
@@ -59,31 +97,19 @@ void Chip::Impl::take_acquire(unsigned channel, const AcquireEvent& acquire) {
   window.acquire.taken_cycle = cycle;
   window.epoch = timebase.epoch;
 
-  // Idle context A, idle context B, then a booking behind the current
-  // window of A or B when no window of the other context is older
-  bool length_ok = acquire.length >= 48 && acquire.length <= 1024 && acquire.base + acquire.length <= 1024;
-  int chosen = -1;
-  if (length_ok) {
-    std::array<std::vector<size_t>, 2> windows;
-    for (size_t n = 0; n < c.held.size(); ++n) {
-      if (!c.held[n].refused) windows[c.held[n].context].push_back(n);
-    }
-    if (windows[0].empty()) {
-      chosen = 0;
-    } else if (windows[1].empty()) {
-      chosen = 1;
-    } else {
-      for (int context = 0; context < 2 && chosen < 0; ++context) {
-        const std::vector<size_t>& own = windows[context];
-        const std::vector<size_t>& other = windows[1 - context];
-        if (own.size() != 1) continue;
-        const Window& newest = c.held[own.back()];
-        uint32_t end = newest.acquire.deadline + newest.acquire.length - 1;
-        bool ends_before = serial_difference(end, acquire.deadline) < 0;
-        bool other_older = other.front() < own.back();
-        if (ends_before && !other_older) chosen = context;
-      }
-    }
+  // Loads counted from the take cycle on; a load within the take slack may
+  // fall on either side of the integrator's own take
+  const Timebase& t = timebase;
+  window.acquire.loads_before = t.load_total - (t.loaded_this_cycle ? 1 : 0);
+  bool load_near = t.load_total > 0 && t.last_load_cycle + 1 >= cycle;
+  if (t.pending && t.pending->cycle <= cycle + kTakeSlack) load_near = true;
+  window.acquire.loads_uncertain = load_near;
+
+  int chosen = choose_context(c, acquire, false);
+  int chosen_leaving = choose_context(c, acquire, true);
+  if (chosen != chosen_leaving) {
+    fail("channel " + std::to_string(channel) + ": acquire serial " + std::to_string(acquire.serial) +
+         " is taken while a result leaves, so its context is not fixed");
   }
 
   if (chosen < 0) {
@@ -117,6 +143,42 @@ void Chip::Impl::take_acquire(unsigned channel, const AcquireEvent& acquire) {
     return;
   }
   c.held.push_back(window);
+}
+
+// In the cycle after a load, acquires whose window has not opened and whose
+// deadline lies more than ACQ_LEAD ahead of the new timestamp are retired
+void Chip::Impl::retire_held(unsigned channel) {
+  Channel& c = channels[channel];
+  uint32_t loaded = static_cast<uint32_t>(timebase.at(timebase.last_load_cycle));
+  for (Window& window : c.held) {
+    if (window.refused || window.done) continue;
+    const AcquireEvent& acquire = window.acquire;
+    std::string name = "channel " + std::to_string(channel) + " acquire serial " + std::to_string(acquire.serial);
+
+    // The integrator sees a sample six cycles after the port, so a window
+    // that opened just before the load may not have opened there yet
+    if (window.opened) {
+      if (window.open_cycle + kSampleDelay + kTakeSlack >= cycle) {
+        fail(name + " opens next to a load, so whether it is retired is not fixed");
+      }
+      continue;
+    }
+    int32_t ahead = serial_difference(acquire.deadline, loaded);
+    if (ahead == static_cast<int32_t>(kAcqLead) + 1) {
+      fail(name + " lies ACQ_LEAD + 1 cycles after the load, so whether it is retired is not fixed");
+    }
+    if (ahead <= static_cast<int32_t>(kAcqLead)) continue;
+
+    window.retired = true;
+    window.refused = true;
+    window.done = true;
+    window.flags = FLAG_ERASURE | FLAG_REFUSED | FLAG_SYNC;
+    if (acquire.late) window.flags_uncertain |= FLAG_LATE;
+    window.ready_cycle = cycle;
+    window.ready_cycle_last = cycle + 12;
+    raise_error(SOURCE_INTEGRATOR + channel, kCauseRetired, (uint64_t{acquire.serial} << 32) | acquire.deadline);
+    note(name + " is retired by the load");
+  }
 }
 
 void Chip::Impl::integrate(Channel& c, Window& window, uint64_t sample_cycle, const TimedSample& sample) {
@@ -199,8 +261,10 @@ void Chip::Impl::finish_result(unsigned channel, Window& window, uint64_t leave_
     double du = std::fabs(static_cast<double>(d.u) - params.t0);
     double dv = std::fabs(static_cast<double>(d.v) - params.t1);
     if (du <= spread_u || (d.state != 0 && dv <= spread_v)) result.state_certain = false;
-    if (std::fabs(du - params.margin) <= spread_u || (d.state != 0 && std::fabs(dv - params.margin) <= spread_v) ||
-        !result.state_certain) {
+    // A point well inside the first margin is an erasure whatever its state
+    bool erasure_sure = du + spread_u < params.margin;
+    if (!erasure_sure && (std::fabs(du - params.margin) <= spread_u ||
+                          (d.state != 0 && std::fabs(dv - params.margin) <= spread_v) || !result.state_certain)) {
       result.flags_uncertain |= FLAG_ERASURE;
     }
     if (std::fabs(std::fabs(static_cast<double>(d.i)) - kIq24Max) <= tolerance ||
@@ -220,6 +284,8 @@ void Chip::Impl::finish_result(unsigned channel, Window& window, uint64_t leave_
   bus.open_cycle = static_cast<uint32_t>(result.open_time);
   bus.cycle = result.cycle + 2;
   bus.cycle_last = result.cycle_last + 2;
+  bus.loads_before = window.acquire.loads_before;
+  bus.loads_uncertain = window.acquire.loads_uncertain;
   bus.full = result;
   bus_local[channel].push_back(bus);
   results.push_back(result);
@@ -228,13 +294,22 @@ void Chip::Impl::finish_result(unsigned channel, Window& window, uint64_t leave_
 
 void Chip::Impl::emit_results(unsigned channel) {
   Channel& c = channels[channel];
-  while (!c.held.empty() && c.held.front().done) {
-    Window& window = c.held.front();
+
+  // Results leave in acquire order, one per cycle; the window keeps its
+  // context until then
+  for (Window& window : c.held) {
+    if (window.left) continue;
+    if (!window.done) break;
     uint64_t first = std::max(window.ready_cycle, c.last_leave + 1);
     uint64_t last = std::max(window.ready_cycle_last, c.last_leave_late + 1);
     c.last_leave = first;
     c.last_leave_late = last;
+    window.left = true;
+    window.leave_first = first;
+    window.leave_last = last;
     finish_result(channel, window, first, last);
+  }
+  while (!c.held.empty() && c.held.front().left && c.held.front().leave_last + kTakeSlack < cycle) {
     c.held.pop_front();
   }
 }
@@ -318,6 +393,7 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
     c.history.emplace_back(cycle, sample);
     if (c.history.size() > kSampleDelay + 1) c.history.pop_front();
 
+    if (timebase.load_total > 0 && cycle == timebase.last_load_cycle + 1) retire_held(channel);
     for (Window& window : c.held) {
       if (window.refused || window.done) continue;
 
