@@ -61,3 +61,20 @@ $(eval $(call krk_top_test,random_reset,random_reset,full,24))
 $(eval $(call krk_top_test,drive_only,drive_only,drive,31))
 $(eval $(call krk_top_test,host_drive,host,drive,32))
 $(eval $(call krk_top_test,halts_drive,halts,drive,33))
+
+# Load retirement, load count and booking
+$(eval $(call krk_top_test,load_backward,load_backward,full,41))
+$(eval $(call krk_top_test,epoch_loads,epoch_loads,full,42))
+$(eval $(call krk_top_test,booking_stagger,booking_stagger,full,43))
+
+# Robustness soak: the short form runs in make test, make soak runs the long
+# one outside it
+$(eval $(call krk_top_test,soak,soak,full,44))
+
+.PHONY: soak
+soak: $(TOP_TB_DIR)/full/krk_top_tb
+	@rm -f $(BUILD)/tests/soak_long/result
+	@scripts/run-test.sh soak_long $(BUILD)/tests/soak_long $(or $(TIMEOUT_soak_long),7200) \
+	  $(TOP_TB_DIR)/full/krk_top_tb +test=soak_long +seed=$(or $(SEED),45) +verilator+seed+$(or $(SEED),45) \
+	  +verilator+rand+reset+2 +cycles=50000000
+	@scripts/test-summary.sh $(BUILD)/tests dv/known_issues.txt soak_long
