@@ -55,6 +55,14 @@ uint64_t Timebase::at(uint64_t cycle) const {
   return base_value + (cycle - base_cycle);
 }
 
+// Loads that show in a cycle after after and up to last
+unsigned Timebase::loads_between(uint64_t after, uint64_t last) const {
+  unsigned count = 0;
+  for (const Segment& segment : history) count += segment.cycle > after && segment.cycle <= last;
+  if (pending && pending->cycle > after && pending->cycle <= last) ++count;
+  return count;
+}
+
 void Chip::Impl::fail(const std::string& message) const {
   if (error) error(message);
 }
@@ -358,8 +366,7 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
         case KRK_TB_CTRL:
           t.sync_arm = data & KRK_TB_CTRL_SYNC_ARM;
           t.realign = data & KRK_TB_CTRL_REALIGN;
-          // Like every register write, LOAD_NOW acts in its response
-          // cycle, so the next cycle shows the value
+          // The cycle after the write shows the value
           if (data & KRK_TB_CTRL_LOAD_NOW) t.pending = Timebase::Segment{at + 1, t.load_value};
           break;
         case KRK_TB_SYNC_WIDTH: t.sync_width = data & 0xff; break;
@@ -597,20 +604,26 @@ unsigned Chip::queued_triggers() const {
   return count;
 }
 
-bool Chip::acquire_near(uint64_t first_cycle, uint64_t last_cycle) const {
+bool Chip::load_hazard(uint64_t load_cycle) const {
   const Impl& m = *impl_;
   uint64_t now = m.now_ts();
-  auto near = [&](uint32_t deadline) {
-    uint64_t cycle = m.cycle_of(now + serial_difference(deadline, static_cast<uint32_t>(now)));
-    return cycle >= first_cycle && cycle <= last_cycle;
+  auto cycle_of_deadline = [&](uint32_t deadline) {
+    return m.cycle_of(now + serial_difference(deadline, static_cast<uint32_t>(now)));
+  };
+  auto within = [&](uint64_t cycle, uint64_t before, uint64_t after) {
+    return cycle + before >= load_cycle && cycle <= load_cycle + after;
   };
   for (unsigned index = 0; index < kChannels; ++index) {
     for (const Event& event : m.sequencers[index].acquire.entries) {
-      if (near(event.deadline)) return true;
+      if (within(cycle_of_deadline(event.deadline), kHazardAfterOpen, kHazardBeforeOpen)) return true;
     }
     for (const Window& window : m.channels[index].held) {
-      if (!window.done && near(window.acquire.deadline)) return true;
+      if (window.done) continue;
+      uint64_t open = cycle_of_deadline(window.acquire.deadline);
+      if (within(open, kHazardAfterOpen, kHazardBeforeOpen)) return true;
+      if (within(open + window.acquire.length, kHazardAfterResult, kHazardBeforeOpen)) return true;
     }
+    if (within(m.channels[index].last_leave, kHazardAfterResult, 0)) return true;
   }
   return false;
 }

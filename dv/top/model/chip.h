@@ -187,10 +187,10 @@ class Chip {
   std::vector<ExpectedError> last_error_candidates() const;
   // Trigger events still queued in the model
   unsigned queued_triggers() const;
-  // Whether an acquire queued or held has its deadline in a port cycle of
-  // the range, where a load would make the outcome depend on timing the
-  // specification leaves open
-  bool acquire_near(uint64_t first_cycle, uint64_t last_cycle) const;
+  // Whether a load showing in load_cycle would meet a window opening, a
+  // result on its way to the wait units or the pushes that follow it, where
+  // the outcome depends on timing the specification leaves open
+  bool load_hazard(uint64_t load_cycle) const;
   uint32_t seq_done_status() const;
   uint32_t seq_halt_status() const;
   uint32_t timebase_counter(uint32_t offset) const;

@@ -216,6 +216,15 @@ void Chip::Impl::push_event(Sequencer& s, Event event, bool acquire) {
 
 bool Chip::Impl::qualifies(const RequestSlot& slot, const BusResult& result) const {
   if (slot.kind != assembler::PARITY && slot.serial != result.serial) return false;
+
+  // A load while the arm may issue leaves the slot's epoch open
+  unsigned shift = timebase.loads_between(slot.arm_first, slot.arm_last);
+  for (unsigned n = 1; n <= shift; ++n) {
+    if ((((slot.epoch + n) & 3) == result.epoch) != (slot.epoch == result.epoch)) {
+      fail("a request slot was armed next to a load, so its epoch is not fixed");
+      break;
+    }
+  }
   if (slot.epoch != result.epoch) return false;
   if (!reached(result.open_cycle, slot.not_before)) return false;
   if (result.loads_uncertain && result.loads + 1 == kLoadLimit) {
@@ -242,6 +251,8 @@ void Chip::Impl::arm_slot(Sequencer& s, unsigned index, unsigned kind, unsigned 
   slot.serial = serial;
   slot.not_before = not_before;
   slot.epoch = timebase.epoch;
+  slot.arm_first = s.issue_first;
+  slot.arm_last = s.issue_last;
 
   // The kept result of the source is tested at arming
   const std::optional<BusResult>* kept_result = nullptr;

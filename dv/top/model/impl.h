@@ -33,6 +33,12 @@ constexpr unsigned kCauseRetired = 0x61;
 // working at port timing, cannot place exactly
 constexpr unsigned kTakeSlack = 3;
 
+// Cycles around a window opening, and after a result, in which a load
+// makes the outcome depend on open timing
+constexpr uint64_t kHazardBeforeOpen = 40;
+constexpr uint64_t kHazardAfterOpen = 24;
+constexpr uint64_t kHazardAfterResult = 120;
+
 enum SeqState : unsigned {
   SEQ_IDLE = 0,
   SEQ_RUNNING = 1,
@@ -101,6 +107,7 @@ struct Timebase {
   uint64_t edge_cycle = 0;
 
   uint64_t at(uint64_t cycle) const;
+  unsigned loads_between(uint64_t after, uint64_t last) const;
 };
 
 // Sample ingress of one feedline
@@ -224,6 +231,8 @@ struct RequestSlot {
   unsigned serial = 0;
   uint32_t not_before = 0;
   unsigned epoch = 0;
+  uint64_t arm_first = 0;  // cycles in which the arm may issue
+  uint64_t arm_last = 0;
   bool filled = false;
   BusResult result;
   uint64_t fill_cycle = 0;

@@ -155,6 +155,9 @@ void Chip::Impl::retire_held(unsigned channel) {
     const AcquireEvent& acquire = window.acquire;
     std::string name = "channel " + std::to_string(channel) + " acquire serial " + std::to_string(acquire.serial);
 
+    int32_t ahead = serial_difference(acquire.deadline, loaded);
+    if (ahead <= static_cast<int32_t>(kAcqLead)) continue;
+
     // The integrator sees a sample six cycles after the port, so a window
     // that opened just before the load may not have opened there yet
     if (window.opened) {
@@ -163,11 +166,9 @@ void Chip::Impl::retire_held(unsigned channel) {
       }
       continue;
     }
-    int32_t ahead = serial_difference(acquire.deadline, loaded);
     if (ahead == static_cast<int32_t>(kAcqLead) + 1) {
       fail(name + " lies ACQ_LEAD + 1 cycles after the load, so whether it is retired is not fixed");
     }
-    if (ahead <= static_cast<int32_t>(kAcqLead)) continue;
 
     window.retired = true;
     window.refused = true;

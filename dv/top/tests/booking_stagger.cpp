@@ -42,14 +42,14 @@ KRK_TEST(booking_stagger, true) {
   tb.set_watchdog(200000);
   align(tb);
 
-  // Programs: the weights stay as they are, only the bookings are checked
-  uint64_t start_ts = tb.ts() + 6000;
+  // Programs, timed from the start: the weights stay as they are, only the
+  // bookings are checked
   uint64_t last_end = 0;
   size_t total = 0;
   for (unsigned channel = 0; channel < 16; ++channel) {
-    std::vector<Window> windows = schedule(channel, start_ts + 200);
+    std::vector<Window> windows = schedule(channel, 200);
     as::Program p;
-    uint64_t cursor = start_ts;
+    uint64_t cursor = 0;
     for (size_t n = 0; n < windows.size(); ++n) {
       const Window& window = windows[n];
       if (n >= 2) {
@@ -71,6 +71,8 @@ KRK_TEST(booking_stagger, true) {
   }
   tb.check(total == kMaxLength - kMinLength + 1, "schedule holds %zu windows", total);
 
+  uint64_t start_ts = tb.ts() + 300;
+  last_end += start_ts;
   tb.progress("%zu windows on sixteen channels, the last ending at %llu", total,
               static_cast<unsigned long long>(last_end));
   tb.start_at(0xffff, start_ts);

@@ -6,6 +6,8 @@ namespace krk::tests {
 namespace {
 
 constexpr uint64_t kJumpBack = 1000000;
+constexpr unsigned kSyncWidth = 4;
+constexpr uint64_t kLoadNowSlack = 8;
 constexpr double kAmplitude = 400.0;
 constexpr uint32_t kRetiredWord = FLAG_ERASURE | FLAG_REFUSED | FLAG_SYNC;
 
@@ -42,42 +44,32 @@ class Timeline {
   uint64_t cursor_;
 };
 
-// Response cycles of a timebase write with the bus master never stalling,
-// measured by writing LOAD_VALUE_HI again with the value it holds
-uint64_t write_latency(Harness& tb, uint32_t high) {
-  size_t index = tb.axil.issue_write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_HI, high);
-  uint64_t issued = tb.cycle();
-  while (!tb.axil.operation(index).done) tb.tick();
-  return tb.axil.operation(index).done_cycle - issued;
-}
-
-// Issues LOAD_NOW so that its response comes in the cycle of timestamp
-// respond_ts, and returns the cycle that shows the new value
-uint64_t load_now_at(Harness& tb, uint64_t value, uint64_t respond_ts) {
-  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_LO, static_cast<uint32_t>(value));
-  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_HI, static_cast<uint32_t>(value >> 32));
-  tb.axil.set_stall(0.0);
-  uint64_t latency = write_latency(tb, static_cast<uint32_t>(value >> 32));
-  uint64_t respond = tb.cycle_of_ts(respond_ts);
-  if (tb.cycle() + latency > respond) tb.fail("LOAD_NOW cannot be issued in time for timestamp %llu",
-                                              static_cast<unsigned long long>(respond_ts));
-  while (tb.cycle() + latency < respond) tb.tick();
-  tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_LOAD_NOW);
-  tb.axil.set_stall(0.3);
-  uint64_t shows = tb.model.last_load_cycle();
-  tb.check(shows == respond + 1, "LOAD_NOW response in cycle %llu, planned %llu",
-           static_cast<unsigned long long>(shows - 1), static_cast<unsigned long long>(respond));
-  tb.progress("LOAD_NOW to %llu shows in cycle %llu, epoch %u", static_cast<unsigned long long>(value),
+// Load through SYNC_ARM, whose cycle the specification fixes at the port,
+// so that the cycle of timestamp shows_ts reads value instead
+uint64_t sync_load_at(Harness& tb, uint64_t value, uint64_t shows_ts) {
+  uint64_t shows = tb.cycle_of_ts(shows_ts);
+  uint64_t edge = shows - kSyncWidth - 1;
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_LO, static_cast<uint32_t>(value - kSyncWidth - 1));
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_HI, static_cast<uint32_t>((value - kSyncWidth - 1) >> 32));
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_SYNC_ARM);
+  if (tb.cycle() >= edge) tb.fail("load to %llu set up too late", static_cast<unsigned long long>(value));
+  tb.sync.pulse(edge, kSyncWidth + 1);
+  while (tb.cycle() <= shows) tb.tick();
+  tb.check(tb.model.last_load_cycle() == shows && tb.ts() == value + (tb.cycle() - shows),
+           "model did not load %llu in cycle %llu", static_cast<unsigned long long>(value),
+           static_cast<unsigned long long>(shows));
+  tb.progress("timestamp load to %llu shows in cycle %llu, epoch %u", static_cast<unsigned long long>(value),
               static_cast<unsigned long long>(shows), tb.model.epoch());
   return shows;
 }
 
-// The design's timestamp against the model's, bracketed by the read
-void check_time(Harness& tb, const std::string& what) {
-  uint64_t before = tb.ts();
+// The design's timestamp against the model's, bracketed by the read and
+// widened by slack
+void check_time(Harness& tb, const std::string& what, uint64_t slack = 0) {
+  uint64_t before = tb.ts() - slack;
   uint64_t value = tb.read(KRK_WIN_TIMEBASE + KRK_TB_TIME_LO);
   value |= uint64_t{tb.read(KRK_WIN_TIMEBASE + KRK_TB_TIME_HI)} << 32;
-  uint64_t after = tb.ts();
+  uint64_t after = tb.ts() + slack;
   tb.check(value >= before && value <= after, "%s: TIME reads %llu, expected %llu to %llu", what.c_str(),
            static_cast<unsigned long long>(value), static_cast<unsigned long long>(before),
            static_cast<unsigned long long>(after));
@@ -182,7 +174,7 @@ KRK_TEST(load_backward, true) {
   // Backward load of a million cycles while the windows integrate
   tb.run_until_ts(start_ts + 1);
   tb.model.take_errors();
-  uint64_t back = load_now_at(tb, x - kJumpBack, x - 1);
+  uint64_t back = sync_load_at(tb, x - kJumpBack, x);
   tb.tick(20);
   uint64_t retired = 0;
   for (const model::ExpectedError& record : tb.model.take_errors()) {
@@ -211,7 +203,7 @@ KRK_TEST(load_backward, true) {
   check_time(tb, "before the forward load");
 
   // Forward load that brings the queued deadlines back within reach
-  load_now_at(tb, forward_value, tb.ts() + 200);
+  sync_load_at(tb, forward_value, tb.ts() + 200);
   check_time(tb, "after the forward load");
   tb.run_until_ts(x + 1600);
   wait_stopped(tb, 0xf, 2000);
@@ -224,6 +216,21 @@ KRK_TEST(load_backward, true) {
   // The channels measure cleanly again
   tb.progress("clean measurement on every channel");
   measure_clean(tb, 0xf);
+  check_counts(tb, "load_backward");
+
+  // A backward LOAD_NOW on an idle chip. Its cycle is known only to within
+  // the write's response latency, so the timestamp is checked loosely and
+  // then aligned again by sync.
+  unsigned epoch = tb.model.epoch();
+  uint64_t now = tb.ts();
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_LO, static_cast<uint32_t>(now - kJumpBack));
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_HI, static_cast<uint32_t>((now - kJumpBack) >> 32));
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_LOAD_NOW);
+  tb.tick(2);
+  check_time(tb, "after LOAD_NOW", kLoadNowSlack);
+  tb.expect_read(KRK_WIN_TIMEBASE + KRK_TB_EPOCH, (epoch + 1) & 3, 3, "EPOCH after LOAD_NOW");
+  align(tb);
+  measure_clean(tb, 0x3);
   check_counts(tb, "load_backward");
   check_irq(tb);
 }

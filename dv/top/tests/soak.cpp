@@ -7,17 +7,22 @@
 namespace krk::tests {
 namespace {
 
-constexpr uint32_t kSyncPeriod = 2000;
+constexpr uint32_t kSyncPeriod = 1500;
 constexpr unsigned kSyncWidth = 4;
 constexpr unsigned kFrozenRun = 32;
 constexpr int kMaxSyncOffset = 24;
 constexpr uint32_t kRoundCycles = 376;
+constexpr unsigned kFlipOffset = 100;
+
+// Eight channels share a feedline and read out together, so each tone stays
+// at an eighth of full scale to keep the sum off the rails
+constexpr double kAmplitude = 200.0;
 constexpr uint32_t kNoTrap = 0xffffffffu;
 constexpr uint32_t kFlagBits = 0x3ffu << 2;
 constexpr uint64_t kTakeMargin = 3;
 
 struct SoakConfig {
-  unsigned rounds = 40;
+  unsigned rounds = 100;
   unsigned broken = 3;          // sequencers given a broken instruction
   double saturation_rate = 1e-3;  // bursts per feedline per cycle
   double frozen_rate = 3e-4;
@@ -58,7 +63,7 @@ as::Program loop_program(unsigned sequencer, unsigned rounds) {
   p.emit(as::branch(as::MASK_NE, kWord, 0, 0, kFlagBits, 0), "flagged");
   p << as::alui(as::ADD, kClean, kClean, 1);
   p.emit(as::branch_mask(false, kWord, 3, 1, 0), "next");
-  p << as::alui(as::ADD, kFlips, kFlips, 1) << as::play(kWaveX, 0x7fff, 0, 32);
+  p << as::alui(as::ADD, kFlips, kFlips, 1) << as::play(kWaveX, 0x7fff, 0, kFlipOffset);
   p.emit(as::jump(0), "next");
   p.label("flagged") << as::alu(as::OR, kFlagsSeen, kFlagsSeen, kWord) << as::alui(as::ADD, kFlagged, kFlagged, 1);
   p.label("next");
@@ -107,18 +112,18 @@ class SyncDriver {
     if (expected != handled_ && lead < 80 && lead > kMaxSyncOffset + 8) {
       handled_ = expected;
       double choice = uniform(tb_.rng());
-      if (choice < 0.15) {
+      if (choice < 0.1) {
         tb_.sync.pulse(tb_.cycle_of_ts(expected), kSyncWidth - 2);
         ++glitches_;
         ++missing_;
         return;
       }
-      if (choice < 0.45) {
+      if (choice < 0.6) {
         int offset = static_cast<int>(tb_.rng()() % kMaxSyncOffset) + 1;
         if (tb_.rng()() & 1) offset = -offset;
         uint64_t edge = tb_.cycle_of_ts(expected + offset);
         uint64_t load = edge + kSyncWidth + 1;
-        if (!tb_.model.acquire_near(load - 24, load + 40)) {
+        if (!tb_.model.load_hazard(load)) {
           tb_.sync.pulse(edge, kSyncWidth + 2);
           ++(offset < 0 ? early_ : late_);
           quiet_until_ = edge + 40;
@@ -243,7 +248,7 @@ void run_soak(Harness& tb, const SoakConfig& config) {
 
   // Readout on every channel, frozen-lane detection on both feedlines
   for (unsigned channel = 0; channel < 16; ++channel) {
-    setup_readout(tb, channel);
+    setup_readout(tb, channel, kAmplitude);
     tb.qubits.set_state(channel, tb.rng()() & 1);
   }
   for (unsigned f = 0; f < 2; ++f) tb.write(krk_ingress_reg(f, KRK_IN_FROZEN_RUN), kFrozenRun);
@@ -393,7 +398,7 @@ KRK_TEST(soak, true) {
 
 KRK_TEST(soak_long, true) {
   SoakConfig config;
-  config.rounds = 600;
+  config.rounds = 2000;
   run_soak(tb, config);
 }
 
