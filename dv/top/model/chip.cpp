@@ -621,7 +621,7 @@ bool Chip::load_hazard(uint64_t load_cycle) const {
       if (window.done) continue;
       uint64_t open = cycle_of_deadline(window.acquire.deadline);
       if (within(open, kHazardAfterOpen, kHazardBeforeOpen)) return true;
-      if (within(open + window.acquire.length, kHazardAfterResult, kHazardBeforeOpen)) return true;
+      if (within(open + window.acquire.length, kHazardAfterResult, 0)) return true;
     }
     if (within(m.channels[index].last_leave, kHazardAfterResult, 0)) return true;
   }

@@ -37,7 +37,7 @@ constexpr unsigned kTakeSlack = 3;
 // makes the outcome depend on open timing
 constexpr uint64_t kHazardBeforeOpen = 40;
 constexpr uint64_t kHazardAfterOpen = 24;
-constexpr uint64_t kHazardAfterResult = 120;
+constexpr uint64_t kHazardAfterResult = 80;
 
 enum SeqState : unsigned {
   SEQ_IDLE = 0,

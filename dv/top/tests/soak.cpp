@@ -119,11 +119,12 @@ class SyncDriver {
         return;
       }
       if (choice < 0.6) {
-        int offset = static_cast<int>(tb_.rng()() % kMaxSyncOffset) + 1;
-        if (tb_.rng()() & 1) offset = -offset;
-        uint64_t edge = tb_.cycle_of_ts(expected + offset);
-        uint64_t load = edge + kSyncWidth + 1;
-        if (!tb_.model.load_hazard(load)) {
+        // Try a few offsets for one whose load is clear of the windows
+        for (unsigned attempt = 0; attempt < 8; ++attempt) {
+          int offset = static_cast<int>(tb_.rng()() % kMaxSyncOffset) + 1;
+          if (tb_.rng()() & 1) offset = -offset;
+          uint64_t edge = tb_.cycle_of_ts(expected + offset);
+          if (tb_.model.load_hazard(edge + kSyncWidth + 1)) continue;
           tb_.sync.pulse(edge, kSyncWidth + 2);
           ++(offset < 0 ? early_ : late_);
           quiet_until_ = edge + 40;
