@@ -136,6 +136,7 @@
 #define KRK_LK_TX_EXPORT_MASK 0x004u
 #define KRK_LK_TX_PACKET_COUNT 0x008u
 #define KRK_LK_TX_SEQUENCE 0x00cu
+#define KRK_LK_TX_DROP_COUNT 0x010u
 #define KRK_LK_RX_CTRL 0x020u
 #define KRK_LK_RX_CTRL_ENABLE (1u << 0)
 #define KRK_LK_RX_CTRL_SOFT_RESET (1u << 1)
@@ -144,6 +145,7 @@
 #define KRK_LK_RX_FRAMING_ERROR_COUNT 0x02cu
 #define KRK_LK_RX_GAP_COUNT 0x030u
 #define KRK_LK_RX_SEQUENCE 0x034u
+#define KRK_LK_RX_SEQUENCE_EXPECTED (1u << 16)
 
 /* Result DMA and notification */
 #define KRK_DMA_CTRL 0x000u
@@ -168,10 +170,17 @@
 #define KRK_CAP_CTRL_START (1u << 0)
 #define KRK_CAP_CTRL_ON_WINDOW (1u << 1)
 #define KRK_CAP_CTRL_SOURCE_CHANNEL (1u << 2)
+#define KRK_CAP_CTRL_SOFT_RESET (1u << 3)
 #define KRK_CAP_CTRL_SELECT_LSB 8u
+#define KRK_CAP_CTRL_TRIGGER_LSB 12u
 #define KRK_CAP_STATUS 0x004u
 #define KRK_CAP_STATUS_BUSY (1u << 0)
 #define KRK_CAP_STATUS_DONE (1u << 1)
+#define KRK_CAP_STATUS_ARMED (1u << 2)
+#define KRK_CAP_START_TIME_LO 0x008u
+#define KRK_CAP_START_TIME_HI 0x00cu
+#define KRK_CAP_COUNT 0x010u
+#define KRK_CAP_ENTRIES 2048u
 
 /* Sequencer, per sequencer at KRK_WIN_SEQUENCER + s * KRK_SEQUENCER_STRIDE */
 #define KRK_SQ_CTRL 0x000u
