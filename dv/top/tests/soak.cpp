@@ -243,6 +243,19 @@ uint32_t required_flags(const model::Result& result, const std::vector<BadInput>
   return flags;
 }
 
+// Error records collected and dropped so far, against the model's count
+// before and after the reads; a record takes a few cycles to be collected
+void check_error_count(Harness& tb) {
+  constexpr uint64_t kInFlight = 16;
+  uint64_t before = tb.model.error_count();
+  uint64_t count = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_COUNT);
+  count += tb.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);
+  uint64_t after = tb.model.error_count();
+  tb.check(count + kInFlight >= before && count <= after, "%llu error records collected or dropped, expected %llu to %llu",
+           static_cast<unsigned long long>(count), static_cast<unsigned long long>(before),
+           static_cast<unsigned long long>(after));
+}
+
 void run_soak(Harness& tb, const SoakConfig& config) {
   uint64_t budget = uint64_t{config.rounds} * kRoundCycles * 2 + 20000;
   tb.set_watchdog(budget + 200000);
@@ -339,6 +352,7 @@ void run_soak(Harness& tb, const SoakConfig& config) {
     }
     if (tb.cycle() >= next_report) {
       next_report += 20000;
+      check_error_count(tb);
       tb.progress("%llu results so far", static_cast<unsigned long long>(results));
     }
   }
