@@ -233,12 +233,15 @@ bool Chip::Impl::qualifies(const RequestSlot& slot, const BusResult& result) con
   return result.loads < kLoadLimit;
 }
 
-// Loads from the take (or the parity arm) to the cycle the result reaches
-// the wait units, saturating at four
+// Loads from the take (or the parity arm) to the cycle in which a request
+// slot tests the result, one before the wait units, or a parity unit, two
+// before, saturating at four
 void Chip::Impl::count_loads(BusResult& result) const {
-  uint64_t seen = timebase.load_total - result.loads_before;
-  result.loads = static_cast<unsigned>(std::min<uint64_t>(seen, kLoadLimit));
-  if (timebase.pending && timebase.pending->cycle <= result.cycle_last) result.loads_uncertain = true;
+  uint64_t slot_seen = timebase.load_total - timebase.loads_between(cycle - 1, cycle) - result.loads_before;
+  uint64_t parity_seen = timebase.load_total - timebase.loads_between(cycle - 2, cycle) - result.loads_before;
+  result.loads = static_cast<unsigned>(std::min<uint64_t>(slot_seen, kLoadLimit));
+  result.parity_loads = static_cast<unsigned>(std::min<uint64_t>(parity_seen, kLoadLimit));
+  if (timebase.pending && timebase.pending->cycle < result.cycle_last) result.loads_uncertain = true;
 }
 
 void Chip::Impl::arm_slot(Sequencer& s, unsigned index, unsigned kind, unsigned source, unsigned serial,
@@ -292,10 +295,10 @@ void Chip::Impl::deliver(unsigned kind, unsigned index, const BusResult& result)
     uint32_t bit = 1u << index;
     if (!unit.armed || !(unit.local_mask & bit) || (unit.arrived & bit)) continue;
     if (result.epoch != unit.epoch || !reached(result.open_cycle, unit.not_before)) continue;
-    if (result.loads_uncertain && result.loads + 1 == kLoadLimit) {
+    if (result.loads_uncertain && result.parity_loads + 1 == kLoadLimit) {
       fail("parity member " + std::to_string(index) + " arrives next to its fourth load, so whether it joins is not fixed");
     }
-    if (result.loads >= kLoadLimit) continue;
+    if (result.parity_loads >= kLoadLimit) continue;
     unit.arrived |= bit;
     if (result.state == 1) ++unit.ones;
     if (result.state == 2 || (result.flags & FLAG_ERASURE)) unit.erasure = true;

@@ -190,6 +190,7 @@ struct Window {
   uint64_t ready_cycle = 0;       // integrator output, earliest
   uint64_t ready_cycle_last = 0;  // integrator output, latest
   bool retired = false;
+  uint64_t retire_cycle = 0;
   bool left = false;              // result predicted, context still busy
   uint64_t leave_first = 0;
   uint64_t leave_last = 0;
@@ -220,7 +221,8 @@ struct BusResult {
   uint64_t cycle_last = 0;  // latest
   uint64_t loads_before = 0;
   bool loads_uncertain = false;
-  unsigned loads = 0;       // loads seen when it reaches the wait units
+  unsigned loads = 0;         // loads seen when a request slot tests it
+  unsigned parity_loads = 0;  // loads seen when a parity unit tests it
   Result full;
 };
 

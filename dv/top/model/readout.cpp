@@ -58,16 +58,17 @@ bool Chip::Impl::acquire_store_full(unsigned channel) const {
   return held >= kAcqOrderDepth;
 }
 
-// Idle context A, idle context B, then a booking behind the current window
-// of A or B when no window of the other context is older. A context stays
-// busy until its result leaves; near that cycle the model tries both ways.
+// Idle context A, idle context B, then a booking behind the newest window of
+// A or B. A context stays busy until its result leaves; near that cycle the
+// model tries both ways. A retired window keeps its context in the cycle it
+// is retired.
 int Chip::Impl::choose_context(const Channel& c, const AcquireEvent& acquire, bool count_leaving) const {
   bool length_ok = acquire.length >= 48 && acquire.length <= 1024 && acquire.base + acquire.length <= 1024;
   if (!length_ok) return -1;
   std::array<std::vector<size_t>, 2> windows;
   for (size_t n = 0; n < c.held.size(); ++n) {
     const Window& window = c.held[n];
-    if (window.refused) continue;
+    if (window.refused && !(window.retired && window.retire_cycle == cycle)) continue;
     if (window.left) {
       bool busy = cycle + kTakeSlack < window.leave_first;
       bool maybe = cycle <= window.leave_last + kTakeSlack;
@@ -77,15 +78,25 @@ int Chip::Impl::choose_context(const Channel& c, const AcquireEvent& acquire, bo
   }
   if (windows[0].empty()) return 0;
   if (windows[1].empty()) return 1;
+
+  // A window ends at its opening time plus N, or at D plus N before it opens
+  auto end_of = [](const Window& window) {
+    uint32_t first = window.opened ? static_cast<uint32_t>(window.open_ts) : window.acquire.deadline;
+    return first + window.acquire.length;
+  };
   for (int context = 0; context < 2; ++context) {
     const std::vector<size_t>& own = windows[context];
     const std::vector<size_t>& other = windows[1 - context];
     if (own.size() != 1) continue;
     const Window& newest = c.held[own.back()];
-    uint32_t end = newest.acquire.deadline + newest.acquire.length - 1;
-    bool ends_before = serial_difference(end, acquire.deadline) < 0;
-    bool other_older = other.front() < own.back();
-    if (ends_before && !other_older) return context;
+    if (serial_difference(end_of(newest), acquire.deadline) > 0) continue;
+    bool older_clear = true;
+    for (size_t n : other) {
+      const Window& window = c.held[n];
+      if (n > own.back()) continue;
+      if (!window.opened || serial_difference(end_of(window), acquire.deadline - 3) > 0) older_clear = false;
+    }
+    if (older_clear) return context;
   }
   return -1;
 }
@@ -171,8 +182,10 @@ void Chip::Impl::retire_held(unsigned channel) {
     }
 
     window.retired = true;
+    window.retire_cycle = cycle;
     window.refused = true;
     window.done = true;
+    c.refused_count = saturating_increment(c.refused_count);
     window.flags = FLAG_ERASURE | FLAG_REFUSED | FLAG_SYNC;
     if (acquire.late) window.flags_uncertain |= FLAG_LATE;
     window.ready_cycle = cycle;

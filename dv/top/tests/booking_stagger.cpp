@@ -8,9 +8,10 @@ namespace {
 constexpr unsigned kMinLength = 48;
 constexpr unsigned kMaxLength = 1024;
 
-// Cycles from the end of a window to the earliest opening of the window
-// after the next one, the gap that the booking rule guarantees
-constexpr unsigned kBookingGap = 1;
+// Each window opens at least kStagger cycles after the previous one and no
+// earlier than the end of the one before that, where a window ends at its
+// opening plus its length
+constexpr unsigned kStagger = 3;
 
 struct Window {
   unsigned length;
@@ -29,7 +30,7 @@ std::vector<Window> schedule(unsigned channel, uint64_t first) {
     } else if (windows.size() >= 2) {
       const Window& previous = windows[windows.size() - 1];
       const Window& before = windows[windows.size() - 2];
-      window.deadline = std::max(before.deadline + before.length - 1 + kBookingGap, previous.deadline + 1);
+      window.deadline = std::max(before.deadline + before.length, previous.deadline + kStagger);
     }
     windows.push_back(window);
   }
@@ -55,9 +56,9 @@ KRK_TEST(booking_stagger, true) {
       if (n >= 2) {
         const Window& previous = windows[n - 1];
         const Window& before = windows[n - 2];
-        tb.check(window.deadline <= previous.deadline + previous.length - 1,
+        tb.check(window.deadline < previous.deadline + previous.length,
                  "schedule: window %zu of channel %u opens after the previous one ended", n, channel);
-        tb.check(window.deadline >= before.deadline + before.length - 1 + kBookingGap,
+        tb.check(window.deadline >= before.deadline + before.length && window.deadline >= previous.deadline + kStagger,
                  "schedule: window %zu of channel %u opens too early", n, channel);
       }
       p << as::advance(static_cast<uint32_t>(window.deadline - 100 - cursor));
