@@ -70,23 +70,20 @@ Ports
    * - ``error_o``
      - out
      - late-event and chain-end records, at most one per cycle
-   * - ``occupancy_o``
+   * - ``index_i``
+     - in
+     - sequencer index, placed in the record source
+   * - ``status_o``
      - out
-     - events held, 0 to 16
-   * - ``head_valid_o``, ``head_deadline_o``, ``head_phase_o``
-     - out
-     - next deadline, zero when the queue is empty
-   * - ``late_count_o``, ``late_count_clear_i``
-     - out, in
-     - ``LATE_COUNT`` and its clear
-   * - ``cancel_miss_count_o``, ``cancel_miss_clear_i``
-     - out, in
-     - ``CANCEL_MISS`` and its clear
+     - ``queue_status_t``: events held (0 to 16), next deadline and phase (zero
+       when the queue is empty), ``LATE_COUNT`` and ``CANCEL_MISS``
+   * - ``control_i``
+     - in
+     - ``queue_control_t``: the clears of the two counters
 
 Parameters are ``KIND`` (``krk_event_queue_pkg::QUEUE_TRIGGER`` or
-``QUEUE_ACQUIRE``), ``SEQ`` (the sequencer, which goes into the record source),
-``DEPTH`` and ``TIME_W``. The last two exist for the proofs and keep their
-defaults in the chip.
+``QUEUE_ACQUIRE``), ``DEPTH`` and ``TIME_W``. The last two exist for the proofs
+and keep their defaults in the chip.
 
 Timing
 ------
