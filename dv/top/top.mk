@@ -70,6 +70,7 @@ $(eval $(call krk_top_test,booking_stagger,booking_stagger,full,43))
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it
 $(eval $(call krk_top_test,soak,soak,full,44))
+$(eval $(call krk_top_test,soak_frozen_pair,soak_frozen_pair,full,46))
 
 .PHONY: soak
 soak: $(TOP_TB_DIR)/full/krk_top_tb

@@ -32,7 +32,8 @@ constexpr unsigned kWaitUnitIn = 17;
 // to the port
 constexpr unsigned kReleaseToInsert = 5;
 constexpr unsigned kInsertToPort = 4;
-constexpr unsigned kBranchRedirect = 3;
+// Extra cycles before the target of a taken JUMP, BRANCH or DBNZ issues
+constexpr unsigned kBranchRedirect = 2;
 
 // A trigger the model expects at a port. On-time triggers have first == last;
 // a late trigger fired under LATE_FIRE may come in any cycle of the range.

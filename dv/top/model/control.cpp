@@ -368,7 +368,6 @@ void Chip::Impl::release_wait(Sequencer& s, uint64_t first, uint64_t last, uint3
   s.state = SEQ_RUNNING;
   s.issue_first = first + 1;
   s.issue_last = last + kReleaseToInsert;
-  s.exact_after_wait = true;
   char text[32];
   std::snprintf(text, sizeof text, ": wait releases with 0x%x", value);
   note(where(s) + text);
@@ -798,17 +797,10 @@ void Chip::Impl::execute(Sequencer& s) {
       return;
   }
 
-  // A taken branch adds the fetch redirect. Right after a WAIT the
-  // specification fixes the whole path, redirect included; elsewhere the
-  // model allows for a slower loop.
   s.pc = next_pc;
-  s.issue_first = issue_first + 1;
-  if (s.exact_after_wait) {
-    s.issue_last = issue_last + (taken ? kBranchRedirect : kIssueSlack);
-  } else {
-    s.issue_last = issue_last + kIssueSlack + (taken ? kBranchRedirect : 0);
-  }
-  s.exact_after_wait = false;
+  unsigned cost = taken ? 1 + kBranchRedirect : 1;
+  s.issue_first = issue_first + cost;
+  s.issue_last = issue_last + cost;
 }
 
 void Chip::Impl::step_sequencer(Sequencer& s) {
@@ -824,7 +816,7 @@ void Chip::Impl::step_sequencer(Sequencer& s) {
     s.stalled_push.reset();
     push_event(s, event, s.stalled_on_acquire);
     s.issue_first += 1;
-    s.issue_last += kIssueSlack;
+    s.issue_last += 1;
   }
 
   while (s.state == SEQ_RUNNING && !s.stalled_push && s.issue_first <= cycle) execute(s);

@@ -15,10 +15,11 @@
 
 namespace krk::model {
 
-// The sequencer's issue rate is bounded only from above by the
-// specification. The model takes one instruction per cycle as the earliest
-// issue and kIssueSlack cycles per instruction as the latest, and it
-// reports any event whose on-time or late verdict differs across that range.
+// Instructions in memory order issue one per cycle and a taken JUMP, BRANCH
+// or DBNZ adds two. Where the specification leaves a delay open (start, wait
+// release, the push after a full queue) the model carries an earliest and a
+// latest issue cycle and reports any event whose on-time or late verdict
+// differs across them.
 constexpr unsigned kIssueSlack = 3;
 constexpr unsigned kStartSlack = 6;
 constexpr unsigned kLateFireSlack = 6;
@@ -306,7 +307,6 @@ struct Sequencer {
   uint64_t cursor_slack = 0;
   uint64_t issue_first = 0;  // earliest cycle of the next issue
   uint64_t issue_last = 0;   // latest cycle of the next issue
-  bool exact_after_wait = false;
   Queue trigger;
   Queue acquire;
   std::array<RequestSlot, kSlots> slots{};

@@ -406,6 +406,25 @@ void run_soak(Harness& tb, const SoakConfig& config) {
 
 }  // namespace
 
+// Two lanes of one feedline that freeze in the same cycle, as the long soak
+// met them: each run writes its record or counts a drop
+KRK_TEST(soak_frozen_pair, true) {
+  tb.set_watchdog(20000);
+  constexpr unsigned kShortRun = 8;
+  align(tb);
+  tb.write(krk_ingress_reg(1, KRK_IN_FROZEN_RUN), kShortRun);
+  uint64_t first = tb.cycle() + 20;
+  tb.converter.add_frozen(1, 0, -175, first, 40);
+  tb.converter.add_frozen(1, 3, 387, first, 40);
+  tb.progress("lanes 0 and 3 of feedline 1 repeat one code from cycle %llu", static_cast<unsigned long long>(first));
+  tb.tick(100);
+  uint32_t frozen = tb.read(krk_ingress_reg(1, KRK_IN_FROZEN_COUNT));
+  tb.check(frozen == 2 && tb.model.ingress_counter(1, KRK_IN_FROZEN_COUNT) == 2, "FROZEN_COUNT %u, expected 2",
+           frozen);
+  check_errors(tb, "two frozen lanes");
+  check_irq(tb);
+}
+
 KRK_TEST(soak, true) {
   SoakConfig config;
   run_soak(tb, config);
