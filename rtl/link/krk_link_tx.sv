@@ -55,6 +55,7 @@ module krk_link_tx
       result.flags.timeout,
       result.flags.link_gap,
       result.epoch,
+      result.loads,
       result.open_time[OPEN_TIME_W-1:LINK_TIME_W],
       result.i,
       result.q
