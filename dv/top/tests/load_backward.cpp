@@ -75,9 +75,28 @@ void check_time(Harness& tb, const std::string& what, uint64_t slack = 0) {
            static_cast<unsigned long long>(after));
 }
 
-void check_counts(Harness& tb, const std::string& what) {
+// Error records against the model. After the forward load the latest
+// record carries a timestamp of the backward timeline, so only its fields
+// are compared then.
+void check_counts(Harness& tb, const std::string& what, bool recent = true) {
   for (unsigned channel = 0; channel < 4; ++channel) check_result_count(tb, channel);
-  check_errors(tb, what);
+  if (recent) {
+    check_errors(tb, what);
+    return;
+  }
+  uint32_t count = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_COUNT) + tb.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);
+  tb.check(count == tb.model.error_count(), "%s: %u error records, expected %llu", what.c_str(), count,
+           static_cast<unsigned long long>(tb.model.error_count()));
+  std::vector<model::ExpectedError> candidates = tb.model.last_error_candidates();
+  if (candidates.empty()) return;
+  ErrorRecord observed = tb.read_last_error();
+  bool same = false;
+  for (const model::ExpectedError& expected : candidates) {
+    same |= observed.source == expected.source && observed.cause == expected.cause &&
+            ((observed.detail ^ expected.detail) & expected.detail_mask & ((uint64_t{1} << 44) - 1)) == 0;
+  }
+  tb.check(same, "%s: LAST_ERROR is %s, expected %s", what.c_str(), observed.str().c_str(),
+           candidates.back().str().c_str());
 }
 
 // Measure with the qubit in state 1 on every channel of mask and expect a
@@ -210,13 +229,13 @@ KRK_TEST(load_backward, true) {
   settle(tb, 200);
   for (unsigned s = 0; s < 4; ++s) check_sequencer(tb, s, "after the forward load");
   check_last_result(tb, 1, "channel 1 acquire queued over both loads");
-  check_counts(tb, "after the forward load");
+  check_counts(tb, "after the forward load", false);
   tb.check(tb.wavegen.count(2) == 1, "channel 2: %zu triggers, expected only the readout", tb.wavegen.count(2));
 
   // The channels measure cleanly again
   tb.progress("clean measurement on every channel");
   measure_clean(tb, 0xf);
-  check_counts(tb, "load_backward");
+  check_counts(tb, "load_backward", false);
 
   // A backward LOAD_NOW on an idle chip. Its cycle is known only to within
   // the write's response latency, so the timestamp is checked loosely and
@@ -231,7 +250,7 @@ KRK_TEST(load_backward, true) {
   tb.expect_read(KRK_WIN_TIMEBASE + KRK_TB_EPOCH, (epoch + 1) & 3, 3, "EPOCH after LOAD_NOW");
   align(tb);
   measure_clean(tb, 0x3);
-  check_counts(tb, "load_backward");
+  check_counts(tb, "load_backward", false);
   check_irq(tb);
 }
 
