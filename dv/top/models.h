@@ -6,13 +6,19 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <optional>
 #include <random>
 #include <string>
 #include <vector>
 
+#include "model/link.h"
 #include "records.h"
 
 namespace krk {
+
+namespace model {
+class Chip;
+}
 
 // Reports a protocol or check failure to the harness
 using ErrorSink = std::function<void(const std::string&)>;
@@ -322,8 +328,9 @@ class AxiMemory {
   ErrorSink error_;
 };
 
-// Link port: the receive side is driven idle and the transmit side is
-// checked idle until the link units exist
+// Link port of one chip. The receive side carries the words that the link
+// channel or the test hands it. The transmit side decodes every packet and
+// holds it against the packets that the chip's model predicts.
 
 struct LinkSignals {
   bool rx_valid = false;
@@ -334,17 +341,62 @@ struct LinkSignals {
   uint64_t tx_data = 0;
 };
 
+// A packet seen at the transmit port
+struct SentPacket {
+  uint64_t header_cycle = 0;
+  uint64_t trailer_cycle = 0;
+  uint16_t sequence = 0;
+  std::vector<uint32_t> entries;
+};
+
 class LinkPort {
  public:
+  // Cycles by which a header may miss its predicted cycle around a
+  // transmitter reset, whose register write the model sees late
+  static constexpr uint64_t kResetSlack = 4;
+  // Cycles within which a packet of results with inexact cycles must start
+  static constexpr uint64_t kLooseBound = 64;
+
   void set_error_sink(ErrorSink sink) { error_ = std::move(sink); }
-  void expect_tx_idle(bool on) { expect_tx_idle_ = on; }
+  void attach(model::Chip* model) { model_ = model; }
+
+  // Receive side: the word of the current cycle, or queued words of a test
+  void set_rx(const LinkSignals& word) { rx_ = word; }
+  void send(const std::vector<LinkSignals>& words) { queue_.insert(queue_.end(), words.begin(), words.end()); }
   void drive(LinkSignals& link, uint64_t cycle);
+
+  // Transmit side
   void sample(const LinkSignals& link, uint64_t cycle);
+  void reset(uint64_t cycle);
+  void drain(uint64_t cycle);
+  const std::vector<SentPacket>& sent() const { return sent_; }
+  uint64_t packets_checked() const { return sent_.size(); }
+  uint64_t packets_received() const { return received_; }
+  size_t packets_expected() const { return expected_.size(); }
 
  private:
-  bool expect_tx_idle_ = true;
-  bool reported_ = false;
+  void report(const std::string& message);
+  void take_predictions(uint64_t cycle);
+  void check_missing(uint64_t cycle, bool all);
+  void start_packet(uint64_t cycle, uint64_t header);
+  void end_packet(uint64_t cycle);
+
+  model::Chip* model_ = nullptr;
   ErrorSink error_;
+  LinkSignals rx_;
+  std::deque<LinkSignals> queue_;
+  uint64_t received_ = 0;
+
+  std::deque<model::LinkPacket> expected_;
+  std::optional<model::LinkPacket> current_;
+  std::vector<SentPacket> sent_;
+  std::vector<uint64_t> words_;
+  uint64_t header_cycle_ = 0;
+  unsigned packet_words_ = 0;
+  bool in_packet_ = false;
+  uint64_t cut_cycle_ = 0;
+  bool cut_pending_ = false;
+  bool stray_reported_ = false;
 };
 
 // Readout parameters of one channel

@@ -137,6 +137,7 @@ void Chip::Impl::apply_load(uint64_t value) {
   for (auto& kept_result : kept) kept_result.reset();
   for (auto& result : last_result) result.reset();
   for (auto& kept_result : kept_parity) kept_result.reset();
+  link_load();
   for (auto& n : nco) {
     n.frequency_latched = n.frequency;
     n.phase_latched = n.phase;
@@ -256,6 +257,8 @@ void Chip::Impl::hard_reset() {
   for (auto& bus : bus_local) bus.clear();
   for (auto& bus : bus_parity) bus.clear();
   start = StartRequest{};
+  link_reset();
+  reset_capture();
 }
 
 // Host register writes
@@ -338,6 +341,9 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
   }
 
   switch (window) {
+    case KRK_WIN_LINK:
+      link_host_write(offset, data);
+      break;
     case KRK_WIN_GLOBAL:
       switch (offset) {
         case KRK_IRQ_STATUS:
@@ -438,6 +444,7 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
       }
       break;
     }
+    case KRK_WIN_CAPTURE: capture_write(offset, data); break;
     case KRK_WIN_ROUTER:
       if (offset < 4 * kParityUnits) {
         ParityUnit& unit = parity[offset / 4];
@@ -497,8 +504,13 @@ void Chip::step(uint64_t cycle, const PortInputs& inputs) {
     m.start.armed = false;
   }
 
+  if (m.full) m.capture_sample(inputs);
   if (m.full) m.step_readout(inputs);
+  m.step_link_rx(inputs);
+  size_t held_before = m.capture_trigger_held();
   m.step_control();
+  m.capture_acquires(held_before);
+  if (m.full) m.step_link_tx();
 }
 
 std::vector<ExpectedTrigger> Chip::take_triggers() {

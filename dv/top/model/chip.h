@@ -12,6 +12,7 @@
 
 #include "../models.h"
 #include "../records.h"
+#include "link.h"
 
 namespace krk::model {
 
@@ -86,9 +87,35 @@ struct PortInputs {
   bool reset = false;
   std::array<AdcCycle, 2> adc{};
   bool sync = false;
+  bool link_valid = false;
+  bool link_sop = false;
+  uint64_t link_data = 0;
 };
 
 class Chip;
+
+// Capture entry of one port cycle for both sources: the raw feedline and the
+// mixer output of the channel selected in CTRL at that cycle
+struct CaptureEntry {
+  std::array<uint32_t, 3> raw{};
+  std::array<uint32_t, 3> mixer{};
+  int64_t i = 0;
+  int64_t q = 0;
+  int64_t tolerance = 0;
+  bool taint = false;
+  bool valid = false;
+  bool mixer_known = true;
+};
+
+struct CaptureView {
+  bool armed = false;
+  bool waiting = false;
+  bool busy = false;
+  bool done = false;
+  bool start_exact = false;
+  uint64_t start_cycle = 0;
+  uint64_t start_ts = 0;
+};
 
 // Complex weight
 struct Weight {
@@ -198,6 +225,20 @@ class Chip {
   uint32_t ingress_counter(unsigned feedline, uint32_t offset) const;
   uint64_t expected_edge() const;
   bool aligned() const;
+
+  // Feedback link: packets the transmitter must send and its software resets
+  // since the last call, the link counters and the released remote results
+  std::vector<LinkPacket> take_link_packets();
+  std::vector<uint64_t> take_link_tx_resets();
+  LinkCounters link_counters() const;
+  const std::vector<RemoteRelease>& remote_releases() const;
+  std::optional<RemoteRelease> kept_remote(unsigned channel) const;
+  bool link_tx_active() const;
+  uint32_t link_export_mask() const;
+
+  // Capture buffer
+  CaptureView capture() const;
+  std::optional<CaptureEntry> capture_entry(uint64_t cycle) const;
 
   // Model-side knobs that the register map leaves implicit
   const std::vector<uint64_t>& program(unsigned sequencer) const;

@@ -7,11 +7,13 @@
 #include <deque>
 #include <functional>
 #include <list>
+#include <memory>
 #include <optional>
 #include <string>
 #include <vector>
 
 #include "chip.h"
+#include "link.h"
 
 namespace krk::model {
 
@@ -240,6 +242,7 @@ struct RequestSlot {
   BusResult result;
   uint64_t fill_cycle = 0;
   uint64_t fill_cycle_last = 0;
+  bool link_gap = false;
 };
 
 struct ParityUnit {
@@ -338,6 +341,8 @@ struct StartRequest {
   uint64_t time = 0;
 };
 
+struct Capture;
+
 struct Chip::Impl {
   bool full = true;
   ErrorSink error;
@@ -356,14 +361,17 @@ struct Chip::Impl {
   std::array<ParityUnit, kParityUnits> parity{};
   std::array<std::optional<BusResult>, kChannels> kept{};
   std::array<std::optional<BusResult>, kParityUnits> kept_parity{};
+  std::array<std::optional<BusResult>, kChannels> kept_remote{};
   std::array<std::optional<Result>, kChannels> last_result{};
   std::deque<BusResult> bus_local[kChannels];
   std::deque<BusResult> bus_parity[kParityUnits];
   StartRequest start;
   uint64_t start_time = 0;
+  Link link;
 
   std::vector<ExpectedTrigger> triggers;
   std::vector<Result> results;
+  std::shared_ptr<Capture> capture;
 
   // helpers
   void fail(const std::string& message) const;
@@ -393,6 +401,13 @@ struct Chip::Impl {
   void retire_held(unsigned channel);
   void count_loads(BusResult& result) const;
 
+  // capture buffer
+  void reset_capture();
+  void capture_write(uint32_t offset, uint32_t data);
+  void capture_sample(const PortInputs& inputs);
+  size_t capture_trigger_held() const;
+  void capture_acquires(size_t held_before);
+
   // control
   void step_control();
   void step_queues(Sequencer& s);
@@ -414,6 +429,19 @@ struct Chip::Impl {
                      uint64_t last);
   void check_wait(Sequencer& s);
   void release_wait(Sequencer& s, uint64_t first, uint64_t last, uint32_t value, uint32_t unknown);
+  // feedback link
+  void step_link_tx();
+  void link_tx_soft_reset();
+  void step_link_rx(const PortInputs& inputs);
+  void link_error(unsigned cause, uint64_t detail, uint64_t mask);
+  void link_framing_error(unsigned words);
+  void link_packet_end();
+  void route_remote(RemoteRelease& release);
+  void release_remote(const RemoteRelease& release);
+  void link_host_write(uint32_t offset, uint32_t data);
+  void link_reset();
+  void link_load();
+
   uint32_t reg(const Sequencer& s, unsigned r) const { return r == 0 ? 0 : s.regs[r]; }
   void set_reg(Sequencer& s, unsigned r, uint32_t value, uint32_t unknown = 0) {
     if (r == 0) return;
