@@ -142,3 +142,21 @@ $(eval $(call krk_top_test,dma_coalesce,dma_coalesce,full,46))
 $(eval $(call krk_top_test,dma_full_ring,dma_full_ring,full,47))
 $(eval $(call krk_top_test,record_refused,record_refused,full,49))
 $(eval $(call krk_top_test,record_drive,record_drive,drive,48))
+
+# Load retirement, load count and booking
+$(eval $(call krk_top_test,load_backward,load_backward,full,41))
+$(eval $(call krk_top_test,epoch_loads,epoch_loads,full,42))
+$(eval $(call krk_top_test,booking_stagger,booking_stagger,full,43))
+
+# Robustness soak: the short form runs in make test, make soak runs the long
+# one outside it
+$(eval $(call krk_top_test,soak,soak,full,44))
+$(eval $(call krk_top_test,soak_frozen_pair,soak_frozen_pair,full,46))
+
+.PHONY: soak
+soak: $(TOP_TB_DIR)/krk_top_full
+	@rm -f $(BUILD)/tests/soak_long/result
+	@scripts/run-test.sh soak_long $(BUILD)/tests/soak_long $(or $(TIMEOUT_soak_long),7200) \
+	  $(TOP_TB_DIR)/krk_top_full +test=soak_long +seed=$(or $(SEED),45) +verilator+seed+$(or $(SEED),45) \
+	  +verilator+rand+reset+2 +cycles=50000000
+	@scripts/test-summary.sh $(BUILD)/tests dv/known_issues.txt soak_long

@@ -55,6 +55,14 @@ uint64_t Timebase::at(uint64_t cycle) const {
   return base_value + (cycle - base_cycle);
 }
 
+// Loads that show in a cycle after after and up to last
+unsigned Timebase::loads_between(uint64_t after, uint64_t last) const {
+  unsigned count = 0;
+  for (const Segment& segment : history) count += segment.cycle > after && segment.cycle <= last;
+  if (pending && pending->cycle > after && pending->cycle <= last) ++count;
+  return count;
+}
+
 void Chip::Impl::fail(const std::string& message) const {
   if (error) error(message);
 }
@@ -138,6 +146,7 @@ void Chip::Impl::apply_load(uint64_t value) {
   t.last_load_cycle = cycle;
   t.loaded_this_cycle = true;
   t.epoch = (t.epoch + 1) & 3;
+  ++t.load_total;
 
   // Every load clears the kept results and restarts the NCOs
   for (auto& kept_result : kept) kept_result.reset();
@@ -219,6 +228,7 @@ void Chip::Impl::reset_sequencer(Sequencer& s) {
   s.cause = 0;
   s.pc = 0;
   s.regs.fill(0);
+  s.unknown.fill(0);
   s.frames.fill(0);
   s.cursor = 0;
   s.cursor_phase = 0;
@@ -377,13 +387,8 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
         case KRK_TB_CTRL:
           t.sync_arm = data & KRK_TB_CTRL_SYNC_ARM;
           t.realign = data & KRK_TB_CTRL_REALIGN;
-          if (data & KRK_TB_CTRL_LOAD_NOW) {
-            // The load cycle is not visible at the ports, so exact timing is
-            // lost until the next sync alignment
-            t.pending = Timebase::Segment{at + 1, t.load_value};
-            t.aligned = t.aligned;
-            fail("LOAD_NOW makes the model timestamp inexact; align with sync instead");
-          }
+          // The cycle after the write shows the value
+          if (data & KRK_TB_CTRL_LOAD_NOW) t.pending = Timebase::Segment{at + 1, t.load_value};
           break;
         case KRK_TB_SYNC_WIDTH: t.sync_width = data & 0xff; break;
         case KRK_TB_SYNC_PERIOD: t.sync_period = data; break;
@@ -572,6 +577,7 @@ SequencerView Chip::sequencer(unsigned index) const {
   view.cause = s.cause;
   view.pc = s.pc;
   view.regs = s.regs;
+  view.regs_unknown = s.unknown;
   view.frames = s.frames;
   view.cursor = s.cursor;
   view.cursor_phase = s.cursor_phase;
@@ -636,6 +642,30 @@ unsigned Chip::queued_triggers() const {
   unsigned count = 0;
   for (const Sequencer& s : impl_->sequencers) count += static_cast<unsigned>(s.trigger.entries.size());
   return count;
+}
+
+bool Chip::load_hazard(uint64_t load_cycle) const {
+  const Impl& m = *impl_;
+  uint64_t now = m.now_ts();
+  auto cycle_of_deadline = [&](uint32_t deadline) {
+    return m.cycle_of(now + serial_difference(deadline, static_cast<uint32_t>(now)));
+  };
+  auto within = [&](uint64_t cycle, uint64_t before, uint64_t after) {
+    return cycle + before >= load_cycle && cycle <= load_cycle + after;
+  };
+  for (unsigned index = 0; index < kChannels; ++index) {
+    for (const Event& event : m.sequencers[index].acquire.entries) {
+      if (within(cycle_of_deadline(event.deadline), kHazardAfterOpen, kHazardBeforeOpen)) return true;
+    }
+    for (const Window& window : m.channels[index].held) {
+      if (window.done) continue;
+      uint64_t open = cycle_of_deadline(window.acquire.deadline);
+      if (within(open, kHazardAfterOpen, kHazardBeforeOpen)) return true;
+      if (within(open + window.acquire.length, kHazardAfterResult, 0)) return true;
+    }
+    if (within(m.channels[index].last_leave, kHazardAfterResult, 0)) return true;
+  }
+  return false;
 }
 
 uint64_t Chip::expected_edge() const { return impl_->timebase.expected; }

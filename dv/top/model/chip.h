@@ -33,7 +33,8 @@ constexpr unsigned kWaitUnitIn = 17;
 // to the port
 constexpr unsigned kReleaseToInsert = 5;
 constexpr unsigned kInsertToPort = 4;
-constexpr unsigned kBranchRedirect = 3;
+// Extra cycles before the target of a taken JUMP, BRANCH or DBNZ issues
+constexpr unsigned kBranchRedirect = 2;
 
 // A trigger the model expects at a port. On-time triggers have first == last;
 // a late trigger fired under LATE_FIRE may come in any cycle of the range.
@@ -159,6 +160,7 @@ struct SequencerView {
   unsigned cause = 0;
   unsigned pc = 0;
   std::array<uint32_t, 16> regs{};
+  std::array<uint32_t, 16> regs_unknown{};  // bits from results whose state or flags are open
   std::array<uint16_t, 4> frames{};
   uint64_t cursor = 0;
   unsigned cursor_phase = 0;
@@ -225,6 +227,10 @@ class Chip {
   std::vector<ExpectedError> last_error_candidates() const;
   // Trigger events still queued in the model
   unsigned queued_triggers() const;
+  // Whether a load showing in load_cycle would meet a window opening, a
+  // result on its way to the wait units or the pushes that follow it, where
+  // the outcome depends on timing the specification leaves open
+  bool load_hazard(uint64_t load_cycle) const;
   uint32_t seq_done_status() const;
   uint32_t seq_halt_status() const;
   uint32_t timebase_counter(uint32_t offset) const;

@@ -216,8 +216,32 @@ void Chip::Impl::push_event(Sequencer& s, Event event, bool acquire) {
 
 bool Chip::Impl::qualifies(const RequestSlot& slot, const BusResult& result) const {
   if (slot.kind != assembler::PARITY && slot.serial != result.serial) return false;
+
+  // A load while the arm may issue leaves the slot's epoch open
+  unsigned shift = timebase.loads_between(slot.arm_first, slot.arm_last);
+  for (unsigned n = 1; n <= shift; ++n) {
+    if ((((slot.epoch + n) & 3) == result.epoch) != (slot.epoch == result.epoch)) {
+      fail("a request slot was armed next to a load, so its epoch is not fixed");
+      break;
+    }
+  }
   if (slot.epoch != result.epoch) return false;
-  return reached(result.open_cycle, slot.not_before);
+  if (!reached(result.open_cycle, slot.not_before)) return false;
+  if (result.loads_uncertain && result.loads + 1 == kLoadLimit) {
+    fail("a result reaches the wait units next to its fourth load, so whether it qualifies is not fixed");
+  }
+  return result.loads < kLoadLimit;
+}
+
+// Loads from the take (or the parity arm) to the cycle in which a request
+// slot tests the result, one before the wait units, or a parity unit, two
+// before, saturating at four
+void Chip::Impl::count_loads(BusResult& result) const {
+  uint64_t slot_seen = timebase.load_total - timebase.loads_between(cycle - 1, cycle) - result.loads_before;
+  uint64_t parity_seen = timebase.load_total - timebase.loads_between(cycle - 2, cycle) - result.loads_before;
+  result.loads = static_cast<unsigned>(std::min<uint64_t>(slot_seen, kLoadLimit));
+  result.parity_loads = static_cast<unsigned>(std::min<uint64_t>(parity_seen, kLoadLimit));
+  if (timebase.pending && timebase.pending->cycle < result.cycle_last) result.loads_uncertain = true;
 }
 
 void Chip::Impl::arm_slot(Sequencer& s, unsigned index, unsigned kind, unsigned source, unsigned serial,
@@ -230,6 +254,8 @@ void Chip::Impl::arm_slot(Sequencer& s, unsigned index, unsigned kind, unsigned 
   slot.serial = serial;
   slot.not_before = not_before;
   slot.epoch = timebase.epoch;
+  slot.arm_first = s.issue_first;
+  slot.arm_last = s.issue_last;
 
   // The kept result of the source is tested at arming
   const std::optional<BusResult>* kept_result = nullptr;
@@ -272,6 +298,10 @@ void Chip::Impl::deliver(unsigned kind, unsigned index, const BusResult& result)
     uint32_t bit = 1u << index;
     if (!unit.armed || !(unit.local_mask & bit) || (unit.arrived & bit)) continue;
     if (result.epoch != unit.epoch || !reached(result.open_cycle, unit.not_before)) continue;
+    if (result.loads_uncertain && result.parity_loads + 1 == kLoadLimit) {
+      fail("parity member " + std::to_string(index) + " arrives next to its fourth load, so whether it joins is not fixed");
+    }
+    if (result.parity_loads >= kLoadLimit) continue;
     unit.arrived |= bit;
     if (result.state == 1) ++unit.ones;
     if (result.state == 2 || (result.flags & FLAG_ERASURE)) unit.erasure = true;
@@ -289,6 +319,7 @@ void Chip::Impl::step_router() {
     while (!bus.empty() && bus.front().cycle <= cycle) {
       BusResult result = bus.front();
       bus.pop_front();
+      count_loads(result);
       Channel& c = channels[channel];
       c.result_count = saturating_increment(c.result_count);
       last_result[channel] = result.full;
@@ -310,6 +341,8 @@ void Chip::Impl::step_router() {
     result.open_cycle = unit.not_before;
     result.cycle = std::max(unit.last_arrival, cycle) + 1;
     result.cycle_last = std::max(unit.last_arrival_late, cycle) + 6;
+    result.loads_before = unit.loads_before;
+    result.loads_uncertain = unit.loads_uncertain;
     result.full.channel = u;
     result.full.state = result.state;
     result.full.flags = result.flags;
@@ -322,6 +355,7 @@ void Chip::Impl::step_router() {
     while (!bus.empty() && bus.front().cycle <= cycle) {
       BusResult result = bus.front();
       bus.pop_front();
+      count_loads(result);
       deliver(assembler::PARITY, u, result);
     }
   }
@@ -329,15 +363,14 @@ void Chip::Impl::step_router() {
 
 // Waits
 
-void Chip::Impl::release_wait(Sequencer& s, uint64_t first, uint64_t last, uint32_t value) {
-  set_reg(s, s.wait_rd, value);
+void Chip::Impl::release_wait(Sequencer& s, uint64_t first, uint64_t last, uint32_t value, uint32_t unknown) {
+  set_reg(s, s.wait_rd, value, unknown);
   RequestSlot& slot = s.slots[s.wait_slot];
   slot.armed = false;
   slot.filled = false;
   s.state = SEQ_RUNNING;
   s.issue_first = first + 1;
   s.issue_last = last + kReleaseToInsert;
-  s.exact_after_wait = true;
   char text[32];
   std::snprintf(text, sizeof text, ": wait releases with 0x%x", value);
   note(where(s) + text);
@@ -355,16 +388,18 @@ void Chip::Impl::check_wait(Sequencer& s) {
     if (slot.fill_cycle_last > deadline_cycle && s.wait_issue_first <= deadline_cycle) {
       fail(where(s) + ": result and timeout order not fixed");
     }
-    if (!slot.result.state_certain) fail(where(s) + ": waits on a result whose state the model cannot fix");
+    // A state or flag that the model cannot fix leaves its bits unknown, and
+    // a later instruction that depends on them is reported
     uint32_t value = slot.result.state | (slot.result.flags << 2);
+    uint32_t unknown = (slot.result.state_certain ? 0u : 3u) | (slot.result.flags_uncertain << 2);
     release_wait(s, std::max(slot.fill_cycle, s.wait_issue_first), std::max(slot.fill_cycle_last, s.wait_issue_last),
-                 value);
+                 value, unknown);
     return;
   }
   if (deadline_now) {
     uint32_t flags = FLAG_TIMEOUT | (slot.armed && slot.link_gap ? uint32_t{FLAG_LINK_GAP} : 0u);
     uint32_t value = s.wait_default | (flags << 2);
-    release_wait(s, std::max(cycle, s.wait_issue_first), std::max(cycle, s.wait_issue_last), value);
+    release_wait(s, std::max(cycle, s.wait_issue_first), std::max(cycle, s.wait_issue_last), value, 0);
   }
 }
 
@@ -497,6 +532,14 @@ void Chip::Impl::execute(Sequencer& s) {
       uint32_t b = reg(s, static_cast<unsigned>(bits(word, 49, 46)));
       uint32_t mask = static_cast<uint32_t>(bits(word, 45, 30));
       uint32_t value = static_cast<uint32_t>(bits(word, 29, 14));
+      uint32_t unknown = unknown_bits(s, static_cast<unsigned>(bits(word, 53, 50)));
+      if (cond == MASK_EQ || cond == MASK_NE) {
+        // Known bits that already differ decide the branch
+        bool decided = ((a ^ value) & mask & ~unknown) != 0;
+        if ((unknown & mask) != 0 && !decided) fail(where(s) + ": BRANCH on a result bit the model cannot fix");
+      } else if (unknown != 0 || unknown_bits(s, static_cast<unsigned>(bits(word, 49, 46))) != 0) {
+        fail(where(s) + ": BRANCH on a register the model cannot fix");
+      }
       bool condition = false;
       switch (cond) {
         case EQ: condition = a == b; break;
@@ -519,6 +562,7 @@ void Chip::Impl::execute(Sequencer& s) {
     }
     case OP_DBNZ: {
       unsigned rs = static_cast<unsigned>(bits(word, 53, 50));
+      if (unknown_bits(s, rs) != 0) fail(where(s) + ": DBNZ on a register the model cannot fix");
       uint32_t value = reg(s, rs) - 1;
       set_reg(s, rs, value);
       if (value != 0) {
@@ -533,6 +577,8 @@ void Chip::Impl::execute(Sequencer& s) {
       unsigned rd = static_cast<unsigned>(bits(word, 53, 50));
       uint32_t a = reg(s, static_cast<unsigned>(bits(word, 49, 46)));
       uint32_t b = op == OP_ALU ? reg(s, static_cast<unsigned>(bits(word, 45, 42))) : static_cast<uint32_t>(bits(word, 31, 0));
+      uint32_t unknown = unknown_bits(s, static_cast<unsigned>(bits(word, 49, 46)));
+      if (op == OP_ALU) unknown |= unknown_bits(s, static_cast<unsigned>(bits(word, 45, 42)));
       uint32_t result = 0;
       switch (func) {
         case ADD: result = a + b; break;
@@ -547,7 +593,19 @@ void Chip::Impl::execute(Sequencer& s) {
           halt(s, CAUSE_ILLEGAL, op);
           return;
       }
-      set_reg(s, rd, result);
+      // Bitwise functions keep unknown bits in place, the others spread them
+      if (unknown != 0) {
+        if (func == AND && op == OP_ALUI) {
+          unknown &= b;
+        } else if (func == SHR && op == OP_ALUI) {
+          unknown >>= (b & 31);
+        } else if (func == SHL && op == OP_ALUI) {
+          unknown <<= (b & 31);
+        } else if (func != AND && func != OR && func != XOR) {
+          unknown = ~0u;
+        }
+      }
+      set_reg(s, rd, result, unknown);
       break;
     }
     case OP_ADVANCE:
@@ -562,6 +620,9 @@ void Chip::Impl::execute(Sequencer& s) {
           return;
         }
       } else {
+        if (unknown_bits(s, static_cast<unsigned>(bits(word, 53, 50))) != 0) {
+          fail(where(s) + ": ADVANCE_R by a register the model cannot fix");
+        }
         uint32_t value = reg(s, static_cast<unsigned>(bits(word, 53, 50)));
         phase = value & 7;
         cycles = value >> 3;
@@ -594,6 +655,9 @@ void Chip::Impl::execute(Sequencer& s) {
       if (pred_enable) {
         bool negate = bits(word, 16, 16);
         uint32_t value = reg(s, static_cast<unsigned>(bits(word, 15, 12)));
+        if ((unknown_bits(s, static_cast<unsigned>(bits(word, 15, 12))) & 3) != 0) {
+          fail(where(s) + ": PLAY predicated on a state the model cannot fix");
+        }
         bool match = (value & 3) == bits(word, 11, 10);
         if (match == negate) break;
       }
@@ -666,6 +730,9 @@ void Chip::Impl::execute(Sequencer& s) {
       s.frames[bits(word, 57, 56)] += static_cast<uint16_t>(bits(word, 15, 0));
       break;
     case OP_FRAME_ADD_R:
+      if ((unknown_bits(s, static_cast<unsigned>(bits(word, 53, 50))) & 0xffff) != 0) {
+        fail(where(s) + ": FRAME_ADD_R by a register the model cannot fix");
+      }
       s.frames[bits(word, 57, 56)] += static_cast<uint16_t>(reg(s, static_cast<unsigned>(bits(word, 53, 50))));
       break;
     case OP_ARM: {
@@ -701,6 +768,9 @@ void Chip::Impl::execute(Sequencer& s) {
       unit.certain = true;
       unit.last_arrival = issue_first;
       unit.last_arrival_late = issue_last;
+      unit.loads_before = timebase.load_total - (timebase.loaded_this_cycle ? 1 : 0);
+      unit.loads_uncertain = (timebase.load_total > 0 && timebase.last_load_cycle >= issue_first) ||
+                             (timebase.pending && timebase.pending->cycle <= issue_last);
       kept_parity[u].reset();
       arm_slot(s, static_cast<unsigned>(bits(word, 55, 54)), PARITY, u, 0, not_before);
       break;
@@ -731,17 +801,10 @@ void Chip::Impl::execute(Sequencer& s) {
       return;
   }
 
-  // A taken branch adds the fetch redirect. Right after a WAIT the
-  // specification fixes the whole path, redirect included; elsewhere the
-  // model allows for a slower loop.
   s.pc = next_pc;
-  s.issue_first = issue_first + 1;
-  if (s.exact_after_wait) {
-    s.issue_last = issue_last + (taken ? kBranchRedirect : kIssueSlack);
-  } else {
-    s.issue_last = issue_last + kIssueSlack + (taken ? kBranchRedirect : 0);
-  }
-  s.exact_after_wait = false;
+  unsigned cost = taken ? 1 + kBranchRedirect : 1;
+  s.issue_first = issue_first + cost;
+  s.issue_last = issue_last + cost;
 }
 
 void Chip::Impl::step_sequencer(Sequencer& s) {
@@ -757,7 +820,7 @@ void Chip::Impl::step_sequencer(Sequencer& s) {
     s.stalled_push.reset();
     push_event(s, event, s.stalled_on_acquire);
     s.issue_first += 1;
-    s.issue_last += kIssueSlack;
+    s.issue_last += 1;
   }
 
   while (s.state == SEQ_RUNNING && !s.stalled_push && s.issue_first <= cycle) execute(s);

@@ -17,14 +17,30 @@
 
 namespace krk::model {
 
-// The sequencer's issue rate is bounded only from above by the
-// specification. The model takes one instruction per cycle as the earliest
-// issue and kIssueSlack cycles per instruction as the latest, and it
-// reports any event whose on-time or late verdict differs across that range.
+// Instructions in memory order issue one per cycle and a taken JUMP, BRANCH
+// or DBNZ adds two. Where the specification leaves a delay open (start, wait
+// release, the push after a full queue) the model carries an earliest and a
+// latest issue cycle and reports any event whose on-time or late verdict
+// differs across them.
 constexpr unsigned kIssueSlack = 3;
 constexpr unsigned kStartSlack = 6;
 constexpr unsigned kLateFireSlack = 6;
 constexpr unsigned kHostStartSlack = 24;
+
+// Loads a result may see before it qualifies for nothing, and the cause of
+// an acquire retired by a load
+constexpr unsigned kLoadLimit = 4;
+constexpr unsigned kCauseRetired = 0x61;
+
+// Cycles around the integrator's own take and leave cycles that the model,
+// working at port timing, cannot place exactly
+constexpr unsigned kTakeSlack = 3;
+
+// Cycles around a window opening, and after a result, in which a load
+// makes the outcome depend on open timing
+constexpr uint64_t kHazardBeforeOpen = 40;
+constexpr uint64_t kHazardAfterOpen = 24;
+constexpr uint64_t kHazardAfterResult = 80;
 
 enum SeqState : unsigned {
   SEQ_IDLE = 0,
@@ -75,6 +91,7 @@ struct Timebase {
   uint64_t last_load_cycle = 0;
   bool loaded_this_cycle = false;
   unsigned epoch = 0;
+  uint64_t load_total = 0;  // loads applied since reset
 
   uint64_t load_value = 0;
   bool sync_arm = false;
@@ -93,6 +110,7 @@ struct Timebase {
   uint64_t edge_cycle = 0;
 
   uint64_t at(uint64_t cycle) const;
+  unsigned loads_between(uint64_t after, uint64_t last) const;
 };
 
 // Sample ingress of one feedline
@@ -150,6 +168,8 @@ struct AcquireEvent {
   bool late = false;
   bool late_uncertain = false;
   uint64_t taken_cycle = 0;
+  uint64_t loads_before = 0;   // load_total before the take cycle
+  bool loads_uncertain = false;
 };
 
 struct Window {
@@ -172,6 +192,11 @@ struct Window {
   bool iq_known = true;
   uint64_t ready_cycle = 0;       // integrator output, earliest
   uint64_t ready_cycle_last = 0;  // integrator output, latest
+  bool retired = false;
+  uint64_t retire_cycle = 0;
+  bool left = false;              // result predicted, context still busy
+  uint64_t leave_first = 0;
+  uint64_t leave_last = 0;
 };
 
 struct Channel {
@@ -197,6 +222,10 @@ struct BusResult {
   uint32_t open_cycle = 0;
   uint64_t cycle = 0;       // at the wait units, earliest
   uint64_t cycle_last = 0;  // latest
+  uint64_t loads_before = 0;
+  bool loads_uncertain = false;
+  unsigned loads = 0;         // loads seen when a request slot tests it
+  unsigned parity_loads = 0;  // loads seen when a parity unit tests it
   Result full;
 };
 
@@ -207,6 +236,8 @@ struct RequestSlot {
   unsigned serial = 0;
   uint32_t not_before = 0;
   unsigned epoch = 0;
+  uint64_t arm_first = 0;  // cycles in which the arm may issue
+  uint64_t arm_last = 0;
   bool filled = false;
   BusResult result;
   uint64_t fill_cycle = 0;
@@ -230,6 +261,8 @@ struct ParityUnit {
   bool certain = true;
   uint64_t last_arrival = 0;
   uint64_t last_arrival_late = 0;
+  uint64_t loads_before = 0;
+  bool loads_uncertain = false;
 };
 
 struct Event {
@@ -270,13 +303,13 @@ struct Sequencer {
   bool soft_reset = false;
   bool parity_inject = false;
   std::array<uint32_t, 16> regs{};
+  std::array<uint32_t, 16> unknown{};  // register bits the model cannot fix
   std::array<uint16_t, 4> frames{};
   uint64_t cursor = 0;
   unsigned cursor_phase = 0;
   uint64_t cursor_slack = 0;
   uint64_t issue_first = 0;  // earliest cycle of the next issue
   uint64_t issue_last = 0;   // latest cycle of the next issue
-  bool exact_after_wait = false;
   Queue trigger;
   Queue acquire;
   std::array<RequestSlot, kSlots> slots{};
@@ -367,6 +400,9 @@ struct Chip::Impl {
   bool acquire_store_full(unsigned channel) const;
   void emit_results(unsigned channel);
   void finish_result(unsigned channel, Window& window, uint64_t leave_first, uint64_t leave_last);
+  int choose_context(const Channel& c, const AcquireEvent& acquire, bool count_leaving) const;
+  void retire_held(unsigned channel);
+  void count_loads(BusResult& result) const;
 
   // capture buffer
   void reset_capture();
@@ -395,7 +431,7 @@ struct Chip::Impl {
   void leave_barrier(Sequencer& s, bool broken, uint64_t cursor, unsigned cursor_phase, uint64_t first,
                      uint64_t last);
   void check_wait(Sequencer& s);
-  void release_wait(Sequencer& s, uint64_t first, uint64_t last, uint32_t value);
+  void release_wait(Sequencer& s, uint64_t first, uint64_t last, uint32_t value, uint32_t unknown);
   // feedback link
   void step_link_tx();
   void link_tx_soft_reset();
@@ -410,9 +446,12 @@ struct Chip::Impl {
   void link_load();
 
   uint32_t reg(const Sequencer& s, unsigned r) const { return r == 0 ? 0 : s.regs[r]; }
-  void set_reg(Sequencer& s, unsigned r, uint32_t value) {
-    if (r != 0) s.regs[r] = value;
+  void set_reg(Sequencer& s, unsigned r, uint32_t value, uint32_t unknown = 0) {
+    if (r == 0) return;
+    s.regs[r] = value;
+    s.unknown[r] = unknown;
   }
+  uint32_t unknown_bits(const Sequencer& s, unsigned r) const { return r == 0 ? 0 : s.unknown[r]; }
 };
 
 }  // namespace krk::model
