@@ -290,7 +290,9 @@ When the run reaches ``FROZEN_RUN`` the lane is frozen. That sample and every
 following sample of the same code are tainted, ``FROZEN_COUNT`` increments once
 for the run, an error record is written and the ``INGRESS`` interrupt cause is
 raised. A different code ends the run. ``FROZEN_RUN`` of zero disables the
-detector.
+detector. The records of lanes that freeze in the same cycle leave the ingress
+one per cycle, lowest lane first. A lane that freezes again before its previous
+record has left is reported by that one record, with the newer code.
 
 The DC estimate *dc* is a signed fixed-point value with 16 fraction bits and
 resets to zero. In each valid cycle with ``RUN`` set it is updated from the

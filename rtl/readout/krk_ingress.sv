@@ -291,34 +291,56 @@ module krk_ingress
     end
   end
 
-  // Report the lowest lane that froze
+  // Report frozen lanes one per cycle, lowest lane first. A lane that froze
+  // in the same cycle as a lower one waits with its code.
   logic [LaneWidth-1:0] event_lane;
+  logic [N_LANES-1:0] report_pending;
+  logic [N_LANES-1:0] report_pending_d;
+  logic [N_LANES-1:0] report_pending_q;
+  logic [SAMPLE_W-1:0] report_code_q[N_LANES];
+  logic [SAMPLE_W-1:0] event_code;
   error_event_t error_d;
   error_event_t error_q;
   logic irq_q;
 
+  assign report_pending = report_pending_q | freeze_event_q;
+
   always_comb begin
     event_lane = '0;
     for (int lane = N_LANES - 1; lane >= 0; lane--) begin
-      if (freeze_event_q[lane]) begin
+      if (report_pending[lane]) begin
         event_lane = LaneWidth'(lane);
       end
     end
-    error_d.valid = |freeze_event_q;
+    event_code = freeze_event_q[event_lane] ? sample_q[event_lane] : report_code_q[event_lane];
+    report_pending_d = report_pending;
+    report_pending_d[event_lane] = 1'b0;
+
+    error_d.valid = |report_pending;
     error_d.source = SRC_INGRESS | 8'(feedline_i);
     error_d.cause = ERR_FROZEN_LANE;
     error_d.detail = '0;
     error_d.detail[12+:LaneWidth] = event_lane;
-    error_d.detail[SAMPLE_W-1:0] = sample_q[event_lane];
+    error_d.detail[SAMPLE_W-1:0] = event_code;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      report_pending_q <= '0;
       error_q <= '0;
-      irq_q   <= 1'b0;
+      irq_q <= 1'b0;
     end else begin
+      report_pending_q <= report_pending_d;
       error_q <= error_d;
-      irq_q   <= |freeze_event_q;
+      irq_q <= |report_pending;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      if (freeze_event_q[lane]) begin
+        report_code_q[lane] <= sample_q[lane];
+      end
     end
   end
 

@@ -87,6 +87,9 @@ struct Model {
   int last_code[kLanes] = {};
   uint32_t run_length[kLanes] = {};
   bool lane_frozen[kLanes] = {};
+  // Frozen-lane records not reported yet, one leaves per cycle
+  int report_pending = 0;
+  int report_code[kLanes] = {};
 
   void reset() { *this = Model(); }
 
@@ -104,7 +107,6 @@ struct Model {
     } else {
       int64_t rounded = (dc + (int64_t{1} << 15)) >> 16;
       int64_t error_sum = 0;
-      int first_event = -1;
       for (int lane = 0; lane < kLanes; ++lane) {
         int code = word.sample[lane];
         bool repeated = run_length[lane] != 0 && code == last_code[lane];
@@ -125,14 +127,20 @@ struct Model {
         increment[kFullscale] += fullscale;
         increment[kFrozen] += event;
         out.events += event;
-        if (event && first_event < 0) first_event = lane;
-      }
-      if (first_event >= 0) {
-        out.error = true;
-        out.detail = (static_cast<uint64_t>(first_event) << 12) |
-                     (static_cast<uint64_t>(word.sample[first_event]) & 0xFFFu);
+        if (event) {
+          report_pending |= 1 << lane;
+          report_code[lane] = code;
+        }
       }
       if (run && !skip_update) dc = wrap_dc(dc + (error_sum >> shift));
+    }
+    for (int lane = 0; lane < kLanes; ++lane) {
+      if ((report_pending >> lane) & 1) {
+        out.error = true;
+        out.detail = (static_cast<uint64_t>(lane) << 12) | (static_cast<uint64_t>(report_code[lane]) & 0xFFFu);
+        report_pending &= ~(1 << lane);
+        break;
+      }
     }
     for (int counter = 0; counter < kCounters; ++counter) {
       if (clear[counter]) {

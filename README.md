@@ -7,17 +7,19 @@ discrimination, and runs sixteen timed drive sequencers that branch on a
 measurement within 32 cycles of its last sample.
 
 ```
- feedline 0 ──► ingress ─┐
- feedline 1 ──► ingress ─┤
-                         ▼
+ feedline 0 ──► ingress ─┬──────────────────────────────► capture buffer
+ feedline 1 ──► ingress ─┤                                      ▲
+                         ▼                                      │
               NCO and mixer bank ──► 16 x integrator ──► 16 x discriminator
                  (16 channels)          ▲ acquire                │
                                         │                        ▼
- sync_i ──► timebase ──► time      16 x acquire queue      result router
-                                        ▲                (wait and parity units)
- AXI4-Lite ──► host ──► registers  16 x sequencer ◄──────────────┘
-                 │   ▲                  │
- irq_o ◄─────────┘   └─ error records   ▼
+ sync_i ──► timebase ──► time      16 x acquire queue      result router ──► link transmitter ──► link_tx
+                                        ▲                (wait and parity units)  ▲
+ link_rx ──► link receiver ─────────────┼────────────────────────┘   │          │
+                                        │                            ▼          │
+ AXI4-Lite ──► host ──► registers  16 x sequencer             record path ──► result DMA ──► AXI4 master
+                 │                      │                            ▲
+ irq_o ◄─────────┴── notification       ▼                    error records
                                   16 x trigger queue ──► 16 pulse-trigger ports
 ```
 
@@ -35,8 +37,9 @@ The design review and the test that covers each finding are in
 | Drive-only chip | `krk_qrs_drive_top` | `rtl/krk_drive.f` |
 
 Both builds come from one source tree. The drive-only chip has the sixteen
-sequencers, their trigger queues, the router and the host interface, and no
-readout path.
+sequencers, their trigger queues, the router, the link receiver, the record
+path with the result DMA and the host interface, and no readout path, link
+transmitter or capture buffer.
 
 ## Running
 
@@ -48,7 +51,10 @@ make mutants   # the deliberate one-line faults of dv/mutants.tsv against their 
 make formal    # SymbiYosys proofs of the event queue and the router
 make accuracy  # 200,000 readout shots against the float64 model
 make sfdr      # NCO spurious-free dynamic range at twelve frequency words
+make soak      # the long robustness soak, outside make test
+make mutant-equiv ID=M027              # the eqy proof of a waived mutant
 make synth-unit UNIT=krk_event_queue   # synthesis and slow-corner timing of one unit
+make synth     # the full chip, make synth-drive for the drive-only chip
 ```
 
 CI runs `bash .ci/run`, which installs its packages and calls `make ci`
@@ -59,7 +65,7 @@ SciPy, and for synthesis the OpenROAD flow scripts with the ASAP7 platform.
 
 ## Features
 
-These work and are tested at the top level of the full chip:
+These work and are tested at the top level:
 
 - Sample ingress per feedline with running DC removal, saturation and overrange
   taint, frozen-lane detection and saturating error counters.
@@ -67,13 +73,16 @@ These work and are tested at the top level of the full chip:
   cycle, a quarter-wave sine table with first-order correction, complex mixing
   and the six-to-one sum, realigned at every timestamp load.
 - Weighted integrators with 1,024 complex weights, 48-bit accumulators, two
-  window contexts with booking, and an order store that keeps one result per
-  window in window order, refused acquires included.
+  window contexts with exact booking, and an order store that keeps one result
+  per window in window order, refused acquires included. Acquires that a
+  backward timestamp load leaves far ahead are retired with a flagged result.
 - Discriminators with shift, rounding and saturation, a 2 x 2 matrix, two
   boundaries, a margin erasure and double-buffered parameters.
 - Result router with kept last results, four request slots per sequencer,
-  not-before and alignment-epoch rules, and four owner-bound parity units.
+  not-before, alignment-epoch and load-count rules, and four owner-bound parity
+  units.
 - Sixteen sequencers with the whole instruction set of the specification,
+  one instruction per cycle and two extra cycles for a taken branch,
   4,096-instruction memories with byte parity, halts of one sequencer on a
   broken instruction stream, and barriers with level-sensitive breaks and a
   timeout.
@@ -82,13 +91,18 @@ These work and are tested at the top level of the full chip:
   dropped or fired flagged.
 - Timebase with a synchronous, deglitched sync input, alignment, expected-period
   alarm, realignment and missing-sync detection.
+- Feedback link: a transmitter that packs up to sixteen exported results into a
+  CRC-16 packet as soon as the port is free, and a receiver that checks framing,
+  CRC and sequence numbers, releases a packet's results in one cycle and flags
+  pending waits on a gap. Tested between a full chip and a drive-only chip.
+- Record path and result DMA: local results at strict priority, enabled remote
+  results and error records into a 128-record buffer, AXI4 INCR bursts of up to
+  16 beats with up to four outstanding, ring-phase bits, full-ring drops with an
+  overflow record, and a coalesced notification armed by the host.
+- Capture buffer of 2,048 entries for a raw feedline or one channel's mixer
+  output, started by a register write or by the next acquire of a channel.
 - Host interface with the AXI4-Lite slave, the register bus, the global
   registers, timed starts, the interrupt and an error-record collector.
-
-The drive-only build runs its sequencers and triggers and halts a sequencer on
-`ACQUIRE`. The feedback link, the result DMA with its record path and
-notification, and the capture buffer are specified but not built yet (see the
-known issues).
 
 ## Measured results
 
