@@ -84,9 +84,15 @@ SLVERR when it refuses the access.
    * - weights
      - 0x200000, 0x1000 per channel
      - full
-   * - link, capture, capture buffer
-     - as in the register map
-     - later build
+   * - feedback link
+     - 0x006000, 4 KB
+     - both, transmit registers read zero in the drive-only build
+   * - capture control
+     - 0x008000, 4 KB
+     - full
+   * - capture buffer
+     - 0x300000, 32 KB
+     - full
 
 Start at a time
 ---------------

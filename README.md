@@ -109,71 +109,61 @@ These work and are tested at the top level:
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Last sample to conditional trigger, one and sixteen channels | at most 32 cycles | a predicated `PLAY` at L + 26 and a `BRANCH` then `PLAY` at L + 29 fire on time; measured path 22 cycles, 10 cycles of margin | `make test-top_latency` |
+| Across the link, full chip to drive-only chip, sixteen channels | at most 32 cycles more, 64 in all | a predicated `PLAY` at L + 40 and a `BRANCH` then `PLAY` at L + 43 fire on time; measured path 29 cycles for one result, 36 for sixteen and 44 for thirty-two in two packets | `make test-top_link_latency` |
+| Sequencer issue rate | | one instruction per cycle, a taken branch two more; loops of 1, 2 and 4 instructions take 3, 4 and 6 cycles | `make test-sequencer_full` |
+| Local results at the peak rate, sixteen channels, both contexts, 48-cycle windows, with a link peer at 1.6 results per cycle | no local result lost while the ring has space | all 1,536 local results on the ring, the lost remote results equal to `RECORD_DROP_COUNT` | `make test-top_record_rate` |
 | NCO SFDR over 65,536 samples | at least 85 dBc | lowest 95.5 dBc over twelve frequency words (sine at fs/6) | `make sfdr` |
 | Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | largest error 0.891 LSB, rms 0.299 LSB, mean below 0.001 LSB | `make accuracy` |
 | State agreement, 200,000 shots | at least 99.99 % | 100.0000 % (200,000 of 200,000), no miss | `make accuracy` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
+| Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | SOAK_FIGURE | `make soak` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 552 ps in `krk_ingress` | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag, bounded at depth 16 | `make formal-router` |
-| Mutants | 30 faults, survivors killed or proved equivalent | 29 killed by their catching tests, 1 survivor (M027) waived as equivalent with its reason | `make mutants` |
+| Mutants | 30 faults, survivors killed or proved equivalent | MUTANT_FIGURE | `make mutants`, `make mutant-equiv ID=M027` |
+| CI run on a fresh clone with an empty HOME, 8 cores | ten minutes for lint, test and elab | CI_FIGURE | `bash .ci/run` |
 
 ## Known issues
 
 Each line is a feature not yet built, a target not yet met or run, or a
 weakness found by a test, a probe or by reading.
 
-- The feedback link (transmitter and receiver) is not built. `link_tx_valid_o`
-  stays low, the receive port is ignored, the remote bus slots never carry a
-  result, the link_gap flag is never set and the link register window answers
-  DECERR. The two-chip latency test of DR-3 and the one-result-per-channel
-  packet test of SR-4 do not exist yet.
-- The result DMA, the record path behind it and the coalesced notification are
-  not built. The AXI4 master stays idle, results are read through
-  `LAST_RESULT` and error records through `LAST_ERROR` and an eight-entry
-  collector, and the DMA register window answers DECERR. The record-rate test
-  of DR-9 does not exist yet, and the `NOTIFY`, `DMA_ERROR` and `LINK`
-  interrupt causes are never raised.
-- The capture buffer is built but not yet tested beyond the build's lint,
-  elaboration and the existing top-level tests.
-- `make synth` of the full chip did not finish. The first attempt stopped at
-  the flow's memory check on the error collector's staging array, which was
-  then moved into flops; the second was still mapping after an hour. The unit
-  runs add up to more than 2.5 million cells, so `make pnr` will have to run
-  unit by unit or at reduced sizes. Neither `make pnr`, hold timing at the
-  fast corner nor the gate-level simulation from X has been run.
-- `make coverage` does not exist yet.
-- CI takes far longer than the ten-minute aim: `bash .ci/run` on a fresh clone
-  with an empty HOME took about 24 minutes on a busy 8-core machine, of which
-  `lint`, `test` and `elab` took 14, most of it building the top-level
-  testbench, and `mutants-ci` the rest, building one unit test per mutant.
-- Area is high. The 32 event queues come to about 0.94 million cells, the NCO
-  and mixer bank to 0.74 million and the router to 0.33 million, mostly the
-  64 per-slot source multiplexers of its wait units. Each integrator keeps its
-  own six-stage timestamp delay line and each discriminator carries its
-  parameter set with every result.
-- The specification gives no instruction issue rate outside the wait paths. A
-  one-instruction `DBNZ` loop takes 7 to 9 cycles per iteration.
-- The integrator's booking is slightly conservative: a context whose result
-  would leave in time behind an older window of the other context is refused
-  when that older window ends within about 14 cycles before the new deadline.
-  After a large backward timestamp load a waiting window keeps its context
-  until the timestamp reaches its deadline again.
-- The two-bit alignment epoch lets a result from exactly four loads earlier
-  qualify for a request.
+- The robustness soak runs on one chip. Link packet loss and CRC errors at the
+  required rate of 1e-3 with at least 20,000 packets have not been run; the
+  two-chip `top_link_random` test injects drops, bit flips and truncation at
+  4 % each over a shorter run.
+- `make synth` of the full chip and `make synth-drive` have not finished, so
+  there is no chip cell count, area or chip-level timing; see
+  [doc/synthesis.rst](doc/synthesis.rst). Timing the whole full chip is
+  expected to need more than the 12 GB memory cap of the flow. Neither
+  `make pnr`, hold timing at the fast corner nor the gate-level simulation from
+  X has been run.
+- `make coverage` does not exist yet, and the coverage, formal and mutant
+  targets of the closure flow are not all in CI.
+- CI takes longer than the ten-minute aim; see the measured results and
+  [doc/build.rst](doc/build.rst). A run limited to two cores has not been
+  measured.
+- The DMA keeps `m_axi_bready_o` high at all times, also during reset, so a
+  write response that arrives while the chip is in reset is accepted and
+  ignored, against the rule that no port accepts a transfer while the logic
+  behind it is in reset.
+- A channel stages four local records. A channel with more than four results
+  waiting at once, which takes three or more refused or retired acquires
+  behind one window while every channel runs at the peak rate, drops the
+  newest and counts it in `RECORD_DROP_COUNT`.
+- A result dropped by the link transmitter, which happens only when refused or
+  retired acquires come faster than one packet per channel, ends the remote
+  wait by timeout without the link_gap flag.
+- An acquire held at its queue's port while the integrator's order store is
+  full, across a backward timestamp load, is taken afterwards with a deadline
+  far ahead and waits for it, holding the channel's later results behind it.
 - The router proof is bounded (depth 16) and covers local and remote requests,
   not parity units. The event queue's resolution bound is bounded (depth 18).
-- Mutant M027 is waived as equivalent on a reading of the code, not by an eqy
-  or mcy proof.
-- Verilator 5.052 evaluates concurrent assertions that use `|=>`, `$past`
-  or `$stable` directly inside generate blocks against the wrong instance.
-  `krk_barrier` has assertions in that form, so they may not check what they
-  state.
-- Two chips driven by one sync pulse are not simulated together; the exact
-  alignment rests on the synchronous capture and the input delays in
-  `syn/constraint.sdc`.
-- The accuracy run reads every result through `LAST_RESULT` with the AXI4-Lite
-  master's random stalls turned off, because the result DMA does not exist yet.
+- The two-chip model does not model parity units with remote members, and no
+  test fills a transmitter queue to force a drop.
 - `SYNCASYNCNET` is waived for the whole design in `scripts/verilator.vlt`,
   because every `disable iff (!rst_ni)` raises it, which also hides a real
   synchronous use of the reset.
+- The accuracy run reads every result through `LAST_RESULT` with the AXI4-Lite
+  master's random stalls turned off. The default top-level tests still check
+  most results through registers; the record tests read them from the ring.
