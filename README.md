@@ -116,12 +116,12 @@ These work and are tested at the top level:
 | Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | largest error 0.891 LSB, rms 0.299 LSB, mean below 0.001 LSB | `make accuracy` |
 | State agreement, 200,000 shots | at least 99.99 % | 100.0000 % (200,000 of 200,000), no miss | `make accuracy` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
-| Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | SOAK_FIGURE | `make soak` |
+| Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,000 cycles and 29,648 results with 152 early or late syncs: zero hangs and zero unflagged results, and only the three broken sequencers halted | `make soak` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 552 ps in `krk_ingress` | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag, bounded at depth 16 | `make formal-router` |
-| Mutants | 30 faults, survivors killed or proved equivalent | MUTANT_FIGURE | `make mutants`, `make mutant-equiv ID=M027` |
-| CI run on a fresh clone with an empty HOME, 8 cores | ten minutes for lint, test and elab | CI_FIGURE | `bash .ci/run` |
+| Mutants | 30 faults, survivors killed or proved equivalent | 38 rows: 37 killed by their catching tests, M027 survives and is proved equivalent by eqy | `make mutants`, `make mutant-equiv ID=M027` |
+| CI run on a fresh clone with an empty HOME, 8 cores | ten minutes for lint, test and elab | not measured yet for this version; the last measured run took about 24 minutes | `bash .ci/run` |
 
 ## Known issues
 
