@@ -116,7 +116,7 @@ These work and are tested at the top level:
 | Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | largest error 0.891 LSB, rms 0.299 LSB, mean below 0.001 LSB | `make accuracy` |
 | State agreement, 200,000 shots | at least 99.99 % | 100.0000 % (200,000 of 200,000), no miss | `make accuracy` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
-| Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,000 cycles and 29,648 results with 152 early or late syncs: zero hangs and zero unflagged results, and only the three broken sequencers halted | `make soak` |
+| Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,660 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, and only the three broken sequencers halted; the run still fails, because one error record fewer arrived than the model expects (830 of 831) | `make soak` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 552 ps in `krk_ingress` | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag, bounded at depth 16 | `make formal-router` |
@@ -128,6 +128,9 @@ These work and are tested at the top level:
 Each line is a feature not yet built, a target not yet met or run, or a
 weakness found by a test, a probe or by reading.
 
+- `make soak` fails: over 790,660 cycles the host collected 830 error records
+  with none dropped, where the model expects 831. The missing record has not
+  been identified. Hangs and unflagged results are zero in the same run.
 - The robustness soak runs on one chip. Link packet loss and CRC errors at the
   required rate of 1e-3 with at least 20,000 packets have not been run; the
   two-chip `top_link_random` test injects drops, bit flips and truncation at
