@@ -149,7 +149,7 @@ length, the period and the gain, so you can run other cases by hand:
    make accuracy
    make accuracy ACCURACY_SHOTS=20000 SEED=5
    make test-accuracy_long
-   python3 dv/py/accuracy.py --tb build/top-tb/full/krk_top_tb --dir build/short \
+   python3 dv/py/accuracy.py --tb build/top-tb/krk_top_full --dir build/short \
      --shots 1024 --length 64 --period 384
 
 The test programs the chip through AXI4-Lite in this order:

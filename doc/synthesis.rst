@@ -367,45 +367,43 @@ for the router and 1,229 s for the bank.
 Chips
 -----
 
-Neither chip has been synthesized to the end yet, so there is no chip-level
-cell count, area or timing. Both runs were started with every module kept and
-the copies merged, on the loaded machine described above, and were stopped
-when it was clear that they could not end in the time available. The module
-counts leave out the cell and macro models.
+The full chip has been synthesized to the end with every module kept and the
+copies merged, once the queues, the sequencers and the integrators took their
+index as a tied port. The run was started on a copy of the tree before the
+wait units gained their one-hot select (see Area below), so the wait unit in
+it still has 15,447 cells.
 
 .. list-table::
    :header-rows: 1
 
    * - Chip and target
-     - Modules before and after the merge
-     - Where the run stopped
+     - Cells
+     - Area with macros (um²)
+     - Synthesis wall time
    * - Full, ``make synth``
-     - 644 and 112
-     - stopped by hand after 63 minutes, in the optimization before flop
-       mapping and abc, at 3.2 GB of memory
-   * - Drive-only, ``make synth-drive``
-     - 175 and 67
-     - stopped by hand after 104 minutes, in abc with 7 modules mapped (the
-       barrier, the error collector and five trigger queues), at 1.6 GB of
-       memory
+     - 3,334,730
+     - 656,349.9
+     - 1,391 s
 
-The merge left the 32 event queues, the 16 sequencers (through
-``krk_seq_control``) and the 16 integrators as distinct modules, because each
-takes its index as a parameter (``SEQ`` or ``CHANNEL``). They hold about 1.8
-million of the full chip's cells. At the rate at which the router and the bank
-were synthesized (4 to 6 ms of CPU per distinct cell), that is two to three
-CPU hours. With those indices turned into tied ports as for the ingress, the
-full chip has about 250,000 distinct cells, which is about 20 CPU minutes.
+The largest distinct modules of the full chip, per instance, are the
+error collector (39,915 cells), the readout registers (35,109), the trigger
+queue (29,093), the record path (28,308), the acquire queue (27,901), the
+barrier (19,693), the mixer (18,104), the wait unit (15,447) and the
+integrator context (15,061). ``reports/asap7/krk_qrs_top/base/synth_stat.txt``
+in the work area holds the whole hierarchy.
 
-Timing the whole chip flat is expected to need more memory than the 12 GB cap
-of ``SYNTH_MEMORY_KB``. OpenSTA held 2.1 GB for the 296,849 cells of the router
-with both corners loaded, and 221 MB for the ingress with the slow corner
-alone against 323 MB with both. The full chip has over three million cells
-once flattened, so by the same rates a flat timing run needs about 19 GB
-with both corners and about 13 GB with the slow corner alone. The timing step
-now loads the slow corner alone. Timing the chip within the cap will need
+The chip has not been timed. The timing step of ``make synth`` reads the whole
+netlist into OpenSTA with the slow corner alone, and it stopped twice with
+``std::bad_alloc``, once under the default memory cap of 12 GB and once with
+``SYNTH_MEMORY_KB=14000000``. OpenSTA held 2.1 GB for the 296,849 cells of the
+router with both corners loaded, so by the same rate a flat run over three
+million cells needs more than that. Timing the chip within the cap will need
 timing models of the large modules, written with OpenSTA, in place of their
-netlists.
+netlists. Every unit has positive slack when timed alone (see above).
+
+``make synth-drive`` was started once before the index ports existed and
+stopped by hand after 104 minutes, in abc with 7 of 67 modules mapped. It has
+not been run again.
 
 Area
 ----
@@ -528,18 +526,15 @@ integrators through a port, would save about 3,870 flops and 1,100 um².
 What was not run
 ----------------
 
-- Neither chip finished synthesis, so no chip-level cell count, area, worst
-  slack or worst path exists. The chip figures above say where each run
-  stopped.
-- No chip netlist was timed, so no path between two units of the chip (the
-  router and a sequencer, for example) was timed. Every slack above is that of
-  one unit, with the port budgets of the constraints.
+- The full chip was synthesized but not timed, so no worst slack or worst path
+  of the chip exists, and no path between two units of the chip (the router and
+  a sequencer, for example) was timed. Every slack above is that of one unit,
+  with the port budgets of the constraints.
+- The drive-only chip did not finish synthesis.
 - The ``krk_nco_channel`` and ``krk_nco_mixer`` rows of the flattened table
   predate the current sine table.
-- The host interface was measured without the record FIFO, the result DMA and
-  the capture buffer, and the link transmitter and receiver were not measured,
-  because they are not yet in the RTL.
-- The one-hot select of the wait unit was measured on a copy and is not in the
-  RTL.
+- The host interface row predates the record path, the result DMA and the
+  capture buffer. The link units, the record path, the DMA engine and its
+  registers were measured alone, as their own documents give.
 - Hold timing at the fast corner and timing after placement belong to
   ``make pnr`` and were not run.

@@ -1,6 +1,6 @@
 # Readout accuracy against the float model
 
-ACCURACY_TB := $(BUILD)/top-tb/full/krk_top_tb
+ACCURACY_TB := $(BUILD)/top-tb/krk_top_full
 ACCURACY_DRIVER := $(PYTHON) dv/py/accuracy.py --seed $(or $(SEED),31) --tb $(ACCURACY_TB)
 ACCURACY_DEPENDENCIES := $(ACCURACY_TB) $(sort $(wildcard dv/py/*.py))
 ACCURACY_SHOTS ?= 200000

@@ -117,11 +117,12 @@ These work and are tested at the top level:
 | State agreement, 200,000 shots | at least 99.99 % | 100.0000 % (200,000 of 200,000), no miss | `make accuracy` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,660 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, and only the three broken sequencers halted; the run still fails, because one error record fewer arrived than the model expects (830 of 831) | `make soak` |
+| Full-chip synthesis | | 3,334,730 cells, 656,350 um² with macros, in 1,391 s; not timed | `make synth` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 552 ps in `krk_ingress` | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag, bounded at depth 16 | `make formal-router` |
-| Mutants | 30 faults, survivors killed or proved equivalent | 38 rows: 37 killed by their catching tests, M027 survives and is proved equivalent by eqy | `make mutants`, `make mutant-equiv ID=M027` |
-| CI run on a fresh clone with an empty HOME, 8 cores | ten minutes for lint, test and elab | not measured yet for this version; the last measured run took about 24 minutes | `bash .ci/run` |
+| Mutants | 30 faults, survivors killed or proved equivalent | 37 rows: 36 killed by their catching tests, M027 survives and is proved equivalent by eqy | `make mutants`, `make mutant-equiv ID=M027` |
+| CI run on a fresh clone with an empty HOME, 8 cores | ten minutes for lint, test and elab | 21 min 53 s in all; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
 
 ## Known issues
 
@@ -135,12 +136,11 @@ weakness found by a test, a probe or by reading.
   required rate of 1e-3 with at least 20,000 packets have not been run; the
   two-chip `top_link_random` test injects drops, bit flips and truncation at
   4 % each over a shorter run.
-- `make synth` of the full chip and `make synth-drive` have not finished, so
-  there is no chip cell count, area or chip-level timing; see
-  [doc/synthesis.rst](doc/synthesis.rst). Timing the whole full chip is
-  expected to need more than the 12 GB memory cap of the flow. Neither
-  `make pnr`, hold timing at the fast corner nor the gate-level simulation from
-  X has been run.
+- The full chip is synthesized (`make synth`, 3,334,730 cells, 656,350 um²
+  with macros) but not timed: the timing step ran out of memory twice, under
+  the 12 GB cap and under 14 GB. `make synth-drive` has not finished. See
+  [doc/synthesis.rst](doc/synthesis.rst). Neither `make pnr`, hold timing at
+  the fast corner nor the gate-level simulation from X has been run.
 - `make coverage` does not exist yet, and the coverage, formal and mutant
   targets of the closure flow are not all in CI.
 - CI takes longer than the ten-minute aim; see the measured results and
