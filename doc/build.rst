@@ -313,3 +313,12 @@ SciPy with pip, checks that every tool it needs is present, and then runs
 ``make ci``. Each of the four targets counts as one check, and a failing target
 does not stop the later ones. The run ends with the line ``N passed, N failed``
 over the four targets and exits with a non-zero status if any failed.
+
+On a fresh clone with an empty ``HOME`` on a machine with 8 cores, with the
+default of four make jobs and a synthesis run beside it, ``bash .ci/run`` took
+21 minutes 53 seconds: the top-level testbench and the unit tests took most of
+the ``test`` target, and ``mutants-ci`` about 7 minutes for its 37 rows. In
+that run the three accuracy tests did not build because of a stale testbench
+path, which has since been fixed, so the next run takes longer by their run
+time. A run limited to two cores has not been measured. Both figures stay above
+the ten-minute aim for ``lint``, ``test`` and ``elab``.
