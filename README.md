@@ -7,20 +7,19 @@ discrimination, and runs sixteen timed drive sequencers that branch on a
 measurement within 32 cycles of its last sample.
 
 ```
- feedline 0 ──► ingress ─┬──────────────────────────────► capture buffer
- feedline 1 ──► ingress ─┤                                      ▲
-                         ▼                                      │
+ feedline 0 ──► ingress ──┐
+ feedline 1 ──► ingress ──┼──────────────────────────────────────► capture buffer
+                          ▼
               NCO and mixer bank ──► 16 x integrator ──► 16 x discriminator
-                 (16 channels)          ▲ acquire                │
-                                        │                        ▼
- sync_i ──► timebase ──► time      16 x acquire queue      result router ──► link transmitter ──► link_tx
-                                        ▲                (wait and parity units)  ▲
- link_rx ──► link receiver ─────────────┼────────────────────────┘   │          │
-                                        │                            ▼          │
- AXI4-Lite ──► host ──► registers  16 x sequencer             record path ──► result DMA ──► AXI4 master
-                 │                      │                            ▲
- irq_o ◄─────────┴── notification       ▼                    error records
-                                  16 x trigger queue ──► 16 pulse-trigger ports
+                 (16 channels)             ▲ acquire             │ results
+                                           │                     ▼
+ sync_i ──► timebase          16 x acquire queue        result router ◄── link receiver ◄── link_rx
+                                           ▲           (wait, parity) ──► link transmitter ──► link_tx
+                                           │                │    │
+ AXI4-Lite ──► host registers     16 x sequencer ◄──────────┘    ▼
+ irq_o ◄────── notification                │               record path ──► result DMA ──► AXI4 master
+                                           ▼
+                                 16 x trigger queue ──► 16 pulse-trigger ports
 ```
 
 The specification is [doc/interface.rst](doc/interface.rst). It gives the ports,
