@@ -315,10 +315,9 @@ does not stop the later ones. The run ends with the line ``N passed, N failed``
 over the four targets and exits with a non-zero status if any failed.
 
 On a fresh clone with an empty ``HOME`` on a machine with 8 cores, with the
-default of four make jobs and a synthesis run beside it, ``bash .ci/run`` took
-21 minutes 53 seconds: the top-level testbench and the unit tests took most of
-the ``test`` target, and ``mutants-ci`` about 7 minutes for its 37 rows. In
-that run the three accuracy tests did not build because of a stale testbench
-path, which has since been fixed, so the next run takes longer by their run
-time. A run limited to two cores has not been measured. Both figures stay above
-the ten-minute aim for ``lint``, ``test`` and ``elab``.
+default of four make jobs, ``bash .ci/run`` took 22 minutes 10 seconds and
+closed with ``4 passed, 0 failed``: ``lint``, ``test`` (72 tests) and ``elab``
+took about 15 minutes, most of it building the two top-level models and the
+unit benches, and ``mutants-ci`` about 8 minutes for its 37 rows. The run had
+the machine to itself. A run limited to two cores has not been measured. The
+first three targets stay above their ten-minute aim.

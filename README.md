@@ -121,7 +121,7 @@ These work and are tested at the top level:
 | Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag, bounded at depth 16 | `make formal-router` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 37 rows: 36 killed by their catching tests, M027 survives and is proved equivalent by eqy | `make mutants`, `make mutant-equiv ID=M027` |
-| CI run on a fresh clone with an empty HOME, 8 cores | ten minutes for lint, test and elab | 21 min 53 s in all; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
+| CI run on a fresh clone with an empty HOME, 8 cores | ten minutes for lint, test and elab | 22 min 10 s in all, about 15 of them for lint, test (72 passed, 0 failed) and elab; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
 
 ## Known issues
 
