@@ -25,10 +25,10 @@ KRK_SOURCES := $(sort $(shell find rtl dv/models -type f))
 
 # Package and common blocks, for unit tests that need no other unit
 KRK_COMMON_FILES := +incdir+rtl/include rtl/pkg/krk_pkg.sv \
-  $(addprefix rtl/common/,krk_sync_cell.sv krk_reset_sync.sv krk_fifo.sv \
+  $(addprefix rtl/common/,krk_sync_cell.sv krk_reset_sync.sv krk_fifo.sv krk_rr_pick.sv \
   krk_ram_sp.sv krk_ram_1r1w.sv)
 KRK_MACRO_MODELS := $(sort $(wildcard dv/models/*.sv))
-COMMON_MODULES := krk_sync_cell krk_reset_sync krk_fifo krk_ram_sp krk_ram_1r1w
+COMMON_MODULES := krk_sync_cell krk_reset_sync krk_fifo krk_rr_pick krk_ram_sp krk_ram_1r1w
 
 # Macro tilings linted with the models
 MACRO_TILINGS := krk_ram_sp:4096:72 krk_ram_sp:256:128 krk_ram_sp:2048:78 \

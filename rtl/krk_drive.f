@@ -3,6 +3,7 @@ rtl/pkg/krk_pkg.sv
 rtl/common/krk_sync_cell.sv
 rtl/common/krk_reset_sync.sv
 rtl/common/krk_fifo.sv
+rtl/common/krk_rr_pick.sv
 rtl/common/krk_ram_sp.sv
 rtl/common/krk_ram_1r1w.sv
 rtl/host/krk_host_pkg.sv

@@ -57,16 +57,6 @@ module krk_error_collector
     return irq;
   endfunction
 
-  // Bit i is set when any bit at or below i is set, in log depth
-  function automatic source_mask_t prefix_or(source_mask_t mask);
-    source_mask_t result;
-    result = mask;
-    for (int distance = 1; distance < N_SOURCES; distance *= 2) begin
-      result = result | (result << distance);
-    end
-    return result;
-  endfunction
-
   source_mask_t staged_valid_q;
   source_mask_t staged_valid_d;
   staged_t [N_SOURCES-1:0] staged_q;
@@ -83,7 +73,6 @@ module krk_error_collector
   source_mask_t accept;
   source_mask_t dropped;
   source_mask_t eligible;
-  source_mask_t eligible_above;
   source_mask_t grant;
   logic push_ready;
   logic push_valid;
@@ -101,15 +90,21 @@ module krk_error_collector
   end
 
   // Pick the next staged event of the oldest arrival cycle, round robin
-  assign eligible_above = eligible & above_last_q;
-  always_comb begin
-    source_mask_t pick;
-    pick  = eligible_above != '0 ? eligible_above : eligible;
-    grant = pick & ~(prefix_or(pick) << 1);
-    if (!push_ready) begin
-      grant = '0;
-    end
-  end
+  source_mask_t pick;
+  source_mask_t pick_above;
+
+  krk_rr_pick #(
+      .WIDTH(N_SOURCES)
+  ) u_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(eligible),
+      .above_i  (above_last_q),
+      .grant_o  (pick),
+      .above_o  (pick_above)
+  );
+
+  assign grant = push_ready ? pick : '0;
 
   assign accept = arrive & (~staged_valid_q | grant);
   assign dropped = arrive & ~accept;
@@ -117,7 +112,7 @@ module krk_error_collector
   assign staged_valid_d = (staged_valid_q & ~grant) | accept;
   assign issue_d = accept != '0 ? issue_q + 1'b1 : issue_q;
   assign serve_d = serve_q != issue_q && (eligible & ~grant) == '0 ? serve_q + 1'b1 : serve_q;
-  assign above_last_d = push_valid ? prefix_or(grant) & ~grant : above_last_q;
+  assign above_last_d = push_valid ? pick_above : above_last_q;
 
   // Build the granted record
   always_comb begin

@@ -62,23 +62,6 @@ module krk_record_path
     return record;
   endfunction
 
-  // Bit i is set when any bit at or below i is set
-  function automatic channel_mask_t prefix_or(channel_mask_t mask);
-    channel_mask_t result;
-    result = mask;
-    for (int distance = 1; distance < NumChannels; distance *= 2) begin
-      result = result | (result << distance);
-    end
-    return result;
-  endfunction
-
-  // Round-robin pick above the last grant, lowest index first
-  function automatic channel_mask_t round_robin(channel_mask_t request, channel_mask_t above);
-    channel_mask_t pick;
-    pick = (request & above) != '0 ? request & above : request;
-    return pick & ~(prefix_or(pick) << 1);
-  endfunction
-
   logic accepting;
   logic [BufferCountW:0] occupancy;
   logic buffer_space;
@@ -141,12 +124,39 @@ module krk_record_path
   logic remote_turn;
   logic error_turn;
 
-  assign local_turn = local_pending != '0 && buffer_space;
+  assign local_turn  = local_pending != '0 && buffer_space;
   assign remote_turn = local_pending == '0 && remote_valid_q != '0 && buffer_space;
-  assign error_turn = local_pending == '0 && remote_valid_q == '0 && error_head_valid;
+  assign error_turn  = local_pending == '0 && remote_valid_q == '0 && error_head_valid;
 
-  assign local_grant = local_turn ? round_robin(local_pending, local_above_q) : '0;
-  assign remote_grant = remote_turn ? round_robin(remote_valid_q, remote_above_q) : '0;
+  channel_mask_t local_pick;
+  channel_mask_t local_above_d;
+  channel_mask_t remote_pick;
+  channel_mask_t remote_above_d;
+
+  krk_rr_pick #(
+      .WIDTH(NumChannels)
+  ) u_local_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(local_pending),
+      .above_i  (local_above_q),
+      .grant_o  (local_pick),
+      .above_o  (local_above_d)
+  );
+
+  krk_rr_pick #(
+      .WIDTH(NumChannels)
+  ) u_remote_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(remote_valid_q),
+      .above_i  (remote_above_q),
+      .grant_o  (remote_pick),
+      .above_o  (remote_above_d)
+  );
+
+  assign local_grant = local_turn ? local_pick : '0;
+  assign remote_grant = remote_turn ? remote_pick : '0;
 
   // Drop an error record at the head past the watermark instead of holding it
   assign error_pop = error_turn;
@@ -244,10 +254,10 @@ module krk_record_path
         end
       end
       if (local_turn) begin
-        local_above_q <= prefix_or(local_grant) & ~local_grant;
+        local_above_q <= local_above_d;
       end
       if (remote_turn) begin
-        remote_above_q <= prefix_or(remote_grant) & ~remote_grant;
+        remote_above_q <= remote_above_d;
       end
       if (soft_reset_i) begin
         local_valid_q  <= '0;
