@@ -1,0 +1,224 @@
+// Link transmitter drops behind a burst of refused acquires
+
+#include <map>
+#include <set>
+
+#include "../ring.h"
+#include "two_chip.h"
+
+namespace krk::tests {
+namespace {
+
+constexpr unsigned kRefused = 7;
+constexpr unsigned kBadLength = 1;
+constexpr unsigned kRefusedSpacing = 4;
+constexpr unsigned kCleanSerial = 9;
+constexpr unsigned kRoundGap = 500;
+constexpr unsigned kWaitTimeout = 150;
+constexpr unsigned kDefaultState = 3;
+
+// Channels that drop, each with the lag of its window and the cycle within
+// each four of its refused deadlines, so that no two refusals are taken in
+// one cycle
+struct DropChannel {
+  unsigned channel;
+  unsigned lag;
+  unsigned slot;
+};
+constexpr DropChannel kDropChannels[] = {{0, 0, 0}, {5, 0, 1}, {10, 1, 3}};
+
+// Full chip: a window, seven refused acquires that queue behind it and leave
+// in the cycles after its result, then one clean window
+as::Program burst_program(const DropChannel& drop) {
+  as::Program p;
+  p << as::advance(100) << as::play(kWaveReadout, 0x4000) << as::acquire(0, kWindowLength, 0, kWindowOffset + drop.lag);
+  for (unsigned k = 1; k <= kRefused; ++k) {
+    p << as::acquire(k, kBadLength, 0, kWindowOffset + kRefusedSpacing * k + drop.slot);
+  }
+  p << as::advance(kRoundGap) << as::play(kWaveReadout, 0x4000)
+    << as::acquire(kCleanSerial, kWindowLength, 0, kWindowOffset + drop.lag) << as::halt();
+  return p;
+}
+
+// Drive-only chip: four remote serials of one channel from first, each
+// waited for into r1 to r4, and for the first sequencer of a channel the
+// clean window into r5
+as::Program remote_program(unsigned channel, unsigned first, bool clean) {
+  as::Program p;
+  p << as::advance(100);
+  for (unsigned slot = 0; slot < 4; ++slot) p << as::arm(slot, as::REMOTE, channel, first + slot, kWindowOffset);
+  p << as::advance(kWindowOffset + kWindowLength);
+  for (unsigned slot = 0; slot < 4; ++slot) p << as::wait(slot, slot + 1, kDefaultState, kWaitTimeout);
+  if (clean) {
+    p << as::advance(kRoundGap - kWindowOffset - kWindowLength)
+      << as::arm(0, as::REMOTE, channel, kCleanSerial, kWindowOffset) << as::advance(kWindowOffset + kWindowLength)
+      << as::wait(0, 5, kDefaultState, kWaitTimeout);
+  }
+  p << as::halt();
+  return p;
+}
+
+// Drop records in the ring, in ring order
+std::vector<ErrorRecord> ring_drop_records(Harness& full) {
+  std::vector<ErrorRecord> found;
+  for (const Beat& beat : full.dma_memory.records()) {
+    if (((beat[3] >> 28) & 7) != RECORD_ERROR) continue;
+    ErrorRecord record = decode_error(beat.data());
+    if (record.source == model::kSourceLinkTx) found.push_back(record);
+  }
+  return found;
+}
+
+}  // namespace
+
+KRK_TWO_CHIP_TEST(link_tx_drop) {
+  Harness& full = tb;
+  Harness& drive = tb.peer();
+  tb.set_watchdog(200000);
+  RingReader ring(full);
+  uint32_t full_mask = 0;
+  uint32_t drive_mask = 0;
+  std::map<unsigned, unsigned> states;
+  for (const DropChannel& drop : kDropChannels) {
+    setup_readout(full, drop.channel);
+    states[drop.channel] = (full.rng()() >> 11) & 1;
+    full.qubits.set_state(drop.channel, states[drop.channel]);
+    full_mask |= 1u << drop.channel;
+  }
+  align_both(full);
+  enable_link(full, full_mask);
+  RingSetup setup;
+  setup.size = 256;
+  ring.setup(setup);
+  full.model.take_errors();
+
+  // Programs, two drive-only sequencers per dropping channel
+  unsigned sequencer = 0;
+  std::map<unsigned, unsigned> first_sequencer;
+  for (const DropChannel& drop : kDropChannels) {
+    full.load_program(drop.channel, burst_program(drop).words());
+    full.write(krk_seq_reg(drop.channel, KRK_SQ_START_PC), 0);
+    first_sequencer[drop.channel] = sequencer;
+    for (unsigned half = 0; half < 2; ++half, ++sequencer) {
+      drive.load_program(sequencer, remote_program(drop.channel, 4 * half, half == 0).words());
+      drive.write(krk_seq_reg(sequencer, KRK_SQ_START_PC), 0);
+      drive_mask |= 1u << sequencer;
+    }
+  }
+  size_t first_packet = full.link.sent().size();
+  start_both(full, full_mask, drive_mask);
+  uint64_t limit = full.cycle() + 4000;
+  while (full.cycle() < limit) {
+    ring.run(50);
+    bool stopped = true;
+    for (unsigned s = 0; s < 16; ++s) {
+      unsigned state = ((full_mask >> s) & 1) ? full.model.sequencer(s).state : 0;
+      unsigned remote = ((drive_mask >> s) & 1) ? drive.model.sequencer(s).state : 0;
+      stopped &= state != KRK_SEQ_RUNNING && state != KRK_SEQ_WAITING;
+      stopped &= remote != KRK_SEQ_RUNNING && remote != KRK_SEQ_WAITING;
+    }
+    if (stopped) break;
+  }
+  wait_both_stopped(full, full_mask, drive_mask, 4000);
+  ring.drain(400, 20000);
+
+  // What the transmitter sent: every sequence number once, in order, and
+  // each result of a channel at most once
+  const std::vector<SentPacket>& sent = full.link.sent();
+  std::map<unsigned, std::map<unsigned, model::LinkEntry>> delivered;
+  for (size_t n = first_packet; n < sent.size(); ++n) {
+    full.check(sent[n].sequence == static_cast<uint16_t>(sent[first_packet].sequence + (n - first_packet)),
+               "packet %zu carries sequence number %u after %u", n, sent[n].sequence,
+               n > first_packet ? sent[n - 1].sequence : 0u);
+    for (uint32_t word : sent[n].entries) {
+      model::LinkEntry entry = model::LinkEntry::decode(word);
+      full.check(!delivered[entry.channel].count(entry.serial), "channel %u serial %u sent twice", entry.channel,
+                 entry.serial);
+      delivered[entry.channel][entry.serial] = entry;
+    }
+  }
+
+  // Dropped results end their remote wait by timeout without link_gap, and
+  // the others arrive
+  unsigned dropped = 0;
+  for (const DropChannel& drop : kDropChannels) {
+    std::string missing;
+    for (unsigned serial = 0; serial <= kRefused; ++serial) {
+      unsigned s = first_sequencer[drop.channel] + serial / 4;
+      uint32_t word = read_reg(drive, s, serial % 4 + 1);
+      auto found = delivered[drop.channel].find(serial);
+      uint32_t expected = kDefaultState | (FLAG_TIMEOUT << 2);
+      if (found == delivered[drop.channel].end()) {
+        ++dropped;
+        missing += " " + std::to_string(serial);
+      } else {
+        expected = remote_word(found->second.state, model::entry_to_result_flags(found->second.flags));
+      }
+      full.check(word == expected, "channel %u serial %u: remote wait gave 0x%x, expected 0x%x", drop.channel,
+                 serial, word, expected);
+    }
+    uint32_t clean = read_reg(drive, first_sequencer[drop.channel], 5);
+    full.check(clean == remote_word(states[drop.channel]), "channel %u clean window: remote wait gave 0x%x, expected 0x%x",
+               drop.channel, clean, remote_word(states[drop.channel]));
+    full.progress("channel %u: serials%s dropped at the transmitter", drop.channel,
+                  missing.empty() ? " none" : missing.c_str());
+  }
+  full.check(dropped > 0, "no result was dropped, so the burst did not fill a transmitter queue");
+
+  // TX_DROP_COUNT, the drop records in the ring and the LINK cause
+  uint32_t drop_count = full.read(link_reg(KRK_LK_TX_DROP_COUNT));
+  full.check(drop_count == dropped, "TX_DROP_COUNT %u, %u results missing from the packets", drop_count, dropped);
+  std::vector<model::ExpectedError> expected_records;
+  for (const model::ExpectedError& record : full.model.take_errors()) {
+    if (record.source == model::kSourceLinkTx) expected_records.push_back(record);
+  }
+  std::vector<ErrorRecord> records = ring_drop_records(full);
+  full.check(records.size() == expected_records.size(), "%zu drop records in the ring, the model expects %zu",
+             records.size(), expected_records.size());
+  unsigned recorded = 0;
+  for (size_t n = 0; n < std::min(records.size(), expected_records.size()); ++n) {
+    const ErrorRecord& record = records[n];
+    uint32_t mask = static_cast<uint32_t>(record.detail & 0xffff);
+    full.check(record.cause == model::kCauseLinkDrop && mask == expected_records[n].detail,
+               "drop record %zu: %s, expected cause 0x%02x mask 0x%04llx", n, record.str().c_str(),
+               model::kCauseLinkDrop, static_cast<unsigned long long>(expected_records[n].detail));
+    full.check((mask & ~full_mask) == 0 && mask != 0, "drop record %zu names channels 0x%04x", n, mask);
+    uint64_t raised = full.model.ts_at(expected_records[n].cycle);
+    full.check(record.timestamp == raised, "drop record %zu carries timestamp %llu, raised in the cycle of %llu", n,
+               static_cast<unsigned long long>(record.timestamp), static_cast<unsigned long long>(raised));
+    recorded += __builtin_popcount(mask);
+    full.progress("drop record %zu: cause 0x%02x, channels 0x%04x, timestamp %llu", n, record.cause, mask,
+                  static_cast<unsigned long long>(record.timestamp));
+  }
+  full.check(recorded == drop_count, "drop records name %u results, TX_DROP_COUNT %u", recorded, drop_count);
+  uint32_t irq = full.read(KRK_WIN_GLOBAL + KRK_IRQ_STATUS);
+  full.check(irq & KRK_IRQ_LINK, "LINK cause not raised by the drops (IRQ_STATUS 0x%03x)", irq);
+
+  // The ring against the model. Eight results of three channels in eight
+  // cycles overrun the local staging of the record path, which may drop
+  // results as long as it counts them.
+  model::RecordModel::Rules rules;
+  rules.ring_may_fill = true;
+  model::RecordModel::Counts counts = ring.check("transmitter drop", rules);
+  uint32_t record_drops = full.read(KRK_WIN_DMA + KRK_DMA_RECORD_DROP_COUNT);
+  full.check(counts.local_missing == record_drops, "%llu local results missing from the ring, RECORD_DROP_COUNT %u",
+             static_cast<unsigned long long>(counts.local_missing), record_drops);
+  full.check(counts.error_missing == 0 && counts.unexpected == 0, "%llu error records missing, %llu unexpected records",
+             static_cast<unsigned long long>(counts.error_missing), static_cast<unsigned long long>(counts.unexpected));
+  full.expect_read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT, 0, 0xffffffff, "DROP_COUNT");
+
+  // The rest against the models
+  check_transmitter(full, "transmitter drop");
+  check_receiver(drive, "transmitter drop");
+  drive.expect_read(link_reg(KRK_LK_RX_GAP_COUNT), 0, 0xffffffff, "RX_GAP_COUNT after transmitter drops");
+  for (unsigned s = 0; s < 16; ++s) {
+    if ((drive_mask >> s) & 1) check_drive_sequencer(drive, s, "transmitter drop");
+  }
+  for (const DropChannel& drop : kDropChannels) check_result_count(full, drop.channel);
+  check_errors(full, "full chip");
+  check_errors(drive, "drive-only chip");
+  full.progress("%u results dropped in %zu records, %zu packets with consecutive sequence numbers", drop_count,
+                records.size(), sent.size() - first_packet);
+}
+
+}  // namespace krk::tests
