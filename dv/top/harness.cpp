@@ -228,6 +228,7 @@ void Harness::drive_inputs(uint64_t cycle) {
   // Bus masters, link and sync
   if (!reset_asserted_) axil.drive(pins.axil, cycle);
   dma_memory.drive(pins.axi, cycle);
+  drive_late_response(pins, cycle);
   link.drive(pins.link, cycle);
   if (link_source) link_source(pins.link, cycle);
   pins.sync = sync.level(cycle);
@@ -264,6 +265,8 @@ void Harness::drive_inputs(uint64_t cycle) {
 
 void Harness::sample_outputs(uint64_t cycle) {
   PinOutputs& pins = *outputs_;
+  sample_late_response(cycle);
+  note_write_accept(cycle);
 
   // Registers settle at the first edge of a reset that starts from random
   // state, so the outputs of that cycle are not checked
@@ -324,6 +327,62 @@ void Harness::sample_outputs(uint64_t cycle) {
 
   // Interrupt agrees with the model
   irq_ = pins.irq;
+}
+
+const PinInputs& Harness::port_inputs() const { return *inputs_; }
+const PinOutputs& Harness::port_outputs() const { return *outputs_; }
+
+void Harness::note_write_accept(uint64_t cycle) {
+  // Transfers in flight at a reset are abandoned
+  if (reset_asserted_) {
+    address_taken_ = data_taken_ = false;
+    return;
+  }
+
+  // Take the address and the data as each is accepted
+  const AxiLiteSignals& master = inputs_->axil;
+  const AxiLiteSignals& slave = outputs_->axil;
+  if (master.awvalid && slave.awready) {
+    address_taken_ = true;
+    accept_addr_ = master.awaddr;
+  }
+  if (master.wvalid && slave.wready) {
+    data_taken_ = true;
+    accept_data_ = master.wdata;
+    accept_strobe_ = master.wstrb;
+  }
+  if (!address_taken_ || !data_taken_) return;
+
+  // Both are in, so the write is accepted in this cycle
+  address_taken_ = data_taken_ = false;
+  write_accept_cycle_ = cycle;
+  model.host_write_accepted(accept_addr_, accept_data_, accept_strobe_, cycle);
+}
+
+void Harness::present_late_response(Resp resp, uint64_t until) {
+  late_active_ = true;
+  late_resp_ = resp;
+  late_until_ = until;
+  late_taken_.reset();
+}
+
+void Harness::drive_late_response(PinInputs& pins, uint64_t cycle) {
+  if (late_active_ && cycle >= late_until_) late_active_ = false;
+  if (!late_active_) return;
+  if (pins.axi.bvalid) {
+    fail("late write response meets a response of the slave memory in cycle %llu",
+         static_cast<unsigned long long>(cycle));
+    late_active_ = false;
+    return;
+  }
+  pins.axi.bvalid = true;
+  pins.axi.bresp = static_cast<uint8_t>(late_resp_);
+}
+
+void Harness::sample_late_response(uint64_t cycle) {
+  if (!late_active_ || !inputs_->axi.bvalid || !outputs_->axi.bready) return;
+  late_taken_ = cycle;
+  late_active_ = false;
 }
 
 void Harness::clock(bool level) {

@@ -8,6 +8,7 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <optional>
 #include <random>
 #include <string>
 #include <vector>
@@ -124,6 +125,23 @@ class Harness {
   // Level of irq_o in the cycle last sampled
   bool irq() const { return irq_; }
 
+  // Pins of the current cycle, for checks made at the port from a cycle hook
+  const PinInputs& port_inputs() const;
+  const PinOutputs& port_outputs() const;
+
+  // Cycle in which the latest AXI4-Lite write had both its address and its
+  // data accepted. The model hears of every write at that cycle as well as
+  // at its response.
+  uint64_t last_write_accept() const { return write_accept_cycle_; }
+
+  // Holds a write response on the DMA's B channel, as a slave that missed the
+  // chip's reset would, until the chip takes it or cycle until is reached.
+  // The slave memory model knows nothing of it.
+  void present_late_response(Resp resp, uint64_t until);
+  bool late_response_active() const { return late_active_; }
+  // Cycle in which the chip took the late response, if it did
+  std::optional<uint64_t> late_response_taken() const { return late_taken_; }
+
   const Options& options() const;
   std::mt19937_64& rng() { return rng_; }
 
@@ -148,6 +166,9 @@ class Harness {
   void sample_outputs(uint64_t cycle);
   void clock(bool level);
   void final();
+  void note_write_accept(uint64_t cycle);
+  void drive_late_response(PinInputs& pins, uint64_t cycle);
+  void sample_late_response(uint64_t cycle);
 
   Bench& bench_;
   std::unique_ptr<DutPorts> dut_;
@@ -160,6 +181,20 @@ class Harness {
   uint64_t reset_cycle_ = 0;
   bool irq_ = false;
   std::vector<Trigger> loopback_;
+
+  // Write accept tracking
+  bool address_taken_ = false;
+  bool data_taken_ = false;
+  uint32_t accept_addr_ = 0;
+  uint32_t accept_data_ = 0;
+  uint8_t accept_strobe_ = 0;
+  uint64_t write_accept_cycle_ = 0;
+
+  // Late write response
+  bool late_active_ = false;
+  Resp late_resp_ = Resp::Okay;
+  uint64_t late_until_ = 0;
+  std::optional<uint64_t> late_taken_;
 };
 
 // The clock, sync source, chips and verdict of one run. A two-chip run has

@@ -387,8 +387,6 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
         case KRK_TB_CTRL:
           t.sync_arm = data & KRK_TB_CTRL_SYNC_ARM;
           t.realign = data & KRK_TB_CTRL_REALIGN;
-          // The cycle after the write shows the value
-          if (data & KRK_TB_CTRL_LOAD_NOW) t.pending = Timebase::Segment{at + 1, t.load_value};
           break;
         case KRK_TB_SYNC_WIDTH: t.sync_width = data & 0xff; break;
         case KRK_TB_SYNC_PERIOD: t.sync_period = data; break;
