@@ -7,7 +7,7 @@ namespace {
 
 constexpr uint64_t kJumpBack = 1000000;
 constexpr unsigned kSyncWidth = 4;
-constexpr uint64_t kLoadNowSlack = 8;
+constexpr uint64_t kLoadNowShows = 3;
 constexpr double kAmplitude = 400.0;
 constexpr uint32_t kRetiredWord = FLAG_ERASURE | FLAG_REFUSED | FLAG_SYNC;
 
@@ -237,17 +237,31 @@ KRK_TEST(load_backward, true) {
   measure_clean(tb, 0xf);
   check_counts(tb, "load_backward", false);
 
-  // A backward LOAD_NOW on an idle chip. Its cycle is known only to within
-  // the write's response latency, so the timestamp is checked loosely and
-  // then aligned again by sync.
+  // A backward LOAD_NOW on an idle chip, which the model places by the
+  // write's accept cycle. A masked start on the new timeline then fires a
+  // trigger whose cycle the scoreboard holds exactly.
   unsigned epoch = tb.model.epoch();
-  uint64_t now = tb.ts();
-  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_LO, static_cast<uint32_t>(now - kJumpBack));
-  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_HI, static_cast<uint32_t>((now - kJumpBack) >> 32));
+  uint64_t value = tb.ts() - kJumpBack;
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_LO, static_cast<uint32_t>(value));
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_HI, static_cast<uint32_t>(value >> 32));
   tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_LOAD_NOW);
-  tb.tick(2);
-  check_time(tb, "after LOAD_NOW", kLoadNowSlack);
+  uint64_t accepted = tb.last_write_accept();
+  tb.check(tb.model.last_load_cycle() == accepted + kLoadNowShows,
+           "LOAD_NOW accepted in cycle %llu, but the model loads in cycle %llu",
+           static_cast<unsigned long long>(accepted), static_cast<unsigned long long>(tb.model.last_load_cycle()));
+  tb.progress("LOAD_NOW accepted in cycle %llu shows %llu in cycle %llu", static_cast<unsigned long long>(accepted),
+              static_cast<unsigned long long>(value), static_cast<unsigned long long>(accepted + kLoadNowShows));
+  check_time(tb, "after LOAD_NOW");
   tb.expect_read(KRK_WIN_TIMEBASE + KRK_TB_EPOCH, (epoch + 1) & 3, 3, "EPOCH after LOAD_NOW");
+  as::Program probe;
+  probe << as::play(kWaveMark, 0x0abc, 0, 20) << as::halt();
+  tb.load_program(15, probe.words());
+  uint64_t probe_ts = start(tb, 1u << 15);
+  tb.run_until_ts(probe_ts + 40);
+  std::vector<Trigger> marks = tb.wavegen.on_port(15);
+  uint64_t due = accepted + kLoadNowShows + (probe_ts + 20 - value);
+  tb.check(!marks.empty() && marks.back().cycle == due, "trigger after LOAD_NOW in cycle %llu, expected in cycle %llu",
+           marks.empty() ? 0ull : static_cast<unsigned long long>(marks.back().cycle), static_cast<unsigned long long>(due));
   align(tb);
   measure_clean(tb, 0x3);
   check_counts(tb, "load_backward", false);
