@@ -142,6 +142,7 @@ $(eval $(call krk_top_test,dma_coalesce,dma_coalesce,full,46))
 $(eval $(call krk_top_test,dma_full_ring,dma_full_ring,full,47))
 $(eval $(call krk_top_test,record_refused,record_refused,full,49))
 $(eval $(call krk_top_test,record_drive,record_drive,drive,48))
+$(eval $(call krk_top_test,dma_reset_response,dma_reset_response,full,50))
 $(eval $(call krk_top_test,link_tx_drop,link_tx_drop,two,51))
 
 # Load retirement, load count and booking
