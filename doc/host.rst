@@ -256,3 +256,13 @@ in the first cycle after it, records while disabled, remote enables, the error
 watermark, and notification by count, by timer, by an arm with records pending
 and by an arm at twelve offsets around the record that makes ``PENDING``
 non-zero. The random test runs long ring wraps with random delays.
+
+``top_dma_reset_response`` resets the full chip while four bursts wait for
+their responses, and the testbench's slave presents a SLVERR response through
+the reset and the two cycles of the synchronizer's release. Any cycle of that
+period with ``bready``, ``awvalid``, ``wvalid`` or an AXI4-Lite ready high
+fails the test. Accesses presented from the first cycle after ``rst_ni`` rises
+must be answered as after any reset, and a new ring must take its first burst
+at index 0. The test then sets the DMA software reset with bursts outstanding,
+which must still take their responses, checks that no burst starts once they
+are complete, and releases it with a read of ``HEAD`` right behind.

@@ -155,3 +155,12 @@ byte-table CRC, and it checks every port and output in every cycle. It runs:
 * 30,000 random cycles from the transmitter into the receiver with random
   masks, disables and software resets,
 * the register window of both builds.
+
+The two-chip test ``top_link_tx_drop`` fills the transmitter's channel queues
+from the top level. Channels 0, 5 and 10 each end a window with seven refused
+acquires queued behind it, so that eight results of each channel reach the
+transmitter in consecutive cycles. The test checks the packets and their
+consecutive sequence numbers, ``TX_DROP_COUNT``, each drop record in the ring
+(cause 0x53, channel mask and timestamp) and the ``LINK`` cause. On the
+drive-only chip every dropped result must end its wait by timeout without the
+link_gap flag, and every other result must arrive.

@@ -353,7 +353,7 @@ void Harness::note_write_accept(uint64_t cycle) {
   }
   if (!address_taken_ || !data_taken_) return;
 
-  // Both are in, so the write is accepted in this cycle
+  // The later of the two handshakes accepts the write
   address_taken_ = data_taken_ = false;
   write_accept_cycle_ = cycle;
   model.host_write_accepted(accept_addr_, accept_data_, accept_strobe_, cycle);
