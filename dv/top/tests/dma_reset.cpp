@@ -18,8 +18,8 @@ constexpr unsigned kReleaseCycles = 2;
 constexpr unsigned kHoldCycles = 64;
 constexpr unsigned kReportLimit = 4;
 
-// What the ports did while the logic behind them was in reset: while
-// rst_ni is low and before cycle until. A chip reset closes bready and the
+// What the ports did while the logic behind them was in reset, which is
+// while rst_ni is low and before cycle until. A chip reset closes bready and the
 // AXI4-Lite slave. A DMA software reset closes neither, because the bursts
 // started before it take their responses and the register window stays open.
 struct ClosedPorts {
@@ -140,7 +140,8 @@ KRK_TEST(dma_reset_response, true) {
   tb.check(closed->bready_high == 0, "chip reset: bready high in %llu cycles of reset, first in cycle %llu",
            static_cast<unsigned long long>(closed->bready_high), static_cast<unsigned long long>(closed->first_bad));
   std::optional<uint64_t> taken = tb.late_response_taken();
-  tb.check(!taken, "chip reset: stale response taken in cycle %llu, in reset", static_cast<unsigned long long>(taken.value_or(0)));
+  tb.check(!taken, "chip reset: stale response taken in cycle %llu, in reset",
+           static_cast<unsigned long long>(taken.value_or(0)));
   tb.progress("stale SLVERR response presented from cycle %llu, rst_ni high from cycle %llu, %s",
               static_cast<unsigned long long>(reset_start), static_cast<unsigned long long>(release),
               taken ? ("taken in cycle " + std::to_string(*taken)).c_str() : "never taken");

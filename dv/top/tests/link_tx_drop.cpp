@@ -1,7 +1,6 @@
 // Link transmitter drops behind a burst of refused acquires
 
 #include <map>
-#include <set>
 
 #include "../ring.h"
 #include "two_chip.h"
@@ -158,8 +157,9 @@ KRK_TWO_CHIP_TEST(link_tx_drop) {
                  serial, word, expected);
     }
     uint32_t clean = read_reg(drive, first_sequencer[drop.channel], 5);
-    full.check(clean == remote_word(states[drop.channel]), "channel %u clean window: remote wait gave 0x%x, expected 0x%x",
-               drop.channel, clean, remote_word(states[drop.channel]));
+    full.check(clean == remote_word(states[drop.channel]),
+               "channel %u clean window: remote wait gave 0x%x, expected 0x%x", drop.channel, clean,
+               remote_word(states[drop.channel]));
     full.progress("channel %u: serials%s dropped at the transmitter", drop.channel,
                   missing.empty() ? " none" : missing.c_str());
   }

@@ -261,7 +261,8 @@ KRK_TEST(load_backward, true) {
   std::vector<Trigger> marks = tb.wavegen.on_port(15);
   uint64_t due = accepted + kLoadNowShows + (probe_ts + 20 - value);
   tb.check(!marks.empty() && marks.back().cycle == due, "trigger after LOAD_NOW in cycle %llu, expected in cycle %llu",
-           marks.empty() ? 0ull : static_cast<unsigned long long>(marks.back().cycle), static_cast<unsigned long long>(due));
+           marks.empty() ? 0ull : static_cast<unsigned long long>(marks.back().cycle),
+           static_cast<unsigned long long>(due));
   align(tb);
   measure_clean(tb, 0x3);
   check_counts(tb, "load_backward", false);
