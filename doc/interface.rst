@@ -1348,9 +1348,9 @@ Timebase
    * - 0x010
      - ``CTRL``
      - RW
-     - bit 0 ``LOAD_NOW`` (pulse: the cycle after the write shows
-       ``LOAD_VALUE``), bit 1 ``SYNC_ARM`` (clears on alignment), bit 2
-       ``REALIGN``
+     - bit 0 ``LOAD_NOW`` (pulse: the timestamp shows ``LOAD_VALUE`` in
+       the fourth cycle after the later of the AW and W handshakes), bit 1
+       ``SYNC_ARM`` (clears on alignment), bit 2 ``REALIGN``
    * - 0x014
      - ``SYNC_WIDTH``
      - RW

@@ -9,9 +9,9 @@ namespace krk::model {
 namespace {
 
 // The register bus hands a write to its unit in the second cycle after the
-// AW and W handshakes, and the timestamp shows LOAD_VALUE in the cycle after
-// that
-constexpr uint64_t kLoadNowShows = 3;
+// AW and W handshakes, the timebase registers it, and the timestamp shows
+// LOAD_VALUE in the cycle after that
+constexpr uint64_t kLoadNowShows = 4;
 
 }  // namespace
 

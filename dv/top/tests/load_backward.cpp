@@ -7,7 +7,7 @@ namespace {
 
 constexpr uint64_t kJumpBack = 1000000;
 constexpr unsigned kSyncWidth = 4;
-constexpr uint64_t kLoadNowShows = 3;
+constexpr uint64_t kLoadNowShows = 4;
 constexpr double kAmplitude = 400.0;
 constexpr uint32_t kRetiredWord = FLAG_ERASURE | FLAG_REFUSED | FLAG_SYNC;
 
