@@ -69,6 +69,7 @@ LinkSignals LinkChannel::step(uint64_t cycle, const LinkSignals& tx) {
       packet.sequence = static_cast<uint16_t>(tx.tx_data >> 48);
       unsigned count = (tx.tx_data >> 40) & 0xff;
       packet.words = 2 + (count + 1) / 2;
+      packet.count = count;
       packet.header_in = cycle;
       auto named = faults_.find(packet.index);
       packet.fault = named != faults_.end() ? named->second : draw();
@@ -77,6 +78,14 @@ LinkSignals LinkChannel::step(uint64_t cycle, const LinkSignals& tx) {
       word_index_ = 0;
     } else if (in_packet_) {
       ++word_index_;
+    }
+
+    // Keep the entries, up to the count in the header
+    if (in_packet_ && word_index_ > 0 && word_index_ + 1 < packets_.back().words) {
+      ChannelPacket& packet = packets_.back();
+      for (unsigned half = 0; half < 2 && packet.entries.size() < packet.count; ++half) {
+        packet.entries.push_back(static_cast<uint32_t>(tx.tx_data >> (32 * (1 - half))));
+      }
     }
 
     // Stray words outside a packet cross unchanged

@@ -27,6 +27,8 @@ struct ChannelPacket {
   unsigned index = 0;
   uint16_t sequence = 0;
   unsigned words = 0;
+  unsigned count = 0;             // result count in the header
+  std::vector<uint32_t> entries;  // result entries as sent
   uint64_t header_in = 0;   // header at the transmit port
   uint64_t last_out = 0;    // last word delivered at the receive port
   bool delivered = false;   // at least one word reached the receive port

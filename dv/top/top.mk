@@ -152,6 +152,7 @@ $(eval $(call krk_top_test,booking_stagger,booking_stagger,full,43))
 # one outside it
 $(eval $(call krk_top_test,soak,soak,full,44))
 $(eval $(call krk_top_test,soak_frozen_pair,soak_frozen_pair,full,46))
+$(eval $(call krk_top_test,soak_two,soak_two,two,47))
 
 .PHONY: soak
 soak: $(TOP_TB_DIR)/krk_top_full
@@ -160,3 +161,12 @@ soak: $(TOP_TB_DIR)/krk_top_full
 	  $(TOP_TB_DIR)/krk_top_full +test=soak_long +seed=$(or $(SEED),45) +verilator+seed+$(or $(SEED),45) \
 	  +verilator+rand+reset+2 +cycles=50000000
 	@scripts/test-summary.sh $(BUILD)/tests dv/known_issues.txt soak_long
+
+# Two-chip robustness soak, long form, outside make test
+.PHONY: soak-two
+soak-two: $(TOP_TB_DIR)/krk_top_two
+	@rm -f $(BUILD)/tests/soak_two_long/result
+	@scripts/run-test.sh soak_two_long $(BUILD)/tests/soak_two_long $(or $(TIMEOUT_soak_two_long),7200) \
+	  $(TOP_TB_DIR)/krk_top_two +test=soak_two_long +seed=$(or $(SEED),48) +verilator+seed+$(or $(SEED),48) \
+	  +verilator+rand+reset+2 +cycles=50000000
+	@scripts/test-summary.sh $(BUILD)/tests dv/known_issues.txt soak_two_long

@@ -201,3 +201,157 @@ void check_irq(Harness& tb) {
 }
 
 }  // namespace krk::tests
+
+namespace krk::tests {
+
+std::vector<FeedlineFault> draw_feedline_faults(Harness& tb, const FeedlineFaultRates& rates, uint64_t first,
+                                                uint64_t last, FeedlineFaultCounts* counts) {
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  std::vector<FeedlineFault> faults;
+  std::vector<FeedlineFault> frozen;
+  FeedlineFaultCounts drawn;
+  double frozen_edge = rates.saturation + rates.frozen;
+  double gap_edge = frozen_edge + rates.gap;
+  double overrange_edge = gap_edge + rates.overrange;
+  for (uint64_t cycle = first; cycle < last; ++cycle) {
+    for (unsigned f = 0; f < 2; ++f) {
+      double draw = uniform(tb.rng());
+      if (draw < rates.saturation) {
+        uint64_t length = 1 + tb.rng()() % 20;
+        tb.converter.add_saturation(f, cycle, length);
+        faults.push_back(FeedlineFault{f, cycle, cycle + length - 1, FLAG_TAINT});
+        ++drawn.saturation;
+      } else if (draw < frozen_edge) {
+        int16_t code = static_cast<int16_t>(static_cast<int>(tb.rng()() % 1600) - 800);
+        uint64_t length = 40 + tb.rng()() % 300;
+        tb.converter.add_frozen(f, static_cast<unsigned>(tb.rng()() % 6), code, cycle, length);
+        frozen.push_back(FeedlineFault{f, cycle, cycle + length - 1, FLAG_TAINT});
+        ++drawn.frozen;
+      } else if (draw < gap_edge) {
+        uint64_t length = 1 + tb.rng()() % 4;
+        tb.converter.add_valid_gap(f, cycle, length);
+        faults.push_back(FeedlineFault{f, cycle, cycle + length - 1, FLAG_INVALID});
+        ++drawn.gap;
+      } else if (draw < overrange_edge) {
+        uint64_t length = 1 + tb.rng()() % 8;
+        tb.converter.add_overrange(f, static_cast<uint8_t>(1u << (tb.rng()() % 6)), cycle, length);
+        faults.push_back(FeedlineFault{f, cycle, cycle + length - 1, FLAG_TAINT});
+        ++drawn.overrange;
+      }
+    }
+  }
+
+  // Keep the frozen runs that nothing else on their feedline breaks
+  auto overlaps = [](const FeedlineFault& a, const FeedlineFault& b) {
+    return a.feedline == b.feedline && a.first <= b.last && a.last >= b.first;
+  };
+  std::vector<FeedlineFault> others = faults;
+  for (const FeedlineFault& run : frozen) {
+    bool broken = false;
+    for (const FeedlineFault& other : others) broken |= overlaps(other, run);
+    for (const FeedlineFault& other : frozen) broken |= &other != &run && overlaps(other, run);
+    if (!broken) faults.push_back(FeedlineFault{run.feedline, run.first + rates.frozen_run - 1, run.last, FLAG_TAINT});
+  }
+  if (counts) *counts = drawn;
+  return faults;
+}
+
+uint32_t flags_owed(const model::Result& result, const std::vector<FeedlineFault>& faults,
+                    const std::vector<uint64_t>& loads, unsigned window_length) {
+  // A load this close before the first sample still counts as in the lead
+  constexpr uint64_t kLeadMargin = 3;
+  if (result.flags & FLAG_REFUSED) return 0;
+  uint64_t last = result.cycle - model::kDiscriminatorOut;
+  uint64_t first = last - window_length + 1;
+  uint32_t flags = 0;
+  for (const FeedlineFault& fault : faults) {
+    if (fault.feedline == (result.channel & 1) && fault.first <= last && fault.last >= first) flags |= fault.flag;
+  }
+  for (uint64_t load : loads) {
+    if (load + kLeadMargin >= first && load <= last) flags |= FLAG_SYNC;
+  }
+  return flags;
+}
+
+SyncStorm::SyncStorm(Harness& tb, double glitch_rate, unsigned width, int max_offset)
+    : tb_(tb), glitch_rate_(glitch_rate), width_(width), max_offset_(max_offset) {}
+
+bool SyncStorm::hazard(uint64_t load_cycle) {
+  if (tb_.model.load_hazard(load_cycle)) return true;
+  return tb_.has_peer() && tb_.peer().model.load_hazard(load_cycle);
+}
+
+void SyncStorm::step() {
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  uint64_t expected = tb_.model.expected_edge();
+  int64_t lead = static_cast<int64_t>(expected - tb_.ts());
+
+  // Pulse for the next expected edge
+  if (expected != handled_ && lead < 80 && lead > max_offset_ + 8) {
+    handled_ = expected;
+    double choice = uniform(tb_.rng());
+    if (choice < 0.1) {
+      tb_.sync.pulse(tb_.cycle_of_ts(expected), width_ - 2);
+      ++glitches_;
+      ++missing_;
+      return;
+    }
+    if (choice < 0.6) {
+      for (unsigned attempt = 0; attempt < 8; ++attempt) {
+        int offset = static_cast<int>(tb_.rng()() % max_offset_) + 1;
+        if (tb_.rng()() & 1) offset = -offset;
+        uint64_t edge = tb_.cycle_of_ts(expected + offset);
+        if (hazard(edge + width_ + 1)) continue;
+        tb_.sync.pulse(edge, width_ + 2);
+        ++(offset < 0 ? early_ : late_);
+        quiet_until_ = edge + 40;
+        return;
+      }
+      ++kept_;
+    }
+    tb_.sync.pulse(tb_.cycle_of_ts(expected), width_ + 2);
+    ++on_time_;
+    quiet_until_ = tb_.cycle_of_ts(expected) + 40;
+    return;
+  }
+
+  // Stray glitches, clear of the pulses above
+  bool clear = (lead > 150 || lead < -150) && tb_.cycle() > quiet_until_;
+  if (clear && uniform(tb_.rng()) < glitch_rate_ * kStep) {
+    tb_.sync.pulse(tb_.cycle() + 2, 1 + static_cast<unsigned>(tb_.rng()() % (width_ - 1)));
+    quiet_until_ = tb_.cycle() + 20;
+    ++glitches_;
+  }
+}
+
+void SyncStorm::report() const {
+  tb_.progress("sync pulses: %u on time, %u early, %u late, %u off-cycle kept on time near a window, %u glitches, "
+               "%u left missing",
+               on_time_, early_, late_, kept_, glitches_, missing_);
+}
+
+void check_sequencer_known(Harness& tb, unsigned sequencer, const std::string& what) {
+  model::SequencerView view = tb.model.sequencer(sequencer);
+  std::string name = what + ", sequencer " + std::to_string(sequencer);
+  uint32_t status = tb.read(krk_seq_reg(sequencer, KRK_SQ_STATUS));
+  unsigned state = status & KRK_SQ_STATUS_STATE_MASK;
+  tb.check(state == view.state, "%s: state %u, expected %u", name.c_str(), state, view.state);
+  if (view.state == KRK_SEQ_HALTED) {
+    unsigned cause = (status >> KRK_SQ_STATUS_CAUSE_LSB) & 0xff;
+    tb.check(cause == view.cause, "%s: halt cause 0x%02x, expected 0x%02x", name.c_str(), cause, view.cause);
+  }
+  for (unsigned r = 1; r < 16; ++r) {
+    uint32_t value = read_reg(tb, sequencer, r);
+    uint32_t known = ~view.regs_unknown[r];
+    tb.check(((value ^ view.regs[r]) & known) == 0, "%s: r%u = 0x%08x, expected 0x%08x (bits 0x%08x open)",
+             name.c_str(), r, value, view.regs[r], view.regs_unknown[r]);
+  }
+  uint32_t tq_late = tb.read(krk_seq_reg(sequencer, KRK_SQ_TQ_LATE_COUNT));
+  tb.check(tq_late == view.tq_late, "%s: TQ_LATE_COUNT %u, expected %u", name.c_str(), tq_late, view.tq_late);
+  if (tb.full()) {
+    uint32_t aq_late = tb.read(krk_seq_reg(sequencer, KRK_SQ_AQ_LATE_COUNT));
+    tb.check(aq_late == view.aq_late, "%s: AQ_LATE_COUNT %u, expected %u", name.c_str(), aq_late, view.aq_late);
+  }
+}
+
+}  // namespace krk::tests

@@ -56,4 +56,79 @@ uint32_t read_reg(Harness& tb, unsigned sequencer, unsigned r);
 // Writes LATE_FIRE (and nothing else) into a sequencer's CTRL
 void set_late_fire(Harness& tb, unsigned sequencer, bool on);
 
+// Bad converter input on a feedline over a range of port cycles, and the
+// result flag it owes every window that it overlaps
+struct FeedlineFault {
+  unsigned feedline = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+  uint32_t flag = 0;
+};
+
+// Per feedline and cycle
+struct FeedlineFaultRates {
+  double saturation = 1e-3;
+  double frozen = 3e-4;
+  double gap = 3e-4;
+  double overrange = 3e-4;
+  unsigned frozen_run = 32;
+};
+
+struct FeedlineFaultCounts {
+  unsigned saturation = 0;
+  unsigned frozen = 0;
+  unsigned gap = 0;
+  unsigned overrange = 0;
+};
+
+// Draws converter faults on both feedlines from cycle first to last and
+// hands them to the converter. A frozen lane owes the taint flag only from
+// the sample that completes its run, and only while no other fault of its
+// feedline breaks the run.
+std::vector<FeedlineFault> draw_feedline_faults(Harness& tb, const FeedlineFaultRates& rates, uint64_t first,
+                                                uint64_t last, FeedlineFaultCounts* counts);
+
+// Flags that a window owes its bad input and the loads that met it, taken
+// from the test's own record rather than from the model. The windows of a
+// channel must not overlap.
+uint32_t flags_owed(const model::Result& result, const std::vector<FeedlineFault>& faults,
+                    const std::vector<uint64_t>& loads, unsigned window_length = kWindowLength);
+
+// Sync pulses for a soak: on time, early or late by up to max_offset cycles
+// (an alarm and, with REALIGN set, a load), or only a glitch in place of the
+// pulse, with stray glitches between. A moved pulse is kept on time when its
+// load would meet a window on any chip of the bench. Call step() every kStep
+// cycles.
+class SyncStorm {
+ public:
+  SyncStorm(Harness& tb, double glitch_rate, unsigned width = 4, int max_offset = 24);
+  void step();
+  void report() const;
+  unsigned moved() const { return early_ + late_; }
+  unsigned glitches() const { return glitches_; }
+
+  static constexpr unsigned kStep = 16;
+
+ private:
+  bool hazard(uint64_t load_cycle);
+
+  Harness& tb_;
+  double glitch_rate_;
+  unsigned width_;
+  int max_offset_;
+  uint64_t handled_ = 0;
+  uint64_t quiet_until_ = 0;
+  unsigned on_time_ = 0;
+  unsigned early_ = 0;
+  unsigned late_ = 0;
+  unsigned kept_ = 0;
+  unsigned glitches_ = 0;
+  unsigned missing_ = 0;
+};
+
+// State, halt cause, registers and late counts of a sequencer against the
+// model, leaving out register bits that came from results the model cannot
+// fix
+void check_sequencer_known(Harness& tb, unsigned sequencer, const std::string& what);
+
 }  // namespace krk::tests
