@@ -3,12 +3,15 @@
 #include <algorithm>
 #include <array>
 
+#include "../ring.h"
 #include "two_chip.h"
 
 namespace krk::tests {
 namespace {
 
-constexpr uint32_t kSyncPeriod = 1500;
+// A period that is no near multiple of the round, so that expected edges
+// move across the rounds and some land clear of every window
+constexpr uint32_t kSyncPeriod = 1600;
 constexpr unsigned kSyncWidth = 4;
 constexpr unsigned kFrozenRun = 32;
 constexpr unsigned kRoundGap = 200;
@@ -224,6 +227,33 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
   full.progress("converter faults: %u saturation bursts, %u frozen lanes, %u invalid gaps, %u overrange runs",
                 drawn.saturation, drawn.frozen, drawn.gap, drawn.overrange);
 
+  // Result and error records on both rings, remote results included
+  RingReader full_ring(full);
+  RingReader drive_ring(drive);
+  RingSetup ring_setup;
+  ring_setup.size = 1024;
+  full_ring.setup(ring_setup);
+  drive_ring.setup(ring_setup);
+  drive.write(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, 0xffff);
+  size_t releases = drive.model.remote_releases().size();
+  auto expect_remote = [&] {
+    const std::vector<model::RemoteRelease>& released = drive.model.remote_releases();
+    for (; releases < released.size(); ++releases) {
+      const model::RemoteRelease& release = released[releases];
+      model::Result result;
+      result.channel = release.channel;
+      result.serial = release.serial;
+      result.state = release.state;
+      result.flags = release.flags;
+      result.epoch = release.epoch;
+      result.open_time = release.open_cycle;
+      result.cycle = release.cycle;
+      result.cycle_last = release.cycle;
+      result.iq_checked = false;
+      drive_ring.expect_remote(result);
+    }
+  };
+
   std::vector<uint64_t> loads;
   uint64_t last_load = full.model.last_load_cycle();
   full.model.take_results();
@@ -263,7 +293,9 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
       }
       break;
     }
-    full.tick(SyncStorm::kStep);
+    full_ring.run(SyncStorm::kStep / 2);
+    drive_ring.run(SyncStorm::kStep / 2);
+    expect_remote();
     storm.step();
     if (full.rng()() % 24 == 0) full.qubits.set_state(static_cast<unsigned>(full.rng()() % 16), 1);
     if (full.model.last_load_cycle() != last_load) {
@@ -288,9 +320,36 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
     }
   }
 
-  // Both chips stop, and only the broken sequencers halt
+  // Both chips stop, and only the broken sequencers halt. The sync pulses
+  // stop with the loop, so clear the expected period first to avoid a
+  // missing-sync record that arrives while the rings are checked.
+  for (Harness* chip : chips) chip->write(KRK_WIN_TIMEBASE + KRK_TB_SYNC_PERIOD, 0);
   wait_both_stopped(full, 0xffff, 0xffff, 2000);
   settle(full, 400);
+  expect_remote();
+  full_ring.drain(600, 20000);
+  drive_ring.drain(600, 20000);
+  expect_remote();
+
+  // Every record on both rings against the models, with records missing
+  // only as far as the drop counters admit. A late trigger's error record is
+  // stamped when the sequencer issues the PLAY, which can be long before the
+  // deadline.
+  std::array<RingReader*, 2> rings = {&full_ring, &drive_ring};
+  std::array<model::RecordModel::Counts, 2> ring_counts;
+  for (unsigned k = 0; k < 2; ++k) {
+    Harness& chip = *chips[k];
+    uint32_t error_drops = chip.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);
+    uint32_t remote_drops = chip.read(KRK_WIN_DMA + KRK_DMA_RECORD_DROP_COUNT);
+    model::RecordModel::Rules rules;
+    rules.errors_may_drop = error_drops != 0;
+    rules.remote_may_drop = remote_drops != 0;
+    rules.timestamp_late_slack = 2000;
+    ring_counts[k] = rings[k]->check(chip.name() + " ring", rules);
+    rings[k]->check_registers(chip.name() + " ring");
+    chip.check(ring_counts[k].remote_missing == remote_drops, "%llu remote results missing from the ring, "
+               "RECORD_DROP_COUNT %u", static_cast<unsigned long long>(ring_counts[k].remote_missing), remote_drops);
+  }
   for (unsigned k = 0; k < 2; ++k) {
     Harness& chip = *chips[k];
     uint32_t halted = chip.read(KRK_WIN_GLOBAL + KRK_SEQ_HALT_STATUS) & 0xffff;
@@ -314,7 +373,9 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
   }
   check_receiver(drive, "soak");
   check_transmitter(full, "soak");
+  // The model leaves the ring notification to the ring reader
   for (Harness* chip : chips) {
+    chip->write(KRK_WIN_GLOBAL + KRK_IRQ_STATUS, KRK_IRQ_NOTIFY);
     check_errors(*chip, chip->name());
     check_irq(*chip);
   }
@@ -404,6 +465,12 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
   full.progress("link: %llu packets sent, %u lost, %u corrupted, %llu results lost on the way",
                 static_cast<unsigned long long>(packets), packet_faults[LinkFault::Drop],
                 packet_faults[LinkFault::FlipBit], static_cast<unsigned long long>(lost_results));
+  full.progress("rings: %llu local results and %llu error records on the full chip, %llu remote results and %llu "
+                "error records on the drive-only chip",
+                static_cast<unsigned long long>(ring_counts[0].local_matched),
+                static_cast<unsigned long long>(ring_counts[0].error_matched),
+                static_cast<unsigned long long>(ring_counts[1].remote_matched),
+                static_cast<unsigned long long>(ring_counts[1].error_matched));
   full.progress("%llu results, %llu decisions, %llu flagged, %llu clean words", static_cast<unsigned long long>(results),
                 static_cast<unsigned long long>(decided), static_cast<unsigned long long>(flagged_decisions),
                 static_cast<unsigned long long>(clean));
@@ -426,7 +493,7 @@ KRK_TWO_CHIP_TEST(soak_two) {
 
 KRK_TWO_CHIP_TEST(soak_two_long) {
   SoakTwoConfig config;
-  config.rounds = 1800;
+  config.rounds = 2500;
   config.broken_per_chip = 3;
   config.min_packets = 20000;
   run_soak_two(tb, config);
