@@ -320,9 +320,12 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
     }
   }
 
-  // Both chips stop, and only the broken sequencers halt. The sync pulses
-  // stop with the loop, so clear the expected period first to avoid a
-  // missing-sync record that arrives while the rings are checked.
+  // Both chips stop, and only the broken sequencers halt. The faults were
+  // drawn past the end of the loop and the sync pulses stop with it, so
+  // clear the converter faults and the expected period first. Otherwise a
+  // lane that freezes, or a sync that goes missing, while the counters and
+  // rings are read makes the design and the model differ by one.
+  full.converter.clear_impairments();
   for (Harness* chip : chips) chip->write(KRK_WIN_TIMEBASE + KRK_TB_SYNC_PERIOD, 0);
   wait_both_stopped(full, 0xffff, 0xffff, 2000);
   settle(full, 400);
