@@ -51,6 +51,7 @@ make formal    # SymbiYosys proofs of the event queue and the router
 make accuracy  # 200,000 readout shots against the float64 model
 make sfdr      # NCO spurious-free dynamic range at twelve frequency words
 make soak      # the long robustness soak, outside make test
+make soak-two  # the long two-chip robustness soak with link faults, outside make test
 make mutant-equiv ID=M027              # the eqy proof of a waived mutant
 make synth-unit UNIT=krk_event_queue   # synthesis and slow-corner timing of one unit
 make synth     # the full chip, make synth-drive for the drive-only chip
@@ -116,6 +117,7 @@ These work and are tested at the top level:
 | State agreement, 200,000 shots | at least 99.99 % | 100.0000 % (200,000 of 200,000), no miss | `make accuracy` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,660 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, and only the three broken sequencers halted; the run still fails, because one error record fewer arrived than the model expects (830 of 831) | `make soak` |
+| Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 993,849 cycles and 27,730 packets (27 lost, 25 corrupted), 32,941 local and 32,883 remote results on the rings and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted | `make soak-two` |
 | Full-chip synthesis | | 3,334,730 cells, 656,350 um² with macros, in 1,391 s; not timed | `make synth` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 552 ps in `krk_ingress` | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
@@ -131,10 +133,6 @@ weakness found by a test, a probe or by reading.
 - `make soak` fails: over 790,660 cycles the host collected 830 error records
   with none dropped, where the model expects 831. The missing record has not
   been identified. Hangs and unflagged results are zero in the same run.
-- The robustness soak runs on one chip. Link packet loss and CRC errors at the
-  required rate of 1e-3 with at least 20,000 packets have not been run; the
-  two-chip `top_link_random` test injects drops, bit flips and truncation at
-  4 % each over a shorter run.
 - The full chip is synthesized (`make synth`, 3,334,730 cells, 656,350 um²
   with macros) but not timed: the timing step ran out of memory twice, under
   the 12 GB cap and under 14 GB. `make synth-drive` has not finished. See
