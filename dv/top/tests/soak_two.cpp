@@ -358,7 +358,14 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
     uint32_t halted = chip.read(KRK_WIN_GLOBAL + KRK_SEQ_HALT_STATUS) & 0xffff;
     chip.check(halted == broken[k], "SEQ_HALT_STATUS 0x%04x, expected the broken sequencers 0x%04x", halted,
                broken[k]);
-    for (unsigned s = 0; s < 16; ++s) check_sequencer_known(chip, s, chip.name());
+    for (unsigned s = 0; s < 16; ++s) {
+      check_sequencer_known(chip, s, chip.name());
+      if (!((broken[k] >> s) & 1)) continue;
+      uint32_t status = chip.read(krk_seq_reg(s, KRK_SQ_STATUS));
+      unsigned cause = (status >> KRK_SQ_STATUS_CAUSE_LSB) & 0xff;
+      unsigned expected = (s & 1) ? CAUSE_PARITY : CAUSE_ILLEGAL;
+      chip.check(cause == expected, "sequencer %u: halt cause 0x%02x, expected 0x%02x", s, cause, expected);
+    }
     for (uint32_t offset : {KRK_TB_GLITCH_COUNT, KRK_TB_ALARM_COUNT, KRK_TB_MISSING_COUNT, KRK_TB_SYNC_COUNT}) {
       uint32_t value = chip.read(KRK_WIN_TIMEBASE + offset);
       chip.check(value == chip.model.timebase_counter(offset), "timebase register 0x%03x reads %u, expected %u",
