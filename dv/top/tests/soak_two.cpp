@@ -378,11 +378,12 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
   }
   for (unsigned f = 0; f < 2; ++f) {
     uint32_t frozen = full.read(krk_ingress_reg(f, KRK_IN_FROZEN_COUNT));
-    full.check(frozen == full.model.ingress_counter(f, KRK_IN_FROZEN_COUNT), "feedline %u: FROZEN_COUNT %u, expected %u",
-               f, frozen, full.model.ingress_counter(f, KRK_IN_FROZEN_COUNT));
+    uint32_t expected = full.model.ingress_counter(f, KRK_IN_FROZEN_COUNT);
+    full.check(frozen == expected, "feedline %u: FROZEN_COUNT %u, expected %u", f, frozen, expected);
   }
   check_receiver(drive, "soak");
   check_transmitter(full, "soak");
+
   // The model leaves the ring notification to the ring reader
   for (Harness* chip : chips) {
     chip->write(KRK_WIN_GLOBAL + KRK_IRQ_STATUS, KRK_IRQ_NOTIFY);
@@ -435,7 +436,8 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
         } else if (crossing == nullptr) {
           why = "a result that no packet carried";
         } else if (crossing->fault == LinkFault::Drop || crossing->fault == LinkFault::FlipBit) {
-          why = "packet " + std::to_string(crossing->packet) + (crossing->fault == LinkFault::Drop ? " dropped" : " corrupted");
+          bool dropped = crossing->fault == LinkFault::Drop;
+          why = "packet " + std::to_string(crossing->packet) + (dropped ? " dropped" : " corrupted");
         }
         if (crossing == nullptr || crossing->fault != LinkFault::None) ++lost_results;
       }
@@ -481,7 +483,8 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
                 static_cast<unsigned long long>(ring_counts[0].error_matched),
                 static_cast<unsigned long long>(ring_counts[1].remote_matched),
                 static_cast<unsigned long long>(ring_counts[1].error_matched));
-  full.progress("%llu results, %llu decisions, %llu flagged, %llu clean words", static_cast<unsigned long long>(results),
+  full.progress("%llu results, %llu decisions, %llu flagged, %llu clean words",
+                static_cast<unsigned long long>(results),
                 static_cast<unsigned long long>(decided), static_cast<unsigned long long>(flagged_decisions),
                 static_cast<unsigned long long>(clean));
   full.progress("hangs %llu, unflagged results %llu", static_cast<unsigned long long>(hangs),
