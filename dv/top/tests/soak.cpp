@@ -1,6 +1,7 @@
 // Robustness soak on the full chip
 
 #include <algorithm>
+#include <map>
 
 #include "common.h"
 
@@ -243,17 +244,55 @@ uint32_t required_flags(const model::Result& result, const std::vector<BadInput>
   return flags;
 }
 
+// Error records collected and dropped at one periodic read, and the
+// model's count before and after it
+struct ErrorSample {
+  uint64_t cycle;
+  uint64_t before;
+  uint64_t count;
+};
+
 // Error records collected and dropped so far, against the model's count
 // before and after the reads; a record takes a few cycles to be collected
-void check_error_count(Harness& tb) {
+void check_error_count(Harness& tb, std::vector<ErrorSample>& samples) {
   constexpr uint64_t kInFlight = 16;
+  uint64_t cycle = tb.cycle();
   uint64_t before = tb.model.error_count();
   uint64_t count = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_COUNT);
   count += tb.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);
   uint64_t after = tb.model.error_count();
+  samples.push_back(ErrorSample{cycle, before, count});
   tb.check(count + kInFlight >= before && count <= after, "%llu error records collected or dropped, expected %llu to %llu",
            static_cast<unsigned long long>(count), static_cast<unsigned long long>(before),
            static_cast<unsigned long long>(after));
+}
+
+// List the expected records by cause, and those raised between the last
+// periodic read that had collected every record and the read after it,
+// where the design fell behind for good
+void report_error_shortfall(Harness& tb, const std::vector<ErrorSample>& samples) {
+  uint64_t count = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_COUNT);
+  count += tb.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);
+  std::vector<model::ExpectedError> expected = tb.model.take_errors();
+  if (count == tb.model.error_count()) return;
+
+  std::map<unsigned, unsigned> by_cause;
+  for (const model::ExpectedError& record : expected) ++by_cause[record.cause];
+  for (const auto& [cause, total] : by_cause) tb.progress("expected error records of cause 0x%02x: %u", cause, total);
+
+  uint64_t first = 0;
+  uint64_t last = samples.empty() ? tb.cycle() : samples.front().cycle;
+  for (size_t n = 0; n < samples.size(); ++n) {
+    if (samples[n].count >= samples[n].before) {
+      first = samples[n].cycle;
+      last = n + 1 < samples.size() ? samples[n + 1].cycle : tb.cycle();
+    }
+  }
+  tb.progress("the design collected every record up to cycle %llu and fell behind by cycle %llu",
+              static_cast<unsigned long long>(first), static_cast<unsigned long long>(last));
+  for (const model::ExpectedError& record : expected) {
+    if (record.cycle >= first && record.cycle <= last) tb.progress("  expected %s", record.str().c_str());
+  }
 }
 
 void run_soak(Harness& tb, const SoakConfig& config) {
@@ -322,6 +361,7 @@ void run_soak(Harness& tb, const SoakConfig& config) {
   };
   uint64_t deadline = tb.cycle() + budget;
   uint64_t next_report = tb.cycle() + 20000;
+  std::vector<ErrorSample> error_samples;
   while (running()) {
     if (tb.cycle() >= deadline) {
       for (unsigned s = 0; s < 16; ++s) {
@@ -352,7 +392,7 @@ void run_soak(Harness& tb, const SoakConfig& config) {
     }
     if (tb.cycle() >= next_report) {
       next_report += 20000;
-      check_error_count(tb);
+      check_error_count(tb, error_samples);
       tb.progress("%llu results so far", static_cast<unsigned long long>(results));
     }
   }
@@ -380,6 +420,7 @@ void run_soak(Harness& tb, const SoakConfig& config) {
   }
   check_errors(tb, "soak");
   check_irq(tb);
+  report_error_shortfall(tb, error_samples);
 
   // Words and branch decisions per sequencer, then flags per kind
   uint64_t flagged = 0;
