@@ -2149,8 +2149,10 @@ The address of a burst is presented from the cycle after it starts, and its
 data beats follow in order on W, either before or after the address is
 accepted. ``awvalid`` and ``wvalid`` never wait for ``awready`` or
 ``wready``, and each is held with a stable payload until it is accepted.
-``bready`` is always high, also in reset, and a response that arrives with no
-burst outstanding is ignored. A burst is outstanding from its start until its
+``bready`` is low while ``rst_ni`` is low and for at most three cycles after
+it rises, during the reset synchronizer's release. It is high at all other
+times, also during the software reset. A response that arrives with no burst
+outstanding is ignored. A burst is outstanding from its start until its
 response.
 
 Responses arrive in order. An OKAY response advances ``HEAD`` by the length of

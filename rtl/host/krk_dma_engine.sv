@@ -203,11 +203,20 @@ module krk_dma_engine
   // Responses
   logic response;
   logic response_okay;
+  logic out_of_reset_q;
 
-  // Keep bready high, also in reset, so that the master never stalls a response.
-  // A response with no burst outstanding breaks the protocol and is ignored.
-  assign m_axi_bready_o = 1'b1;
-  assign response = m_axi_bvalid_i && outstanding_q != '0;
+  // Hold bready low in reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  // A response with no burst outstanding breaks the protocol and is ignored
+  assign m_axi_bready_o = out_of_reset_q;
+  assign response = m_axi_bvalid_i && m_axi_bready_o && outstanding_q != '0;
   assign response_okay = m_axi_bresp_i == RespOkay;
 
   // Ring state update

@@ -656,8 +656,12 @@ module tb_krk_dma;
     record_drop_pulses = 0;
     consumer_pause = 0;
     repeat (3) @(negedge clk);
+
+    // Check that no response is taken in reset
+    expect_equal("bready in reset", longint'(bready), 0);
     rst_n = 1'b1;
     @(negedge clk);
+    expect_equal("bready after reset", longint'(bready), 1);
   endtask
 
   task automatic setup_ring(longint base, longint size);
