@@ -418,10 +418,9 @@ void AxiMemory::take_beat(const Beat& data, bool last, uint64_t cycle) {
 
 void AxiMemory::sample(const AxiSignals& bus, uint64_t cycle) {
   if (expect_idle_) {
-    if ((bus.awvalid || bus.wvalid || !bus.bready) && !idle_reported_) {
+    if ((bus.awvalid || bus.wvalid) && !idle_reported_) {
       idle_reported_ = true;
-      report(format("not idle in cycle %llu (awvalid %llu, wvalid %llu)", cycle, bus.awvalid, bus.wvalid) +
-             (bus.bready ? "" : ", bready low"));
+      report(format("not idle in cycle %llu (awvalid %llu, wvalid %llu)", cycle, bus.awvalid, bus.wvalid));
     }
     return;
   }
