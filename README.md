@@ -143,10 +143,6 @@ weakness found by a test, a probe or by reading.
 - CI takes longer than the ten-minute aim; see the measured results and
   [doc/build.rst](doc/build.rst). A run limited to two cores has not been
   measured.
-- The DMA keeps `m_axi_bready_o` high at all times, also during reset, so a
-  write response that arrives while the chip is in reset is accepted and
-  ignored, against the rule that no port accepts a transfer while the logic
-  behind it is in reset.
 - A channel stages four local records. A channel with more than four results
   waiting at once, which takes three or more refused or retired acquires
   behind one window while every channel runs at the peak rate, drops the
@@ -159,8 +155,7 @@ weakness found by a test, a probe or by reading.
   far ahead and waits for it, holding the channel's later results behind it.
 - The router proof is bounded (depth 16) and covers local and remote requests,
   not parity units. The event queue's resolution bound is bounded (depth 18).
-- The two-chip model does not model parity units with remote members, and no
-  test fills a transmitter queue to force a drop.
+- The two-chip model does not model parity units with remote members.
 - `SYNCASYNCNET` is waived for the whole design in `scripts/verilator.vlt`,
   because every `disable iff (!rst_ni)` raises it, which also hides a real
   synchronous use of the reset.
