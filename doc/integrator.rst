@@ -91,9 +91,10 @@ plus length passes the end of the weight memory.
 Opening
 ~~~~~~~
 
-The sample tag is ``time_i.now`` delayed by ``SAMPLE_TO_INTEGRATOR`` cycles,
-so a sample carries the timestamp that it had at the converter port, including
-a jump at a load. A window opens on the first sample that meets all of these:
+The sample tag on ``tag_i`` is the timestamp, epoch and load strobe delayed by
+``SAMPLE_TO_INTEGRATOR`` cycles, so a sample carries the timestamp that it had
+at the converter port, including a jump at a load. One delay line in
+``krk_readout`` serves all sixteen integrators. A window opens on the first sample that meets all of these:
 
 * it was at the port in the cycle the acquire was taken or later,
 * its tag has reached *D* in serial-number arithmetic,
@@ -177,6 +178,11 @@ Ports
      - in
      - ``time_info_t``
      - timestamp, epoch and load strobe of the current cycle
+   * - ``tag_i``
+     - in
+     - ``sample_tag_t``
+     - low 40 bits of the timestamp, epoch and load strobe of the sample on
+       ``sample_i``, ``SAMPLE_TO_INTEGRATOR`` cycles after ``time_i``
    * - ``sample_i``
      - in
      - ``cplx_sample_t``

@@ -10,6 +10,7 @@ module krk_integrator
     input  logic                               rst_ni,
     input  logic           [    CHANNEL_W-1:0] channel_i,
     input  time_info_t                         time_i,
+    input  sample_tag_t                        tag_i,
     input  cplx_sample_t                       sample_i,
     input  acq_event_t                         acq_i,
     output logic                               acq_ready_o,
@@ -21,30 +22,7 @@ module krk_integrator
     output logic           [ORDER_COUNT_W-1:0] order_count_o
 );
 
-  localparam int Delay = SAMPLE_TO_INTEGRATOR;
   localparam int HighW = OPEN_TIME_W - DEADLINE_W;
-
-  // Sample tags: the timestamp delayed to line up with the sample
-  open_time_t tag_time_q[Delay];
-  epoch_t tag_epoch_q[Delay];
-  logic [Delay-1:0] tag_load_q;
-
-  always_ff @(posedge clk_i) begin
-    tag_time_q[0]  <= time_i.now[OPEN_TIME_W-1:0];
-    tag_epoch_q[0] <= time_i.epoch;
-    for (int s = 1; s < Delay; s++) begin
-      tag_time_q[s]  <= tag_time_q[s-1];
-      tag_epoch_q[s] <= tag_epoch_q[s-1];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_load_q <= '0;
-    end else begin
-      tag_load_q <= {tag_load_q[Delay-2:0], time_i.load};
-    end
-  end
 
   // Hold the sample for the multiply stage
   logic signed [MIX_W-1:0] mult_i_q;
@@ -332,9 +310,9 @@ module krk_integrator
         .rst_ni         (rst_ni),
         .sample_valid_i (sample_i.valid),
         .sample_taint_i (sample_i.taint),
-        .tag_time_i     (tag_time_q[Delay-1]),
-        .tag_epoch_i    (tag_epoch_q[Delay-1]),
-        .tag_jump_i     (tag_load_q[Delay-1]),
+        .tag_time_i     (tag_i.now),
+        .tag_epoch_i    (tag_i.epoch),
+        .tag_jump_i     (tag_i.load),
         .retire_check_i (retire_check_q),
         .load_time_i    (load_time_q),
         .mult_i_i       (mult_i_q),

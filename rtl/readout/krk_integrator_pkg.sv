@@ -29,6 +29,13 @@ package krk_integrator_pkg;
 
   typedef logic [krk_pkg::OPEN_TIME_W-1:0] open_time_t;
 
+  // Timestamp, epoch and load strobe of a sample at the integrator port
+  typedef struct packed {
+    open_time_t now;
+    krk_pkg::epoch_t epoch;
+    logic load;
+  } sample_tag_t;
+
   // Accepted acquire waiting in a context
   typedef struct packed {
     krk_pkg::deadline_t deadline;

@@ -73,6 +73,34 @@ module krk_readout
       .sample_o   (sample)
   );
 
+  // Delay the timestamp once for every channel, so that each integrator sees
+  // the tag of its sample. The load bit is reset because it marks a jump.
+  open_time_t tag_time_q[SAMPLE_TO_INTEGRATOR];
+  epoch_t tag_epoch_q[SAMPLE_TO_INTEGRATOR];
+  logic [SAMPLE_TO_INTEGRATOR-1:0] tag_load_q;
+  sample_tag_t sample_tag;
+
+  always_ff @(posedge clk_i) begin
+    tag_time_q[0]  <= time_i.now[OPEN_TIME_W-1:0];
+    tag_epoch_q[0] <= time_i.epoch;
+    for (int s = 1; s < SAMPLE_TO_INTEGRATOR; s++) begin
+      tag_time_q[s]  <= tag_time_q[s-1];
+      tag_epoch_q[s] <= tag_epoch_q[s-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_load_q <= '0;
+    end else begin
+      tag_load_q <= {tag_load_q[SAMPLE_TO_INTEGRATOR-2:0], time_i.load};
+    end
+  end
+
+  assign sample_tag.now   = tag_time_q[SAMPLE_TO_INTEGRATOR-1];
+  assign sample_tag.epoch = tag_epoch_q[SAMPLE_TO_INTEGRATOR-1];
+  assign sample_tag.load  = tag_load_q[SAMPLE_TO_INTEGRATOR-1];
+
   // Integrator and discriminator per channel
   for (genvar c = 0; c < N_CHANNELS; c++) begin : g_channel
     window_result_t window;
@@ -82,6 +110,7 @@ module krk_readout
         .rst_ni        (rst_ni),
         .channel_i     (CHANNEL_W'(c)),
         .time_i        (time_i),
+        .tag_i         (sample_tag),
         .sample_i      (sample[c]),
         .acq_i         (acq_event_i[c]),
         .acq_ready_o   (acq_ready_o[c]),

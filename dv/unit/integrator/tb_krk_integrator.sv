@@ -51,12 +51,37 @@ module tb_krk_integrator;
   logic [3:0] order_count;
   disc_params_t params;
   result_t result_out;
+  krk_integrator_pkg::open_time_t tag_now[SAMPLE_TO_INTEGRATOR];
+  bit [1:0] tag_epoch[SAMPLE_TO_INTEGRATOR];
+  logic [SAMPLE_TO_INTEGRATOR-1:0] tag_load;
+  krk_integrator_pkg::sample_tag_t tag;
+
+  // Delay the timestamp to the sample, as the readout top level does for
+  // every channel. Only the load bit is reset, as there.
+  always_ff @(posedge clk) begin
+    tag_now[0]   <= time_in.now[OPEN_TIME_W-1:0];
+    tag_epoch[0] <= time_in.epoch;
+    for (int s = 1; s < SAMPLE_TO_INTEGRATOR; s++) begin
+      tag_now[s]   <= tag_now[s-1];
+      tag_epoch[s] <= tag_epoch[s-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) tag_load <= '0;
+    else tag_load <= {tag_load[SAMPLE_TO_INTEGRATOR-2:0], time_in.load};
+  end
+
+  assign tag.now = tag_now[SAMPLE_TO_INTEGRATOR-1];
+  assign tag.epoch = tag_epoch[SAMPLE_TO_INTEGRATOR-1];
+  assign tag.load = tag_load[SAMPLE_TO_INTEGRATOR-1];
 
   krk_integrator dut (
     .clk_i         (clk),
     .rst_ni        (rst_ni),
     .channel_i     (CHANNEL_W'(Channel)),
     .time_i        (time_in),
+    .tag_i         (tag),
     .sample_i      (sample_in),
     .acq_i         (acq_in),
     .acq_ready_o   (acq_ready),
