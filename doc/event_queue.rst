@@ -9,32 +9,37 @@ build, so the chip has 32 queues.
 Design
 ------
 
-The queue is a sorted array of ``QUEUE_DEPTH`` positions. A position holds the
-key of an event, its identifier and the number of the slot that holds the rest
-of the event (period, payload and next key). Position 0 is the next-deadline
-register. The key of a trigger event is its deadline {cycle, phase}. The key of
-an acquire event is its release time, the deadline cycle minus ``ACQ_LEAD``, so
-both kinds compare their head with the timestamp in the same way.
+The queue keeps its events in ``QUEUE_DEPTH`` slots and their order in a
+sorted array of as many positions. A slot holds the key of an event, its
+identifier, period, payload and next key. A position holds only a valid bit and
+a slot number, so the sorted array is five bits wide. Position 0 names the
+head, which is the next-deadline register. The key of a trigger event is its
+deadline {cycle, phase}. The key of an acquire event is its release time, the
+deadline cycle minus ``ACQ_LEAD``, so both kinds compare their head with the
+timestamp in the same way.
 
 Every operation finishes in one cycle:
 
-- Insert compares the new key with every position in parallel and shifts the
-  positions behind it up by one. An equal key goes behind the events already
-  held, so equal deadlines leave in push order.
+- Insert compares the new key with the key of every slot in parallel, looks up
+  the result of each position by its slot number and shifts the positions
+  behind the new one up by one. An equal key goes behind the events already
+  held, so equal deadlines leave in push order. The key is written into the
+  slot of the event in the same cycle.
 - Fire takes position 0 and shifts the others down by one.
-- Cancel compares the identifier with every position and compacts the
-  survivors in four levels of two-way multiplexers, each level moving a
-  survivor by one binary digit of the number of cancelled positions below it.
+- Cancel compares the identifier with every slot, looks up each position in
+  the same way and compacts the surviving positions in four levels of two-way
+  multiplexers, each level moving a survivor by one binary digit of the number
+  of cancelled positions below it.
 
 All three can happen in the same cycle. The slot of an event stores its next
 key (key plus period), computed when the event is taken, so a periodic re-arm
 needs no adder in front of the array.
 
-The head is compared with the timestamp of the next cycle, ``time_next_i``
-from ``krk_timebase``, by equality only. That compare, the pop and the array
-multiplexers form the longest path. The serial-number compare that finds a
-late head is registered, so a late head leaves in the cycle after it became
-late.
+The head is read from its slot through a 16-way multiplexer and compared with
+the timestamp of the next cycle, ``time_next_i`` from ``krk_timebase``, by
+equality only. That compare, the pop and the array multiplexers form the
+longest path. The serial-number compare that finds a late head is registered,
+so a late head leaves in the cycle after it became late.
 
 Ports
 -----

@@ -53,15 +53,20 @@ module krk_event_queue
   typedef logic [PeriodWidth-1:0] period_t;
   typedef logic [EVENT_PAYLOAD_W-1:0] payload_t;
 
-  // Sorted position: the key {fire, phase} and the slot holding the rest.
-  // An acquire entry keys on its release time, the deadline minus the lead.
+  // Sorted position. Only the slot number moves through the array, to keep
+  // the compaction and insert multiplexers narrow.
   typedef struct packed {
-    logic      valid;
+    logic  valid;
+    slot_t slot;
+  } entry_t;
+
+  // Key {fire, phase} and identifier of a slot. An acquire keys on its release
+  // time, the deadline minus the lead.
+  typedef struct packed {
     time_t     fire;
     phase_t    phase;
     event_id_t id;
-    slot_t     slot;
-  } entry_t;
+  } slot_key_t;
 
   // A period only ever adds to a time, so it is kept modulo the time width
   typedef struct packed {
@@ -113,6 +118,7 @@ module krk_event_queue
 
   entry_t entry_q[DEPTH];
   entry_t entry_d[DEPTH];
+  slot_key_t key_q[DEPTH];
   slot_data_t slot_q[DEPTH];
   mask_t used_q;
   mask_t used_d;
@@ -135,8 +141,10 @@ module krk_event_queue
   logic [CounterWidth-1:0] miss_count_d;
 
   time_t now_next;
-  entry_t head;
+  logic head_valid;
+  slot_key_t head;
   slot_data_t head_data;
+  time_t second_fire;
   logic [CountWidth-1:0] used_count;
   slot_t free_slot;
   logic slots_full;
@@ -146,6 +154,7 @@ module krk_event_queue
   // ---------------------------------------------------------------------------
 
   logic cancel_valid;
+  mask_t slot_cancel;
   mask_t cancel_hit;
   logic cancel_hit_stage;
   logic cancel_hit_rearm;
@@ -153,13 +162,19 @@ module krk_event_queue
   logic cancel_found;
 
   assign now_next = time_next_i[TIME_W-1:0];
-  assign head = entry_q[0];
-  assign head_data = slot_q[head.slot];
+  assign head_valid = entry_q[0].valid;
+  assign head = key_q[entry_q[0].slot];
+  assign head_data = slot_q[entry_q[0].slot];
+  assign second_fire = key_q[entry_q[1].slot].fire;
   assign cancel_valid = cancel_i.valid && !flush_i;
 
+  // Compare the identifier in every slot, then look up each position
   always_comb begin
+    for (int j = 0; j < DEPTH; j++) begin
+      slot_cancel[j] = key_q[j].id == cancel_i.id;
+    end
     for (int i = 0; i < DEPTH; i++) begin
-      cancel_hit[i] = cancel_valid && entry_q[i].valid && entry_q[i].id == cancel_i.id;
+      cancel_hit[i] = cancel_valid && entry_q[i].valid && slot_cancel[entry_q[i].slot];
     end
   end
 
@@ -188,7 +203,7 @@ module krk_event_queue
   // Only an equality compare with the next timestamp sits in front of the
   // array update. The serial compare for lateness is registered in
   // head_late_q, so a late head leaves one cycle after it became late.
-  assign head_due = head.valid && head.fire == now_next;
+  assign head_due = head_valid && head.fire == now_next;
 
   if (KIND == QUEUE_ACQUIRE) begin : gen_acquire_port
     // Keep a late acquire on the port until the integrator takes it
@@ -207,7 +222,7 @@ module krk_event_queue
   assign record_busy = (rearm_q.valid && !rearm_q.go) ||
       (acq_q.valid && !acq_q.late && !acq_ready_i);
   assign head_on_time = head_due && !out_hold && !flush_i;
-  assign late_pop = head.valid && head_late_q && !head_due && !(late_fire_i && out_hold) &&
+  assign late_pop = head_valid && head_late_q && !head_due && !(late_fire_i && out_hold) &&
       !record_busy && !flush_i;
   assign pop = head_on_time || late_pop;
   assign popped = pop && !cancel_hit[0];
@@ -228,7 +243,7 @@ module krk_event_queue
     if (popped && head_data.periodic) begin
       rearm_d.valid = 1'b1;
       rearm_d.go = reached(time_t'(head_data.next_fire + time_t'(Lead - RearmMargin)), now_next);
-      rearm_d.slot = head.slot;
+      rearm_d.slot = entry_q[0].slot;
       rearm_d.id = head.id;
       rearm_d.phase = head.phase;
       rearm_d.fire = head_data.next_fire;
@@ -241,9 +256,10 @@ module krk_event_queue
   // Insert source: the re-arm goes first, then the staged push
   // ---------------------------------------------------------------------------
 
-  logic   stage_go;
-  logic   insert_valid;
-  entry_t insert_entry;
+  logic      stage_go;
+  logic      insert_valid;
+  entry_t    insert_entry;
+  slot_key_t insert_key;
 
   assign stage_go = stage_q.valid && !rearm_q.valid && !slots_full && !cancel_hit_stage && !flush_i;
   assign insert_valid = rearm_q.valid ? rearm_go : stage_go;
@@ -251,14 +267,14 @@ module krk_event_queue
   always_comb begin
     insert_entry.valid = 1'b1;
     if (rearm_q.valid) begin
-      insert_entry.fire = rearm_q.fire;
-      insert_entry.phase = rearm_q.phase;
-      insert_entry.id = rearm_q.id;
+      insert_key.fire = rearm_q.fire;
+      insert_key.phase = rearm_q.phase;
+      insert_key.id = rearm_q.id;
       insert_entry.slot = rearm_q.slot;
     end else begin
-      insert_entry.fire = stage_q.fire;
-      insert_entry.phase = stage_q.phase;
-      insert_entry.id = stage_q.id;
+      insert_key.fire = stage_q.fire;
+      insert_key.phase = stage_q.phase;
+      insert_key.id = stage_q.id;
       insert_entry.slot = free_slot;
     end
   end
@@ -267,6 +283,7 @@ module krk_event_queue
   // Sorted array: compact out cancelled entries, pop the head, insert
   // ---------------------------------------------------------------------------
 
+  mask_t slot_after;
   mask_t insert_after;
   slot_t shift_amount[DEPTH];
   entry_t level_entry[Stages+1][DEPTH];
@@ -277,11 +294,13 @@ module krk_event_queue
   mask_t keep_place;
   logic insert_at_head;
 
-  // Compare every position with the new key in parallel
+  // Compare every slot with the new key in parallel, then look up each position
   always_comb begin
+    for (int j = 0; j < DEPTH; j++) begin
+      slot_after[j] = key_le(key_q[j].fire, key_q[j].phase, insert_key.fire, insert_key.phase);
+    end
     for (int i = 0; i < DEPTH; i++) begin
-      insert_after[i] =
-          key_le(entry_q[i].fire, entry_q[i].phase, insert_entry.fire, insert_entry.phase);
+      insert_after[i] = slot_after[entry_q[i].slot];
     end
   end
 
@@ -382,11 +401,11 @@ module krk_event_queue
     if (flush_i) begin
       head_late_d = 1'b0;
     end else if (insert_at_head) begin
-      head_late_d = reached(now_next, insert_entry.fire);
+      head_late_d = reached(now_next, insert_key.fire);
     end else if (!cancel_hit[0] && !popped) begin
-      head_late_d = head.valid && reached(now_next, head.fire);
+      head_late_d = head_valid && reached(now_next, head.fire);
     end else if (!cancel_hit[1]) begin
-      head_late_d = entry_q[1].valid && reached(now_next, entry_q[1].fire);
+      head_late_d = entry_q[1].valid && reached(now_next, second_fire);
     end
   end
 
@@ -417,7 +436,7 @@ module krk_event_queue
       end
     end
     if (popped && !head_data.periodic) begin
-      slot_free[head.slot] = 1'b1;
+      slot_free[entry_q[0].slot] = 1'b1;
     end
     if (rearm_q.valid && !rearm_go) begin
       slot_free[rearm_q.slot] = 1'b1;
@@ -432,6 +451,13 @@ module krk_event_queue
   end
 
   assign used_d = flush_i ? '0 : (used_q & ~slot_free) | slot_alloc;
+
+  // Write the key of an inserted entry into its slot
+  always_ff @(posedge clk_i) begin
+    if (insert_valid) begin
+      key_q[insert_entry.slot] <= insert_key;
+    end
+  end
 
   // Write a new event's slot, or advance a re-armed slot by its period
   always_ff @(posedge clk_i) begin
@@ -546,8 +572,8 @@ module krk_event_queue
   // Registers
   // ---------------------------------------------------------------------------
 
-  // Control state, ports and keys are reset. Slot contents are not, because
-  // a slot is read only after it has been written.
+  // Control state, ports and positions are reset. Slot keys and contents are
+  // not, because a slot is used only after it has been written.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < DEPTH; i++) begin
@@ -590,9 +616,9 @@ module krk_event_queue
   always_comb begin
     status_o = '0;
     status_o.count = QUEUE_COUNT_W'(occupancy);
-    status_o.head_valid = head.valid;
-    status_o.head_deadline = head.valid ? to_deadline(head.fire) : '0;
-    status_o.head_phase = head.valid ? head.phase : '0;
+    status_o.head_valid = head_valid;
+    status_o.head_deadline = head_valid ? to_deadline(head.fire) : '0;
+    status_o.head_phase = head_valid ? head.phase : '0;
     status_o.late_count = late_count_q;
     status_o.cancel_miss = miss_count_q;
   end
@@ -611,7 +637,10 @@ module krk_event_queue
     entries_sorted = 1'b1;
     for (int i = 0; i + 1 < DEPTH; i++) begin
       if (entry_q[i+1].valid && !(entry_q[i].valid && key_le(
-              entry_q[i].fire, entry_q[i].phase, entry_q[i+1].fire, entry_q[i+1].phase
+              key_q[entry_q[i].slot].fire,
+              key_q[entry_q[i].slot].phase,
+              key_q[entry_q[i+1].slot].fire,
+              key_q[entry_q[i+1].slot].phase
           ))) begin
         entries_sorted = 1'b0;
       end
@@ -650,7 +679,7 @@ module krk_event_queue
       one_record_per_cycle,
       !(late_record && offer_missed) && !(late_record && chain_end) && !(offer_missed && chain_end),
       clk_i, rst_ni)
-  `KRK_ASSERT(pop_only_from_valid_head, !pop || head.valid, clk_i, rst_ni)
+  `KRK_ASSERT(pop_only_from_valid_head, !pop || head_valid, clk_i, rst_ni)
   `KRK_ASSERT(stage_waits_for_rearm, !(stage_go && rearm_q.valid), clk_i, rst_ni)
   `KRK_ASSERT(no_push_while_flushing, !(push && flush_i), clk_i, rst_ni)
   `KRK_ASSERT(trigger_quiet_in_acquire_queue, KIND == QUEUE_TRIGGER || !trigger_q.valid, clk_i,

@@ -240,9 +240,9 @@ module krk_event_queue_formal
 
     for (genvar i = 0; i < DEPTH; i++) begin : gen_view
       assign entry[i].valid = dut.entry_q[i].valid;
-      assign entry[i].fire = dut.entry_q[i].fire;
-      assign entry[i].phase = dut.entry_q[i].phase;
-      assign entry[i].id = dut.entry_q[i].id;
+      assign entry[i].fire = dut.key_q[dut.entry_q[i].slot].fire;
+      assign entry[i].phase = dut.key_q[dut.entry_q[i].slot].phase;
+      assign entry[i].id = dut.key_q[dut.entry_q[i].slot].id;
       assign entry[i].slot = dut.entry_q[i].slot;
     end
 
