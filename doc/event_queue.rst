@@ -35,11 +35,12 @@ All three can happen in the same cycle. The slot of an event stores its next
 key (key plus period), computed when the event is taken, so a periodic re-arm
 needs no adder in front of the array.
 
-The head is read from its slot through a 16-way multiplexer and compared with
-the timestamp of the next cycle, ``time_next_i`` from ``krk_timebase``, by
-equality only. That compare, the pop and the array multiplexers form the
-longest path. The serial-number compare that finds a late head is registered,
-so a late head leaves in the cycle after it became late.
+The head is read from its slot with a decoded slot number and an AND-OR tree,
+and compared with the timestamp of the next cycle (``time_next_i`` from
+``krk_timebase``) by equality only. The longest paths run through the slot
+compares, the position look-up and the array multiplexers. The serial-number
+compare that finds a late head is registered, so a late head leaves in the
+cycle after it became late.
 
 Ports
 -----

@@ -161,11 +161,32 @@ module krk_event_queue
   logic cancel_hit_out;
   logic cancel_found;
 
-  assign now_next = time_next_i[TIME_W-1:0];
+  assign now_next   = time_next_i[TIME_W-1:0];
   assign head_valid = entry_q[0].valid;
-  assign head = key_q[entry_q[0].slot];
-  assign head_data = slot_q[entry_q[0].slot];
-  assign second_fire = key_q[entry_q[1].slot].fire;
+
+  // Read the head and the entry behind it with decoded slot numbers and an
+  // AND-OR tree, which maps to fewer cells than an indexed select.
+  mask_t head_select;
+  mask_t second_select;
+
+  always_comb begin
+    head_select = '0;
+    second_select = '0;
+    head_select[entry_q[0].slot] = 1'b1;
+    second_select[entry_q[1].slot] = 1'b1;
+  end
+
+  always_comb begin
+    head = '0;
+    head_data = '0;
+    second_fire = '0;
+    for (int j = 0; j < DEPTH; j++) begin
+      head = head | (key_q[j] & {$bits(slot_key_t) {head_select[j]}});
+      head_data = head_data | (slot_q[j] & {$bits(slot_data_t) {head_select[j]}});
+      second_fire = second_fire | (key_q[j].fire & {TIME_W{second_select[j]}});
+    end
+  end
+
   assign cancel_valid = cancel_i.valid && !flush_i;
 
   // Compare the identifier in every slot, then look up each position
