@@ -511,17 +511,102 @@ first-order correction of each lane. The mixer's 192 real multiplies take
 most of the rest. Both follow from the six phases per cycle that the
 converter rate sets.
 
-Each of the 32 event queues (29,317 cells flattened) keeps its 16 sorted keys
-in flops and passes them through the cancel compaction and the insert select
-in one cycle, as the specification requires. The payload already sits apart
-from the sorted keys, so no cheap reduction was found there. Giving each queue
-and sequencer its index as a port instead of a parameter lets the merge map
-them once, which cuts the run time and not the area.
+Each of the 32 event queues fires, re-arms, inserts and cancels in one cycle,
+as the specification requires. The queue used to carry the whole key of an
+event in every sorted position (the 32-bit release time, the phase and the
+identifier, 48 bits with the slot number), so the four compaction levels, the
+pop shift and the insert select each moved 48 bits per position. The key now
+sits in the slot with the rest of the event, and a position holds only a valid
+bit and the slot number. The identifier and key compares run once per slot,
+and each position looks up its result by its slot number. The head and the
+entry behind it are read from their slots with a decoded slot number and an
+AND-OR tree. The flop count is unchanged, because the keys moved from the
+positions to the slots. ``make synth-unit UNIT=krk_event_queue`` measured each
+step on the trigger kind:
 
-Each integrator delays the timestamp, its epoch and the load bit by
-``SAMPLE_TO_INTEGRATOR`` (6) cycles to line up with its sample, which is 258
-flops per channel. One delay line in ``krk_readout``, fed to the 16
-integrators through a port, would save about 3,870 flops and 1,100 um².
+.. list-table::
+   :header-rows: 1
+
+   * - ``krk_event_queue``
+     - Cells
+     - Area (um²)
+     - Worst slack (ps)
+     - Flop-to-flop slack (ps)
+   * - Key in every position (before)
+     - 29,528
+     - 3,610.8
+     - 752.8
+     - 1,431.3
+   * - Key in the slot, indexed head read
+     - 25,491
+     - 3,208.1
+     - 692.5
+     - 1,339.4
+   * - Key in the slot, AND-OR head read (in the RTL)
+     - 22,988
+     - 3,047.1
+     - 667.5
+     - 1,312.9
+
+That is 6,540 cells and 563.7 um² less per queue, a fifth of its cells. If the
+acquire queues save as much, which was not measured, the 32 queues save about
+209,000 cells and 18,000 um², six percent of the chip's cells. The worst path
+now runs from the cancel identifier (``cancel_i``) through the slot compare,
+the position look-up, the count and the compaction into a position. The worst
+path between flops runs from the pending re-arm through the insert compare into
+a position. The queue passes ``make test-event_queue_trigger``,
+``make test-event_queue_acquire``, ``make formal-event-queue`` and the control
+top-level tests.
+
+Flops take a third of the remaining area. The 16 slots hold 2,272 of them, 142
+bits each for the key, period, payload and next key, and the positions, the
+push stage, the re-arm and the ports hold 503. Most of the logic is the 16
+serial-number compares of 32-bit keys with the new key, the 16 identifier
+compares, the head read and the write selects of the slots. The specification
+sets these widths. A deadline may lie up to 2^30 cycles ahead and a load can
+move the timestamp either way, so the key keeps all 32 bits, and a periodic
+event keeps its 24-bit period and its payload until it is cancelled. Giving each
+queue and sequencer its index as a port instead of a parameter lets the merge
+map them once, which cuts the run time and not the area.
+
+The integrators used to delay the timestamp, its epoch and the load bit by
+``SAMPLE_TO_INTEGRATOR`` (6) cycles each, to line up with the sample. That
+delay line of 258 flops now sits once in ``krk_readout`` and reaches the 16
+integrators on their ``tag_i`` port, with the same timing at the integrator.
+An integrator saves 225 flops rather than 258, because Yosys had merged the
+first stage of its own line with the load registers that the integrator keeps.
+``make synth-unit UNIT=krk_integrator`` measured:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``krk_integrator``
+     - Cells
+     - Area (um²)
+     - Flops
+     - Worst slack (ps)
+     - Flop-to-flop slack (ps)
+   * - Own delay line (before)
+     - 36,354
+     - 6,083.5
+     - 3,029
+     - 865.1
+     - 1,193.7
+   * - Tag port (in the RTL)
+     - 36,547
+     - 6,028.2
+     - 2,804
+     - 920.3
+     - 1,218.6
+
+The area falls by 55.3 um² per integrator while the cell count rises by 193,
+most likely because the tag now arrives at a port with the 750 ps input budget
+instead of from a flop, and abc maps its compares for speed. In the chip the
+tag comes from a flop. The shared line itself is 258 flops, about 94 um² at
+the flop areas of the stat file (computed, not synthesized alone). Across the
+chip that nets 3,342 flops and about 790 um². The integrator passes its three
+unit tests and the readout top-level tests. The full chip has not been
+synthesized again since either change.
 
 What was not run
 ----------------
