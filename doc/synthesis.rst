@@ -208,116 +208,230 @@ layout.
 Measured results
 ----------------
 
-All figures are at the slow corner with the 3,000 ps period. Each unit was
-measured with ``make synth-unit UNIT=MODULE`` and the module's default
-parameters. The bank (``krk_nco_mixer``) holds one ``krk_nco_channel`` and one
-``krk_mixer`` per channel, and each ``krk_nco_channel`` holds six
-``krk_sincos``. The ``krk_sincos`` row was measured after the sine table
-gained its unbiased segment means and rounded correction. The
-``krk_nco_channel`` and ``krk_nco_mixer`` rows were measured before that change
-and have not been run again. The ``krk_ingress`` row was measured with its
-feedline index as a port.
+All figures are at the slow corner with the 3,000 ps period. Each row is a
+flattened run of ``make synth-unit`` with the arguments in its first column,
+at the module's default parameters unless the row sets others. The bank
+(``krk_nco_mixer``) holds one ``krk_nco_channel`` and one ``krk_mixer`` per
+channel, and each ``krk_nco_channel`` holds six ``krk_sincos``.
 
-.. list-table::
+The rows of the first table were run on the RTL as it stands, after the error
+collector and the record path came to share one round-robin pick, with
+``SYNTH_CORES=2`` and at most two runs at a time. The default parameters of
+these modules are those of the full chip, except that the error collector has
+four sources by default and 70 on the chip, so it was run at both sizes, and
+the drop count of the host is one bit wider by default than on the chip.
+``VERILOG_TOP_PARAMS`` passes top-level parameters to the flow. The flow does
+not see a parameter change, so such a run needs its own work area, given as an
+absolute path:
+
+.. code-block:: sh
+
+   make synth-unit UNIT=krk_error_collector VERILOG_TOP_PARAMS="N_SOURCES 70" \
+     SYNTH_BUILD=$PWD/build/synth_chip_size
+
+.. list-table:: Run on the current RTL
    :header-rows: 1
 
-   * - Module
+   * - ``make synth-unit`` arguments
      - Cells
      - Area (um²)
      - Macros
      - Worst slack (ps)
      - Flop-to-flop slack (ps)
-   * - ``krk_event_queue``
-     - 29,317
-     - 3,568.8
+   * - ``UNIT=krk_nco_channel``
+     - 29,824
+     - 3,438.9
      - none
-     - 812.4
-     - 1,483.4
-   * - ``krk_integrator``
-     - 34,030
-     - 5,818.6
+     - 1,133.6
+     - 1,765.4
+   * - ``UNIT=krk_integrator``
+     - 36,354
+     - 6,083.5
      - 1 ``fakeram_256x128``
-     - 787.4
-     - 1,098.8
-   * - ``krk_discriminator``
-     - 14,591
-     - 2,006.3
+     - 865.1
+     - 1,193.7
+   * - ``UNIT=krk_readout_regs``
+     - 35,262
+     - 4,896.1
      - none
-     - 883.2
-     - 1,490.0
-   * - ``krk_sincos``
-     - 4,772
-     - 545.2
+     - 1,669.5
+     - 2,280.4
+   * - ``UNIT=krk_capture``
+     - 4,483
+     - 7,307.8
+     - 2 ``fakeram7_2048x39``
+     - 1,797.4
+     - 2,334.8
+   * - ``UNIT=krk_crc16``
+     - 226
+     - 37.0
      - none
-     - 1,286.2
-     - 1,893.7
-   * - ``krk_nco_channel``
-     - 28,482
-     - 3,291.4
+     - not timed
+     - no flops
+   * - ``UNIT=krk_link_tx``
+     - 8,386
+     - 1,276.7
      - none
-     - 1,085.2
-     - 1,680.0
-   * - ``krk_mixer``
-     - 18,104
-     - 2,212.3
+     - 1,429.8
+     - 2,070.4
+   * - ``UNIT=krk_link_rx``
+     - 7,380
+     - 1,253.9
      - none
-     - 1,042.4
-     - 1,691.8
-   * - ``krk_nco_mixer``
-     - 742,195
-     - 88,047.2
+     - 1,428.6
+     - 2,109.2
+   * - ``UNIT=krk_link_regs``
+     - 1,527
+     - 221.8
      - none
-     - 538.1
-     - 1,053.1
-   * - ``krk_ingress``
-     - 5,411
-     - 745.6
-     - none
-     - 602.5
-     - 1,143.7
-   * - ``krk_sequencer``
-     - 17,561
-     - 15,647.9
-     - 4 ``fakeram7_2048x39``
-     - 962.7
-     - 1,485.0
-   * - ``krk_router``
-     - 333,455
-     - 34,929.7
-     - none
-     - 1,062.9
-     - 1,716.3
-   * - ``krk_wait_unit``
-     - 15,414
-     - 1,534.3
-     - none
-     - 1,228.8
-     - 1,948.3
-   * - ``krk_timebase``
-     - 5,915
-     - 870.1
-     - none
-     - 1,113.3
-     - 1,523.6
-   * - ``krk_barrier``
-     - 19,346
-     - 2,385.2
-     - none
-     - 1,396.4
-     - 2,109.8
-   * - ``krk_host``
+     - 1,786.6
+     - 2,325.3
+   * - ``UNIT=krk_host``
      - 6,931
      - 849.8
      - none
      - 1,011.4
      - 2,310.6
+   * - ``UNIT=krk_error_collector``
+     - 8,154
+     - 1,143.3
+     - none
+     - 1,811.2
+     - 2,317.7
+   * - ``UNIT=krk_error_collector VERILOG_TOP_PARAMS="N_SOURCES 70"``
+     - 45,596
+     - 7,061.5
+     - none
+     - 1,200.5
+     - 1,310.0
+   * - ``UNIT=krk_record_path``
+     - 47,747
+     - 6,882.1
+     - none
+     - 1,132.8
+     - 1,730.9
+   * - ``UNIT=krk_dma_engine``
+     - 5,775
+     - 1,324.5
+     - 2 ``fakeregfile_128x64``
+     - 1,031.3
+     - 1,654.9
+   * - ``UNIT=krk_dma_regs``
+     - 2,416
+     - 324.1
+     - none
+     - 1,460.7
+     - 2,074.6
+   * - ``UNIT=krk_dma``
+     - 55,092
+     - 8,468.1
+     - 2 ``fakeregfile_128x64``
+     - 1,084.9
+     - 1,542.5
+
+The host interface (``krk_host``) gives the same figures as before, because
+the record path, the DMA and the capture buffer are instantiated beside it and
+not inside it. ``krk_dma`` holds the record path, the DMA engine and its
+registers. ``krk_crc16`` is combinational and has no clock port, so the constraints
+create no clock and its timing step stops with an error. Its cells and area
+come from the synthesis statistics. It is timed inside the transmitter and the
+receiver, where the worst path of the receiver between flops ends at its CRC
+register.
+
+The rows of the second table were run on earlier RTL and have not been run
+again. The ``krk_sincos`` row was measured after the sine table gained its
+unbiased segment means and rounded correction, and the ``krk_nco_mixer`` row
+before that change. The flattened bank takes over an hour and a half, so it
+was not repeated. The ``krk_wait_unit`` row predates its one-hot select (see
+Area), and the ``krk_ingress`` row was measured with its feedline index as a
+port.
+
+.. list-table:: Run on earlier RTL, not rerun
+   :header-rows: 1
+
+   * - ``make synth-unit`` arguments
+     - Cells
+     - Area (um²)
+     - Macros
+     - Worst slack (ps)
+     - Flop-to-flop slack (ps)
+   * - ``UNIT=krk_event_queue``
+     - 29,317
+     - 3,568.8
+     - none
+     - 812.4
+     - 1,483.4
+   * - ``UNIT=krk_discriminator``
+     - 14,591
+     - 2,006.3
+     - none
+     - 883.2
+     - 1,490.0
+   * - ``UNIT=krk_sincos``
+     - 4,772
+     - 545.2
+     - none
+     - 1,286.2
+     - 1,893.7
+   * - ``UNIT=krk_mixer``
+     - 18,104
+     - 2,212.3
+     - none
+     - 1,042.4
+     - 1,691.8
+   * - ``UNIT=krk_nco_mixer``
+     - 742,195
+     - 88,047.2
+     - none
+     - 538.1
+     - 1,053.1
+   * - ``UNIT=krk_ingress``
+     - 5,411
+     - 745.6
+     - none
+     - 602.5
+     - 1,143.7
+   * - ``UNIT=krk_sequencer``
+     - 17,561
+     - 15,647.9
+     - 4 ``fakeram7_2048x39``
+     - 962.7
+     - 1,485.0
+   * - ``UNIT=krk_router``
+     - 333,455
+     - 34,929.7
+     - none
+     - 1,062.9
+     - 1,716.3
+   * - ``UNIT=krk_wait_unit``
+     - 15,414
+     - 1,534.3
+     - none
+     - 1,228.8
+     - 1,948.3
+   * - ``UNIT=krk_timebase``
+     - 5,915
+     - 870.1
+     - none
+     - 1,113.3
+     - 1,523.6
+   * - ``UNIT=krk_barrier``
+     - 19,346
+     - 2,385.2
+     - none
+     - 1,396.4
+     - 2,109.8
 
 No unit has a failing path. In every unit the worst path starts or ends at a
 port, so a 750 ps port budget takes part of its margin. In ``krk_host`` it runs
 from ``now_i`` to ``start_o`` with no flop in between, so it carries both
 budgets. Of the flattened runs, the NCO and mixer bank has the least margin
 (538.1 ps), from the timestamp input to a phase accumulator, and the ingress
-follows (602.5 ps), from the converter samples to the lane sum.
+follows (602.5 ps), from the converter samples to the lane sum. Of the units
+run on the current RTL, the integrator has the least margin (865.1 ps), from
+the acquire input to the stream address of a window context, and also the
+least between flops (1,193.7 ps), from a multiplier lane to a product
+register of a context.
 
 The event queue fires, re-arms and inserts in one cycle. Its worst path
 between flops starts at the identifier of a stored entry and runs through the
@@ -522,6 +636,149 @@ Each integrator delays the timestamp, its epoch and the load bit by
 ``SAMPLE_TO_INTEGRATOR`` (6) cycles to line up with its sample, which is 258
 flops per channel. One delay line in ``krk_readout``, fed to the 16
 integrators through a port, would save about 3,870 flops and 1,100 um².
+
+The largest modules with a single instance on the full chip are the error
+collector (39,915 cells), the readout registers (35,109) and the record path
+(28,308). The chip run predates the four-record staging of the record path
+and the shared round-robin pick, so each of the three was synthesized again
+alone, flattened, at its chip parameters (see Measured results). Each
+reduction below was then applied to a copy of the tree and measured in the
+same way. None of them changes a port, a latency or a rate, and none has been
+applied to the RTL. In all three modules about half of the area is flops, and
+ASAP7 has no flop with an enable, so every flop that holds its value has a
+multiplexer in front of it.
+
+.. list-table:: Error collector, ``UNIT=krk_error_collector VERILOG_TOP_PARAMS="N_SOURCES 70"``
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Area (um²)
+     - Macros
+     - Flop-to-flop slack (ps)
+   * - As it stands
+     - 45,596
+     - 7,061.5
+     - none
+     - 1,310.0
+   * - Arrival time kept per ticket
+     - 27,439
+     - 4,464.5
+     - 1 ``fakeregfile_128x64``
+     - 1,261.7
+   * - Per-ticket time and ``DEPTH`` 2
+     - 23,487
+     - 3,911.3
+     - 1 ``fakeregfile_128x64``
+     - 1,296.0
+
+The collector has 10,162 data flops, which take 3,704 um². Of these, 9,170
+hold the 70 staged events of 131 bits and 992 the record buffer. Most of the
+remaining cells are the hold multiplexers of the staged bits and the AND-OR
+tree that selects the granted event. The 64-bit arrival time is nearly half
+of every staged event, yet all events accepted in one cycle take the same
+ticket and the same time. A table of 128 times indexed by the ticket can
+hold it instead. The table is written at ``issue_q`` in every cycle that
+accepts an event and read at ``serve_d``, one cycle ahead, so that the time is
+ready when the events of the ticket leave. A time that is written in the cycle
+in which it is read must bypass the table through a register, because the
+macro then returns the old row. At most 70 tickets are open, so no live row is
+overwritten. The table fills one ``fakeregfile_128x64``. Its depth should be
+fixed at 128, because the 35 sources of the drive-only chip would otherwise
+give a 64-row table in flops, larger than the times it replaces. With this
+change ``make test-error_collector`` passes, and with the bypass removed it
+fails on the record times.
+
+The eight-entry record buffer never holds more than one record on the chip,
+because the record path takes one record per cycle and never holds it back.
+``krk_control`` can therefore instantiate the collector with ``DEPTH`` 2, the
+smallest depth of ``krk_fifo``, and the records leave on the same cycles. The
+top-level tests were not run with this depth. Both changes together save
+22,109 cells and 3,150 um², nearly half of the collector.
+
+.. list-table:: Readout registers, ``UNIT=krk_readout_regs``
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Area (um²)
+     - Flop-to-flop slack (ps)
+   * - As it stands
+     - 35,262
+     - 4,896.1
+     - 2,280.4
+   * - One-hot AND-OR read select
+     - 31,113
+     - 4,632.0
+     - 2,294.1
+   * - One-hot select and a clock gate per register
+     - 21,568
+     - 3,687.3
+     - 2,288.7
+
+The readout registers have 6,446 flops with asynchronous reset, which take
+2,444 um². They hold the shadow and the active discriminator set of every
+channel (165 bits each), the two 32-bit counters of every channel and the two
+response registers. Synthesis already merges the 16 copies of the weight
+request into one. The register read indexes the shadow sets and the counters
+with the channel number, which Yosys builds as a tree of two-input
+multiplexers over 229 bits. A decoded channel and an AND-OR tree, as in the
+wait unit, save 4,149 cells and 264 um².
+
+The shadow registers load only on a register write and the active set only on
+a commit. One clock gate per shadow register and one per active set, 144
+gates in all (``ICGx1_ASAP7_75t_R`` behind a wrapper), remove the hold
+multiplexers of 5,280 flops. That saves a further 9,545 cells and 945 um².
+``make test-discriminator`` passes with each of the two changes.
+
+.. list-table:: Record path, ``UNIT=krk_record_path``
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Area (um²)
+     - Flop-to-flop slack (ps)
+   * - As it stands
+     - 47,747
+     - 6,882.1
+     - 1,730.9
+   * - Channel taken from the staging index
+     - 46,383
+     - 6,667.3
+     - 1,858.7
+   * - Channel from the index and only the fields a source can set
+     - 41,901
+     - 5,981.5
+     - 1,809.8
+   * - A clock gate per staged record, alone
+     - 28,129
+     - 5,191.2
+     - 1,814.0
+
+The record path has 9,440 data flops, which take 3,441 um². They hold 64 local
+and 16 remote staged records of 110 bits (synthesis drops the 18 constant bits
+of a record), four error records and the output record. The rest is mostly
+the hold multiplexers and the AND-OR tree that selects the granted record from
+the 80. A staged record needs no channel number, because its place in the
+staging gives it. A remote result carries no IQ and sets only the six flags of
+its link entry and the remote flag, and a local result never sets the
+timeout, link gap or remote flag. Remote staging then needs 54 bits and local
+staging 103. ``make test-dma_directed`` and ``make test-dma_random`` pass with
+the channel change alone. With the fields reduced as well,
+``make test-dma_directed`` fails, because its testbench drives remote results
+with IQ and local results with the timeout and link gap flags, which no unit
+produces. That stimulus would have to follow the result formats first.
+
+Each staged record loads only when its channel accepts a result into it. One
+clock gate per staged record, 80 in all, removes the hold multiplexers of
+8,800 flops and saves 19,618 cells and 1,691 um². ``make test-dma_directed``
+and ``make test-dma_random`` pass on the gated copy. The same gating would
+apply to the 70 staged events of the error collector.
+
+A clock gate changes the clock tree. Before gates are adopted, the wrapper
+needs a latch model for simulation, which ``make elab`` must accept with a
+reason, and timing needs clock-gating checks and a look at hold after clock
+tree synthesis. None of that was run here.
 
 What was not run
 ----------------
