@@ -671,6 +671,11 @@ multiplexer in front of it.
      - 3,911.3
      - 1 ``fakeregfile_128x64``
      - 1,296.0
+   * - Both, and a clock gate per source
+     - 12,978
+     - 3,011.8
+     - 1 ``fakeregfile_128x64``
+     - 1,343.5
 
 The collector has 10,162 data flops, which take 3,704 um². Of these, 9,170
 hold the 70 staged events of 131 bits and 992 the record buffer. Most of the
@@ -694,7 +699,9 @@ because the record path takes one record per cycle and never holds it back.
 ``krk_control`` can therefore instantiate the collector with ``DEPTH`` 2, the
 smallest depth of ``krk_fifo``, and the records leave on the same cycles. The
 top-level tests were not run with this depth. Both changes together save
-22,109 cells and 3,150 um², nearly half of the collector.
+22,109 cells and 3,150 um², nearly half of the collector. A clock gate per
+staged event (see the record path below) saves another 10,509 cells and
+900 um², and ``make test-error_collector`` passes with all three.
 
 .. list-table:: Readout registers, ``UNIT=krk_readout_regs``
    :header-rows: 1
@@ -772,8 +779,7 @@ produces. That stimulus would have to follow the result formats first.
 Each staged record loads only when its channel accepts a result into it. One
 clock gate per staged record, 80 in all, removes the hold multiplexers of
 8,800 flops and saves 19,618 cells and 1,691 um². ``make test-dma_directed``
-and ``make test-dma_random`` pass on the gated copy. The same gating would
-apply to the 70 staged events of the error collector.
+and ``make test-dma_random`` pass on the gated copy.
 
 A clock gate changes the clock tree. Before gates are adopted, the wrapper
 needs a latch model for simulation, which ``make elab`` must accept with a
