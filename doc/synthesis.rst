@@ -443,8 +443,12 @@ The router and the NCO and mixer bank were also synthesized with the
 hierarchy kept and the copies merged, with ``make synth-unit UNIT=MODULE
 SYNTH_HIERARCHICAL=1``. The counts include every instance. Both are larger
 than the flattened runs because no logic is shared or folded across a kept
-module's ports. The wall times were taken on a machine with a load average of
-about 40 on 8 cores, where each flow step got 12% to 17% of a core, so the
+module's ports. The router row predates the one-hot select of the wait units
+and was not run again. The bank was run again on the current RTL, with
+``SYNTH_BUILD`` set apart from the flattened runs, and gave the same cells,
+area and slacks as its earlier run. The router's wall time was taken on a
+machine with a load average of about 40 on 8 cores, where each flow step got
+12% to 17% of a core, and the bank's at a load average of 14 to 20, so the
 CPU time is the better guide.
 
 .. list-table::
@@ -467,7 +471,7 @@ CPU time is the better guide.
      - 96,426.9
      - 1,496.6
      - 1,687.3
-     - 1,237 and 202
+     - 521 and 245
 
 The flattened bank took over an hour and a half, and the merged bank maps
 five distinct modules. In the router the worst path runs from the arm request
@@ -476,7 +480,7 @@ worst path between flops from a kept result to the kept valid bit of parity
 unit 0. In the bank the worst path runs from the timestamp input to a lane
 phase register of a channel, and the worst path between flops from a cosine
 output of a sine unit to a product register of the mixer. Timing took 1,097 s
-for the router and 1,229 s for the bank.
+for the router and 514 s for the bank.
 
 Chips
 -----
@@ -761,6 +765,10 @@ multiplexers of 5,280 flops. That saves a further 9,545 cells and 945 um².
      - 28,129
      - 5,191.2
      - 1,814.0
+   * - Channel from the index and a clock gate per staged record
+     - 27,475
+     - 5,047.0
+     - 1,829.2
 
 The record path has 9,440 data flops, which take 3,441 um². They hold 64 local
 and 16 remote staged records of 110 bits (synthesis drops the 18 constant bits
@@ -779,7 +787,8 @@ produces. That stimulus would have to follow the result formats first.
 Each staged record loads only when its channel accepts a result into it. One
 clock gate per staged record, 80 in all, removes the hold multiplexers of
 8,800 flops and saves 19,618 cells and 1,691 um². ``make test-dma_directed``
-and ``make test-dma_random`` pass on the gated copy.
+and ``make test-dma_random`` pass on the gated copy, and on the copy that also
+takes the channel from the index.
 
 A clock gate changes the clock tree. Before gates are adopted, the wrapper
 needs a latch model for simulation, which ``make elab`` must accept with a
