@@ -329,14 +329,13 @@ absolute path:
      - 1,084.9
      - 1,542.5
 
-The host interface (``krk_host``) gives the same figures as before, because
-the record path, the DMA and the capture buffer are instantiated beside it and
-not inside it. ``krk_dma`` holds the record path, the DMA engine and its
-registers. ``krk_crc16`` is combinational and has no clock port, so the constraints
-create no clock and its timing step stops with an error. Its cells and area
-come from the synthesis statistics. It is timed inside the transmitter and the
-receiver, where the worst path of the receiver between flops ends at its CRC
-register.
+The host interface (``krk_host``) gives the same figures as before, because the
+record path, the DMA and the capture buffer are instantiated beside it and not
+inside it. ``krk_dma`` holds the record path, the DMA engine and its registers.
+``krk_crc16`` is combinational and has no clock port, so the constraints create
+no clock and its timing step stops with an error. Its cells and area come from
+the synthesis statistics. It is timed inside the transmitter and the receiver,
+where the worst path of the receiver between flops ends at its CRC register.
 
 The rows of the second table were run on earlier RTL and have not been run
 again. The ``krk_sincos`` row was measured after the sine table gained its
