@@ -217,13 +217,13 @@ the project constraints:
      - 1,031 ps
      - 1,655 ps
    * - ``krk_record_path``
-     - 28,356
-     - 1,159 ps
-     - 1,745 ps
+     - 47,747
+     - 1,133 ps
+     - 1,731 ps
    * - ``krk_dma_regs``
-     - 2,366
-     - 1,296 ps
-     - 2,038 ps
+     - 2,416
+     - 1,461 ps
+     - 2,075 ps
 
 Tests
 -----

@@ -2064,7 +2064,7 @@ index after the last record it has read into ``TAIL``.
    * - error watermark
      - 96 records
    * - local result staging
-     - 2 records per channel
+     - 4 records per channel
    * - remote result staging
      - 1 record per channel
    * - error record staging

@@ -215,7 +215,8 @@ at the module's default parameters unless the row sets others. The bank
 channel, and each ``krk_nco_channel`` holds six ``krk_sincos``.
 
 The rows of the first table were run on the RTL as it stands, after the error
-collector and the record path came to share one round-robin pick, with
+collector and the record path came to share one round-robin pick, and the
+integrator and event queue rows after the changes under Area, with
 ``SYNTH_CORES=2`` and at most two runs at a time. The default parameters of
 these modules are those of the full chip, except that the error collector has
 four sources by default and 70 on the chip, so it was run at both sizes, and
@@ -245,11 +246,17 @@ absolute path:
      - 1,133.6
      - 1,765.4
    * - ``UNIT=krk_integrator``
-     - 36,354
-     - 6,083.5
+     - 36,547
+     - 6,028.2
      - 1 ``fakeram_256x128``
-     - 865.1
-     - 1,193.7
+     - 920.3
+     - 1,218.6
+   * - ``UNIT=krk_event_queue``
+     - 22,988
+     - 3,047.1
+     - none
+     - 667.5
+     - 1,312.9
    * - ``UNIT=krk_readout_regs``
      - 35,262
      - 4,896.1
@@ -354,12 +361,6 @@ port.
      - Macros
      - Worst slack (ps)
      - Flop-to-flop slack (ps)
-   * - ``UNIT=krk_event_queue``
-     - 29,317
-     - 3,568.8
-     - none
-     - 812.4
-     - 1,483.4
    * - ``UNIT=krk_discriminator``
      - 14,591
      - 2,006.3
@@ -427,16 +428,13 @@ from ``now_i`` to ``start_o`` with no flop in between, so it carries both
 budgets. Of the flattened runs, the NCO and mixer bank has the least margin
 (538.1 ps), from the timestamp input to a phase accumulator, and the ingress
 follows (602.5 ps), from the converter samples to the lane sum. Of the units
-run on the current RTL, the integrator has the least margin (865.1 ps), from
-the acquire input to the stream address of a window context, and also the
-least between flops (1,193.7 ps), from a multiplier lane to a product
-register of a context.
+run on the current RTL, the event queue has the least margin (667.5 ps) and
+the integrator the least between flops (1,218.6 ps).
 
 The event queue fires, re-arms and inserts in one cycle. Its worst path
-between flops starts at the identifier of a stored entry and runs through the
-cancel compare, the count of cancelled entries below each position, the
-compaction shift and the insert select into the deadline of another entry. It
-arrives after 1,426.4 ps, with 1,483.4 ps of slack.
+between flops starts at the pending re-arm and runs through the insert compare
+of every slot, the position look-up and the array multiplexers into a
+position. It has 1,312.9 ps of slack.
 
 The router and the NCO and mixer bank were also synthesized with the
 hierarchy kept and the copies merged, with ``make synth-unit UNIT=MODULE
