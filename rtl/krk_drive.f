@@ -10,6 +10,7 @@ rtl/host/krk_host_pkg.sv
 rtl/control/krk_event_queue_pkg.sv
 rtl/control/krk_seq_pkg.sv
 rtl/control/krk_timebase.sv
+rtl/control/krk_time_copy.sv
 rtl/control/krk_event_queue.sv
 rtl/control/krk_seq_fetch.sv
 rtl/control/krk_seq_alu.sv

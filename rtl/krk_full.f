@@ -12,6 +12,7 @@ rtl/control/krk_seq_pkg.sv
 rtl/readout/krk_integrator_pkg.sv
 rtl/readout/krk_discriminator_pkg.sv
 rtl/control/krk_timebase.sv
+rtl/control/krk_time_copy.sv
 rtl/control/krk_event_queue.sv
 rtl/control/krk_seq_fetch.sv
 rtl/control/krk_seq_alu.sv

@@ -12,6 +12,7 @@ module krk_timebase
     output reg_rsp_t     reg_rsp_o,
     output time_info_t   time_o,
     output deadline_t    time_next_o,
+    output time_info_t   time_d_o,
     output error_event_t error_o,
     output logic         irq_sync_alarm_o
 );
@@ -398,6 +399,11 @@ module krk_timebase
   assign time_o.epoch = epoch_q;
   assign time_o.load = load_q;
   assign time_next_o = now_d[DEADLINE_W-1:0];
+
+  // Next values for the local copies
+  assign time_d_o.now = now_d;
+  assign time_d_o.epoch = epoch_q + EPOCH_W'(load_d);
+  assign time_d_o.load = load_d;
 
   // ---------------------------------------------------------------------------
   // Assertions

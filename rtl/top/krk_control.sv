@@ -104,6 +104,7 @@ module krk_control
   localparam int DropWidth = $clog2(NumErrorSources + 1);
 
   time_info_t time_info;
+  time_info_t time_d;
   deadline_t time_next;
   error_event_t timebase_error;
   logic timebase_irq;
@@ -178,6 +179,7 @@ module krk_control
       .reg_rsp_o       (reg_rsp[TGT_TIMEBASE]),
       .time_o          (time_info),
       .time_next_o     (time_next),
+      .time_d_o        (time_d),
       .error_o         (timebase_error),
       .irq_sync_alarm_o(timebase_irq)
   );
@@ -239,6 +241,16 @@ module krk_control
     queue_status_t aq_status;
     queue_control_t aq_control;
     acq_event_t unused_trigger_acq;
+    time_info_t seq_time;
+
+    // Give each sequencer its own copy of the timestamp, to split the fanout
+    krk_time_copy u_time_copy (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .time_d_i(time_d),
+        .time_i  (time_info),
+        .time_o  (seq_time)
+    );
 
     krk_sequencer #(
         .FULL_BUILD(FULL_BUILD)
@@ -246,7 +258,7 @@ module krk_control
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .index_i        (SEQ_W'(s)),
-        .time_i         (time_info),
+        .time_i         (seq_time),
         .start_i        (start[s]),
         .reg_req_i      (reg_req[TGT_SEQUENCER+s]),
         .reg_rsp_o      (reg_rsp[TGT_SEQUENCER+s]),
@@ -349,10 +361,39 @@ module krk_control
     assign router_local[c] = FULL_BUILD ? local_result_i[c] : '0;
   end
 
+  // Timestamp copies of the router, the barrier and the readout
+  time_info_t router_time;
+  time_info_t barrier_time;
+  time_info_t readout_time;
+
+  krk_time_copy u_router_time (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .time_d_i(time_d),
+      .time_i  (time_info),
+      .time_o  (router_time)
+  );
+
+  krk_time_copy u_barrier_time (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .time_d_i(time_d),
+      .time_i  (time_info),
+      .time_o  (barrier_time)
+  );
+
+  krk_time_copy u_readout_time (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .time_d_i(time_d),
+      .time_i  (time_info),
+      .time_o  (readout_time)
+  );
+
   krk_router u_router (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
-      .time_i                (time_info),
+      .time_i                (router_time),
       .local_i               (router_local),
       .remote_i              (router_remote),
       .link_gap_i            (link_gap),
@@ -374,7 +415,7 @@ module krk_control
   krk_barrier u_barrier (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .time_i (time_info),
+      .time_i (barrier_time),
       .req_i  (barrier_req),
       .rsp_o  (barrier_rsp),
       .error_o(barrier_error)
@@ -552,7 +593,7 @@ module krk_control
   assign capture_req_o = reg_req[TGT_CAPTURE];
   assign capture_data_req_o = reg_req[TGT_CAPTURE_DATA];
 
-  assign time_o = time_info;
+  assign time_o = readout_time;
 
   `KRK_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_ni)
 

@@ -33,6 +33,7 @@ module tb_krk_timebase;
   reg_rsp_t rsp;
   time_info_t time_info;
   deadline_t time_next;
+  time_info_t time_d;
   error_event_t error;
   logic irq;
 
@@ -44,9 +45,24 @@ module tb_krk_timebase;
       .reg_rsp_o       (rsp),
       .time_o          (time_info),
       .time_next_o     (time_next),
+      .time_d_o        (time_d),
       .error_o         (error),
       .irq_sync_alarm_o(irq)
   );
+
+  // Copy of the next value, which must equal the timebase in the next cycle
+  time_info_t time_copy;
+  logic copy_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_copy <= '0;
+      copy_valid <= 1'b0;
+    end else begin
+      time_copy <= time_d;
+      copy_valid <= 1'b1;
+    end
+  end
 
   initial begin
     clk = 1'b0;
@@ -283,6 +299,9 @@ module tb_krk_timebase;
       expect_value("timestamp", time_info.now, m_now);
       expect_value("epoch", time_info.epoch, m_epoch);
       expect_value("load flag", time_info.load, m_load);
+      if (copy_valid && time_copy !== time_info) begin
+        fail($sformatf("copy of the next value %p, expected %p", time_copy, time_info));
+      end
       if (error !== m_error) fail($sformatf("error %p, expected %p", error, m_error));
       expect_value("interrupt", irq, m_irq);
       if (rsp !== m_rsp) begin
