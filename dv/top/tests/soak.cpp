@@ -10,7 +10,6 @@ namespace {
 
 constexpr uint32_t kSyncPeriod = 1500;
 constexpr unsigned kSyncWidth = 4;
-constexpr unsigned kFrozenRun = 32;
 constexpr int kMaxSyncOffset = 24;
 constexpr uint32_t kRoundCycles = 376;
 constexpr unsigned kFlipOffset = 100;
@@ -20,16 +19,12 @@ constexpr unsigned kFlipOffset = 100;
 constexpr double kAmplitude = 200.0;
 constexpr uint32_t kNoTrap = 0xffffffffu;
 constexpr uint32_t kFlagBits = 0x3ffu << 2;
-constexpr uint64_t kTakeMargin = 3;
 
 struct SoakConfig {
   unsigned rounds = 100;
-  unsigned broken = 3;          // sequencers given a broken instruction
-  double saturation_rate = 1e-3;  // bursts per feedline per cycle
-  double frozen_rate = 3e-4;
-  double gap_rate = 3e-4;
-  double overrange_rate = 3e-4;
-  double glitch_rate = 5e-4;      // stray short sync pulses per cycle
+  unsigned broken = 3;  // sequencers given a broken instruction
+  FeedlineFaultRates feedline;
+  double glitch_rate = 5e-4;  // stray short sync pulses per cycle
 };
 
 // Registers of the measure-and-branch loop
@@ -72,176 +67,6 @@ as::Program loop_program(unsigned sequencer, unsigned rounds) {
   p << as::halt();
   p.label("trap") << as::nop();
   return p;
-}
-
-// Model state against the design, leaving out register bits that came
-// from results whose state or flags the model cannot fix
-void compare_sequencer(Harness& tb, unsigned sequencer) {
-  model::SequencerView view = tb.model.sequencer(sequencer);
-  uint32_t status = tb.read(krk_seq_reg(sequencer, KRK_SQ_STATUS));
-  tb.check((status & KRK_SQ_STATUS_STATE_MASK) == view.state, "sequencer %u: state %u, expected %u", sequencer,
-           status & KRK_SQ_STATUS_STATE_MASK, view.state);
-  if (view.state == KRK_SEQ_HALTED) {
-    unsigned cause = (status >> KRK_SQ_STATUS_CAUSE_LSB) & 0xff;
-    tb.check(cause == view.cause, "sequencer %u: halt cause 0x%02x, expected 0x%02x", sequencer, cause, view.cause);
-  }
-  for (unsigned r = 1; r < 16; ++r) {
-    uint32_t value = read_reg(tb, sequencer, r);
-    uint32_t known = ~view.regs_unknown[r];
-    tb.check(((value ^ view.regs[r]) & known) == 0, "sequencer %u: r%u = 0x%08x, expected 0x%08x (bits 0x%08x open)",
-             sequencer, r, value, view.regs[r], view.regs_unknown[r]);
-  }
-  uint32_t tq_late = tb.read(krk_seq_reg(sequencer, KRK_SQ_TQ_LATE_COUNT));
-  uint32_t aq_late = tb.read(krk_seq_reg(sequencer, KRK_SQ_AQ_LATE_COUNT));
-  tb.check(tq_late == view.tq_late && aq_late == view.aq_late,
-           "sequencer %u: late counts %u and %u, expected %u and %u", sequencer, tq_late, aq_late, view.tq_late,
-           view.aq_late);
-}
-
-// Sync source: mostly on time, sometimes off by a few cycles (an alarm and
-// a realignment), sometimes only a glitch (a missing sync), and stray
-// glitches between
-class SyncDriver {
- public:
-  SyncDriver(Harness& tb, const SoakConfig& config) : tb_(tb), config_(config) {}
-
-  void step() {
-    std::uniform_real_distribution<double> uniform(0.0, 1.0);
-    uint64_t expected = tb_.model.expected_edge();
-    int64_t lead = static_cast<int64_t>(expected - tb_.ts());
-
-    if (expected != handled_ && lead < 80 && lead > kMaxSyncOffset + 8) {
-      handled_ = expected;
-      double choice = uniform(tb_.rng());
-      if (choice < 0.1) {
-        tb_.sync.pulse(tb_.cycle_of_ts(expected), kSyncWidth - 2);
-        ++glitches_;
-        ++missing_;
-        return;
-      }
-      if (choice < 0.6) {
-        // Try a few offsets for one whose load is clear of the windows
-        for (unsigned attempt = 0; attempt < 8; ++attempt) {
-          int offset = static_cast<int>(tb_.rng()() % kMaxSyncOffset) + 1;
-          if (tb_.rng()() & 1) offset = -offset;
-          uint64_t edge = tb_.cycle_of_ts(expected + offset);
-          if (tb_.model.load_hazard(edge + kSyncWidth + 1)) continue;
-          tb_.sync.pulse(edge, kSyncWidth + 2);
-          ++(offset < 0 ? early_ : late_);
-          quiet_until_ = edge + 40;
-          return;
-        }
-        ++moved_;
-      }
-      tb_.sync.pulse(tb_.cycle_of_ts(expected), kSyncWidth + 2);
-      ++on_time_;
-      quiet_until_ = tb_.cycle_of_ts(expected) + 40;
-      return;
-    }
-
-    // Stray glitches, clear of the pulses above
-    bool clear = (lead > 150 || lead < -150) && tb_.cycle() > quiet_until_;
-    if (clear && uniform(tb_.rng()) < config_.glitch_rate * kStep) {
-      tb_.sync.pulse(tb_.cycle() + 2, 1 + static_cast<unsigned>(tb_.rng()() % (kSyncWidth - 1)));
-      quiet_until_ = tb_.cycle() + 20;
-      ++glitches_;
-    }
-  }
-
-  void report() const {
-    tb_.progress("sync pulses: %u on time, %u early, %u late, %u off-cycle kept on time near a window, %u glitches, "
-                 "%u left missing", on_time_, early_, late_, moved_, glitches_, missing_);
-  }
-
-  static constexpr unsigned kStep = 16;
-
- private:
-  Harness& tb_;
-  SoakConfig config_;
-  uint64_t handled_ = 0;
-  uint64_t quiet_until_ = 0;
-  unsigned on_time_ = 0;
-  unsigned early_ = 0;
-  unsigned late_ = 0;
-  unsigned moved_ = 0;
-  unsigned glitches_ = 0;
-  unsigned missing_ = 0;
-};
-
-// Port cycles of bad input on a feedline and the flag it must raise
-struct BadInput {
-  unsigned feedline;
-  uint64_t first;
-  uint64_t last;
-  uint32_t flag;
-};
-
-// Converter impairments over the whole run, drawn up front. A frozen lane
-// taints only from the sample that completes its run, and only while no
-// other impairment of its feedline breaks the run.
-std::vector<BadInput> plan_impairments(Harness& tb, const SoakConfig& config, uint64_t first, uint64_t last) {
-  std::uniform_real_distribution<double> uniform(0.0, 1.0);
-  std::vector<BadInput> bad;
-  std::vector<BadInput> frozen;
-  unsigned counts[4] = {};
-  for (uint64_t cycle = first; cycle < last; ++cycle) {
-    for (unsigned f = 0; f < 2; ++f) {
-      double draw = uniform(tb.rng());
-      double frozen_edge = config.saturation_rate + config.frozen_rate;
-      double gap_edge = frozen_edge + config.gap_rate;
-      if (draw < config.saturation_rate) {
-        uint64_t length = 1 + tb.rng()() % 20;
-        tb.converter.add_saturation(f, cycle, length);
-        bad.push_back(BadInput{f, cycle, cycle + length - 1, FLAG_TAINT});
-        ++counts[0];
-      } else if (draw < frozen_edge) {
-        int16_t code = static_cast<int16_t>(static_cast<int>(tb.rng()() % 1600) - 800);
-        uint64_t length = 40 + tb.rng()() % 300;
-        tb.converter.add_frozen(f, static_cast<unsigned>(tb.rng()() % 6), code, cycle, length);
-        frozen.push_back(BadInput{f, cycle, cycle + length - 1, FLAG_TAINT});
-        ++counts[1];
-      } else if (draw < gap_edge) {
-        uint64_t length = 1 + tb.rng()() % 4;
-        tb.converter.add_valid_gap(f, cycle, length);
-        bad.push_back(BadInput{f, cycle, cycle + length - 1, FLAG_INVALID});
-        ++counts[2];
-      } else if (draw < gap_edge + config.overrange_rate) {
-        uint64_t length = 1 + tb.rng()() % 8;
-        tb.converter.add_overrange(f, static_cast<uint8_t>(1u << (tb.rng()() % 6)), cycle, length);
-        bad.push_back(BadInput{f, cycle, cycle + length - 1, FLAG_TAINT});
-        ++counts[3];
-      }
-    }
-  }
-  std::vector<BadInput> others = bad;
-  for (const BadInput& run : frozen) {
-    bool broken = false;
-    for (const BadInput& other : others) broken |= other.feedline == run.feedline && other.first <= run.last && other.last >= run.first;
-    for (const BadInput& other : frozen) broken |= &other != &run && other.feedline == run.feedline && other.first <= run.last && other.last >= run.first;
-    if (!broken) bad.push_back(BadInput{run.feedline, run.first + kFrozenRun - 1, run.last, FLAG_TAINT});
-  }
-  tb.progress("converter impairments: %u saturation bursts, %u frozen lanes, %u invalid gaps, %u overrange runs",
-              counts[0], counts[1], counts[2], counts[3]);
-  return bad;
-}
-
-// Flags that the requirement asks of a window, from the test's own record of
-// the bad input and the loads, independent of the reference model. The last
-// sample reaches the discriminator output 15 cycles after the port, and the
-// soak's windows on one channel never overlap.
-uint32_t required_flags(const model::Result& result, const std::vector<BadInput>& bad,
-                        const std::vector<uint64_t>& loads) {
-  if (result.flags & FLAG_REFUSED) return 0;
-  uint64_t last = result.cycle - model::kDiscriminatorOut;
-  uint64_t first = last - kWindowLength + 1;
-  uint32_t flags = 0;
-  for (const BadInput& input : bad) {
-    if (input.feedline == (result.channel & 1) && input.first <= last && input.last >= first) flags |= input.flag;
-  }
-  for (uint64_t load : loads) {
-    if (load + kTakeMargin >= first && load <= last) flags |= FLAG_SYNC;
-  }
-  return flags;
 }
 
 // Error records collected and dropped at one periodic read, and the
@@ -304,7 +129,7 @@ void run_soak(Harness& tb, const SoakConfig& config) {
     setup_readout(tb, channel, kAmplitude);
     tb.qubits.set_state(channel, tb.rng()() & 1);
   }
-  for (unsigned f = 0; f < 2; ++f) tb.write(krk_ingress_reg(f, KRK_IN_FROZEN_RUN), kFrozenRun);
+  for (unsigned f = 0; f < 2; ++f) tb.write(krk_ingress_reg(f, KRK_IN_FROZEN_RUN), config.feedline.frozen_run);
 
   // Programs, and broken instructions in a few sequencers
   std::vector<unsigned> order(16);
@@ -339,8 +164,13 @@ void run_soak(Harness& tb, const SoakConfig& config) {
   tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_REALIGN);
   tb.align(kAlignValue, kSyncWidth);
 
+  // Converter faults over the whole run
   uint64_t start_cycle = tb.cycle() + 400;
-  std::vector<BadInput> bad = plan_impairments(tb, config, start_cycle, start_cycle + budget);
+  FeedlineFaultCounts drawn;
+  std::vector<FeedlineFault> faults = draw_feedline_faults(tb, config.feedline, start_cycle, start_cycle + budget,
+                                                           &drawn);
+  tb.progress("converter faults: %u saturation bursts, %u frozen lanes, %u invalid gaps, %u overrange runs",
+              drawn.saturation, drawn.frozen, drawn.gap, drawn.overrange);
   std::vector<uint64_t> loads;
   uint64_t last_load = tb.model.last_load_cycle();
   tb.model.take_results();
@@ -348,7 +178,7 @@ void run_soak(Harness& tb, const SoakConfig& config) {
 
   // Run until every sequencer has stopped, excite qubits now and then so
   // that the loops have work, and keep sync pulses coming
-  SyncDriver sync(tb, config);
+  SyncStorm sync(tb, config.glitch_rate, kSyncWidth, kMaxSyncOffset);
   std::array<unsigned, 8> kinds{};
   uint64_t results = 0;
   uint64_t unflagged_bad = 0;
@@ -373,7 +203,7 @@ void run_soak(Harness& tb, const SoakConfig& config) {
       }
       break;
     }
-    tb.tick(SyncDriver::kStep);
+    tb.tick(SyncStorm::kStep);
     sync.step();
     if (tb.rng()() % 24 == 0) tb.qubits.set_state(static_cast<unsigned>(tb.rng()() % 16), 1);
     if (tb.model.last_load_cycle() != last_load) {
@@ -383,11 +213,11 @@ void run_soak(Harness& tb, const SoakConfig& config) {
     for (const model::Result& result : tb.model.take_results()) {
       ++results;
       for (unsigned bit = 0; bit < 8; ++bit) kinds[bit] += (result.flags >> bit) & 1;
-      uint32_t required = required_flags(result, bad, loads);
-      if ((required & ~result.flags & ~result.flags_uncertain) != 0) {
+      uint32_t owed = flags_owed(result, faults, loads);
+      if ((owed & ~result.flags & ~result.flags_uncertain) != 0) {
         ++unflagged_bad;
         tb.fail("result %s lacks the flags %s of its bad input", result.str().c_str(),
-                flags_str(required & ~result.flags).c_str());
+                flags_str(owed & ~result.flags).c_str());
       }
     }
     if (tb.cycle() >= next_report) {
@@ -397,13 +227,19 @@ void run_soak(Harness& tb, const SoakConfig& config) {
     }
   }
 
-  // The design stops too, and only the broken sequencers halt
+  // The design stops too, and only the broken sequencers halt. The faults
+  // were drawn past the end of the loop and the sync pulses stop with it, so
+  // clear the converter faults and the expected period first. Otherwise a
+  // lane that freezes, or a sync that goes missing, while the counters are
+  // read makes the design and the model differ by one.
+  tb.converter.clear_impairments();
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_SYNC_PERIOD, 0);
   wait_stopped(tb, 0xffff, 2000);
   settle(tb, 300);
   uint32_t halted = tb.read(KRK_WIN_GLOBAL + KRK_SEQ_HALT_STATUS) & 0xffff;
   tb.check(halted == broken_mask, "SEQ_HALT_STATUS 0x%04x, expected the broken sequencers 0x%04x", halted,
            broken_mask);
-  for (unsigned s = 0; s < 16; ++s) compare_sequencer(tb, s);
+  for (unsigned s = 0; s < 16; ++s) check_sequencer_known(tb, s, "soak");
   for (unsigned channel = 0; channel < 16; ++channel) {
     check_result_count(tb, channel);
     check_last_result(tb, channel, "soak");
