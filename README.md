@@ -116,7 +116,7 @@ These work and are tested at the top level:
 | Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | largest error 0.891 LSB, rms 0.299 LSB, mean below 0.001 LSB | `make accuracy` |
 | State agreement, 200,000 shots | at least 99.99 % | 100.0000 % (200,000 of 200,000), no miss | `make accuracy` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
-| Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,660 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, and only the three broken sequencers halted; the run still fails, because one error record fewer arrived than the model expects (830 of 831) | `make soak` |
+| Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the error records collected equal the model's count | `make soak` |
 | Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 993,296 cycles and 27,730 packets (27 lost, 25 corrupted), with 185 early or late syncs and 427 glitches, 32,941 local and 32,883 remote results on the rings and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted | `make soak-two` |
 | Full-chip synthesis | | 3,334,730 cells, 656,350 um² with macros, in 1,391 s; not timed | `make synth` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 552 ps in `krk_ingress` | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
@@ -130,9 +130,6 @@ These work and are tested at the top level:
 Each line is a feature not yet built, a target not yet met or run, or a
 weakness found by a test, a probe or by reading.
 
-- `make soak` fails: over 790,660 cycles the host collected 830 error records
-  with none dropped, where the model expects 831. The missing record has not
-  been identified. Hangs and unflagged results are zero in the same run.
 - The full chip is synthesized (`make synth`, 3,334,730 cells, 656,350 um²
   with macros) but not timed: the timing step ran out of memory twice, under
   the 12 GB cap and under 14 GB. `make synth-drive` has not finished. See
