@@ -117,7 +117,7 @@ These work and are tested at the top level:
 | State agreement, 200,000 shots | at least 99.99 % | 100.0000 % (200,000 of 200,000), no miss | `make accuracy` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the error records collected equal the model's count | `make soak` |
-| Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 993,296 cycles and 27,730 packets (27 lost, 25 corrupted), with 185 early or late syncs and 427 glitches, 32,941 local and 32,883 remote results on the rings and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted | `make soak-two` |
+| Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 993,296 cycles and 27,730 packets (27 lost, 25 corrupted), with 185 early or late syncs and 427 glitches, 32,941 local and 32,883 remote results and 1,437 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted | `make soak-two` |
 | Full-chip synthesis | | 3,334,730 cells, 656,350 um² with macros, in 1,391 s; not timed | `make synth` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 552 ps in `krk_ingress` | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
