@@ -68,7 +68,7 @@ two's-complement value with 16 fraction bits and wraps on overflow, which only
 a ``SHIFT`` below 3 with a large offset can cause.
 
 When two or more lanes freeze in the same cycle, ``FROZEN_COUNT`` counts every
-lane and the single error event reports the lowest lane with its code.
+lane and their error events leave one per cycle, lowest lane first.
 
 Register timing
 ~~~~~~~~~~~~~~~

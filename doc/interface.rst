@@ -290,9 +290,11 @@ When the run reaches ``FROZEN_RUN`` the lane is frozen. That sample and every
 following sample of the same code are tainted, ``FROZEN_COUNT`` increments once
 for the run, an error record is written and the ``INGRESS`` interrupt cause is
 raised. A different code ends the run. ``FROZEN_RUN`` of zero disables the
-detector. The records of lanes that freeze in the same cycle leave the ingress
-one per cycle, lowest lane first. A lane that freezes again before its previous
-record has left is reported by that one record, with the newer code.
+detector. Frozen-lane records wait in the ingress, one per lane, and leave one
+per cycle, lowest waiting lane first, stamped with the cycle in which they
+leave. A lane that freezes again before its record has left is reported by that
+one record, with the newer code. With ``FROZEN_RUN`` at *k* or less, lanes
+below lane *k* that keep freezing can hold its record back without bound.
 
 The DC estimate *dc* is a signed fixed-point value with 16 fraction bits and
 resets to zero. In each valid cycle with ``RUN`` set it is updated from the
