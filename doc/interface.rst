@@ -291,8 +291,7 @@ following sample of the same code are tainted, ``FROZEN_COUNT`` increments once
 for the run, an error record is written and the ``INGRESS`` interrupt cause is
 raised. A different code ends the run. ``FROZEN_RUN`` of zero disables the
 detector. Frozen-lane records wait in the ingress, one per lane, and leave one
-per cycle, lowest waiting lane first, stamped with the cycle in which they
-leave. A lane that freezes again before its record has left is reported by that
+per cycle, lowest waiting lane first. A lane that freezes again before its record has left is reported by that
 one record, with the newer code. With ``FROZEN_RUN`` at *k* or less, lanes
 below lane *k* that keep freezing can hold its record back without bound.
 
