@@ -122,6 +122,8 @@ struct Ingress {
   std::array<int16_t, 6> last_code{};
   std::array<uint32_t, 6> run_length{};
   std::array<bool, 6> frozen{};
+  unsigned report_pending = 0;            // lanes whose frozen-lane record waits
+  std::array<int16_t, 6> report_code{};  // newest code of each waiting lane
   uint32_t overrange_count = 0;
   uint32_t fullscale_count = 0;
   uint32_t frozen_count = 0;

@@ -2,7 +2,6 @@
 
 #include <cmath>
 #include <cstdio>
-#include <map>
 
 #include "../records.h"
 #include "impl.h"
@@ -21,25 +20,6 @@ int64_t wrap48(int64_t value) {
 }
 
 int64_t arithmetic_shift(int64_t value, unsigned shift) { return shift >= 63 ? (value < 0 ? -1 : 0) : value >> shift; }
-
-// Frozen-lane records that have not left an ingress yet, a bit and the
-// newest code per lane
-struct FrozenReports {
-  unsigned pending = 0;
-  std::array<int16_t, 6> code{};
-};
-
-// The reports are kept apart from the ingress state, keyed by its address.
-// Every run length of an ingress is zero only after a reset and before its
-// first valid cycle, so that is where its reports are cleared.
-FrozenReports& frozen_reports(const Ingress& ingress) {
-  static std::map<const Ingress*, FrozenReports> reports;
-  FrozenReports& entry = reports[&ingress];
-  bool fresh = true;
-  for (uint32_t length : ingress.run_length) fresh &= length == 0;
-  if (fresh) entry = FrozenReports{};
-  return entry;
-}
 
 }  // namespace
 
@@ -355,16 +335,15 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
   std::array<bool, 2> valid{};
   for (unsigned f = 0; f < 2; ++f) {
     Ingress& g = ingress[f];
-    FrozenReports& reports = frozen_reports(g);
     const AdcCycle& adc = inputs.adc[f];
     valid[f] = adc.valid;
 
     // The lowest lane with a frozen-lane record leaves, in invalid cycles too
     auto send_frozen_record = [&] {
-      if (reports.pending == 0) return;
-      unsigned lane = static_cast<unsigned>(__builtin_ctz(reports.pending));
-      reports.pending &= ~(1u << lane);
-      uint64_t detail = (uint64_t{lane} << 12) | (static_cast<uint16_t>(reports.code[lane]) & 0xfff);
+      if (g.report_pending == 0) return;
+      unsigned lane = static_cast<unsigned>(__builtin_ctz(g.report_pending));
+      g.report_pending &= ~(1u << lane);
+      uint64_t detail = (uint64_t{lane} << 12) | (static_cast<uint16_t>(g.report_code[lane]) & 0xfff);
       raise_error(SOURCE_INGRESS + f, CAUSE_FROZEN, detail);
       raise_irq(5);
     };
@@ -390,8 +369,8 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
       if (g.frozen_run != 0 && g.run_length[k] == g.frozen_run) {
         g.frozen[k] = true;
         g.frozen_count = saturating_increment(g.frozen_count);
-        reports.pending |= 1u << k;
-        reports.code[k] = x;
+        g.report_pending |= 1u << k;
+        g.report_code[k] = x;
       }
 
       bool overrange = (adc.overrange >> k) & 1;
