@@ -14,8 +14,28 @@ krk_flow = ulimit -v $(SYNTH_MEMORY_KB) && TMPDIR=/tmp $(MAKE) --no-print-direct
 
 krk_netlist = $(SYNTH_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
-# Synthesize one module, then time its netlist at the slow corner. The timing
-# step loads only the slow-corner libraries, to save memory.
+# Time a synthesized netlist at the slow corner, bottom-up. Every module of
+# at least SYNTH_MODEL_CELLS cells, counted with the modules below it, is timed
+# alone and replaced by its timing model in its parent.
+SYNTH_MODEL_CELLS ?= 4000
+
+define krk_timing_recipe
+	@[ -f $(call krk_netlist,$(1)) ] || { echo "FAIL $(1): no netlist in $(SYNTH_BUILD)/$(1)"; exit 1; }
+	@echo "time $(1) at the slow corner (report in $(SYNTH_BUILD)/$(1)/timing.rpt)"
+	@start=$$(date +%s); \
+	  libs=$$($(call krk_flow,$(1),$(2)) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	  python3 $(SYNTH_DIR)/hier_timing.py --top $(1) --netlist $(call krk_netlist,$(1)) \
+	    --stat $(SYNTH_BUILD)/$(1)/reports/asap7/$(1)/base/synth_stat.txt \
+	    --sdc $(SYNTH_DIR)/constraint.sdc --libs "$$libs" --threshold $(SYNTH_MODEL_CELLS) \
+	    --memory-kb $(SYNTH_MEMORY_KB) --work $(SYNTH_BUILD)/$(1)/timing \
+	    --report $(SYNTH_BUILD)/$(1)/timing.rpt || { echo "FAIL $(1): timing failed"; exit 1; }; \
+	  echo "timing of $(1) took $$(( $$(date +%s) - start )) s"
+	@sed -n '/^== summary/,$$p' $(SYNTH_BUILD)/$(1)/timing.rpt
+	@if grep -q '^worst slack *-' $(SYNTH_BUILD)/$(1)/timing.rpt; then \
+	  echo "FAIL $(1): negative setup slack"; exit 1; fi
+endef
+
+# Synthesize one module, then time its netlist
 define krk_synth_recipe
 	@[ -n "$(FLOW_HOME)" ] || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
 	@[ -n "$(1)" ] || { echo "FAIL synth-unit: name a module, as in UNIT=krk_event_queue"; exit 1; }
@@ -26,18 +46,19 @@ define krk_synth_recipe
 	  { grep -E 'ERROR|Error|bad_alloc|Killed' $(SYNTH_BUILD)/$(1)/synth.log | head -n 20; \
 	    echo "FAIL $(1): synthesis failed"; exit 1; }; \
 	  echo "synthesis of $(1) took $$(( $$(date +%s) - start )) s"
-	@echo "time $(1) at the slow corner (report in $(SYNTH_BUILD)/$(1)/timing.rpt)"
-	@start=$$(date +%s); $(call krk_flow,$(1),$(2)) CORNERS=WC run RUN_SCRIPT=$(SYNTH_DIR)/timing.tcl \
-	  RUN_LOG_NAME_STEM=timing > $(SYNTH_BUILD)/$(1)/timing.log 2>&1 || \
-	  { tail -n 20 $(SYNTH_BUILD)/$(1)/timing.log; echo "FAIL $(1): timing failed"; exit 1; }; \
-	  echo "timing of $(1) took $$(( $$(date +%s) - start )) s"
-	@sed -n '/^== summary/,$$p' $(SYNTH_BUILD)/$(1)/timing.rpt
+	$(call krk_timing_recipe,$(1),$(2))
 endef
 
-.PHONY: synth synth-full synth-drive synth-unit
+.PHONY: synth synth-full synth-drive synth-unit synth-timing
 
 synth-unit:
 	$(call krk_synth_recipe,$(UNIT))
+
+# Time the netlist that is already in the work area of UNIT, a unit or a chip
+synth-timing:
+	@[ -n "$(FLOW_HOME)" ] || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
+	@[ -n "$(UNIT)" ] || { echo "FAIL synth-timing: name a module, as in UNIT=krk_qrs_top"; exit 1; }
+	$(call krk_timing_recipe,$(UNIT))
 
 # Keep every module of a chip apart, so that abc maps each distinct module once
 # and alone. This bounds the run time and memory of a chip of millions of cells.

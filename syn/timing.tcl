@@ -1,77 +1,120 @@
-# Slow-corner timing of a synthesized netlist
+# Slow-corner timing of one module
 
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_2_yosys.v 1_synth.sdc
+set module $::env(KRK_MODULE)
+set report_file $::env(KRK_REPORT)
+set path_count 5
+
+# Read the cell libraries, the models of the modules below and the netlist
+foreach lib $::env(KRK_LIBS) {
+  read_liberty $lib
+}
+set models {}
+foreach lib $::env(KRK_MODELS) {
+  read_liberty $lib
+  lappend models [file rootname [file tail $lib]]
+}
+read_verilog $::env(KRK_NETLIST)
+link_design $module
+read_sdc $::env(KRK_SDC)
 
 # Leave out recovery and removal checks. Resets are not buffered before
 # placement, so only data pins have meaningful timing here.
 set sta_recovery_removal_checks_enabled 0
 
-set report_file $::env(WORK_HOME)/timing.rpt
-set corner WC
-
-# Read cell count and area from the synthesis statistics. The last section
-# holds the whole design, also when the hierarchy is kept.
-set stat [open $::env(REPORTS_DIR)/synth_stat.txt r]
-set text [read $stat]
-close $stat
-set total [string range $text [string last "\n=== " $text] end]
-set cells unknown
-set area unknown
-set macros {}
-foreach line [split $total "\n"] {
-  if {$cells eq "unknown" && [regexp {^\s*(\d+)\s+(?:\S+\s+)?cells$} $line -> count]} {
-    set cells $count
-  }
-  if {[regexp {^\s*(\d+)\s+\S+\s+(fake\S+)$} $line -> count macro]} {
-    lappend macros "$count $macro"
-  }
+# Keep port paths apart from the paths between flops, macros and models
+set inputs [all_inputs -no_clocks]
+if {[llength $inputs]} {
+  group_path -name input -from $inputs
 }
-foreach line [split $text "\n"] {
-  if {[regexp {Chip area for (?:top )?module '.*': (\S+)} $line -> value]} {
-    set area [format %.1f $value]
+if {[llength [all_outputs]]} {
+  group_path -name output -to [all_outputs]
+}
+set groups {internal core_clock input input output output}
+
+# Name the child instance that a pin belongs to
+proc child_of_top {pin models} {
+  if {[$pin is_top_level_port]} {
+    return "port [get_full_name $pin]"
   }
+  set instance [$pin instance]
+  set top [sta::top_instance]
+  while {[$instance parent] ne $top} {
+    set instance [$instance parent]
+  }
+  set cell [[$instance cell] name]
+  if {[$instance is_leaf] && [lsearch -exact $models $cell] < 0} {
+    return ""
+  }
+  return "[get_full_name $instance] ($cell)"
 }
 
-# Write the constraint check and the detailed paths
+proc crossings {path_end models} {
+  set crossed {}
+  set pins [lreverse [[$path_end path] pins]]
+  set start [get_full_name [get_property $path_end startpoint]]
+  while {[llength $pins] > 1 && [get_full_name [lindex $pins 0]] ne $start} {
+    set pins [lrange $pins 1 end]
+  }
+  foreach pin $pins {
+    set child [child_of_top $pin $models]
+    if {$child ne "" && $child ne [lindex $crossed end]} {
+      lappend crossed $child
+    }
+  }
+  if {![llength $crossed]} {
+    return "own logic only"
+  }
+  return [join $crossed " > "]
+}
+
+# Write the constraint check, the worst endpoints and the worst path per group
 set out [open $report_file w]
-puts $out "== constraint check (empty when clean)"
+puts $out "== $module, constraint check (empty when clean)"
 close $out
 check_setup -verbose >> $report_file
-report_checks -path_delay max -corner $corner -format end -group_path_count 20 \
-  -endpoint_path_count 1 -digits 1 >> $report_file
-report_checks -path_delay max -corner $corner -format full_clock -fields {fanout cap slew} \
-  -digits 1 >> $report_file
-
-# Find the worst path between flops, apart from the port budgets
-set internal [find_timing_paths -path_delay max -corner $corner \
-  -from [all_registers -clock_pins] -to [all_registers -data_pins]]
-set internal_slack none
-if {[llength $internal]} {
-  set internal_slack [format %.1f [sta::time_sta_ui [[lindex $internal 0] slack]]]
-}
-
-# Write the summary that make prints
-set worst [sta::time_sta_ui [sta::worst_slack_cmd max]]
-set tns [sta::time_sta_ui [sta::total_negative_slack_cmd max]]
-set violations [sta::endpoint_violation_count max]
-set out [open $report_file a]
-puts $out "== summary"
-puts $out "design           $::env(DESIGN_NAME)"
-puts $out "cells            $cells"
-puts $out "area             $area um^2, macros included"
-puts $out "macros           [expr {[llength $macros] ? [join $macros {, }] : {none}}]"
-set period [get_property [get_clocks core_clock] period]
-puts $out [format "worst slack      %.1f ps at corner %s, period %.0f ps" $worst $corner $period]
-puts $out [format "total negative   %.1f ps over %d endpoints" $tns $violations]
-puts $out [format "flop to flop     %s ps worst slack" $internal_slack]
-puts $out "== worst path"
-close $out
-report_checks -path_delay max -corner $corner -format full -digits 1 >> $report_file
-if {[llength $internal]} {
+set result [open $::env(KRK_RESULT) w]
+puts $result "cells\t[sta::network_leaf_instance_count]"
+foreach {name group} $groups {
+  if {![sta::is_path_group_name $group]} {
+    puts $result "${name}_slack\tnone"
+    puts $result "${name}_tns\t0"
+    puts $result "${name}_failing\t0"
+    continue
+  }
   set out [open $report_file a]
-  puts $out "== worst flop to flop path"
+  puts $out "== group $group"
   close $out
-  report_checks -path_delay max -corner $corner -from [all_registers -clock_pins] \
-    -to [all_registers -data_pins] -format full -digits 1 >> $report_file
+  report_checks -path_delay max -path_group $group -format end -group_path_count 20 \
+    -endpoint_path_count 1 -digits 1 >> $report_file
+  report_checks -path_delay max -path_group $group -format full -fields {fanout cap slew} \
+    -digits 1 >> $report_file
+
+  # Sum the failing endpoints of the group
+  set failing [find_timing_paths -path_delay max -path_group $group -slack_max 0 \
+    -group_path_count 1000000 -endpoint_path_count 1]
+  set tns 0.0
+  foreach path_end $failing {
+    set tns [expr {$tns + [sta::time_sta_ui [$path_end slack]]}]
+  }
+  set worst [find_timing_paths -path_delay max -path_group $group \
+    -group_path_count $path_count -endpoint_path_count 1]
+  if {[llength $worst]} {
+    puts $result [format "%s_slack\t%.1f" $name [sta::time_sta_ui [[lindex $worst 0] slack]]]
+  } else {
+    puts $result "${name}_slack\tnone"
+  }
+  puts $result [format "%s_tns\t%.1f" $name $tns]
+  puts $result "${name}_failing\t[llength $failing]"
+  foreach path_end $worst {
+    puts $result [format "path\t%s\t%.1f\t%s\t%s\t%s" $name \
+      [sta::time_sta_ui [$path_end slack]] \
+      [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]] [crossings $path_end $models]]
+  }
+}
+close $result
+
+# Write the model that the parent reads in place of this netlist
+if {$::env(KRK_MODEL_OUT) ne ""} {
+  write_timing_model -library_name $module -cell_name $module $::env(KRK_MODEL_OUT)
 }

@@ -1,0 +1,277 @@
+#!/usr/bin/env python3
+"""Hierarchical timing of a synthesized netlist with OpenSTA timing models"""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+
+INSTANCE = re.compile(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
+MODULE = re.compile(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
+
+
+def plain(name):
+    """Give an escaped module name a plain one that Liberty also accepts."""
+    if name.startswith("\\"):
+        return re.sub(r"\W", "_", name[1:])
+    return name
+
+
+def read_netlist(path):
+    bodies = {}
+    children = {}
+    own_cells = {}
+    name = None
+    lines = []
+    with open(path) as netlist:
+        for line in netlist:
+            if name is None:
+                match = MODULE.match(line)
+                if match:
+                    name = plain(match.group(1))
+                    lines = ["module " + name + line[match.end(1):].lstrip()]
+                    children[name] = {}
+                    own_cells[name] = 0
+                continue
+            match = INSTANCE.match(line)
+            if match:
+                kind = match.group(1)
+                children[name][kind] = children[name].get(kind, 0) + 1
+                lines.append((kind, line[match.end(1):]))
+            else:
+                lines.append(line)
+            if line.startswith("endmodule"):
+                bodies[name] = lines
+                name = None
+
+    # Split instances into kept modules and library cells
+    for module, kinds in children.items():
+        modules = {}
+        for kind, count in kinds.items():
+            if plain(kind) in bodies:
+                modules[plain(kind)] = count
+            else:
+                own_cells[module] += count
+        children[module] = modules
+    return bodies, children, own_cells
+
+
+def subtree_cells(module, children, own_cells, memo):
+    if module not in memo:
+        memo[module] = own_cells[module] + sum(
+            count * subtree_cells(child, children, own_cells, memo)
+            for child, count in children[module].items())
+    return memo[module]
+
+
+def post_order(top, children):
+    order = []
+    seen = set()
+
+    def visit(module):
+        if module in seen:
+            return
+        seen.add(module)
+        for child in sorted(children[module]):
+            visit(child)
+        order.append(module)
+
+    visit(top)
+    return order
+
+
+def instance_counts(top, children, order):
+    counts = {module: 0 for module in order}
+    counts[top] = 1
+    for module in reversed(order):
+        for child, count in children[module].items():
+            counts[child] += counts[module] * count
+    return counts
+
+
+def write_part(path, module, bodies, children, modelled):
+    """Write the netlist of module with every modelled module below it left out."""
+    used = []
+    stack = [module]
+    seen = set()
+    while stack:
+        name = stack.pop()
+        if name in seen:
+            continue
+        seen.add(name)
+        used.append(name)
+        for child in children[name]:
+            if child not in modelled:
+                stack.append(child)
+    models = set()
+    with open(path, "w") as part:
+        for name in used:
+            for line in bodies[name]:
+                if isinstance(line, tuple):
+                    kind = plain(line[0])
+                    if kind in modelled:
+                        models.add(kind)
+                    part.write("  " + kind + line[1])
+                else:
+                    part.write(line)
+    return sorted(models)
+
+
+def read_result(path):
+    result = {"paths": []}
+    with open(path) as text:
+        for line in text:
+            fields = line.rstrip("\n").split("\t")
+            if fields[0] == "path":
+                result["paths"].append(fields[1:])
+            else:
+                result[fields[0]] = fields[1]
+    return result
+
+
+def read_stat(path):
+    with open(path) as stat:
+        text = stat.read()
+    total = text[text.rfind("\n=== "):]
+    cells = re.search(r"^\s*(\d+)\s+(?:\S+\s+)?cells$", total, re.M)
+    areas = re.findall(r"Chip area for (?:top )?module '.*': (\S+)", text)
+    macros = re.findall(r"^\s*(\d+)\s+\S+\s+(fake\S+)$", total, re.M)
+    return (cells.group(1) if cells else "unknown",
+            "%.1f" % float(areas[-1]) if areas else "unknown",
+            ", ".join("%s %s" % macro for macro in macros) or "none")
+
+
+def number(text):
+    return float(text) if text not in ("", "none") else None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--stat", required=True)
+    parser.add_argument("--sdc", required=True)
+    parser.add_argument("--libs", required=True)
+    parser.add_argument("--work", required=True)
+    parser.add_argument("--report", required=True)
+    parser.add_argument("--threshold", type=int, default=4000)
+    parser.add_argument("--memory-kb", type=int, default=12000000)
+    args = parser.parse_args()
+    script = os.path.join(os.path.dirname(os.path.abspath(__file__)), "timing.tcl")
+    os.makedirs(args.work, exist_ok=True)
+
+    # Choose the modules that get a model, by the cells below them
+    print("read %s" % args.netlist, flush=True)
+    bodies, children, own_cells = read_netlist(args.netlist)
+    memo = {}
+    order = post_order(args.top, children)
+    counts = instance_counts(args.top, children, order)
+    modelled = {module for module in order if module != args.top
+                and subtree_cells(module, children, own_cells, memo) >= args.threshold}
+    runs = [module for module in order if module in modelled or module == args.top]
+    print("%d distinct modules, %d timed alone with a model each, then %s"
+          % (len(order), len(runs) - 1, args.top), flush=True)
+
+    # Time every module bottom-up, each with the models of the modules below it
+    results = {}
+    for step, module in enumerate(runs, 1):
+        below = modelled - {module}
+        part = os.path.join(args.work, module + ".v")
+        models = write_part(part, module, bodies, children, below)
+        run_cells = own_cells[module] + sum(
+            count * subtree_cells(child, children, own_cells, memo)
+            for child, count in children[module].items() if child not in below)
+        env = dict(os.environ,
+                   KRK_MODULE=module,
+                   KRK_NETLIST=part,
+                   KRK_SDC=args.sdc,
+                   KRK_LIBS=args.libs,
+                   KRK_MODELS=" ".join(os.path.join(args.work, name + ".lib")
+                                       for name in models),
+                   KRK_MODEL_OUT="" if module == args.top
+                   else os.path.join(args.work, module + ".lib"),
+                   KRK_REPORT=os.path.join(args.work, module + ".rpt"),
+                   KRK_RESULT=os.path.join(args.work, module + ".result"))
+        start = time.time()
+        print("[%d/%d] time %s (%d cells and %d models)"
+              % (step, len(runs), module, run_cells, len(models)), flush=True)
+        with open(os.path.join(args.work, module + ".log"), "w") as log:
+            status = subprocess.run(
+                ["bash", "-c", "ulimit -v %d && exec sta -no_init -no_splash -exit %s"
+                 % (args.memory_kb, script)],
+                env=env, stdout=log, stderr=subprocess.STDOUT).returncode
+        result_path = env["KRK_RESULT"]
+        if status != 0 or not os.path.exists(result_path):
+            print("FAIL timing of %s stopped with status %d, see %s.log"
+                  % (module, status, os.path.join(args.work, module)))
+            return 1
+        result = read_result(result_path)
+        os.remove(result_path)
+        ports = [number(result[group + "_slack"]) for group in ("input", "output")]
+        ports = [slack for slack in ports if slack is not None]
+        result["port_slack"] = "%.1f" % min(ports) if ports else "none"
+        result["port_tns"] = sum(float(result[group + "_tns"]) for group in ("input", "output"))
+        result["port_failing"] = sum(int(result[group + "_failing"])
+                                     for group in ("input", "output"))
+        results[module] = result
+        print("      internal %s ps, ports %s ps, %.0f s" % (
+            result["internal_slack"], result["port_slack"], time.time() - start),
+            flush=True)
+
+    # Combine the runs. A path inside a module counts once per instance, and
+    # the port budgets of a module count only at the top.
+    worst = None
+    internal = None
+    tns = 0.0
+    failing = 0
+    paths = []
+    for module in runs:
+        result = results[module]
+        groups = ["internal", "port"] if module == args.top else ["internal"]
+        for group in groups:
+            slack = number(result[group + "_slack"])
+            if slack is not None:
+                worst = slack if worst is None else min(worst, slack)
+            tns += float(result[group + "_tns"]) * counts[module]
+            failing += int(result[group + "_failing"]) * counts[module]
+        slack = number(result["internal_slack"])
+        if slack is not None:
+            internal = slack if internal is None else min(internal, slack)
+        for path in result["paths"]:
+            if path[0] in groups or (module == args.top and path[0] != "internal"):
+                paths.append((float(path[1]), module, path[2:]))
+    paths.sort(key=lambda path: path[0])
+
+    cells, area, macros = read_stat(args.stat)
+    with open(args.report, "w") as report:
+        report.write("== runs, bottom-up (slack in ps, ports against the budgets)\n")
+        report.write("%-40s %9s %10s %10s %10s\n" % (
+            "module", "instances", "cells", "internal", "ports"))
+        for module in runs:
+            result = results[module]
+            report.write("%-40s %9d %10s %10s %10s\n" % (
+                module, counts[module], result["cells"], result["internal_slack"],
+                result["port_slack"]))
+        report.write("== summary\n")
+        report.write("design           %s, hierarchical with %d models\n"
+                     % (args.top, len(runs) - 1))
+        report.write("cells            %s\n" % cells)
+        report.write("area             %s um^2, macros included\n" % area)
+        report.write("macros           %s\n" % macros)
+        report.write("worst slack      %s ps at corner WC\n"
+                     % ("none" if worst is None else "%.1f" % worst))
+        report.write("total negative   %.1f ps over %d endpoints, every instance counted\n"
+                     % (tns, failing))
+        report.write("flop to flop     %s ps worst slack\n"
+                     % ("none" if internal is None else "%.1f" % internal))
+        report.write("== worst paths (slack, run, start, end, instances crossed)\n")
+        for slack, module, (start, end, crossed) in paths[:10]:
+            report.write("%8.1f  %s\n          from %s\n          to   %s\n"
+                         "          via  %s\n" % (slack, module, start, end, crossed))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
