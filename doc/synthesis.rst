@@ -5,9 +5,9 @@ The block is synthesized with the stock OpenROAD flow scripts on the ASAP7
 platform and timed with OpenSTA at the slow corner against the 333.33 MHz
 clock. The setup is in ``syn/``. ``config.mk`` is the flow configuration of
 both chips, ``constraint.sdc`` holds the timing constraints, ``synth.mk`` adds
-the make targets, ``timing.tcl`` writes the timing report, and
-``merge_modules.tcl`` with ``merge_modules.py`` merges identical module copies
-before synthesis. You can synthesize one unit, the full chip or the drive-only
+the make targets, ``hier_timing.py`` times a netlist module by module with
+``timing.tcl`` and writes the timing report, and ``merge_modules.tcl`` with
+``merge_modules.py`` merges identical module copies before synthesis. You can synthesize one unit, the full chip or the drive-only
 chip, and each run produces the same report.
 
 Running
@@ -21,13 +21,17 @@ from the repository root:
    make synth-unit UNIT=krk_event_queue   # one module at its default parameters
    make synth                             # the full chip, krk_qrs_top
    make synth-drive                       # the drive-only chip, krk_qrs_drive_top
+   make synth-timing UNIT=krk_qrs_top     # time the netlist already in the work area
 
 ``make synth`` is the same as ``make synth-full``. ``synth-unit`` takes any
 module of the full-chip file list as ``UNIT`` and flattens it. Add
 ``SYNTH_HIERARCHICAL=1`` to keep the unit's modules apart as the chip targets
 do. Each run works in ``build/synth/MODULE/``, which is the flow's
 ``WORK_HOME``, prints its progress, the time each step took and then the
-summary of the timing report.
+summary of the timing report. ``synth-timing`` repeats only the timing step,
+which takes minutes where synthesis of a chip takes about half an hour. A
+target fails when synthesis or timing fails and when the worst setup slack is
+negative.
 
 .. list-table::
    :header-rows: 1
@@ -43,7 +47,11 @@ summary of the timing report.
      - cores given to the flow (``NUM_CORES``)
    * - ``SYNTH_MEMORY_KB``
      - 12,000,000
-     - virtual memory cap of every flow step, in KiB
+     - virtual memory cap of every flow step and every timing run, in KiB
+   * - ``SYNTH_MODEL_CELLS``
+     - 4,000
+     - cells from which a kept module is timed alone and replaced by its
+       timing model (see Hierarchical timing below)
    * - ``SYNTH_BUILD``
      - ``build/synth``
      - folder that holds one work area per module
@@ -62,21 +70,25 @@ summary of the timing report.
    * - ``logs/asap7/MODULE/base/1_2_yosys.log``
      - Yosys log, which ends with the elapsed time and peak memory
    * - ``timing.rpt``
-     - constraint check, the 20 worst endpoints, the worst path with fanout,
-       load and slew, and the summary
-   * - ``timing.log``
-     - output of the timing run
+     - one line per timing run, the summary and the ten worst paths of the
+       whole netlist with the instances that each one crosses
+   * - ``timing/NAME.rpt``
+     - for each timed module, the constraint check, the 20 worst endpoints and
+       the worst path of each path group
+   * - ``timing/NAME.v``, ``timing/NAME.lib``, ``timing/NAME.log``
+     - the part of the netlist that the run read, the timing model it wrote
+       and the OpenSTA output
 
 The summary gives the cell count and the area (macros included, in um²), the
 macros, the worst setup slack, the total negative slack with the number of
 failing endpoints, and the worst slack between two flops. The last figure
-leaves out the port budgets, so it shows what the unit itself needs. With the
-hierarchy kept, the count and area include every instance of every module.
+leaves out the port budgets, so it shows what the design itself needs. With
+the hierarchy kept, the count and area include every instance of every module.
 
 The flow only reruns synthesis when a source, a library or the SDC file has
 changed. Note that it depends on every file of the file list, so a change to
 any unit synthesizes the unit you name again. Run the chip targets in the
-background, because they take hours.
+background, because they take about half an hour each.
 
 Hierarchy and merged copies
 ---------------------------
@@ -204,6 +216,66 @@ is ideal. Recovery and removal checks are turned off, because the reset nets
 are not buffered until placement. Every flop data pin, macro pin and output is
 timed. Expect some of the margin below to go to wires and clock skew in
 layout.
+
+Hierarchical timing
+-------------------
+
+A chip of three million cells does not fit into OpenSTA within the 12 GB cap,
+so the timing step works on the kept hierarchy from the bottom up. Every kept
+module that holds at least ``SYNTH_MODEL_CELLS`` cells, counted with the
+modules below it, is timed once, alone, with ``constraint.sdc`` on its own
+ports. The run then writes an extracted timing model of the module with
+OpenSTA's ``write_timing_model``. Its parent is timed next with that model read
+as a Liberty cell in place of the module's netlist, and so on up to the chip
+top. ``hier_timing.py`` cuts each module's part out of the chip netlist, leaves
+out the modules that already have a model and runs ``timing.tcl`` in the
+standalone ``sta`` under the memory cap. A smaller module stays in its
+parent's netlist and is timed there.
+
+Each run sorts its paths into three groups. The input and output groups start
+at an input port or end at an output port, and the internal group holds every
+path between flops, macros and models of that run. A path between two units
+(the router and a sequencer, for example) is an internal path of the lowest
+module that holds both, so it is timed exactly once. The figures of the chip
+are combined as follows:
+
+- the worst slack is the least of the internal groups of every run and of all
+  groups of the top run,
+- the total negative slack and the failing endpoints add up the failing
+  endpoints of the same groups, each counted once per instance of its module,
+- the flop-to-flop slack is the least of the internal groups.
+
+The port groups of a module below the top are checked against the chip
+budgets of 750 ps on each side. They are listed in ``timing.rpt`` but do not
+count towards the chip figures, because the parent run times the same
+boundary with the real logic on the other side.
+
+A model keeps the following from the module's own run:
+
+- a setup and a hold value from each input to the clock, the worst over every
+  flop, macro or model input that the input reaches,
+- a delay from each input to each output that it reaches without a flop, the
+  worst over all such paths, as a table over the output load,
+- a delay from the clock to each output, as a table over the output load,
+- the capacitance of each input and the area of the module.
+
+It leaves out the following:
+
+- every path that starts and ends inside the module, which is checked in the
+  module's own run,
+- the slew at an input, because the input values were found with the ideal
+  slew of an unconstrained port, so a slow driver in the parent does not slow
+  the logic inside,
+- every arc from ``rst_ni``, because the constraints set a false path from any
+  port of that name,
+- clock latency, which is zero before clock tree synthesis,
+- the fast corner.
+
+Each model is a single worst value per pin, so a slack found through a model
+is the worst of all paths through that pin. Expect a path through several
+models to be slightly pessimistic. A netlist with no module above
+``SYNTH_MODEL_CELLS`` (every flattened unit) is timed in one run, and its
+figures are those of a flat run.
 
 Measured results
 ----------------

@@ -25,25 +25,33 @@ def read_netlist(path):
     own_cells = {}
     name = None
     lines = []
+    attributes = ""
     with open(path) as netlist:
         for line in netlist:
             if name is None:
                 match = MODULE.match(line)
-                if match:
+                # Skip the empty body of a macro, so that its Liberty cell is used
+                if match and "blackbox" in attributes:
+                    name = ""
+                elif match:
                     name = plain(match.group(1))
                     lines = ["module " + name + line[match.end(1):].lstrip()]
                     children[name] = {}
                     own_cells[name] = 0
+                attributes = attributes + line if line.startswith("(*") else ""
                 continue
             match = INSTANCE.match(line)
-            if match:
+            if name == "":
+                pass
+            elif match:
                 kind = match.group(1)
                 children[name][kind] = children[name].get(kind, 0) + 1
                 lines.append((kind, line[match.end(1):]))
             else:
                 lines.append(line)
             if line.startswith("endmodule"):
-                bodies[name] = lines
+                if name:
+                    bodies[name] = lines
                 name = None
 
     # Split instances into kept modules and library cells
@@ -255,7 +263,7 @@ def main():
                 module, counts[module], result["cells"], result["internal_slack"],
                 result["port_slack"]))
         report.write("== summary\n")
-        report.write("design           %s, hierarchical with %d models\n"
+        report.write("design           %s, %d modules timed alone and modelled\n"
                      % (args.top, len(runs) - 1))
         report.write("cells            %s\n" % cells)
         report.write("area             %s um^2, macros included\n" % area)
