@@ -2,6 +2,7 @@
 """Hierarchical timing of a synthesized netlist with OpenSTA timing models"""
 
 import argparse
+import concurrent.futures
 import os
 import re
 import subprocess
@@ -166,6 +167,7 @@ def main():
     parser.add_argument("--report", required=True)
     parser.add_argument("--threshold", type=int, default=4000)
     parser.add_argument("--memory-kb", type=int, default=12000000)
+    parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     script = os.path.join(os.path.dirname(os.path.abspath(__file__)), "timing.tcl")
     os.makedirs(args.work, exist_ok=True)
@@ -182,15 +184,19 @@ def main():
     print("%d distinct modules, %d timed alone with a model each, then %s"
           % (len(order), len(runs) - 1, args.top), flush=True)
 
-    # Time every module bottom-up, each with the models of the modules below it
-    results = {}
-    for step, module in enumerate(runs, 1):
+    # Cut out every module's part and the models that it reads
+    parts = {}
+    for module in runs:
         below = modelled - {module}
         part = os.path.join(args.work, module + ".v")
         models = write_part(part, module, bodies, children, below)
         run_cells = own_cells[module] + sum(
             count * subtree_cells(child, children, own_cells, memo)
             for child, count in children[module].items() if child not in below)
+        parts[module] = (part, models, run_cells)
+
+    def time_module(module):
+        part, models, run_cells = parts[module]
         env = dict(os.environ,
                    KRK_MODULE=module,
                    KRK_NETLIST=part,
@@ -203,8 +209,6 @@ def main():
                    KRK_REPORT=os.path.join(args.work, module + ".rpt"),
                    KRK_RESULT=os.path.join(args.work, module + ".result"))
         start = time.time()
-        print("[%d/%d] time %s (%d cells and %d models)"
-              % (step, len(runs), module, run_cells, len(models)), flush=True)
         with open(os.path.join(args.work, module + ".log"), "w") as log:
             status = subprocess.run(
                 ["bash", "-c", "ulimit -v %d && exec sta -no_init -no_splash -exit %s"
@@ -212,9 +216,7 @@ def main():
                 env=env, stdout=log, stderr=subprocess.STDOUT).returncode
         result_path = env["KRK_RESULT"]
         if status != 0 or not os.path.exists(result_path):
-            print("FAIL timing of %s stopped with status %d, see %s.log"
-                  % (module, status, os.path.join(args.work, module)))
-            return 1
+            return None, "status %d, see %s.log" % (status, os.path.join(args.work, module))
         result = read_result(result_path)
         os.remove(result_path)
         ports = [number(result[group + "_slack"]) for group in ("input", "output")]
@@ -223,10 +225,34 @@ def main():
         result["port_tns"] = sum(float(result[group + "_tns"]) for group in ("input", "output"))
         result["port_failing"] = sum(int(result[group + "_failing"])
                                      for group in ("input", "output"))
-        results[module] = result
-        print("      internal %s ps, ports %s ps, %.0f s" % (
-            result["internal_slack"], result["port_slack"], time.time() - start),
-            flush=True)
+        return result, "%.0f s" % (time.time() - start)
+
+    # Time every module once the models that it reads exist
+    results = {}
+    waiting = list(runs)
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        while waiting or running:
+            for module in list(waiting):
+                if len(running) < args.jobs and all(
+                        model in results for model in parts[module][1]):
+                    waiting.remove(module)
+                    running[pool.submit(time_module, module)] = module
+                    print("time %s (%d cells, %d models)"
+                          % (module, parts[module][2], len(parts[module][1])), flush=True)
+            done, _ = concurrent.futures.wait(
+                running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                module = running.pop(future)
+                result, note = future.result()
+                if result is None:
+                    print("FAIL timing of %s stopped with %s" % (module, note))
+                    pool.shutdown(cancel_futures=True)
+                    return 1
+                results[module] = result
+                print("  %s: internal %s ps, ports %s ps, %s (%d of %d)"
+                      % (module, result["internal_slack"], result["port_slack"], note,
+                         len(results), len(runs)), flush=True)
 
     # Combine the runs. A path inside a module counts once per instance, and
     # the port budgets of a module count only at the top.

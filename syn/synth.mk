@@ -27,7 +27,7 @@ define krk_timing_recipe
 	  python3 $(SYNTH_DIR)/hier_timing.py --top $(1) --netlist $(call krk_netlist,$(1)) \
 	    --stat $(SYNTH_BUILD)/$(1)/reports/asap7/$(1)/base/synth_stat.txt \
 	    --sdc $(SYNTH_DIR)/constraint.sdc --libs "$$libs" --threshold $(SYNTH_MODEL_CELLS) \
-	    --memory-kb $(SYNTH_MEMORY_KB) --work $(SYNTH_BUILD)/$(1)/timing \
+	    --memory-kb $(SYNTH_MEMORY_KB) --jobs $(SYNTH_CORES) --work $(SYNTH_BUILD)/$(1)/timing \
 	    --report $(SYNTH_BUILD)/$(1)/timing.rpt || { echo "FAIL $(1): timing failed"; exit 1; }; \
 	  echo "timing of $(1) took $$(( $$(date +%s) - start )) s"
 	@sed -n '/^== summary/,$$p' $(SYNTH_BUILD)/$(1)/timing.rpt
