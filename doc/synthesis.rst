@@ -50,8 +50,11 @@ negative.
      - virtual memory cap of every flow step and every timing run, in KiB
    * - ``SYNTH_MODEL_CELLS``
      - 4,000
-     - cells from which a kept module is timed alone and replaced by its
-       timing model (see Hierarchical timing below)
+     - cells from which a kept module used more than once is timed alone and
+       replaced by its timing model (see Hierarchical timing below)
+   * - ``SYNTH_MODEL_CELLS_ONCE``
+     - 200,000
+     - the same for a module used once
    * - ``SYNTH_BUILD``
      - ``build/synth``
      - folder that holds one work area per module
@@ -221,16 +224,22 @@ Hierarchical timing
 -------------------
 
 A chip of three million cells does not fit into OpenSTA within the 12 GB cap,
-so the timing step works on the kept hierarchy from the bottom up. Every kept
-module that holds at least ``SYNTH_MODEL_CELLS`` cells, counted with the
-modules below it, is timed once, alone, with ``constraint.sdc`` on its own
-ports. The run then writes an extracted timing model of the module with
-OpenSTA's ``write_timing_model``. Its parent is timed next with that model read
-as a Liberty cell in place of the module's netlist, and so on up to the chip
-top. ``hier_timing.py`` cuts each module's part out of the chip netlist, leaves
-out the modules that already have a model and runs ``timing.tcl`` in the
-standalone ``sta`` under the memory cap. A smaller module stays in its
-parent's netlist and is timed there.
+so the timing step works on the kept hierarchy from the bottom up. A kept
+module that is used more than once and holds at least ``SYNTH_MODEL_CELLS``
+cells is timed once, alone, with ``constraint.sdc`` on its own ports. The count
+includes the modules below it that have no model. The run then writes an
+extracted timing model of the module with OpenSTA's ``write_timing_model``.
+Its parent is timed next with that model read as a Liberty cell in place of
+the module's netlist, and so on up to the chip top. ``hier_timing.py`` cuts
+each module's part out of the chip netlist, leaves out the modules that
+already have a model and runs ``timing.tcl`` in the standalone ``sta`` under
+the memory cap. Smaller modules stay in their parent's netlist and are timed
+there.
+
+A module used once gets a model only from ``SYNTH_MODEL_CELLS_ONCE`` cells.
+It saves no memory in its parent, and a model takes two searches per input
+bit to write, so a module with wide ports, such as the router, takes minutes
+to model and is better timed inside its parent.
 
 Each run sorts its paths into three groups. The input and output groups start
 at an input port or end at an output port, and the internal group holds every

@@ -67,14 +67,6 @@ def read_netlist(path):
     return bodies, children, own_cells
 
 
-def subtree_cells(module, children, own_cells, memo):
-    if module not in memo:
-        memo[module] = own_cells[module] + sum(
-            count * subtree_cells(child, children, own_cells, memo)
-            for child, count in children[module].items())
-    return memo[module]
-
-
 def post_order(top, children):
     order = []
     seen = set()
@@ -166,20 +158,28 @@ def main():
     parser.add_argument("--work", required=True)
     parser.add_argument("--report", required=True)
     parser.add_argument("--threshold", type=int, default=4000)
+    parser.add_argument("--threshold-once", type=int, default=200000)
     parser.add_argument("--memory-kb", type=int, default=12000000)
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     script = os.path.join(os.path.dirname(os.path.abspath(__file__)), "timing.tcl")
     os.makedirs(args.work, exist_ok=True)
 
-    # Choose the modules that get a model, by the cells below them
+    # Choose the modules that get a model, from the leaves up. A module used
+    # once stays in its parent unless the parent would grow too large.
     print("read %s" % args.netlist, flush=True)
     bodies, children, own_cells = read_netlist(args.netlist)
-    memo = {}
     order = post_order(args.top, children)
     counts = instance_counts(args.top, children, order)
-    modelled = {module for module in order if module != args.top
-                and subtree_cells(module, children, own_cells, memo) >= args.threshold}
+    run_cells = {}
+    modelled = set()
+    for module in order:
+        run_cells[module] = own_cells[module] + sum(
+            count * run_cells[child] for child, count in children[module].items()
+            if child not in modelled)
+        limit = args.threshold if counts[module] > 1 else args.threshold_once
+        if module != args.top and run_cells[module] >= limit:
+            modelled.add(module)
     runs = [module for module in order if module in modelled or module == args.top]
     print("%d distinct modules, %d timed alone with a model each, then %s"
           % (len(order), len(runs) - 1, args.top), flush=True)
@@ -187,13 +187,9 @@ def main():
     # Cut out every module's part and the models that it reads
     parts = {}
     for module in runs:
-        below = modelled - {module}
         part = os.path.join(args.work, module + ".v")
-        models = write_part(part, module, bodies, children, below)
-        run_cells = own_cells[module] + sum(
-            count * subtree_cells(child, children, own_cells, memo)
-            for child, count in children[module].items() if child not in below)
-        parts[module] = (part, models, run_cells)
+        models = write_part(part, module, bodies, children, modelled - {module})
+        parts[module] = (part, models, run_cells[module])
 
     def time_module(module):
         part, models, run_cells = parts[module]

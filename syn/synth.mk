@@ -14,10 +14,13 @@ krk_flow = ulimit -v $(SYNTH_MEMORY_KB) && TMPDIR=/tmp $(MAKE) --no-print-direct
 
 krk_netlist = $(SYNTH_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
-# Time a synthesized netlist at the slow corner, bottom-up. Every module of
-# at least SYNTH_MODEL_CELLS cells, counted with the modules below it, is timed
-# alone and replaced by its timing model in its parent.
+# Time a synthesized netlist at the slow corner, bottom-up. A module used more
+# than once that holds at least SYNTH_MODEL_CELLS cells, counted with the
+# modules below it that have no model, is timed alone and replaced by its
+# timing model in its parent. A module used once gets a model from
+# SYNTH_MODEL_CELLS_ONCE cells.
 SYNTH_MODEL_CELLS ?= 4000
+SYNTH_MODEL_CELLS_ONCE ?= 200000
 
 define krk_timing_recipe
 	@[ -f $(call krk_netlist,$(1)) ] || { echo "FAIL $(1): no netlist in $(SYNTH_BUILD)/$(1)"; exit 1; }
@@ -27,6 +30,7 @@ define krk_timing_recipe
 	  python3 $(SYNTH_DIR)/hier_timing.py --top $(1) --netlist $(call krk_netlist,$(1)) \
 	    --stat $(SYNTH_BUILD)/$(1)/reports/asap7/$(1)/base/synth_stat.txt \
 	    --sdc $(SYNTH_DIR)/constraint.sdc --libs "$$libs" --threshold $(SYNTH_MODEL_CELLS) \
+	    --threshold-once $(SYNTH_MODEL_CELLS_ONCE) \
 	    --memory-kb $(SYNTH_MEMORY_KB) --jobs $(SYNTH_CORES) --work $(SYNTH_BUILD)/$(1)/timing \
 	    --report $(SYNTH_BUILD)/$(1)/timing.rpt || { echo "FAIL $(1): timing failed"; exit 1; }; \
 	  echo "timing of $(1) took $$(( $$(date +%s) - start )) s"
