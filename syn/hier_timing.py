@@ -121,12 +121,12 @@ def write_part(path, module, bodies, children, modelled):
 
 
 def read_result(path):
-    result = {"paths": []}
+    result = {"paths": [], "failing": []}
     with open(path) as text:
         for line in text:
             fields = line.rstrip("\n").split("\t")
-            if fields[0] == "path":
-                result["paths"].append(fields[1:])
+            if fields[0] in ("path", "failing"):
+                result[fields[0] + ("s" if fields[0] == "path" else "")].append(fields[1:])
             else:
                 result[fields[0]] = fields[1]
     return result
@@ -257,6 +257,7 @@ def main():
     tns = 0.0
     failing = 0
     paths = []
+    kinds = []
     for module in runs:
         result = results[module]
         groups = ["internal", "port"] if module == args.top else ["internal"]
@@ -269,10 +270,14 @@ def main():
         slack = number(result["internal_slack"])
         if slack is not None:
             internal = slack if internal is None else min(internal, slack)
+        for kind in result["failing"]:
+            if kind[0] in groups or (module == args.top and kind[0] != "internal"):
+                kinds.append((float(kind[2]), int(kind[1]) * counts[module], module, kind[3:]))
         for path in result["paths"]:
             if path[0] in groups or (module == args.top and path[0] != "internal"):
                 paths.append((float(path[1]), module, path[2:]))
     paths.sort(key=lambda path: path[0])
+    kinds.sort(key=lambda kind: kind[0])
 
     cells, area, macros = read_stat(args.stat)
     with open(args.report, "w") as report:
@@ -296,6 +301,10 @@ def main():
                      % (tns, failing))
         report.write("flop to flop     %s ps worst slack\n"
                      % ("none" if internal is None else "%.1f" % internal))
+        report.write("== failing endpoints by instances crossed (worst slack, endpoints, run)\n")
+        for slack, endpoints, module, (start, end, crossed) in kinds:
+            report.write("%8.1f  %d in %s\n          via  %s\n          e.g. %s\n"
+                         "          to   %s\n" % (slack, endpoints, module, crossed, start, end))
         report.write("== worst paths (slack, run, start, end, instances crossed)\n")
         for slack, module, (start, end, crossed) in paths[:10]:
             report.write("%8.1f  %s\n          from %s\n          to   %s\n"

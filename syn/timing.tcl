@@ -89,13 +89,28 @@ foreach {name group} $groups {
   report_checks -path_delay max -path_group $group -format full -fields {fanout cap slew} \
     -digits 1 >> $report_file
 
-  # Sum the failing endpoints of the group
+  # Sum the failing endpoints of the group and sort them by the instances
+  # that their paths cross, with the instance indices left out. A path end
+  # dies at the next search, so keep only the pins and slack of each kind.
   set failing [find_timing_paths -path_delay max -path_group $group -slack_max 0 \
     -group_path_count 1000000 -endpoint_path_count 1]
   set tns 0.0
+  set kinds {}
   foreach path_end $failing {
-    set tns [expr {$tns + [sta::time_sta_ui [$path_end slack]]}]
+    set slack [sta::time_sta_ui [$path_end slack]]
+    set tns [expr {$tns + $slack}]
+    set kind [regsub -all {\[[0-9]+\]} [crossings $path_end $models] {[*]}]
+    if {[dict exists $kinds $kind]} {
+      dict set kinds $kind count [expr {[dict get $kinds $kind count] + 1}]
+    } else {
+      dict set kinds $kind [dict create count 1 slack $slack \
+        start [get_property $path_end startpoint] end [get_property $path_end endpoint]]
+    }
   }
+  puts $result [format "%s_tns\t%.1f" $name $tns]
+  puts $result "${name}_failing\t[llength $failing]"
+
+  # Keep the worst paths
   set worst [find_timing_paths -path_delay max -path_group $group \
     -group_path_count $path_count -endpoint_path_count 1]
   if {[llength $worst]} {
@@ -103,13 +118,24 @@ foreach {name group} $groups {
   } else {
     puts $result "${name}_slack\tnone"
   }
-  puts $result [format "%s_tns\t%.1f" $name $tns]
-  puts $result "${name}_failing\t[llength $failing]"
   foreach path_end $worst {
     puts $result [format "path\t%s\t%.1f\t%s\t%s\t%s" $name \
       [sta::time_sta_ui [$path_end slack]] \
       [get_full_name [get_property $path_end startpoint]] \
       [get_full_name [get_property $path_end endpoint]] [crossings $path_end $models]]
+  }
+
+  # Report the worst path of each kind of failing path
+  dict for {kind entry} $kinds {
+    dict with entry {
+      puts $result [format "failing\t%s\t%d\t%.1f\t%s\t%s\t%s" $name $count $slack \
+        [get_full_name $start] [get_full_name $end] $kind]
+      set out [open $report_file a]
+      puts $out "== failing in group $group, $count endpoints through $kind"
+      close $out
+      report_checks -path_delay max -from $start -to $end -format full \
+        -fields {fanout cap slew} -digits 1 >> $report_file
+    }
   }
 }
 close $result
