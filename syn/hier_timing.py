@@ -191,9 +191,11 @@ def main():
         models = write_part(part, module, bodies, children, modelled - {module})
         parts[module] = (part, models, run_cells[module])
 
-    def time_module(module):
+    def time_module(module, slews):
         part, models, run_cells = parts[module]
         env = dict(os.environ,
+                   KRK_SLEWS=slews,
+                   KRK_SLEW_OUT=os.path.join(args.work, module + ".slews"),
                    KRK_MODULE=module,
                    KRK_NETLIST=part,
                    KRK_SDC=args.sdc,
@@ -223,32 +225,51 @@ def main():
                                      for group in ("input", "output"))
         return result, "%.0f s" % (time.time() - start)
 
-    # Time every module once the models that it reads exist
-    results = {}
-    waiting = list(runs)
-    running = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        while waiting or running:
-            for module in list(waiting):
-                if len(running) < args.jobs and all(
-                        model in results for model in parts[module][1]):
-                    waiting.remove(module)
-                    running[pool.submit(time_module, module)] = module
-                    print("time %s (%d cells, %d models)"
-                          % (module, parts[module][2], len(parts[module][1])), flush=True)
-            done, _ = concurrent.futures.wait(
-                running, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                module = running.pop(future)
-                result, note = future.result()
-                if result is None:
-                    print("FAIL timing of %s stopped with %s" % (module, note))
-                    pool.shutdown(cancel_futures=True)
-                    return 1
-                results[module] = result
-                print("  %s: internal %s ps, ports %s ps, %s (%d of %d)"
-                      % (module, result["internal_slack"], result["port_slack"], note,
-                         len(results), len(runs)), flush=True)
+    # Time every module once the models that it reads exist. The first pass
+    # finds the slew at every model input, and the second gives each module
+    # the worst of these at its inputs.
+    for step in ("first", "second"):
+        slews = {}
+        if step == "second":
+            for module in runs:
+                with open(os.path.join(args.work, module + ".slews")) as text:
+                    for line in text:
+                        model, port, slew = line.split("\t")
+                        key = (model, port)
+                        slews[key] = max(slews.get(key, 0.0), float(slew))
+            for module in runs:
+                with open(os.path.join(args.work, module + ".slews.in"), "w") as text:
+                    for (model, port), slew in sorted(slews.items()):
+                        if model == module and slew > 0.0:
+                            text.write("%s %.1f\n" % (port, slew))
+        print("%s pass" % step, flush=True)
+        results = {}
+        waiting = list(runs)
+        running = {}
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            while waiting or running:
+                for module in list(waiting):
+                    if len(running) < args.jobs and all(
+                            model in results for model in parts[module][1]):
+                        waiting.remove(module)
+                        slew_file = "" if step == "first" else os.path.join(
+                            args.work, module + ".slews.in")
+                        running[pool.submit(time_module, module, slew_file)] = module
+                        print("time %s (%d cells, %d models)"
+                              % (module, parts[module][2], len(parts[module][1])), flush=True)
+                done, _ = concurrent.futures.wait(
+                    running, return_when=concurrent.futures.FIRST_COMPLETED)
+                for future in done:
+                    module = running.pop(future)
+                    result, note = future.result()
+                    if result is None:
+                        print("FAIL timing of %s stopped with %s" % (module, note))
+                        pool.shutdown(cancel_futures=True)
+                        return 1
+                    results[module] = result
+                    print("  %s: internal %s ps, ports %s ps, %s (%d of %d)"
+                          % (module, result["internal_slack"], result["port_slack"], note,
+                             len(results), len(runs)), flush=True)
 
     # Combine the runs. A path inside a module counts once per instance, and
     # the port budgets of a module count only at the top.

@@ -17,6 +17,18 @@ read_verilog $::env(KRK_NETLIST)
 link_design $module
 read_sdc $::env(KRK_SDC)
 
+# Give each input the worst slew that a parent drives into it, so that the
+# model holds the slow first gate that a weak or loaded driver causes
+if {$::env(KRK_SLEWS) ne ""} {
+  set slews [open $::env(KRK_SLEWS) r]
+  foreach line [split [read $slews] "\n"] {
+    if {[llength $line] == 2} {
+      set_input_transition [lindex $line 1] [get_ports [lindex $line 0]]
+    }
+  }
+  close $slews
+}
+
 # Leave out recovery and removal checks. Resets are not buffered before
 # placement, so only data pins have meaningful timing here.
 set sta_recovery_removal_checks_enabled 0
@@ -139,6 +151,17 @@ foreach {name group} $groups {
   }
 }
 close $result
+
+# Record the slew at every input of every model instance for the next pass
+set slews [open $::env(KRK_SLEW_OUT) w]
+foreach model $models {
+  foreach instance [get_cells -quiet -filter "ref_name == $model" *] {
+    foreach pin [get_pins -of_objects $instance -filter "direction == input"] {
+      puts $slews [format "%s\t%s\t%.1f" $model [$pin port_name] [get_property $pin slew_max]]
+    }
+  }
+}
+close $slews
 
 # Write the model that the parent reads in place of this netlist
 if {$::env(KRK_MODEL_OUT) ne ""} {
