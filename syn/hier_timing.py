@@ -234,14 +234,14 @@ def main():
             for module in runs:
                 with open(os.path.join(args.work, module + ".slews")) as text:
                     for line in text:
-                        model, port, slew = line.split("\t")
-                        key = (model, port)
-                        slews[key] = max(slews.get(key, 0.0), float(slew))
+                        model, kind, port, value = line.split("\t")
+                        key = (model, kind, port)
+                        slews[key] = max(slews.get(key, 0.0), float(value))
             for module in runs:
                 with open(os.path.join(args.work, module + ".slews.in"), "w") as text:
-                    for (model, port), slew in sorted(slews.items()):
-                        if model == module and slew > 0.0:
-                            text.write("%s %.1f\n" % (port, slew))
+                    for (model, kind, port), value in sorted(slews.items()):
+                        if model == module and value > 0.0:
+                            text.write("%s {%s} %.2f\n" % (kind, port, value))
         print("%s pass" % step, flush=True)
         results = {}
         waiting = list(runs)

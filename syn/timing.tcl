@@ -17,13 +17,17 @@ read_verilog $::env(KRK_NETLIST)
 link_design $module
 read_sdc $::env(KRK_SDC)
 
-# Give each input the worst slew that a parent drives into it, so that the
-# model holds the slow first gate that a weak or loaded driver causes
+# Give each input the worst slew and each output the largest load that a
+# parent puts on it. The model then holds the slow first gate behind a loaded
+# driver, and the paths inside see the load on a driver shared with an output.
 if {$::env(KRK_SLEWS) ne ""} {
   set slews [open $::env(KRK_SLEWS) r]
   foreach line [split [read $slews] "\n"] {
-    if {[llength $line] == 2} {
-      set_input_transition [lindex $line 1] [get_ports [lindex $line 0]]
+    lassign $line kind port value
+    if {$kind eq "input"} {
+      set_input_transition $value [get_ports $port]
+    } elseif {$kind eq "output"} {
+      set_load $value [get_ports $port]
     }
   }
   close $slews
@@ -152,12 +156,19 @@ foreach {name group} $groups {
 }
 close $result
 
-# Record the slew at every input of every model instance for the next pass
+# Record the slew at every input and the load at every output of every model
+# instance for the next pass
 set slews [open $::env(KRK_SLEW_OUT) w]
+set scene [sta::cmd_scene]
 foreach model $models {
   foreach instance [get_cells -quiet -filter "ref_name == $model" *] {
     foreach pin [get_pins -of_objects $instance -filter "direction == input"] {
-      puts $slews [format "%s\t%s\t%.1f" $model [$pin port_name] [get_property $pin slew_max]]
+      puts $slews [format "%s\tinput\t%s\t%.2f" $model [$pin port_name] \
+        [get_property $pin slew_max]]
+    }
+    foreach pin [get_pins -of_objects $instance -filter "direction == output"] {
+      set load [sta::capacitance_sta_ui [[$pin net] capacitance $scene max]]
+      puts $slews [format "%s\toutput\t%s\t%.2f" $model [$pin port_name] $load]
     }
   }
 }
