@@ -223,30 +223,39 @@ layout.
 Hierarchical timing
 -------------------
 
-A chip of three million cells does not fit into OpenSTA within the 12 GB cap,
-so the timing step works on the kept hierarchy from the bottom up. A kept
-module that is used more than once and holds at least ``SYNTH_MODEL_CELLS``
-cells is timed once, alone, with ``constraint.sdc`` on its own ports. The count
-includes the modules below it that have no model. The run then writes an
-extracted timing model of the module with OpenSTA's ``write_timing_model``.
-Its parent is timed next with that model read as a Liberty cell in place of
-the module's netlist, and so on up to the chip top. ``hier_timing.py`` cuts
-each module's part out of the chip netlist, leaves out the modules that
-already have a model and runs ``timing.tcl`` in the standalone ``sta`` under
-the memory cap. Smaller modules stay in their parent's netlist and are timed
-there.
+Read flat into OpenSTA, the full chip ran out of memory twice on an earlier
+netlist and needs about 18 minutes when it fits, so the timing step works on
+the kept hierarchy from the bottom up instead. A kept module that is used more
+than once and holds at least ``SYNTH_MODEL_CELLS`` cells is timed once, alone,
+with ``constraint.sdc`` on its own ports. The count includes the modules below
+it that have no model. The run then writes an extracted timing model of the
+module with OpenSTA's ``write_timing_model``. Its parent is timed next with
+that model read as a Liberty cell in place of the module's netlist, and so on
+up to the chip top. ``hier_timing.py`` cuts each module's part out of the chip
+netlist, leaves out the modules that already have a model and runs
+``timing.tcl`` in the standalone ``sta`` under the memory cap. Smaller modules
+stay in their parent's netlist and are timed there.
 
 A module used once gets a model only from ``SYNTH_MODEL_CELLS_ONCE`` cells.
 It saves no memory in its parent, and a model takes two searches per input
 bit to write, so a module with wide ports, such as the router, takes minutes
 to model and is better timed inside its parent.
 
+The whole sequence runs twice. The first pass records, in every parent run,
+the slew at each input and the load on each output of each model instance.
+The second pass times every module again with the worst of these set on its
+own ports (``set_input_transition`` and ``set_load``) and writes the models
+again, and its figures are the ones reported. This matters where a parent
+drives a model input from a heavily loaded net. With the ideal slew of an
+unconstrained port, the first gate behind that input would look far faster
+than it is.
+
 Each run sorts its paths into three groups. The input and output groups start
 at an input port or end at an output port, and the internal group holds every
 path between flops, macros and models of that run. A path between two units
 (the router and a sequencer, for example) is an internal path of the lowest
-module that holds both, so it is timed exactly once. The figures of the chip
-are combined as follows:
+module that holds both, so it is timed with real logic on both sides exactly
+once. The figures of the chip are combined as follows:
 
 - the worst slack is the least of the internal groups of every run and of all
   groups of the top run,
@@ -257,12 +266,15 @@ are combined as follows:
 The port groups of a module below the top are checked against the chip
 budgets of 750 ps on each side. They are listed in ``timing.rpt`` but do not
 count towards the chip figures, because the parent run times the same
-boundary with the real logic on the other side.
+boundary with the real logic on the other side. ``timing.rpt`` also sorts the
+failing endpoints by the instances that their paths cross, and each run's
+report shows the worst path of every such kind with its fanout, load and slew.
 
 A model keeps the following from the module's own run:
 
 - a setup and a hold value from each input to the clock, the worst over every
-  flop, macro or model input that the input reaches,
+  flop, macro or model input that the input reaches, found with the slew set
+  on that input,
 - a delay from each input to each output that it reaches without a flop, the
   worst over all such paths, as a table over the output load,
 - a delay from the clock to each output, as a table over the output load,
@@ -271,10 +283,10 @@ A model keeps the following from the module's own run:
 It leaves out the following:
 
 - every path that starts and ends inside the module, which is checked in the
-  module's own run,
-- the slew at an input, because the input values were found with the ideal
-  slew of an unconstrained port, so a slow driver in the parent does not slow
-  the logic inside,
+  module's own run with the loads of the second pass on its outputs,
+- the dependence on the input slew, since a model holds one value per input
+  found at the worst slew over all instances, which is pessimistic for the
+  other instances,
 - every arc from ``rst_ni``, because the constraints set a false path from any
   port of that name,
 - clock latency, which is zero before clock tree synthesis,
@@ -448,11 +460,12 @@ for the router and 1,229 s for the bank.
 Chips
 -----
 
-The full chip has been synthesized to the end with every module kept and the
-copies merged, once the queues, the sequencers and the integrators took their
-index as a tied port. The run was started on a copy of the tree before the
-wait units gained their one-hot select (see Area below), so the wait unit in
-it still has 15,447 cells.
+Both chips were synthesized from the same tree with every module kept and the
+copies merged. The synthesis ran on a machine with a load average of about 20
+on 8 cores, so the wall times are long. Each chip was then timed with
+``make synth-timing UNIT=krk_qrs_top`` and ``UNIT=krk_qrs_drive_top``, the
+timing step of ``make synth`` and ``make synth-drive``, at the default
+settings.
 
 .. list-table::
    :header-rows: 1
@@ -460,31 +473,96 @@ it still has 15,447 cells.
    * - Chip and target
      - Cells
      - Area with macros (um²)
-     - Synthesis wall time
+     - Worst setup slack (ps)
+     - Total negative slack (ps), failing endpoints
+     - Synthesis and timing wall time
    * - Full, ``make synth``
-     - 3,334,730
-     - 656,349.9
-     - 1,391 s
+     - 3,253,911
+     - 651,355.5
+     - -659.5
+     - -4,386,459 over 11,207
+     - 2,561 s and 478 s
+   * - Drive-only, ``make synth-drive``
+     - 1,056,416
+     - 347,643.0
+     - -230.9
+     - -789,716 over 4,256
+     - 1,316 s and 300 s
 
-The largest distinct modules of the full chip, per instance, are the
-error collector (39,915 cells), the readout registers (35,109), the trigger
-queue (29,093), the record path (28,308), the acquire queue (27,901), the
-barrier (19,693), the mixer (18,104), the wait unit (15,447) and the
-integrator context (15,061). ``reports/asap7/krk_qrs_top/base/synth_stat.txt``
-in the work area holds the whole hierarchy.
+The full chip holds 66 ``fakeram7_2048x39``, 16 ``fakeram_256x128`` and 2
+``fakeregfile_128x64``, and the drive-only chip 64 ``fakeram7_2048x39`` and 2
+``fakeregfile_128x64``. In both, the worst slack is also the worst slack
+between flops, and no path from or to a chip port fails (the least port slack
+is 599.4 ps on the full chip, into the ingress, and 1,847.7 ps on the
+drive-only chip). Every unit still has positive slack when timed alone.
 
-The chip has not been timed. The timing step of ``make synth`` reads the whole
-netlist into OpenSTA with the slow corner alone, and it stopped twice with
-``std::bad_alloc``, once under the default memory cap of 12 GB and once with
-``SYNTH_MEMORY_KB=14000000``. OpenSTA held 2.1 GB for the 296,849 cells of the
-router with both corners loaded, so by the same rate a flat run over three
-million cells needs more than that. Timing the chip within the cap will need
-timing models of the large modules, written with OpenSTA, in place of their
-netlists. Every unit has positive slack when timed alone (see above).
+The full chip timed 12 modules alone and the top with 357,703 cells, the
+drive-only chip 5 modules and the top with 250,656 cells. A flat run of the
+same two netlists with the whole chip in one OpenSTA session finished this
+time and gives -588.3 ps over 25,955 endpoints on the full chip and -214.6 ps
+over 14,784 endpoints on the drive-only chip, at the same worst endpoints. The
+hierarchical figures are 71 ps and 16 ps more pessimistic, because a model
+holds the worst slew over all instances. They count fewer endpoints, because
+a failing model input counts once however many flops it reaches. The first
+pass alone, with the ideal slew at every model input, gave -391.2 ps and
++137.9 ps and missed most of the failures.
 
-``make synth-drive`` was started once before the index ports existed and
-stopped by hand after 104 minutes, in abc with 7 of 67 modules mapped. It has
-not been run again.
+Every failing path starts at the timestamp register of the timebase
+(``now_q`` and ``load_q``), which drives ``time_o`` to every unit of the chip.
+Synthesis maps the timebase alone, so a single small buffer or inverter inside
+it drives a net of 197 to 613 loads in other modules, with a slew of about
+3.4 ns and a delay of about 1.6 ns. The first gate of each receiving unit adds
+another 0.5 to 0.7 ns. The failing paths of the full chip, by the units they
+cross, are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - From ``u_timebase`` through
+     - To
+     - Worst slack (ps)
+     - Failing endpoints
+   * - a sequencer's timeline (``event_fault_o``) and control
+     - the fetch buffer and program counter
+     - -659.5
+     - 4,336
+   * - a sequencer's timeline and control
+     - the timeline (``retire_i``) and the ALU (``write_i``)
+     - -602.4
+     - 80
+   * - the router, through the parity units
+     - the kept results (``kept``)
+     - -391.2
+     - 2,396
+   * - a sequencer's timeline
+     - the control's own registers (``pc_o``)
+     - -342.1
+     - 3,904
+   * - the barrier
+     - ``error_mask_q``
+     - -280.9
+     - 319
+   * - the start compare of the global registers and a sequencer's control
+     - the timeline (``start_i``)
+     - -158.4
+     - 16
+   * - a discriminator
+     - a parity unit of the router
+     - -92.4
+     - 60
+   * - the NCO and mixer bank
+     - a lane phase register
+     - -21.9
+     - 96
+
+The drive-only chip fails on the first two kinds alone. With every path
+through ``time_o`` set false, the full chip's worst slack is 54.0 ps, inside
+the timebase from ``now_q`` to ``match_now_q`` over the same loaded net, so no
+other path of the chip fails. The fix belongs in the RTL, by giving each unit
+its own register of the timestamp, loaded from the timebase's next value, so
+that each copy drives only the loads of its own unit. Layout would buffer
+these nets, but the margin of 54 ps inside the timebase shows that the
+buffered tree would still leave little room.
 
 Area
 ----
@@ -607,15 +685,17 @@ integrators through a port, would save about 3,870 flops and 1,100 um².
 What was not run
 ----------------
 
-- The full chip was synthesized but not timed, so no worst slack or worst path
-  of the chip exists, and no path between two units of the chip (the router and
-  a sequencer, for example) was timed. Every slack above is that of one unit,
-  with the port budgets of the constraints.
-- The drive-only chip did not finish synthesis.
+- Neither chip meets timing. Both fail on the broadcast of the timestamp, as
+  the Chips section describes, and the RTL fix has not been made.
+- The chip figures come from ``make synth-timing`` on netlists synthesized by
+  the chip targets. ``make synth`` and ``make synth-drive`` with the new
+  timing step have not been run end to end, and no netlist was synthesized
+  after the timing step changed.
 - The ``krk_nco_channel`` and ``krk_nco_mixer`` rows of the flattened table
   predate the current sine table.
 - The host interface row predates the record path, the result DMA and the
   capture buffer. The link units, the record path, the DMA engine and its
   registers were measured alone, as their own documents give.
 - Hold timing at the fast corner and timing after placement belong to
-  ``make pnr`` and were not run.
+  ``make pnr`` and were not run. The models hold hold values, but the timing
+  step checks setup alone.
