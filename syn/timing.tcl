@@ -83,6 +83,11 @@ proc crossings {path_end models} {
   return [join $crossed " > "]
 }
 
+# A path from an input to an output belongs to the input group alone
+proc from_input {name path_end} {
+  return [expr {$name eq "output" && [[get_property $path_end startpoint] is_top_level_port]}]
+}
+
 # Write the constraint check, the worst endpoints and the worst path per group
 set out [open $report_file w]
 puts $out "== $module, constraint check (empty when clean)"
@@ -111,8 +116,13 @@ foreach {name group} $groups {
   set failing [find_timing_paths -path_delay max -path_group $group -slack_max 0 \
     -group_path_count 1000000 -endpoint_path_count 1]
   set tns 0.0
+  set skipped 0
   set kinds {}
   foreach path_end $failing {
+    if {[from_input $name $path_end]} {
+      incr skipped
+      continue
+    }
     set slack [sta::time_sta_ui [$path_end slack]]
     set tns [expr {$tns + $slack}]
     set kind [regsub -all {\[[0-9]+\]} [crossings $path_end $models] {[*]}]
@@ -124,11 +134,17 @@ foreach {name group} $groups {
     }
   }
   puts $result [format "%s_tns\t%.1f" $name $tns]
-  puts $result "${name}_failing\t[llength $failing]"
+  puts $result "${name}_failing\t[expr {[llength $failing] - $skipped}]"
 
   # Keep the worst paths
   set worst [find_timing_paths -path_delay max -path_group $group \
-    -group_path_count $path_count -endpoint_path_count 1]
+    -group_path_count 1000 -endpoint_path_count 1]
+  set worst [lrange [lmap path_end $worst {
+    if {[from_input $name $path_end]} {
+      continue
+    }
+    set path_end
+  }] 0 [expr {$path_count - 1}]]
   if {[llength $worst]} {
     puts $result [format "%s_slack\t%.1f" $name [sta::time_sta_ui [[lindex $worst 0] slack]]]
   } else {
