@@ -91,7 +91,7 @@ the hierarchy kept, the count and area include every instance of every module.
 The flow only reruns synthesis when a source, a library or the SDC file has
 changed. Note that it depends on every file of the file list, so a change to
 any unit synthesizes the unit you name again. Run the chip targets in the
-background, because they take about half an hour each.
+background, because each takes up to an hour.
 
 Hierarchy and merged copies
 ---------------------------

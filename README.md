@@ -54,6 +54,7 @@ make soak      # the long robustness soak, outside make test
 make mutant-equiv ID=M027              # the eqy proof of a waived mutant
 make synth-unit UNIT=krk_event_queue   # synthesis and slow-corner timing of one unit
 make synth     # the full chip, make synth-drive for the drive-only chip
+make synth-timing UNIT=krk_qrs_top     # time the chip netlist already synthesized
 ```
 
 CI runs `bash .ci/run`, which installs its packages and calls `make ci`
@@ -116,7 +117,8 @@ These work and are tested at the top level:
 | State agreement, 200,000 shots | at least 99.99 % | 100.0000 % (200,000 of 200,000), no miss | `make accuracy` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,660 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, and only the three broken sequencers halted; the run still fails, because one error record fewer arrived than the model expects (830 of 831) | `make soak` |
-| Full-chip synthesis | | 3,334,730 cells, 656,350 um² with macros, in 1,391 s; not timed | `make synth` |
+| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,253,911 cells, 651,355.5 um² with macros; worst setup slack -659.5 ps over 11,207 failing endpoints, every one on a path from the timebase's timestamp register | `make synth` |
+| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 1,056,416 cells, 347,643.0 um² with macros; worst setup slack -230.9 ps over 4,256 failing endpoints, from the timestamp register into the sequencers | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 552 ps in `krk_ingress` | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag, bounded at depth 16 | `make formal-router` |
@@ -135,11 +137,15 @@ weakness found by a test, a probe or by reading.
   required rate of 1e-3 with at least 20,000 packets have not been run; the
   two-chip `top_link_random` test injects drops, bit flips and truncation at
   4 % each over a shorter run.
-- The full chip is synthesized (`make synth`, 3,334,730 cells, 656,350 um²
-  with macros) but not timed: the timing step ran out of memory twice, under
-  the 12 GB cap and under 14 GB. `make synth-drive` has not finished. See
-  [doc/synthesis.rst](doc/synthesis.rst). Neither `make pnr`, hold timing at
-  the fast corner nor the gate-level simulation from X has been run.
+- Neither chip meets timing at 3.0 ns (`make synth`, worst setup slack
+  -659.5 ps, and `make synth-drive`, -230.9 ps). Every failing path starts at
+  the timestamp register of the timebase, whose outputs drive up to 613 loads
+  across the chip through one small cell. The RTL fix, a timestamp register
+  in each unit, has not been made. The chips were timed with
+  `make synth-timing` on netlists from the chip targets, module by module
+  with timing models. See [doc/synthesis.rst](doc/synthesis.rst). Neither
+  `make pnr`, hold timing at the fast corner nor the gate-level simulation
+  from X has been run.
 - `make coverage` does not exist yet, and the coverage, formal and mutant
   targets of the closure flow are not all in CI.
 - CI takes longer than the ten-minute aim; see the measured results and
