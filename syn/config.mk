@@ -23,6 +23,11 @@ export VERILOG_DEFINES = -DKRK_ASAP7_MACROS
 export SDC_FILE = $(KRK_ROOT)/syn/constraint.sdc
 export SYNTH_CANONICALIZE_TCL = $(KRK_ROOT)/syn/merge_modules.tcl
 
+# Keep each timestamp copy a module of its own. The copies are smaller than
+# the platform's keep size, and once flattened they would merge into one
+# register that drives the whole chip again.
+export SYNTH_KEEP_MODULES = krk_time_copy
+
 # Yosys infers each 256 x 18 quarter-wave sine table as a ROM and then maps it
 # to gates. Allow that size, because the RAM wrappers keep every array in flops
 # at 4,096 bits or fewer.
