@@ -35,7 +35,7 @@ MACRO_TILINGS := krk_ram_sp:4096:72 krk_ram_sp:256:128 krk_ram_sp:2048:78 \
   krk_ram_1r1w:128:128
 
 .PHONY: all ci lint lint-common lint-format format elab elab-common test \
-  test-results list-tests formal mutants mutants-ci mutants-draw clean FORCE
+  test-prepare test-results test-named sim-runtime list-tests formal mutants mutants-ci mutants-draw clean FORCE
 
 all: lint test elab
 
@@ -57,11 +57,18 @@ ci:
 
 lint: $(addprefix lint-,$(BUILDS)) lint-format
 
-# Run slang even when Verilator fails, to see both reports
-$(addprefix lint-,$(BUILDS)): lint-%:
-	@echo "lint $(top_$*) (rtl/krk_$*.f)"
-	@$(VERILATOR) $(LINT_FLAGS) --top-module $(top_$*) -f rtl/krk_$*.f; verilator_status=$$?; \
-	  $(SLANG) $(SLANG_FLAGS) --top $(top_$*) -f rtl/krk_$*.f && [[ $$verilator_status -eq 0 ]]
+.PHONY: $(foreach tool,verilator slang,$(addprefix lint-$(tool)-,$(BUILDS)))
+
+# Verilator and slang run as separate jobs, and make -k shows both reports
+$(addprefix lint-,$(BUILDS)): lint-%: lint-verilator-% lint-slang-%
+
+$(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
+	@echo "lint $(top_$*) (rtl/krk_$*.f) with Verilator"
+	@$(VERILATOR) $(LINT_FLAGS) --top-module $(top_$*) -f rtl/krk_$*.f
+
+$(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
+	@echo "lint $(top_$*) (rtl/krk_$*.f) with slang"
+	@$(SLANG) $(SLANG_FLAGS) --top $(top_$*) -f rtl/krk_$*.f
 
 lint-common:
 	@set -e; for module in $(COMMON_MODULES); do \
@@ -119,28 +126,79 @@ elab-common:
 
 TEST_TIMEOUT ?= 600
 KRK_TESTS :=
-KRK_SIM_FLAGS := --binary --timing --assert -Wall $(VLT) \
+KRK_SIM_FLAGS := --cc --exe --main --timing --assert -Wall $(VLT) \
   --x-assign unique --x-initial unique
+VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+empty :=
+space := $(empty) $(empty)
 
+# Compile a verilated model with its own makefile: directory, prefix. The
+# recursive make takes its jobs from ours.
+krk_model_make = $(MAKE) --no-print-directory -C $(1) -f $(2).mk
+
+# Verilator runtime, compiled once for every SystemVerilog bench. A bench
+# copies it only when its own makefile would compile it with the same commands,
+# optimization level aside.
+KRK_RUNTIME ?= $(BUILD)/sim-runtime
+KRK_RUNTIME_OBJECTS := verilated.o verilated_timing.o verilated_threads.o
+krk_runtime_commands = $(MAKE) --no-print-directory -s -n -B -C $(1) -f $(2).mk OPT_GLOBAL= \
+  $(KRK_RUNTIME_OBJECTS)
+krk_runtime_copy = { $(call krk_runtime_commands,$(1),$(2)) | cmp -s - $(KRK_RUNTIME)/commands && \
+  cp $(addprefix $(KRK_RUNTIME)/,$(KRK_RUNTIME_OBJECTS)) $(1)/ || \
+  echo "runtime commands differ, compiling the runtime here"; }
+
+$(KRK_RUNTIME)/commands: $(VLT) Makefile $(VERILATOR_ROOT_DIR)/include/verilated.mk
+	@mkdir -p $(@D)
+	@echo "build the Verilator runtime"
+	@printf 'module krk_sim_runtime;\n  initial #1 $$finish;\nendmodule\n' > $(@D)/krk_sim_runtime.sv
+	+@{ $(VERILATOR) $(KRK_SIM_FLAGS) --top-module krk_sim_runtime -Mdir $(@D) $(@D)/krk_sim_runtime.sv && \
+	  $(call krk_model_make,$(@D),Vkrk_sim_runtime) $(KRK_RUNTIME_OBJECTS) && \
+	  $(call krk_runtime_commands,$(@D),Vkrk_sim_runtime) > $@.new; } > $(@D)/build.log 2>&1 || \
+	  { tail -n 10 $(@D)/build.log; echo "FAIL Verilator runtime (log in $(@D)/build.log)"; exit 1; }
+	@mv $@.new $@
+
+# Most unit tests run for well under a second, so their benches are
+# compiled without optimization, which halves the build. The benches named
+# here, after their first test, run long enough to pay for -Os.
+KRK_SIM_OPT ?= -O0
+KRK_SIM_OPT_LONG ?= -Os
+KRK_LONG_BENCHES := event_queue_trigger event_queue_acquire integrator router_random
+
+# Tests with the same top, sources and flags share the build of the first
+# one, because their seeds and plusargs only matter at run time. A failed
+# build writes a failing result for each of them.
 define krk_sv_test
 KRK_TESTS += $(1)
+krk_bench_key := $(subst =,.eq.,$(subst $(space),.,$(strip $(2) $(3) $(5))))
+ifeq ($$(krk_bench.$$(krk_bench_key)),)
+krk_bench.$$(krk_bench_key) := $(1)
+KRK_BUILDS += $(BUILD)/tests/$(1)/obj/V$(2)
 
 $(BUILD)/tests/$(1)/obj/V$(2): $(KRK_SOURCES) $(VLT) Makefile $(lastword $(MAKEFILE_LIST)) \
-    $(wildcard $(filter-out -% +%,$(3)))
+    $(wildcard $(filter-out -% +%,$(3))) $(KRK_RUNTIME)/commands
 	@mkdir -p $(BUILD)/tests/$(1)
-	@echo "build $(1)"
-	+@$(VERILATOR) $(KRK_SIM_FLAGS) $(5) --top-module $(2) \
-	  -Mdir $(BUILD)/tests/$(1)/obj $(3) > $(BUILD)/tests/$(1)/build.log 2>&1 || \
-	  { grep -E '^%(Error|Warning)' $(BUILD)/tests/$(1)/build.log | head -n 10; \
+	@echo "build $(1)$$(if $$(filter-out $(1),$$(krk_bench_tests.$(1))), (also for $$(filter-out $(1),$$(krk_bench_tests.$(1)))))"
+	+@{ $(VERILATOR) $(KRK_SIM_FLAGS) $(5) --top-module $(2) -Mdir $(BUILD)/tests/$(1)/obj $(3) && \
+	    $(call krk_runtime_copy,$(BUILD)/tests/$(1)/obj,V$(2)) && \
+	    $(call krk_model_make,$(BUILD)/tests/$(1)/obj,V$(2)) \
+	      OPT_FAST=$(if $(filter $(1),$(KRK_LONG_BENCHES)),$(KRK_SIM_OPT_LONG),$(KRK_SIM_OPT)); } \
+	  > $(BUILD)/tests/$(1)/build.log 2>&1 || \
+	  { grep -E '^%(Error|Warning)|error:' $(BUILD)/tests/$(1)/build.log | head -n 10; \
+	    for test in $$(krk_bench_tests.$(1)); do mkdir -p $(BUILD)/tests/$$$$test; \
+	      echo "FAIL build failed (log in $(BUILD)/tests/$(1)/build.log)" > $(BUILD)/tests/$$$$test/result; \
+	    done; \
 	    echo "FAIL $(1): build failed (log in $(BUILD)/tests/$(1)/build.log)"; exit 1; }
+endif
+krk_bench_tests.$$(krk_bench.$$(krk_bench_key)) += $(1)
 
-$(BUILD)/tests/$(1)/result: $(BUILD)/tests/$(1)/obj/V$(2) FORCE
+$(BUILD)/tests/$(1)/result: $(BUILD)/tests/$$(krk_bench.$$(krk_bench_key))/obj/V$(2) FORCE
 	@scripts/run-test.sh $(1) $(BUILD)/tests/$(1) $(or $(TIMEOUT_$(1)),$(TEST_TIMEOUT)) \
 	  $$< +verilator+seed+$(or $(SEED),$(4)) +verilator+rand+reset+2 $(6)
 endef
 
 define krk_cmd_test
 KRK_TESTS += $(1)
+KRK_BUILDS += $(2)
 
 $(BUILD)/tests/$(1)/result: $(2) FORCE
 	@scripts/run-test.sh $(1) $(BUILD)/tests/$(1) $(or $(TIMEOUT_$(1)),$(TEST_TIMEOUT)) $(3)
@@ -151,19 +209,42 @@ endef
 -include syn/synth.mk
 -include dv/eqy/eqy.mk
 
-# Run every test, even after a failure, then summarize
+# Run every test, even after a failure, then summarize. The first pass
+# verilates the top-level models while the rest of its harness compiles, so
+# that their long C++ compile is started ahead of the unit benches. Make
+# starts ready targets in the order of their prerequisites, so the builds
+# listed first and the longest runs lead.
 test:
 	@rm -f $(KRK_TESTS:%=$(BUILD)/tests/%/result)
+	@$(MAKE) --no-print-directory -k test-prepare || true
 	@$(MAKE) --no-print-directory -k test-results || true
 	@scripts/test-summary.sh $(BUILD)/tests dv/known_issues.txt $(KRK_TESTS)
 
-test-results: $(KRK_TESTS:%=$(BUILD)/tests/%/result)
+# The longest runs, longest first
+KRK_LONG_TESTS := accuracy_long top_capture_rules accuracy accuracy_loud top_capture_mixer \
+  top_link_resets top_link_latency top_link_packet top_link_random event_queue_acquire \
+  integrator_booking event_queue_trigger top_soak top_capture_raw link
+KRK_TEST_ORDER := $(foreach test,$(KRK_LONG_TESTS),$(filter $(test),$(KRK_TESTS))) $(filter-out $(KRK_LONG_TESTS),$(KRK_TESTS))
 
-# Run one test by name, as in make test-fifo_random
-$(KRK_TESTS:%=test-%): test-%:
-	@rm -f $(BUILD)/tests/$*/result
-	@$(MAKE) --no-print-directory $(BUILD)/tests/$*/result || true
-	@scripts/test-summary.sh $(BUILD)/tests dv/known_issues.txt $*
+test-prepare: $(KRK_TEST_PREPARE) sim-runtime
+
+sim-runtime: $(KRK_RUNTIME)/commands
+
+test-results: $(KRK_TEST_FIRST) $(KRK_TEST_ORDER:%=$(BUILD)/tests/%/result)
+
+# Run tests by name, as in make test-fifo_random. The named tests run in one
+# make, so that tests which share a bench never build it twice at once.
+KRK_NAMED_TESTS := $(patsubst test-%,%,$(filter $(KRK_TESTS:%=test-%),$(MAKECMDGOALS)))
+
+ifneq ($(KRK_NAMED_TESTS),)
+$(KRK_NAMED_TESTS:%=test-%): test-named
+	@:
+
+test-named:
+	@rm -f $(KRK_NAMED_TESTS:%=$(BUILD)/tests/%/result)
+	@$(MAKE) --no-print-directory -k $(KRK_NAMED_TESTS:%=$(BUILD)/tests/%/result) || true
+	@scripts/test-summary.sh $(BUILD)/tests dv/known_issues.txt $(KRK_NAMED_TESTS)
+endif
 
 list-tests:
 	@printf '%s\n' $(KRK_TESTS)
@@ -175,9 +256,10 @@ formal:
 
 # Mutants
 
+# The mutant runs take as many jobs as make was given, or every core
 MUTANT_TIMEOUT ?= 300
-MUTANT_JOBS ?= 4
-MUTANT_FLAGS := --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS)
+MUTANT_JOBS ?=
+MUTANT_FLAGS := --timeout $(MUTANT_TIMEOUT) --jobs $(or $(MUTANT_JOBS),0)
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw

@@ -8,7 +8,6 @@
 
 TOP_TB_DIR := $(BUILD)/top-tb
 TOP_TB_OBJ := $(TOP_TB_DIR)/obj
-VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 TOP_TB_RUNNERS := dv/top/main.cpp dv/top/dut_full.cpp dv/top/dut_drive.cpp
 TOP_TB_SOURCES := $(filter-out $(TOP_TB_RUNNERS), \
   $(sort $(wildcard dv/top/*.cpp dv/top/model/*.cpp dv/top/tests/*.cpp)))
@@ -41,7 +40,7 @@ $(TOP_TB_DIR)/$(1)/Vkrk_$(1).mk: $(KRK_SOURCES) $(VLT) dv/top/top.mk
 
 $(TOP_TB_DIR)/$(1)/Vkrk_$(1)__ALL.a: $(TOP_TB_DIR)/$(1)/Vkrk_$(1).mk
 	@echo "compile the $(1) model"
-	+@$(MAKE) --no-print-directory -C $(TOP_TB_DIR)/$(1) -f Vkrk_$(1).mk OPT_FAST="$(TOP_TB_OPT_FAST)" \
+	+@$(call krk_model_make,$(TOP_TB_DIR)/$(1),Vkrk_$(1)) OPT_FAST="$(TOP_TB_OPT_FAST)" \
 	  OPT_SLOW="$(TOP_TB_OPT_SLOW)" Vkrk_$(1)__ALL.a $(if $(filter full,$(1)),verilated.o verilated_threads.o) \
 	  > $(TOP_TB_DIR)/$(1)/build.log 2>&1 || \
 	  { grep -E 'error' $(TOP_TB_DIR)/$(1)/build.log | head -n 10; \
@@ -50,6 +49,9 @@ $(TOP_TB_DIR)/$(1)/Vkrk_$(1)__ALL.a: $(TOP_TB_DIR)/$(1)/Vkrk_$(1).mk
 $(TOP_TB_OBJ)/dut_$(1).o: dv/top/dut_$(1).cpp $(TOP_TB_DIR)/$(1)/Vkrk_$(1).mk
 	@mkdir -p $$(@D)
 	@$(CXX) $(TOP_TB_CXXFLAGS) -I$(TOP_TB_DIR)/$(1) -c -o $$@ $$<
+
+KRK_TEST_PREPARE += $(TOP_TB_DIR)/$(1)/Vkrk_$(1).mk
+KRK_TEST_FIRST += $(TOP_TB_DIR)/$(1)/Vkrk_$(1)__ALL.a
 endef
 
 $(eval $(call krk_top_model,full,krk_qrs_top))
@@ -72,6 +74,9 @@ endef
 $(eval $(call krk_top_runner,full,0))
 $(eval $(call krk_top_runner,drive,1))
 $(eval $(call krk_top_runner,two,2))
+
+KRK_TEST_PREPARE += $(TOP_TB_OBJECTS) $(TOP_TB_OBJ)/main_full.o $(TOP_TB_OBJ)/main_drive.o \
+  $(TOP_TB_OBJ)/main_two.o
 
 -include $(TOP_TB_OBJECTS:.o=.d) $(TOP_TB_OBJ)/main_full.d $(TOP_TB_OBJ)/main_drive.d $(TOP_TB_OBJ)/main_two.d \
   $(TOP_TB_OBJ)/dut_full.d $(TOP_TB_OBJ)/dut_drive.d

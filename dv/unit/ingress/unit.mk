@@ -8,12 +8,13 @@ $(INGRESS_BIN): $(KRK_SOURCES) $(VLT) $(MAKEFILE_LIST) $(INGRESS_TB)/tb_ingress.
     dv/unit/nco/tb_bits.h
 	@mkdir -p $(BUILD)/tests/ingress
 	@echo "build ingress"
-	+@$(VERILATOR) --cc --exe --build -j 4 --assert -Wall $(VLT) --x-assign unique \
+	+@{ $(VERILATOR) --cc --exe --assert -Wall $(VLT) --x-assign unique \
 	  --x-initial unique --public-flat-rw --top-module krk_ingress \
 	  -Mdir $(BUILD)/tests/ingress/obj +incdir+rtl/include rtl/pkg/krk_pkg.sv \
-	  rtl/readout/krk_ingress.sv $(INGRESS_TB)/tb_ingress.cpp \
+	  rtl/readout/krk_ingress.sv $(INGRESS_TB)/tb_ingress.cpp && \
+	  $(call krk_model_make,$(BUILD)/tests/ingress/obj,Vkrk_ingress); } \
 	  > $(BUILD)/tests/ingress/build.log 2>&1 || \
-	  { grep -E '^%(Error|Warning)' $(BUILD)/tests/ingress/build.log | head -n 10; \
+	  { grep -E '^%(Error|Warning)|error:' $(BUILD)/tests/ingress/build.log | head -n 10; \
 	    echo "FAIL ingress: build failed (log in $(BUILD)/tests/ingress/build.log)"; exit 1; }
 
 $(eval $(call krk_cmd_test,ingress,$(INGRESS_BIN),\

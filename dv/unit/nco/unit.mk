@@ -4,7 +4,7 @@ NCO_TB := dv/unit/nco
 NCO_RTL := +incdir+rtl/include rtl/pkg/krk_pkg.sv \
   $(addprefix rtl/readout/,krk_sincos_table.sv krk_sincos.sv krk_nco_channel.sv \
   krk_mixer.sv krk_nco_mixer.sv)
-NCO_CPP_FLAGS := --cc --exe --build -j 4 --assert -Wall $(VLT) \
+NCO_CPP_FLAGS := --cc --exe --assert -Wall $(VLT) \
   --x-assign unique --x-initial unique
 NCO_SEED := $(or $(SEED),5)
 
@@ -14,9 +14,10 @@ $(BUILD)/tests/$(3)/obj/V$(1): $(KRK_SOURCES) $(VLT) $(MAKEFILE_LIST) \
     $(NCO_TB)/$(2) $(NCO_TB)/tb_bits.h
 	@mkdir -p $(BUILD)/tests/$(3)
 	@echo "build $(3)"
-	+@$(VERILATOR) $(NCO_CPP_FLAGS) --top-module $(1) -Mdir $(BUILD)/tests/$(3)/obj \
-	  $(NCO_RTL) $(NCO_TB)/$(2) > $(BUILD)/tests/$(3)/build.log 2>&1 || \
-	  { grep -E '^%(Error|Warning)' $(BUILD)/tests/$(3)/build.log | head -n 10; \
+	+@{ $(VERILATOR) $(NCO_CPP_FLAGS) --top-module $(1) -Mdir $(BUILD)/tests/$(3)/obj \
+	  $(NCO_RTL) $(NCO_TB)/$(2) && $(call krk_model_make,$(BUILD)/tests/$(3)/obj,V$(1)); } \
+	  > $(BUILD)/tests/$(3)/build.log 2>&1 || \
+	  { grep -E '^%(Error|Warning)|error:' $(BUILD)/tests/$(3)/build.log | head -n 10; \
 	    echo "FAIL $(3): build failed (log in $(BUILD)/tests/$(3)/build.log)"; exit 1; }
 endef
 
