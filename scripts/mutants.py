@@ -5,10 +5,12 @@ import argparse
 import concurrent.futures
 import fnmatch
 import hashlib
+import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 UNIT_DIRS = ["rtl/readout", "rtl/control", "rtl/host", "rtl/link"]
@@ -213,34 +215,77 @@ def copy_tree(root, target):
     shutil.copytree(root, target, ignore=ignore)
 
 
-def run_test(tree, test, timeout, quick_build=False):
-    """Run one test in a tree and return PASS, FAIL, NOBUILD or TIMEOUT."""
-    command = ["make", "--no-print-directory", "-C", str(tree), f"test-{test}",
-               f"TEST_TIMEOUT={timeout}"]
+def make_command(tree, targets, jobs=1, variables=()):
+    """A make call in a tree, outside the jobserver of the calling make."""
+    return ["make", "--no-print-directory", "-k", f"-j{jobs}", "-C", str(tree), *targets,
+            *variables]
 
-    # Compile a mutant's bench without optimization. The C++ compile is most of
-    # its time, and the unit tests run for seconds. Verilator's own make reads
-    # these through MAKEFLAGS.
-    if quick_build:
-        command += [f"{name}=-O0" for name in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL")]
-    log = tree / "build" / f"mutant-{test}.log"
-    log.parent.mkdir(parents=True, exist_ok=True)
-    try:
-        with open(log, "w") as output:
-            subprocess.run(command, stdout=output, stderr=subprocess.STDOUT,
-                           timeout=timeout + BUILD_LIMIT)
-    except subprocess.TimeoutExpired:
-        return "TIMEOUT"
+
+def make_environment():
+    environment = dict(os.environ)
+    environment.pop("MAKEFLAGS", None)
+    environment.pop("MFLAGS", None)
+    return environment
+
+
+def job_count(requested):
+    """The --jobs value, else the -j of the calling make, else every core."""
+    if requested > 0:
+        return requested
+    match = re.search(r"(?:^|\s)-j(\d*)", os.environ.get("MAKEFLAGS", ""))
+    if match and match.group(1):
+        return int(match.group(1))
+    return os.cpu_count() or 1
+
+
+def verdict_of(tree, test):
+    """PASS, FAIL, NOBUILD or TIMEOUT from a test's result file."""
     result = tree / "build" / "tests" / test / "result"
     if not result.exists():
         return "NOBUILD"
     verdict = result.read_text().strip()
     if verdict.startswith("FAIL timeout"):
         return "TIMEOUT"
+    if verdict.startswith("FAIL build failed"):
+        return "NOBUILD"
     return "PASS" if verdict == "PASS" else "FAIL"
 
 
-def run_mutant(root, row, timeout):
+def run_make(command, log, limit):
+    log.parent.mkdir(parents=True, exist_ok=True)
+    try:
+        with open(log, "w") as output:
+            subprocess.run(command, stdout=output, stderr=subprocess.STDOUT,
+                           env=make_environment(), timeout=limit)
+    except subprocess.TimeoutExpired:
+        return False
+    return True
+
+
+def run_baseline(root, tests, timeout, jobs):
+    """Run every catching test on the unchanged tree in one make."""
+    for test in tests:
+        (root / "build" / "tests" / test / "result").unlink(missing_ok=True)
+    targets = [f"build/tests/{test}/result" for test in tests]
+    command = make_command(root, targets, jobs, [f"TEST_TIMEOUT={timeout}"])
+    finished = run_make(command, root / "build" / "mutant-baseline.log", timeout + BUILD_LIMIT)
+    return {test: verdict_of(root, test) if finished else "TIMEOUT" for test in tests}
+
+
+def run_test(tree, test, timeout, runtime):
+    """Run one test in a mutant's tree and return PASS, FAIL, NOBUILD or TIMEOUT.
+
+    The bench is built as make test builds it, which already picks the cheaper
+    of build and run, and links the Verilator runtime of the unchanged tree.
+    """
+    variables = [f"TEST_TIMEOUT={timeout}", f"KRK_RUNTIME={runtime}"]
+    command = make_command(tree, [f"test-{test}"], 1, variables)
+    if not run_make(command, tree / "build" / f"mutant-{test}.log", timeout + BUILD_LIMIT):
+        return "TIMEOUT"
+    return verdict_of(tree, test)
+
+
+def run_mutant(root, row, timeout, runtime):
     tree = root / "build" / "mutants" / row["id"]
     copy_tree(root, tree)
     path = tree / row["file"]
@@ -257,7 +302,7 @@ def run_mutant(root, row, timeout):
     lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
 
-    verdict = run_test(tree, row["test"], timeout, quick_build=True)
+    verdict = run_test(tree, row["test"], timeout, runtime)
     return {"FAIL": "KILLED", "PASS": "SURVIVED"}.get(verdict, verdict)
 
 
@@ -278,23 +323,25 @@ def run(args):
     if args.only:
         rows = [r for r in rows if r["id"] in args.only]
 
+    # Build the shared Verilator runtime once, before any tree links it
+    jobs = job_count(args.jobs)
+    runtime = root / "build" / "sim-runtime"
+    print(f"mutants: {len(rows)} rows on {jobs} jobs", flush=True)
+    if not run_make(make_command(root, ["sim-runtime"], jobs), root / "build" / "mutant-runtime.log",
+                    BUILD_LIMIT):
+        print("mutants: the Verilator runtime did not build in time")
+
     verdicts = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # Check every catching test on the unchanged tree, in the pool. The
-        # checks are queued first, so every one has started before a mutant
-        # waits on its own.
-        baseline = {}
-        for test in sorted({r["test"] for r in rows if r["test"]}):
-            baseline[test] = pool.submit(run_test, root, test, args.timeout)
-            baseline[test].add_done_callback(
-                lambda future, test=test: print(f"mutants: baseline {test} {future.result()}",
-                                                flush=True))
+    tests = sorted({r["test"] for r in rows if r["test"]})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs + 1) as pool:
+        # Check the catching tests on the unchanged tree while the mutants run
+        baseline = pool.submit(run_baseline, root, tests, args.timeout, jobs)
+        slots = threading.Semaphore(jobs)
 
         # Each mutant builds its own bench once and runs only its catching test
         def run_row(row):
-            if baseline[row["test"]].result() != "PASS":
-                return "BASELINE"
-            return run_mutant(root, row, args.timeout)
+            with slots:
+                return run_mutant(root, row, args.timeout, runtime)
 
         futures = {}
         for row in rows:
@@ -308,6 +355,14 @@ def run(args):
             waived = f" (waived: {row['waiver']})" if row["waiver"] else ""
             print(f"{verdicts[row['id']]} {row['id']} {row['file']}:{row['line']} "
                   f"{row['test']}{waived}", flush=True)
+        baseline = baseline.result()
+    for test in tests:
+        print(f"mutants: baseline {test} {baseline[test]}", flush=True)
+
+    # A mutant counts only against a catching test that passes unchanged
+    for row in rows:
+        if row["test"] and baseline[row["test"]] != "PASS":
+            verdicts[row["id"]] = "BASELINE"
 
     # Count kills, and survivors that carry a waiver
     passed = failed = 0
@@ -338,7 +393,7 @@ def main():
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--ci", action="store_true")
     run_parser.add_argument("--timeout", type=int, default=300)
-    run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--jobs", type=int, default=0)
     run_parser.add_argument("--only", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
