@@ -46,12 +46,17 @@ Make targets
    * - ``make clean``
      - Removes ``build/``
 
-You can run every target in parallel with ``make -j4``. A check that cannot run
-is a failure. For example, ``make lint`` fails while a top module does not
-exist yet.
+You can run every target in parallel with ``make -jN``, and every build step
+takes its jobs from that one pool, including the compile of each verilated
+model. A check that cannot run is a failure. For example, ``make lint`` fails
+while a top module does not exist yet.
 
 Lint
 ----
+
+Verilator and slang lint each build as separate jobs (``lint-verilator-full``,
+``lint-slang-full`` and so on), so with ``make -k lint`` you see both reports
+even when one of them fails.
 
 Every Verilator waiver is a ``lint_off`` line in ``scripts/verilator.vlt``, and
 each one has a comment above it that gives its reason. Do not put
@@ -160,6 +165,73 @@ blocks, and ``KRK_MACRO_MODELS`` holds the macro models. Add a flag such as
 the C++ harness, is registered with ``krk_cmd_test``, which takes the test name,
 the prerequisites that build the program and the command that runs it. The same
 pass rule applies.
+
+Test builds
+-----------
+
+Tests whose testbench top, sources and flags are identical share one build,
+because the seed and the plusargs only matter at run time. The build is placed
+under the first such test (``build/tests/integrator/obj`` also serves
+``integrator_booking`` and ``integrator_random``), and a failed build writes a
+failing result for every test that shares it. A parameter given with ``-G`` is
+a flag, so it makes a separate build.
+
+Each bench is verilated without ``--build`` and then compiled with the model's
+own makefile from a recursive make, so its C++ files compile in parallel within
+the jobs of your ``make -jN``. The Verilator runtime (``verilated.o``,
+``verilated_timing.o`` and ``verilated_threads.o``) is compiled once, with
+``-Os``, into ``build/sim-runtime`` (``make sim-runtime``), and every bench
+copies it. A bench whose makefile would compile the runtime with other
+commands compiles its own and says so in its build log.
+
+Most unit tests run for well under a second, so their benches are compiled
+with ``KRK_SIM_OPT`` (``-O0``), which takes about half the CPU time of
+``-Os``. The benches whose tests run long enough to repay the optimization
+are listed in ``KRK_LONG_BENCHES`` in the Makefile and are compiled with
+``KRK_SIM_OPT_LONG`` (``-Os``). For example, ``event_queue_trigger`` runs
+for about 15 CPU seconds at ``-Os`` and for about 180 at ``-O0``. The link
+bench stays at ``-O0``, because its test is hardly faster at ``-Os`` while
+its build takes 600 CPU seconds instead of 240.
+
+``make test`` runs in two passes. The first verilates both top-level models
+while the harness and its tests compile, and builds the runtime. The second
+compiles the two models ahead of everything else, then builds the unit
+benches and runs every test, with the longest runs (listed in
+``KRK_LONG_TESTS``) started first. Make starts ready targets in the order of
+their prerequisites, so this order keeps the longest chain (verilation, model
+compile, link, ``accuracy_long``) busy from the start.
+
+``make test-NAME`` runs one test, and ``make test-A test-B`` runs several in
+one make and summarizes them together, so that two tests that share a build
+never build it at the same time.
+
+The CPU time of the steps of ``make test``, measured on a shared and loaded
+machine, is given below. Note that a wall time on such a machine tells you
+little, and that the runtime and the benches at ``-O0`` account for most of
+the saving against the earlier flow with one optimized ``--binary`` build per
+test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - CPU seconds
+   * - Unit bench builds, one ``--binary`` build per test at ``-Os`` (earlier flow)
+     - 2,418
+   * - Verilation of ``krk_qrs_top`` and ``krk_qrs_drive_top``
+     - 37 and 22
+   * - C++ compile of the full and drive-only models
+     - 327 and 123
+   * - Harness, models and top-level tests (55 files)
+     - 122
+   * - Top-level test runs (44) and accuracy runs (3)
+     - 365 and 149
+   * - Unit test runs (25)
+     - 82
+   * - ``make lint``
+     - 54
+   * - ``make elab``
+     - 121
 
 Top-level testbench
 -------------------
@@ -273,12 +345,16 @@ swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``+`` and ``-`` swapped, ``&&`` and
 constant bit index plus one, and an inverted ``if`` condition. After a draw you
 fill in the catching test of each row of your unit.
 
-``make mutants`` runs each catching test on the unchanged tree and, in the
-same pool of ``MUTANT_JOBS`` parallel jobs, copies the tree to
-``build/mutants/ID/`` for each row, applies the fault and runs only the row's
-``make test-TEST`` there. A mutant's bench is compiled with ``-O0``, which
-builds much faster than the optimized bench and runs fast enough for one test.
-Each row gets one verdict.
+``make mutants`` first builds the Verilator runtime. It then runs every
+catching test on the unchanged tree in one make, and meanwhile copies the tree
+to ``build/mutants/ID/`` for each row, applies the fault and runs only the
+row's ``make test-TEST`` there, so each mutant builds one bench once. The
+mutants run ``MUTANT_JOBS`` at a time, by default as many as the jobs of
+your ``make -jN`` or, without ``-j``, one per core. A mutant's bench is built
+as in ``make test``, at ``-O0`` unless it is one of ``KRK_LONG_BENCHES``, and
+links the runtime of the unchanged tree. Each row gets one verdict, and a row
+whose catching test fails on the unchanged tree is reported as ``BASELINE``
+whatever its own run gave.
 
 .. list-table::
    :header-rows: 1
@@ -310,7 +386,8 @@ Continuous integration
 
 CI runs ``.ci/run``. It installs any missing Debian packages and NumPy and
 SciPy with pip, checks that every tool it needs is present, and then runs
-``make ci``. Each of the four targets counts as one check, and a failing target
+``make ci`` with one job per core (``nproc``), or with ``CI_JOBS`` jobs if you
+set it. The output is grouped by target (``--output-sync=target``). Each of the four targets counts as one check, and a failing target
 does not stop the later ones. The run ends with the line ``N passed, N failed``
 over the four targets and exits with a non-zero status if any failed.
 
