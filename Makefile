@@ -172,7 +172,6 @@ KRK_TESTS += $(1)
 krk_bench_key := $(subst =,.eq.,$(subst $(space),.,$(strip $(2) $(3) $(5))))
 ifeq ($$(krk_bench.$$(krk_bench_key)),)
 krk_bench.$$(krk_bench_key) := $(1)
-KRK_BUILDS += $(BUILD)/tests/$(1)/obj/V$(2)
 
 $(BUILD)/tests/$(1)/obj/V$(2): $(KRK_SOURCES) $(VLT) Makefile $(lastword $(MAKEFILE_LIST)) \
     $(wildcard $(filter-out -% +%,$(3))) $(KRK_RUNTIME)/commands
@@ -198,7 +197,6 @@ endef
 
 define krk_cmd_test
 KRK_TESTS += $(1)
-KRK_BUILDS += $(2)
 
 $(BUILD)/tests/$(1)/result: $(2) FORCE
 	@scripts/run-test.sh $(1) $(BUILD)/tests/$(1) $(or $(TIMEOUT_$(1)),$(TEST_TIMEOUT)) $(3)

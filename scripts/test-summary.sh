@@ -23,8 +23,10 @@ echo "Test results"
 for name in "$@"; do
   if [[ -f $dir/$name/result ]]; then
     verdict=$(head -n 1 "$dir/$name/result")
-  else
+  elif [[ -f $dir/$name/build.log ]]; then
     verdict="FAIL did not build (log in $dir/$name/build.log)"
+  else
+    verdict="FAIL did not build or run"
   fi
 
   # Count a listed failure as known, and point out a listed test that passes
