@@ -262,11 +262,12 @@ MUTANT_FLAGS := --timeout $(MUTANT_TIMEOUT) --jobs $(or $(MUTANT_JOBS),0)
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw
 
+# Marked as recursive, so that --output-sync shows each verdict as it comes
 mutants:
-	$(PYTHON) scripts/mutants.py run $(MUTANT_FLAGS)
+	+$(PYTHON) scripts/mutants.py run $(MUTANT_FLAGS)
 
 mutants-ci:
-	$(PYTHON) scripts/mutants.py run --ci $(MUTANT_FLAGS)
+	+$(PYTHON) scripts/mutants.py run --ci $(MUTANT_FLAGS)
 
 clean:
 	rm -rf $(BUILD)

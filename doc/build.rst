@@ -205,33 +205,32 @@ compile, link, ``accuracy_long``) busy from the start.
 one make and summarizes them together, so that two tests that share a build
 never build it at the same time.
 
-The CPU time of the steps of ``make test``, measured on a shared and loaded
-machine, is given below. Note that a wall time on such a machine tells you
-little, and that the runtime and the benches at ``-O0`` account for most of
-the saving against the earlier flow with one optimized ``--binary`` build per
-test.
+The CPU time of each step of ``make test`` is given below, measured in one
+``make ci`` with 8 jobs on a shared machine with a load of about 15. Wall
+time on such a machine tells you little. The unit bench builds took 2,418 CPU
+seconds when every test had its own ``--binary`` build at ``-Os``.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - CPU seconds
-   * - Unit bench builds, one ``--binary`` build per test at ``-Os`` (earlier flow)
-     - 2,418
+   * - Unit bench builds (21 builds for 25 tests)
+     - 1,050
+   * - Verilator runtime, once
+     - 18
    * - Verilation of ``krk_qrs_top`` and ``krk_qrs_drive_top``
-     - 37 and 22
+     - 43 and 20
    * - C++ compile of the full and drive-only models
-     - 327 and 123
+     - 301 and 133
    * - Harness, models and top-level tests (55 files)
-     - 122
+     - 157
    * - Top-level test runs (44) and accuracy runs (3)
-     - 365 and 149
+     - 367 and 178
    * - Unit test runs (25)
-     - 82
-   * - ``make lint``
-     - 54
-   * - ``make elab``
-     - 121
+     - 93
+   * - ``make lint`` and ``make elab``
+     - 55 and 129
 
 Top-level testbench
 -------------------
