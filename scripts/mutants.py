@@ -10,7 +10,6 @@ import re
 import shutil
 import subprocess
 import sys
-import threading
 from pathlib import Path
 
 UNIT_DIRS = ["rtl/readout", "rtl/control", "rtl/host", "rtl/link"]
@@ -288,6 +287,13 @@ def run_test(tree, test, timeout, runtime):
 def run_mutant(root, row, timeout, runtime):
     tree = root / "build" / "mutants" / row["id"]
     copy_tree(root, tree)
+
+    # Start from the unchanged tree's bench with its timestamps. Verilator
+    # leaves identical output files untouched, so only the C++ files that the
+    # fault changes are compiled again.
+    bench = Path("build") / "tests" / row["test"] / "obj"
+    if (root / bench).is_dir():
+        shutil.copytree(root / bench, tree / bench)
     path = tree / row["file"]
     if not path.exists():
         return "GONE"
@@ -331,17 +337,18 @@ def run(args):
                     BUILD_LIMIT):
         print("mutants: the Verilator runtime did not build in time")
 
-    verdicts = {}
+    # Check the catching tests on the unchanged tree, which also builds the
+    # benches that the mutants start from
     tests = sorted({r["test"] for r in rows if r["test"]})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs + 1) as pool:
-        # Check the catching tests on the unchanged tree while the mutants run
-        baseline = pool.submit(run_baseline, root, tests, args.timeout, jobs)
-        slots = threading.Semaphore(jobs)
+    baseline = run_baseline(root, tests, args.timeout, jobs)
+    for test in tests:
+        print(f"mutants: baseline {test} {baseline[test]}", flush=True)
 
+    verdicts = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         # Each mutant builds its own bench once and runs only its catching test
         def run_row(row):
-            with slots:
-                return run_mutant(root, row, args.timeout, runtime)
+            return run_mutant(root, row, args.timeout, runtime)
 
         futures = {}
         for row in rows:
@@ -355,9 +362,6 @@ def run(args):
             waived = f" (waived: {row['waiver']})" if row["waiver"] else ""
             print(f"{verdicts[row['id']]} {row['id']} {row['file']}:{row['line']} "
                   f"{row['test']}{waived}", flush=True)
-        baseline = baseline.result()
-    for test in tests:
-        print(f"mutants: baseline {test} {baseline[test]}", flush=True)
 
     # A mutant counts only against a catching test that passes unchanged
     for row in rows:
