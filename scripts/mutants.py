@@ -10,6 +10,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 UNIT_DIRS = ["rtl/readout", "rtl/control", "rtl/host", "rtl/link"]
@@ -287,13 +288,6 @@ def run_test(tree, test, timeout, runtime):
 def run_mutant(root, row, timeout, runtime):
     tree = root / "build" / "mutants" / row["id"]
     copy_tree(root, tree)
-
-    # Start from the unchanged tree's bench with its timestamps. Verilator
-    # leaves identical output files untouched, so only the C++ files that the
-    # fault changes are compiled again.
-    bench = Path("build") / "tests" / row["test"] / "obj"
-    if (root / bench).is_dir():
-        shutil.copytree(root / bench, tree / bench)
     path = tree / row["file"]
     if not path.exists():
         return "GONE"
@@ -337,18 +331,17 @@ def run(args):
                     BUILD_LIMIT):
         print("mutants: the Verilator runtime did not build in time")
 
-    # Check the catching tests on the unchanged tree, which also builds the
-    # benches that the mutants start from
-    tests = sorted({r["test"] for r in rows if r["test"]})
-    baseline = run_baseline(root, tests, args.timeout, jobs)
-    for test in tests:
-        print(f"mutants: baseline {test} {baseline[test]}", flush=True)
-
     verdicts = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+    tests = sorted({r["test"] for r in rows if r["test"]})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs + 1) as pool:
+        # Check the catching tests on the unchanged tree while the mutants run
+        baseline = pool.submit(run_baseline, root, tests, args.timeout, jobs)
+        slots = threading.Semaphore(jobs)
+
         # Each mutant builds its own bench once and runs only its catching test
         def run_row(row):
-            return run_mutant(root, row, args.timeout, runtime)
+            with slots:
+                return run_mutant(root, row, args.timeout, runtime)
 
         futures = {}
         for row in rows:
@@ -362,6 +355,9 @@ def run(args):
             waived = f" (waived: {row['waiver']})" if row["waiver"] else ""
             print(f"{verdicts[row['id']]} {row['id']} {row['file']}:{row['line']} "
                   f"{row['test']}{waived}", flush=True)
+        baseline = baseline.result()
+    for test in tests:
+        print(f"mutants: baseline {test} {baseline[test]}", flush=True)
 
     # A mutant counts only against a catching test that passes unchanged
     for row in rows:
