@@ -43,6 +43,15 @@ Make targets
      - Runs the proofs that the fragments add to ``FORMAL_TARGETS``
    * - ``make test-NAME``, ``make list-tests``
      - Runs one test, or lists the test names
+   * - ``make soak``, ``make soak-two``
+     - Runs the long single-chip and two-chip robustness soaks, which are too
+       long for ``make test``; their short forms (``top_soak``,
+       ``top_soak_two``) run in ``make test``
+   * - ``make accuracy``, ``make sfdr``
+     - Runs the 200,000-shot accuracy run and the NCO purity run
+   * - ``make synth``, ``make synth-drive``, ``make synth-unit UNIT=...``
+     - Synthesizes and times a chip or one unit, outside CI (see the
+       synthesis document)
    * - ``make clean``
      - Removes ``build/``
 
