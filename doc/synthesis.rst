@@ -7,8 +7,9 @@ clock. The setup is in ``syn/``. ``config.mk`` is the flow configuration of
 both chips, ``constraint.sdc`` holds the timing constraints, ``synth.mk`` adds
 the make targets, ``hier_timing.py`` times a netlist module by module with
 ``timing.tcl`` and writes the timing report, and ``merge_modules.tcl`` with
-``merge_modules.py`` merges identical module copies before synthesis. You can synthesize one unit, the full chip or the drive-only
-chip, and each run produces the same report.
+``merge_modules.py`` merges identical module copies before synthesis. You can
+synthesize one unit, the full chip or the drive-only chip, and each run
+produces the same report.
 
 Running
 -------
@@ -575,12 +576,10 @@ for the router and 514 s for the bank.
 Chips
 -----
 
-Both chips were synthesized from the same tree with every module kept and the
-copies merged. The synthesis ran on a machine with a load average of about 20
-on 8 cores, so the wall times are long. Each chip was then timed with
-``make synth-timing UNIT=krk_qrs_top`` and ``UNIT=krk_qrs_drive_top``, the
-timing step of ``make synth`` and ``make synth-drive``, at the default
-settings.
+Both chips were synthesized by their targets from the same tree, with every
+module kept and the copies merged, and timed by the same targets' timing step
+at the default settings. The runs shared a machine of 8 cores with other
+builds, at a load average of about 12, so the wall times are long.
 
 .. list-table::
    :header-rows: 1
@@ -589,95 +588,76 @@ settings.
      - Cells
      - Area with macros (um²)
      - Worst setup slack (ps)
-     - Total negative slack (ps), failing endpoints
+     - Worst flop-to-flop slack (ps)
      - Synthesis and timing wall time
+   * - Full, ``make synth``
+     - 3,051,713
+     - 634,096.3
+     - 476.3
+     - 607.3
+     - 1,749 s and 264 s
+   * - Drive-only, ``make synth-drive``
+     - 965,335
+     - 341,107.9
+     - 528.1
+     - 528.1
+     - 954 s and 280 s
+
+Neither chip has a failing endpoint. The full chip holds 66
+``fakeram7_2048x39``, 16 ``fakeram_256x128`` and 2 ``fakeregfile_128x64``, and
+the drive-only chip 64 ``fakeram7_2048x39`` and 2 ``fakeregfile_128x64``. The
+full chip timed 12 modules alone and the top with 359,727 cells, the
+drive-only chip 5 modules and the top with 253,307 cells.
+
+On the full chip the worst path runs from the converter samples
+(``adc_sample_i``) into the ingress of each feedline, with the 750 ps input
+budget. On both chips the worst path between flops starts at the operand
+index of a sequencer's control and runs through the ALU, the timeline and the
+control into the fetch buffer. Of the modules timed alone, the ingress has the
+least slack between flops (1,126.8 ps), followed by the integrator context
+(1,137.1 ps).
+
+The timebase gives the sequencers, the router, the barrier and the readout
+each a registered copy of the timestamp (``krk_time_copy``), loaded from the
+timebase's next value, so that a copy equals the timebase in every cycle and
+drives the loads of its own unit alone. ``syn/config.mk`` keeps the copy a
+module of its own (``SYNTH_KEEP_MODULES``), because it is below the platform's
+keep size, and flattened copies would merge back into one register.
+
+Before the copies, the timebase's own register drove ``time_o`` to every unit
+through one small cell, a net of 197 to 613 loads with a slew of about 3.4 ns.
+That run failed on both chips, every failing path starting at the timestamp:
+
+.. list-table:: Without the timestamp copies
+   :header-rows: 1
+
+   * - Chip and target
+     - Cells
+     - Area with macros (um²)
+     - Worst setup slack (ps)
+     - Total negative slack (ps), failing endpoints
    * - Full, ``make synth``
      - 3,253,911
      - 651,355.5
      - -659.5
      - -4,386,459 over 11,207
-     - 2,561 s and 478 s
    * - Drive-only, ``make synth-drive``
      - 1,056,416
      - 347,643.0
      - -230.9
      - -789,716 over 4,256
-     - 1,316 s and 300 s
 
-The full chip holds 66 ``fakeram7_2048x39``, 16 ``fakeram_256x128`` and 2
-``fakeregfile_128x64``, and the drive-only chip 64 ``fakeram7_2048x39`` and 2
-``fakeregfile_128x64``. In both, the worst slack is also the worst slack
-between flops, and no path from or to a chip port fails (the least port slack
-is 599.4 ps on the full chip, into the ingress, and 1,847.7 ps on the
-drive-only chip). Every unit still has positive slack when timed alone.
-
-The full chip timed 12 modules alone and the top with 357,703 cells, the
-drive-only chip 5 modules and the top with 250,656 cells. A flat run of the
-same two netlists with the whole chip in one OpenSTA session finished this
-time and gives -588.3 ps over 25,955 endpoints on the full chip and -214.6 ps
-over 14,784 endpoints on the drive-only chip, at the same worst endpoints. The
-hierarchical figures are 71 ps and 16 ps more pessimistic, because a model
-holds the worst slew over all instances. They count fewer endpoints, because
-a failing model input counts once however many flops it reaches. The first
-pass alone, with the ideal slew at every model input, gave -391.2 ps and
-+137.9 ps and missed most of the failures.
-
-Every failing path starts at the timestamp register of the timebase
-(``now_q`` and ``load_q``), which drives ``time_o`` to every unit of the chip.
-Synthesis maps the timebase alone, so a single small buffer or inverter inside
-it drives a net of 197 to 613 loads in other modules, with a slew of about
-3.4 ns and a delay of about 1.6 ns. The first gate of each receiving unit adds
-another 0.5 to 0.7 ns. The failing paths of the full chip, by the units they
-cross, are these:
-
-.. list-table::
-   :header-rows: 1
-
-   * - From ``u_timebase`` through
-     - To
-     - Worst slack (ps)
-     - Failing endpoints
-   * - a sequencer's timeline (``event_fault_o``) and control
-     - the fetch buffer and program counter
-     - -659.5
-     - 4,336
-   * - a sequencer's timeline and control
-     - the timeline (``retire_i``) and the ALU (``write_i``)
-     - -602.4
-     - 80
-   * - the router, through the parity units
-     - the kept results (``kept``)
-     - -391.2
-     - 2,396
-   * - a sequencer's timeline
-     - the control's own registers (``pc_o``)
-     - -342.1
-     - 3,904
-   * - the barrier
-     - ``error_mask_q``
-     - -280.9
-     - 319
-   * - the start compare of the global registers and a sequencer's control
-     - the timeline (``start_i``)
-     - -158.4
-     - 16
-   * - a discriminator
-     - a parity unit of the router
-     - -92.4
-     - 60
-   * - the NCO and mixer bank
-     - a lane phase register
-     - -21.9
-     - 96
-
-The drive-only chip fails on the first two kinds alone. With every path
-through ``time_o`` set false, the full chip's worst slack is 54.0 ps, inside
-the timebase from ``now_q`` to ``match_now_q`` over the same loaded net, so no
-other path of the chip fails. The fix belongs in the RTL, by giving each unit
-its own register of the timestamp, loaded from the timebase's next value, so
-that each copy drives only the loads of its own unit. Layout would buffer
-these nets, but the margin of 54 ps inside the timebase shows that the
-buffered tree would still leave little room.
+The failing paths ran into the sequencers' fetch buffers, program counters,
+timelines and ALUs, the router's kept results through the parity units, the
+barrier's error mask, the global registers' start compare, a discriminator's
+path into a parity unit and the NCO lane phases. A flat run of the same two
+netlists, with the whole chip in one OpenSTA session, gave -588.3 ps over
+25,955 endpoints and -214.6 ps over 14,784 endpoints at the same worst
+endpoints. The hierarchical figures are more pessimistic, because a model
+holds the worst slew over all instances, and count fewer endpoints, because a
+failing model input counts once however many flops it reaches. The cell
+counts of that run also predate the smaller event queue and the shared delay
+line of the integrators (see Area).
 
 Area
 ----
@@ -1039,17 +1019,12 @@ tree synthesis. None of that was run here.
 What was not run
 ----------------
 
-- Neither chip meets timing. Both fail on the broadcast of the timestamp, as
-  the Chips section describes, and the RTL fix has not been made.
-- The chip figures come from ``make synth-timing`` on netlists synthesized by
-  the chip targets. ``make synth`` and ``make synth-drive`` with the new
-  timing step have not been run end to end, and no netlist was synthesized
-  after the timing step changed.
-- The ``krk_nco_channel`` and ``krk_nco_mixer`` rows of the flattened table
-  predate the current sine table.
-- The host interface row predates the record path, the result DMA and the
-  capture buffer. The link units, the record path, the DMA engine and its
-  registers were measured alone, as their own documents give.
 - Hold timing at the fast corner and timing after placement belong to
   ``make pnr`` and were not run. The models hold hold values, but the timing
   step checks setup alone.
+- The chips were timed with extracted models of their large modules, which
+  keep the boundary arcs and leave the inside paths to each module's own run.
+  A flat run of the current netlists was not made.
+- The flattened ``krk_nco_mixer`` row predates the current sine table.
+- The area reductions of the error collector, the readout registers and the
+  record path under Area were measured on copies and are not in the RTL.

@@ -119,9 +119,9 @@ These work and are tested at the top level:
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the error records collected equal the model's count | `make soak` |
 | Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 993,296 cycles and 27,730 packets (27 lost, 25 corrupted), with 185 early or late syncs and 427 glitches, 32,941 local and 32,883 remote results and 1,437 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted | `make soak-two` |
-| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,253,911 cells, 651,355.5 um² with macros; worst setup slack -659.5 ps over 11,207 failing endpoints, every one on a path from the timebase's timestamp register | `make synth` |
-| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 1,056,416 cells, 347,643.0 um² with macros; worst setup slack -230.9 ps over 4,256 failing endpoints, from the timestamp register into the sequencers | `make synth-drive` |
-| Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 552 ps in `krk_ingress` | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
+| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,051,713 cells, 634,096.3 um² with macros; worst setup slack 476.3 ps (converter input into the ingress), 607.3 ps between flops, no failing endpoint | `make synth` |
+| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 965,335 cells, 341,107.9 um² with macros; worst setup slack 528.1 ps, between flops in a sequencer, no failing endpoint | `make synth-drive` |
+| Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 667.5 ps in the event queue among the units run on the current RTL | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag, bounded at depth 16 | `make formal-router` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 37 rows: 36 killed by their catching tests, M027 survives and is proved equivalent by eqy | `make mutants`, `make mutant-equiv ID=M027` |
@@ -132,16 +132,10 @@ These work and are tested at the top level:
 Each line is a feature not yet built, a target not yet met or run, or a
 weakness found by a test, a probe or by reading.
 
-- Neither chip meets timing at 3.0 ns (`make synth`, worst setup slack
-  -659.5 ps, and `make synth-drive`, -230.9 ps). Every failing path starts at
-  the timestamp register of the timebase, whose outputs drive up to 613 loads
-  across the chip through one small cell. These figures predate the fix, a
-  registered copy of the timestamp for each sequencer, the router, the
-  barrier and the readout. The chips were timed with
-  `make synth-timing` on netlists from the chip targets, module by module
-  with timing models. See [doc/synthesis.rst](doc/synthesis.rst). Neither
-  `make pnr`, hold timing at the fast corner nor the gate-level simulation
-  from X has been run.
+- The chips are timed before placement only, with timing models of their
+  large modules. Neither `make pnr`, hold timing at the fast corner nor the
+  gate-level simulation from X has been run. See
+  [doc/synthesis.rst](doc/synthesis.rst).
 - `make coverage` does not exist yet, and the coverage, formal and mutant
   targets of the closure flow are not all in CI.
 - CI takes longer than the ten-minute aim; see the measured results and
