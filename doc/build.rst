@@ -395,14 +395,28 @@ Continuous integration
 CI runs ``.ci/run``. It installs any missing Debian packages and NumPy and
 SciPy with pip, checks that every tool it needs is present, and then runs
 ``make ci`` with one job per core (``nproc``), or with ``CI_JOBS`` jobs if you
-set it. The output is grouped by target (``--output-sync=target``). Each of the four targets counts as one check, and a failing target
-does not stop the later ones. The run ends with the line ``N passed, N failed``
+set it. The output is grouped by target (``--output-sync=target``). Each of
+the four targets counts as one check, and a failing target does not stop the
+later ones. The run ends with the line ``N passed, N failed``
 over the four targets and exits with a non-zero status if any failed.
 
-On a fresh clone with an empty ``HOME`` on a machine with 8 cores, with the
-default of four make jobs, ``bash .ci/run`` took 22 minutes 10 seconds and
-closed with ``4 passed, 0 failed``: ``lint``, ``test`` (72 tests) and ``elab``
-took about 15 minutes, most of it building the two top-level models and the
-unit benches, and ``mutants-ci`` about 8 minutes for its 37 rows. The run had
-the machine to itself. A run limited to two cores has not been measured. The
-first three targets stay above their ten-minute aim.
+Both runs below used a fresh clone with an empty ``HOME`` and closed with
+``4 passed, 0 failed`` (``test`` 76 passed, ``mutants-ci`` 37 passed). The
+times of lint, test and elab are taken from the end of ``make elab``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Lint, test and elab
+     - Whole run
+   * - 8 cores, default jobs, machine otherwise idle
+     - 6 min 50 s
+     - 14 min 58 s
+   * - 2 cores (``taskset -c 6,7``), default jobs
+     - 19 min 0 s
+     - 42 min 57 s
+
+The two-core run was pinned to two cores of the same machine while a chip
+synthesis ran on the other six, so memory bandwidth was shared. On two cores
+lint, test and elab stay above their ten-minute aim.

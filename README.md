@@ -125,7 +125,7 @@ These work and are tested at the top level:
 | Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag, bounded at depth 16 | `make formal-router` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 37 rows: 36 killed by their catching tests, M027 survives and is proved equivalent by eqy | `make mutants`, `make mutant-equiv ID=M027` |
-| CI run on a fresh clone with an empty HOME, 8 cores | ten minutes for lint, test and elab | 22 min 10 s in all, about 15 of them for lint, test (72 passed, 0 failed) and elab; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
+| CI run on a fresh clone with an empty HOME | ten minutes for lint, test and elab | 8 cores: 6 min 50 s for lint, test (76 passed, 0 failed) and elab, 14 min 58 s in all; 2 cores: 19 min 0 s and 42 min 57 s; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
 
 ## Known issues
 
@@ -138,9 +138,8 @@ weakness found by a test, a probe or by reading.
   [doc/synthesis.rst](doc/synthesis.rst).
 - `make coverage` does not exist yet, and the coverage, formal and mutant
   targets of the closure flow are not all in CI.
-- CI takes longer than the ten-minute aim; see the measured results and
-  [doc/build.rst](doc/build.rst). A run limited to two cores has not been
-  measured.
+- On two cores lint, test and elab take 19 minutes, above the ten-minute
+  aim; see [doc/build.rst](doc/build.rst).
 - A channel stages four local records. A channel with more than four results
   waiting at once, which takes three or more refused or retired acquires
   behind one window while every channel runs at the peak rate, drops the
