@@ -859,8 +859,14 @@ instead of from a flop, and abc maps its compares for speed. In the chip the
 tag comes from a flop. The shared line itself is 258 flops, about 94 um² at
 the flop areas of the stat file (computed, not synthesized alone). Across the
 chip that nets 3,342 flops and about 790 um². The integrator passes its three
-unit tests and the readout top-level tests. The full chip has not been
-synthesized again since either change.
+unit tests and the readout top-level tests.
+
+The full chip was synthesized again after both changes (see Chips). There
+the trigger queue fell from 29,093 to 23,196 cells and the acquire queue from
+27,901 to 21,646, which saves 194,432 cells over the 32 queues, and the
+integrator's own logic, apart from its contexts and weights, from 6,051 to
+5,632 cells. The 19 timestamp copies add 135 cells each. The chip went from
+3,253,911 to 3,051,713 cells.
 
 The largest modules with a single instance on the full chip are the error
 collector (39,915 cells), the readout registers (35,109) and the record path
