@@ -2153,8 +2153,9 @@ accepted. ``awvalid`` and ``wvalid`` never wait for ``awready`` or
 ``bready`` is low while ``rst_ni`` is low and for at most three cycles after
 it rises, during the reset synchronizer's release. It is high at all other
 times, also during the software reset. A response that arrives with no burst
-outstanding is ignored. A burst is outstanding from its start until its
-response.
+outstanding breaks the AXI4 protocol. The DMA ignores it, and in simulation an
+assertion of the DMA engine stops the run on it. A burst is outstanding from
+its start until its response.
 
 Responses arrive in order. An OKAY response advances ``HEAD`` by the length of
 its burst. Bit 127 of every record is the ring phase, which is 1 on the first
