@@ -273,6 +273,31 @@ uint32_t flags_owed(const model::Result& result, const std::vector<FeedlineFault
   return flags;
 }
 
+ResultAudit::ResultAudit(Harness& tb, const std::vector<FeedlineFault>& faults)
+    : tb_(tb), faults_(faults), last_load_(tb.model.last_load_cycle()) {
+  tb_.model.take_results();
+}
+
+std::vector<AuditedResult> ResultAudit::take() {
+  if (tb_.model.last_load_cycle() != last_load_) {
+    last_load_ = tb_.model.last_load_cycle();
+    loads_.push_back(last_load_);
+  }
+  std::vector<AuditedResult> audited;
+  for (const model::Result& result : tb_.model.take_results()) {
+    ++results_;
+    for (unsigned bit = 0; bit < 8; ++bit) kinds_[bit] += (result.flags >> bit) & 1;
+    uint32_t owed = flags_owed(result, faults_, loads_);
+    if ((owed & ~result.flags & ~result.flags_uncertain) != 0) {
+      ++unflagged_;
+      tb_.fail("result %s lacks the flags %s of its bad input", result.str().c_str(),
+               flags_str(owed & ~result.flags).c_str());
+    }
+    audited.push_back(AuditedResult{result, owed & ~result.flags_uncertain});
+  }
+  return audited;
+}
+
 SyncStorm::SyncStorm(Harness& tb, double glitch_rate, unsigned width, int max_offset)
     : tb_(tb), glitch_rate_(glitch_rate), width_(width), max_offset_(max_offset) {}
 

@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -93,6 +94,34 @@ std::vector<FeedlineFault> draw_feedline_faults(Harness& tb, const FeedlineFault
 // channel must not overlap.
 uint32_t flags_owed(const model::Result& result, const std::vector<FeedlineFault>& faults,
                     const std::vector<uint64_t>& loads, unsigned window_length = kWindowLength);
+
+// A new result of the model with the flags its bad input owes, apart from
+// those the model marks uncertain
+struct AuditedResult {
+  model::Result result;
+  uint32_t owed = 0;
+};
+
+// Takes the model's new results during a soak, records the timestamp loads
+// that flags_owed needs, counts each flag kind, and fails a result that lacks
+// a flag it owes. Construct it just before the sequencers start.
+class ResultAudit {
+ public:
+  ResultAudit(Harness& tb, const std::vector<FeedlineFault>& faults);
+  std::vector<AuditedResult> take();
+  uint64_t results() const { return results_; }
+  uint64_t unflagged() const { return unflagged_; }
+  const std::array<uint64_t, 8>& kinds() const { return kinds_; }
+
+ private:
+  Harness& tb_;
+  const std::vector<FeedlineFault>& faults_;
+  std::vector<uint64_t> loads_;
+  uint64_t last_load_ = 0;
+  uint64_t results_ = 0;
+  uint64_t unflagged_ = 0;
+  std::array<uint64_t, 8> kinds_{};
+};
 
 // Sync pulses for a soak: on time, early or late by up to max_offset cycles
 // (an alarm and, with REALIGN set, a load), or only a glitch in place of the

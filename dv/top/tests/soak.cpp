@@ -171,17 +171,12 @@ void run_soak(Harness& tb, const SoakConfig& config) {
                                                            &drawn);
   tb.progress("converter faults: %u saturation bursts, %u frozen lanes, %u invalid gaps, %u overrange runs",
               drawn.saturation, drawn.frozen, drawn.gap, drawn.overrange);
-  std::vector<uint64_t> loads;
-  uint64_t last_load = tb.model.last_load_cycle();
-  tb.model.take_results();
+  ResultAudit audit(tb, faults);
   start(tb, 0xffff, 300);
 
   // Run until every sequencer has stopped, excite qubits now and then so
   // that the loops have work, and keep sync pulses coming
   SyncStorm sync(tb, config.glitch_rate, kSyncWidth, kMaxSyncOffset);
-  std::array<unsigned, 8> kinds{};
-  uint64_t results = 0;
-  uint64_t unflagged_bad = 0;
   auto running = [&] {
     for (unsigned s = 0; s < 16; ++s) {
       unsigned state = tb.model.sequencer(s).state;
@@ -206,24 +201,11 @@ void run_soak(Harness& tb, const SoakConfig& config) {
     tb.tick(SyncStorm::kStep);
     sync.step();
     if (tb.rng()() % 24 == 0) tb.qubits.set_state(static_cast<unsigned>(tb.rng()() % 16), 1);
-    if (tb.model.last_load_cycle() != last_load) {
-      last_load = tb.model.last_load_cycle();
-      loads.push_back(last_load);
-    }
-    for (const model::Result& result : tb.model.take_results()) {
-      ++results;
-      for (unsigned bit = 0; bit < 8; ++bit) kinds[bit] += (result.flags >> bit) & 1;
-      uint32_t owed = flags_owed(result, faults, loads);
-      if ((owed & ~result.flags & ~result.flags_uncertain) != 0) {
-        ++unflagged_bad;
-        tb.fail("result %s lacks the flags %s of its bad input", result.str().c_str(),
-                flags_str(owed & ~result.flags).c_str());
-      }
-    }
+    audit.take();
     if (tb.cycle() >= next_report) {
       next_report += 20000;
       check_error_count(tb, error_samples);
-      tb.progress("%llu results so far", static_cast<unsigned long long>(results));
+      tb.progress("%llu results so far", static_cast<unsigned long long>(audit.results()));
     }
   }
 
@@ -270,13 +252,17 @@ void run_soak(Harness& tb, const SoakConfig& config) {
   }
   sync.report();
   tb.progress("%llu results, %llu waits took the flagged branch, %llu the clean one",
-              static_cast<unsigned long long>(results), static_cast<unsigned long long>(flagged),
+              static_cast<unsigned long long>(audit.results()), static_cast<unsigned long long>(flagged),
               static_cast<unsigned long long>(clean));
-  tb.progress("flags: taint %u, invalid %u, sync %u, late %u, erasure %u, refused %u, clip %u, timeout %llu",
-              kinds[1], kinds[2], kinds[3], kinds[4], kinds[0], kinds[5], kinds[6],
-              static_cast<unsigned long long>(timeouts));
-  tb.check(unflagged_bad == 0, "%llu results with bad input carry no flag",
-           static_cast<unsigned long long>(unflagged_bad));
+  const std::array<uint64_t, 8>& kinds = audit.kinds();
+  tb.progress("flags: taint %llu, invalid %llu, sync %llu, late %llu, erasure %llu, refused %llu, clip %llu, "
+              "timeout %llu",
+              static_cast<unsigned long long>(kinds[1]), static_cast<unsigned long long>(kinds[2]),
+              static_cast<unsigned long long>(kinds[3]), static_cast<unsigned long long>(kinds[4]),
+              static_cast<unsigned long long>(kinds[0]), static_cast<unsigned long long>(kinds[5]),
+              static_cast<unsigned long long>(kinds[6]), static_cast<unsigned long long>(timeouts));
+  tb.check(audit.unflagged() == 0, "%llu results with bad input carry no flag",
+           static_cast<unsigned long long>(audit.unflagged()));
   tb.check(flagged > 0 && clean > 0, "the soak took %llu flagged and %llu clean branches, expected both",
            static_cast<unsigned long long>(flagged), static_cast<unsigned long long>(clean));
 }

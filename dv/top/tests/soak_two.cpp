@@ -254,17 +254,13 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
     }
   };
 
-  std::vector<uint64_t> loads;
-  uint64_t last_load = full.model.last_load_cycle();
-  full.model.take_results();
+  ResultAudit audit(full, faults);
   start_both(full, 0xffff, 0xffff, 300);
 
   // Run until every sequencer of both chips has stopped, exciting qubits now
   // and then so that the loops have work, with sync pulses coming
   SyncStorm storm(full, config.glitch_rate, kSyncWidth);
   std::array<std::vector<Round>, 16> rounds;
-  std::array<uint64_t, 8> kinds{};
-  uint64_t results = 0;
   uint64_t unflagged = 0;
   uint64_t hangs = 0;
   auto active = [](const Harness& chip, unsigned s) {
@@ -298,24 +294,12 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
     expect_remote();
     storm.step();
     if (full.rng()() % 24 == 0) full.qubits.set_state(static_cast<unsigned>(full.rng()() % 16), 1);
-    if (full.model.last_load_cycle() != last_load) {
-      last_load = full.model.last_load_cycle();
-      loads.push_back(last_load);
-    }
-    for (const model::Result& result : full.model.take_results()) {
-      ++results;
-      for (unsigned bit = 0; bit < 8; ++bit) kinds[bit] += (result.flags >> bit) & 1;
-      uint32_t owed = flags_owed(result, faults, loads);
-      if ((owed & ~result.flags & ~result.flags_uncertain) != 0) {
-        ++unflagged;
-        full.fail("result %s lacks the flags %s of its bad input", result.str().c_str(),
-                  flags_str(owed & ~result.flags).c_str());
-      }
-      rounds[result.channel].push_back(Round{result, owed & ~result.flags_uncertain});
+    for (const AuditedResult& audited : audit.take()) {
+      rounds[audited.result.channel].push_back(Round{audited.result, audited.owed});
     }
     if (full.cycle() >= next_report) {
       next_report += 20000;
-      full.progress("%llu results, %u packets so far", static_cast<unsigned long long>(results),
+      full.progress("%llu results, %u packets so far", static_cast<unsigned long long>(audit.results()),
                     channel.packets_seen());
     }
   }
@@ -461,6 +445,8 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
     }
   }
   uint64_t packets = channel.packets_seen();
+  const std::array<uint64_t, 8>& kinds = audit.kinds();
+  unflagged += audit.unflagged();
   storm.report();
   full.progress("injections: %u saturation bursts, %u frozen lanes, %u invalid gaps, %u overrange runs, %u moved "
                 "syncs, %u sync glitches, %u dropped and %u corrupted packets, %u and %u broken sequencers",
@@ -484,7 +470,7 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
                 static_cast<unsigned long long>(ring_counts[1].remote_matched),
                 static_cast<unsigned long long>(ring_counts[1].error_matched));
   full.progress("%llu results, %llu decisions, %llu flagged, %llu clean words",
-                static_cast<unsigned long long>(results),
+                static_cast<unsigned long long>(audit.results()),
                 static_cast<unsigned long long>(decided), static_cast<unsigned long long>(flagged_decisions),
                 static_cast<unsigned long long>(clean));
   full.progress("hangs %llu, unflagged results %llu", static_cast<unsigned long long>(hangs),
