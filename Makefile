@@ -205,6 +205,7 @@ endef
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/top/top.mk
 -include syn/synth.mk
+-include syn/pnr.mk
 -include dv/eqy/eqy.mk
 
 # Run every test, even after a failure, then summarize. The first pass

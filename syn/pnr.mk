@@ -1,0 +1,55 @@
+# Layout targets
+
+PNR_BUILD ?= $(abspath $(or $(BUILD),build)/pnr)
+PNR_CORES ?= 2
+PNR_MEMORY_KB ?= 20000000
+
+# Every distinct unit of both chips, laid out alone at its chip parameters
+PNR_UNITS ?= krk_timebase krk_time_copy krk_event_queue krk_sequencer krk_barrier \
+  krk_wait_unit krk_parity_unit krk_router_regs krk_sincos krk_nco_channel krk_mixer \
+  krk_discriminator krk_link_rx krk_link_regs krk_host krk_global_regs krk_dma_engine \
+  krk_dma_regs krk_ingress krk_integrator krk_readout_regs krk_capture krk_link_tx \
+  krk_error_collector krk_record_path
+
+# Flow settings of a unit that differ from config.mk, as VARIABLE=value words.
+# Units with many ports for their area get a lower utilization so that the
+# pins fit on the die edge.
+pnr_settings.krk_time_copy := CORE_UTILIZATION=10
+pnr_settings.krk_router_regs := CORE_UTILIZATION=20
+pnr_settings.krk_link_regs := CORE_UTILIZATION=20
+pnr_settings.krk_dma_regs := CORE_UTILIZATION=20
+pnr_settings.krk_global_regs := CORE_UTILIZATION=20
+
+define krk_pnr_recipe
+	@[ -n "$(FLOW_HOME)" ] || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_BUILD)/$(1)
+	@echo "lay out $(1) (log in $(PNR_BUILD)/$(1)/flow.log)"
+	@start=$$(date +%s); ulimit -v $(PNR_MEMORY_KB) && TMPDIR=/tmp $(MAKE) --no-print-directory \
+	  -C $(FLOW_HOME) DESIGN_CONFIG=$(SYNTH_DIR)/config.mk WORK_HOME=$(PNR_BUILD)/$(1) \
+	  DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) NUM_CORES=$(PNR_CORES) \
+	  POST_FINAL_REPORT_TCL=$(SYNTH_DIR)/pnr_corners.tcl $(pnr_settings.$(1)) finish \
+	  > $(PNR_BUILD)/$(1)/flow.log 2>&1; status=$$?; \
+	  echo "layout of $(1) took $$(( $$(date +%s) - start )) s"; \
+	  [ $$status -eq 0 ] || { grep -E '\[ERROR|Error|bad_alloc|Killed' $(PNR_BUILD)/$(1)/flow.log | head -n 20; \
+	    echo "FAIL $(1): layout flow failed"; exit 1; }
+	@$(PYTHON) $(SYNTH_DIR)/pnr_report.py --build $(PNR_BUILD) $(1)
+endef
+
+.PHONY: pnr pnr-unit pnr-report
+
+# make pnr UNIT=NAME lays out one unit, make pnr all of them in turn
+ifneq ($(UNIT),)
+pnr: pnr-unit
+else
+pnr:
+	@failed=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed=1; done; \
+	  $(PYTHON) $(SYNTH_DIR)/pnr_report.py --build $(PNR_BUILD) $(PNR_UNITS) && [ $$failed -eq 0 ]
+endif
+
+pnr-unit:
+	$(call krk_pnr_recipe,$(UNIT))
+
+# Table of the units already laid out
+pnr-report:
+	@$(PYTHON) $(SYNTH_DIR)/pnr_report.py --build $(PNR_BUILD) $(or $(UNIT),$(PNR_UNITS))

@@ -1,0 +1,47 @@
+# Karakul-QRS layout figures per corner
+
+# Run by the flow after its final report, with the routed design and its
+# extracted parasitics loaded. Each line is "name value", read by pnr_report.py.
+set report [open $::env(REPORTS_DIR)/krk_corners.rpt w]
+
+# Cells and utilization, physical-only cells left out
+set block [ord::get_db_block]
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master getType] eq "CORE"} {
+    incr cells
+  }
+}
+puts $report "cells $cells"
+puts $report "macros $macros"
+puts $report "area [format %.1f [rsz::design_area]]"
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / ([$block getDbUnitsPerMicron] ** 2)}]
+puts $report "core_area [format %.1f $core_area]"
+puts $report "utilization [format %.1f [expr {100.0 * [rsz::design_area] / $core_area}]]"
+
+# Signal nets with two or more pins and no routed wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $report "unrouted $unrouted"
+
+# Worst setup and hold slack of each corner, in picoseconds
+foreach corner $::env(CORNERS) {
+  set setup [sta::worst_slack -corner $corner -max]
+  set hold [sta::worst_slack -corner $corner -min]
+  puts $report "setup_$corner [format %.1f $setup]"
+  puts $report "hold_$corner [format %.1f $hold]"
+}
+close $report
