@@ -593,7 +593,8 @@ void LinkPort::start_packet(uint64_t cycle, uint64_t header) {
   words_.assign(1, header);
   unsigned count = (header >> 40) & 0xff;
   uint16_t sequence = static_cast<uint16_t>(header >> 48);
-  if ((header & 0xFFFFFFFFFFull) != 0) report(format("header bits 39:0 not zero in cycle %llu", cycle));
+  unsigned drops = (header >> 32) & 0xff;
+  if ((header & 0xFFFFFFFFull) != 0) report(format("header bits 31:0 not zero in cycle %llu", cycle));
   if (count == 0 || count > model::kLinkMaxResults) {
     report(format("header count %llu in cycle %llu", count, cycle));
     return;
@@ -619,6 +620,9 @@ void LinkPort::start_packet(uint64_t cycle, uint64_t header) {
   if (count != expected.entries.size()) {
     report(format("packet %llu: count %llu, expected %llu", sequence, count, expected.entries.size()));
   }
+  if (drops != expected.drops) {
+    report(format("packet %llu: drop count %llu in the header, expected %llu", sequence, drops, expected.drops));
+  }
 }
 
 void LinkPort::end_packet(uint64_t cycle) {
@@ -626,6 +630,7 @@ void LinkPort::end_packet(uint64_t cycle) {
   packet.header_cycle = header_cycle_;
   packet.trailer_cycle = cycle;
   packet.sequence = static_cast<uint16_t>(words_[0] >> 48);
+  packet.drops = (words_[0] >> 32) & 0xff;
 
   // Trailer: CRC over the header and result words, zero above it
   std::vector<uint64_t> covered(words_.begin(), words_.end() - 1);

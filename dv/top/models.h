@@ -453,6 +453,7 @@ struct SentPacket {
   uint64_t header_cycle = 0;
   uint64_t trailer_cycle = 0;
   uint16_t sequence = 0;
+  unsigned drops = 0;
   std::vector<uint32_t> entries;
 };
 

@@ -2,6 +2,7 @@
 
 #include "link.h"
 
+#include <algorithm>
 #include <cstdio>
 
 #include "../asm.h"
@@ -57,9 +58,10 @@ unsigned result_to_entry_flags(uint32_t result_flags) {
   return flags;
 }
 
-std::vector<uint64_t> link_packet(uint16_t sequence, const std::vector<LinkEntry>& entries) {
+std::vector<uint64_t> link_packet(uint16_t sequence, const std::vector<LinkEntry>& entries, unsigned drops) {
   std::vector<uint64_t> words;
-  words.push_back((uint64_t{sequence} << 48) | (uint64_t{entries.size() & 0xff} << 40));
+  words.push_back((uint64_t{sequence} << 48) | (uint64_t{entries.size() & 0xff} << 40) |
+                  (uint64_t{std::min(drops, kLinkDropMax)} << 32));
   for (size_t n = 0; n < entries.size(); n += 2) {
     uint64_t high = entries[n].encode();
     uint64_t low = n + 1 < entries.size() ? entries[n + 1].encode() : 0;
@@ -116,6 +118,9 @@ void Chip::Impl::step_link_tx() {
     packet.header_cycle = now + 1;
     packet.sequence = link.counters.tx_sequence++;
     packet.exact = link.tx_exact;
+    packet.drops = std::min(link.header_drops, uint32_t{kLinkDropMax});
+    link.header_drops = 0;
+    if (packet.drops != 0) ++link.counters.drop_headers;
     for (unsigned channel = 0; channel < kChannels; ++channel) {
       auto& queue = link.tx_queue[channel];
       if (!queue.empty()) {
@@ -151,6 +156,7 @@ void Chip::Impl::step_link_tx() {
   }
   if (drops > 0) {
     link.counters.tx_drops = saturating_increment(link.counters.tx_drops, drops);
+    link.header_drops = saturating_increment(link.header_drops, drops);
     raise_error(kSourceLinkTx, kCauseLinkDrop, dropped, 0xffff);
     raise_irq(kIrqLink);
     note("link: transmitter drops the results of channels " + std::to_string(dropped));
@@ -206,14 +212,20 @@ void Chip::Impl::link_packet_end() {
     return;
   }
 
-  // Good packet, with or without a gap before it
+  // Good packet, with or without a gap before it. Results that the peer's
+  // transmitter dropped count as one gap with a skipped sequence number.
   LinkCounters& counters = link.counters;
   counters.rx_packets = saturating_increment(counters.rx_packets);
-  bool gap = counters.expectation && sequence != counters.rx_sequence;
+  unsigned peer_drops = (words[0] >> 32) & 0xff;
+  bool skipped = counters.expectation && sequence != counters.rx_sequence;
+  bool gap = skipped || peer_drops != 0;
   if (gap) {
+    // Without an expectation the expected field of the detail is not fixed
+    uint64_t mask = counters.expectation ? 0xffffffff : 0xffff;
     counters.gaps = saturating_increment(counters.gaps);
-    link_error(kCauseLinkGap, (uint64_t{counters.rx_sequence} << 16) | sequence, 0xffffffff);
-    note("link: gap, expected " + std::to_string(counters.rx_sequence) + ", received " + std::to_string(sequence));
+    link_error(kCauseLinkGap, (uint64_t{counters.rx_sequence} << 16) | sequence, mask);
+    note("link: gap, expected " + std::to_string(counters.rx_sequence) + ", received " + std::to_string(sequence) +
+         ", " + std::to_string(peer_drops) + " results dropped by the peer");
   }
   counters.expectation = true;
   counters.rx_sequence = static_cast<uint16_t>(sequence + 1);

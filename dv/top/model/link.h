@@ -17,6 +17,8 @@ constexpr unsigned kLinkRouterDelay = 3;
 constexpr unsigned kLinkReleaseDelay = 5;
 // Results a channel queue of the transmitter holds
 constexpr unsigned kLinkQueueDepth = 2;
+// Largest drop count a header carries
+constexpr unsigned kLinkDropMax = 255;
 
 constexpr unsigned kSourceLinkTx = 0x70;
 constexpr unsigned kCauseLinkCrc = 0x50;
@@ -46,7 +48,7 @@ uint32_t entry_to_result_flags(unsigned entry_flags);
 unsigned result_to_entry_flags(uint32_t result_flags);
 
 // Builds a well-formed packet: header, result words and trailer
-std::vector<uint64_t> link_packet(uint16_t sequence, const std::vector<LinkEntry>& entries);
+std::vector<uint64_t> link_packet(uint16_t sequence, const std::vector<LinkEntry>& entries, unsigned drops = 0);
 
 // A local result that the transmitter must send
 struct LinkExport {
@@ -68,6 +70,7 @@ struct LinkPacket {
   uint64_t header_cycle = 0;
   uint16_t sequence = 0;
   bool exact = true;
+  unsigned drops = 0;
   std::vector<LinkExport> entries;
 };
 
@@ -95,6 +98,8 @@ struct LinkCounters {
   uint16_t rx_sequence = 0;
   uint32_t tx_drops = 0;
   uint16_t tx_sequence = 0;
+  // Packets predicted with a non-zero drop count, which no register shows
+  uint32_t drop_headers = 0;
 };
 
 // Link state of one chip model
@@ -108,6 +113,7 @@ struct Link {
   bool tx_busy = false;
   uint64_t tx_trailer = 0;
   bool tx_exact = true;
+  uint32_t header_drops = 0;  // results dropped since the last packet started
   std::vector<LinkPacket> packets;
   std::vector<uint64_t> tx_resets;
 

@@ -57,13 +57,13 @@ as::Program remote_program(unsigned channel, unsigned first, bool clean) {
   return p;
 }
 
-// Drop records in the ring, in ring order
-std::vector<ErrorRecord> ring_drop_records(Harness& full) {
+// Error records of one source in a chip's ring, in ring order
+std::vector<ErrorRecord> ring_records(Harness& chip, unsigned source) {
   std::vector<ErrorRecord> found;
-  for (const Beat& beat : full.dma_memory.records()) {
+  for (const Beat& beat : chip.dma_memory.records()) {
     if (((beat[3] >> 28) & 7) != RECORD_ERROR) continue;
     ErrorRecord record = decode_error(beat.data());
-    if (record.source == model::kSourceLinkTx) found.push_back(record);
+    if (record.source == source) found.push_back(record);
   }
   return found;
 }
@@ -75,6 +75,7 @@ KRK_TWO_CHIP_TEST(link_tx_drop) {
   Harness& drive = tb.peer();
   tb.set_watchdog(200000);
   RingReader ring(full);
+  RingReader drive_ring(drive);
   uint32_t full_mask = 0;
   uint32_t drive_mask = 0;
   std::map<unsigned, unsigned> states;
@@ -89,6 +90,7 @@ KRK_TWO_CHIP_TEST(link_tx_drop) {
   RingSetup setup;
   setup.size = 256;
   ring.setup(setup);
+  drive_ring.setup(setup);
   full.model.take_errors();
 
   // Programs, two drive-only sequencers per dropping channel
@@ -108,7 +110,8 @@ KRK_TWO_CHIP_TEST(link_tx_drop) {
   start_both(full, full_mask, drive_mask);
   uint64_t limit = full.cycle() + 4000;
   while (full.cycle() < limit) {
-    ring.run(50);
+    ring.run(25);
+    drive_ring.run(25);
     bool stopped = true;
     for (unsigned s = 0; s < 16; ++s) {
       unsigned state = ((full_mask >> s) & 1) ? full.model.sequencer(s).state : 0;
@@ -120,12 +123,17 @@ KRK_TWO_CHIP_TEST(link_tx_drop) {
   }
   wait_both_stopped(full, full_mask, drive_mask, 4000);
   ring.drain(400, 20000);
+  drive_ring.drain(400, 20000);
 
-  // What the transmitter sent: every sequence number once, in order, and
-  // each result of a channel at most once
+  // What the transmitter sent: every sequence number once, in order, each
+  // result of a channel at most once, and its drops in the headers
   const std::vector<SentPacket>& sent = full.link.sent();
   std::map<unsigned, std::map<unsigned, model::LinkEntry>> delivered;
+  unsigned header_drops = 0;
+  unsigned drop_headers = 0;
   for (size_t n = first_packet; n < sent.size(); ++n) {
+    header_drops += sent[n].drops;
+    drop_headers += sent[n].drops != 0;
     full.check(sent[n].sequence == static_cast<uint16_t>(sent[first_packet].sequence + (n - first_packet)),
                "packet %zu carries sequence number %u after %u", n, sent[n].sequence,
                n > first_packet ? sent[n - 1].sequence : 0u);
@@ -137,8 +145,8 @@ KRK_TWO_CHIP_TEST(link_tx_drop) {
     }
   }
 
-  // Dropped results end their remote wait by timeout without link_gap, and
-  // the others arrive
+  // Dropped results end their remote wait by timeout with link_gap, because
+  // the next header reports the drop, and the others arrive
   unsigned dropped = 0;
   for (const DropChannel& drop : kDropChannels) {
     std::string missing;
@@ -146,7 +154,7 @@ KRK_TWO_CHIP_TEST(link_tx_drop) {
       unsigned s = first_sequencer[drop.channel] + serial / 4;
       uint32_t word = read_reg(drive, s, serial % 4 + 1);
       auto found = delivered[drop.channel].find(serial);
-      uint32_t expected = kDefaultState | (FLAG_TIMEOUT << 2);
+      uint32_t expected = kDefaultState | ((FLAG_TIMEOUT | FLAG_LINK_GAP) << 2);
       if (found == delivered[drop.channel].end()) {
         ++dropped;
         missing += " " + std::to_string(serial);
@@ -172,7 +180,7 @@ KRK_TWO_CHIP_TEST(link_tx_drop) {
   for (const model::ExpectedError& record : full.model.take_errors()) {
     if (record.source == model::kSourceLinkTx) expected_records.push_back(record);
   }
-  std::vector<ErrorRecord> records = ring_drop_records(full);
+  std::vector<ErrorRecord> records = ring_records(full, model::kSourceLinkTx);
   full.check(records.size() == expected_records.size(), "%zu drop records in the ring, the model expects %zu",
              records.size(), expected_records.size());
   unsigned recorded = 0;
@@ -207,10 +215,37 @@ KRK_TWO_CHIP_TEST(link_tx_drop) {
              static_cast<unsigned long long>(counts.error_missing), static_cast<unsigned long long>(counts.unexpected));
   full.expect_read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT, 0, 0xffffffff, "DROP_COUNT");
 
+  // Every drop in exactly one header, and each header with drops a gap at
+  // the receiver with its record on the drive-only chip's ring
+  uint32_t expected_headers = full.model.link_counters().drop_headers;
+  full.check(header_drops == drop_count, "headers carry %u drops, TX_DROP_COUNT %u", header_drops, drop_count);
+  full.check(drop_headers == expected_headers, "%u headers carry drops, the model expects %u", drop_headers,
+             expected_headers);
+  uint32_t gaps = drive.read(link_reg(KRK_LK_RX_GAP_COUNT));
+  full.check(gaps == expected_headers, "RX_GAP_COUNT %u after transmitter drops, expected %u", gaps,
+             expected_headers);
+  std::vector<ErrorRecord> gap_records = ring_records(drive, SOURCE_LINK_RX);
+  full.check(gap_records.size() == expected_headers, "%zu link records on the drive-only ring, expected %u gaps",
+             gap_records.size(), expected_headers);
+  for (const ErrorRecord& record : gap_records) {
+    unsigned expected_sequence = (record.detail >> 16) & 0xffff;
+    unsigned received = record.detail & 0xffff;
+    full.check(record.cause == model::kCauseLinkGap && expected_sequence == received,
+               "drive-only ring: %s, expected a gap record without a skipped sequence number", record.str().c_str());
+  }
+  uint32_t drive_irq = drive.read(KRK_WIN_GLOBAL + KRK_IRQ_STATUS);
+  full.check(drive_irq & KRK_IRQ_LINK, "LINK cause not raised by the gaps (IRQ_STATUS 0x%03x)", drive_irq);
+  model::RecordModel::Rules drive_rules;
+  model::RecordModel::Counts drive_counts = drive_ring.check("drive-only ring", drive_rules);
+  full.check(drive_counts.error_matched == expected_headers && drive_counts.error_missing == 0,
+             "drive-only ring: %llu error records matched and %llu missing, expected %u",
+             static_cast<unsigned long long>(drive_counts.error_matched),
+             static_cast<unsigned long long>(drive_counts.error_missing), expected_headers);
+  full.progress("%u headers reported %u drops, %u gaps counted at the receiver", drop_headers, header_drops, gaps);
+
   // The rest against the models
   check_transmitter(full, "transmitter drop");
   check_receiver(drive, "transmitter drop");
-  drive.expect_read(link_reg(KRK_LK_RX_GAP_COUNT), 0, 0xffffffff, "RX_GAP_COUNT after transmitter drops");
   for (unsigned s = 0; s < 16; ++s) {
     if ((drive_mask >> s) & 1) check_drive_sequencer(drive, s, "transmitter drop");
   }
