@@ -291,26 +291,33 @@ void Chip::Impl::deliver(unsigned kind, unsigned index, const BusResult& result)
     }
   }
 
-  // Parity units collect local members
-  if (kind != assembler::LOCAL) return;
-  for (unsigned u = 0; u < kParityUnits; ++u) {
-    ParityUnit& unit = parity[u];
-    uint32_t bit = 1u << index;
-    if (!unit.armed || !(unit.local_mask & bit) || (unit.arrived & bit)) continue;
-    if (result.epoch != unit.epoch || !reached(result.open_cycle, unit.not_before)) continue;
-    if (result.loads_uncertain && result.parity_loads + 1 == kLoadLimit) {
-      fail("parity member " + std::to_string(index) + " arrives next to its fourth load, so whether it joins is not fixed");
-    }
-    if (result.parity_loads >= kLoadLimit) continue;
-    unit.arrived |= bit;
-    if (result.state == 1) ++unit.ones;
-    if (result.state == 2 || (result.flags & FLAG_ERASURE)) unit.erasure = true;
-    unit.flags |= result.flags;
-    unit.flags_uncertain |= result.flags_uncertain;
-    unit.certain &= result.state_certain;
-    unit.last_arrival = std::max(unit.last_arrival, result.cycle);
-    unit.last_arrival_late = std::max(unit.last_arrival_late, result.cycle_last);
+  if (kind == assembler::PARITY) return;
+  for (ParityUnit& unit : parity) join_parity(unit, kind, index, result);
+}
+
+// The first qualifying result of each masked channel, local or remote, is
+// a member
+void Chip::Impl::join_parity(ParityUnit& unit, unsigned kind, unsigned index, const BusResult& result) {
+  bool remote = kind == assembler::REMOTE;
+  uint32_t bit = 1u << index;
+  uint32_t mask = remote ? unit.remote_mask : unit.local_mask;
+  uint32_t& arrived = remote ? unit.arrived_remote : unit.arrived;
+  if (!unit.armed || !(mask & bit) || (arrived & bit)) return;
+  if (result.epoch != unit.epoch || !reached(result.open_cycle, unit.not_before)) return;
+  if (result.loads_uncertain && result.parity_loads + 1 == kLoadLimit) {
+    fail("parity member " + std::to_string(index) + " arrives next to its fourth load, so whether it joins is not fixed");
   }
+  if (result.parity_loads >= kLoadLimit) return;
+  arrived |= bit;
+  if (result.state == 1) ++unit.ones;
+  if (result.state == 2 || (result.flags & FLAG_ERASURE)) unit.erasure = true;
+  unit.flags |= result.flags;
+  unit.flags_uncertain |= result.flags_uncertain;
+  unit.certain &= result.state_certain;
+  unit.last_arrival = std::max(unit.last_arrival, result.cycle);
+  unit.last_arrival_late = std::max(unit.last_arrival_late, result.cycle_last);
+  note(std::string("parity ") + (remote ? "remote" : "local") + " member " + std::to_string(index) + " in state " +
+       std::to_string(result.state));
 }
 
 void Chip::Impl::step_router() {
@@ -330,7 +337,7 @@ void Chip::Impl::step_router() {
   // Parity units complete when their last member arrives
   for (unsigned u = 0; u < kParityUnits; ++u) {
     ParityUnit& unit = parity[u];
-    if (!unit.armed || unit.remote_mask != 0 || unit.arrived != unit.local_mask) continue;
+    if (!unit.armed || unit.arrived != unit.local_mask || unit.arrived_remote != unit.remote_mask) continue;
     BusResult result;
     result.serial = 0;
     result.state = unit.ones & 1;
@@ -761,6 +768,7 @@ void Chip::Impl::execute(Sequencer& s) {
       unit.not_before = not_before;
       unit.epoch = timebase.epoch;
       unit.arrived = 0;
+      unit.arrived_remote = 0;
       unit.ones = 0;
       unit.erasure = false;
       unit.flags = 0;
@@ -772,6 +780,12 @@ void Chip::Impl::execute(Sequencer& s) {
       unit.loads_uncertain = (timebase.load_total > 0 && timebase.last_load_cycle >= issue_first) ||
                              (timebase.pending && timebase.pending->cycle <= issue_last);
       kept_parity[u].reset();
+
+      // Members kept before the arm count
+      for (unsigned channel = 0; channel < kChannels; ++channel) {
+        if (kept[channel]) join_parity(unit, LOCAL, channel, *kept[channel]);
+        if (kept_remote[channel]) join_parity(unit, REMOTE, channel, *kept_remote[channel]);
+      }
       arm_slot(s, static_cast<unsigned>(bits(word, 55, 54)), PARITY, u, 0, not_before);
       break;
     }

@@ -256,6 +256,7 @@ struct ParityUnit {
   uint32_t not_before = 0;
   unsigned epoch = 0;
   uint32_t arrived = 0;
+  uint32_t arrived_remote = 0;
   unsigned ones = 0;
   bool erasure = false;
   uint32_t flags = 0;
@@ -418,6 +419,7 @@ struct Chip::Impl {
   void step_queues(Sequencer& s);
   void step_router();
   void deliver(unsigned kind, unsigned index, const BusResult& result);
+  void join_parity(ParityUnit& unit, unsigned kind, unsigned index, const BusResult& result);
   bool qualifies(const RequestSlot& slot, const BusResult& result) const;
   void arm_slot(Sequencer& s, unsigned slot, unsigned kind, unsigned index, unsigned serial, uint32_t not_before);
   void step_sequencer(Sequencer& s);

@@ -153,7 +153,6 @@ weakness found by a test, a probe or by reading.
   far ahead and waits for it, holding the channel's later results behind it.
 - The router proof is bounded (depth 16) and covers local and remote requests,
   not parity units. The event queue's resolution bound is bounded (depth 18).
-- The two-chip model does not model parity units with remote members.
 - With `FROZEN_RUN` at *k* or less, lanes below lane *k* that keep freezing
   hold back the frozen-lane record of lane *k* without bound, as the
   specification allows (`top_frozen_short` shows a wait of 58 cycles).
