@@ -123,6 +123,7 @@ struct Ingress {
   std::array<uint32_t, 6> run_length{};
   std::array<bool, 6> frozen{};
   unsigned report_pending = 0;            // lanes whose frozen-lane record waits
+  unsigned report_next = 0;              // first lane in the round-robin order
   std::array<int16_t, 6> report_code{};  // newest code of each waiting lane
   uint32_t overrange_count = 0;
   uint32_t fullscale_count = 0;

@@ -338,11 +338,13 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
     const AdcCycle& adc = inputs.adc[f];
     valid[f] = adc.valid;
 
-    // The lowest lane with a frozen-lane record leaves, in invalid cycles too
+    // Waiting frozen-lane records leave round-robin, in invalid cycles too
     auto send_frozen_record = [&] {
       if (g.report_pending == 0) return;
-      unsigned lane = static_cast<unsigned>(__builtin_ctz(g.report_pending));
+      unsigned lane = g.report_next;
+      while (!((g.report_pending >> lane) & 1)) lane = (lane + 1) % 6;
       g.report_pending &= ~(1u << lane);
+      g.report_next = (lane + 1) % 6;
       uint64_t detail = (uint64_t{lane} << 12) | (static_cast<uint16_t>(g.report_code[lane]) & 0xfff);
       raise_error(SOURCE_INGRESS + f, CAUSE_FROZEN, detail);
       raise_irq(5);

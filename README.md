@@ -153,9 +153,11 @@ weakness found by a test, a probe or by reading.
   far ahead and waits for it, holding the channel's later results behind it.
 - The router proof is bounded (depth 16) and covers local and remote requests,
   not parity units. The event queue's resolution bound is bounded (depth 18).
-- With `FROZEN_RUN` at *k* or less, lanes below lane *k* that keep freezing
-  hold back the frozen-lane record of lane *k* without bound, as the
-  specification allows (`top_frozen_short` shows a wait of 58 cycles).
+- Waiting frozen-lane records leave lowest lane first instead of
+  round-robin, so lanes that keep freezing hold back the records of higher
+  lanes without bound. `top_frozen_fair` and `top_frozen_short` fail.
+  `top_frozen_fair` holds every record to six record slots of the ingress
+  until the specification states its own bound.
 - The specification does not say what a write of `FROZEN_RUN` does to a lane
   whose run is already longer than the new value. The design reports such a
   lane as frozen at once and the model does not; no test depends on it.
