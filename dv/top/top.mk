@@ -162,6 +162,7 @@ $(eval $(call krk_top_test,soak_frozen_pair,soak_frozen_pair,full,46))
 $(eval $(call krk_top_test,soak_two,soak_two,two,47))
 $(eval $(call krk_top_test,frozen_short,frozen_short,full,52))
 $(eval $(call krk_top_test,frozen_fair,frozen_fair,full,53))
+$(eval $(call krk_top_test,frozen_run_write,frozen_run_write,full,54))
 $(eval $(call krk_top_test,parity_remote,parity_remote,two,55))
 
 .PHONY: soak

@@ -367,8 +367,9 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
         g.last_code[k] = x;
         g.frozen[k] = false;
       }
-      // A lane whose record is still waiting shares it, with the newer code
-      if (g.frozen_run != 0 && g.run_length[k] == g.frozen_run) {
+      // A lane whose record is still waiting shares it, with the newer code.
+      // A FROZEN_RUN write at or below a lane's run freezes it here as well.
+      if (g.frozen_run != 0 && !g.frozen[k] && g.run_length[k] >= g.frozen_run) {
         g.frozen[k] = true;
         g.frozen_count = saturating_increment(g.frozen_count);
         g.report_pending |= 1u << k;

@@ -158,9 +158,12 @@ weakness found by a test, a probe or by reading.
   lanes without bound. `top_frozen_fair` and `top_frozen_short` fail.
   `top_frozen_fair` holds every record to six record slots of the ingress
   until the specification states its own bound.
-- The specification does not say what a write of `FROZEN_RUN` does to a lane
-  whose run is already longer than the new value. The design reports such a
-  lane as frozen at once and the model does not; no test depends on it.
+- A lane already frozen in its run is reported again when its run reaches a
+  larger `FROZEN_RUN` written while it was frozen, and `top_frozen_run_write`
+  fails. Lowering `FROZEN_RUN` to or below a run works as agreed.
+- The drop count in the link header, the round-robin frozen-lane records and
+  the effect of a `FROZEN_RUN` write on a run under way are agreed, and the
+  model and tests follow them, but the specification does not state them yet.
 - The error collector, the readout registers and the record path are larger
   than they need to be; doc/synthesis.rst (Area) gives measured reductions
   that are not in the RTL.
