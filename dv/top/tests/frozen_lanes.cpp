@@ -66,13 +66,6 @@ int16_t LaneScript::step(unsigned feedline, unsigned lane, uint64_t first, uint6
   return code;
 }
 
-std::optional<int16_t> LaneScript::code_at(unsigned feedline, unsigned lane, uint64_t cycle) const {
-  const std::map<uint64_t, int16_t>& history = history_[feedline][lane];
-  auto entry = history.find(cycle);
-  if (entry == history.end()) return std::nullopt;
-  return entry->second;
-}
-
 void LaneScript::drive(uint64_t cycle, unsigned feedline, AdcCycle& adc) {
   adc.valid = true;
   adc.overrange = 0;
@@ -82,7 +75,6 @@ void LaneScript::drive(uint64_t cycle, unsigned feedline, AdcCycle& adc) {
     auto entry = script.find(cycle);
     if (entry != script.end()) {
       last = entry->second;
-      history_[feedline][lane][cycle] = last;
     } else if (toggling_[feedline]) {
       int16_t low = static_cast<int16_t>(-600 - 20 * static_cast<int>(lane));
       last = last == low ? static_cast<int16_t>(low - 1) : low;

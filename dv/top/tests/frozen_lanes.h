@@ -68,15 +68,11 @@ class LaneScript {
   // the last
   int16_t step(unsigned feedline, unsigned lane, uint64_t first, uint64_t length);
 
-  // Code that a lane carried in a cycle of the script, if it was scripted
-  std::optional<int16_t> code_at(unsigned feedline, unsigned lane, uint64_t cycle) const;
-
  private:
   void drive(uint64_t cycle, unsigned feedline, AdcCycle& adc);
 
   Harness& tb_;
   std::array<std::array<std::map<uint64_t, int16_t>, kLanes>, 2> script_;
-  std::array<std::array<std::map<uint64_t, int16_t>, kLanes>, 2> history_;
   std::array<std::array<int16_t, kLanes>, 2> last_{};
   std::array<bool, 2> toggling_{};
   int16_t next_ = 100;

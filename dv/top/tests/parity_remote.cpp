@@ -75,7 +75,7 @@ KRK_TWO_CHIP_TEST(parity_remote) {
   enable_link(full, kRemoteMask);
   drive.write(KRK_WIN_ROUTER + KRK_RT_PARITY_OWNER(0), KRK_RT_PARITY_OWNER_ENABLE | 0);
 
-  // Lose one packet in each lossy round; every round sends one per member
+  // Lose one member's packet in each lossy round, as each member has its own
   unsigned lossy = 0;
   for (unsigned round = 0; round < kRounds; ++round) {
     if (kPlan[round].lost == kMembers) continue;
