@@ -5,7 +5,7 @@
 namespace krk::tests {
 namespace {
 
-constexpr unsigned kRounds = 5;
+constexpr unsigned kRounds = 7;
 constexpr unsigned kRoundLength = 400;
 constexpr unsigned kMembers = 3;
 constexpr unsigned kFirstChannel = 1;
@@ -23,7 +23,8 @@ struct Round {
   unsigned lost;
 };
 constexpr Round kPlan[kRounds] = {
-    {{1, 0, 0}, kMembers}, {{0, 1, 1}, 1}, {{1, 1, 1}, kMembers}, {{0, 1, 0}, 0}, {{1, 1, 0}, kMembers},
+    {{1, 0, 0}, kMembers}, {{0, 1, 1}, 1}, {{1, 1, 1}, kMembers}, {{0, 1, 0}, 0},
+    {{1, 1, 0}, kMembers}, {{1, 0, 1}, 2}, {{0, 0, 1}, kMembers},
 };
 
 // Full chip: one readout per round on the sequencer's own channel, each
@@ -108,8 +109,10 @@ KRK_TWO_CHIP_TEST(parity_remote) {
   wait_both_stopped(full, kRemoteMask, 0x1, 8000);
   settle(full, 300);
 
-  // The parity with the members' flags, or the timeout default with the
-  // link_gap flag when a member was lost
+  // The parity with the members' flags, or the timeout default when a
+  // member was lost. The gap shows in time only when a later member's packet
+  // arrives before the wait deadline, so losing the last member leaves the
+  // link_gap flag to the next round, whose slot is filled.
   std::vector<unsigned> marks;
   for (size_t n = first_trigger; n < drive.wavegen.triggers().size(); ++n) {
     const Trigger& trigger = drive.wavegen.triggers()[n];
@@ -120,7 +123,8 @@ KRK_TWO_CHIP_TEST(parity_remote) {
     const Round& plan = kPlan[round];
     unsigned parity = (plan.states[0] + plan.states[1] + plan.states[2]) & 1;
     bool lost = plan.lost != kMembers;
-    uint32_t expected = lost ? kDefaultState | ((FLAG_TIMEOUT | FLAG_LINK_GAP) << 2) : parity | (FLAG_REMOTE << 2);
+    uint32_t timeout = FLAG_TIMEOUT | (plan.lost + 1 < kMembers ? uint32_t{FLAG_LINK_GAP} : 0u);
+    uint32_t expected = lost ? kDefaultState | (timeout << 2) : parity | (FLAG_REMOTE << 2);
     unsigned mark = lost ? 0x300 + round : (parity ? 0x100 : 0x200) + round;
     uint32_t word = read_reg(drive, 0, round + 1);
     tb.check(word == expected, "round %u: parity word 0x%x, expected 0x%x", round, word, expected);
@@ -128,8 +132,8 @@ KRK_TWO_CHIP_TEST(parity_remote) {
       tb.check(marks[round] == mark, "round %u: mark 0x%03x, expected 0x%03x", round, marks[round], mark);
     }
     if (lost) {
-      tb.progress("round %u: channel %u lost, timeout default with link_gap (0x%x)", round,
-                  kFirstChannel + plan.lost, word);
+      tb.progress("round %u: channel %u lost, timeout default with flags %s (0x%x)", round, kFirstChannel + plan.lost,
+                  flags_str(timeout).c_str(), word);
     } else {
       tb.progress("round %u: states %u %u %u, parity %u (0x%x)", round, plan.states[0], plan.states[1],
                   plan.states[2], parity, word);
