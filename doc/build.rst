@@ -282,8 +282,10 @@ reaches both. The drive-only chip's triggers act on the full chip's qubit
 models, so a loop that measures on one chip and drives from the other closes.
 
 The reference model predicts every packet of the transmitter from the local
-results of the exported channels: its header cycle, sequence number and
-entries, and any result dropped on a full channel queue. The link port of the
+results of the exported channels: its header cycle, sequence number, drop
+count and entries, and any result dropped on a full channel queue. A header
+counts the drops from the cycle in which the packet before it started, so a
+drop in the cycle of a header is counted in the next one. The link port of the
 chip decodes each packet at the transmit port and holds it against that
 prediction, with the framing, the CRC (computed bit by bit) and the zero
 fields. A header must come in its predicted cycle, or within 64 cycles when
