@@ -144,10 +144,12 @@ weakness found by a test, a probe or by reading.
   waiting at once, which takes three or more refused or retired acquires
   behind one window while every channel runs at the peak rate, drops the
   newest and counts it in `RECORD_DROP_COUNT`.
-- The link transmitter does not yet put its drop count in header bits 39:32.
-  A result that it drops, which happens only when refused or retired acquires
-  come faster than one packet per channel, therefore ends the remote wait by
-  timeout without the link_gap flag, and `top_link_tx_drop` fails.
+- The link transmitter does not yet put its drop count in header bits 39:32,
+  and the receiver does not yet treat a non-zero count as a gap. A result
+  that the transmitter drops, which happens only when refused or retired
+  acquires come faster than one packet per channel, therefore ends the remote
+  wait by timeout without the link_gap flag. `top_link_tx_drop` and
+  `top_link_rx_drops` fail.
 - An acquire held at its queue's port while the integrator's order store is
   full, across a backward timestamp load, is taken afterwards with a deadline
   far ahead and waits for it, holding the channel's later results behind it.
