@@ -128,12 +128,13 @@ void FrozenCases::check(const std::string& what, unsigned feedline, const std::v
   model::RecordModel::Counts counts = ring_.check(what, rules);
   tb_.check(counts.error_matched == expected.size() && counts.error_missing == 0,
             "%s: %llu error records on the ring and %llu missing, expected %zu", what.c_str(),
-            static_cast<unsigned long long>(counts.error_matched), static_cast<unsigned long long>(counts.error_missing),
-            expected.size());
+            static_cast<unsigned long long>(counts.error_matched),
+            static_cast<unsigned long long>(counts.error_missing), expected.size());
   uint32_t frozen = tb_.read(krk_ingress_reg(feedline, KRK_IN_FROZEN_COUNT));
   uint32_t model_frozen = tb_.model.ingress_counter(feedline, KRK_IN_FROZEN_COUNT);
-  tb_.check(frozen == model_frozen && frozen == frozen_[feedline] + freezes, "%s: FROZEN_COUNT %u, model %u, expected %u",
-            what.c_str(), frozen, model_frozen, frozen_[feedline] + freezes);
+  tb_.check(frozen == model_frozen && frozen == frozen_[feedline] + freezes,
+            "%s: FROZEN_COUNT %u, model %u, expected %u", what.c_str(), frozen, model_frozen,
+            frozen_[feedline] + freezes);
   frozen_[feedline] = frozen;
   check_errors(tb_, what);
 }
