@@ -149,6 +149,7 @@ $(eval $(call krk_top_test,record_refused,record_refused,full,49))
 $(eval $(call krk_top_test,record_drive,record_drive,drive,48))
 $(eval $(call krk_top_test,dma_reset_response,dma_reset_response,full,50))
 $(eval $(call krk_top_test,link_tx_drop,link_tx_drop,two,51))
+$(eval $(call krk_top_test,link_rx_drops,link_rx_drops,drive,56))
 
 # Load retirement, load count and booking
 $(eval $(call krk_top_test,load_backward,load_backward,full,41))
@@ -161,6 +162,9 @@ $(eval $(call krk_top_test,soak,soak,full,44))
 $(eval $(call krk_top_test,soak_frozen_pair,soak_frozen_pair,full,46))
 $(eval $(call krk_top_test,soak_two,soak_two,two,47))
 $(eval $(call krk_top_test,frozen_short,frozen_short,full,52))
+$(eval $(call krk_top_test,frozen_fair,frozen_fair,full,53))
+$(eval $(call krk_top_test,frozen_run_write,frozen_run_write,full,54))
+$(eval $(call krk_top_test,parity_remote,parity_remote,two,55))
 
 .PHONY: soak
 soak: $(TOP_TB_DIR)/krk_top_full

@@ -123,6 +123,7 @@ struct Ingress {
   std::array<uint32_t, 6> run_length{};
   std::array<bool, 6> frozen{};
   unsigned report_pending = 0;            // lanes whose frozen-lane record waits
+  unsigned report_next = 0;              // first lane in the round-robin order
   std::array<int16_t, 6> report_code{};  // newest code of each waiting lane
   uint32_t overrange_count = 0;
   uint32_t fullscale_count = 0;
@@ -256,6 +257,7 @@ struct ParityUnit {
   uint32_t not_before = 0;
   unsigned epoch = 0;
   uint32_t arrived = 0;
+  uint32_t arrived_remote = 0;
   unsigned ones = 0;
   bool erasure = false;
   uint32_t flags = 0;
@@ -418,6 +420,7 @@ struct Chip::Impl {
   void step_queues(Sequencer& s);
   void step_router();
   void deliver(unsigned kind, unsigned index, const BusResult& result);
+  void join_parity(ParityUnit& unit, unsigned kind, unsigned index, const BusResult& result);
   bool qualifies(const RequestSlot& slot, const BusResult& result) const;
   void arm_slot(Sequencer& s, unsigned slot, unsigned kind, unsigned index, unsigned serial, uint32_t not_before);
   void step_sequencer(Sequencer& s);

@@ -338,11 +338,13 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
     const AdcCycle& adc = inputs.adc[f];
     valid[f] = adc.valid;
 
-    // The lowest lane with a frozen-lane record leaves, in invalid cycles too
+    // Waiting frozen-lane records leave round-robin, in invalid cycles too
     auto send_frozen_record = [&] {
       if (g.report_pending == 0) return;
-      unsigned lane = static_cast<unsigned>(__builtin_ctz(g.report_pending));
+      unsigned lane = g.report_next;
+      while (!((g.report_pending >> lane) & 1)) lane = (lane + 1) % 6;
       g.report_pending &= ~(1u << lane);
+      g.report_next = (lane + 1) % 6;
       uint64_t detail = (uint64_t{lane} << 12) | (static_cast<uint16_t>(g.report_code[lane]) & 0xfff);
       raise_error(SOURCE_INGRESS + f, CAUSE_FROZEN, detail);
       raise_irq(5);
@@ -365,8 +367,9 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
         g.last_code[k] = x;
         g.frozen[k] = false;
       }
-      // A lane whose record is still waiting shares it, with the newer code
-      if (g.frozen_run != 0 && g.run_length[k] == g.frozen_run) {
+      // A lane whose record is still waiting shares it, with the newer code.
+      // A FROZEN_RUN write at or below a lane's run freezes it here as well.
+      if (g.frozen_run != 0 && !g.frozen[k] && g.run_length[k] >= g.frozen_run) {
         g.frozen[k] = true;
         g.frozen_count = saturating_increment(g.frozen_count);
         g.report_pending |= 1u << k;

@@ -144,21 +144,28 @@ weakness found by a test, a probe or by reading.
   waiting at once, which takes three or more refused or retired acquires
   behind one window while every channel runs at the peak rate, drops the
   newest and counts it in `RECORD_DROP_COUNT`.
-- A result dropped by the link transmitter, which happens only when refused or
-  retired acquires come faster than one packet per channel, ends the remote
-  wait by timeout without the link_gap flag.
+- The link transmitter does not yet put its drop count in header bits 39:32,
+  and the receiver does not yet treat a non-zero count as a gap. A result
+  that the transmitter drops, which happens only when refused or retired
+  acquires come faster than one packet per channel, therefore ends the remote
+  wait by timeout without the link_gap flag. `top_link_tx_drop` and
+  `top_link_rx_drops` fail.
 - An acquire held at its queue's port while the integrator's order store is
   full, across a backward timestamp load, is taken afterwards with a deadline
   far ahead and waits for it, holding the channel's later results behind it.
 - The router proof is bounded (depth 16) and covers local and remote requests,
   not parity units. The event queue's resolution bound is bounded (depth 18).
-- The two-chip model does not model parity units with remote members.
-- With `FROZEN_RUN` at *k* or less, lanes below lane *k* that keep freezing
-  hold back the frozen-lane record of lane *k* without bound, as the
-  specification allows (`top_frozen_short` shows a wait of 58 cycles).
-- The specification does not say what a write of `FROZEN_RUN` does to a lane
-  whose run is already longer than the new value. The design reports such a
-  lane as frozen at once and the model does not; no test depends on it.
+- Waiting frozen-lane records leave lowest lane first instead of
+  round-robin, so lanes that keep freezing hold back the records of higher
+  lanes without bound. `top_frozen_fair` and `top_frozen_short` fail.
+  `top_frozen_fair` holds every record to six record slots of the ingress
+  until the specification states its own bound.
+- A lane already frozen in its run is reported again when its run reaches a
+  larger `FROZEN_RUN` written while it was frozen, and `top_frozen_run_write`
+  fails. Lowering `FROZEN_RUN` to or below a run works as agreed.
+- The drop count in the link header, the round-robin frozen-lane records and
+  the effect of a `FROZEN_RUN` write on a run under way are agreed, and the
+  model and tests follow them, but the specification does not state them yet.
 - The error collector, the readout registers and the record path are larger
   than they need to be; doc/synthesis.rst (Area) gives measured reductions
   that are not in the RTL.
