@@ -25,8 +25,10 @@ export SYNTH_CANONICALIZE_TCL = $(KRK_ROOT)/syn/merge_modules.tcl
 
 # Keep each timestamp copy a module of its own. The copies are smaller than
 # the platform's keep size, and once flattened they would merge into one
-# register that drives the whole chip again.
+# register that drives the whole chip again. A unit run holds no copy.
+ifneq ($(filter krk_qrs_top krk_qrs_drive_top,$(DESIGN_NAME)),)
 export SYNTH_KEEP_MODULES = krk_time_copy
+endif
 
 # Yosys infers each 256 x 18 quarter-wave sine table as a ROM and then maps it
 # to gates. Allow that size, because the RAM wrappers keep every array in flops
@@ -48,6 +50,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # The platform adder map does not apply to this flow
 export ADDER_MAP_FILE :=
+
+# Repair hold with a margin at clock tree synthesis, because routed wires and
+# the macros' 50 ps hold time left paths into the record buffer 15 ps short
+# at the fast corner without one
+export HOLD_SLACK_MARGIN = 30
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60

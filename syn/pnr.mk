@@ -30,7 +30,7 @@ define krk_pnr_recipe
 	  POST_FINAL_REPORT_TCL=$(SYNTH_DIR)/pnr_corners.tcl $(pnr_settings.$(1)) finish \
 	  > $(PNR_BUILD)/$(1)/flow.log 2>&1; status=$$?; \
 	  echo "layout of $(1) took $$(( $$(date +%s) - start )) s"; \
-	  [ $$status -eq 0 ] || { grep -E '\[ERROR|Error|bad_alloc|Killed' $(PNR_BUILD)/$(1)/flow.log | head -n 20; \
+	  [ $$status -eq 0 ] || { grep -E 'ERROR|Error|bad_alloc|Killed' $(PNR_BUILD)/$(1)/flow.log | head -n 20; \
 	    echo "FAIL $(1): layout flow failed"; exit 1; }
 	@$(PYTHON) $(SYNTH_DIR)/pnr_report.py --build $(PNR_BUILD) $(1)
 endef

@@ -6,23 +6,28 @@ set report [open $::env(REPORTS_DIR)/krk_corners.rpt w]
 
 # Cells and utilization, physical-only cells left out
 set block [ord::get_db_block]
+set units [$block getDbUnitsPerMicron]
 set cells 0
 set macros 0
+set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[$master isBlock]} {
     incr macros
   } elseif {[$master getType] eq "CORE"} {
     incr cells
+  } else {
+    continue
   }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($units * $units)}]
 }
 puts $report "cells $cells"
 puts $report "macros $macros"
-puts $report "area [format %.1f [rsz::design_area]]"
+puts $report "area [format %.1f $area]"
 set core [$block getCoreArea]
-set core_area [expr {double([$core dx]) * [$core dy] / ([$block getDbUnitsPerMicron] ** 2)}]
+set core_area [expr {double([$core dx]) * [$core dy] / ($units * $units)}]
 puts $report "core_area [format %.1f $core_area]"
-puts $report "utilization [format %.1f [expr {100.0 * [rsz::design_area] / $core_area}]]"
+puts $report "utilization [format %.1f [expr {100.0 * $area / $core_area}]]"
 
 # Signal nets with two or more pins and no routed wire
 set unrouted 0
@@ -45,3 +50,11 @@ foreach corner $::env(CORNERS) {
   puts $report "hold_$corner [format %.1f $hold]"
 }
 close $report
+
+# Keep the worst paths of each corner for the reader
+set paths $::env(REPORTS_DIR)/krk_paths.rpt
+file delete $paths
+foreach corner $::env(CORNERS) {
+  report_checks -corner $corner -path_delay max -group_path_count 3 -fields {fanout cap slew} >> $paths
+  report_checks -corner $corner -path_delay min -group_path_count 3 -fields {fanout cap slew} >> $paths
+}
