@@ -711,4 +711,29 @@ module krk_event_queue
   `KRK_ASSERT_KNOWN(acquire_valid_known, acq_event_o.valid, clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(error_valid_known, error_o.valid, clk_i, rst_ni)
 
+  // Periodic re-arm
+`ifndef SYNTHESIS
+  logic  periods_kept;
+  time_t rearm_fired;
+
+  // Every held periodic slot keeps its next key one period on
+  always_comb begin
+    periods_kept = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (entry_q[i].valid && slot_q[entry_q[i].slot].periodic &&
+          slot_q[entry_q[i].slot].next_fire != time_t'(key_q[entry_q[i].slot].fire +
+          time_t'(slot_q[entry_q[i].slot].period))) begin
+        periods_kept = 1'b0;
+      end
+    end
+  end
+
+  assign rearm_fired = time_t'(rearm_q.deadline[TIME_W-1:0] - time_t'(Lead));
+`endif
+
+  `KRK_ASSERT(periodic_slots_one_period_on, periods_kept, clk_i, rst_ni)
+  `KRK_ASSERT(rearm_one_period_on,
+              !rearm_q.valid || rearm_q.fire == time_t'(rearm_fired + time_t'(rearm_q.period)),
+              clk_i, rst_ni)
+
 endmodule

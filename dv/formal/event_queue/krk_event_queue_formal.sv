@@ -35,7 +35,8 @@ module krk_event_queue_formal
     input logic [3:0] jump_size_i,
     input event_id_t watch_first_i,
     input event_id_t watch_second_i,
-    input event_id_t watch_cancel_i
+    input event_id_t watch_cancel_i,
+    input event_id_t watch_period_i
 );
 
   localparam queue_kind_e Kind = queue_kind_e'(ACQUIRE);
@@ -61,6 +62,7 @@ module krk_event_queue_formal
   event_id_t watch_first_q;
   event_id_t watch_second_q;
   event_id_t watch_cancel_q;
+  event_id_t watch_period_q;
   logic [1:0] ready_low_q;
 
   // The next cycle counts up by one, or jumps when a load is allowed
@@ -77,6 +79,7 @@ module krk_event_queue_formal
     watch_first_q <= watch_first_i;
     watch_second_q <= watch_second_i;
     watch_cancel_q <= watch_cancel_i;
+    watch_period_q <= watch_period_i;
     ready_low_q <= acq_ready_i ? 2'd0 : ready_low_q + 2'd1;
   end
 
@@ -159,6 +162,7 @@ module krk_event_queue_formal
   time_t push_offset;
   logic push_watched;
   logic push_legal;
+  logic period_live_q;
 
   assign push_fire = time_t'(push_event_i.deadline[TIME_W-1:0] - time_t'(Lead));
   assign push_offset = time_t'(push_fire - time_next + time_t'(PushBehind));
@@ -189,6 +193,9 @@ module krk_event_queue_formal
     if (push_event_i.id == watch_second_i && port_checker.outstanding_q[1]) begin
       push_legal = 1'b0;
     end
+    if (push_event_i.id == watch_period_i && period_live_q) begin
+      push_legal = 1'b0;
+    end
   end
 
   always_comb begin
@@ -198,14 +205,104 @@ module krk_event_queue_formal
       assume (watch_first_i == watch_first_q);
       assume (watch_second_i == watch_second_q);
       assume (watch_cancel_i == watch_cancel_q);
+      assume (watch_period_i == watch_period_q);
     end
     assume (watch_first_i != watch_second_i);
+    assume (watch_period_i != watch_first_i && watch_period_i != watch_second_i);
+    assume (watch_period_i < EVENT_ID_W'(Identifiers));
     assume (watch_first_i < EVENT_ID_W'(Identifiers) && watch_second_i < EVENT_ID_W'(Identifiers));
     assume (watch_cancel_i < EVENT_ID_W'(Identifiers) && cancel_i.id < EVENT_ID_W'(Identifiers));
     assume (!push_valid_i || push_legal);
     assume (!(ACQUIRE && ready_low_q >= 2'(READY_GAP) && !acq_ready_i));
     assume (now_q >= time_t'(2 * KeyMin) && now_q < time_t'(Horizon));
   end
+
+  // ---------------------------------------------------------------------------
+  // Period watch
+  // ---------------------------------------------------------------------------
+
+  // One identifier is followed from its push through every re-arm. Each fire
+  // or late record must carry the expected key, which moves on by exactly
+  // one period, and a chain end names the key that fired last.
+  logic period_live_d;
+  time_t period_expect_q;
+  time_t period_expect_d;
+  phase_t period_phase_q;
+  phase_t period_phase_d;
+  time_t period_q;
+  time_t period_d;
+  logic period_push;
+  logic period_fire;
+  logic period_record;
+  logic period_chain;
+  logic period_cancel;
+  time_t period_record_key;
+
+  assign period_push = push_valid_i && push_ready && push_event_i.id == watch_period_i;
+  assign period_cancel = cancel_i.valid && !flush_i && cancel_i.id == watch_period_i;
+  assign period_record = error.valid && error.cause == ERR_LATE_EVENT &&
+      error.detail[39:32] == watch_period_i;
+  assign period_chain = error.valid && error.cause == ERR_CHAIN_END &&
+      error.detail[39:32] == watch_period_i;
+  assign period_record_key = time_t'(error.detail[TIME_W-1:0] - time_t'(Lead));
+
+  if (ACQUIRE) begin : gen_period_acquire
+    assign period_fire = acq_event.valid && acq_ready_i && !acq_event.late &&
+        acq_event.id == watch_period_i;
+  end else begin : gen_period_trigger
+    assign period_fire = trigger.valid && !trigger.late &&
+        trigger.wave[EVENT_ID_W-1:0] == watch_period_i;
+  end
+
+  // Step the expected key on each fire or late record
+  always_comb begin
+    period_live_d = period_live_q;
+    period_expect_d = period_expect_q;
+    period_phase_d = period_phase_q;
+    period_d = period_q;
+    if (period_fire || period_record) begin
+      if (period_q != '0) begin
+        period_expect_d = time_t'(period_expect_q + period_q);
+      end else begin
+        period_live_d = 1'b0;
+      end
+    end
+    if (period_chain || period_cancel || flush_i) begin
+      period_live_d = 1'b0;
+    end
+    if (period_push) begin
+      period_live_d = 1'b1;
+      period_expect_d = push_fire;
+      period_phase_d = push_event_i.phase;
+      period_d = time_t'(push_event_i.period);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_live_q <= 1'b0;
+      period_expect_q <= '0;
+      period_phase_q <= '0;
+      period_q <= '0;
+    end else begin
+      period_live_q <= period_live_d;
+      period_expect_q <= period_expect_d;
+      period_phase_q <= period_phase_d;
+      period_q <= period_d;
+    end
+  end
+
+  `KRK_ASSERT(period_fire_on_key,
+              !period_fire || (period_live_q && now_q == period_expect_q &&
+                               (ACQUIRE || trigger.fine_delay == period_phase_q)), clk_i, rst_ni)
+  `KRK_ASSERT(period_record_on_key,
+              !period_record || (period_live_q && period_record_key == period_expect_q), clk_i,
+              rst_ni)
+  `KRK_ASSERT(period_chain_names_last_fire,
+              !period_chain || (period_live_q && period_q != '0 &&
+                                time_t'(period_record_key + period_q) == period_expect_q), clk_i,
+              rst_ni)
+  `KRK_ASSERT(period_fire_or_record, !(period_fire && period_record), clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
   // Lemmas for induction
@@ -408,6 +505,88 @@ module krk_event_queue_formal
 
     assign offer_rearm_goes = !(dut.acq_q.valid && !dut.acq_q.late && dut.rearm_q.valid) ||
         dut.rearm_q.go;
+
+    // The period watch is held in one place at most, with the expected key,
+    // or one period on while its fire or record is on the port
+    logic period_out_now;
+    logic period_chain_now;
+    logic period_held_ok;
+    int period_held;
+
+    logic period_trigger_now;
+    logic period_offer_now;
+    logic period_record_now;
+    logic period_port_ok;
+
+    assign period_trigger_now = !ACQUIRE && dut.trigger_q.valid && !dut.trigger_q.late &&
+        dut.trigger_q.wave[EVENT_ID_W-1:0] == watch_period_i;
+    assign period_offer_now = ACQUIRE && dut.acq_q.valid && !dut.acq_q.late &&
+        dut.acq_q.id == watch_period_i;
+    assign period_record_now = dut.error_q.valid && dut.error_q.cause == ERR_LATE_EVENT &&
+        dut.error_q.detail[39:32] == watch_period_i;
+    assign period_out_now = period_trigger_now || period_offer_now || period_record_now;
+
+    // One fire or record at a time, on the expected key
+    assign period_port_ok = 32'(period_trigger_now) + 32'(period_offer_now) +
+        32'(period_record_now) <= 1 &&
+        (!period_trigger_now || (now_q == period_expect_q &&
+                                 dut.trigger_q.fine_delay == period_phase_q)) &&
+        (!period_offer_now ||
+         time_t'(dut.acq_q.deadline[TIME_W-1:0] - time_t'(Lead)) == period_expect_q) &&
+        (!period_record_now ||
+         time_t'(dut.error_q.detail[TIME_W-1:0] - time_t'(Lead)) == period_expect_q);
+    assign period_chain_now = dut.error_q.valid && dut.error_q.cause == ERR_CHAIN_END &&
+        dut.error_q.detail[39:32] == watch_period_i;
+
+    always_comb begin
+      time_t want;
+      want = period_out_now ? time_t'(period_expect_q + period_q) : period_expect_q;
+      period_held = 0;
+      period_held_ok = 1'b1;
+      for (int i = 0; i < DEPTH; i++) begin
+        if (entry[i].valid && entry[i].id == watch_period_i) begin
+          period_held++;
+          if (entry[i].fire != want || entry[i].phase != period_phase_q ||
+              dut.slot_q[entry[i].slot].period != period_q ||
+              dut.slot_q[entry[i].slot].periodic != (period_q != '0)) begin
+            period_held_ok = 1'b0;
+          end
+        end
+      end
+      if (dut.stage_q.valid && dut.stage_q.id == watch_period_i) begin
+        period_held++;
+        if (dut.stage_q.fire != want || dut.stage_q.phase != period_phase_q ||
+            dut.stage_q.data.period != period_q ||
+            dut.stage_q.data.periodic != (period_q != '0)) begin
+          period_held_ok = 1'b0;
+        end
+      end
+      if (dut.rearm_q.valid && dut.rearm_q.id == watch_period_i) begin
+        period_held++;
+        if (!period_out_now || dut.rearm_q.fire != want || dut.rearm_q.phase != period_phase_q ||
+            dut.rearm_q.period != period_q ||
+            time_t'(dut.rearm_q.deadline[TIME_W-1:0] - time_t'(Lead)) != period_expect_q) begin
+          period_held_ok = 1'b0;
+        end
+      end
+      if (period_held > 1) period_held_ok = 1'b0;
+      if (!period_live_q && (period_held != 0 || period_out_now || period_chain_now)) begin
+        period_held_ok = 1'b0;
+      end
+      if (period_live_q && period_held == 0 && !period_chain_now &&
+          !(period_out_now && period_q == '0)) begin
+        period_held_ok = 1'b0;
+      end
+      if (period_out_now && period_q == '0 && period_held != 0) begin
+        period_held_ok = 1'b0;
+      end
+      if (period_chain_now && (period_held != 0 || period_out_now || period_q == '0)) begin
+        period_held_ok = 1'b0;
+      end
+    end
+
+    `KRK_ASSERT(lemma_period_held, period_held_ok, clk_i, rst_ni)
+    `KRK_ASSERT(lemma_period_port, !period_live_q || period_port_ok, clk_i, rst_ni)
 
     // A head marked late is due
     assign head_late_due = !dut.head_late_q || (entry[0].valid && entry[0].fire <= now_q);
