@@ -302,4 +302,31 @@ module krk_record_path
   `KRK_COVER(error_dropped_at_watermark, error_pop && error_drop_head, clk_i, rst_ni)
   `KRK_COVER(local_dropped, local_drop != '0, clk_i, rst_ni)
 
+  // Staging order
+  for (genvar c = 0; c < NumChannels; c++) begin : g_order_check
+`ifndef SYNTHESIS
+    logic [StageDepth-1:0] span;
+    logic [StageW-1:0] span_end;
+
+    // Valid places run from the read pointer up to the write pointer
+    always_comb begin
+      span = '0;
+      span_end = local_read_q[c];
+      for (int i = 0; i < StageDepth; i++) begin
+        if (local_valid_q[c][StageW'(local_read_q[c]+StageW'(i))]) begin
+          span[i]  = 1'b1;
+          span_end = StageW'(local_read_q[c] + StageW'(i + 1));
+        end
+      end
+    end
+`endif
+
+    `KRK_ASSERT(local_stage_contiguous,
+                (span & (span + 1'b1)) == '0 && (span == '1 || span_end == local_write_q[c]), clk_i,
+                rst_ni)
+    `KRK_ASSERT(local_grant_takes_oldest, !local_grant[c] || local_valid_q[c][local_read_q[c]],
+                clk_i, rst_ni)
+    `KRK_ASSERT(remote_grant_takes_staged, !remote_grant[c] || remote_valid_q[c], clk_i, rst_ni)
+  end
+
 endmodule

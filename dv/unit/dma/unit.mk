@@ -9,3 +9,13 @@ DMA_TB_FLAGS := -Wno-UNUSEDSIGNAL -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
 
 $(eval $(call krk_sv_test,dma_directed,tb_krk_dma,$(DMA_FILES),81,$(DMA_TB_FLAGS),+scenario=directed))
 $(eval $(call krk_sv_test,dma_random,tb_krk_dma,$(DMA_FILES),82,$(DMA_TB_FLAGS),+scenario=random))
+
+# Proof of the record path: every result is written once, in order, or counted
+SBY ?= sby
+FORMAL_TARGETS += formal-record-path
+
+.PHONY: formal-record-path
+formal-record-path:
+	@mkdir -p $(BUILD)/formal
+	cd dv/formal/record_path && $(SBY) -f -j 2 --prefix $(abspath $(BUILD))/formal/record_path \
+	  record_path.sby
