@@ -166,4 +166,10 @@ module krk_parity_unit
   `KRK_ASSERT(cancel_disarms, cancel_i |=> !armed_q, clk_i, rst_ni)
   `KRK_ASSERT(result_state_binary, result_o.valid |-> !result_o.state[1], clk_i, rst_ni)
 
+  // Member collection
+  `KRK_ASSERT(idle_unit_waits_for_none, armed_q || pending_q == '0, clk_i, rst_ni)
+  `KRK_ASSERT(member_taken_once,
+              arm_valid_i || ((take & ~pending_q) == '0 && (pending_d & ~pending_q) == '0), clk_i,
+              rst_ni)
+
 endmodule

@@ -189,4 +189,25 @@ module krk_wait_unit
   `KRK_ASSERT(release_in_range, release_valid_i |-> 32'(release_slot_i) < NumSlots, clk_i, rst_ni)
   `KRK_ASSERT(arm_in_range, arm_i.valid |-> 32'(arm_i.slot) < NumSlots, clk_i, rst_ni)
 
+  // Timeout default and parity sources
+  for (genvar k = 0; k < NumSlots; k++) begin : g_default_check
+`ifndef SYNTHESIS
+    slot_status_t gap_only;
+
+    always_comb begin
+      gap_only = '0;
+      gap_only.flags.link_gap = g_slot[k].status_q.flags.link_gap;
+    end
+`endif
+
+    `KRK_ASSERT(missing_source_never_fills, g_slot[k].source_ok_q || !g_slot[k].status_q.filled,
+                clk_i, rst_ni)
+    `KRK_ASSERT(unfilled_shows_gap_only,
+                g_slot[k].status_q.filled || g_slot[k].status_q == gap_only, clk_i, rst_ni)
+    `KRK_ASSERT(parity_source_any_serial,
+                !g_slot[k].source_ok_q || 32'(g_slot[k].source_q) < 2 * NumChannels ||
+                g_slot[k].any_serial_q,
+                clk_i, rst_ni)
+  end
+
 endmodule

@@ -1,12 +1,16 @@
 [tasks]
-bmc
+prove
+cover
 
 [options]
-bmc: mode bmc
-bmc: depth 16
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 10
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc yices
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS -I include krk_pkg.sv krk_wait_unit.sv krk_parity_unit.sv krk_router_regs.sv krk_router.sv krk_router_check.sv krk_router_formal.sv --top krk_router_formal

@@ -11,11 +11,11 @@ ROUTER_TB_FLAGS := -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME
 
 $(eval $(call krk_sv_test,router_random,tb_krk_router,$(KRK_COMMON_FILES) $(ROUTER_TB),61,$(ROUTER_TB_FLAGS)))
 
-# Bounded proof of tag delivery at 2 channels, 2 sequencers, 1 parity unit, 2 slots
+# Proof of tag delivery by k-induction at 2 channels, 2 sequencers, 1 parity unit, 2 slots
 SBY ?= sby
 FORMAL_TARGETS += formal-router
 
 .PHONY: formal-router
 formal-router:
-	@mkdir -p $(BUILD)/router/formal
-	cd dv/formal/router && $(SBY) -f -d $(abspath $(BUILD))/router/formal/bmc router.sby bmc
+	@mkdir -p $(BUILD)/formal
+	cd dv/formal/router && $(SBY) -f -j 2 --prefix $(abspath $(BUILD))/formal/router router.sby
