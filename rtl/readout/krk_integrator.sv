@@ -403,4 +403,15 @@ module krk_integrator
   `KRK_COVER(retired_run, |retire_run, clk_i, rst_ni)
   `KRK_COVER(retired_booking, |retire_book, clk_i, rst_ni)
 
+  // Result order
+`ifndef SYNTHESIS
+  logic window_leaves;
+  assign window_leaves = head_valid && head_done && !head_entry.refused && !head_entry.retired;
+`endif
+
+  `KRK_ASSERT(order_pointers_match_count,
+              write_ptr_q == OrderPtrW'(read_ptr_q + OrderPtrW'(order_count)), clk_i, rst_ni)
+  `KRK_ASSERT(result_matches_head_entry, !window_leaves || head_meta.serial == head_entry.serial,
+              clk_i, rst_ni)
+
 endmodule

@@ -439,4 +439,16 @@ module krk_integrator_context
              tag_cycle, run_q.deadline) && pend_valid_q && !head_i, clk_i, rst_ni)
   `KRK_COVER(word_bypass, next_word_use && stream_return_i && !next_valid_q, clk_i, rst_ni)
 
+  // Ended window
+`ifndef SYNTHESIS
+  logic [2:0] ended_stage;
+  assign ended_stage = {mult_valid_q && mult_last_q, acc_valid_q && acc_last_q, done_q};
+`endif
+
+  `KRK_ASSERT(ended_window_in_one_stage, pend_valid_q == $onehot(ended_stage), clk_i, rst_ni)
+  `KRK_ASSERT(
+      ended_window_leaves_first,
+      !(pend_valid_q && run_valid_q && run_open_q) || (head_i && remaining_q > LENGTH_W'(3)),
+      clk_i, rst_ni)
+
 endmodule

@@ -15,3 +15,13 @@ $(eval $(call krk_sv_test,integrator_booking,tb_krk_integrator,$(INTEGRATOR_TB),
   $(INTEGRATOR_TB_FLAGS),+mode=booking))
 $(eval $(call krk_sv_test,integrator_random,tb_krk_integrator,$(INTEGRATOR_TB),32,\
   $(INTEGRATOR_TB_FLAGS),+mode=random +windows=6000))
+
+# Proof of the order store: one result per acquire taken, in acquire order
+SBY ?= sby
+FORMAL_TARGETS += formal-integrator
+
+.PHONY: formal-integrator
+formal-integrator:
+	@mkdir -p $(BUILD)/formal
+	cd dv/formal/integrator && $(SBY) -f -j 2 --prefix $(abspath $(BUILD))/formal/integrator \
+	  integrator.sby
