@@ -14,7 +14,9 @@ cover: mode cover
 cover: depth 16
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+bound: smtbmc yices
+cover: smtbmc yices
 
 [script]
 trigger_prove: read_slang --single-unit -U SYNTHESIS -D FORMAL -I . --top krk_event_queue_formal -G ACQUIRE=0 -G LOADS=1 krk_formal_assert.svh krk_pkg.sv krk_event_queue_pkg.sv krk_event_queue.sv krk_event_queue_checker.sv krk_event_queue_formal.sv

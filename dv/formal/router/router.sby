@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 10
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
