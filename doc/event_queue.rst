@@ -153,41 +153,7 @@ integrator that refuses an acquire) and then 150,000 cycles of random traffic
 with timestamp jumps and resets. The port checker of the proofs is bound into
 the queue in this testbench.
 
-``make formal-event-queue`` runs SymbiYosys at a depth of 4 with a 12-bit time.
-The properties are the queue's own assertions and those of
-``krk_event_queue_checker``, which follows two watched one-shot events and one
-cancelled identifier from the ports:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Property
-     - Assertion
-     - Proof
-   * - fires in deadline order, equal deadlines in push order
-     - ``fires_in_deadline_order``, ``entries_in_key_order``
-     - k-induction
-   * - never fires twice, never both on time and late
-     - ``fires_only_when_outstanding``, ``late_only_when_outstanding``,
-       ``never_fired_and_late``, ``late_fire_follows_record``
-     - k-induction
-   * - never fires a cancelled identifier after its cancel
-     - ``cancelled_never_fires``
-     - k-induction
-   * - never loses an event: it stays held until it fires, is reported late,
-       or is cancelled or flushed
-     - ``lemma_counts_match``
-     - k-induction
-   * - an event is resolved within 12 cycles of its deadline
-     - ``resolved_within_bound``
-     - bounded, see below
-
-The k-induction runs at depth 3 and allows timestamp loads of up to eight
-cycles either way. The timestamp stays below a horizon of about 2,000 cycles in
-these runs, so that keys never wrap around the 12-bit time. The simulation
-crosses the 32-bit wrap instead. The bounded run of ``resolved_within_bound``
-takes the other properties as proven and reaches a depth of 18 cycles, so it
-covers events that fall due in the first five cycles. It runs without
-loads and, for the acquire kind, with an integrator that is always ready. The
-unit testbench checks the same property with a bound of 150 cycles, with
-loads and a refusing integrator.
+``make formal-event-queue`` proves the ordering, double-fire, cancel, loss and
+period properties by k-induction and runs the resolution bound to a fixed
+depth. The section Formal proofs of the verification document lists the
+properties, the assumptions and the depths.

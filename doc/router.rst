@@ -158,9 +158,7 @@ parity re-arm and ownership, link gap, software reset, register window) and
 cycles. The delivery properties of ``dv/formal/router/krk_router_check.sv``
 run as concurrent assertions in the same test.
 
-``make formal-router`` proves the same properties with SymbiYosys by bounded
-model checking to a depth of 16 cycles, at 2 channels, 2 sequencers, 1 parity
-unit and 2 request slots. The proof covers requests on local and remote
-channels: a qualifying result is captured, a filled slot holds the first
-qualifying result and only a qualifying one, and a filled slot changes only on
-release, re-arm or software reset.
+``make formal-router`` proves the same properties by k-induction, together
+with the parity units and the slots armed on a parity unit or on no source.
+The section Formal proofs of the verification document gives its size, its
+properties and its run time.

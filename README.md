@@ -47,7 +47,7 @@ make lint      # Verilator -Wall and slang on both builds, Verible format check
 make test      # unit and top-level tests, closing with "N passed, N failed"
 make elab      # Yosys read_slang of both builds: no latch, loop, undriven or multiply driven net
 make mutants   # the deliberate one-line faults of dv/mutants.tsv against their catching tests
-make formal    # SymbiYosys proofs of the event queue and the router
+make formal    # SymbiYosys proofs of the event queue, router, integrator and record path
 make accuracy  # 200,000 readout shots against the float64 model
 make sfdr      # NCO spurious-free dynamic range at twelve frequency words
 make soak      # the long robustness soak, outside make test
@@ -60,9 +60,11 @@ make synth-timing UNIT=krk_qrs_top     # time the chip netlist already synthesiz
 
 CI runs `bash .ci/run`, which installs its packages and calls `make ci`
 (`lint`, `test`, `elab` and `mutants-ci`). [doc/build.rst](doc/build.rst)
-describes the targets and the test conventions. The tools are Verilator 5,
-slang, Yosys with read_slang, Verible, SymbiYosys, g++, Python 3 with NumPy and
-SciPy, and for synthesis the OpenROAD flow scripts with the ASAP7 platform.
+describes the targets and the test conventions, and
+[doc/verification.rst](doc/verification.rst) gives the formal proofs with their
+sizes and assumptions. The tools are Verilator 5, slang, Yosys with read_slang,
+Verible, SymbiYosys, g++, Python 3 with NumPy and SciPy, and for synthesis the
+OpenROAD flow scripts with the ASAP7 platform.
 
 ## Features
 
@@ -122,8 +124,10 @@ These work and are tested at the top level:
 | Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,051,713 cells, 634,096.3 um² with macros; worst setup slack 476.3 ps (converter input into the ingress), 607.3 ps between flops, no failing endpoint | `make synth` |
 | Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 965,335 cells, 341,107.9 um² with macros; worst setup slack 528.1 ps, between flops in a sequencer, no failing endpoint | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 667.5 ps in the event queue among the units run on the current RTL | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
-| Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
-| Router proof | | no lost or duplicated tag, bounded at depth 16 | `make formal-router` |
+| Event queue proofs | | order, no double fire, no fire after cancel, no loss and a kept period proved by k-induction at depth 3 (4 entries, 12-bit time, both kinds); a resolution bound by BMC at depth 18; 198 s on two cores | `make formal-event-queue` |
+| Router proof | | no lost or duplicated tag for local, remote and parity requests, parity arms only from the bound owner, no fill from a missing source, proved by k-induction at depth 3 (2 channels, 2 sequencers, 1 parity unit, 2 slots); 32 s | `make formal-router` |
+| Integrator order store proof | | one result per acquire taken, in acquire order, refused and retired ones included, proved by k-induction at depth 2 (one channel, 8-entry store); 27 s | `make formal-integrator` |
+| Record path proof | | every staged result written once and in order per source, or counted as dropped, proved by k-induction at depth 4 (2 channels, 8-record buffer); 6 s | `make formal-record-path` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 37 rows: 36 killed by their catching tests, M027 survives and is proved equivalent by eqy | `make mutants`, `make mutant-equiv ID=M027` |
 | CI run on a fresh clone with an empty HOME | ten minutes for lint, test and elab | 8 cores: 6 min 50 s for lint, test (76 passed, 0 failed) and elab, 14 min 58 s in all; 2 cores: 19 min 0 s and 42 min 57 s; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
 
@@ -150,8 +154,9 @@ weakness found by a test, a probe or by reading.
 - An acquire held at its queue's port while the integrator's order store is
   full, across a backward timestamp load, is taken afterwards with a deadline
   far ahead and waits for it, holding the channel's later results behind it.
-- The router proof is bounded (depth 16) and covers local and remote requests,
-  not parity units. The event queue's resolution bound is bounded (depth 18).
+- The event queue's resolution bound is bounded (depth 18). The DMA engine has
+  no proof, so that a record in the buffer is written or counted in the
+  overflow record is checked by the DMA tests only.
 - The two-chip model does not model parity units with remote members.
 - With `FROZEN_RUN` at *k* or less, lanes below lane *k* that keep freezing
   hold back the frozen-lane record of lane *k* without bound, as the
