@@ -231,6 +231,7 @@ module krk_event_queue_formal
   phase_t period_phase_d;
   time_t period_q;
   time_t period_d;
+  time_t period_first_q;
   logic period_push;
   logic period_fire;
   logic period_record;
@@ -284,11 +285,13 @@ module krk_event_queue_formal
       period_expect_q <= '0;
       period_phase_q <= '0;
       period_q <= '0;
+      period_first_q <= '0;
     end else begin
       period_live_q <= period_live_d;
       period_expect_q <= period_expect_d;
       period_phase_q <= period_phase_d;
       period_q <= period_d;
+      if (period_push) period_first_q <= push_fire;
     end
   end
 
@@ -612,5 +615,7 @@ module krk_event_queue_formal
   `KRK_COVER(cover_full, occupancy == CountWidth'(DEPTH), clk_i, rst_ni)
   `KRK_COVER(cover_late_record, error.valid && error.cause == ERR_LATE_EVENT, clk_i, rst_ni)
   `KRK_COVER(cover_chain_end, error.valid && error.cause == ERR_CHAIN_END, clk_i, rst_ni)
+  `KRK_COVER(cover_period_refire,
+             period_fire && period_q != '0 && period_expect_q != period_first_q, clk_i, rst_ni)
 
 endmodule
