@@ -67,7 +67,8 @@ proof small, and the lists below say which.
 The times are wall-clock times of one ``make formal`` on two cores
 (``taskset -c 6,7``) of the shared build machine, while other jobs kept its
 load near 30. ``make formal`` took 4 min 28 s in all, of which 130 s were CPU
-time. Note that yices does not close the integrator induction within ten
+time. A second run, while a chip model compiled on the same cores, took
+5 min 28 s and 173 s of CPU time, with 258 s for the event queue. Note that yices does not close the integrator induction within ten
 minutes, so that task uses bitwuzla and stops, failing, after 150 seconds.
 
 Event queue
