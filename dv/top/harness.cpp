@@ -2,12 +2,14 @@
 
 #include "harness.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 
 #include "link_channel.h"
 #include "ports.h"
+#include "ring.h"
 #include "verilated.h"
 
 namespace krk {
@@ -15,6 +17,8 @@ namespace krk {
 namespace {
 
 constexpr uint64_t kAccessLimit = 20000;
+// Cycles the default rings get to settle and drain at the end of a test
+constexpr uint64_t kCloseCycles = 60000;
 
 }  // namespace
 
@@ -64,6 +68,7 @@ void Bench::tick(uint64_t cycles) {
       std::printf("ERROR [%8llu] watchdog: cycle limit reached at cycle %llu\n",
                   static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(cycle_));
       ++errors_;
+      aborted_ = true;
       std::exit(finish());
     }
 
@@ -88,6 +93,7 @@ void Bench::tick(uint64_t cycles) {
       std::printf("ERROR [%8llu] simulation stopped by the design ($finish or $stop)\n",
                   static_cast<unsigned long long>(cycle_));
       ++errors_;
+      aborted_ = true;
       std::exit(finish());
     }
     ++cycle_;
@@ -120,6 +126,12 @@ void Bench::progress(const std::string& text) {
 int Bench::finish() {
   if (finished_) return errors_ == 0 ? 0 : 1;
   finished_ = true;
+
+  // Match the default rings
+  if (!aborted_) {
+    watchdog_ = std::max(watchdog_, cycle_ + kCloseCycles);
+    for (auto& chip : chips_) chip->close_default_ring();
+  }
 
   // Let the models' queued triggers and outstanding predictions come due,
   // then report anything unmatched
@@ -196,6 +208,27 @@ Harness::Harness(Bench& bench, std::unique_ptr<DutPorts> dut, const std::string&
 }
 
 Harness::~Harness() = default;
+
+void Harness::open_default_ring() {
+  dma_memory.set_stall(0.2, 0.2);
+  dma_memory.set_response_delay(0, 24);
+  RingSetup setup;
+  setup.size = 1u << 20;
+  default_ring_.reset(new RingReader(*this));
+  default_ring_->watch(setup);
+}
+
+void Harness::close_default_ring() {
+  if (!default_ring_) return;
+  default_ring_->close(has_peer() ? name_ + " chip default ring" : "default ring");
+  default_ring_.reset();
+}
+
+void Harness::release_default_ring() {
+  if (!default_ring_) return;
+  progress("the test sets up a ring of its own");
+  close_default_ring();
+}
 
 void Harness::final() {
   if (dut_) dut_->final();
@@ -393,6 +426,7 @@ void Harness::clock(bool level) {
 void Harness::set_reset(bool asserted) {
   if (asserted && !reset_asserted_) {
     reset_cycle_ = cycle();
+    if (default_ring_) default_ring_->note_reset();
     axil.reset();
     dma_memory.reset();
     link.reset(cycle());

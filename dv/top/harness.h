@@ -26,6 +26,7 @@ namespace krk {
 class Bench;
 class DutPorts;
 class LinkChannel;
+class RingReader;
 struct PinInputs;
 struct PinOutputs;
 
@@ -160,6 +161,15 @@ class Harness {
   model::Chip model;
   Scoreboard scoreboard;
 
+  // Result ring of the default set-up. The DMA is on from the start of every
+  // test, and the testbench reads the ring from memory and matches it
+  // against the model when the test ends. A test that sets up a ring of its
+  // own releases this one first.
+  void open_default_ring();
+  void close_default_ring();
+  void release_default_ring();
+  RingReader* default_ring() { return default_ring_.get(); }
+
  private:
   friend class Bench;
   void drive_inputs(uint64_t cycle);
@@ -172,6 +182,7 @@ class Harness {
 
   Bench& bench_;
   std::unique_ptr<DutPorts> dut_;
+  std::unique_ptr<RingReader> default_ring_;
   std::unique_ptr<PinInputs> inputs_;
   std::unique_ptr<PinOutputs> outputs_;
   std::string name_;
@@ -244,6 +255,7 @@ class Bench {
   uint64_t watchdog_ = 0;
   uint64_t errors_ = 0;
   bool finished_ = false;
+  bool aborted_ = false;
 };
 
 // A named top-level test. A two-chip test gets the full chip, whose peer()

@@ -84,6 +84,7 @@ int main(int argc, char** argv) {
   bench.connect_link();
 #endif
   bench.reset();
+  for (size_t index = 0; index < bench.chips(); ++index) bench.chip(index).open_default_ring();
   found->second.function(harness);
   return bench.finish();
 }

@@ -23,6 +23,9 @@ uint32_t dma(uint32_t offset) { return KRK_WIN_DMA + offset; }
 }  // namespace
 
 RingReader::RingReader(Harness& tb) : tb_(tb), alive_(std::make_shared<bool>(true)) {
+  // A ring of the test's own replaces the default one
+  tb.release_default_ring();
+
   records_.set_compare([&tb](const ResultRecord& observed, const model::Result& expected, std::string* why) {
     return tb.scoreboard.compare(observed, expected, why);
   });
@@ -129,9 +132,10 @@ void RingReader::setup(const RingSetup& setup) {
   if (enabled_ || soft_reset_) control(false, false);
   tb_.info("ring: CTRL cleared");
   wait_not_busy(20000);
-  if (configured_) poll();
+  if (configured_) poll(!watching_);
   tb_.info("ring: idle, %llu records read", static_cast<unsigned long long>(read_));
   setup_ = setup;
+  watching_ = false;
   clear_view();
 
   // Program the ring, then enable
@@ -148,6 +152,75 @@ void RingReader::setup(const RingSetup& setup) {
   control(true, false);
   tb_.progress("ring of %u records at 0x%llx, coalescing %u records or %u cycles", setup.size,
                static_cast<unsigned long long>(setup.base), setup.coalesce_count, setup.coalesce_timer);
+}
+
+void RingReader::watch(const RingSetup& setup) {
+  setup_ = setup;
+  watching_ = true;
+  clear_view();
+
+  // Program the ring and enable it, without the notification
+  tb_.write(dma(KRK_DMA_RING_BASE_LO), static_cast<uint32_t>(setup.base));
+  tb_.write(dma(KRK_DMA_RING_BASE_HI), static_cast<uint32_t>(setup.base >> 32));
+  tb_.write(dma(KRK_DMA_RING_SIZE), setup.size);
+  control(true, false);
+  tb_.progress("DMA on, ring of %u records at 0x%llx read by the testbench", setup.size,
+               static_cast<unsigned long long>(setup.base));
+}
+
+void RingReader::note_reset() {
+  if (!configured_) return;
+  uint64_t now = tb_.cycle();
+  if (enabled_ && !soft_reset_) closed_since_ = now > kResetMargin ? now - kResetMargin : 0;
+  enabled_ = false;
+  soft_reset_ = false;
+  reset_seen_ = true;
+}
+
+void RingReader::close(const std::string& what) {
+  if (!configured_) return;
+
+  // Let the traffic settle: no new model entry and nothing in flight
+  uint64_t limit = tb_.cycle() + 20000;
+  uint64_t quiet_from = tb_.cycle();
+  size_t entries = records_.expected();
+  while (tb_.cycle() < limit && tb_.cycle() - quiet_from < 600) {
+    tb_.tick(16);
+    poll(false);
+    bool quiet = records_.expected() == entries && tb_.dma_memory.idle() && visible_ == read_;
+    if (!quiet) quiet_from = tb_.cycle();
+    entries = records_.expected();
+  }
+
+  // Stop the DMA and read what it still writes
+  if (enabled_ && !soft_reset_) {
+    control(false, false);
+    wait_not_busy(20000);
+  }
+  tb_.tick(16);
+  poll(false);
+  watching_ = false;
+
+  model::RecordModel::Rules rules;
+  rules.errors_may_drop = true;
+  // A late event's error record is stamped when its event was pushed
+  rules.timestamp_late_slack = 2000;
+  model::RecordModel::Counts counts = check(what, rules);
+  if (reset_seen_) {
+    tb_.progress("%s: a hardware reset cleared the drop counters, so the ring is matched up to it only", what.c_str());
+    return;
+  }
+
+  // Every record the ring lacks is counted once
+  uint32_t ring_drops = tb_.read(dma(KRK_DMA_DROP_COUNT));
+  uint32_t path_drops = tb_.read(dma(KRK_DMA_RECORD_DROP_COUNT));
+  uint32_t collector_drops = tb_.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);
+  uint64_t missing = counts.local_missing + counts.remote_missing + counts.error_missing;
+  uint64_t counted = uint64_t{ring_drops} + path_drops + collector_drops;
+  tb_.check(missing == counted,
+            "%s: %llu records missing, DROP_COUNT %u, RECORD_DROP_COUNT %u and ERROR_DROP_COUNT %u add up to %llu",
+            what.c_str(), static_cast<unsigned long long>(missing), ring_drops, path_drops, collector_drops,
+            static_cast<unsigned long long>(counted));
 }
 
 void RingReader::on_visible(uint64_t addr, const Beat& beat, uint64_t cycle) {
@@ -183,6 +256,10 @@ void RingReader::on_cycle(uint64_t cycle) {
     records_.add(entry, ts);
   }
   if (!configured_) return;
+  if (watching_) {
+    if ((cycle & 15) == 0) poll(false);
+    return;
+  }
   if (!stopped_ && tb_.dma_memory.error_responses() != error_base_) {
     answered_at_stop_ = answered();
     stopped_ = true;
@@ -248,11 +325,14 @@ unsigned RingReader::poll(bool return_tail) {
     Beat beat = tb_.dma_memory.read(slot_addr(read_));
     if ((beat[3] >> 31) != phase_of(read_)) break;
     records_.observe(beat);
+    if (record_hook_) record_hook_(beat);
     types_.push_back((beat[3] >> 28) & 7);
     if (((beat[3] >> 28) & 7) == RECORD_OVERFLOW) {
       ++overflow_records_;
       overflow_total_ += beat[0];
-      tb_.progress("overflow record counts %u dropped records", beat[0]);
+      overflow_path_total_ += beat[1];
+      tb_.progress("overflow record counts %u records dropped on a full ring and %u in the record path", beat[0],
+                   beat[1]);
     }
     ++read_;
     if (!visible_cycles_.empty()) visible_cycles_.pop_front();
@@ -341,9 +421,11 @@ model::RecordModel::Counts RingReader::check(const std::string& what, const mode
   tb_.progress("%s: %zu records read since the last check; host read %llu of %llu records written since the ring "
                "set-up, %llu wakes", what.c_str(), observed, static_cast<unsigned long long>(read_),
                static_cast<unsigned long long>(visible_), static_cast<unsigned long long>(wakes_));
+  // An overflow record also reports drops in the record path
   if (!rules.ring_may_fill && counts.local_excused == 0 && counts.error_excused == 0) {
     tb_.expect_read(dma(KRK_DMA_DROP_COUNT), 0, 0xffffffff, what + ": DROP_COUNT");
-    tb_.check(counts.overflow_records == 0, "%s: %llu overflow records with no drop", what.c_str(),
+    bool path_drops = tb_.read(dma(KRK_DMA_RECORD_DROP_COUNT)) != 0;
+    tb_.check(counts.overflow_records == 0 || path_drops, "%s: %llu overflow records with no drop", what.c_str(),
               static_cast<unsigned long long>(counts.overflow_records));
   }
   return counts;

@@ -2,8 +2,10 @@
 
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <memory>
 #include <string>
 #include <utility>
@@ -36,6 +38,14 @@ class RingReader {
   // Disables the DMA and reads what it still writes, then clears the ring
   // memory, sets the ring up and enables it
   void setup(const RingSetup& setup);
+  // Sets a ring up that the testbench reads on its own, from memory alone:
+  // no TAIL write, no notification and no register access until close()
+  void watch(const RingSetup& setup);
+  // Lets the traffic settle, disables the DMA, reads the rest and matches
+  // the ring against the model and the drop counters
+  void close(const std::string& what);
+  // A hardware reset of the chip: the DMA stops and forgets the ring
+  void note_reset();
   // Writes CTRL, or notes a CTRL write made elsewhere
   void control(bool enable, bool soft_reset);
   void note_control(bool enable, bool soft_reset);
@@ -62,6 +72,9 @@ class RingReader {
   // for at most max_cycles; returns whether it woke
   bool arm_and_sleep(uint64_t max_cycles);
 
+  // Called with every record read, in ring order
+  void on_record(std::function<void(const std::array<uint32_t, 4>&)> hook) { record_hook_ = std::move(hook); }
+
   // A remote result that the link receiver releases, with its cycle
   void expect_remote(const model::Result& result);
 
@@ -81,6 +94,7 @@ class RingReader {
   uint64_t wakes() const { return wakes_; }
   uint64_t overflow_records() const { return overflow_records_; }
   uint64_t overflow_total() const { return overflow_total_; }
+  uint64_t overflow_path_total() const { return overflow_path_total_; }
   uint64_t answered() const;
 
  private:
@@ -97,6 +111,8 @@ class RingReader {
   model::RecordModel records_;
   RingSetup setup_;
   bool configured_ = false;
+  bool watching_ = false;
+  bool reset_seen_ = false;
   bool reading_ = true;
   bool enabled_ = false;
   bool soft_reset_ = false;
@@ -115,6 +131,8 @@ class RingReader {
   std::vector<unsigned> types_;
   uint64_t overflow_records_ = 0;
   uint64_t overflow_total_ = 0;
+  uint64_t overflow_path_total_ = 0;
+  std::function<void(const std::array<uint32_t, 4>&)> record_hook_;
 
   // Notification
   bool armed_ = false;

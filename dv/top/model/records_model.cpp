@@ -28,11 +28,12 @@ bool same_error(const ErrorRecord& observed, const ExpectedError& expected) {
 }  // namespace
 
 std::string RecordModel::Counts::str() const {
-  char text[400];
+  char text[480];
   std::snprintf(text, sizeof text,
                 "local %llu expected, %llu matched, %llu missing, %llu excused; remote %llu expected, %llu matched, "
                 "%llu missing; errors %llu expected, %llu matched, "
-                "%llu missing, %llu excused; %llu overflow records counting %llu; %llu unexpected",
+                "%llu missing, %llu excused; %llu overflow records counting %llu at the ring and %llu in the record path; "
+                "%llu unexpected",
                 static_cast<unsigned long long>(local_expected), static_cast<unsigned long long>(local_matched),
                 static_cast<unsigned long long>(local_missing), static_cast<unsigned long long>(local_excused),
                 static_cast<unsigned long long>(remote_expected), static_cast<unsigned long long>(remote_matched),
@@ -40,7 +41,7 @@ std::string RecordModel::Counts::str() const {
                 static_cast<unsigned long long>(error_expected), static_cast<unsigned long long>(error_matched),
                 static_cast<unsigned long long>(error_missing), static_cast<unsigned long long>(error_excused),
                 static_cast<unsigned long long>(overflow_records), static_cast<unsigned long long>(overflow_total),
-                static_cast<unsigned long long>(unexpected));
+                static_cast<unsigned long long>(overflow_path_total), static_cast<unsigned long long>(unexpected));
   return text;
 }
 
@@ -80,6 +81,7 @@ RecordModel::Counts RecordModel::match(const Rules& rules, const MayDrop& may_dr
     } else if (type == RECORD_OVERFLOW) {
       ++counts.overflow_records;
       counts.overflow_total += words[0];
+      counts.overflow_path_total += words[1];
     } else {
       ++counts.unexpected;
       char text[120];

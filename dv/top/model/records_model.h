@@ -35,7 +35,10 @@ class RecordModel {
     uint64_t error_missing = 0;
     uint64_t error_excused = 0;
     uint64_t overflow_records = 0;
+    // Bits 31:0 count drops on a full ring, bits 63:32 drops in the record
+    // path, each since the previous overflow record
     uint64_t overflow_total = 0;
+    uint64_t overflow_path_total = 0;
     uint64_t unexpected = 0;
     std::string str() const;
   };
