@@ -303,6 +303,7 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
     unsigned index = ((addr - KRK_WIN_WEIGHTS) % KRK_WEIGHTS_STRIDE) / 4;
     c.weights[index].i = static_cast<int16_t>(data & 0xffff);
     c.weights[index].q = static_cast<int16_t>(data >> 16);
+    c.weights[index].known = true;
     return;
   }
 

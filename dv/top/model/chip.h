@@ -129,6 +129,8 @@ struct CaptureView {
 struct Weight {
   int16_t i = 0;
   int16_t q = 0;
+  // The memory is not cleared, so a weight never written is unknown
+  bool known = false;
 };
 
 struct DiscParams {

@@ -213,6 +213,7 @@ void Chip::Impl::integrate(Channel& c, Window& window, uint64_t sample_cycle, co
   if (!sample.value.phase_known) window.iq_known = false;
 
   const Weight& weight = c.weights[(acquire.base + window.integrated) & 1023];
+  if (!weight.known) window.iq_known = false;
   const ComplexSample& value = sample.value;
   if (value.valid) {
     window.acc_i += value.i * weight.i - value.q * weight.q;
