@@ -199,7 +199,6 @@ void RingReader::close(const std::string& what) {
   }
   tb_.tick(16);
   poll(false);
-  watching_ = false;
 
   model::RecordModel::Rules rules;
   rules.errors_may_drop = true;

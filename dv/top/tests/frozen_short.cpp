@@ -286,6 +286,10 @@ void short_run(Harness& tb, LaneScript& script, Cases& cases) {
 KRK_TEST(frozen_short, true) {
   tb.set_watchdog(200000);
   align(tb);
+
+  // The records of the lanes that freeze at the FROZEN_RUN write below are
+  // left open, so the default ring closes before it
+  tb.release_default_ring();
   tb.dma_memory.set_stall(0.0);
   LaneScript script(tb);
   tb.tick(20);
