@@ -11,6 +11,7 @@
 
 #include "asm.h"
 #include "harness.h"
+#include "ring.h"
 #include "verilated.h"
 
 namespace krk {
@@ -25,7 +26,7 @@ constexpr uint64_t kOpenMask = (uint64_t{1} << 40) - 1;
 // Cursor advance before the first ACQUIRE, so that every acquire is pushed
 // well ahead of its queue's lead
 constexpr unsigned kStartAdvance = 256;
-// Cycles after the last window sample at which the kept result is read
+// Cycles after the last window sample at which a round is done
 constexpr unsigned kReadDelay = 24;
 
 struct ChannelPlan {
@@ -204,8 +205,22 @@ KRK_TEST(accuracy, true) {
     for (unsigned k = 0; k < kLanes; ++k) adc.sample[k] = samples[(row * kFeedlines + feedline) * kLanes + k];
   });
 
-  // Registers: a fast bus, fixed DC estimates, channels and weights
-  tb.axil.set_stall(0.0);
+  // Every result comes from the ring, so the register bus keeps its random
+  // stalls
+  RingReader* ring = tb.default_ring();
+  if (!ring) {
+    tb.fail("the accuracy run needs the default ring");
+    std::fclose(output);
+    return;
+  }
+  std::map<std::pair<unsigned, uint64_t>, ResultRecord> on_ring;
+  ring->on_record([&](const std::array<uint32_t, 4>& words) {
+    uint32_t raw[4] = {words[0], words[1], words[2], words[3]};
+    ResultRecord record = decode_result(raw);
+    if (record.type == RECORD_RESULT) on_ring[{record.channel, record.open_time & kOpenMask}] = record;
+  });
+
+  // Fixed DC estimates, channels and weights
   for (unsigned f = 0; f < kFeedlines; ++f) {
     tb.write(krk_ingress_reg(f, KRK_IN_DC_VALUE), static_cast<uint32_t>(plan.dc_value[f]));
     tb.write(krk_ingress_reg(f, KRK_IN_FROZEN_RUN), plan.frozen_run);
@@ -232,56 +247,42 @@ KRK_TEST(accuracy, true) {
   tb.start_at(mask, origin_ts + plan.first - kStartAdvance);
   std::fprintf(output, "origin %llu\n", static_cast<unsigned long long>(origin_ts));
 
-  // Read every channel's kept result once per round
-  std::map<std::pair<unsigned, uint64_t>, model::Result> predicted;
-  uint64_t model_mismatches = 0;
-  uint64_t slowest_read = 0;
+  // Run every round, then wait for the last records to reach the ring
+  unsigned channels = static_cast<unsigned>(__builtin_popcount(mask));
+  size_t wanted = size_t{plan.rounds} * channels;
   unsigned report_every = std::max(1u, plan.rounds / 10);
   for (unsigned round = 0; round < plan.rounds; ++round) {
     uint64_t open = origin_ts + plan.first + uint64_t{round} * plan.period;
     tb.run_until_ts(open + plan.length - 1 + kReadDelay);
-    uint64_t read_start = tb.cycle();
+    if ((round + 1) % report_every == 0 || round + 1 == plan.rounds) {
+      tb.progress("round %u of %u done, %zu records on the ring", round + 1, plan.rounds, on_ring.size());
+    }
+  }
+  tb.wait_until([&] { return on_ring.size() >= wanted; }, 20000, "the last records on the ring");
 
-    std::vector<size_t> reads;
+  // Predictions of the transaction-level model, by channel and opening time
+  std::map<std::pair<unsigned, uint64_t>, model::Result> predicted;
+  for (const model::Result& result : tb.model.take_results()) {
+    predicted[{result.channel, result.open_time & kOpenMask}] = result;
+  }
+
+  uint64_t model_mismatches = 0;
+  for (unsigned round = 0; round < plan.rounds; ++round) {
+    uint64_t open = origin_ts + plan.first + uint64_t{round} * plan.period;
     for (unsigned c = 0; c < 16; ++c) {
       if (!((mask >> c) & 1)) continue;
-      for (unsigned w = 0; w < 4; ++w) reads.push_back(tb.axil.issue_read(KRK_WIN_ROUTER + KRK_RT_LAST_RESULT(c, w)));
-    }
-    tb.wait_until([&] { return tb.axil.operation(reads.back()).done; }, 20000, "result reads");
-    slowest_read = std::max(slowest_read, tb.cycle() - read_start);
-
-    // The reads must end before the next round's results leave the discriminators
-    uint64_t next_due = open + plan.period + plan.length - 1 + model::kDiscriminatorOut;
-    if (round + 1 < plan.rounds && static_cast<int64_t>(tb.ts() - next_due) >= 0) {
-      tb.fail("round %u: the result reads ended at timestamp %llu, after the next results at %llu; "
-              "the period of %u cycles is too short for %zu reads",
-              round, static_cast<unsigned long long>(tb.ts()), static_cast<unsigned long long>(next_due),
-              plan.period, reads.size());
-    }
-
-    // Predictions of the transaction-level model, by channel and opening time
-    for (const model::Result& result : tb.model.take_results()) {
-      predicted[{result.channel, result.open_time & kOpenMask}] = result;
-    }
-
-    size_t next = 0;
-    for (unsigned c = 0; c < 16; ++c) {
-      if (!((mask >> c) & 1)) continue;
-      uint32_t words[4];
-      for (unsigned w = 0; w < 4; ++w) {
-        const auto& operation = tb.axil.operation(reads[next++]);
-        tb.check(operation.resp == Resp::Okay, "round %u: LAST_RESULT(%u, %u) answered %s", round, c, w,
-                 resp_name(operation.resp));
-        words[w] = operation.data;
+      auto taken = on_ring.find({c, open & kOpenMask});
+      if (taken == on_ring.end()) {
+        tb.fail("round %u: no record of channel %u opened at %llu on the ring", round, c,
+                static_cast<unsigned long long>(open));
+        continue;
       }
-      ResultRecord record = decode_result(words);
+      const ResultRecord& record = taken->second;
       std::fprintf(output, "result %u %u %u %u %u %u 0x%03x %u %lld %d %d\n", round, c, record.type, record.channel,
                    record.serial, record.state, record.flags, record.epoch,
                    static_cast<long long>((record.open_time - origin_ts) & kOpenMask), record.i, record.q);
-      bool expected_result = record.type == RECORD_RESULT && record.channel == c && record.serial == round % 16 &&
-                             record.open_time == (open & kOpenMask);
-      tb.check(expected_result, "round %u: LAST_RESULT(%u) is %s, expected the window opened at %llu (serial %u)",
-               round, c, record.str().c_str(), static_cast<unsigned long long>(open), round % 16);
+      tb.check(record.serial == round % 16, "round %u: channel %u record is %s, expected serial %u", round, c,
+               record.str().c_str(), round % 16);
 
       // Cross-check against the transaction-level model as well
       auto found = predicted.find({c, open & kOpenMask});
@@ -299,11 +300,9 @@ KRK_TEST(accuracy, true) {
         predicted.erase(found);
       }
     }
-    if ((round + 1) % report_every == 0 || round + 1 == plan.rounds) {
-      tb.progress("round %u of %u read, slowest read of a round %llu cycles", round + 1, plan.rounds,
-                  static_cast<unsigned long long>(slowest_read));
-    }
   }
+  tb.check(on_ring.size() == wanted, "%zu local records on the ring, expected %zu", on_ring.size(), wanted);
+  ring->on_record(nullptr);
 
   // Every window yielded one result, and nothing else went wrong
   for (unsigned c = 0; c < 16; ++c) {
