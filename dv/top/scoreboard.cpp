@@ -88,7 +88,7 @@ bool Scoreboard::compare(const ResultRecord& observed, const model::Result& expe
   if (observed.type != RECORD_RESULT) add("record type " + std::to_string(observed.type));
   if (observed.channel != expected.channel || observed.serial != expected.serial) add("tag");
   if ((observed.flags ^ expected.flags) & ~expected.flags_uncertain) add("flags " + flags_str(observed.flags) + " expected " + flags_str(expected.flags));
-  if (observed.epoch != expected.epoch) add("epoch");
+  if (expected.epoch_certain && observed.epoch != expected.epoch) add("epoch");
   if (expected.state_certain && observed.state != expected.state) add("state");
   uint64_t open_mask = (uint64_t{1} << 40) - 1;
   uint64_t open_difference = (observed.open_time - expected.open_time) & open_mask;

@@ -60,6 +60,7 @@ struct Result {
   uint32_t flags = 0;
   uint32_t flags_uncertain = 0;
   unsigned epoch = 0;
+  bool epoch_certain = true;
   int64_t i = 0;
   int64_t q = 0;
   double iq_tolerance = 0;

@@ -195,6 +195,7 @@ struct Window {
   uint64_t ready_cycle = 0;       // integrator output, earliest
   uint64_t ready_cycle_last = 0;  // integrator output, latest
   bool retired = false;
+  bool stranded = false;          // retired from its queue's port, never taken
   uint64_t retire_cycle = 0;
   bool left = false;              // result predicted, context still busy
   uint64_t leave_first = 0;

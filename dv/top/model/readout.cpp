@@ -11,6 +11,10 @@ namespace krk::model {
 namespace {
 
 constexpr double kTwoPi = 6.283185307179586;
+// The record path paces refused and retired results so that window results
+// always find room in its staging, so they may leave this much later than
+// the results ahead of them allow. Window results keep their latency.
+constexpr uint64_t kPacedDelay = 48;
 constexpr int64_t kIq24Max = (1 << 23) - 1;
 constexpr int64_t kIq24Min = -(1 << 23);
 
@@ -193,6 +197,49 @@ void Chip::Impl::retire_held(unsigned channel) {
     raise_error(SOURCE_INTEGRATOR + channel, kCauseRetired, (uint64_t{acquire.serial} << 32) | acquire.deadline);
     note(name + " is retired by the load");
   }
+
+  // An acquire held at its queue's port by a full order store is retired
+  // like the held ones, behind them in the window order
+  if (!full) return;
+  Sequencer& s = sequencers[channel];
+  Queue& aq = s.acquire;
+  if (aq.entries.empty() || !aq.entries.front().late || !acquire_store_full(channel)) return;
+  Event head = aq.entries.front();
+  std::string name = "channel " + std::to_string(channel) + " acquire serial " + std::to_string(head.serial);
+  int32_t ahead = serial_difference(head.deadline, loaded);
+  if (ahead <= static_cast<int32_t>(kAcqLead)) return;
+  if (ahead == static_cast<int32_t>(kAcqLead) + 1) {
+    fail(name + " at the queue's port lies ACQ_LEAD + 1 cycles after the load, so whether it is retired is not "
+         "fixed");
+  }
+  Window window;
+  window.acquire.channel = channel;
+  window.acquire.serial = head.serial;
+  window.acquire.length = head.length;
+  window.acquire.base = head.base;
+  window.acquire.id = head.id;
+  window.acquire.deadline = head.deadline;
+  window.acquire.late = true;
+  window.acquire.taken_cycle = cycle;
+  window.acquire.loads_before = timebase.load_total;
+  window.acquire.loads_uncertain = true;
+  window.epoch = timebase.epoch;
+  window.retired = true;
+  window.stranded = true;
+  window.retire_cycle = cycle;
+  window.refused = true;
+  window.done = true;
+  window.flags = FLAG_ERASURE | FLAG_REFUSED | FLAG_SYNC;
+  window.flags_uncertain = FLAG_LATE;
+  window.ready_cycle = cycle;
+  window.ready_cycle_last = cycle + 12;
+  c.refused_count = saturating_increment(c.refused_count);
+  c.held.push_back(window);
+  raise_error(SOURCE_INTEGRATOR + channel, kCauseRetired, (uint64_t{head.serial} << 32) | head.deadline);
+  note(name + " held at its queue's port is retired by the load");
+  aq.entries.erase(aq.entries.begin());
+  aq.last_leave = cycle;
+  rearm(s, aq, head, false);
 }
 
 void Chip::Impl::integrate(Channel& c, Window& window, uint64_t sample_cycle, const TimedSample& sample) {
@@ -242,6 +289,9 @@ void Chip::Impl::finish_result(unsigned channel, Window& window, uint64_t leave_
   result.flags_uncertain = window.flags_uncertain;
   result.cycle = leave_first + 6;
   result.cycle_last = leave_last + 6;
+  // Whether a stranded acquire counts as taken before or after the load
+  // that retires it is open
+  result.epoch_certain = !window.stranded;
 
   if (window.refused) {
     uint64_t now = now_ts();
@@ -319,6 +369,7 @@ void Chip::Impl::emit_results(unsigned channel) {
     uint64_t last = std::max(window.ready_cycle_last, c.last_leave_late + 1);
     c.last_leave = first;
     c.last_leave_late = last;
+    if (window.refused) last += kPacedDelay;
     window.left = true;
     window.leave_first = first;
     window.leave_last = last;
