@@ -210,6 +210,7 @@ KRK_TEST(accuracy, true) {
   RingReader* ring = tb.default_ring();
   if (!ring) {
     tb.fail("the accuracy run needs the default ring");
+    tb.converter.set_source(nullptr);
     std::fclose(output);
     return;
   }
@@ -327,6 +328,11 @@ KRK_TEST(accuracy, true) {
     }
   }
   tb.expect_read(KRK_WIN_GLOBAL + KRK_ERROR_COUNT, 0, 0xffffffff, "ERROR_COUNT");
+
+  // Match the whole ring while the trace, which lives in this scope, still
+  // drives the converter
+  tb.close_default_ring();
+  tb.converter.set_source(nullptr);
   std::fprintf(output, "model_mismatches %llu\n", static_cast<unsigned long long>(model_mismatches));
   std::fprintf(output, "end\n");
   std::fclose(output);
