@@ -29,6 +29,9 @@ as::Program window_program(Harness& tb, const WindowPlan& plan) {
     unsigned serial = (2 * pair) & 15;
     program << as::acquire(serial, plan.length, 0, 0) << as::acquire(serial + 1, plan.length, 0, plan.length / 2);
     if (pair == 0 && plan.refused_window) program << as::acquire(15, plan.length, 0, plan.length / 4);
+    if (pair == 1) {
+      for (unsigned k = 0; k < plan.refused_burst; ++k) program << as::acquire(15, plan.length, 0, plan.length / 6 + 4 * k);
+    }
     unsigned step = plan.step + (plan.jitter ? static_cast<unsigned>(tb.rng()() % (plan.jitter + 1)) : 0);
     program << as::advance(step);
   }
@@ -108,7 +111,7 @@ void LinkPeer::build() {
 }
 
 void LinkPeer::drive(LinkSignals& link, uint64_t cycle) {
-  if (words_.empty() && packets_ > 0 && mask_ != 0 && tb_.aligned()) build();
+  if (words_.empty() && packets_ > 0 && mask_ != 0 && tb_.aligned() && cycle >= next_header_) build();
   if (words_.empty()) return;
   Word word = words_.front();
   words_.pop_front();
@@ -119,6 +122,7 @@ void LinkPeer::drive(LinkSignals& link, uint64_t cycle) {
 
   // The receiver releases the packet five cycles after its trailer
   ++sent_;
+  next_header_ = cycle + 1 + gap_;
   for (model::Result result : in_flight_) {
     if (!((recorded_ >> result.channel) & 1)) continue;
     result.cycle = cycle + 5;

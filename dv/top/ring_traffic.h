@@ -25,6 +25,10 @@ struct WindowPlan {
   // Adds a third window of serial 15 a quarter into the first pair of each
   // run, which finds both contexts taken, so one window per run is refused
   bool refused_window = false;
+  // Adds this many refused windows of serial 15 to the second pair of each
+  // run, four cycles apart from a sixth into the pair, behind its first
+  // window while both contexts are taken
+  unsigned refused_burst = 0;
 };
 
 // Tones, qubits, discriminators and flat weights of the channels in mask,
@@ -50,6 +54,8 @@ class LinkPeer {
   LinkPeer& operator=(const LinkPeer&) = delete;
 
   void send(uint32_t mask, unsigned packets);
+  // Idle cycles between the trailer of a packet and the next header
+  void set_gap(unsigned cycles) { gap_ = cycles; }
   // Channels of REMOTE_RECORD_ENABLE, whose results the ring must show
   void set_recorded(uint32_t mask) { recorded_ = mask; }
   bool idle() const { return words_.empty() && packets_ == 0; }
@@ -73,6 +79,8 @@ class LinkPeer {
   unsigned packets_ = 0;
   uint16_t sequence_ = 0;
   uint64_t sent_ = 0;
+  unsigned gap_ = 0;
+  uint64_t next_header_ = 0;
 };
 
 // Runs the host on the ring until the model's sequencers of mask stop and
