@@ -150,6 +150,7 @@ $(eval $(call krk_top_test,record_drive,record_drive,drive,48))
 $(eval $(call krk_top_test,dma_reset_response,dma_reset_response,full,50))
 $(eval $(call krk_top_test,link_tx_drop,link_tx_drop,two,51))
 $(eval $(call krk_top_test,record_paced,record_paced,full,53))
+$(eval $(call krk_top_test,record_stall,record_stall,full,54))
 
 # Load retirement, load count and booking
 $(eval $(call krk_top_test,load_backward,load_backward,full,41))
