@@ -156,6 +156,7 @@ $(eval $(call krk_top_test,record_stall,record_stall,full,54))
 $(eval $(call krk_top_test,load_backward,load_backward,full,41))
 $(eval $(call krk_top_test,epoch_loads,epoch_loads,full,42))
 $(eval $(call krk_top_test,booking_stagger,booking_stagger,full,43))
+$(eval $(call krk_top_test,acquire_stranded,acquire_stranded,full,44))
 
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it
