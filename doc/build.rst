@@ -322,6 +322,69 @@ Packets are indexed from 0 in sending order. Probabilities are drawn per packet
 from the test seed, and a fault given for an index replaces the draw.
 ``packets()`` lists every packet with its cycles and fault.
 
+Result ring
+-----------
+
+Every top-level test runs with the result DMA enabled. Before the test
+starts, each chip sets up a ring of 2^20 records and enables the DMA, and the
+AXI4 slave model holds ``awready`` and ``wready`` low at random in 20 % of the
+cycles each, which still keeps up with the peak record rate. The testbench
+reads the ring from memory and never from the registers, so the ring does not
+change the timing of a test. When the test ends, the harness waits until no
+record has been made or written for 600 cycles, disables the DMA and matches
+the ring against the reference model:
+
+* Local and remote results per channel in window order, with every field.
+* Error records per source in order, with every field. The timestamp must lie
+  from 24 cycles before to 2,000 cycles after the cycle in which the model
+  raised the error, because a late event is stamped when it was pushed.
+* Every record that the ring lacks is counted in ``DROP_COUNT``,
+  ``RECORD_DROP_COUNT`` or ``ERROR_DROP_COUNT``.
+
+Arrival cycles are not compared. The model accepts a refused or retired
+result up to 48 cycles later than the results ahead of it allow, because the
+record path paces them so that window results always find room. A weight that
+was never written is unknown, so a window that reads one has no expected IQ or
+state. A hardware reset stops the ring, and only the records made before it
+are matched.
+
+A test that sets up a ring of its own (``RingReader``) releases the default
+ring first, which is matched at that point. A test that must check results
+through the registers alone calls ``tb.release_default_ring()`` and gives the
+reason in its header comment. The accuracy runs take every result from the
+default ring, so the AXI4-Lite master keeps its random stalls.
+
+The record tests drive sixteen channels at the peak rate (both contexts,
+48-cycle windows) with a host that reads the ring and sleeps on the
+notification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - ``top_record_paced``
+     - four refused acquires behind one window per run on every channel, a
+       link peer sending eight results every 305 cycles, a slave that stalls
+       in 10 % of the cycles, then a backward load that retires the newest
+       acquire of channels 0, 5 and 10
+     - every local and remote result on the ring, ``DROP_COUNT`` zero, and
+       ``RECORD_DROP_COUNT`` and ``ERROR_DROP_COUNT`` equal to the error
+       records missing
+   * - ``top_record_stall``
+     - a slave that accepts nothing for 10,000 cycles
+     - overflow records whose bits 31:0 add up to ``DROP_COUNT`` and bits
+       63:32 to ``RECORD_DROP_COUNT``, which with ``ERROR_DROP_COUNT`` account
+       for every record missing
+   * - ``top_acquire_stranded``
+     - two 1,024-cycle windows and six refused acquires that fill the order
+       store, a ninth acquire held at the queue's port with ``LATE_FIRE`` set,
+       and a backward load of 10^6 cycles
+     - the ninth acquire retired with erasure, refused and sync and an error
+       record with cause 0x61, and a later window whose ``WAIT`` of 60 cycles
+       gets a clean state 1
+
 Known issues
 ------------
 

@@ -143,13 +143,22 @@ weakness found by a test, a probe or by reading.
 - A channel stages four local records. A channel with more than four results
   waiting at once, which takes three or more refused or retired acquires
   behind one window while every channel runs at the peak rate, drops the
-  newest and counts it in `RECORD_DROP_COUNT`.
+  newest and counts it in `RECORD_DROP_COUNT`. `top_record_paced` fails on
+  it (36 of 1,728 results lost).
+- The overflow record does not count the records dropped in the record path
+  in bits 63:32 yet, so `top_record_stall` fails: after a 10,000-cycle stall
+  the ring holds no overflow record for 6,929 records dropped.
 - A result dropped by the link transmitter, which happens only when refused or
   retired acquires come faster than one packet per channel, ends the remote
   wait by timeout without the link_gap flag.
 - An acquire held at its queue's port while the integrator's order store is
   full, across a backward timestamp load, is taken afterwards with a deadline
   far ahead and waits for it, holding the channel's later results behind it.
+  `top_acquire_stranded` fails on it.
+- `top_barrier` fails since its ring is checked: three sequencers at
+  barriers with mismatched masks write three barrier-broken records, and the
+  model predicts two, because it moves the second member out of its barrier
+  before it tests that member's own barrier.
 - The router proof is bounded (depth 16) and covers local and remote requests,
   not parity units. The event queue's resolution bound is bounded (depth 18).
 - The two-chip model does not model parity units with remote members.
@@ -165,6 +174,3 @@ weakness found by a test, a probe or by reading.
 - `SYNCASYNCNET` is waived for the whole design in `scripts/verilator.vlt`,
   because every `disable iff (!rst_ni)` raises it, which also hides a real
   synchronous use of the reset.
-- The accuracy run reads every result through `LAST_RESULT` with the AXI4-Lite
-  master's random stalls turned off. The default top-level tests still check
-  most results through registers; the record tests read them from the ring.
