@@ -163,14 +163,11 @@ The test programs the chip through AXI4-Lite in this order:
 #. A sync alignment, which loads the timestamp and starts every NCO at its
    phase offset, then a common start of all sixteen sequencers.
 
-In each round the test waits until 24 cycles after the last sample of the
-windows, then reads ``LAST_RESULT`` of every channel, word 0 first, and checks
-that each record is the result of this round's window (type, tag and opening
-time). The 64 reads must end before the next results leave the
-discriminators, and the test fails a round whose reads end later. A round
-period of 384 cycles leaves room for them on an AXI4-Lite master without
-stalls. If you shorten it with the driver option ``--period``, check that no round
-fails this way. The test also compares every record with
+The test takes every result from the host ring that the DMA writes in every
+top-level test, so the AXI4-Lite master keeps its random stalls. After the
+last round it waits until the ring holds one record per window, then checks
+that each channel has the record of every round's window (tag and opening
+time). The test also compares every record with
 the transaction-level reference model. At the end it checks ``RESULT_COUNT``,
 ``REFUSED_COUNT``, ``AQ_LATE_COUNT``, the four ingress counters and
 ``ERROR_COUNT``, and that every sequencer is done.

@@ -354,9 +354,9 @@ through the registers alone calls ``tb.release_default_ring()`` and gives the
 reason in its header comment. The accuracy runs take every result from the
 default ring, so the AXI4-Lite master keeps its random stalls.
 
-The record tests drive sixteen channels at the peak rate (both contexts,
-48-cycle windows) with a host that reads the ring and sleeps on the
-notification.
+``top_record_paced`` and ``top_record_stall`` drive sixteen channels at the
+peak rate (both contexts, 48-cycle windows) with a host that reads the ring
+and sleeps on the notification.
 
 .. list-table::
    :header-rows: 1
