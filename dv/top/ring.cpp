@@ -180,7 +180,7 @@ void RingReader::note_reset() {
 void RingReader::close(const std::string& what) {
   if (!configured_) return;
 
-  // Let the traffic settle: no new model entry and nothing in flight
+  // Wait until no entry is made and nothing is in flight
   uint64_t limit = tb_.cycle() + 20000;
   uint64_t quiet_from = tb_.cycle();
   size_t entries = records_.expected();
