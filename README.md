@@ -114,7 +114,7 @@ These work and are tested at the top level:
 | Sequencer issue rate | | one instruction per cycle, a taken branch two more; loops of 1, 2 and 4 instructions take 3, 4 and 6 cycles | `make test-sequencer_full` |
 | Local results at the peak rate, sixteen channels, both contexts, 48-cycle windows, with a link peer at 1.6 results per cycle | no local result lost while the ring has space | all 1,536 local results on the ring, the lost remote results equal to `RECORD_DROP_COUNT` | `make test-top_record_rate` |
 | NCO SFDR over 65,536 samples | at least 85 dBc | lowest 95.5 dBc over twelve frequency words (sine at fs/6) | `make sfdr` |
-| Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | largest error 0.891 LSB, rms 0.299 LSB, mean below 0.001 LSB | `make accuracy` |
+| Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | largest error 0.891 LSB, rms 0.299 LSB, mean below 0.001 LSB; all 200,000 results taken from the host ring while the AXI4-Lite master stalls at random | `make accuracy` |
 | State agreement, 200,000 shots | at least 99.99 % | 100.0000 % (200,000 of 200,000), no miss | `make accuracy` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the error records collected equal the model's count | `make soak` |
