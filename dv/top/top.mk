@@ -150,11 +150,14 @@ $(eval $(call krk_top_test,record_drive,record_drive,drive,48))
 $(eval $(call krk_top_test,dma_reset_response,dma_reset_response,full,50))
 $(eval $(call krk_top_test,link_tx_drop,link_tx_drop,two,51))
 $(eval $(call krk_top_test,link_rx_drops,link_rx_drops,drive,56))
+$(eval $(call krk_top_test,record_paced,record_paced,full,53))
+$(eval $(call krk_top_test,record_stall,record_stall,full,54))
 
 # Load retirement, load count and booking
 $(eval $(call krk_top_test,load_backward,load_backward,full,41))
 $(eval $(call krk_top_test,epoch_loads,epoch_loads,full,42))
 $(eval $(call krk_top_test,booking_stagger,booking_stagger,full,43))
+$(eval $(call krk_top_test,acquire_stranded,acquire_stranded,full,44))
 
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it

@@ -60,6 +60,7 @@ struct Result {
   uint32_t flags = 0;
   uint32_t flags_uncertain = 0;
   unsigned epoch = 0;
+  bool epoch_certain = true;
   int64_t i = 0;
   int64_t q = 0;
   double iq_tolerance = 0;
@@ -129,6 +130,8 @@ struct CaptureView {
 struct Weight {
   int16_t i = 0;
   int16_t q = 0;
+  // The memory is not cleared, so a weight never written is unknown
+  bool known = false;
 };
 
 struct DiscParams {

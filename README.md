@@ -116,7 +116,7 @@ These work and are tested at the top level:
 | Sequencer issue rate | | one instruction per cycle, a taken branch two more; loops of 1, 2 and 4 instructions take 3, 4 and 6 cycles | `make test-sequencer_full` |
 | Local results at the peak rate, sixteen channels, both contexts, 48-cycle windows, with a link peer at 1.6 results per cycle | no local result lost while the ring has space | all 1,536 local results on the ring, the lost remote results equal to `RECORD_DROP_COUNT` | `make test-top_record_rate` |
 | NCO SFDR over 65,536 samples | at least 85 dBc | lowest 95.5 dBc over twelve frequency words (sine at fs/6) | `make sfdr` |
-| Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | largest error 0.891 LSB, rms 0.299 LSB, mean below 0.001 LSB | `make accuracy` |
+| Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | largest error 0.891 LSB, rms 0.299 LSB, mean below 0.001 LSB; all 200,000 results taken from the host ring while the AXI4-Lite master stalls at random | `make accuracy` |
 | State agreement, 200,000 shots | at least 99.99 % | 100.0000 % (200,000 of 200,000), no miss | `make accuracy` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the error records collected equal the model's count | `make soak` |
@@ -147,7 +147,11 @@ weakness found by a test, a probe or by reading.
 - A channel stages four local records. A channel with more than four results
   waiting at once, which takes three or more refused or retired acquires
   behind one window while every channel runs at the peak rate, drops the
-  newest and counts it in `RECORD_DROP_COUNT`.
+  newest and counts it in `RECORD_DROP_COUNT`. `top_record_paced` fails on
+  it (36 of 1,728 results lost).
+- The overflow record does not count the records dropped in the record path
+  in bits 63:32 yet, so `top_record_stall` fails: after a 10,000-cycle stall
+  the ring holds no overflow record for 6,929 records dropped.
 - The link transmitter does not yet put its drop count in header bits 39:32,
   and the receiver does not yet treat a non-zero count as a gap. A result
   that the transmitter drops, which happens only when refused or retired
@@ -157,6 +161,11 @@ weakness found by a test, a probe or by reading.
 - An acquire held at its queue's port while the integrator's order store is
   full, across a backward timestamp load, is taken afterwards with a deadline
   far ahead and waits for it, holding the channel's later results behind it.
+  `top_acquire_stranded` fails on it.
+- `top_barrier` fails since its ring is checked: three sequencers at
+  barriers with mismatched masks write three barrier-broken records, and the
+  model predicts two, because it moves the second member out of its barrier
+  before it tests that member's own barrier.
 - The event queue's resolution bound is bounded (depth 18). The DMA engine has
   no proof, so that a record in the buffer is written or counted in the
   overflow record is checked by the DMA tests only.
@@ -177,6 +186,3 @@ weakness found by a test, a probe or by reading.
 - `SYNCASYNCNET` is waived for the whole design in `scripts/verilator.vlt`,
   because every `disable iff (!rst_ni)` raises it, which also hides a real
   synchronous use of the reset.
-- The accuracy run reads every result through `LAST_RESULT` with the AXI4-Lite
-  master's random stalls turned off. The default top-level tests still check
-  most results through registers; the record tests read them from the ring.
