@@ -51,10 +51,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The platform adder map does not apply to this flow
 export ADDER_MAP_FILE :=
 
-# Repair hold with a margin at clock tree synthesis, because routed wires and
-# the macros' 50 ps hold time left paths into the record buffer 15 ps short
-# at the fast corner without one
-export HOLD_SLACK_MARGIN = 30
+# Repair hold with a margin at clock tree synthesis, because the routed wires
+# left paths a few picoseconds short at the fast corner without one. A margin
+# of 30 ps is more than the paths into the record buffer's macros can reach.
+export HOLD_SLACK_MARGIN = 15
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60

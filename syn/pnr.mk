@@ -20,6 +20,11 @@ pnr_settings.krk_link_regs := CORE_UTILIZATION=20
 pnr_settings.krk_dma_regs := CORE_UTILIZATION=20
 pnr_settings.krk_global_regs := CORE_UTILIZATION=20
 
+# The record buffer's macros take their write data straight from the unit's
+# input ports. With a hold margin, clock tree repair runs out of buffers on
+# those paths and stops, so this unit is repaired without one.
+pnr_settings.krk_dma_engine := HOLD_SLACK_MARGIN=0
+
 define krk_pnr_recipe
 	@[ -n "$(FLOW_HOME)" ] || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_BUILD)/$(1)

@@ -426,30 +426,48 @@ void Chip::Impl::leave_barrier(Sequencer& s, bool broken, uint64_t cursor, unsig
 }
 
 void Chip::Impl::step_barriers() {
+  // Decide every barrier on the states at the start of the cycle, because a
+  // member that leaves one barrier may have found its own broken in the same
+  // cycle and writes its own record
+  struct Verdict {
+    bool waiting = false;
+    bool broken = false;
+    bool timeout = false;
+    bool all_here = true;
+  };
+  Verdict verdicts[kSequencers];
   for (Sequencer& s : sequencers) {
     if (s.state != SEQ_BARRIER) continue;
+    Verdict& v = verdicts[s.index];
+    v.waiting = true;
     uint32_t members = s.barrier_mask | (1u << s.index);
-    bool all_here = true;
-    bool broken = false;
     for (unsigned m = 0; m < kSequencers; ++m) {
       if (!((members >> m) & 1) || m == s.index) continue;
       const Sequencer& other = sequencers[m];
       switch (other.state) {
         case SEQ_BARRIER:
-          if ((other.barrier_mask | (1u << m)) != members) broken = true;
+          if ((other.barrier_mask | (1u << m)) != members) v.broken = true;
           break;
         case SEQ_RUNNING:
         case SEQ_WAITING:
-          all_here = false;
+          v.all_here = false;
           break;
         default:
-          broken = true;
+          v.broken = true;
           break;
       }
     }
-    bool timeout = reached(now32(), s.barrier_timeout_ts);
+    v.timeout = reached(now32(), s.barrier_timeout_ts);
+  }
 
-    if (broken || (timeout && !all_here)) {
+  for (Sequencer& s : sequencers) {
+    const Verdict& v = verdicts[s.index];
+    if (!v.waiting) continue;
+    uint32_t members = s.barrier_mask | (1u << s.index);
+    bool broken = v.broken;
+    bool timeout = v.timeout;
+
+    if (broken || (timeout && !v.all_here)) {
       raise_error(SOURCE_BARRIER + s.index, broken ? CAUSE_BARRIER_BROKEN : CAUSE_BARRIER_TIMEOUT, members & 0xffff,
                   0);
       raise_irq(6);
@@ -464,7 +482,7 @@ void Chip::Impl::step_barriers() {
       }
       continue;
     }
-    if (!all_here) continue;
+    if (!v.all_here || s.state != SEQ_BARRIER) continue;
 
     // Release every member with the latest cursor
     uint64_t cursor = 0;
