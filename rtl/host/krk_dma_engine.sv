@@ -10,6 +10,7 @@ module krk_dma_engine
     parameter int MaxBurst = 16,
     parameter int MaxOutstanding = 4,
     parameter int BurstWait = 8,
+    parameter int DropW = 6,
     localparam int BufferCountW = $clog2(BufferDepth + 1),
     localparam int PageW = 12
 ) (
@@ -27,6 +28,7 @@ module krk_dma_engine
     input  logic                    push_valid_i,
     input  logic [    RECORD_W-1:0] push_record_i,
     output logic [BufferCountW-1:0] buffer_count_o,
+    input  logic [       DropW-1:0] path_drop_count_i,
 
     // AXI4 master, write channels
     output logic                    m_axi_awvalid_o,
@@ -73,10 +75,18 @@ module krk_dma_engine
 
   typedef logic [RingIndexW-1:0] index_t;
 
+  function automatic logic [CountW-1:0] saturating_add(logic [CountW-1:0] count,
+                                                       logic [CountW-1:0] step);
+    logic [CountW:0] sum;
+    sum = {1'b0, count} + {1'b0, step};
+    return sum[CountW] ? '1 : sum[CountW-1:0];
+  endfunction
+
   typedef struct packed {
     logic [BurstW-1:0] length;
     logic phase;
     logic overflow;
+    logic [CountW-1:0] path_count;
     logic [CountW-1:0] count;
   } burst_t;
 
@@ -105,6 +115,8 @@ module krk_dma_engine
   logic error_d;
   logic [CountW-1:0] overflow_q;
   logic [CountW-1:0] overflow_d;
+  logic [CountW-1:0] path_drops_q;
+  logic [CountW-1:0] path_drops_d;
   logic [WaitW-1:0] wait_q;
   logic [WaitW-1:0] wait_d;
 
@@ -125,6 +137,7 @@ module krk_dma_engine
 
   logic read_pending_q;
   logic beat_issue;
+  logic overflow_beat;
   logic [BurstW-1:0] available_limit;
 
   assign available = write_ptr_q - claim_ptr_q;
@@ -150,23 +163,31 @@ module krk_dma_engine
   assign burst_limit = edge_limit < space_limit ? edge_limit : space_limit;
   assign burst_length = available_limit < burst_limit ? available_limit : burst_limit;
 
-  // Decide this cycle's burst or drop
+  // Decide this cycle's burst or drop. An overflow record leads a burst at
+  // once, followed by the records already in the buffer.
   logic reader_idle;
   logic may_start;
+  logic overflow_pending;
   logic start_overflow;
   logic start_records;
   logic start;
   logic drop;
   logic [BurstW-1:0] start_length;
+  logic [BurstW-1:0] claim_length;
+  logic [BurstW-1:0] follow_length;
 
   assign reader_idle = read_ptr_q == claim_ptr_q;
   assign may_start = !soft_reset_i && !error_q && !aw_valid_q &&
       outstanding_q < OutstandingW'(MaxOutstanding);
-  assign start_overflow = may_start && overflow_q != '0 && ring_space != '0;
-  assign start_records = may_start && overflow_q == '0 && available != '0 && burst_limit != '0 &&
-      (available_limit >= burst_limit || wait_q == WaitW'(BurstWait));
+  assign overflow_pending = overflow_q != '0 || path_drops_q != '0;
+  assign start_overflow = may_start && overflow_pending && ring_space != '0;
+  assign start_records = may_start && !overflow_pending && available != '0 &&
+      burst_limit != '0 && (available_limit >= burst_limit || wait_q == WaitW'(BurstWait));
   assign start = start_overflow || start_records;
-  assign start_length = start_overflow ? BurstW'(1) : burst_length;
+  assign follow_length = available_limit < burst_limit - 1'b1 ? available_limit :
+      burst_limit - 1'b1;
+  assign claim_length = start_overflow ? follow_length : burst_length;
+  assign start_length = start_overflow ? follow_length + 1'b1 : burst_length;
   assign drop = !soft_reset_i && available != '0 && reader_idle && (error_q || ring_space == '0);
 
   // Burst descriptors for the data channel
@@ -181,6 +202,7 @@ module krk_dma_engine
     burst_push.length = start_length;
     burst_push.phase = phase_q;
     burst_push.overflow = start_overflow;
+    burst_push.path_count = start_overflow ? path_drops_q : '0;
     burst_push.count = start_overflow ? overflow_q : '0;
   end
 
@@ -236,6 +258,7 @@ module krk_dma_engine
     phase_d = phase_q;
     error_d = error_q;
     overflow_d = overflow_q;
+    path_drops_d = path_drops_q;
     wait_d = wait_q;
     aw_valid_d = aw_valid_q && !m_axi_awready_i;
     aw_addr_d = aw_addr_q;
@@ -262,11 +285,17 @@ module krk_dma_engine
       if ((issue_sum & ~{1'b0, ring_mask_i}) != '0) begin
         phase_d = !phase_q;
       end
-      if (start_records) begin
-        claim_ptr_d = claim_ptr_q + BufferPtrW'(start_length);
-      end else begin
-        overflow_d = '0;
+      claim_ptr_d = claim_ptr_q + BufferPtrW'(claim_length);
+      if (start_overflow) begin
+        overflow_d   = '0;
+        path_drops_d = '0;
       end
+    end
+
+    // Count drops in the record path for the next overflow record, also in the
+    // cycle in which an overflow record takes the count so far
+    if (!error_q && !soft_reset_i) begin
+      path_drops_d = saturating_add(path_drops_d, CountW'(path_drop_count_i));
     end
 
     // Drop a record on a full ring or after an error
@@ -288,7 +317,7 @@ module krk_dma_engine
     end
 
     // Data channel reads
-    if (beat_issue && !burst_head.overflow) begin
+    if (beat_issue && !overflow_beat) begin
       read_ptr_d = read_ptr_q + 1'b1;
     end
 
@@ -298,6 +327,7 @@ module krk_dma_engine
       head_d = '0;
       phase_d = 1'b1;
       overflow_d = '0;
+      path_drops_d = '0;
     end
 
     // Clear everything once the outstanding bursts are complete
@@ -310,6 +340,7 @@ module krk_dma_engine
       phase_d = 1'b1;
       error_d = 1'b0;
       overflow_d = '0;
+      path_drops_d = '0;
       wait_d = '0;
     end
   end
@@ -324,6 +355,7 @@ module krk_dma_engine
       phase_q <= 1'b1;
       error_q <= 1'b0;
       overflow_q <= '0;
+      path_drops_q <= '0;
       wait_q <= '0;
       aw_valid_q <= 1'b0;
       aw_addr_q <= '0;
@@ -342,6 +374,7 @@ module krk_dma_engine
       phase_q <= phase_d;
       error_q <= error_d;
       overflow_q <= overflow_d;
+      path_drops_q <= path_drops_d;
       wait_q <= wait_d;
       aw_valid_q <= aw_valid_d;
       aw_addr_q <= aw_addr_d;
@@ -375,7 +408,7 @@ module krk_dma_engine
       .we_i   (push_valid_i),
       .waddr_i(write_ptr_q[BufferAddrW-1:0]),
       .wdata_i(push_record_i),
-      .re_i   (beat_issue && !burst_head.overflow),
+      .re_i   (beat_issue && !overflow_beat),
       .raddr_i(read_ptr_q[BufferAddrW-1:0]),
       .rdata_o(read_data)
   );
@@ -387,12 +420,14 @@ module krk_dma_engine
   logic read_last_q;
   logic read_phase_q;
   logic read_overflow_q;
+  logic [CountW-1:0] read_path_count_q;
   logic [CountW-1:0] read_count_q;
 
   assign beat_issue = burst_head_valid &&
       (OutCountW + 1)'(out_count) + (OutCountW + 1)'(read_pending_q) < (OutCountW + 1)'(OutDepth);
   assign beat_last = BurstW'(beat_q) == burst_head.length - 1'b1;
   assign burst_pop = beat_issue && beat_last;
+  assign overflow_beat = burst_head.overflow && beat_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -410,7 +445,8 @@ module krk_dma_engine
     if (beat_issue) begin
       read_last_q <= beat_last;
       read_phase_q <= burst_head.phase;
-      read_overflow_q <= burst_head.overflow;
+      read_overflow_q <= overflow_beat;
+      read_path_count_q <= burst_head.path_count;
       read_count_q <= burst_head.count;
     end
   end
@@ -424,7 +460,7 @@ module krk_dma_engine
   always_comb begin
     overflow_record = '0;
     overflow_record.rtype = REC_OVERFLOW;
-    overflow_record.open_time = OPEN_TIME_W'(read_count_q);
+    overflow_record[2*CountW-1:0] = {read_path_count_q, read_count_q};
     out_push.last = read_last_q;
     out_push.data = read_overflow_q ? overflow_record : read_data;
     out_push.data[DMA_DATA_W-1] = read_phase_q;
@@ -470,8 +506,7 @@ module krk_dma_engine
               push_valid_i |-> (write_ptr_q - read_ptr_q) < BufferPtrW'(BufferDepth), clk_i, rst_ni)
   `KRK_ASSERT(burst_queue_has_room, start |-> burst_push_ready, clk_i, rst_ni)
   `KRK_ASSERT(out_queue_has_room, read_pending_q |-> out_push_ready, clk_i, rst_ni)
-  `KRK_ASSERT(record_beat_claimed, beat_issue && !burst_head.overflow |-> !reader_idle, clk_i,
-              rst_ni)
+  `KRK_ASSERT(record_beat_claimed, beat_issue && !overflow_beat |-> !reader_idle, clk_i, rst_ni)
   `KRK_ASSERT(burst_length_legal,
               start |-> start_length != '0 && start_length <= BurstW'(MaxBurst), clk_i, rst_ni)
   `KRK_ASSERT(outstanding_bounded, outstanding_q <= OutstandingW'(MaxOutstanding), clk_i, rst_ni)
@@ -495,5 +530,7 @@ module krk_dma_engine
   `KRK_ASSERT_KNOWN(w_valid_known, m_axi_wvalid_o, clk_i, rst_ni)
   `KRK_COVER(four_outstanding, outstanding_q == OutstandingW'(MaxOutstanding), clk_i, rst_ni)
   `KRK_COVER(overflow_written, start_overflow, clk_i, rst_ni)
+  `KRK_COVER(overflow_with_records, start_overflow && claim_length != '0, clk_i, rst_ni)
+  `KRK_COVER(path_drops_reported, start_overflow && path_drops_q != '0, clk_i, rst_ni)
 
 endmodule

@@ -18,9 +18,10 @@ module krk_record_path
     input logic enable_i,
     input logic soft_reset_i,
 
-    input result_t                   local_i        [NumChannels],
-    input result_t                   remote_i       [NumChannels],
-    input logic    [NumChannels-1:0] remote_enable_i,
+    input  result_t                          local_i        [NumChannels],
+    output record_credit_t [NumChannels-1:0] local_credit_o,
+    input  result_t                          remote_i       [NumChannels],
+    input  logic           [NumChannels-1:0] remote_enable_i,
 
     input logic          error_valid_i,
     input error_record_t error_record_i,
@@ -35,8 +36,8 @@ module krk_record_path
     output logic             busy_o
 );
 
-  // Four records per channel cover a refused or retired result between two
-  // windows that end while all sixteen channels wait for their turn
+  // The integrators release refused and retired results only while two of
+  // these four places stay free for window results
   localparam int StageDepth = 4;
   localparam int StageW = $clog2(StageDepth);
   localparam int ErrorCountW = $clog2(ErrorDepth + 1);
@@ -45,14 +46,15 @@ module krk_record_path
 
   typedef logic [NumChannels-1:0] channel_mask_t;
 
-  // Result to record, field by field
+  // Result to record, field by field. The channel is left out, because the
+  // place in the staging gives it.
   function automatic result_record_t to_record(result_t result, record_type_e rtype);
     result_record_t record;
     logic unused_fields;
     unused_fields = ^{result.valid, result};
     record = '0;
     record.rtype = rtype;
-    record.tag = result.tag;
+    record.tag[SERIAL_W-1:0] = result.tag[SERIAL_W-1:0];
     record.state = result.state;
     record.flags = result.flags;
     record.epoch = result.epoch;
@@ -185,15 +187,21 @@ module krk_record_path
   logic [RECORD_W-1:0] push_record_d;
 
   always_comb begin
+    result_record_t staged;
     push_valid_d  = 1'b0;
     push_record_d = '0;
     for (int c = 0; c < NumChannels; c++) begin
+      staged = '0;
       if (local_grant[c]) begin
-        push_record_d = push_record_d | local_stage_q[c][local_read_q[c]];
+        staged = local_stage_q[c][local_read_q[c]];
       end
       if (remote_grant[c]) begin
-        push_record_d = push_record_d | remote_stage_q[c];
+        staged = remote_stage_q[c];
       end
+      if (local_grant[c] || remote_grant[c]) begin
+        staged.tag[TAG_W-1-:CHANNEL_W] = CHANNEL_W'(c);
+      end
+      push_record_d = push_record_d | staged;
     end
     if (local_turn || remote_turn) begin
       push_valid_d = 1'b1;
@@ -225,6 +233,21 @@ module krk_record_path
     end
   end
 
+  // Return a credit for every local result that leaves its staging or is not
+  // staged, so that each integrator knows how many of its records are owed
+  record_credit_t [NumChannels-1:0] local_credit_d;
+
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      local_credit_d[c] = record_credit_t'(local_i[c].valid && !local_accept[c]);
+      if (soft_reset_i) begin
+        local_credit_d[c] = local_credit_d[c] + record_credit_t'($countones(local_valid_q[c]));
+      end else begin
+        local_credit_d[c] = local_credit_d[c] + record_credit_t'(local_grant[c]);
+      end
+    end
+  end
+
   // Staging control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,6 +260,7 @@ module krk_record_path
       push_valid_o <= 1'b0;
       drop_count_o <= '0;
       discard_count_o <= '0;
+      local_credit_o <= '0;
     end else begin
       for (int c = 0; c < NumChannels; c++) begin
         if (local_grant[c]) begin
@@ -266,6 +290,7 @@ module krk_record_path
         remote_valid_q <= '0;
       end
       push_valid_o <= push_valid_d;
+      local_credit_o <= local_credit_d;
       drop_count_o <= drop_count_d;
       discard_count_o <= discard_count_d;
     end

@@ -89,6 +89,10 @@ package krk_pkg;
   localparam int DMA_DATA_W = 128;
   localparam int DMA_ADDR_W = 64;
 
+  // Local records of one channel that leave the record path staging in a cycle
+  localparam int RECORD_CREDIT_W = 3;
+  typedef logic [RECORD_CREDIT_W-1:0] record_credit_t;
+
   typedef logic [TS_W-1:0] timestamp_t;
   typedef logic [DEADLINE_W-1:0] deadline_t;
   typedef logic [PHASE_W-1:0] phase_t;

@@ -10,6 +10,7 @@ module krk_integrator
     input  logic                               rst_ni,
     input  logic           [    CHANNEL_W-1:0] channel_i,
     input  time_info_t                         time_i,
+    input  sample_tag_t                        prior_tag_i,
     input  sample_tag_t                        tag_i,
     input  cplx_sample_t                       sample_i,
     input  acq_event_t                         acq_i,
@@ -17,6 +18,7 @@ module krk_integrator
     input  reg_req_t                           weight_req_i,
     output reg_rsp_t                           weight_rsp_o,
     output window_result_t                     result_o,
+    input  record_credit_t                     credit_i,
     output error_event_t                       error_o,
     output logic           [   N_CONTEXTS-1:0] context_busy_o,
     output logic           [ORDER_COUNT_W-1:0] order_count_o
@@ -50,6 +52,7 @@ module krk_integrator
   logic [N_CONTEXTS-1:0] head;
   logic [N_CONTEXTS-1:0] pop;
   logic [N_CONTEXTS-1:0] done;
+  logic [N_CONTEXTS-1:0] ending;
   window_meta_t [N_CONTEXTS-1:0] meta;
   logic signed [N_CONTEXTS-1:0][ACC_W-1:0] acc_i;
   logic signed [N_CONTEXTS-1:0][ACC_W-1:0] acc_q;
@@ -114,8 +117,12 @@ module krk_integrator
     end
   end
 
-  assign accept = take && length_ok && span_ok && pick_valid;
-  assign refuse = take && !accept;
+  // An acquire held at the port across a backward load arrives far ahead
+  logic stranded;
+
+  assign stranded = take && !time_i.load && far_ahead(acq_i.deadline, time_i.now[DEADLINE_W-1:0]);
+  assign accept   = take && length_ok && span_ok && pick_valid && !stranded;
+  assign refuse   = take && !accept && !stranded;
 
   always_comb begin
     window.deadline = acq_i.deadline;
@@ -158,21 +165,12 @@ module krk_integrator
     end
   end
 
-  // Note the load of the last cycle for the retirement check
-  logic retire_check_q;
-  deadline_t load_time_q;
+  // The shared tag line holds the load of the last cycle for the retirement check
+  logic retire_check;
+  deadline_t load_time;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retire_check_q <= 1'b0;
-    end else begin
-      retire_check_q <= time_i.load;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    load_time_q <= now_low;
-  end
+  assign retire_check = prior_tag_i.load;
+  assign load_time = prior_tag_i.now[DEADLINE_W-1:0];
 
   // Keep every acquire taken in order. The store is a register array rather
   // than a FIFO because entries count loads and are retired in place.
@@ -192,8 +190,8 @@ module krk_integrator
   logic [N_CONTEXTS-1:0] retire_book;
 
   always_comb begin
-    push_entry.refused = !accept;
-    push_entry.retired = 1'b0;
+    push_entry.refused = !accept && !stranded;
+    push_entry.retired = stranded;
     push_entry.context_id = pick;
     push_entry.seq = seq_q;
     push_entry.serial = acq_i.payload.serial;
@@ -313,8 +311,8 @@ module krk_integrator
         .tag_time_i     (tag_i.now),
         .tag_epoch_i    (tag_i.epoch),
         .tag_jump_i     (tag_i.load),
-        .retire_check_i (retire_check_q),
-        .load_time_i    (load_time_q),
+        .retire_check_i (retire_check),
+        .load_time_i    (load_time),
         .mult_i_i       (mult_i_q),
         .mult_q_i       (mult_q_q),
         .book_i         (book[c]),
@@ -325,6 +323,7 @@ module krk_integrator
         .head_i         (head[c]),
         .pop_i          (pop[c]),
         .done_o         (done[c]),
+        .ending_o       (ending[c]),
         .meta_o         (meta[c]),
         .acc_i_o        (acc_i[c]),
         .acc_q_o        (acc_q[c]),
@@ -342,12 +341,41 @@ module krk_integrator
     assign context_busy_o[c] = status[c].busy;
   end
 
-  // Send the oldest result once it is complete
-  window_meta_t head_meta;
+  // Pace refused and retired results by the records the channel owes to the
+  // record path and by the gap since the last result
+  logic [OWED_W-1:0] owed_q;
+  logic [PACE_GAP_W-1:0] gap_q;
+  logic pace_open;
+  logic window_waiting;
+  logic paced_go;
 
-  assign head_retired_leaves = head_valid && head_entry.retired && !take;
-  assign head_done = head_entry.refused || (head_entry.retired && !take) ||
-      (!head_entry.retired && done[head_entry.context_id]);
+  assign pace_open = owed_q <= OWED_W'(PACE_OWED) && gap_q == PACE_GAP_W'(PACE_GAP);
+  assign window_waiting = |done || |ending;
+  assign paced_go = pace_open || window_waiting;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+      gap_q  <= PACE_GAP_W'(PACE_GAP);
+    end else begin
+      owed_q <= owed_q + OWED_W'(result_o.valid) - OWED_W'(credit_i);
+      if (result_o.valid) begin
+        gap_q <= PACE_GAP_W'(1);
+      end else if (gap_q != PACE_GAP_W'(PACE_GAP)) begin
+        gap_q <= gap_q + 1'b1;
+      end
+    end
+  end
+
+  // Send the oldest result once it is complete. A window result that is
+  // complete or nearly so releases the held refused and retired results at once.
+  window_meta_t head_meta;
+  logic head_paced;
+
+  assign head_paced = head_entry.refused || head_entry.retired;
+  assign head_retired_leaves = head_valid && head_entry.retired && !take && paced_go;
+  assign head_done = head_entry.retired ? !take && paced_go :
+      head_entry.refused ? paced_go : done[head_entry.context_id];
   assign head_meta = meta[head_entry.context_id];
 
   always_comb begin
@@ -355,7 +383,7 @@ module krk_integrator
     result_o.valid = head_valid && head_done;
     result_o.tag = {channel_i, head_entry.serial};
     result_o.loads = count_load(head_entry.loads, time_i.load);
-    if (head_entry.refused || head_entry.retired) begin
+    if (head_paced) begin
       result_o.epoch = head_entry.epoch;
       result_o.open_time = head_entry.open_time;
       result_o.flags.erasure = 1'b1;
@@ -377,7 +405,10 @@ module krk_integrator
   assign order_count_o = order_count;
 
   logic unused_inputs;
-  assign unused_inputs = ^{acq_i.id, time_i.now[TS_W-1:OPEN_TIME_W], head_entry.seq};
+  assign unused_inputs = ^{
+    acq_i.id, time_i.now[TS_W-1:OPEN_TIME_W], head_entry.seq, prior_tag_i.epoch,
+    prior_tag_i.now[OPEN_TIME_W-1:DEADLINE_W]
+  };
 
   // Order store and booking invariants
   logic [1:0] busy_count;
@@ -393,6 +424,9 @@ module krk_integrator
       head_valid && !head_entry.refused && !head_entry.retired |-> status[head_entry.context_id].busy,
       clk_i, rst_ni)
   `KRK_ASSERT(retired_leave_alone, head_retired_leaves |-> !refuse, clk_i, rst_ni)
+  `KRK_ASSERT(credit_owed, OWED_W'(credit_i) <= owed_q, clk_i, rst_ni)
+  `KRK_ASSERT(owed_bounded, owed_q != '1, clk_i, rst_ni)
+  `KRK_ASSERT(stranded_not_booked, stranded |-> book == '0 && !error_d.valid, clk_i, rst_ni)
   `KRK_ASSERT(loads_saturate, result_o.valid |-> result_o.loads <= load_count_t'(LOAD_COUNT_MAX),
               clk_i, rst_ni)
   `KRK_ASSERT(one_booking, $onehot0(book), clk_i, rst_ni)
@@ -402,5 +436,9 @@ module krk_integrator
   `KRK_COVER(held_result, done[0] && done[1], clk_i, rst_ni)
   `KRK_COVER(retired_run, |retire_run, clk_i, rst_ni)
   `KRK_COVER(retired_booking, |retire_book, clk_i, rst_ni)
+  `KRK_COVER(stranded_retired, stranded, clk_i, rst_ni)
+  `KRK_COVER(paced_held, head_valid && head_paced && !paced_go, clk_i, rst_ni)
+  `KRK_COVER(paced_released_by_window, head_valid && head_paced && !pace_open && window_waiting,
+             clk_i, rst_ni)
 
 endmodule

@@ -25,6 +25,7 @@ module krk_integrator_context
     input  logic                              head_i,
     input  logic                              pop_i,
     output logic                              done_o,
+    output logic                              ending_o,
     output window_meta_t                      meta_o,
     output logic signed     [      ACC_W-1:0] acc_i_o,
     output logic signed     [      ACC_W-1:0] acc_q_o,
@@ -413,6 +414,8 @@ module krk_integrator_context
   assign retire_book_o = retire_book;
 
   assign done_o = done_q;
+  assign ending_o = (run_valid_q && run_open_q && remaining_q <= LENGTH_W'(PACE_AHEAD)) ||
+      mult_last_q || acc_last_q;
   assign meta_o = pend_meta_q;
   assign acc_i_o = acc_i_q;
   assign acc_q_o = acc_q_q;

@@ -21,6 +21,18 @@ package krk_integrator_pkg;
   // be first in line.
   localparam int BOOK_GAP = 3;
 
+  // A refused or retired result leaves at least PACE_GAP cycles after the
+  // previous result and only while its channel owes at most PACE_OWED records
+  // to the record path staging, so that two window results always find room
+  localparam int PACE_GAP = 10;
+  localparam int PACE_GAP_W = $clog2(PACE_GAP + 1);
+  localparam int PACE_OWED = 1;
+
+  // A window with this many samples left has its result complete in seven
+  // cycles, one for each result that the order store can hold ahead of it
+  localparam int PACE_AHEAD = krk_pkg::ACQ_ORDER_DEPTH - 3;
+  localparam int OWED_W = 4;
+
   // Held windows of a context: ended, running or waiting, and booked
   localparam int N_HELD = 3;
   localparam int HELD_PEND = 0;

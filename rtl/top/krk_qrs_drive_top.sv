@@ -66,6 +66,7 @@ module krk_qrs_drive_top
   // Readout ports of the control subsystem, unused in this build
   time_info_t unused_time;
   acq_event_t [N_CHANNELS-1:0] unused_acq_event;
+  record_credit_t [N_CHANNELS-1:0] unused_local_credit;
   reg_req_t [N_FEEDLINES-1:0] unused_ingress_req;
   reg_req_t unused_nco_req;
   reg_req_t unused_readout_req;
@@ -139,6 +140,7 @@ module krk_qrs_drive_top
       .acq_event_o       (unused_acq_event),
       .acq_ready_i       ('0),
       .local_result_i    ('0),
+      .local_credit_o    (unused_local_credit),
       .readout_error_i   ('0),
       .ingress_req_o     (unused_ingress_req),
       .ingress_rsp_i     ('0),

@@ -75,6 +75,7 @@ module krk_qrs_top
   acq_event_t [N_CHANNELS-1:0] acq_event;
   logic [N_CHANNELS-1:0] acq_ready;
   result_t [N_CHANNELS-1:0] local_result;
+  record_credit_t [N_CHANNELS-1:0] local_credit;
   error_event_t [N_FEEDLINES-1:0] ingress_error;
   error_event_t [N_CHANNELS-1:0] integrator_error;
   reg_req_t [N_FEEDLINES-1:0] ingress_req;
@@ -158,6 +159,7 @@ module krk_qrs_top
       .acq_event_o       (acq_event),
       .acq_ready_i       (acq_ready),
       .local_result_i    (local_result),
+      .local_credit_o    (local_credit),
       .readout_error_i   ({ingress_error, integrator_error}),
       .ingress_req_o     (ingress_req),
       .ingress_rsp_i     (ingress_rsp),
@@ -181,6 +183,7 @@ module krk_qrs_top
       .acq_event_i       (acq_event),
       .acq_ready_o       (acq_ready),
       .result_o          (local_result),
+      .credit_i          (local_credit),
       .ingress_error_o   (ingress_error),
       .integrator_error_o(integrator_error),
       .ingress_req_i     (ingress_req),

@@ -13,11 +13,12 @@ module krk_readout
     input time_info_t                   time_i,
 
     // Acquires in, results and errors out
-    input  acq_event_t   [ N_CHANNELS-1:0] acq_event_i,
-    output logic         [ N_CHANNELS-1:0] acq_ready_o,
-    output result_t      [ N_CHANNELS-1:0] result_o,
-    output error_event_t [N_FEEDLINES-1:0] ingress_error_o,
-    output error_event_t [ N_CHANNELS-1:0] integrator_error_o,
+    input  acq_event_t     [ N_CHANNELS-1:0] acq_event_i,
+    output logic           [ N_CHANNELS-1:0] acq_ready_o,
+    output result_t        [ N_CHANNELS-1:0] result_o,
+    input  record_credit_t [ N_CHANNELS-1:0] credit_i,
+    output error_event_t   [N_FEEDLINES-1:0] ingress_error_o,
+    output error_event_t   [ N_CHANNELS-1:0] integrator_error_o,
 
     // Register windows
     input  reg_req_t [N_FEEDLINES-1:0] ingress_req_i,
@@ -78,6 +79,7 @@ module krk_readout
   open_time_t tag_time_q[SAMPLE_TO_INTEGRATOR];
   epoch_t tag_epoch_q[SAMPLE_TO_INTEGRATOR];
   logic [SAMPLE_TO_INTEGRATOR-1:0] tag_load_q;
+  sample_tag_t prior_tag;
   sample_tag_t sample_tag;
 
   always_ff @(posedge clk_i) begin
@@ -97,9 +99,14 @@ module krk_readout
     end
   end
 
-  assign sample_tag.now   = tag_time_q[SAMPLE_TO_INTEGRATOR-1];
+  // The first stage also serves the integrators' retirement check
+  assign prior_tag.now = tag_time_q[0];
+  assign prior_tag.epoch = tag_epoch_q[0];
+  assign prior_tag.load = tag_load_q[0];
+
+  assign sample_tag.now = tag_time_q[SAMPLE_TO_INTEGRATOR-1];
   assign sample_tag.epoch = tag_epoch_q[SAMPLE_TO_INTEGRATOR-1];
-  assign sample_tag.load  = tag_load_q[SAMPLE_TO_INTEGRATOR-1];
+  assign sample_tag.load = tag_load_q[SAMPLE_TO_INTEGRATOR-1];
 
   // Integrator and discriminator per channel
   for (genvar c = 0; c < N_CHANNELS; c++) begin : g_channel
@@ -110,6 +117,7 @@ module krk_readout
         .rst_ni        (rst_ni),
         .channel_i     (CHANNEL_W'(c)),
         .time_i        (time_i),
+        .prior_tag_i   (prior_tag),
         .tag_i         (sample_tag),
         .sample_i      (sample[c]),
         .acq_i         (acq_event_i[c]),
@@ -117,6 +125,7 @@ module krk_readout
         .weight_req_i  (channel_weight_req[c]),
         .weight_rsp_o  (channel_weight_rsp[c]),
         .result_o      (window),
+        .credit_i      (credit_i[c]),
         .error_o       (integrator_error_o[c]),
         .context_busy_o(context_busy[c]),
         .order_count_o (order_count[c])

@@ -43,6 +43,7 @@ module tb_krk_dma;
   logic rst_n;
 
   result_t local_result[NumChannels];
+  record_credit_t [NumChannels-1:0] local_credit;
   result_t remote_result[NumChannels];
   logic [NumChannels-1:0] remote_enable;
   logic error_valid;
@@ -74,6 +75,7 @@ module tb_krk_dma;
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .local_i        (local_result),
+      .local_credit_o (local_credit),
       .remote_i       (remote_result),
       .remote_enable_i(remote_enable),
       .error_valid_i  (error_valid),
@@ -146,6 +148,7 @@ module tb_krk_dma;
   longint next_id;
   longint found_records;
   longint overflow_sum;
+  longint path_overflow_sum;
   longint sent_enabled;
 
   function automatic logic [126:0] result_body(result_t result, logic [2:0] rtype);
@@ -458,6 +461,25 @@ module tb_krk_dma;
     end
   end
 
+  // Every local result that reaches the record path comes back as one credit
+  longint credit_sum[NumChannels];
+  longint local_arrivals[NumChannels];
+
+  initial forever begin
+    @(posedge clk);
+    if (rst_n) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        credit_sum[c] += longint'(local_credit[c]);
+        if (local_result[c].valid) local_arrivals[c]++;
+        if (credit_sum[c] > local_arrivals[c]) begin
+          fail($sformatf("channel %0d has %0d credits for %0d results", c, credit_sum[c],
+                         local_arrivals[c]));
+          credit_sum[c] = local_arrivals[c];
+        end
+      end
+    end
+  end
+
   // At the peak local rate local results never wait on a full buffer
   bit watch_local_stall;
   bit local_stall_seen;
@@ -543,10 +565,11 @@ module tb_krk_dma;
     end
     rtype = record[126:124];
     if (rtype == 3'd5) begin
-      if (record[123:32] != '0 || record[31:0] == '0) begin
+      if (record[123:64] != '0 || record[63:0] == '0) begin
         fail($sformatf("overflow record %h", record));
       end
       overflow_sum += longint'(record[31:0]);
+      path_overflow_sum += longint'(record[63:32]);
       overflow_records++;
       last_overflow_count = longint'(record[31:0]);
       return;
@@ -646,7 +669,10 @@ module tb_krk_dma;
     source_found = '{default: 0};
     found_records = 0;
     overflow_sum = 0;
+    path_overflow_sum = 0;
     overflow_records = 0;
+    credit_sum = '{default: 0};
+    local_arrivals = '{default: 0};
     sent_enabled = 0;
     discarded = 0;
     host_tail = 0;
@@ -712,6 +738,10 @@ module tb_krk_dma;
     reg_read(RegRecordDropCount, record_drops);
     $display("%s: %0d sent, %0d in the ring, %0d dropped on the ring, %0d in the record path",
              name, sent_enabled, found_records, drops, record_drops);
+    for (int c = 0; c < NumChannels; c++) begin
+      expect_equal($sformatf("%s: credits of channel %0d", name, c), credit_sum[c],
+                   local_arrivals[c]);
+    end
     expect_equal({name, ": records sent"}, sent_enabled, found_records + longint'(drops) +
                  longint'(record_drops));
     expect_equal({name, ": records missing"}, longint'(sent.size()), longint'(drops) +
@@ -984,12 +1014,14 @@ module tb_krk_dma;
     error_mode = 2;
     wait (outstanding >= 2 && wvalid && !wready);
     @(negedge clk);
-    aw_at_reset = aw_count + (awvalid ? 1 : 0);
     consumer_on = 1'b0;
     wait (!bus_busy);
     discard_before = discarded;
     reg_write(RegCtrl, CtrlEnable | CtrlSoftReset);
     model_soft_reset = 1'b1;
+
+    // Count from the write: a burst, an overflow burst too, may start before it
+    aw_at_reset = aw_count + (awvalid ? 1 : 0);
     repeat (200) @(negedge clk);
     local_mode = 0;
     error_mode = 0;
@@ -1096,10 +1128,50 @@ module tb_krk_dma;
     consumer_on = 1'b1;
     drain();
     check_accounting("watermark", 1'b0);
+    reg_read(RegRecordDropCount, value);
+    expect_equal("watermark: record path drops in overflow records", path_overflow_sum,
+                 longint'(value));
     for (int c = 0; c < NumChannels; c++) begin
       expect_equal($sformatf("local results of channel %0d past the watermark", c),
                    source_found[c], source_sent[c]);
     end
+  endtask
+
+  // A slave that stalls longer than the buffer holds: local results are lost
+  // in the record path, and overflow records bring every loss to the ring
+  task automatic test_slave_stall();
+    logic [31:0] drops;
+    logic [31:0] record_drops;
+    $display("dma: stalled slave, record path drops reach the ring");
+    hard_reset();
+    b_delay_min = 2;
+    b_delay_max = 6;
+    setup_ring(64'h0000_0000_0080_0000, 4096);
+    enable_dma();
+    remote_enable = '1;
+    consumer_on = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      aw_ready_percent = 0;
+      local_phase = cycle + 3;
+      local_mode = 1;
+      remote_mode = 1;
+      error_mode = 1;
+      repeat (300 + 37 * round) @(negedge clk);
+      aw_ready_percent = 100;
+      repeat (150 + 11 * round) @(negedge clk);
+    end
+    drain();
+    check_accounting("stalled slave", 1'b0);
+    reg_read(RegDropCount, drops);
+    reg_read(RegRecordDropCount, record_drops);
+    if (record_drops == 0) begin
+      fail("no record dropped in the record path");
+    end
+    expect_equal("stalled slave: ring drops", longint'(drops), 0);
+    expect_equal("stalled slave: record path drops in overflow records", path_overflow_sum,
+                 longint'(record_drops));
+    $display("stalled slave: %0d overflow records count %0d record path drops",
+             overflow_records, path_overflow_sum);
   endtask
 
   // Wait for an acknowledged record count, then note the cycle
@@ -1230,6 +1302,9 @@ module tb_krk_dma;
     end
     if (scenario == "all" || scenario == "directed" || scenario == "record_path") begin
       test_record_path();
+    end
+    if (scenario == "all" || scenario == "directed" || scenario == "stall") begin
+      test_slave_stall();
     end
     if (scenario == "all" || scenario == "directed" || scenario == "notify") begin
       test_notify();

@@ -11,6 +11,11 @@ package krk_integrator_model_pkg;
   localparam int Contexts = 2;
   localparam int BookGap = 3;
 
+  // Pacing of refused and retired results
+  localparam longint PaceGap = 10;
+  localparam int PaceOwed = 1;
+  localparam int PaceAhead = ACQ_ORDER_DEPTH - 3;
+
   // Serial-number compare of 32-bit cycles: a is at or after b
   function automatic bit reached(bit [31:0] a, bit [31:0] b);
     bit [31:0] diff = a - b;
@@ -134,10 +139,15 @@ package krk_integrator_model_pkg;
     bit next_error_valid;
     error_event_t next_error;
 
+    // Records owed to the record path and the cycle of the last result
+    int owed;
+    longint last_result_cycle;
+
     // Booking record for the tests
     int booked_context[$];
     int refused_count;
     int retired_count;
+    int stranded_count;
 
     function new(int channel_index);
       channel = channel_index;
@@ -150,6 +160,8 @@ package krk_integrator_model_pkg;
       order.delete();
       for (int c = 0; c < Contexts; c++) contexts[c].delete();
       alive = 1'b0;
+      owed = 0;
+      last_result_cycle = -Forever;
       next_error_valid = 1'b0;
       for (int s = 0; s < 8; s++) load_ring[s] = 1'b0;
     endfunction
@@ -183,10 +195,26 @@ package krk_integrator_model_pkg;
       return order.size();
     endfunction
 
+    // A window result is complete, or will be within ACQ_ORDER_DEPTH - 1 cycles
+    function bit window_near();
+      for (int c = 0; c < Contexts; c++) begin
+        foreach (contexts[c][w]) begin
+          window_model window = contexts[c][w];
+          if (window.open_cycle >= 0 && (window.last_cycle >= 0 ||
+              window.length - window.sample_i.size() <= PaceAhead)) begin
+            return 1'b1;
+          end
+        end
+      end
+      return 1'b0;
+    endfunction
+
     // Record the cycle's timestamp and state the outputs of the cycle
-    function void begin_cycle(longint cycle, time_info_t time_info, bit in_reset, bit acq_valid);
+    function void begin_cycle(longint cycle, time_info_t time_info, bit in_reset, bit acq_valid,
+                              int credit);
       bit [2:0] slot = ring_slot(cycle);
       bit taking;
+      bit paced_go;
       if (in_reset) clear();
       now_ring[slot] = time_info.now;
       epoch_ring[slot] = time_info.epoch;
@@ -204,12 +232,21 @@ package krk_integrator_model_pkg;
       exp_error = next_error;
       next_error_valid = 1'b0;
       exp_result = null;
+      paced_go = (owed <= PaceOwed && cycle - last_result_cycle >= PaceGap) || window_near();
       if (order.size() != 0) begin
         window_model head = order[0];
-        if (head.refused ? head.accept_cycle < cycle :
-            head.retired ? head.retire_cycle < cycle && !taking :
+        if (head.retired ? head.retire_cycle < cycle && !taking && paced_go :
+            head.refused ? head.accept_cycle < cycle && paced_go :
             head.last_cycle >= 0 && head.last_cycle + ResultDelay <= cycle) begin
           exp_result = head;
+        end
+      end
+      if (!in_reset) begin
+        if (credit > owed) fail($sformatf("credit of %0d with %0d owed", credit, owed));
+        owed -= credit;
+        if (exp_result != null) begin
+          owed++;
+          last_result_cycle = cycle;
         end
       end
       if (exp_result != null && exp_result.retired) begin
@@ -298,6 +335,21 @@ package krk_integrator_model_pkg;
       end
       length_ok = window.length >= WINDOW_MIN && window.length <= WINDOW_MAX &&
           window.base * 4 + window.length <= WEIGHT_DEPTH;
+
+      // Held at the port across a backward load: retired as it is taken
+      if (!time_info.load && window.deadline - time_info.now[31:0] > ACQ_LEAD &&
+          !reached(time_info.now[31:0], window.deadline)) begin
+        window.retired = 1'b1;
+        window.retire_cycle = cycle;
+        window.sync = 1'b1;
+        window.epoch = window.take_epoch;
+        window.open_time = window.take_time;
+        booked_context.push_back(-1);
+        retired_count++;
+        stranded_count++;
+        order.push_back(window);
+        return;
+      end
 
       for (int c = 0; c < Contexts; c++) busy[c] = contexts[c].size() != 0;
       for (int c = 0; c < Contexts; c++) begin

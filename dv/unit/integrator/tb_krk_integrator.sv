@@ -9,6 +9,11 @@ module tb_krk_integrator;
   localparam int FullScale = 2 ** (MIX_W - 1);
   localparam int EdgeLengths[3] = '{WINDOW_MIN, 333, WINDOW_MAX};
 
+  // Cycles from a window result to its record in the record path staging,
+  // through the discriminator and the router register, and its places
+  localparam longint StageTransit = longint'(DISCRIMINATOR_LATENCY) + 1;
+  localparam int StageDepth = 4;
+
   typedef enum int {
     SAMPLES_RANDOM,
     SAMPLES_SMALL,
@@ -55,6 +60,8 @@ module tb_krk_integrator;
   bit [1:0] tag_epoch[SAMPLE_TO_INTEGRATOR];
   logic [SAMPLE_TO_INTEGRATOR-1:0] tag_load;
   krk_integrator_pkg::sample_tag_t tag;
+  krk_integrator_pkg::sample_tag_t prior_tag;
+  record_credit_t credit_in;
 
   // Delay the timestamp to the sample, as the readout top level does for
   // every channel. Only the load bit is reset, as there.
@@ -72,6 +79,10 @@ module tb_krk_integrator;
     else tag_load <= {tag_load[SAMPLE_TO_INTEGRATOR-2:0], time_in.load};
   end
 
+  assign prior_tag.now = tag_now[0];
+  assign prior_tag.epoch = tag_epoch[0];
+  assign prior_tag.load = tag_load[0];
+
   assign tag.now = tag_now[SAMPLE_TO_INTEGRATOR-1];
   assign tag.epoch = tag_epoch[SAMPLE_TO_INTEGRATOR-1];
   assign tag.load = tag_load[SAMPLE_TO_INTEGRATOR-1];
@@ -81,6 +92,7 @@ module tb_krk_integrator;
     .rst_ni        (rst_ni),
     .channel_i     (CHANNEL_W'(Channel)),
     .time_i        (time_in),
+    .prior_tag_i   (prior_tag),
     .tag_i         (tag),
     .sample_i      (sample_in),
     .acq_i         (acq_in),
@@ -88,6 +100,7 @@ module tb_krk_integrator;
     .weight_req_i  (weight_req),
     .weight_rsp_o  (weight_rsp),
     .result_o      (window_out),
+    .credit_i      (credit_in),
     .error_o       (error_out),
     .context_busy_o(context_busy),
     .order_count_o (order_count)
@@ -132,6 +145,17 @@ module tb_krk_integrator;
   int full_cycles;
   int windows_seen;
 
+  // Stand-in for the channel's staging in the record path. It takes the
+  // head record once every stage_period cycles, as the round-robin pick does
+  // when all sixteen channels wait, and returns a credit in the next cycle.
+  int stage_period;
+  longint stage_arrival[$];
+  int stage_count;
+  int stage_peak;
+  int stage_overflows;
+  int credit_next;
+  bit check_latency;
+
   function automatic void check(bit condition, string text);
     checks++;
     if (!condition) begin
@@ -161,7 +185,7 @@ module tb_krk_integrator;
     window_model expected;
     @(posedge clk);
     in_reset = !rst_ni;
-    model.begin_cycle(cycle, time_in, in_reset, acq_in.valid === 1'b1);
+    model.begin_cycle(cycle, time_in, in_reset, acq_in.valid === 1'b1, int'(credit_in));
 
     check(acq_ready === model.exp_ready, $sformatf("acq_ready %0b, expected %0b", acq_ready,
                                                    model.exp_ready));
@@ -211,6 +235,11 @@ module tb_krk_integrator;
               window_out.acc_q));
         windows_seen++;
       end
+      if (check_latency && !expected.refused && !expected.retired) begin
+        check(cycle == expected.last_cycle + longint'(INTEGRATOR_LATENCY), $sformatf(
+              "serial %0d left %0d cycles after its last sample", expected.serial,
+              cycle - expected.last_cycle));
+      end
       result_log.push_back('{cycle, window_out});
       disc_expect.push_back('{cycle + longint'(DISCRIMINATOR_LATENCY), discriminate(window_out, params)});
     end
@@ -232,6 +261,30 @@ module tb_krk_integrator;
       void'(disc_expect.pop_front());
     end else begin
       check(result_out.valid !== 1'b1, "unexpected discriminator result");
+    end
+
+    // Record path staging: take the head, then stage the arrivals
+    if (in_reset) begin
+      stage_arrival.delete();
+      stage_count = 0;
+      credit_next = 0;
+    end else begin
+      if (window_out.valid) stage_arrival.push_back(cycle + StageTransit);
+      if (stage_count != 0 && cycle % longint'(stage_period) == 0) begin
+        stage_count--;
+        credit_next++;
+      end
+      while (stage_arrival.size() != 0 && stage_arrival[0] == cycle) begin
+        void'(stage_arrival.pop_front());
+        if (stage_count == StageDepth) begin
+          stage_overflows++;
+          credit_next++;
+          check(1'b0, "record staging of the channel overflowed");
+        end else begin
+          stage_count++;
+        end
+      end
+      if (stage_count > stage_peak) stage_peak = stage_count;
     end
 
     // Acquire handshake
@@ -325,6 +378,8 @@ module tb_krk_integrator;
     end
 
     time_in <= next_time;
+    credit_in <= record_credit_t'(credit_next);
+    credit_next = 0;
     sample_in <= next_sample;
     acq_in <= next_acq;
     weight_req <= next_req;
@@ -338,7 +393,7 @@ module tb_krk_integrator;
   task automatic wait_quiet();
     longint start = cycle;
     while (acq_queue.size() != 0 || model.held() != 0 || host_busy || host_queue.size() != 0 ||
-           disc_expect.size() != 0) begin
+           disc_expect.size() != 0 || stage_arrival.size() != 0 || stage_count != 0) begin
       @(negedge clk);
       if (cycle - start > 200_000) begin
         check(1'b0, "scenario did not drain");
@@ -553,8 +608,73 @@ module tb_krk_integrator;
     for (int r = first + 1; r < result_log.size(); r++) begin
       check(result_log[r].window.flags.refused && result_log[r].window.flags.erasure,
             "refused result flags");
-      check(result_log[r].cycle == result_log[r-1].cycle + 1, "refused results one per cycle");
+      check(result_log[r].cycle == result_log[r-1].cycle + PaceGap, $sformatf(
+            "refused results %0d cycles apart", result_log[r].cycle - result_log[r-1].cycle));
     end
+  endtask
+
+  // Peak rate with all sixteen channels waiting in the record path: windows of
+  // 48 cycles in both contexts and three refused acquires behind a window
+  task automatic scenario_paced();
+    bit [SERIAL_W-1:0] serial;
+    int first = result_log.size();
+    int refused_seen = 0;
+    $display("scenario: refused results paced at the peak rate with a slow record path");
+    stage_period = 16;
+    stage_peak = 0;
+    check_latency = 1'b1;
+    for (int w = 0; w < 16; w++) begin
+      acquire(30 + 24 * w, 48, (w * 13) % 64, 0, serial);
+      if (w % 5 == 2) begin
+        for (int r = 1; r <= 3; r++) acquire(30 + 24 * w + r, 47, 0, 0, serial);
+      end
+    end
+    wait_quiet();
+    check(result_log.size() - first == 25, "one result per acquire at the peak rate");
+    for (int r = first; r < result_log.size(); r++) begin
+      refused_seen += int'(result_log[r].window.flags.refused);
+    end
+    check(refused_seen == 9, $sformatf("%0d refused results, expected 9", refused_seen));
+    check(stage_overflows == 0, "no record lost in the staging");
+    $display("  staging held at most %0d records", stage_peak);
+    check_latency = 1'b0;
+    stage_period = 1;
+  endtask
+
+  // An acquire held at the port by a full order store across a backward load
+  task automatic scenario_stranded();
+    bit [SERIAL_W-1:0] s[2];
+    bit [SERIAL_W-1:0] serial;
+    int first = result_log.size();
+    int errors = error_log.size();
+    int index;
+    $display("scenario: acquire held at the port across a backward load");
+    acquire(30, 1024, 0, 0, serial);
+    for (int r = 0; r < ACQ_ORDER_DEPTH - 1; r++) acquire(40 + r, 47, 0, 0, serial);
+    acquire(100, 48, 0, 0, s[0]);
+    while (model.held() < ACQ_ORDER_DEPTH) @(negedge clk);
+    wait_cycles(150);
+    check(acq_in.valid && !acq_ready, "acquire held at the port");
+    load_value = now_value - 64'd1_000_000;
+    load_request = 1'b1;
+    wait_cycles(2);
+    acquire(40, 48, 0, 0, s[1]);
+    wait_quiet();
+    check(result_log.size() - first == ACQ_ORDER_DEPTH + 2, "one result per acquire");
+    index = find_result(s[0], first);
+    check(index >= 0, "result of the held acquire");
+    if (index >= 0) begin
+      window_result_t window = result_log[index].window;
+      check(window.flags.refused && window.flags.erasure && window.flags.sync,
+            "held acquire retired with the sync flag");
+    end
+    check(model.stranded_count == 1, "one acquire retired as it was taken");
+    check(error_log.size() - errors == ACQ_ORDER_DEPTH, "refusal and retirement records");
+    if (error_log.size() != 0) begin
+      check(error_log[error_log.size()-1].cause == ERR_ACQUIRE_RETIRED, "retirement record last");
+    end
+    index = find_result(s[1], first);
+    check(index >= 0 && !result_log[index].window.flags.refused, "next window integrates");
   endtask
 
   // Full-scale samples and weights over the longest window
@@ -877,6 +997,8 @@ module tb_krk_integrator;
     rst_ni = 1'b1;
     #1 rst_ni = 1'b0;
     time_in = '0;
+    credit_in = '0;
+    stage_period = 1;
     sample_in = '0;
     acq_in = '0;
     weight_req = '0;
@@ -895,6 +1017,8 @@ module tb_krk_integrator;
       scenario_back_to_back(1'b0);
       scenario_held_result();
       scenario_refusals();
+      scenario_paced();
+      scenario_stranded();
       scenario_host_traffic();
       scenario_late();
       scenario_jumps();
