@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added six cases
-(SR-1 to SR-6). A later reading of the landed RTL added the rows CR-1 to CR-9. Each row gives the failing case, its severity, the fix now in
+(SR-1 to SR-6). A later reading of the landed RTL added the rows CR-1 to CR-9, and the rows
+CR-10 to CR-12 came from cases worked through the record path and the order
+store. Each row gives the failing case, its severity, the fix now in
 the specification, and the test or run that covers it. A test name is the name
 ``make test`` prints and ``make test-NAME`` runs. Where the cover does not exist yet, the row says so.
 
@@ -222,3 +224,38 @@ the specification, and the test or run that covers it. A test name is the name
      - low
      - The index is an input port tied at the instance.
      - ``integrator``, ``make lint``, ``make elab``
+   * - CR-10
+     - A channel staged four local records. A window result, three refused
+       acquires right behind it and the next window result of the channel left
+       the integrator within a few cycles, and with every channel at the peak
+       rate the fifth record found the staging full and was dropped while the
+       ring had room.
+     - high
+     - The integrator paces refused and retired results against a credit per
+       local record from the record path and a gap of ten cycles, and sends
+       them at once only from seven cycles before a window result is complete.
+       Two staging places stay free for window results. Two windows that end
+       close together with refused results between them can still lose a
+       record, which is a known issue.
+     - ``integrator`` (peak rate with the staging taken once per 16 cycles,
+       which overflows without pacing), ``dma_directed`` and ``dma_random``
+       (a credit per local result), ``top_record_paced`` (not written yet)
+   * - CR-11
+     - A slave that stalled longer than the buffer holds lost records in the
+       record path, and the ring showed no trace of them.
+     - medium
+     - The overflow record counts record path drops in bits 63:32, and leads
+       the next burst whenever either count is non-zero.
+     - ``dma_directed`` (error watermark and a stalled slave, which fail
+       without the change), ``top_record_stall`` (not written yet)
+   * - CR-12
+     - An acquire held at its queue's port behind a full order store across a
+       backward load was taken with its deadline far ahead and held the
+       channel's later results until the timestamp reached it.
+     - high
+     - An acquire taken in a cycle without a load and more than ``ACQ_LEAD``
+       cycles ahead is retired as it is taken, with the same result and error
+       record as a retirement by the load.
+     - ``integrator`` (acquire held behind a long window and seven refusals,
+       which does not drain without the change), ``top_acquire_stranded`` (not
+       written yet)

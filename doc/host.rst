@@ -169,22 +169,38 @@ enable.
 
 The record path stages four local records per channel, one remote record per
 channel and four error records, and builds each result record field by field
-as it is staged. Two round-robin arbiters, one over the local staging and one
-over the remote staging, pick at most one record per cycle, local first. The
-picked record is registered and written into the record buffer in the next
-cycle. The record path decides with the buffer count of the engine plus that
-registered record, so it never writes into a full buffer.
+as it is staged. A staged record leaves out its channel number, which its
+place in the staging gives, and the channel is put back as the record is
+picked. Two round-robin arbiters, one over the local staging and one over the
+remote staging, pick at most one record per cycle, local first. The picked
+record is registered and written into the record buffer in the next cycle. The
+record path decides with the buffer count of the engine plus that registered
+record, so it never writes into a full buffer.
+
+For each channel the record path returns credits to the integrator on
+``local_credit_o``: one in the cycle after it picks a local record, one in the
+cycle after a local result arrives that it does not stage, and in the cycle
+after a software reset the number of records that the reset cleared. Every
+local result comes back as exactly one credit, which the integrator uses to
+pace its refused and retired results. In the drive-only build the credits are
+left unconnected.
 
 The record buffer is ``krk_ram_1r1w`` of 128 x 128 bits, which is two
 ``fakeregfile_128x64`` macros side by side. The engine keeps three pointers
 into it: written, claimed by a burst or a drop, and read. A burst planner
-decides in each cycle whether to start a burst, start an overflow burst or
-drop the oldest unclaimed record. Its decision uses the ring space, the
-distance to the next multiple of 16 ring indexes, the unclaimed records and a
-wait counter of 8 cycles. A started burst loads the AW register and pushes a
-descriptor (length, ring phase, overflow count) into a four-entry queue for the
-W side and its length into a four-entry queue for the responses. The W side
-reads one record per cycle from the buffer while its four-entry output queue
+decides in each cycle whether to start a burst, start a burst led by the
+overflow record or drop the oldest unclaimed record. Its decision uses the
+ring space, the distance to the next multiple of 16 ring indexes, the
+unclaimed records, the two overflow counts and a wait counter of 8 cycles. The
+engine adds the record path's drop count of each cycle (``drop_count_o``, the
+same increment as ``RECORD_DROP_COUNT``) to the path count, also in the cycle
+in which an overflow burst takes the counts so far, and stops adding after an
+error response. An overflow burst claims one record fewer than its length. A
+started burst loads the AW register and pushes a descriptor (length, ring
+phase, overflow flag and both counts) into a four-entry queue for the W side
+and its length into a four-entry queue for the responses. The W side builds
+the overflow record in place of the first beat of an overflow burst, and
+otherwise reads one record per cycle from the buffer while its four-entry output queue
 has room for the data in flight, puts the ring phase into bit 127, and
 presents the queue head on W. Because the macro returns data only in the cycle
 after the read, every read lands in the output queue, and W never reads the
@@ -203,7 +219,8 @@ The path from ``TAIL`` through the ring space, the burst length and the next
 issue index to the ring phase and the AW address register is the longest in
 the engine. Each module was synthesized alone with ``make synth-unit`` and
 timed at the slow corner against the 3.0 ns clock, with the input delays of
-the project constraints:
+the project constraints. The engine row predates the overflow record that
+counts record path drops:
 
 .. list-table::
    :header-rows: 1
@@ -217,9 +234,9 @@ the project constraints:
      - 1,031 ps
      - 1,655 ps
    * - ``krk_record_path``
-     - 47,747
+     - 46,707
      - 1,133 ps
-     - 1,731 ps
+     - 1,758 ps
    * - ``krk_dma_regs``
      - 2,416
      - 1,461 ps
@@ -253,9 +270,13 @@ with and without remote results and error records at full rate, a full ring
 with drops and the overflow record, both error responses followed by the
 software reset, the software reset in mid-burst with an access and a record
 in the first cycle after it, records while disabled, remote enables, the error
-watermark, and notification by count, by timer, by an arm with records pending
+watermark, a slave that stalls longer than the buffer holds three times at
+the peak rate, and notification by count, by timer, by an arm with records pending
 and by an arm at twelve offsets around the record that makes ``PENDING``
-non-zero. The random test runs long ring wraps with random delays.
+non-zero. The random test runs long ring wraps with random delays. After the
+error watermark and the stalled slave the overflow records must count every
+drop in ``RECORD_DROP_COUNT`` (the old overflow record counted none), and in
+every scenario the credits of each channel must equal its local results.
 
 ``top_dma_reset_response`` resets the full chip while four bursts wait for
 their responses, and the testbench's slave presents a SLVERR response through

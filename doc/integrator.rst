@@ -45,13 +45,37 @@ reads each word once, so it uses either the old or the new word.
 Every acquire that is taken, accepted or refused, enters an order store of
 ``ACQ_ORDER_DEPTH`` entries. ``acq_ready_o`` is low while the store is full and
 in the first cycle after reset. Results leave from the head of the store, at
-most one per cycle, as soon as the head is complete. A refused entry is
-complete in the cycle after it was taken. A window is complete
-``INTEGRATOR_LATENCY`` cycles after its last sample entered. A retired entry is
-complete from the cycle after its retirement, but it does not leave in a cycle
-in which an acquire is taken, so that its error record and a refusal never meet
-on ``error_o``. The store is a register array rather than a FIFO, because every
+most one per cycle. A window is complete ``INTEGRATOR_LATENCY`` cycles after its
+last sample entered and leaves as soon as it is at the head. A refused entry is
+complete in the cycle after it was taken, and a retired entry from the cycle
+after its retirement. A retired entry does not leave in a cycle in which an
+acquire is taken, so that its error record and a refusal never meet on
+``error_o``. The store is a register array rather than a FIFO, because every
 entry counts loads and a retirement marks entries in place.
+
+Refused and retired entries are paced, so that they neither crowd the window
+results of the channel out of the record path staging nor reach the link
+transmitter in a burst. Two registers keep the pacing state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Holds
+   * - ``owed_q``
+     - results that have left and whose credit (``credit_i``) has not come
+       back, 4 bits
+   * - ``gap_q``
+     - cycles since the last result left, saturating at ``PACE_GAP`` (10)
+
+A refused or retired head leaves when ``owed_q`` is at most ``PACE_OWED`` (1)
+and ``gap_q`` has reached ``PACE_GAP``. It also leaves, one per cycle, while a
+context holds a finished result (``done_o``) or a window that is about to end
+(``ending_o``). A context raises ``ending_o`` while its open window has at most
+``PACE_AHEAD`` (5) samples left and in the two cycles of the multiply and
+accumulate stages behind the last sample. That covers the seven cycles before
+the result is complete, one for every entry that can be ahead of it, so a
+window result never waits for pacing.
 
 Booking
 ~~~~~~~
@@ -111,8 +135,9 @@ for its full length by count, whatever the tags do.
 Loads
 ~~~~~
 
-The integrator registers ``time_i.load`` and the low 32 bits of the loaded
-timestamp. In the cycle after a load, each context compares the deadline of its
+The first stage of the shared tag line in ``krk_readout`` holds ``time_i.load``
+and the timestamp of the previous cycle, and reaches the integrator on
+``prior_tag_i``. In the cycle after a load, each context compares the deadline of its
 waiting run window and of its booking with that timestamp and retires each one
 whose deadline lies more than ``ACQ_LEAD`` cycles ahead. A retired run slot
 takes the booking if the booking stays, a retired booking is dropped, and the
@@ -122,6 +147,13 @@ weight read starts in that cycle. An acquire taken in the load cycle or the
 cycle after it is booked against the contexts as they were before the
 retirement. Windows that are open keep running and their results keep their
 place.
+
+An acquire that waited at the port while the store was full can be taken after
+a backward load with its deadline far ahead. When an acquire is taken in a
+cycle without a load and its deadline lies more than ``ACQ_LEAD`` cycles after
+``time_i``, the store takes it as a retired entry at once and no context is
+booked. It is complete from the next cycle and leaves under the same pacing
+and error record as any retired entry.
 
 Each order store entry holds a 3-bit load count. It starts at 1 when the
 acquire is taken in a load cycle, otherwise at 0, and counts every later load
@@ -178,6 +210,11 @@ Ports
      - in
      - ``time_info_t``
      - timestamp, epoch and load strobe of the current cycle
+   * - ``prior_tag_i``
+     - in
+     - ``sample_tag_t``
+     - timestamp, epoch and load strobe one cycle after ``time_i``, from the
+       first stage of the shared tag line
    * - ``tag_i``
      - in
      - ``sample_tag_t``
@@ -199,6 +236,11 @@ Ports
      - out
      - ``window_result_t``
      - one result per acquire, in acquire order
+   * - ``credit_i``
+     - in
+     - ``record_credit_t``
+     - local records of the channel that left the record path staging or were
+       not staged, one cycle after
    * - ``error_o``
      - out
      - ``error_event_t``
@@ -314,13 +356,27 @@ full-scale samples and weights over 1,024 cycles, host traffic during windows,
 late acquires, loads at each cycle of the lead and the window, bad samples and
 reset in mid-window.
 
+The testbench stands in for the channel's record path staging. It stages each
+result seven cycles after it leaves, takes the head once every 1 or 16 cycles
+(16 when all sixteen channels wait), returns the credit in the next cycle, and
+fails on a fifth staged record. Twelve refused acquires behind a long window
+leave exactly ``PACE_GAP`` cycles apart. At the peak rate, windows of 48
+cycles every 24 cycles with three refused acquires behind every fifth window
+and the head taken once per 16 cycles, every window result leaves
+``INTEGRATOR_LATENCY`` cycles after its last sample and the staging never holds
+more than four records. Without pacing the same case overflows the staging.
+
 A backward load of 10^6 cycles is applied while context A runs a window of
 1,024 cycles, B holds a finished result behind it, a window waits to open in B
 and A holds a booking. Every acquire yields exactly one result, in acquire
 order, the two waiting ones retired with two error records. The load falls in
-the last cycles of the long window, so all four results leave 10 to 13 cycles
-after it, and the test allows 1,040 cycles. The channel then runs six overlapping windows with no
-flag. Loads that leave a waiting window 7 to 10 cycles ahead show the retirement
+the last cycles of the long window, so the four results leave 10 to 31 cycles
+after it, the two retired ones paced, and the test allows 1,040 cycles. The
+channel then runs six overlapping windows with no flag. An acquire that waits
+at the port behind a full order store (a long window and seven refused
+acquires) across a backward load of 10^6 cycles is retired as it is taken,
+with the sync flag and an error record, and the next window integrates.
+Without that rule the channel does not drain. Loads that leave a waiting window 7 to 10 cycles ahead show the retirement
 boundary at ``ACQ_LEAD``, and three, four and five loads in one window give load
 counts of 3, 4 and 4 through the discriminator.
 

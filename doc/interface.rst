@@ -438,12 +438,47 @@ opening time *D* and the epoch in force when it was taken, and it writes an
 error record with the acquire-retired cause when that result leaves. It frees
 its context or booking for the acquires taken from the second cycle after the
 load on. Windows that are open at the load keep integrating for their *N*
-cycles and carry the sync flag. A retired result leaves as soon as the results
-ahead of it have left, except in a cycle in which the integrator takes an
-acquire.
+cycles and carry the sync flag.
+
+An acquire can also wait at its queue's port, while the order store is full,
+across a backward load and be taken afterwards. An acquire that is taken in a
+cycle without a load, and whose deadline lies more than ``ACQ_LEAD`` cycles
+after the timestamp of that cycle in serial-number arithmetic, is retired as it
+is taken. It books no context and is not refused, even when its length or base
+is out of range. It yields the retired result described above and writes the
+error record with the acquire-retired cause when that result leaves.
 
 Results leave the integrator in acquire order per channel, at most one per
-cycle. A window that ends before an older window of its channel waits for it.
+cycle. A window result leaves in the cycle in which it is complete, three
+cycles after its last sample entered the integrator (cycle *L* + 9 for a last
+sample at the port in cycle *L*), or right after an older window result of its
+channel that leaves later. A refused result is complete from the cycle after
+its acquire was taken, and a retired result from the cycle after its
+retirement. A refused or retired result is paced. It leaves in the first cycle
+in which it is complete and at the head of the order, and one of these holds:
+
+#. the channel owes at most one record to the record path (see Record path),
+   and at least 10 cycles have passed since the previous result of the channel
+   left, so that one that left in cycle *p* allows this one from *p* + 10,
+#. a window of the channel is complete and its result has not left, or it
+   will be complete within seven cycles (from cycle *L* + 2 on).
+
+A retired result also never leaves in a cycle in which the integrator takes an
+acquire, so that its error record and a refusal do not meet. The second rule
+sends every result that the order store can hold ahead of a window result
+before that window result is complete, so pacing never delays a window result.
+
+A record of the channel is owed from the cycle after its result leaves the
+integrator up to the cycle in which the record path returns its credit. The
+result reaches the record path in cycle *r* + 7 when it leaves the integrator
+in cycle *r*. The record path returns the credit in the cycle after it picks
+the record for the buffer, or in the cycle after the record arrives when it is
+not staged (enable clear, software reset or staging full), and the credits of
+all staged records in the cycle after a software reset clears them. A result
+that leaves in cycle *r* and is picked in cycle *g* is therefore owed from
+*r* + 1 to *g* + 1, and one that is not staged from *r* + 1 to *r* + 8, both
+included.
+
 Result flags from the window:
 
 * taint, when any integrated sample was tainted,
@@ -1647,7 +1682,8 @@ Result DMA and notification
    * - 0x030
      - ``RECORD_DROP_COUNT``
      - counter
-     - records dropped in the record path before the buffer
+     - records dropped in the record path before the buffer, also reported in
+       overflow records
 
 A write of ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE`` sets the ring up:
 ``HEAD``, ``TAIL`` and the issue position return to 0 and the next record is on
@@ -1811,7 +1847,7 @@ unit while it is held:
    * - DMA ``CTRL`` bit 1
      - after the bursts already started are complete: the record path staging,
        the record buffer, ``HEAD``, ``TAIL``, the issue position and ring
-       phase (as after a ring set-up), a pending overflow count, ``STATUS``
+       phase (as after a ring set-up), the pending overflow counts, ``STATUS``
        error and the notification arm
      - no new burst starts, but every started burst is completed with all its
        data beats and its response; records that arrive are dropped and counted
@@ -1887,7 +1923,7 @@ Errors
      - erasure result with the refused flag, error record
    * - late event
      - dropped or fired flagged, counted, error record
-   * - host ring full
+   * - host ring full, or record path full
      - records dropped and counted, overflow record when space frees
    * - AXI4 error response to the result DMA
      - DMA stopped with error status and ``DMA_ERROR`` cause until its software
@@ -1960,10 +1996,16 @@ result of every waiting channel, so the older of two waiting results leaves
 within ten cycles. Integrated windows meet that bound, since each of the two
 contexts of a channel opens a window of at least 48 cycles only after its
 previous window ended. Refused and retired acquires yield results without a
-window and can exceed it. A result that arrives while its channel holds two
-waiting results, in a cycle in which no packet starts, is dropped. Drops
-increment ``TX_DROP_COUNT`` by the number of results and, in the cycle after
-the arrival, raise an error record with source 0x70 and cause 0x53 and the
+window and can exceed it. The integrator paces them (see Weighted
+integration), so that a refused or retired result arrives at least ten cycles
+after the previous result of its channel, by which time a lone waiting result
+of the channel has left in a packet. Refused and retired results alone,
+however many, therefore never overflow a queue. The ones that the integrator
+sends ahead of a window result without pacing arrive one per cycle and can
+still overflow it together with window results. A result that arrives while
+its channel holds two waiting results, in a cycle in which no packet starts,
+is dropped. Drops increment ``TX_DROP_COUNT`` by the number of results and, in
+the cycle after the arrival, raise an error record with source 0x70 and cause 0x53 and the
 ``LINK`` interrupt cause. No sequence number is skipped, so a wait on a dropped
 result ends by timeout without the link_gap flag.
 
@@ -2091,8 +2133,8 @@ dropped and counted in ``RECORD_DROP_COUNT``, which also raises the
      - Peak input rate
    * - local result of channel *c*
      - sixteen results in one cycle, at most one per cycle on each channel;
-       two per 48 cycles from windows, and a refused or retired acquire adds
-       one result right behind the window before it
+       two per 48 cycles from windows, and refused or retired results paced by
+       the integrator
    * - remote result of channel *c* with bit *c* of ``REMOTE_RECORD_ENABLE``
        set
      - sixteen results in one cycle from the link, at most one per three cycles
@@ -2113,15 +2155,34 @@ dropped at the ring.
 Local results have strict priority, so they are limited only by the rate at
 which the DMA empties the buffer. The DMA takes one record per cycle from the
 buffer when the AXI4 slave accepts one beat per cycle, and also when the ring
-is full, because records are then dropped at one per cycle. Each channel
-stages four local results. Sixteen channels with two results each are then
-staged for at most 32 cycles, less than the 48 cycles before their next
-results, and the two spare places take the results of refused or retired
-acquires in between, so no local result is lost. A local result is lost only
-after the buffer has stayed full, which needs an AXI4 slave slower than two
-thirds of a beat per cycle on average, or when a channel has more than four
-results waiting, which takes three or more refused or retired acquires behind
-one window while every channel runs at the peak rate.
+is full, because records are then dropped at one per cycle. While the buffer
+takes one record per cycle, a staged local record is picked within 16 cycles,
+because the round-robin order serves every other channel at most once before
+it.
+
+Each channel stages four local results. For each local result the record path
+returns a credit to the integrator of its channel, as Weighted integration
+describes, and the integrator sends a refused or retired result under pacing
+only while the channel owes at most one record. At most two places are then
+taken when a window result arrives, and two stay free for window results.
+Window results of a channel come at most two in any 48 cycles, because each
+context opens a window of at least 48 cycles only after its previous window
+ended. Behind two window results that leave the integrator together the
+staging holds at most four records, and it frees two of them within 32 cycles
+of their arrival, 39 cycles after the first left, before the next window
+result arrives 48 cycles after the first. A window result therefore always
+finds room while the buffer takes one record per cycle, as long as the results
+of its channel that leave without pacing, window results and the refused or
+retired results sent ahead of a window, number at most two in any 39 cycles.
+
+A local result can be lost after the buffer has stayed full, which needs an
+AXI4 slave slower than two thirds of a beat per cycle on average, or when more
+than two results of a channel leave without pacing within 39 cycles. That
+happens when refused or retired results wait ahead of a window result that the
+other context follows closely, for example two windows that end three cycles
+apart with refused acquires between them, while the record path picks the
+channel slowly. Every loss is counted in ``RECORD_DROP_COUNT`` and reported in
+the next overflow record.
 
 While ``CTRL`` enable is clear, no record enters the record path and none is
 counted. Records that entered before are still written. To set up a new ring,
@@ -2144,7 +2205,8 @@ have waited 8 cycles, counted from the later of the cycle the first of them
 entered the buffer and the start of the previous burst. A burst cannot start
 while four bursts are outstanding, while the address of the previous burst has
 not been accepted, while the ring has no space, after an error response or in
-software reset, and these cycles add to the wait.
+software reset, and these cycles add to the wait. A burst led by an overflow
+record starts without the wait, as Full ring and overflow record describes.
 
 The address of a burst is presented from the cycle after it starts, and its
 data beats follow in order on W, either before or after the address is
@@ -2168,9 +2230,24 @@ Full ring and overflow record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 When the ring has no space, the record at the head of the buffer is dropped,
-one per cycle, counted in ``DROP_COUNT`` and added to the overflow count. When
-space frees, the next burst is a burst of one beat that holds the overflow
-record, and the overflow count restarts at 0.
+one per cycle, counted in ``DROP_COUNT`` and added to the ring count. Every
+record that the record path drops, each one counted in ``RECORD_DROP_COUNT``,
+is added to the path count. An overflow record brings both losses to the
+ring.
+
+While either count is non-zero, the next burst starts as soon as a burst can
+start and the ring has space, without waiting for records. Its first beat is
+the overflow record. The records that entered the buffer before that cycle
+follow it, as many as the burst can hold with the overflow record in its first
+place and the same ends as any other burst. Both counts restart at 0 when that
+burst starts. A record path drop that ``RECORD_DROP_COUNT`` counts at the end
+of cycle *x* is in the overflow record of the first burst that starts after
+cycle *x*. A drop counted
+in the cycle in which a burst with an overflow record starts therefore goes
+into the next overflow record. A burst starts in the cycle before its address
+is first presented on AW. Drops on the ring and in the record path after an
+error response are in neither count, and a software reset or a ring set-up
+clears both.
 
 .. list-table:: Overflow record
    :header-rows: 1
@@ -2181,8 +2258,11 @@ record, and the overflow count restarts at 0.
      - ring phase
    * - 126:124
      - record type 5
-   * - 123:32
+   * - 123:64
      - zero
+   * - 63:32
+     - records dropped in the record path since the previous overflow record,
+       saturating at 2^32 - 1
    * - 31:0
      - records dropped on a full ring since the previous overflow record,
        saturating at 2^32 - 1

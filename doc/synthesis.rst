@@ -340,11 +340,11 @@ absolute path:
      - 1,133.6
      - 1,765.4
    * - ``UNIT=krk_integrator``
-     - 36,547
-     - 6,028.2
+     - 36,229
+     - 5,989.2
      - 1 ``fakeram_256x128``
-     - 920.3
-     - 1,218.6
+     - 546.6
+     - 1,075.2
    * - ``UNIT=krk_event_queue``
      - 22,988
      - 3,047.1
@@ -406,11 +406,11 @@ absolute path:
      - 1,200.5
      - 1,310.0
    * - ``UNIT=krk_record_path``
-     - 47,747
-     - 6,882.1
+     - 46,707
+     - 6,721.1
      - none
-     - 1,132.8
-     - 1,730.9
+     - 1,132.7
+     - 1,758.4
    * - ``UNIT=krk_dma_engine``
      - 5,775
      - 1,324.5
@@ -522,8 +522,10 @@ from ``now_i`` to ``start_o`` with no flop in between, so it carries both
 budgets. Of the flattened runs, the NCO and mixer bank has the least margin
 (538.1 ps), from the timestamp input to a phase accumulator, and the ingress
 follows (602.5 ps), from the converter samples to the lane sum. Of the units
-run on the current RTL, the event queue has the least margin (667.5 ps) and
-the integrator the least between flops (1,218.6 ps).
+run on the current RTL, the integrator has the least margin (546.6 ps, from
+its ``prior_tag_i`` port) and the least between flops (1,075.2 ps), and the
+event queue follows (667.5 ps). The ``krk_dma_engine`` row predates the
+overflow record that counts record path drops and was not run again.
 
 The event queue fires, re-arms and inserts in one cycle. Its worst path
 between flops starts at the pending re-arm and runs through the insert compare
@@ -861,6 +863,43 @@ the flop areas of the stat file (computed, not synthesized alone). Across the
 chip that nets 3,342 flops and about 790 um². The integrator passes its three
 unit tests and the readout top-level tests.
 
+The integrator also kept two registers of its own that equal the first stage
+of the shared line, the load bit and the low 32 bits of the timestamp of the
+previous cycle, for the retirement check after a load. They now come from that
+stage on the ``prior_tag_i`` port, with the same value in every cycle. The
+same change added the pacing of refused and retired results, whose owed count
+and gap counter take 8 flops. Both runs below used ``SYNTH_CORES=2`` and
+``SYNTH_KEEP_MODULES=`` (empty), because the unit holds no timestamp copy:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``krk_integrator``
+     - Cells
+     - Area (um²)
+     - Flops
+     - Worst slack (ps)
+     - Flop-to-flop slack (ps)
+   * - Own load registers, no pacing (before)
+     - 36,547
+     - 6,028.2
+     - 2,804
+     - 920.3
+     - 1,218.6
+   * - Load check from the shared line, pacing (in the RTL)
+     - 36,229
+     - 5,989.2
+     - 2,779
+     - 546.6
+     - 1,075.2
+
+The integrator loses 318 cells and 39.0 um², about 5,100 cells and 620 um²
+over the 16 channels. The worst path now runs from ``prior_tag_i`` with the
+750 ps input budget through the retirement compare into the weight address of
+a context. In the chip that input comes straight from a flop of the shared
+line, so the budget does not apply there. The flop-to-flop slack fell by
+143.4 ps and keeps 1,075.2 ps.
+
 The full chip was synthesized again after both changes (see Chips). There
 the trigger queue fell from 29,093 to 23,196 cells and the acquire queue from
 27,901 to 21,646, which saves 194,432 cells over the 32 queues, and the
@@ -874,8 +913,9 @@ collector (39,915 cells), the readout registers (35,109) and the record path
 and the shared round-robin pick, so each of the three was synthesized again
 alone, flattened, at its chip parameters (see Measured results). Each
 reduction below was then applied to a copy of the tree and measured in the
-same way. None of them changes a port, a latency or a rate, and none has been
-applied to the RTL. In all three modules about half of the area is flops, and
+same way. None of them changes a port, a latency or a rate. Only the record
+path's channel taken from the staging index is in the RTL, as the end of this
+section gives. In all three modules about half of the area is flops, and
 ASAP7 has no flop with an enable, so every flop that holds its value has a
 multiplexer in front of it.
 
@@ -1022,6 +1062,39 @@ needs a latch model for simulation, which ``make elab`` must accept with a
 reason, and timing needs clock-gating checks and a look at hold after clock
 tree synthesis. None of that was run here.
 
+The RTL now takes the channel of a staged record from its index. The same
+change added the credit that the record path returns to each integrator for
+its local results (16 times 3 bits), and the integrators' pacing keeps the
+four-record staging. Both runs used ``SYNTH_CORES=2`` and
+``SYNTH_KEEP_MODULES=``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``krk_record_path``
+     - Cells
+     - Area (um²)
+     - Flops
+     - Worst slack (ps)
+     - Flop-to-flop slack (ps)
+   * - Channel in every staged record (before)
+     - 47,747
+     - 6,882.1
+     - 9,635
+     - 1,132.8
+     - 1,730.9
+   * - Channel from the index, credits (in the RTL)
+     - 46,707
+     - 6,721.1
+     - 9,363
+     - 1,132.7
+     - 1,758.4
+
+The record path loses 1,040 cells and 161.0 um². The reduction to the fields
+a source can set was not applied, because the ``dma_directed`` stimulus must
+first follow the result formats, and the clock gates were not applied for the
+reasons above.
+
 What was not run
 ----------------
 
@@ -1032,5 +1105,9 @@ What was not run
   keep the boundary arcs and leave the inside paths to each module's own run.
   A flat run of the current netlists was not made.
 - The flattened ``krk_nco_mixer`` row predates the current sine table.
-- The area reductions of the error collector, the readout registers and the
-  record path under Area were measured on copies and are not in the RTL.
+- The area reductions of the error collector and the readout registers, and
+  the record path's reduced fields and clock gates, under Area were measured
+  on copies and are not in the RTL.
+- The chips were not synthesized again after the integrator's load check
+  moved to the shared line and the record path took the channel from its
+  index.

@@ -343,8 +343,8 @@ model::RecordModel::Counts RingReader::check(const std::string& what, const mode
                static_cast<unsigned long long>(visible_), static_cast<unsigned long long>(wakes_));
   if (!rules.ring_may_fill && counts.local_excused == 0 && counts.error_excused == 0) {
     tb_.expect_read(dma(KRK_DMA_DROP_COUNT), 0, 0xffffffff, what + ": DROP_COUNT");
-    tb_.check(counts.overflow_records == 0, "%s: %llu overflow records with no drop", what.c_str(),
-              static_cast<unsigned long long>(counts.overflow_records));
+    tb_.check(counts.overflow_total == 0, "%s: overflow records count %llu ring drops with no drop", what.c_str(),
+              static_cast<unsigned long long>(counts.overflow_total));
   }
   return counts;
 }

@@ -75,8 +75,10 @@ These work and are tested at the top level:
   and the six-to-one sum, realigned at every timestamp load.
 - Weighted integrators with 1,024 complex weights, 48-bit accumulators, two
   window contexts with exact booking, and an order store that keeps one result
-  per window in window order, refused acquires included. Acquires that a
-  backward timestamp load leaves far ahead are retired with a flagged result.
+  per window in window order, refused acquires included, and paces refused
+  and retired results against credits from the record path. Acquires that a
+  backward timestamp load leaves far ahead, also one taken after the load, are
+  retired with a flagged result.
 - Discriminators with shift, rounding and saturation, a 2 x 2 matrix, two
   boundaries, a margin erasure and double-buffered parameters.
 - Result router with kept last results, four request slots per sequencer,
@@ -98,8 +100,9 @@ These work and are tested at the top level:
   pending waits on a gap. Tested between a full chip and a drive-only chip.
 - Record path and result DMA: local results at strict priority, enabled remote
   results and error records into a 128-record buffer, AXI4 INCR bursts of up to
-  16 beats with up to four outstanding, ring-phase bits, full-ring drops with an
-  overflow record, and a coalesced notification armed by the host.
+  16 beats with up to four outstanding, ring-phase bits, an overflow record
+  that counts the drops on a full ring and in the record path, and a coalesced
+  notification armed by the host.
 - Capture buffer of 2,048 entries for a raw feedline or one channel's mixer
   output, started by a register write or by the next acquire of a channel.
 - Host interface with the AXI4-Lite slave, the register bus, the global
@@ -121,7 +124,7 @@ These work and are tested at the top level:
 | Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 993,296 cycles and 27,730 packets (27 lost, 25 corrupted), with 185 early or late syncs and 427 glitches, 32,941 local and 32,883 remote results and 1,437 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted | `make soak-two` |
 | Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,051,713 cells, 634,096.3 um² with macros; worst setup slack 476.3 ps (converter input into the ingress), 607.3 ps between flops, no failing endpoint | `make synth` |
 | Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 965,335 cells, 341,107.9 um² with macros; worst setup slack 528.1 ps, between flops in a sequencer, no failing endpoint | `make synth-drive` |
-| Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 667.5 ps in the event queue among the units run on the current RTL | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
+| Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port, among the units run on the current RTL | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag, bounded at depth 16 | `make formal-router` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 37 rows: 36 killed by their catching tests, M027 survives and is proved equivalent by eqy | `make mutants`, `make mutant-equiv ID=M027` |
@@ -140,16 +143,18 @@ weakness found by a test, a probe or by reading.
   targets of the closure flow are not all in CI.
 - On two cores lint, test and elab take 19 minutes, above the ten-minute
   aim; see [doc/build.rst](doc/build.rst).
-- A channel stages four local records. A channel with more than four results
-  waiting at once, which takes three or more refused or retired acquires
-  behind one window while every channel runs at the peak rate, drops the
-  newest and counts it in `RECORD_DROP_COUNT`.
-- A result dropped by the link transmitter, which happens only when refused or
-  retired acquires come faster than one packet per channel, ends the remote
-  wait by timeout without the link_gap flag.
-- An acquire held at its queue's port while the integrator's order store is
-  full, across a backward timestamp load, is taken afterwards with a deadline
-  far ahead and waits for it, holding the channel's later results behind it.
+- A channel stages four local records, and paced refused and retired results
+  leave two places for window results. Two windows of one channel that end
+  within a few cycles of each other with refused or retired acquires between
+  them can still send more than two unpaced results within 39 cycles, and with
+  every channel at the peak rate the newest is dropped, counted in
+  `RECORD_DROP_COUNT` and reported in the next overflow record.
+- A result dropped by the link transmitter ends the remote wait by timeout
+  without the link_gap flag. Paced refused and retired results no longer cause
+  such drops, but the ones sent at once ahead of a window result still can.
+- `top_link_tx_drop` fails. Its model sends seven refused results one per
+  cycle behind a window, but the integrator now paces them ten cycles apart,
+  so no transmitter queue fills. The test needs a new way to fill a queue.
 - The router proof is bounded (depth 16) and covers local and remote requests,
   not parity units. The event queue's resolution bound is bounded (depth 18).
 - The two-chip model does not model parity units with remote members.
@@ -161,7 +166,8 @@ weakness found by a test, a probe or by reading.
   lane as frozen at once and the model does not; no test depends on it.
 - The error collector, the readout registers and the record path are larger
   than they need to be; doc/synthesis.rst (Area) gives measured reductions
-  that are not in the RTL.
+  that are not in the RTL, apart from the record path's channel taken from
+  the staging index.
 - `SYNCASYNCNET` is waived for the whole design in `scripts/verilator.vlt`,
   because every `disable iff (!rst_ni)` raises it, which also hides a real
   synchronous use of the reset.
