@@ -171,7 +171,9 @@ The record path stages four local records per channel, one remote record per
 channel and four error records, and builds each result record field by field
 as it is staged. A staged record leaves out its channel number, which its
 place in the staging gives, and the channel is put back as the record is
-picked. Two round-robin arbiters, one over the local staging and one over the
+picked. It also leaves out the fields that its source never sets: the IQ, the
+refused, timeout and link gap flags of a remote result, whose remote flag is
+always set, and the remote, timeout and link gap flags of a local result. Two round-robin arbiters, one over the local staging and one over the
 remote staging, pick at most one record per cycle, local first. The picked
 record is registered and written into the record buffer in the next cycle. The
 record path decides with the buffer count of the engine plus that registered
@@ -234,9 +236,9 @@ counts record path drops:
      - 1,031 ps
      - 1,655 ps
    * - ``krk_record_path``
-     - 46,707
-     - 1,133 ps
-     - 1,758 ps
+     - 41,877
+     - 1,227 ps
+     - 1,843 ps
    * - ``krk_dma_regs``
      - 2,416
      - 1,461 ps

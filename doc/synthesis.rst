@@ -406,11 +406,11 @@ absolute path:
      - 1,200.5
      - 1,310.0
    * - ``UNIT=krk_record_path``
-     - 46,707
-     - 6,721.1
+     - 41,877
+     - 6,023.9
      - none
-     - 1,132.7
-     - 1,758.4
+     - 1,226.6
+     - 1,842.7
    * - ``UNIT=krk_dma_engine``
      - 5,775
      - 1,324.5
@@ -914,8 +914,8 @@ and the shared round-robin pick, so each of the three was synthesized again
 alone, flattened, at its chip parameters (see Measured results). Each
 reduction below was then applied to a copy of the tree and measured in the
 same way. None of them changes a port, a latency or a rate. Only the record
-path's channel taken from the staging index is in the RTL, as the end of this
-section gives. In all three modules about half of the area is flops, and
+path's channel taken from the staging index and its reduced fields are in the
+RTL, as the end of this section gives. In all three modules about half of the area is flops, and
 ASAP7 has no flop with an enable, so every flop that holds its value has a
 multiplexer in front of it.
 
@@ -1047,9 +1047,9 @@ its link entry and the remote flag, and a local result never sets the
 timeout, link gap or remote flag. Remote staging then needs 54 bits and local
 staging 103. ``make test-dma_directed`` and ``make test-dma_random`` pass with
 the channel change alone. With the fields reduced as well,
-``make test-dma_directed`` fails, because its testbench drives remote results
+``make test-dma_directed`` failed as long as its testbench drove remote results
 with IQ and local results with the timeout and link gap flags, which no unit
-produces. That stimulus would have to follow the result formats first.
+produces. The stimulus now follows the result formats.
 
 Each staged record loads only when its channel accepts a result into it. One
 clock gate per staged record, 80 in all, removes the hold multiplexers of
@@ -1062,11 +1062,12 @@ needs a latch model for simulation, which ``make elab`` must accept with a
 reason, and timing needs clock-gating checks and a look at hold after clock
 tree synthesis. None of that was run here.
 
-The RTL now takes the channel of a staged record from its index. The same
-change added the credit that the record path returns to each integrator for
-its local results (16 times 3 bits), and the integrators' pacing keeps the
-four-record staging. Both runs used ``SYNTH_CORES=2`` and
-``SYNTH_KEEP_MODULES=``:
+The RTL now takes the channel of a staged record from its index and stages
+only the fields that each source can set. The first change came with the
+credit that the record path returns to each integrator for its local results
+(16 times 3 bits), and the integrators' pacing keeps the four-record staging.
+Each run used ``SYNTH_CORES=2`` and ``SYNTH_KEEP_MODULES=``, the last one in a
+work area of its own (``SYNTH_BUILD``):
 
 .. list-table::
    :header-rows: 1
@@ -1083,17 +1084,22 @@ four-record staging. Both runs used ``SYNTH_CORES=2`` and
      - 9,635
      - 1,132.8
      - 1,730.9
-   * - Channel from the index, credits (in the RTL)
+   * - Channel from the index, credits
      - 46,707
      - 6,721.1
      - 9,363
      - 1,132.7
      - 1,758.4
+   * - Channel from the index, credits, fields a source can set (in the RTL)
+     - 41,877
+     - 6,023.9
+     - 8,339
+     - 1,226.6
+     - 1,842.7
 
-The record path loses 1,040 cells and 161.0 um². The reduction to the fields
-a source can set was not applied, because the ``dma_directed`` stimulus must
-first follow the result formats, and the clock gates were not applied for the
-reasons above.
+The record path loses 5,870 cells and 858.2 um², an eighth of its cells,
+with ``make test-dma_directed`` and ``make test-dma_random`` passing. The
+clock gates were not applied, for the reasons above.
 
 What was not run
 ----------------
@@ -1106,8 +1112,8 @@ What was not run
   A flat run of the current netlists was not made.
 - The flattened ``krk_nco_mixer`` row predates the current sine table.
 - The area reductions of the error collector and the readout registers, and
-  the record path's reduced fields and clock gates, under Area were measured
-  on copies and are not in the RTL.
+  the record path's clock gates, under Area were measured on copies and are
+  not in the RTL.
 - The chips were not synthesized again after the integrator's load check
   moved to the shared line and the record path took the channel from its
-  index.
+  index and dropped the fields no source sets.

@@ -61,6 +61,23 @@ module krk_record_path
     record.i = result.i;
     record.q = result.q;
     record.open_time = result.open_time;
+
+    // Keep only the fields that each source can set, so that synthesis keeps
+    // no staging flops for the others. A remote result carries no IQ and only
+    // the flags of its link entry, and a local result is never remote, timed
+    // out or behind a link gap.
+    if (rtype == REC_REMOTE) begin
+      record.flags.refused = 1'b0;
+      record.flags.timeout = 1'b0;
+      record.flags.link_gap = 1'b0;
+      record.flags.remote = 1'b1;
+      record.i = '0;
+      record.q = '0;
+    end else begin
+      record.flags.timeout  = 1'b0;
+      record.flags.link_gap = 1'b0;
+      record.flags.remote   = 1'b0;
+    end
     return record;
   endfunction
 

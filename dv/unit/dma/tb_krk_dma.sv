@@ -172,10 +172,19 @@ module tb_krk_dma;
     result.state = 2'($urandom_range(0, 2));
     result.flags = 10'($urandom);
     result.flags.remote = remote;
+    result.flags.timeout = 1'b0;
+    result.flags.link_gap = 1'b0;
     result.epoch = 2'($urandom);
     result.open_time = 40'(id);
     result.i = 24'($urandom);
     result.q = 24'($urandom);
+
+    // A remote result carries the link entry's flags and no IQ
+    if (remote) begin
+      result.flags.refused = 1'b0;
+      result.i = '0;
+      result.q = '0;
+    end
     return result;
   endfunction
 

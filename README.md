@@ -167,7 +167,7 @@ weakness found by a test, a probe or by reading.
 - The error collector, the readout registers and the record path are larger
   than they need to be; doc/synthesis.rst (Area) gives measured reductions
   that are not in the RTL, apart from the record path's channel taken from
-  the staging index.
+  the staging index and its reduced fields.
 - `SYNCASYNCNET` is waived for the whole design in `scripts/verilator.vlt`,
   because every `disable iff (!rst_ni)` raises it, which also hides a real
   synchronous use of the reset.
