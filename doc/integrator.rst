@@ -38,9 +38,9 @@ Its cycles rotate through four slots:
 
 The first word of a window is read into its own buffer while the previous
 window of the context still runs, so windows of any length from 48 to 1,024
-follow each other in one context with no gap. A host write reads the word, merges
-the new weight and writes the whole word back in a later host slot. A window
-reads each word once, so it uses either the old or the new word.
+follow each other in one context with no gap. A host write reads the word,
+merges the new weight and writes the whole word back in a later host slot. A
+window reads each word once, so it uses either the old or the new word.
 
 Every acquire that is taken, accepted or refused, enters an order store of
 ``ACQ_ORDER_DEPTH`` entries. ``acq_ready_o`` is low while the store is full and
@@ -118,7 +118,8 @@ Opening
 The sample tag on ``tag_i`` is the timestamp, epoch and load strobe delayed by
 ``SAMPLE_TO_INTEGRATOR`` cycles, so a sample carries the timestamp that it had
 at the converter port, including a jump at a load. One delay line in
-``krk_readout`` serves all sixteen integrators. A window opens on the first sample that meets all of these:
+``krk_readout`` serves all sixteen integrators. A window opens on the first
+sample that meets all of these:
 
 * it was at the port in the cycle the acquire was taken or later,
 * its tag has reached *D* in serial-number arithmetic,
@@ -137,13 +138,13 @@ Loads
 
 The first stage of the shared tag line in ``krk_readout`` holds ``time_i.load``
 and the timestamp of the previous cycle, and reaches the integrator on
-``prior_tag_i``. In the cycle after a load, each context compares the deadline of its
-waiting run window and of its booking with that timestamp and retires each one
-whose deadline lies more than ``ACQ_LEAD`` cycles ahead. A retired run slot
-takes the booking if the booking stays, a retired booking is dropped, and the
-order store marks the entry with the same sequence number as retired. A first
-or next weight word that was read for a retired window is discarded, and no
-weight read starts in that cycle. An acquire taken in the load cycle or the
+``prior_tag_i``. In the cycle after a load, each context compares the deadline
+of its waiting run window and of its booking with that timestamp and retires
+each one whose deadline lies more than ``ACQ_LEAD`` cycles ahead. A retired run
+slot takes the booking if the booking stays, a retired booking is dropped, and
+the order store marks the entry with the same sequence number as retired. A
+first or next weight word that was read for a retired window is discarded, and
+no weight read starts in that cycle. An acquire taken in the load cycle or the
 cycle after it is booked against the contexts as they were before the
 retirement. Windows that are open keep running and their results keep their
 place.
@@ -374,17 +375,18 @@ the last cycles of the long window, so the four results leave 10 to 31 cycles
 after it, the two retired ones paced, and the test allows 1,040 cycles. The
 channel then runs six overlapping windows with no flag. An acquire that waits
 at the port behind a full order store (a long window and seven refused
-acquires) across a backward load of 10^6 cycles is retired as it is taken,
-with the sync flag and an error record, and the next window integrates.
-Without that rule the channel does not drain. Loads that leave a waiting window 7 to 10 cycles ahead show the retirement
-boundary at ``ACQ_LEAD``, and three, four and five loads in one window give load
-counts of 3, 4 and 4 through the discriminator.
+acquires) across a backward load of 10^6 cycles is retired as it is taken, with
+the sync flag and an error record, and the next window integrates. Without that
+rule the channel does not drain. Loads that leave a waiting window 7 to 10
+cycles ahead show the retirement boundary at ``ACQ_LEAD``, and three, four and
+five loads in one window give load counts of 3, 4 and 4 through the
+discriminator.
 
 ``make test-integrator_booking`` runs, for every length from 48 to 1,024, a
-chain of five windows whose openings alternate gaps of *N* - 3 and 3 cycles,
-so that from the third window on each opens exactly at the end of the one
-before the previous one, and every window opens while the previous one
-integrates. No window is refused or late. The same chain one cycle tighter, at lengths 48,
-333 and 1,024, has exactly one refusal. ``make test-discriminator`` checks the register map,
-counters, weight routing, boundaries, margins, clipping, every shift, and
-commits while results stream through.
+chain of five windows whose openings alternate gaps of *N* - 3 and 3 cycles, so
+that from the third window on each opens exactly at the end of the one before
+the previous one, and every window opens while the previous one integrates. No
+window is refused or late. The same chain one cycle tighter, at lengths 48, 333
+and 1,024, has exactly one refusal. ``make test-discriminator`` checks the
+register map, counters, weight routing, boundaries, margins, clipping, every
+shift, and commits while results stream through.
