@@ -75,7 +75,8 @@ context holds a finished result (``done_o``) or a window that is about to end
 ``PACE_AHEAD`` (5) samples left and in the two cycles of the multiply and
 accumulate stages behind the last sample. That covers the seven cycles before
 the result is complete, one for every entry that can be ahead of it, so a
-window result never waits for pacing.
+window result never waits for pacing. Only an acquire taken in those cycles
+can hold back a retired entry, and the window behind it, by one cycle.
 
 Booking
 ~~~~~~~

@@ -467,6 +467,8 @@ A retired result also never leaves in a cycle in which the integrator takes an
 acquire, so that its error record and a refusal do not meet. The second rule
 sends every result that the order store can hold ahead of a window result
 before that window result is complete, so pacing never delays a window result.
+Only acquires taken in those seven cycles can hold back a retired result ahead
+of it, and with it the window result, by one cycle each.
 
 A record of the channel is owed from the cycle after its result leaves the
 integrator up to the cycle in which the record path returns its credit. The
