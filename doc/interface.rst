@@ -479,7 +479,8 @@ not staged (enable clear, software reset or staging full), and the credits of
 all staged records in the cycle after a software reset clears them. A result
 that leaves in cycle *r* and is picked in cycle *g* is therefore owed from
 *r* + 1 to *g* + 1, and one that is not staged from *r* + 1 to *r* + 8, both
-included.
+included. After a reset the channel owes nothing and the first paced result
+does not wait for the gap.
 
 Result flags from the window:
 
