@@ -423,9 +423,8 @@ model::RecordModel::Counts RingReader::check(const std::string& what, const mode
   // An overflow record also reports drops in the record path
   if (!rules.ring_may_fill && counts.local_excused == 0 && counts.error_excused == 0) {
     tb_.expect_read(dma(KRK_DMA_DROP_COUNT), 0, 0xffffffff, what + ": DROP_COUNT");
-    bool path_drops = tb_.read(dma(KRK_DMA_RECORD_DROP_COUNT)) != 0;
-    tb_.check(counts.overflow_records == 0 || path_drops, "%s: %llu overflow records with no drop", what.c_str(),
-              static_cast<unsigned long long>(counts.overflow_records));
+    tb_.check(counts.overflow_total == 0, "%s: overflow records count %llu ring drops with no drop", what.c_str(),
+              static_cast<unsigned long long>(counts.overflow_total));
   }
   return counts;
 }

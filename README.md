@@ -77,8 +77,10 @@ These work and are tested at the top level:
   and the six-to-one sum, realigned at every timestamp load.
 - Weighted integrators with 1,024 complex weights, 48-bit accumulators, two
   window contexts with exact booking, and an order store that keeps one result
-  per window in window order, refused acquires included. Acquires that a
-  backward timestamp load leaves far ahead are retired with a flagged result.
+  per window in window order, refused acquires included, and paces refused
+  and retired results against credits from the record path. Acquires that a
+  backward timestamp load leaves far ahead, also one taken after the load, are
+  retired with a flagged result.
 - Discriminators with shift, rounding and saturation, a 2 x 2 matrix, two
   boundaries, a margin erasure and double-buffered parameters.
 - Result router with kept last results, four request slots per sequencer,
@@ -100,8 +102,9 @@ These work and are tested at the top level:
   pending waits on a gap. Tested between a full chip and a drive-only chip.
 - Record path and result DMA: local results at strict priority, enabled remote
   results and error records into a 128-record buffer, AXI4 INCR bursts of up to
-  16 beats with up to four outstanding, ring-phase bits, full-ring drops with an
-  overflow record, and a coalesced notification armed by the host.
+  16 beats with up to four outstanding, ring-phase bits, an overflow record
+  that counts the drops on a full ring and in the record path, and a coalesced
+  notification armed by the host.
 - Capture buffer of 2,048 entries for a raw feedline or one channel's mixer
   output, started by a register write or by the next acquire of a channel.
 - Host interface with the AXI4-Lite slave, the register bus, the global
@@ -123,7 +126,7 @@ These work and are tested at the top level:
 | Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 993,296 cycles and 27,730 packets (27 lost, 25 corrupted), with 185 early or late syncs and 427 glitches, 32,941 local and 32,883 remote results and 1,437 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted | `make soak-two` |
 | Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,051,713 cells, 634,096.3 um² with macros; worst setup slack 476.3 ps (converter input into the ingress), 607.3 ps between flops, no failing endpoint | `make synth` |
 | Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 965,335 cells, 341,107.9 um² with macros; worst setup slack 528.1 ps, between flops in a sequencer, no failing endpoint | `make synth-drive` |
-| Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 667.5 ps in the event queue among the units run on the current RTL | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
+| Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port, among the units run on the current RTL | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Event queue proofs | | order, no double fire, no fire after cancel, no loss and a kept period proved by k-induction at depth 3 (4 entries, 12-bit time, both kinds); a resolution bound by BMC at depth 18; 198 s on two cores | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag for local, remote and parity requests, parity arms only from the bound owner, no fill from a missing source, proved by k-induction at depth 3 (2 channels, 2 sequencers, 1 parity unit, 2 slots); 32 s | `make formal-router` |
 | Integrator order store proof | | one result per acquire taken, in acquire order, refused and retired ones included, proved by k-induction at depth 2 (one channel, 8-entry store); 27 s | `make formal-integrator` |
@@ -144,20 +147,19 @@ weakness found by a test, a probe or by reading.
   targets of the closure flow are not all in CI.
 - On two cores lint, test and elab take 19 minutes, above the ten-minute
   aim; see [doc/build.rst](doc/build.rst).
-- A channel stages four local records. A channel with more than four results
-  waiting at once, which takes three or more refused or retired acquires
-  behind one window while every channel runs at the peak rate, drops the
-  newest and counts it in `RECORD_DROP_COUNT`. `top_record_paced` fails on
-  it (36 of 1,728 results lost).
-- The overflow record does not count the records dropped in the record path
-  in bits 63:32 yet, so `top_record_stall` fails: after a 10,000-cycle stall
-  the ring holds no overflow record for 6,929 records dropped.
+- A channel stages four local records, and paced refused and retired results
+  leave two places for window results. Two windows of one channel that end
+  within a few cycles of each other with refused or retired acquires between
+  them can still send more than two unpaced results within 39 cycles, and with
+  every channel at the peak rate the newest is dropped, counted in
+  `RECORD_DROP_COUNT` and reported in the next overflow record.
 - The link transmitter does not yet put its drop count in header bits 39:32,
   and the receiver does not yet treat a non-zero count as a gap. A result
   that the transmitter drops, which happens only when refused or retired
   acquires come faster than one packet per channel, therefore ends the remote
   wait by timeout without the link_gap flag. `top_link_tx_drop` and
-  `top_link_rx_drops` fail.
+  `top_link_rx_drops` fail. Paced refused and retired results no longer fill
+  a transmitter queue, so `top_link_tx_drop` also needs a new way to fill one.
 - An acquire held at its queue's port while the integrator's order store is
   full, across a backward timestamp load, is taken afterwards with a deadline
   far ahead and waits for it, holding the channel's later results behind it.
@@ -182,7 +184,8 @@ weakness found by a test, a probe or by reading.
   model and tests follow them, but the specification does not state them yet.
 - The error collector, the readout registers and the record path are larger
   than they need to be; doc/synthesis.rst (Area) gives measured reductions
-  that are not in the RTL.
+  that are not in the RTL, apart from the record path's channel taken from
+  the staging index and its reduced fields.
 - `SYNCASYNCNET` is waived for the whole design in `scripts/verilator.vlt`,
   because every `disable iff (!rst_ni)` raises it, which also hides a real
   synchronous use of the reset.
