@@ -124,10 +124,12 @@ elab-common:
 # Any other program is one call of krk_cmd_test:
 #   $(eval $(call krk_cmd_test,NAME,PREREQUISITES,COMMAND))
 
+include dv/coverage.mk
+
 TEST_TIMEOUT ?= 600
 KRK_TESTS :=
 KRK_SIM_FLAGS := --cc --exe --main --timing --assert -Wall $(VLT) \
-  --x-assign unique --x-initial unique
+  --x-assign unique --x-initial unique $(KRK_COVERAGE_FLAGS)
 VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 empty :=
 space := $(empty) $(empty)
@@ -140,14 +142,14 @@ krk_model_make = $(MAKE) --no-print-directory -C $(1) -f $(2).mk
 # copies it only when its own makefile would compile it with the same commands,
 # optimization level aside.
 KRK_RUNTIME ?= $(BUILD)/sim-runtime
-KRK_RUNTIME_OBJECTS := verilated.o verilated_timing.o verilated_threads.o
+KRK_RUNTIME_OBJECTS := verilated.o verilated_timing.o verilated_threads.o verilated_cov.o
 krk_runtime_commands = $(MAKE) --no-print-directory -s -n -B -C $(1) -f $(2).mk OPT_GLOBAL= \
   $(KRK_RUNTIME_OBJECTS)
 krk_runtime_copy = { $(call krk_runtime_commands,$(1),$(2)) | cmp -s - $(KRK_RUNTIME)/commands && \
   cp $(addprefix $(KRK_RUNTIME)/,$(KRK_RUNTIME_OBJECTS)) $(1)/ || \
   echo "runtime commands differ, compiling the runtime here"; }
 
-$(KRK_RUNTIME)/commands: $(VLT) Makefile $(VERILATOR_ROOT_DIR)/include/verilated.mk
+$(KRK_RUNTIME)/commands: $(VLT) Makefile dv/coverage.mk $(VERILATOR_ROOT_DIR)/include/verilated.mk
 	@mkdir -p $(@D)
 	@echo "build the Verilator runtime"
 	@printf 'module krk_sim_runtime;\n  initial #1 $$finish;\nendmodule\n' > $(@D)/krk_sim_runtime.sv
@@ -173,7 +175,7 @@ krk_bench_key := $(subst =,.eq.,$(subst $(space),.,$(strip $(2) $(3) $(5))))
 ifeq ($$(krk_bench.$$(krk_bench_key)),)
 krk_bench.$$(krk_bench_key) := $(1)
 
-$(BUILD)/tests/$(1)/obj/V$(2): $(KRK_SOURCES) $(VLT) Makefile $(lastword $(MAKEFILE_LIST)) \
+$(BUILD)/tests/$(1)/obj/V$(2): $(KRK_SOURCES) $(VLT) Makefile dv/coverage.mk $(lastword $(MAKEFILE_LIST)) \
     $(wildcard $(filter-out -% +%,$(3))) $(KRK_RUNTIME)/commands
 	@mkdir -p $(BUILD)/tests/$(1)
 	@echo "build $(1)$$(if $$(filter-out $(1),$$(krk_bench_tests.$(1))), (also for $$(filter-out $(1),$$(krk_bench_tests.$(1)))))"
@@ -192,7 +194,7 @@ krk_bench_tests.$$(krk_bench.$$(krk_bench_key)) += $(1)
 
 $(BUILD)/tests/$(1)/result: $(BUILD)/tests/$$(krk_bench.$$(krk_bench_key))/obj/V$(2) FORCE
 	@scripts/run-test.sh $(1) $(BUILD)/tests/$(1) $(or $(TIMEOUT_$(1)),$(TEST_TIMEOUT)) \
-	  $$< +verilator+seed+$(or $(SEED),$(4)) +verilator+rand+reset+2 $(6)
+	  $$< +verilator+seed+$(or $(SEED),$(4)) +verilator+rand+reset+2 $(call krk_coverage_plusarg,$(1)) $(6)
 endef
 
 define krk_cmd_test

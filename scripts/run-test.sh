@@ -11,7 +11,7 @@ dir=$2
 limit=$3
 shift 3
 mkdir -p "$dir"
-rm -f "$dir/result"
+rm -f "$dir/result" "$dir/coverage.dat"
 
 timeout --kill-after=10 "$limit" "$@" >"$dir/run.log" 2>&1
 status=$?

@@ -9,6 +9,7 @@
 #include "link_channel.h"
 #include "ports.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 namespace krk {
 
@@ -146,6 +147,13 @@ int Bench::finish() {
                   static_cast<unsigned long long>(chip->link.packets_received()));
     }
   }
+
+  // Write coverage only when the run names a file, so that runs outside the
+  // test rules leave no coverage.dat behind
+  if (std::strlen(context_->commandArgsPlusMatch("verilator+coverage+file+")) > 0) {
+    context_->coveragep()->write();
+  }
+
   if (errors_ == 0) {
     std::printf("PASS %s\n", options_.test.c_str());
     return 0;

@@ -14,7 +14,7 @@ TOP_TB_SOURCES := $(filter-out $(TOP_TB_RUNNERS), \
 TOP_TB_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_TB_OBJ)/%.o,$(TOP_TB_SOURCES))
 
 TOP_TB_VFLAGS := --cc --assert -Wall $(VLT) --x-assign unique --x-initial unique -O2 \
-  --output-split 20000 --output-split-cfuncs 2000
+  --output-split 20000 --output-split-cfuncs 2000 $(KRK_COVERAGE_FLAGS)
 
 # The generated code is compiled with the model's own makefile. Its hot
 # evaluation files get OPT_FAST and the large cold constructor and
@@ -22,26 +22,27 @@ TOP_TB_VFLAGS := --cc --assert -Wall $(VLT) --x-assign unique --x-initial unique
 TOP_TB_OPT_FAST ?= -Os
 TOP_TB_OPT_SLOW ?= -O0
 TOP_TB_CXXFLAGS := -std=c++17 -O1 -MMD -MP -Idv/top -Isw -I$(VERILATOR_ROOT_DIR)/include \
-  -I$(VERILATOR_ROOT_DIR)/include/vltstd -DVERILATOR=1 -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TIMING=0 \
+  -I$(VERILATOR_ROOT_DIR)/include/vltstd -DVERILATOR=1 -DVM_COVERAGE=1 -DVM_SC=0 -DVM_TIMING=0 \
   -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -DVM_TRACE_SAIF=0 -DVM_VPI=0 -faligned-new \
   -Wno-unused-parameter
-TOP_TB_RUNTIME := $(TOP_TB_DIR)/full/verilated.o $(TOP_TB_DIR)/full/verilated_threads.o
+TOP_TB_RUNTIME := $(TOP_TB_DIR)/full/verilated.o $(TOP_TB_DIR)/full/verilated_threads.o \
+  $(TOP_TB_DIR)/full/verilated_cov.o
 TOP_TB_LDLIBS := -pthread -latomic
 
 # Verilate one top and build its model library: build, top module
 define krk_top_model
-$(TOP_TB_DIR)/$(1)/Vkrk_$(1).mk: $(KRK_SOURCES) $(VLT) dv/top/top.mk
+$(TOP_TB_DIR)/$(1)/Vkrk_$(1).mk: $(KRK_SOURCES) $(VLT) dv/top/top.mk dv/coverage.mk dv/coverage.vlt $(KRK_COVER_POINTS_$(1))
 	@mkdir -p $(TOP_TB_DIR)/$(1)
 	@echo "verilate $(2) for the top-level testbench"
 	@$(VERILATOR) $(TOP_TB_VFLAGS) --prefix Vkrk_$(1) --top-module $(2) -Mdir $(TOP_TB_DIR)/$(1) \
-	  -f rtl/krk_$(1).f > $(TOP_TB_DIR)/$(1)/verilate.log 2>&1 || \
+	  -f rtl/krk_$(1).f $(KRK_COVER_POINTS_$(1)) > $(TOP_TB_DIR)/$(1)/verilate.log 2>&1 || \
 	  { grep -E '^%(Error|Warning)' $(TOP_TB_DIR)/$(1)/verilate.log | head -n 10; \
 	    echo "FAIL top-level testbench, $(1) build (log in $(TOP_TB_DIR)/$(1)/verilate.log)"; exit 1; }
 
 $(TOP_TB_DIR)/$(1)/Vkrk_$(1)__ALL.a: $(TOP_TB_DIR)/$(1)/Vkrk_$(1).mk
 	@echo "compile the $(1) model"
 	+@$(call krk_model_make,$(TOP_TB_DIR)/$(1),Vkrk_$(1)) OPT_FAST="$(TOP_TB_OPT_FAST)" \
-	  OPT_SLOW="$(TOP_TB_OPT_SLOW)" Vkrk_$(1)__ALL.a $(if $(filter full,$(1)),verilated.o verilated_threads.o) \
+	  OPT_SLOW="$(TOP_TB_OPT_SLOW)" Vkrk_$(1)__ALL.a $(if $(filter full,$(1)),verilated.o verilated_threads.o verilated_cov.o) \
 	  > $(TOP_TB_DIR)/$(1)/build.log 2>&1 || \
 	  { grep -E 'error' $(TOP_TB_DIR)/$(1)/build.log | head -n 10; \
 	    echo "FAIL top-level testbench, $(1) model (log in $(TOP_TB_DIR)/$(1)/build.log)"; exit 1; }
@@ -105,7 +106,8 @@ top-tb: $(TOP_TB_DIR)/full/Vkrk_full__ALL.a $(TOP_TB_DIR)/drive/Vkrk_drive__ALL.
 # drive or two) and seed
 define krk_top_test
 $(call krk_cmd_test,top_$(1),$(TOP_TB_DIR)/krk_top_$(3),$(TOP_TB_DIR)/krk_top_$(3) +test=$(2) \
-  +seed=$(or $(SEED),$(4)) +verilator+seed+$(or $(SEED),$(4)) +verilator+rand+reset+2)
+  +seed=$(or $(SEED),$(4)) +verilator+seed+$(or $(SEED),$(4)) +verilator+rand+reset+2 \
+  $(call krk_coverage_plusarg,top_$(1)))
 endef
 
 $(eval $(call krk_top_test,host,host,full,11))
