@@ -2,30 +2,146 @@
 
 `include "krk_assert.svh"
 
+// Cycles after a software reset bit clears
+module krk_cover_release #(
+    parameter int Cycles = 16
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic reset_i,
+    output logic first_o,
+    output logic follow_o
+);
+
+  logic reset_q;
+  logic [$clog2(Cycles+1)-1:0] count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_q <= 1'b0;
+      count_q <= '0;
+    end else begin
+      reset_q <= reset_i;
+      if (reset_q && !reset_i) begin
+        count_q <= $bits(count_q)'(Cycles - 1);
+      end else if (count_q != '0 && !reset_i) begin
+        count_q <= count_q - 1'b1;
+      end else begin
+        count_q <= '0;
+      end
+    end
+  end
+
+  assign first_o  = reset_q && !reset_i;
+  assign follow_o = first_o || count_q != '0;
+
+endmodule
+
+// Sequencer and link software resets
+module krk_sequencer_cover
+  import krk_pkg::*;
+  import krk_event_queue_pkg::*;
+(
+    input logic          clk_i,
+    input logic          rst_ni,
+    input logic          soft_reset,
+    input seq_status_e   status,
+    input queue_status_t tq_status_i,
+    input queue_status_t aq_status_i,
+    input reg_req_t      reg_req_i,
+    input reg_req_t      imem_req_i
+);
+
+  logic first;
+  logic follow;
+
+  krk_cover_release u_release (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .reset_i (soft_reset),
+      .first_o (first),
+      .follow_o(follow)
+  );
+
+  // Count queued events and a running program as traffic
+  logic soft_reset_q;
+  logic busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      soft_reset_q <= 1'b0;
+    end else begin
+      soft_reset_q <= soft_reset;
+    end
+  end
+
+  assign busy = status inside {SEQ_RUNNING, SEQ_WAITING, SEQ_BARRIER} || tq_status_i.count != '0 ||
+      aq_status_i.count != '0;
+
+  `KRK_COVER(seq_reset_in_traffic, soft_reset && !soft_reset_q && busy, clk_i, rst_ni)
+  `KRK_COVER(seq_reset_access_after, follow && (reg_req_i.valid || imem_req_i.valid), clk_i, rst_ni)
+
+endmodule
+
+module krk_link_regs_cover
+  import krk_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input logic     tx_soft_reset_o,
+    input logic     rx_soft_reset_o,
+    input reg_req_t reg_req_i
+);
+
+  logic tx_first;
+  logic tx_follow;
+  logic rx_first;
+  logic rx_follow;
+
+  krk_cover_release u_tx_release (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .reset_i (tx_soft_reset_o),
+      .first_o (tx_first),
+      .follow_o(tx_follow)
+  );
+
+  krk_cover_release u_rx_release (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .reset_i (rx_soft_reset_o),
+      .first_o (rx_first),
+      .follow_o(rx_follow)
+  );
+
+  `KRK_COVER(tx_reset_access_after, tx_follow && reg_req_i.valid, clk_i, rst_ni)
+  `KRK_COVER(rx_reset_access_after, rx_follow && reg_req_i.valid, clk_i, rst_ni)
+
+endmodule
+
 // Error records, resets and result flags
 module krk_control_cover
   import krk_pkg::*;
 #(
     parameter int N_SOURCES = 1
 ) (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input error_event_t [     N_SOURCES-1:0]   error_events,
-    input logic         [  N_SEQUENCERS-1:0]   soft_reset,
-    input logic                                s_axil_awvalid_i,
-    input logic                                s_axil_arvalid_i,
-    input logic                                link_tx_soft_reset,
-    input logic                                link_tx_valid_o,
-    input logic                                link_rx_soft_reset,
-    input logic                                link_rx_enable,
-    input logic                                link_rx_valid_i,
-    input logic                                link_rx_sop_i,
-    input logic                                m_axi_awvalid_o,
-    input logic                                m_axi_wvalid_o,
-    input result_t                             record_local        [N_CHANNELS],
-    input result_t                             record_remote       [N_CHANNELS],
-    input logic         [  N_SEQUENCERS-1:0]   trig_valid_o,
-    input logic         [  N_SEQUENCERS-1:0]   trig_late_o
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input error_event_t [   N_SOURCES-1:0] error_events,
+    input logic                            s_axil_awvalid_i,
+    input logic                            s_axil_arvalid_i,
+    input logic                            link_tx_soft_reset,
+    input logic                            link_tx_valid_o,
+    input logic                            link_rx_soft_reset,
+    input logic                            link_rx_enable,
+    input logic                            link_rx_valid_i,
+    input logic                            link_rx_sop_i,
+    input logic                            m_axi_awvalid_o,
+    input logic                            m_axi_wvalid_o,
+    input result_t                         record_local      [N_CHANNELS],
+    input result_t                         record_remote     [N_CHANNELS],
+    input logic         [N_SEQUENCERS-1:0] trig_valid_o,
+    input logic         [N_SEQUENCERS-1:0] trig_late_o
 );
 
   localparam logic [31:0] Marker = 32'h5a5a_c3c3;
@@ -90,29 +206,27 @@ module krk_control_cover
   `KRK_COVER(error_acquire_retired, cause_seen[ERR_ACQUIRE_RETIRED], clk_i, rst_ni)
 
   // Delay the software resets by one cycle
-  logic [N_SEQUENCERS-1:0] soft_reset_q;
   logic tx_reset_q;
   logic rx_reset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      soft_reset_q <= '0;
-      tx_reset_q   <= 1'b0;
-      rx_reset_q   <= 1'b0;
+      tx_reset_q <= 1'b0;
+      rx_reset_q <= 1'b0;
     end else begin
-      soft_reset_q <= soft_reset;
-      tx_reset_q   <= link_tx_soft_reset;
-      rx_reset_q   <= link_rx_soft_reset;
+      tx_reset_q <= link_tx_soft_reset;
+      rx_reset_q <= link_rx_soft_reset;
     end
   end
 
-  `KRK_COVER(seq_reset_access_after, |(soft_reset_q & ~soft_reset) && host_access, clk_i, rst_ni)
-  `KRK_COVER(tx_reset_in_packet, link_tx_soft_reset && !tx_reset_q && link_tx_valid_o, clk_i, rst_ni)
-  `KRK_COVER(tx_reset_access_after, tx_reset_q && !link_tx_soft_reset && host_access, clk_i, rst_ni)
-  `KRK_COVER(rx_reset_in_packet, link_rx_soft_reset && !rx_reset_q && link_rx_valid_i && link_rx_enable,
-             clk_i, rst_ni)
-  `KRK_COVER(rx_reset_header_after, rx_reset_q && !link_rx_soft_reset && link_rx_enable && link_rx_valid_i &&
-             link_rx_sop_i, clk_i, rst_ni)
+  `KRK_COVER(tx_reset_in_packet, link_tx_soft_reset && !tx_reset_q && link_tx_valid_o, clk_i,
+             rst_ni)
+  `KRK_COVER(rx_reset_in_packet,
+             link_rx_soft_reset && !rx_reset_q && link_rx_valid_i && link_rx_enable, clk_i, rst_ni)
+  `KRK_COVER(
+      rx_reset_header_after,
+      rx_reset_q && !link_rx_soft_reset && link_rx_enable && link_rx_valid_i && link_rx_sop_i,
+      clk_i, rst_ni)
 
   // Gather the flags of local and remote results
   result_flags_t local_flags;
@@ -120,9 +234,9 @@ module krk_control_cover
   logic remote_seen;
 
   always_comb begin
-    local_flags = '0;
+    local_flags  = '0;
     local_states = '0;
-    remote_seen = 1'b0;
+    remote_seen  = 1'b0;
     for (int c = 0; c < N_CHANNELS; c++) begin
       if (record_local[c].valid) begin
         local_flags  = local_flags | record_local[c].flags;
@@ -144,34 +258,30 @@ module krk_control_cover
 
 endmodule
 
-// Waits, barriers and the sequencer software reset
+// Waits and barriers
 module krk_seq_control_cover
   import krk_pkg::*;
 (
-    input logic          clk_i,
-    input logic          rst_ni,
-    input logic          soft_reset_i,
-    input logic          start_i,
-    input seq_status_e   state_q,
-    input logic          wait_active_q,
-    input logic          wait_filled,
-    input logic          wait_timeout,
-    input slot_status_t  wait_status,
-    input cancel_t       aq_cancel_o,
-    input logic          barrier_done,
-    input logic          barrier_broken
+    input logic         clk_i,
+    input logic         rst_ni,
+    input logic         soft_reset_i,
+    input logic         start_i,
+    input logic         wait_active_q,
+    input logic         wait_filled,
+    input logic         wait_timeout,
+    input slot_status_t wait_status,
+    input cancel_t      aq_cancel_o,
+    input logic         barrier_done,
+    input logic         barrier_broken
 );
 
   // Remember an acquire cancel since the start
-  logic soft_reset_q;
   logic cancelled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      soft_reset_q <= 1'b0;
-      cancelled_q  <= 1'b0;
+      cancelled_q <= 1'b0;
     end else begin
-      soft_reset_q <= soft_reset_i;
       if (start_i || soft_reset_i) begin
         cancelled_q <= 1'b0;
       end else if (aq_cancel_o.valid) begin
@@ -180,13 +290,9 @@ module krk_seq_control_cover
     end
   end
 
-  logic busy;
-  assign busy = state_q inside {SEQ_RUNNING, SEQ_WAITING, SEQ_BARRIER};
-
   logic timed_out;
   assign timed_out = wait_timeout && !wait_filled;
 
-  `KRK_COVER(seq_reset_in_traffic, soft_reset_i && !soft_reset_q && busy, clk_i, rst_ni)
   `KRK_COVER(wait_filled_by_result, wait_active_q && wait_filled, clk_i, rst_ni)
   `KRK_COVER(wait_timeout_default, timed_out, clk_i, rst_ni)
   `KRK_COVER(wait_result_meets_timeout, wait_filled && wait_timeout, clk_i, rst_ni)
@@ -292,8 +398,10 @@ module krk_dma_engine_cover #(
   `KRK_COVER(dma_longest_burst, start_records && 32'(start_length) == MaxBurst, clk_i, rst_ni)
   `KRK_COVER(dma_second_lap, !phase_q, clk_i, rst_ni)
   `KRK_COVER(dma_ring_full_drop, drop && !error_q, clk_i, rst_ni)
-  `KRK_COVER(dma_error_response, m_axi_bvalid_i && m_axi_bready_o && m_axi_bresp_i != 2'b00, clk_i, rst_ni)
-  `KRK_COVER(dma_reset_with_bursts, soft_reset_i && !soft_reset_q && outstanding_q != '0, clk_i, rst_ni)
+  `KRK_COVER(dma_error_response, m_axi_bvalid_i && m_axi_bready_o && m_axi_bresp_i != 2'b00, clk_i,
+             rst_ni)
+  `KRK_COVER(dma_reset_with_bursts, soft_reset_i && !soft_reset_q && outstanding_q != '0, clk_i,
+             rst_ni)
 
 endmodule
 
@@ -308,20 +416,21 @@ module krk_dma_cover
     input logic     soft_reset,
     input logic     enable,
     input logic     notify,
-    input result_t  local_i       [NumChannels],
+    input result_t  local_i      [NumChannels],
     input logic     error_valid_i,
     input reg_req_t reg_req_i
 );
 
-  logic soft_reset_q;
+  logic first;
+  logic follow;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      soft_reset_q <= 1'b0;
-    end else begin
-      soft_reset_q <= soft_reset;
-    end
-  end
+  krk_cover_release u_release (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .reset_i (soft_reset),
+      .first_o (first),
+      .follow_o(follow)
+  );
 
   logic record_arrives;
 
@@ -332,11 +441,8 @@ module krk_dma_cover
     end
   end
 
-  logic first_after;
-  assign first_after = soft_reset_q && !soft_reset && enable;
-
-  `KRK_COVER(dma_reset_record_after, first_after && record_arrives, clk_i, rst_ni)
-  `KRK_COVER(dma_reset_access_after, first_after && reg_req_i.valid, clk_i, rst_ni)
+  `KRK_COVER(dma_reset_record_after, first && enable && record_arrives, clk_i, rst_ni)
+  `KRK_COVER(dma_reset_access_after, follow && reg_req_i.valid, clk_i, rst_ni)
   `KRK_COVER(dma_notify, notify, clk_i, rst_ni)
 
 endmodule
@@ -362,23 +468,27 @@ endmodule
 
 bind krk_control krk_control_cover #(.N_SOURCES(NumErrorSources)) u_cover (.*);
 bind krk_seq_control krk_seq_control_cover u_cover (.*);
-bind krk_event_queue krk_event_queue_cover #(.KIND(KIND)) u_cover (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .late_fire_i (late_fire_i),
-    .flush_i     (flush_i),
-    .push_valid_i(push_valid_i),
-    .cancel_i    (cancel_i),
-    .trigger_o   (trigger_o),
-    .acq_event_o (acq_event_o),
-    .acq_ready_i (acq_ready_i),
-    .slots_full  (slots_full),
-    .late_record (late_record),
-    .rearm_go    (rearm_go),
-    .cancel_valid(cancel_valid),
-    .cancel_found(cancel_found),
+bind krk_sequencer krk_sequencer_cover u_cover (.*);
+bind krk_link_regs krk_link_regs_cover u_cover (.*);
+bind krk_event_queue krk_event_queue_cover #(
+    .KIND(KIND)
+) u_cover (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .late_fire_i     (late_fire_i),
+    .flush_i         (flush_i),
+    .push_valid_i    (push_valid_i),
+    .cancel_i        (cancel_i),
+    .trigger_o       (trigger_o),
+    .acq_event_o     (acq_event_o),
+    .acq_ready_i     (acq_ready_i),
+    .slots_full      (slots_full),
+    .late_record     (late_record),
+    .rearm_go        (rearm_go),
+    .cancel_valid    (cancel_valid),
+    .cancel_found    (cancel_found),
     .cancel_hit_rearm(cancel_hit_rearm),
-    .rearm_valid (rearm_q.valid)
+    .rearm_valid     (rearm_q.valid)
 );
 bind krk_timebase krk_timebase_cover u_cover (.*);
 bind krk_dma_engine krk_dma_engine_cover #(

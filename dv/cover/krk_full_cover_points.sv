@@ -81,8 +81,9 @@ module krk_link_tx_cover
   `KRK_COVER(tx_full_packet, start && 32'(count) == NumChannels, clk_i, rst_ni)
   `KRK_COVER(tx_header_after_trailer, start && port_q == PortTrailer, clk_i, rst_ni)
   `KRK_COVER(tx_drop, drop_d != '0, clk_i, rst_ni)
-  `KRK_COVER(tx_reset_cuts_packet, soft_reset_i && !soft_reset_q && port_q != PortIdle &&
-             port_q != PortTrailer, clk_i, rst_ni)
+  `KRK_COVER(tx_reset_cuts_packet,
+             soft_reset_i && !soft_reset_q && port_q != PortIdle && port_q != PortTrailer, clk_i,
+             rst_ni)
   `KRK_COVER(tx_reset_result_after, soft_reset_q && !soft_reset_i && arrive != '0, clk_i, rst_ni)
   `KRK_COVER(tx_disable_in_packet, enable_q && !enable_i && port_q != PortIdle, clk_i, rst_ni)
 
@@ -105,6 +106,8 @@ module krk_capture_cover
 );
 
   logic soft_reset_delay_q;
+  logic first;
+  logic follow;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -114,12 +117,20 @@ module krk_capture_cover
     end
   end
 
+  krk_cover_release u_release (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .reset_i (soft_reset_q),
+      .first_o (first),
+      .follow_o(follow)
+  );
+
   `KRK_COVER(capture_done, done_q, clk_i, rst_ni)
   `KRK_COVER(capture_armed_by_acquire, armed_q && pending_d, clk_i, rst_ni)
   `KRK_COVER(capture_load_while_busy, busy_q && time_i.load, clk_i, rst_ni)
   `KRK_COVER(capture_reset_in_capture, soft_reset_q && !soft_reset_delay_q && busy_q, clk_i, rst_ni)
-  `KRK_COVER(capture_reset_access_after, soft_reset_delay_q && !soft_reset_q && (reg_req_i.valid ||
-             data_req_i.valid), clk_i, rst_ni)
+  `KRK_COVER(capture_reset_access_after, follow && (reg_req_i.valid || data_req_i.valid), clk_i,
+             rst_ni)
 
 endmodule
 
@@ -163,13 +174,17 @@ module krk_discriminator_cover
 
 endmodule
 
-bind krk_integrator krk_integrator_cover #(.NumContexts(N_CONTEXTS)) u_cover (
-    .clk_i (clk_i),
+bind krk_integrator krk_integrator_cover #(
+    .NumContexts(N_CONTEXTS)
+) u_cover (
+    .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .load  (time_i.load),
-    .open  ({status[1].held[HELD_RUN].valid && status[1].held[HELD_RUN].opened,
-             status[0].held[HELD_RUN].valid && status[0].held[HELD_RUN].opened}),
-    .done  (done)
+    .load(time_i.load),
+    .open({
+      status[1].held[HELD_RUN].valid && status[1].held[HELD_RUN].opened,
+      status[0].held[HELD_RUN].valid && status[0].held[HELD_RUN].opened
+    }),
+    .done(done)
 );
 bind krk_link_tx krk_link_tx_cover #(
     .NumChannels(NumChannels),
