@@ -1,0 +1,701 @@
+Verification
+============
+
+Karakul-QRS is verified by self-checking tests at two levels. The hardest
+units have SystemVerilog testbenches of their own (the ingress and the NCO use
+C++ harnesses), each with a model written from the specification. The C++
+top-level harness runs the full chip, the drive-only chip, or both joined by
+the link, against the transaction-level reference model (``model::Chip``) and a
+scoreboard, with its own AXI4-Lite master, AXI4 slave memory, converter, qubit,
+link and waveform-generator models. Expected values come from the models,
+never from the design. Every test runs in ``make test``, with assertions on and
+from random initial state, and the build document describes how a test is
+written and registered.
+
+Coverage is measured over the same runs. Each test model is built with
+Verilator line and user coverage, each test leaves its data in its own folder,
+and ``make coverage`` merges the data and checks the figures and the cover
+points below.
+
+Testbenches
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Tests
+     - Checked against
+   * - Unit, SystemVerilog
+     - ``barrier``, ``common_*``, ``discriminator``, ``dma_directed``,
+       ``dma_random``, ``event_queue_trigger``, ``event_queue_acquire``,
+       ``host``, ``error_collector``, ``integrator``, ``integrator_booking``,
+       ``integrator_random``, ``link``, ``router_random``, ``sequencer_full``,
+       ``sequencer_drive``, ``timebase``
+     - a model class in the testbench, and for the event queue and the router
+       the checkers that the proofs also use
+   * - Unit, C++
+     - ``ingress``, ``nco_mixer``, ``nco_sfdr``
+     - bit-exact C++ models, and a NumPy FFT for the SFDR
+   * - Top level, one chip
+     - every ``top_*`` test on ``krk_top_full`` or ``krk_top_drive``
+     - the reference model and the scoreboard
+   * - Top level, two chips
+     - ``top_two_chip_sync`` and every ``top_link_*`` and ``top_soak_two``
+       test
+     - two reference models, with the receive side of the drive-only chip's
+       model fed from the words its port received
+   * - Accuracy
+     - ``accuracy``, ``accuracy_loud``, ``accuracy_long``
+     - the float64 NumPy model
+
+Test plan
+---------
+
+Each row below is a feature or rule of the specification, the tests that
+exercise it and the cover points that show that its case occurred. A cover
+point is a ``KRK_COVER`` in ``dv/cover/krk_cover_points.sv`` or
+``dv/cover/krk_full_cover_points.sv``, bound into the unit so that the RTL is
+left unchanged, or one of the designers' ``KRK_COVER`` lines in the RTL (marked
+RTL). A cover point holds when it is hit on any instance in any counted test.
+The bound cover points are compiled into the two top-level models only, so a
+case that only a unit test reaches leaves its bound point unhit, while the RTL
+cover points also count in the unit tests. Tests in italics are planned and not yet in the suite. Where a row
+has no test or no cover point, it says so.
+
+Time and sync
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule
+     - Tests
+     - Cover points
+   * - The timestamp starts from zero after reset and ``LOAD_NOW`` loads
+       ``LOAD_VALUE``, each load incrementing the epoch
+     - ``timebase``, ``top_load_backward``, ``top_epoch_loads``
+     - none
+   * - A pulse shorter than ``SYNC_WIDTH`` is a glitch and only counts
+     - ``timebase``, ``top_sync``, ``top_soak``
+     - ``sync_glitch``
+   * - Alignment on the next accepted pulse after ``SYNC_ARM``, on both chips
+       alike
+     - ``timebase``, ``top_sync``, ``top_two_chip_sync``
+     - ``sync_align``
+   * - An off-cycle edge raises the alarm, and with ``REALIGN`` set loads the
+       expected value
+     - ``timebase``, ``top_sync``, ``top_soak``, ``top_soak_two``
+     - ``sync_alarm_kept``, ``sync_realign``, ``error_sync_alarm``
+   * - A missing sync is counted and recorded
+     - ``timebase``, ``top_soak``
+     - ``sync_missing``, ``error_sync_missing``
+   * - ``LOAD_NOW`` wins over a sync load in the same cycle
+     - ``timebase``
+     - ``load_now_meets_sync``
+   * - A result that has seen four loads fills no request slot and joins no
+       parity unit
+     - ``top_epoch_loads``, ``router_random``
+     - none
+
+Ingress, NCO and mixer
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule
+     - Tests
+     - Cover points
+   * - An invalid cycle enters as zeros with the invalid flag and is counted
+     - ``ingress``, ``top_ingress``, ``top_soak``
+     - ``ingress_invalid_cycle``, ``result_invalid``
+   * - Overrange and full-scale samples are tainted and counted
+     - ``ingress``, ``top_ingress``, ``top_soak``
+     - ``ingress_overrange``, ``result_taint``
+   * - A frozen lane is tainted, counted once per run and recorded, and its
+       records leave one per cycle, lowest lane first
+     - ``ingress``, ``top_ingress``, ``top_frozen_short``,
+       ``top_soak_frozen_pair``, *top_frozen_fair*
+     - ``error_frozen_lane``
+   * - A write of ``FROZEN_RUN`` below the run of a lane
+     - *top_frozen_run_write*
+     - none
+   * - The DC estimate follows the untainted samples, ``RUN`` freezes it and a
+       ``DC_VALUE`` write wins over the update
+     - ``ingress``
+     - ``ingress_dc_write_meets_update``
+   * - The error counters saturate, and a clear wins over an increment
+     - ``ingress``
+     - none
+   * - Lane phases, sine and cosine within one LSB, mixing and rounding,
+       restarted at every load
+     - ``nco_mixer``, ``top_capture_mixer``, ``accuracy``
+     - none
+   * - NCO purity of at least 85 dBc
+     - ``nco_sfdr`` (four frequencies), ``make sfdr`` (twelve)
+     - none
+
+Weighted integration and discrimination
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule
+     - Tests
+     - Cover points
+   * - A window integrates *N* samples from *D* with weights *B* + *n* into
+       48-bit accumulators
+     - ``integrator``, ``accuracy``, ``accuracy_loud``, ``accuracy_long``
+     - none
+   * - Two contexts per channel, so a window opens while the previous one
+       integrates
+     - ``integrator``, ``integrator_booking``, ``top_overlap``
+     - ``window_opens_while_other_integrates``, ``both_contexts_busy`` (RTL)
+   * - Bookings, and staggered windows of any length never refused
+     - ``integrator_booking``, ``top_booking_stagger``
+     - ``open_behind_pending`` (RTL), ``open_waits_for_result`` (RTL)
+   * - A refused acquire yields an erasure result in its place and an error
+       record
+     - ``integrator``, ``top_overlap``, ``top_record_refused``,
+       ``top_link_tx_drop``
+     - ``refused_for_contexts`` (RTL), ``error_acquire_refused``,
+       ``result_erasure``
+   * - A full order store holds the acquire in its queue, where it becomes late
+     - ``integrator_random``, *top_acquire_stranded*
+     - ``queue_acquire_held``, ``queue_acquire_late``
+   * - A late acquire opens late with the late flag
+     - ``integrator``, ``top_load_backward``
+     - ``open_late`` (RTL), ``result_late``
+   * - A backward load retires held acquires with a flagged result and a
+       record
+     - ``integrator``, ``top_load_backward``
+     - ``retired_run`` (RTL), ``retired_booking`` (RTL),
+       ``retire_with_booking_kept`` (RTL), ``error_acquire_retired``
+   * - Results leave in acquire order, one per cycle
+     - ``integrator_random``, ``top_record_order``
+     - ``held_result`` (RTL)
+   * - A load inside a window sets the sync flag
+     - ``top_sync``, ``top_load_backward``
+     - ``load_in_open_window``, ``result_sync``
+   * - A host weight write and a window on the same word
+     - ``integrator``
+     - ``host_write_waits_for_slot`` (RTL), ``word_bypass`` (RTL)
+   * - Shift, rounding and saturation with the clip flag
+     - ``discriminator``, ``accuracy_long``
+     - ``clipped`` (RTL)
+   * - The matrix and two boundaries give states 0, 1 and 2
+     - ``discriminator``, ``accuracy``, ``top_random_reset``
+     - ``result_state_1``, ``result_state_2``
+   * - The margin test marks an erasure
+     - ``discriminator``, ``accuracy``
+     - ``erased_by_margin`` (RTL)
+   * - ``COMMIT`` applies from the next result that enters
+     - ``discriminator``
+     - ``commit_meets_result``
+
+Router, parity and waits
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule
+     - Tests
+     - Cover points
+   * - Request slots take the first result of their source, serial and epoch
+       at or after the not-before cycle, also from the kept result
+     - ``router_random``, ``top_stale_result``, ``top_active_reset``
+     - ``wait_filled_by_result``
+   * - An arm and a qualifying result in the same cycle fill the slot
+     - ``router_random``
+     - none (the router checker's cover ``filled_at_arm`` runs in the unit
+       test only)
+   * - A load clears the kept results, so a result from before a load never
+       fills a later request
+     - ``top_stale_result``, ``top_epoch_loads``
+     - none
+   * - Only the owner arms a parity unit, and any other ``ARM_PARITY`` halts
+       its sequencer
+     - ``top_parity_owner``
+     - ``error_not_owner``
+   * - Parity state, erasure and flags over the members
+     - ``router_random``, ``top_parity_owner``
+     - ``parity_result``, ``parity_result_state_1``
+   * - Re-arming restarts a unit, and units stay armed across loads
+     - ``router_random``
+     - ``parity_rearm_while_armed``, ``parity_armed_across_load``
+   * - Parity units with remote members
+     - *top_parity_remote*
+     - none
+   * - ``WAIT`` ends with the result or by timeout with the default state and
+       the timeout flag
+     - ``top_result_timeout``, ``sequencer_full``
+     - ``wait_filled_by_result``, ``wait_timeout_default``
+   * - A slot that fills in the deadline cycle wins over the timeout
+     - ``top_result_timeout``
+     - ``wait_result_meets_timeout``
+   * - A timeout after a link gap carries the link_gap flag
+     - ``top_link_loss``, ``top_link_random``
+     - ``wait_timeout_link_gap``
+
+Sequencers and barriers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule
+     - Tests
+     - Cover points
+   * - Every opcode, ALU function and branch condition
+     - ``sequencer_full``, ``sequencer_drive``, ``top_frame_phase``
+     - none
+   * - One instruction per cycle, two more for a taken branch
+     - ``sequencer_full``, ``top_latency``
+     - none
+   * - ``ADVANCE``, ``ADVANCE_R`` and ``CURSOR_SYNC`` move the cursor
+     - ``sequencer_full``, ``top_active_reset``
+     - none
+   * - A predicated ``PLAY`` and a ``BRANCH`` on a result
+     - ``top_active_reset``, ``top_latency``, ``top_random_reset``
+     - none
+   * - The frame phase in every trigger is the modular sum of its updates
+     - ``top_frame_phase``
+     - none
+   * - Barrier members leave together with the latest cursor
+     - ``barrier``, ``top_barrier``
+     - ``barrier_released``
+   * - A barrier breaks on an idle, done, halted or mismatched member, or by
+       timeout
+     - ``barrier``, ``top_barrier``
+     - ``error_barrier_broken``, ``error_barrier_timeout``
+   * - A fault halts only its sequencer with a record, and its queued events
+       still fire
+     - ``top_halts``, ``top_halts_drive``, ``top_drive_only``,
+       ``sequencer_full``, ``sequencer_drive``
+     - ``error_illegal_opcode``, ``error_imem_parity``, ``error_pc_range``,
+       ``error_timeline``, ``error_acquire_illegal``
+   * - A host write to instruction memory takes a fetch cycle
+     - ``sequencer_full``, ``top_host``
+     - none
+
+Timed event queues
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule
+     - Tests
+     - Cover points
+   * - Sixteen entries in deadline order, equal deadlines in push order, each
+       firing on its cycle and phase
+     - ``event_queue_trigger``, ``event_queue_acquire``, ``top_frame_phase``
+     - none
+   * - A full queue stalls the sequencer
+     - ``event_queue_trigger``, ``event_queue_acquire``
+     - ``queue_full``
+   * - A late event is dropped or fired flagged, counted and recorded, never
+       both
+     - ``event_queue_trigger``, ``event_queue_acquire``, ``top_record_drive``,
+       ``top_load_backward``
+     - ``queue_late_dropped``, ``queue_late_fired``, ``queue_acquire_late``,
+       ``trigger_fired_late``, ``error_late_event``
+   * - Periodic re-arm one period after the previous deadline, and the chain
+       end
+     - ``event_queue_trigger``, ``top_load_backward``
+     - ``queue_rearm``, ``error_chain_end``
+   * - A push waits one cycle behind a re-arm
+     - ``event_queue_trigger``
+     - ``queue_push_meets_rearm``
+   * - ``CANCEL`` removes every entry with the identifier, a miss is counted,
+       and a cancel in the firing cycle stops the re-arm
+     - ``event_queue_trigger``, ``event_queue_acquire``, ``top_drive_only``,
+       ``top_load_backward``
+     - ``queue_cancel_miss``, ``queue_cancel_meets_fire``,
+       ``queue_acquire_cancelled``
+   * - A flush overrides a cancel in the same cycle
+     - ``event_queue_trigger``
+     - ``queue_flush_meets_cancel``
+
+Host interface and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule
+     - Tests
+     - Cover points
+   * - OKAY, SLVERR and DECERR as the response table gives them, in both
+       builds
+     - ``host``, ``top_host``, ``top_host_drive``, ``top_capture_drive``
+     - none
+   * - A write and a read pending together, the write first
+     - ``host``, ``top_host``
+     - ``write_meets_read`` (RTL)
+   * - Instruction words in two halves, and weights, read back
+     - ``top_host``
+     - none
+   * - ``irq_o`` follows status and enable, and a cause that meets a clear
+       leaves the bit set
+     - ``host``, ``top_resets``
+     - ``clear_meets_cause`` (RTL)
+   * - The error collector stages one record per source and drops a record
+       whose source still holds one
+     - ``error_collector``, ``top_soak``
+     - ``events_together`` (RTL), ``event_dropped`` (RTL)
+   * - Latency from the last sample to a conditional trigger, on one chip and
+       across the link
+     - ``top_latency``, ``top_link_latency``
+     - none
+
+Feedback link
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule
+     - Tests
+     - Cover points
+   * - Packets of up to sixteen results with CRC-16 and sequence numbers, one
+       result per channel, the next header right after a trailer
+     - ``link``, ``top_link_packet``, ``top_link_latency``
+     - ``tx_full_packet``, ``tx_header_after_trailer``
+   * - A result that finds its channel queue full is dropped, counted and
+       recorded
+     - ``top_link_tx_drop``, ``link``
+     - ``tx_drop``, ``error_link_tx_drop``
+   * - Clearing the enable finishes the packet on the port
+     - ``link``
+     - ``tx_disable_in_packet``
+   * - The receiver drops a packet on a CRC or framing error and reports a gap
+     - ``link``, ``top_link_errors``, ``top_link_idle_inside``,
+       ``top_link_bad_count``, ``top_link_random``
+     - ``error_link_crc``, ``error_link_framing``, ``error_link_gap``
+   * - Remote results of a packet reach the router together with the remote
+       flag
+     - ``top_link_packet``, ``top_link_latency``, ``top_record_drive``
+     - ``result_remote``
+
+Record path, result DMA and capture
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule
+     - Tests
+     - Cover points
+   * - Local results at strict priority, remote and error records after them,
+       and drops on full staging
+     - ``dma_directed``, ``dma_random``, ``top_record_rate``,
+       ``top_record_refused``, *top_record_paced*, *top_record_stall*
+     - ``local_burst`` (RTL), ``local_dropped`` (RTL),
+       ``error_dropped_at_watermark`` (RTL)
+   * - Bursts of up to sixteen beats, four outstanding, split at multiples of
+       sixteen and at the ring end, with ring-phase bits
+     - ``dma_directed``, ``dma_random``, ``top_dma_ring``
+     - ``dma_longest_burst``, ``four_outstanding`` (RTL), ``dma_second_lap``
+   * - A full ring drops records and writes an overflow record when space
+       frees
+     - ``top_dma_full_ring``, ``dma_random``
+     - ``dma_ring_full_drop``, ``overflow_written`` (RTL)
+   * - An error response stops the DMA until its software reset
+     - ``top_dma_error``, ``dma_directed``
+     - ``dma_error_response``
+   * - Coalesced notification by count, by timer and on an arm with records
+       pending
+     - ``top_dma_coalesce``, ``top_record_order``
+     - ``dma_notify``, ``arm_with_pending`` (RTL)
+   * - Every window reaches the ring once, in window order per channel
+     - ``top_record_order``, ``top_record_rate``
+     - none
+   * - Raw and mixer captures, started by a write or by the next acquire
+     - ``top_capture_raw``, ``top_capture_mixer``, ``top_capture_rules``
+     - ``capture_done``, ``capture_armed_by_acquire``
+   * - A load in mid-capture, a restart while busy and the SLVERR data window
+       while running
+     - ``top_capture_rules``
+     - ``capture_load_while_busy``
+   * - The capture windows answer DECERR in the drive-only build
+     - ``top_capture_drive``
+     - none
+
+Robustness and accuracy
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The short soaks (``top_soak``, ``top_soak_frozen_pair`` and ``top_soak_two``)
+run in ``make test``, and ``make soak`` and ``make soak-two`` run the long ones.
+They inject saturation bursts, frozen lanes, invalid gaps, glitched, early and
+late syncs, link loss and bit flips and three broken instruction streams, and
+count hangs and unflagged results. The accuracy tests hold integrated IQ and
+states to the float64 model. Their targets and results are in the README.
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Corner case
+     - Tests
+     - Cover points
+   * - A window opens on a channel whose previous window is still integrating
+     - ``top_overlap``, ``integrator``, ``integrator_booking``
+     - ``window_opens_while_other_integrates``
+   * - A sync realigns the NCO phases in the middle of a window
+     - ``top_sync`` (realignment under traffic), ``top_soak``
+     - ``sync_realign``, ``load_in_open_window``, ``result_sync``
+   * - A result and its timeout land on the same cycle
+     - ``top_result_timeout``
+     - ``wait_result_meets_timeout``
+   * - A link packet is lost during an active-reset loop
+     - ``top_link_loss``, ``top_soak_two``
+     - ``wait_timeout_link_gap``, ``error_link_gap``
+   * - A sequencer waits on a readout that was cancelled by identifier
+     - ``top_result_timeout``
+     - ``queue_acquire_cancelled``, ``wait_timeout_after_cancel``
+
+Resets
+------
+
+Each reset is applied alone while its unit carries traffic, and an access is
+presented in the first cycle after the reset ends. For the chip reset that
+cycle is the first one in which the synchronized reset is released. For a
+software reset it is the first cycle in which the bit reads clear, and the
+access is the one that the specification names for that cycle, if any,
+besides a host access.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 30 45
+
+   * - Reset
+     - Tests
+     - Cover points
+   * - Chip reset ``rst_ni``
+     - ``top_resets``, ``top_dma_reset_response``, ``top_capture_rules``
+     - ``chip_reset_in_traffic``, ``chip_reset_access_after``
+   * - Sequencer ``SOFT_RESET``
+     - ``top_resets``
+     - ``seq_reset_in_traffic``, ``seq_reset_access_after``
+   * - Link transmitter, ``TX_CTRL`` bit 1
+     - ``top_link_resets``
+     - ``tx_reset_in_packet``, ``tx_reset_cuts_packet``,
+       ``tx_reset_access_after``, ``tx_reset_result_after``
+   * - Link receiver, ``RX_CTRL`` bit 1
+     - ``top_link_resets``
+     - ``rx_reset_in_packet``, ``rx_reset_header_after``
+   * - DMA, ``CTRL`` bit 1
+     - ``top_dma_soft_reset``, ``top_dma_reset_response``
+     - ``dma_reset_with_bursts``, ``dma_reset_record_after``,
+       ``dma_reset_access_after``
+   * - Capture, ``CTRL`` bit 3
+     - ``top_capture_rules``
+     - ``capture_reset_in_capture``, ``capture_reset_access_after``
+
+Error cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Bad input
+     - Tests
+     - Cover points
+   * - Saturated or overrange samples
+     - ``top_ingress``, ``top_soak``, ``accuracy_long``
+     - ``ingress_overrange``, ``result_taint``
+   * - Frozen lane
+     - ``top_ingress``, ``top_frozen_short``, ``top_soak_frozen_pair``
+     - ``error_frozen_lane``
+   * - Invalid converter cycle
+     - ``top_ingress``, ``top_soak``
+     - ``ingress_invalid_cycle``, ``result_invalid``
+   * - Glitched or off-cycle sync
+     - ``top_sync``, ``top_soak``, ``top_soak_two``
+     - ``sync_glitch``, ``error_sync_alarm``, ``error_sync_missing``,
+       ``result_sync``
+   * - Corrupted or lost link packet
+     - ``top_link_errors``, ``top_link_loss``, ``top_link_random``,
+       ``top_soak_two``
+     - ``error_link_crc``, ``error_link_framing``, ``error_link_gap``,
+       ``wait_timeout_link_gap``
+   * - Broken instruction stream
+     - ``top_halts``, ``top_halts_drive``, ``top_drive_only``,
+       ``top_parity_owner``, ``top_soak``
+     - ``error_illegal_opcode``, ``error_imem_parity``, ``error_pc_range``,
+       ``error_timeline``, ``error_not_owner``, ``error_acquire_illegal``
+   * - Acquire that cannot integrate
+     - ``top_overlap``, ``top_record_refused``, ``top_load_backward``
+     - ``error_acquire_refused``, ``error_acquire_retired``
+   * - Late event
+     - ``top_record_drive``, ``top_load_backward``, ``event_queue_trigger``
+     - ``error_late_event``, ``error_chain_end``, ``queue_late_dropped``,
+       ``queue_late_fired``
+   * - Broken barrier
+     - ``top_barrier``
+     - ``error_barrier_broken``, ``error_barrier_timeout``
+   * - Host ring full
+     - ``top_dma_full_ring``
+     - ``dma_ring_full_drop``, ``overflow_written`` (RTL)
+   * - AXI4 error response to the result DMA
+     - ``top_dma_error``
+     - ``dma_error_response``
+   * - Result dropped by the link transmitter
+     - ``top_link_tx_drop``
+     - ``tx_drop``, ``error_link_tx_drop``
+
+Coverage
+--------
+
+``make coverage`` reads the ``coverage.dat`` that each test wrote into
+``build/tests/NAME/`` during ``make test``, and runs first only the tests whose
+data is missing. It merges the data with ``verilator_coverage`` into
+``build/coverage/merged.dat`` and ``merged.info`` (lcov format), and then
+prints the figures per module and per ``rtl/`` folder and the cover points
+that were not hit.
+
+A line is a source line of ``rtl/`` that holds a statement of an ``always``
+block or a function, and it is covered when a statement on it ran. Verilator
+gives a continuous assignment no line point, so lines count the procedural
+code only (2,090 of the 12,776 lines of ``rtl/``). The branches are both arms
+of every ``if``, including the implicit ``else``, both arms of every ``?:``,
+also in continuous assignments, and every ``case`` item, including
+``default``. Lines and branches of every instance are joined, so a line counts
+once whatever the number of channels or sequencers. The testbenches, the
+macro models and the formal checkers carry no counters
+(``dv/coverage.vlt``).
+
+``make coverage`` fails when:
+
+* a counted test left no coverage data,
+* the whole design is below 90 % of its lines or 90 % of its branches,
+* a cover point of ``dv/cover/`` or of the RTL was never hit,
+* an exclusion of ``dv/coverage_exclusions.txt`` matches no point.
+
+Each exclusion names a file, a text of the source line and the reason, and it
+removes the lines and branches on every source line of that file that contains
+the text. Only assertion bodies, unreachable defaults of full cases and the
+like may be excluded.
+
+The ingress, NCO and accuracy tests (``ingress``, ``nco_mixer``, ``nco_sfdr``,
+``accuracy``, ``accuracy_loud`` and ``accuracy_long``) are not counted. The
+first three have C++ programs of their own that do not write coverage, and the
+accuracy driver starts the top-level testbench with arguments of its own.
+The ingress and the NCO are covered through the top-level tests.
+
+Results
+~~~~~~~
+
+One ``make test`` of the 76 tests on this tree passed all of them, and
+``make coverage`` merged the data of the 70 counted tests. Three exclusions
+were applied: the unreachable ``default`` of the weight memory's host state
+machine, whose case names all four states, and the one-level arms of the
+barrier's final stage, which only a two-sequencer barrier takes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``rtl/common/``
+     - 37 of 37, 100.0 %
+     - 26 of 26, 100.0 %
+   * - ``rtl/control/``
+     - 811 of 812, 99.9 %
+     - 421 of 428, 98.4 %
+   * - ``rtl/host/``
+     - 260 of 260, 100.0 %
+     - 247 of 250, 98.8 %
+   * - ``rtl/link/``
+     - 206 of 206, 100.0 %
+     - 84 of 85, 98.8 %
+   * - ``rtl/readout/``
+     - 757 of 761, 99.5 %
+     - 562 of 572, 98.3 %
+   * - ``rtl/top/``
+     - 14 of 14, 100.0 %
+     - 16 of 16, 100.0 %
+   * - Whole design
+     - 2,085 of 2,090, 99.8 %
+     - 1,356 of 1,377, 98.5 %
+
+The lowest module is ``krk_nco_mixer`` (71.4 % of lines, 79.2 % of branches),
+because only the uncounted ``nco_mixer`` test reads the NCO registers back.
+The other misses are counter saturation, which needs 2^32 increments, a few
+register reads that no test makes (``AQ_NEXT_DEADLINE``) and some arms of the
+load-count saturation.
+
+Of the 114 cover points, 97 were hit. ``make coverage`` therefore fails, and
+the points below stay in the plan until a test hits them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Cover point
+     - Plan row
+     - Why it is not hit
+   * - ``chip_reset_in_traffic``
+     - Resets, chip reset
+     - ``top_resets`` resets the chip while two sequencers run and a window
+       integrates, but the point asks for a trigger, a DMA write or a link word
+       in the cycle before the reset, and no test has one there
+   * - ``dma_reset_record_after``
+     - Resets, DMA
+     - no test delivers a record in the first cycle after ``CTRL`` bit 1
+       clears
+   * - ``rx_reset_in_packet``
+     - Resets, link receiver
+     - ``top_link_resets`` resets the receiver between packets
+   * - ``rx_reset_header_after``
+     - Resets, link receiver
+     - the test's packet reaches the port after the releasing write is
+       answered, not in the first cycle in which the bit reads clear
+   * - ``tx_reset_result_after``
+     - Resets, link transmitter
+     - no result arrives in the first cycle after ``TX_CTRL`` bit 1 clears
+   * - ``load_now_meets_sync``
+     - Time and sync, ``LOAD_NOW`` against a sync load
+     - only the ``timebase`` unit test makes them meet
+   * - ``parity_rearm_while_armed``, ``parity_armed_across_load``
+     - Router, parity re-arm and loads
+     - only ``router_random`` re-arms units and loads while they are armed
+   * - ``queue_acquire_held``, ``queue_acquire_late``
+     - Integration, full order store
+     - no top-level test fills an order store (``top_acquire_stranded`` is
+       planned)
+   * - ``queue_cancel_meets_fire``, ``queue_flush_meets_cancel``,
+       ``queue_push_meets_rearm``
+     - Timed event queues
+     - only the event queue unit tests make these requests meet
+   * - ``commit_meets_result``
+     - Discrimination, ``COMMIT``
+     - only the ``discriminator`` unit test commits while results flow
+   * - ``tx_disable_in_packet``
+     - Feedback link, enable cleared
+     - only the ``link`` unit test clears the enable during a packet
+   * - ``open_waits_for_result`` (RTL), ``retire_with_booking_kept`` (RTL)
+     - Integration, bookings and retirement
+     - no test, unit tests included, reaches these cases
+
+The ingress, NCO and accuracy tests ran in the same ``make test`` but wrote no
+coverage data, and the tests marked as planned in the plan were not part of
+the run.
