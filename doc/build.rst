@@ -23,6 +23,10 @@ Make targets
    * - ``make test``
      - Builds and runs every unit and top-level test, then prints one line per
        test and closes with ``N passed, N failed``
+   * - ``make coverage``
+     - Merges the coverage data that ``make test`` left in each test folder,
+       after running only the tests whose data is missing, and checks the
+       line, branch and cover-point figures of ``rtl/``
    * - ``make elab``
      - Reads each build into Yosys and fails on a latch, a combinational loop,
        an undriven signal or a net with conflicting drivers
@@ -240,6 +244,52 @@ seconds when every test had its own ``--binary`` build at ``-Os``.
      - 93
    * - ``make lint`` and ``make elab``
      - 55 and 129
+
+Coverage
+--------
+
+Every test model is built with Verilator line and user coverage
+(``KRK_COVERAGE_FLAGS`` in ``dv/coverage.mk``), and each test writes its
+counters to ``build/tests/NAME/coverage.dat`` as it ends, so the suite runs
+once for both ``make test`` and ``make coverage``. A test that you run by
+hand writes coverage only when you give ``+verilator+coverage+file+PATH``.
+The top-level models also contain the cover points of ``dv/cover/``, which
+are bound into the units. ``dv/cover/krk_full_cover_points.sv`` holds those of
+the units that only the full chip has.
+
+``make coverage`` runs ``scripts/coverage.py``, which merges the data into
+``build/coverage/merged.dat`` and ``merged.info``, prints lines and branches
+per module and per ``rtl/`` folder, lists every cover point that was not hit
+and closes with ``PASS coverage`` or one ``FAIL coverage`` line per reason. To
+exclude a line, add it to ``dv/coverage_exclusions.txt`` as
+``FILE | TEXT | REASON``, where ``TEXT`` is part of the source line. The rules
+and the figures are in the verification document, under Coverage.
+
+The cost of the instrumentation was measured with two ``make -j4 test`` runs
+from an empty ``build/`` on one eight-core machine that other jobs shared at a
+load average of about 25, so the times are only a guide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Wall time
+     - CPU seconds
+   * - Without coverage
+     - 25 min 26 s
+     - 1,602
+   * - With coverage
+     - 44 min 49 s
+     - 2,519
+   * - With coverage, less the three accuracy tests
+     - 
+     - 2,328
+
+In the run without coverage the three accuracy tests stopped at once, because
+SciPy was not installed yet. They passed in the run with coverage and took 191
+CPU seconds when run again alone. Like for like, coverage therefore adds about
+726 CPU seconds (45 %) to ``make test``. The split between the builds and the
+runs was not measured. ``make coverage`` then takes about 2 seconds.
 
 Top-level testbench
 -------------------
