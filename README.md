@@ -45,6 +45,7 @@ transmitter or capture buffer.
 ```
 make lint      # Verilator -Wall and slang on both builds, Verible format check
 make test      # unit and top-level tests, closing with "N passed, N failed"
+make coverage  # line, branch and cover-point coverage of rtl/ from the data make test left
 make elab      # Yosys read_slang of both builds: no latch, loop, undriven or multiply driven net
 make mutants   # the deliberate one-line faults of dv/mutants.tsv against their catching tests
 make formal    # SymbiYosys proofs of the event queue and the router
@@ -125,6 +126,7 @@ These work and are tested at the top level:
 | Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag, bounded at depth 16 | `make formal-router` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 37 rows: 36 killed by their catching tests, M027 survives and is proved equivalent by eqy | `make mutants`, `make mutant-equiv ID=M027` |
+| Line and branch coverage of `rtl/` over the 70 counted tests | at least 90 % of lines and 90 % of branches, every cover point hit | lines 99.8 % (2,085 of 2,090) and branches 98.5 % (1,356 of 1,377); per folder at least 99.5 % of lines and 98.3 % of branches, lowest module `krk_nco_mixer` at 71.4 % and 79.2 %; 97 of 114 cover points hit, so the target is not met | `make coverage`, see [doc/verification.rst](doc/verification.rst) |
 | CI run on a fresh clone with an empty HOME | ten minutes for lint, test and elab | 8 cores: 6 min 50 s for lint, test (76 passed, 0 failed) and elab, 14 min 58 s in all; 2 cores: 19 min 0 s and 42 min 57 s; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
 
 ## Known issues
@@ -136,8 +138,22 @@ weakness found by a test, a probe or by reading.
   large modules. Neither `make pnr`, hold timing at the fast corner nor the
   gate-level simulation from X has been run. See
   [doc/synthesis.rst](doc/synthesis.rst).
-- `make coverage` does not exist yet, and the coverage, formal and mutant
-  targets of the closure flow are not all in CI.
+- `make coverage` is not in `make ci` yet, and neither are the formal and
+  full mutant targets of the closure flow.
+- `make coverage` fails: 17 of its 114 cover points are never hit
+  (`chip_reset_in_traffic`, `dma_reset_record_after`, `rx_reset_in_packet`,
+  `rx_reset_header_after`, `tx_reset_result_after`, `load_now_meets_sync`,
+  `parity_rearm_while_armed`, `parity_armed_across_load`,
+  `queue_acquire_held`, `queue_acquire_late`, `queue_cancel_meets_fire`,
+  `queue_flush_meets_cancel`, `queue_push_meets_rearm`,
+  `commit_meets_result`, `tx_disable_in_packet` and the RTL's
+  `open_waits_for_result` and `retire_with_booking_kept`). Most of them are
+  reached only by unit tests, which do not carry the bound cover points. The
+  plan rows are in [doc/verification.rst](doc/verification.rst) (Coverage).
+- The `ingress`, `nco_mixer`, `nco_sfdr` and accuracy tests write no coverage
+  data, so `krk_nco_mixer` reaches only 71.4 % of its lines, and Verilator
+  line coverage counts only procedural lines (2,090 of the 12,776 lines of
+  `rtl/`).
 - On two cores lint, test and elab take 19 minutes, above the ten-minute
   aim; see [doc/build.rst](doc/build.rst).
 - A channel stages four local records. A channel with more than four results
