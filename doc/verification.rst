@@ -53,7 +53,9 @@ Test plan
 ---------
 
 Each row below is a feature or rule of the specification, the tests that
-exercise it and the cover points that show that its case occurred. A cover
+exercise it and the cover points that show that its case occurred. The
+top-level tests named next to a bound cover point are those whose coverage data
+hit it. A cover
 point is a ``KRK_COVER`` in ``dv/cover/krk_cover_points.sv`` or
 ``dv/cover/krk_full_cover_points.sv``, bound into the unit so that the RTL is
 left unchanged, or one of the designers' ``KRK_COVER`` lines in the RTL (marked
@@ -89,7 +91,7 @@ Time and sync
      - ``timebase``, ``top_sync``, ``top_soak``, ``top_soak_two``
      - ``sync_alarm_kept``, ``sync_realign``, ``error_sync_alarm``
    * - A missing sync is counted and recorded
-     - ``timebase``, ``top_soak``
+     - ``timebase``, ``top_sync``, ``top_soak``
      - ``sync_missing``, ``error_sync_missing``
    * - ``LOAD_NOW`` wins over a sync load in the same cycle
      - ``timebase``
@@ -125,7 +127,7 @@ Ingress, NCO and mixer
      - none
    * - The DC estimate follows the untainted samples, ``RUN`` freezes it and a
        ``DC_VALUE`` write wins over the update
-     - ``ingress``
+     - ``ingress``, ``top_capture_mixer``
      - ``ingress_dc_write_meets_update``
    * - The error counters saturate, and a clear wins over an increment
      - ``ingress``
@@ -169,7 +171,7 @@ Weighted integration and discrimination
      - ``integrator_random``, *top_acquire_stranded*
      - ``queue_acquire_held``, ``queue_acquire_late``
    * - A late acquire opens late with the late flag
-     - ``integrator``, ``top_load_backward``
+     - ``integrator``, ``integrator_random``, ``top_sync``
      - ``open_late`` (RTL), ``result_late``
    * - A backward load retires held acquires with a flagged result and a
        record
@@ -186,13 +188,14 @@ Weighted integration and discrimination
      - ``integrator``
      - ``host_write_waits_for_slot`` (RTL), ``word_bypass`` (RTL)
    * - Shift, rounding and saturation with the clip flag
-     - ``discriminator``, ``accuracy_long``
+     - ``discriminator``, ``integrator``, ``top_booking_stagger``,
+       ``accuracy_long``
      - ``clipped`` (RTL)
    * - The matrix and two boundaries give states 0, 1 and 2
      - ``discriminator``, ``accuracy``, ``top_random_reset``
      - ``result_state_1``, ``result_state_2``
    * - The margin test marks an erasure
-     - ``discriminator``, ``accuracy``
+     - ``discriminator``, ``top_overlap``, ``top_sync``, ``accuracy``
      - ``erased_by_margin`` (RTL)
    * - ``COMMIT`` applies from the next result that enters
      - ``discriminator``
@@ -241,7 +244,7 @@ Router, parity and waits
      - ``top_result_timeout``
      - ``wait_result_meets_timeout``
    * - A timeout after a link gap carries the link_gap flag
-     - ``top_link_loss``, ``top_link_random``
+     - ``top_link_loss``, ``top_soak_two``
      - ``wait_timeout_link_gap``
 
 Sequencers and barriers
@@ -305,13 +308,14 @@ Timed event queues
      - ``queue_full``
    * - A late event is dropped or fired flagged, counted and recorded, never
        both
-     - ``event_queue_trigger``, ``event_queue_acquire``, ``top_record_drive``,
-       ``top_load_backward``
+     - ``event_queue_trigger``, ``event_queue_acquire``, ``top_latency``,
+       ``top_sync``, ``top_record_drive``
      - ``queue_late_dropped``, ``queue_late_fired``, ``queue_acquire_late``,
        ``trigger_fired_late``, ``error_late_event``
    * - Periodic re-arm one period after the previous deadline, and the chain
        end
-     - ``event_queue_trigger``, ``top_load_backward``
+     - ``event_queue_trigger``, ``top_resets``, ``top_load_backward``,
+       ``top_sync``
      - ``queue_rearm``, ``error_chain_end``
    * - A push waits one cycle behind a re-arm
      - ``event_queue_trigger``
@@ -319,7 +323,7 @@ Timed event queues
    * - ``CANCEL`` removes every entry with the identifier, a miss is counted,
        and a cancel in the firing cycle stops the re-arm
      - ``event_queue_trigger``, ``event_queue_acquire``, ``top_drive_only``,
-       ``top_load_backward``
+       ``top_load_backward``, ``top_result_timeout``
      - ``queue_cancel_miss``, ``queue_cancel_meets_fire``,
        ``queue_acquire_cancelled``
    * - A flush overrides a cancel in the same cycle
@@ -352,7 +356,7 @@ Host interface and interrupt
      - ``clear_meets_cause`` (RTL)
    * - The error collector stages one record per source and drops a record
        whose source still holds one
-     - ``error_collector``, ``top_soak``
+     - ``error_collector``, ``top_sync``, ``top_link_latency``
      - ``events_together`` (RTL), ``event_dropped`` (RTL)
    * - Latency from the last sample to a conditional trigger, on one chip and
        across the link
@@ -407,7 +411,8 @@ Record path, result DMA and capture
        ``error_dropped_at_watermark`` (RTL)
    * - Bursts of up to sixteen beats, four outstanding, split at multiples of
        sixteen and at the ring end, with ring-phase bits
-     - ``dma_directed``, ``dma_random``, ``top_dma_ring``
+     - ``dma_directed``, ``dma_random``, ``top_dma_ring``, ``top_record_rate``,
+       ``top_dma_soft_reset``
      - ``dma_longest_burst``, ``four_outstanding`` (RTL), ``dma_second_lap``
    * - A full ring drops records and writes an overflow record when space
        frees
@@ -428,7 +433,7 @@ Record path, result DMA and capture
      - ``capture_done``, ``capture_armed_by_acquire``
    * - A load in mid-capture, a restart while busy and the SLVERR data window
        while running
-     - ``top_capture_rules``
+     - ``top_capture_rules``, ``top_capture_mixer``
      - ``capture_load_while_busy``
    * - The capture windows answer DECERR in the drive-only build
      - ``top_capture_drive``
@@ -458,7 +463,7 @@ Corner cases
      - ``top_overlap``, ``integrator``, ``integrator_booking``
      - ``window_opens_while_other_integrates``
    * - A sync realigns the NCO phases in the middle of a window
-     - ``top_sync`` (realignment under traffic), ``top_soak``
+     - ``top_sync`` (realignment under traffic), ``top_soak``, ``top_soak_two``
      - ``sync_realign``, ``load_in_open_window``, ``result_sync``
    * - A result and its timeout land on the same cycle
      - ``top_result_timeout``
@@ -467,7 +472,7 @@ Corner cases
      - ``top_link_loss``, ``top_soak_two``
      - ``wait_timeout_link_gap``, ``error_link_gap``
    * - A sequencer waits on a readout that was cancelled by identifier
-     - ``top_result_timeout``
+     - ``top_result_timeout``, ``top_load_backward``
      - ``queue_acquire_cancelled``, ``wait_timeout_after_cancel``
 
 Resets
@@ -542,10 +547,11 @@ Error cases
      - ``error_illegal_opcode``, ``error_imem_parity``, ``error_pc_range``,
        ``error_timeline``, ``error_not_owner``, ``error_acquire_illegal``
    * - Acquire that cannot integrate
-     - ``top_overlap``, ``top_record_refused``, ``top_load_backward``
+     - ``top_overlap``, ``top_record_refused``, ``top_link_tx_drop``,
+       ``top_load_backward``
      - ``error_acquire_refused``, ``error_acquire_retired``
    * - Late event
-     - ``top_record_drive``, ``top_load_backward``, ``event_queue_trigger``
+     - ``top_latency``, ``top_sync``, ``top_record_drive``
      - ``error_late_event``, ``error_chain_end``, ``queue_late_dropped``,
        ``queue_late_fired``
    * - Broken barrier
