@@ -53,9 +53,9 @@ Test plan
 ---------
 
 Each row below is a feature or rule of the specification, the tests that
-exercise it and the cover points that show that its case occurred. The
-top-level tests named next to a bound cover point are those whose coverage data
-hit it. A cover
+exercise it and the cover points that show that its case occurred. In a row
+with a cover point that was hit, every top-level test named hits at least one
+of the row's points. A cover
 point is a ``KRK_COVER`` in ``dv/cover/krk_cover_points.sv`` or
 ``dv/cover/krk_full_cover_points.sv``, bound into the unit so that the RTL is
 left unchanged, or one of the designers' ``KRK_COVER`` lines in the RTL (marked
@@ -179,7 +179,7 @@ Weighted integration and discrimination
      - ``retired_run`` (RTL), ``retired_booking`` (RTL),
        ``retire_with_booking_kept`` (RTL), ``error_acquire_retired``
    * - Results leave in acquire order, one per cycle
-     - ``integrator_random``, ``top_record_order``
+     - ``integrator``, ``integrator_random``
      - ``held_result`` (RTL)
    * - A load inside a window sets the sync flag
      - ``top_sync``, ``top_load_backward``
@@ -322,7 +322,7 @@ Timed event queues
      - ``queue_push_meets_rearm``
    * - ``CANCEL`` removes every entry with the identifier, a miss is counted,
        and a cancel in the firing cycle stops the re-arm
-     - ``event_queue_trigger``, ``event_queue_acquire``, ``top_drive_only``,
+     - ``event_queue_trigger``, ``event_queue_acquire``,
        ``top_load_backward``, ``top_result_timeout``
      - ``queue_cancel_miss``, ``queue_cancel_meets_fire``,
        ``queue_acquire_cancelled``
@@ -352,7 +352,7 @@ Host interface and interrupt
      - none
    * - ``irq_o`` follows status and enable, and a cause that meets a clear
        leaves the bit set
-     - ``host``, ``top_resets``
+     - ``host``
      - ``clear_meets_cause`` (RTL)
    * - The error collector stages one record per source and drops a record
        whose source still holds one
@@ -431,10 +431,12 @@ Record path, result DMA and capture
    * - Raw and mixer captures, started by a write or by the next acquire
      - ``top_capture_raw``, ``top_capture_mixer``, ``top_capture_rules``
      - ``capture_done``, ``capture_armed_by_acquire``
-   * - A load in mid-capture, a restart while busy and the SLVERR data window
-       while running
-     - ``top_capture_rules``, ``top_capture_mixer``
+   * - A load in mid-capture
+     - ``top_capture_mixer``
      - ``capture_load_while_busy``
+   * - A restart while busy, and the SLVERR data window while a capture runs
+     - ``top_capture_rules``
+     - none
    * - The capture windows answer DECERR in the drive-only build
      - ``top_capture_drive``
      - none
