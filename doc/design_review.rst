@@ -3,9 +3,11 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added six cases
-(SR-1 to SR-6). A later reading of the landed RTL added the rows CR-1 to CR-9. Each row gives the failing case, its severity, the fix now in
-the specification, and the test or run that covers it. A test name is the name
-``make test`` prints and ``make test-NAME`` runs. Where the cover does not exist yet, the row says so.
+(SR-1 to SR-6). A later reading of the landed RTL added the rows CR-1 to CR-9,
+and the known issues fixed later added the rows from KI-1. Each row gives the
+failing case, its severity, the fix now in the specification, and the test or
+run that covers it. A test name is the name ``make test`` prints and
+``make test-NAME`` runs. Where the cover does not exist yet, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -222,3 +224,15 @@ the specification, and the test or run that covers it. A test name is the name
      - low
      - The index is an input port tied at the instance.
      - ``integrator``, ``make lint``, ``make elab``
+   * - KI-1
+     - Channel 2 yields three results while a sixteen-result packet is on the
+       port, and the transmitter drops the third. No sequence number is
+       skipped, so the drive-only chip's wait on it ends by timeout without
+       the link_gap flag, which software cannot tell from a slow link.
+     - medium
+     - Header bits 39:32 carry the drops since the previous header, and the
+       receiver treats a non-zero drop field as a gap, counted and reported
+       once, with the link_gap flag in *t* + 3.
+     - ``link`` (drops during a long packet, a drop in a header cycle, drop
+       fields with and without a sequence skip and without an expectation),
+       ``top_link_tx_drop``

@@ -572,7 +572,8 @@ register that ``WAIT`` writes.
      - the wait ended without a result, state is the default
    * - 9
      - link_gap
-     - the link receiver lost a packet while the wait was pending
+     - the link receiver lost a packet, or the transmitter dropped a result,
+       while the wait was pending
 
 Result record
 ~~~~~~~~~~~~~
@@ -697,7 +698,8 @@ Error record
    * - 0x60
      - link gap
      - 0x52
-     - expected sequence number in 31:16, received in 15:0
+     - header drop field in 39:32, expected sequence number in 31:16,
+       received in 15:0
    * - 0x70
      - link transmit drop
      - 0x53
@@ -1579,7 +1581,7 @@ Every register resets to zero. In the drive-only build the transmit registers
    * - 0x030
      - ``RX_GAP_COUNT``
      - counter
-     - sequence gaps
+     - gaps, from a sequence number or a drop field
    * - 0x034
      - ``RX_SEQUENCE``
      - RO
@@ -1912,7 +1914,11 @@ on consecutive cycles with ``sop`` on the header.
      - 47:40
      - result count, 1 to 16
    * - header
-     - 39:0
+     - 39:32
+     - results dropped by the transmitter since the previous header, 0 to
+       255
+   * - header
+     - 31:0
      - zero
    * - result
      - 63:32, 31:0
@@ -1964,8 +1970,21 @@ window and can exceed it. A result that arrives while its channel holds two
 waiting results, in a cycle in which no packet starts, is dropped. Drops
 increment ``TX_DROP_COUNT`` by the number of results and, in the cycle after
 the arrival, raise an error record with source 0x70 and cause 0x53 and the
-``LINK`` interrupt cause. No sequence number is skipped, so a wait on a dropped
-result ends by timeout without the link_gap flag.
+``LINK`` interrupt cause.
+
+Every header carries in bits 39:32 the number of results dropped since the
+previous header, saturating at 255. The header at the port in cycle *h*
+carries every drop of a result that reached the transmitter before cycle *h*
+and that no earlier header carried. A result that reaches the transmitter and
+is dropped in cycle *h* itself, while that header is on the port, is carried
+by the next header. No
+result is dropped in a cycle in which a packet starts, so a header never
+misses a drop of the cycle in which it was formed. Drops that no header has
+carried yet are kept while the enable is clear and through the software
+reset, and only ``rst_ni`` clears them. Results discarded by a clear enable or
+a software reset are not drops. The receiver treats a non-zero drop field as a
+gap (see Receiver), so a wait on a dropped result ends with the link_gap flag
+when the next packet arrives before its timeout.
 
 Clearing the enable stops new packets and discards the waiting results and
 every result that arrives while it is clear. A packet that has started is
@@ -1993,16 +2012,24 @@ A remote result carries the epoch in force in cycle *t* + 3, has seen no load,
 and has the remote flag set in addition to the six flags of its entry. Its
 opening cycle is rebuilt as the latest cycle at or before TS(*t*) whose low 16
 bits are those of the entry, which is exact for results less than 65,536 cycles
-old when both chips have aligned their timestamps to the same sync pulse. Header bits 39:0, trailer bits 63:16 and the second entry of the last word
-of a packet with an odd count are ignored.
+old when both chips have aligned their timestamps to the same sync pulse.
+Header bits 31:0, trailer bits 63:16 and the second entry of the last word of
+a packet with an odd count are ignored.
 
 The receiver expects the sequence number of the previous good packet plus one.
 After a reset, during a software reset and while ``RX_CTRL`` enable is clear it
-has no expectation, and the first good packet sets it. A good packet with any
-other sequence number than the expected one is a gap: it is counted, reported,
-and its results are used. Its results and the gap reach the router together in
-*t* + 3, and every request slot that is armed and not filled in that cycle gets
-the link_gap flag. There is no retry.
+has no expectation, and the first good packet sets it. A good packet is a gap
+when it has any other sequence number than the expected one, or when its
+header drop field is not zero, with or without an expectation. A gap is
+counted once in ``RX_GAP_COUNT`` and reported by one error record with cause
+0x52 and the ``LINK`` interrupt cause, also when the packet has both an
+unexpected number and a non-zero drop field, and its results are used. The
+record carries the drop field in detail bits 39:32, the expected number in
+31:16 and the received number in 15:0. Without an expectation the expected
+field repeats the received number, so a gap from the drop field alone shows
+equal numbers. The results and the gap reach the router together in *t* + 3,
+and every request slot that is armed and not filled in that cycle gets the
+link_gap flag. There is no retry.
 
 A packet is dropped for one of these errors, each counted and reported by an
 error record with source 0x60:

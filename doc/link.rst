@@ -52,6 +52,14 @@ dropped in the cycle and is registered, and ``krk_control`` raises the
 ``LINK`` interrupt cause from the same pulse because the error collector maps
 only the receive causes to it.
 
+``unsent_drops_q`` counts the drops that no header has carried, saturating at
+255. A new header takes that count plus the registered drops of the cycle
+before (``drop_q``), and the count restarts at zero. A cycle that starts a
+packet takes every waiting channel and so never drops, which the assertion
+``no_drop_at_start`` checks. A drop in the cycle in which a header is on the
+port therefore reaches the count after that header was formed and goes in the
+next one. Disable and the software reset leave the count alone.
+
 Disable gates the intake and the start of packets and empties the queues, and
 a packet already on the port finishes. The software reset also returns the
 port to idle at once. Neither touches the sequence counter.
@@ -63,8 +71,8 @@ Receiver
 
 #. the port register, which drops ``valid`` while the receiver is disabled or
    in reset and keeps the low 40 bits of the timestamp of the port cycle,
-#. the framing stage, with the packet state, a running CRC and one entry slot
-   per channel,
+#. the framing stage, with the packet state, the header's sequence number and
+   drop field, a running CRC and one entry slot per channel,
 #. the release stage, which holds the entries of a good packet and the
    timestamp of its trailer cycle,
 #. the output stage, which drives ``remote_o`` and ``link_gap_o``.
@@ -76,7 +84,9 @@ ignores words without ``sop`` after a framing error until a cycle without
 channels, and a slot written twice marks the packet as a duplicate. In the
 trailer cycle the stage compares the trailer with ``crc_q``, which at that
 point covers the header and every result word, and copies the slots into the
-release stage when the packet is good. The next packet can start in the cycle
+release stage when the packet is good. A good packet is a gap when its number
+differs from the expectation or its drop field is not zero, and both together
+raise one gap pulse and one record. The next packet can start in the cycle
 after the trailer, because its first result word reaches the slots two cycles
 later.
 
@@ -145,13 +155,19 @@ byte-table CRC, and it checks every port and output in every cycle. It runs:
 * 6,000 cycles at the peak rate (every channel two results one or two cycles
   apart, at most two in 47 cycles) through the receiver, with no drop,
 * a flood of one result per cycle on four channels, which drops and counts,
+* drops of two channels during a sixteen-result packet, which the next header
+  carries and whose release raises ``link_gap_o`` once, and a drop in the
+  cycle of a header, which the header after it carries,
 * receive cases: bad CRC, gap, ``sop`` inside a packet with a good and with a
   bad count, a cycle without ``valid`` and the rest of the packet, counts of 0
   and 17, a truncated packet, two runs of stray words, two entries of one
   channel, an odd count, back-to-back packets, a software reset in mid-packet
-  and in each cycle from the trailer to the release, and a disabled receiver,
+  and in each cycle from the trailer to the release, a disabled receiver, a
+  drop field with the expected number, a drop field with a skipped number
+  (one gap) and a drop field in the first packet without an expectation,
 * 4,000 random packets with corruption, truncation, bad counts, missing
-  headers, duplicate channels, sequence skips, resets and disables,
+  headers, duplicate channels, sequence skips, drop fields, resets and
+  disables,
 * 30,000 random cycles from the transmitter into the receiver with random
   masks, disables and software resets,
 * the register window of both builds.
@@ -162,5 +178,4 @@ acquires queued behind it, so that eight results of each channel reach the
 transmitter in consecutive cycles. The test checks the packets and their
 consecutive sequence numbers, ``TX_DROP_COUNT``, each drop record in the ring
 (cause 0x53, channel mask and timestamp) and the ``LINK`` cause. On the
-drive-only chip every dropped result must end its wait by timeout without the
-link_gap flag, and every other result must arrive.
+drive-only chip every other result must arrive.

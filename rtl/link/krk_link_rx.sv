@@ -63,6 +63,8 @@ module krk_link_rx
   logic [WordCountW-1:0] word_count_d;
   logic [LINK_SEQ_W-1:0] seq_q;
   logic [LINK_SEQ_W-1:0] seq_d;
+  logic [LINK_DROP_W-1:0] drops_q;
+  logic [LINK_DROP_W-1:0] drops_d;
   logic [LINK_CRC_W-1:0] crc_q;
   logic [LINK_CRC_W-1:0] crc_d;
   logic duplicate_q;
@@ -104,6 +106,8 @@ module krk_link_rx
   link_entry_t second;
   logic second_valid;
   logic header_ok;
+  logic sequence_gap;
+  logic [LINK_SEQ_W-1:0] gap_expect;
   logic [LINK_CRC_W-1:0] crc_start;
   logic [LINK_CRC_W-1:0] crc_next;
   logic [LINK_CRC_W-1:0] crc_trailer;
@@ -134,6 +138,11 @@ module krk_link_rx
   assign crc_trailer = port_data_q[LINK_CRC_W-1:0];
   assign crc_start = port_sop_q ? CrcInit : crc_q;
 
+  // A good packet is a gap when its number is unexpected or its sender dropped
+  // results, and a gap without an expectation reports the received number
+  assign sequence_gap = expect_valid_q && seq_q != expect_q;
+  assign gap_expect = expect_valid_q ? expect_q : seq_q;
+
   krk_crc16 u_crc (
       .crc_i (crc_start),
       .data_i(port_data_q),
@@ -147,6 +156,7 @@ module krk_link_rx
     words_left_d = words_left_q;
     word_count_d = word_count_q;
     seq_d = seq_q;
+    drops_d = drops_q;
     crc_d = crc_next;
     duplicate_d = duplicate_q;
     slot_valid_d = slot_valid_q;
@@ -179,6 +189,7 @@ module krk_link_rx
         words_left_d = WordsW'((header.count + 1'b1) >> 1);
         word_count_d = WordCountW'(1);
         seq_d = header.seq_number;
+        drops_d = header.drops;
         duplicate_d = 1'b0;
         slot_valid_d = '0;
       end else begin
@@ -222,11 +233,11 @@ module krk_link_rx
               release_valid_d = slot_valid_q;
               expect_valid_d = 1'b1;
               expect_d = seq_q + 1'b1;
-              if (expect_valid_q && seq_q != expect_q) begin
+              if (sequence_gap || drops_q != '0) begin
                 gap_d = 1'b1;
                 release_gap_d = 1'b1;
                 error_d.cause = ERR_LINK_GAP;
-                error_d.detail = 44'({expect_q, seq_q});
+                error_d.detail = 44'({drops_q, gap_expect, seq_q});
               end
             end
           end
@@ -288,6 +299,7 @@ module krk_link_rx
     words_left_q <= words_left_d;
     word_count_q <= word_count_d;
     seq_q <= seq_d;
+    drops_q <= drops_d;
     crc_q <= crc_d;
     duplicate_q <= duplicate_d;
     slot_q <= slot_d;

@@ -31,6 +31,7 @@ module krk_link_tx
   localparam int QueueDepth = 2;
   localparam int FillW = $clog2(QueueDepth + 1);
   localparam int CountW = $clog2(NumChannels + 1);
+  localparam logic [LINK_DROP_W-1:0] DropsMax = '1;
   localparam logic [LINK_CRC_W-1:0] CrcInit = 16'hFFFF;
 
   `KRK_ASSERT_INIT(channel_count_fits, NumChannels >= 1 && NumChannels <= LINK_MAX_RESULTS)
@@ -115,6 +116,9 @@ module krk_link_tx
   link_entry_t tail_d[NumChannels];
   channel_mask_t drop_q;
   channel_mask_t drop_d;
+  logic [LINK_DROP_W-1:0] unsent_drops_q;
+  logic [LINK_DROP_W-1:0] unsent_drops_d;
+  logic [LINK_DROP_W-1:0] header_drops;
 
   channel_mask_t waiting;
   channel_mask_t candidate;
@@ -152,6 +156,7 @@ module krk_link_tx
     header = '0;
     header.seq_number = seq_q;
     header.count = LINK_COUNT_W'(count);
+    header.drops = header_drops;
   end
 
   // Advance the queues. A result that finds its queue full is dropped.
@@ -190,6 +195,15 @@ module krk_link_tx
         endcase
       end
     end
+  end
+
+  // Count drops for the next header, saturating. The drops of the previous
+  // cycle are added here, because a cycle that starts a packet never drops.
+  always_comb begin
+    logic [LINK_DROP_W:0] sum;
+    sum = {1'b0, unsent_drops_q} + (LINK_DROP_W + 1)'(drop_count_o);
+    header_drops = sum[LINK_DROP_W] ? DropsMax : sum[LINK_DROP_W-1:0];
+    unsent_drops_d = start ? '0 : header_drops;
   end
 
   // Update the CRC with the word on the port
@@ -243,6 +257,7 @@ module krk_link_tx
       remaining_q <= '0;
       fill_q <= '{default: '0};
       drop_q <= '0;
+      unsent_drops_q <= '0;
     end else begin
       port_q <= port_d;
       data_q <= data_d;
@@ -250,6 +265,7 @@ module krk_link_tx
       remaining_q <= remaining_d;
       fill_q <= fill_d;
       drop_q <= drop_d;
+      unsent_drops_q <= unsent_drops_d;
     end
   end
 
@@ -297,6 +313,7 @@ module krk_link_tx
               clk_i, rst_ni)
   `KRK_ASSERT(header_has_results, port_q == PortHeader |-> remaining_q != '0, clk_i, rst_ni)
   `KRK_ASSERT(no_start_in_reset, soft_reset_i |-> !start, clk_i, rst_ni)
+  `KRK_ASSERT(no_drop_at_start, start |-> drop_d == '0, clk_i, rst_ni)
   `KRK_ASSERT(sop_with_valid, tx_sop_o |-> tx_valid_o, clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(valid_known, tx_valid_o, clk_i, rst_ni)
 

@@ -295,6 +295,7 @@ package krk_pkg;
   localparam int LINK_ENTRY_W = 32;
   localparam int LINK_TIME_W = 16;
   localparam int LINK_CRC_W = 16;
+  localparam int LINK_DROP_W = 8;
 
   // Result flags that a link entry carries, erasure in bit 0
   typedef struct packed {
@@ -317,7 +318,8 @@ package krk_pkg;
   typedef struct packed {
     logic [LINK_SEQ_W-1:0] seq_number;
     logic [LINK_COUNT_W-1:0] count;
-    logic [39:0] reserved;
+    logic [LINK_DROP_W-1:0] drops;
+    logic [31:0] reserved;
   } link_header_t;
 
   // ---------------------------------------------------------------------------

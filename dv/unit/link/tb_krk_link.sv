@@ -215,6 +215,7 @@ module tb_krk_link
   link_entry_t m_tx_queue[NumChannels][$];
   logic [15:0] m_tx_seq;
   logic [NumChannels-1:0] m_tx_drop;
+  int m_tx_unsent_drops;
   longint tx_drops_seen;
   longint tx_packets_seen;
 
@@ -242,8 +243,9 @@ module tb_krk_link
     m_tx_packet_words.delete();
     m_tx_send.delete();
     for (int c = 0; c < NumChannels; c++) m_tx_queue[c].delete();
-    m_tx_seq  = '0;
+    m_tx_seq = '0;
     m_tx_drop = '0;
+    m_tx_unsent_drops = 0;
   endfunction
 
   task automatic tx_check();
@@ -313,7 +315,8 @@ module tb_krk_link
         end
       end
       next_kind = WordHeader;
-      next_word = {m_tx_seq, 8'(count), 40'h0};
+      next_word = {m_tx_seq, 8'(count), 8'(m_tx_unsent_drops), 32'h0};
+      m_tx_unsent_drops = 0;
       m_tx_seq++;
       m_tx_packet_words.delete();
     end
@@ -330,6 +333,8 @@ module tb_krk_link
         end
       end
     end
+    m_tx_unsent_drops = m_tx_unsent_drops + $countones(m_tx_drop);
+    if (m_tx_unsent_drops > 255) m_tx_unsent_drops = 255;
 
     if (next_kind == WordHeader || next_kind == WordResult) begin
       m_tx_packet_words.push_back(next_word);
@@ -367,6 +372,7 @@ module tb_krk_link
   int m_rx_words_left;
   int m_rx_word_count;
   logic [15:0] m_rx_seq;
+  logic [7:0] m_rx_drops;
   logic [63:0] m_rx_words[$];
   logic [15:0] m_rx_slots;
   link_entry_t m_rx_entries[NumChannels];
@@ -504,6 +510,7 @@ module tb_krk_link
         m_rx_words_left = (int'(count) + 1) / 2;
         m_rx_word_count = 1;
         m_rx_seq = m_rx_port_data[63:48];
+        m_rx_drops = m_rx_port_data[39:32];
         m_rx_words.delete();
         m_rx_words.push_back(m_rx_port_data);
         m_rx_slots = '0;
@@ -532,8 +539,11 @@ module tb_krk_link
             item.channels = m_rx_slots;
             item.entries = m_rx_entries;
             item.reference = m_rx_port_time;
-            item.gap = m_rx_expect_valid && m_rx_seq != m_rx_expect;
-            if (item.gap) rx_event(8'h52, 44'({m_rx_expect, m_rx_seq}));
+            item.gap = m_rx_expect_valid && m_rx_seq != m_rx_expect || m_rx_drops != 0;
+            if (item.gap) begin
+              rx_event(8'h52, 44'({m_rx_drops, m_rx_expect_valid ? m_rx_expect : m_rx_seq,
+                                   m_rx_seq}));
+            end
             m_rx_releases.push_back(item);
             m_rx_expect_valid = 1'b1;
             m_rx_expect = m_rx_seq + 1'b1;
@@ -644,9 +654,9 @@ module tb_krk_link
 
   // Packet words as the specification lays them out
   function automatic void build_packet(logic [15:0] seq, link_entry_t entries[$],
-                                       output logic [63:0] words[$]);
+                                       output logic [63:0] words[$], input logic [7:0] drops = 8'h0);
     words.delete();
-    words.push_back({seq, 8'(entries.size()), 40'h0});
+    words.push_back({seq, 8'(entries.size()), drops, 32'h0});
     for (int k = 0; k < entries.size(); k += 2) begin
       words.push_back({entries[k], k + 1 < entries.size() ? entries[k+1] : 32'h0});
     end
@@ -797,6 +807,55 @@ module tb_krk_link
     end
     drain();
     check(tx_drops_seen > drops_before, "drops counted");
+  endtask
+
+  // A drop while a long packet is on the port goes in the next header, and
+  // the receiver flags the waits of that packet's release
+  task automatic test_tx_drop_gap();
+    int gaps;
+    $display("tx: a dropped result is carried by the next header and raises link_gap");
+    loopback = 1'b1;
+    rx_enable = 1'b0;
+    drain();
+    rx_enable = 1'b1;
+    for (int c = 0; c < NumChannels; c++) local_result[c] = make_result(c, 70);
+    tick();
+    check(tx_sop && tx_data[39:32] == 8'd0, "long packet carries no drop");
+    for (int k = 0; k < 3; k++) begin
+      local_result[2] = make_result(2, 69 - k);
+      local_result[7] = make_result(7, 69 - k);
+      tick();
+    end
+    check(tx_error.valid && tx_error.detail == 44'h84, "drops of channels 2 and 7 reported");
+    while (!tx_sop) tick();
+    check(tx_data[47:40] == 8'd2 && tx_data[39:32] == 8'd2, $sformatf(
+          "next header count %0d, drops %0d, expected 2 and 2", tx_data[47:40], tx_data[39:32]));
+    gaps = 0;
+    for (int k = 0; k < 12; k++) begin
+      tick();
+      if (link_gap) gaps++;
+    end
+    check(gaps == 1, $sformatf("link_gap raised %0d times after the drop, expected once", gaps));
+    drain();
+
+    $display("tx: a drop in the cycle of a header goes in the header after it");
+    for (int c = 0; c < NumChannels; c++) local_result[c] = make_result(c, 70);
+    tick();
+    for (int k = 0; k < 2; k++) begin
+      local_result[0] = make_result(0, 60 - k);
+      tick();
+    end
+    while (!(tx_valid && !tx_sop && m_tx_kind == WordTrailer)) tick();
+    local_result[0] = make_result(0, 50);
+    tick();
+    check(tx_sop && tx_data[39:32] == 8'd0, "header formed before the drop carries none");
+    local_result[0] = make_result(0, 49);
+    tick();
+    check(tx_error.valid && tx_error.detail == 44'h1, "drop in the header cycle reported");
+    while (!tx_sop) tick();
+    check(tx_data[39:32] == 8'd1, $sformatf("drop field %0d, expected 1", tx_data[39:32]));
+    drain();
+    loopback = 1'b0;
   endtask
 
   task automatic test_tx_controls();
@@ -972,6 +1031,30 @@ module tb_krk_link
       send_words(words);
     end
     ticks(4);
+
+    $display("rx: a drop field with the expected number is a gap");
+    random_entries(3, entries);
+    build_packet(16'h0112, entries, words, 8'd3);
+    send_words(words);
+    ticks(4);
+
+    $display("rx: a skipped number and a drop field count one gap");
+    random_entries(5, entries);
+    build_packet(16'h0120, entries, words, 8'd255);
+    send_words(words);
+    ticks(4);
+
+    $display("rx: a drop field in the first packet without an expectation is a gap");
+    rx_enable = 1'b0;
+    tick();
+    rx_enable = 1'b1;
+    random_entries(2, entries);
+    build_packet(16'h0400, entries, words, 8'd1);
+    send_words(words);
+    random_entries(2, entries);
+    build_packet(16'h0401, entries, words);
+    send_words(words);
+    ticks(4);
   endtask
 
   task automatic test_rx_resets();
@@ -1028,7 +1111,7 @@ module tb_krk_link
       random_entries($urandom_range(1, 16), entries);
       kind = $urandom_range(0, 99);
       if (kind < 3) entries[$] = random_entry(int'(entries[0].channel));
-      build_packet(seq, entries, words);
+      build_packet(seq, entries, words, kind >= 98 ? 8'($urandom_range(1, 255)) : 8'h0);
       seq = seq + 1'b1 + ($urandom_range(0, 49) == 0 ? 16'($urandom_range(1, 3)) : 16'h0);
       if (kind >= 80 && kind < 86) begin
         int w;
@@ -1143,6 +1226,7 @@ module tb_krk_link
     test_tx_burst();
     test_tx_peak();
     test_tx_flood();
+    test_tx_drop_gap();
     test_tx_controls();
     test_rx_directed();
     test_rx_resets();

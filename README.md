@@ -144,9 +144,6 @@ weakness found by a test, a probe or by reading.
   waiting at once, which takes three or more refused or retired acquires
   behind one window while every channel runs at the peak rate, drops the
   newest and counts it in `RECORD_DROP_COUNT`.
-- A result dropped by the link transmitter, which happens only when refused or
-  retired acquires come faster than one packet per channel, ends the remote
-  wait by timeout without the link_gap flag.
 - An acquire held at its queue's port while the integrator's order store is
   full, across a backward timestamp load, is taken afterwards with a deadline
   far ahead and waits for it, holding the channel's later results behind it.
