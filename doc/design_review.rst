@@ -236,3 +236,21 @@ run that covers it. A test name is the name ``make test`` prints and
      - ``link`` (drops during a long packet, a drop in a header cycle, drop
        fields with and without a sequence skip and without an expectation),
        ``top_link_tx_drop``
+   * - KI-2
+     - With ``FROZEN_RUN`` at 1, lanes 0 to 4 freeze on every sample and
+       records left lowest lane first, so the record of lane 5 never left.
+     - medium
+     - Waiting records leave round robin from the lane after the last one
+       reported, so a record waits at most five cycles and is raised by
+       *c* + 7 for a lane frozen in port cycle *c*.
+     - ``ingress`` (busy lanes 0 to 4 beside lane 5, longest wait checked in
+       every phase), ``top_frozen_fair`` (not in this branch yet)
+   * - KI-3
+     - A write of ``FROZEN_RUN`` below the run length of a running lane had no
+       rule. The RTL froze the lane at once and the model did not.
+     - low
+     - The rule of the RTL is specified: the lane is frozen whenever its run
+       is at least the current value, and freezes, is counted and reported
+       when it becomes frozen within a run, also after a write.
+     - ``ingress`` (writes below, above and around a running lane and back
+       from zero), ``top_frozen_run_write`` (not in this branch yet)

@@ -68,7 +68,14 @@ two's-complement value with 16 fraction bits and wraps on overflow, which only
 a ``SHIFT`` below 3 with a large offset can cause.
 
 When two or more lanes freeze in the same cycle, ``FROZEN_COUNT`` counts every
-lane and their error events leave one per cycle, lowest lane first.
+lane and their error events leave one per cycle. The waiting lanes are picked
+round robin by ``krk_rr_pick``, whose pointer moves only when an event leaves,
+so each waiting lane is served within six cycles however often the other
+lanes freeze. The detector compares the run length with the current
+``FROZEN_RUN`` in every valid cycle and keeps the frozen state of the previous
+valid cycle, so a write of ``FROZEN_RUN`` needs no special case. A lane whose
+run already exceeds the new value freezes on its next valid sample, and a lane
+whose run falls below it is released.
 
 Register timing
 ~~~~~~~~~~~~~~~
@@ -211,9 +218,12 @@ Verification
        traffic
    * - ``ingress``
      - one ingress against a model: samples, taint, frozen runs for every
-       limit, simultaneous freezes, DC estimate with every control, counters
-       with clear against increment and saturation, error events, DECERR,
-       and reset in traffic
+       limit, simultaneous freezes, five lanes freezing in every cycle beside
+       a sixth that freezes once, ``FROZEN_RUN`` writes below, above and
+       around a running lane and back from zero, DC estimate with every
+       control, counters with clear against increment and saturation, error
+       events and the longest wait of each (at most five cycles), DECERR, and
+       reset in traffic
 
 ``make sfdr`` runs the capture at twelve frequency words and prints each
 figure. The lowest is 95.5 dBc, for the sine at one sixth of the sample rate,

@@ -285,15 +285,39 @@ A valid sample is tainted when its overrange flag is set, when its code is
 result and never changes the sample value.
 
 A lane is frozen when it repeats one code. The run length of a lane counts the
-consecutive valid cycles that carried the same code in that lane, starting at 1.
-When the run reaches ``FROZEN_RUN`` the lane is frozen. That sample and every
-following sample of the same code are tainted, ``FROZEN_COUNT`` increments once
-for the run, an error record is written and the ``INGRESS`` interrupt cause is
-raised. A different code ends the run. ``FROZEN_RUN`` of zero disables the
-detector. Frozen-lane records wait in the ingress, one per lane, and leave one
-per cycle, lowest waiting lane first. A lane that freezes again before its record has left is reported by that
-one record, with the newer code. With ``FROZEN_RUN`` at *k* or less, lanes
-below lane *k* that keep freezing can hold its record back without bound.
+consecutive valid cycles that carried the same code in that lane, starting at 1
+and saturating at 65,535. A different code ends the run. In a valid cycle the
+lane is frozen when ``FROZEN_RUN`` is not zero and the run length, that cycle
+included, is at least ``FROZEN_RUN``, and then its sample is tainted. The lane
+freezes in a valid cycle in which it is frozen and was not frozen in the
+previous valid cycle of the same run. Each time it freezes, ``FROZEN_COUNT``
+increments, an error record is written and the ``INGRESS`` interrupt cause is
+raised. With an unchanged ``FROZEN_RUN`` a lane freezes once per run, on the
+sample with which the run reaches ``FROZEN_RUN``. ``FROZEN_RUN`` of zero
+disables the detector, and no lane is frozen.
+
+Frozen-lane records wait in the ingress, one per lane, and leave one per cycle
+in round-robin order of the lanes. The record that leaves is that of the first
+waiting lane after the lane of the previous record, counting upward and
+wrapping from lane 5 to lane 0, and after a reset lane 0 comes first. A lane
+that freezes again before its record has left is reported by that one record,
+with the newer code. A record leaves alone two cycles after the port cycle of
+the sample that froze its lane, and waits at most five cycles more behind the
+records of other lanes, so a lane that froze in port cycle *c* has its record
+raised at the latest in cycle *c* + 7. Records leave in invalid cycles too.
+The collector then takes them as it takes every record (see Error record), so
+a frozen-lane record can still be dropped there when the earlier record of its
+feedline has not moved into the collector's buffer.
+
+A write of ``FROZEN_RUN`` applies from the sample of the fourth port cycle
+after the cycle in which the last of its AW and W handshakes completes. It
+does not restart the runs. A lane whose run goes on and already has the new
+length or more is frozen on its next valid sample and freezes there, with one
+``FROZEN_COUNT`` increment and one record. A write that raises ``FROZEN_RUN``
+above the run length of a frozen lane leaves its next samples untainted until
+the run reaches the new value, where the lane freezes again and is counted and
+reported again. A write of zero leaves no lane frozen, and the next non-zero
+write freezes at once every lane whose run already has that length.
 
 The DC estimate *dc* is a signed fixed-point value with 16 fraction bits and
 resets to zero. In each valid cycle with ``RUN`` set it is updated from the
@@ -1426,7 +1450,7 @@ Ingress (per feedline)
    * - 0x018
      - ``FROZEN_COUNT``
      - counter
-     - frozen runs
+     - times a lane froze
    * - 0x01C
      - ``INVALID_COUNT``
      - counter

@@ -291,12 +291,16 @@ module krk_ingress
     end
   end
 
-  // Report frozen lanes one per cycle, lowest lane first. A lane that froze
-  // in the same cycle as a lower one waits with its code.
+  // Report frozen lanes one per cycle in round-robin order, starting after
+  // the lane reported last, so that every waiting record leaves within
+  // N_LANES cycles. A lane that is not served waits with its code.
   logic [LaneWidth-1:0] event_lane;
   logic [N_LANES-1:0] report_pending;
   logic [N_LANES-1:0] report_pending_d;
   logic [N_LANES-1:0] report_pending_q;
+  logic [N_LANES-1:0] report_grant;
+  logic [N_LANES-1:0] report_above;
+  logic [N_LANES-1:0] report_above_q;
   logic [SAMPLE_W-1:0] report_code_q[N_LANES];
   logic [SAMPLE_W-1:0] event_code;
   error_event_t error_d;
@@ -305,16 +309,26 @@ module krk_ingress
 
   assign report_pending = report_pending_q | freeze_event_q;
 
+  krk_rr_pick #(
+      .WIDTH(N_LANES)
+  ) u_report_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(report_pending),
+      .above_i  (report_above_q),
+      .grant_o  (report_grant),
+      .above_o  (report_above)
+  );
+
   always_comb begin
     event_lane = '0;
-    for (int lane = N_LANES - 1; lane >= 0; lane--) begin
-      if (report_pending[lane]) begin
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      if (report_grant[lane]) begin
         event_lane = LaneWidth'(lane);
       end
     end
     event_code = freeze_event_q[event_lane] ? sample_q[event_lane] : report_code_q[event_lane];
-    report_pending_d = report_pending;
-    report_pending_d[event_lane] = 1'b0;
+    report_pending_d = report_pending & ~report_grant;
 
     error_d.valid = |report_pending;
     error_d.source = SRC_INGRESS | 8'(feedline_i);
@@ -327,12 +341,16 @@ module krk_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       report_pending_q <= '0;
+      report_above_q <= '0;
       error_q <= '0;
       irq_q <= 1'b0;
     end else begin
       report_pending_q <= report_pending_d;
+      if (report_pending != '0) begin
+        report_above_q <= report_above;
+      end
       error_q <= error_d;
-      irq_q <= |report_pending;
+      irq_q   <= |report_pending;
     end
   end
 

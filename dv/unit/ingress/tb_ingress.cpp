@@ -5,6 +5,8 @@
 // guide states: a write in request cycle w drops that cycle's DC update or
 // counter increment and is in force from port cycle w + 1 (FROZEN_RUN from
 // w + 2); a read returns counters and the estimate as of port cycle w - 1.
+// Frozen-lane records leave in round-robin order of the lanes, and the bench
+// measures how long each one waits.
 
 #include <algorithm>
 #include <cstdint>
@@ -49,6 +51,10 @@ constexpr int kRespDecerr = 3;
 constexpr int kSourceIngress = 0x30;
 constexpr int kCauseFrozenLane = 0x20;
 
+// A waiting frozen-lane record leaves at most this many cycles after the
+// cycle in which it would leave alone
+constexpr uint64_t kReportWaitMax = kLanes - 1;
+
 // adc_word_t and ingress_word_t layouts
 constexpr int kAdcWidth = 1 + kLanes + kLanes * kSampleWidth;
 constexpr int kIngressWordWidth = 1 + kLanes + kLanes * kIngressWidth;
@@ -69,6 +75,7 @@ struct Output {
   bool error = false;
   int events = 0;
   uint64_t detail = 0;
+  uint64_t wait = 0;
 };
 
 int64_t wrap_dc(int64_t value) {
@@ -87,9 +94,13 @@ struct Model {
   int last_code[kLanes] = {};
   uint32_t run_length[kLanes] = {};
   bool lane_frozen[kLanes] = {};
-  // Frozen-lane records not reported yet, one leaves per cycle
+  // Frozen-lane records not reported yet, one leaves per cycle, round robin
+  // from the lane after the last one reported
   int report_pending = 0;
   int report_code[kLanes] = {};
+  int report_last = kLanes - 1;
+  uint64_t report_since[kLanes] = {};
+  uint64_t port_cycle = 0;
 
   void reset() { *this = Model(); }
 
@@ -128,20 +139,25 @@ struct Model {
         increment[kFrozen] += event;
         out.events += event;
         if (event) {
+          if (!((report_pending >> lane) & 1)) report_since[lane] = port_cycle;
           report_pending |= 1 << lane;
           report_code[lane] = code;
         }
       }
       if (run && !skip_update) dc = wrap_dc(dc + (error_sum >> shift));
     }
-    for (int lane = 0; lane < kLanes; ++lane) {
+    for (int step = 1; step <= kLanes; ++step) {
+      int lane = (report_last + step) % kLanes;
       if ((report_pending >> lane) & 1) {
         out.error = true;
         out.detail = (static_cast<uint64_t>(lane) << 12) | (static_cast<uint64_t>(report_code[lane]) & 0xFFFu);
+        out.wait = port_cycle - report_since[lane];
         report_pending &= ~(1 << lane);
+        report_last = lane;
         break;
       }
     }
+    ++port_cycle;
     for (int counter = 0; counter < kCounters; ++counter) {
       if (clear[counter]) {
         count[counter] = 0;
@@ -181,10 +197,16 @@ class Bench {
   int center = 300;
   int spread = 600;
 
+  // Directed lanes: held at one code, or alternating between two codes
+  int hold_mask = 0;
+  int toggle_mask = 0;
+  int hold_code[kLanes] = {};
+
   long errors = 0;
   long checked_cycles = 0;
   long events_seen = 0;
   long double_events = 0;
+  uint64_t longest_wait = 0;
 
   uint64_t cycle() const { return cycle_; }
 
@@ -252,6 +274,10 @@ class Bench {
   }
 
   uint32_t model_count(Counter counter) const { return model_.count[counter]; }
+  uint64_t model_wait(int lane) const {
+    return ((model_.report_pending >> lane) & 1) ? model_.port_cycle - model_.report_since[lane] : 0;
+  }
+  bool model_frozen(int lane) const { return model_.lane_frozen[lane]; }
 
   void report_progress(const char* phase) {
     std::printf("cycle %6llu: %s done, %ld cycles checked, %ld freeze events, %ld errors\n",
@@ -311,6 +337,8 @@ class Bench {
         code = stuck_code_[lane];
         if (word.valid) --stuck_left_[lane];
       }
+      if ((hold_mask >> lane) & 1) code = hold_code[lane];
+      if ((toggle_mask >> lane) & 1) code = hold_code[lane] + static_cast<int>(cycle_ & 1);
       word.sample[lane] = code;
       if (chance(overrange_chance)) word.overrange |= 1 << lane;
     }
@@ -432,6 +460,11 @@ class Bench {
     if (expected.error) {
       ++events_seen;
       if (expected.events > 1) ++double_events;
+      longest_wait = std::max(longest_wait, expected.wait);
+      if (expected.wait > kReportWaitMax) {
+        fail("lane " + std::to_string((expected.detail >> 12) & 7) + " record waited " +
+             std::to_string(expected.wait) + " cycles");
+      }
       if (source != kSourceIngress + kFeedline || cause != kCauseFrozenLane ||
           detail != expected.detail) {
         fail("error event source 0x" + hex(source) + " cause 0x" + hex(cause) + " detail 0x" +
@@ -520,6 +553,63 @@ int run_tests(Bench& bench) {
   bench.stick_length_max = 40;
   bench.report_progress("simultaneous freezes");
 
+  // Lanes 0 to 4 start a new frozen run in every cycle while lane 5 freezes
+  // once, and lane 5's record must still leave within the bound
+  bench.invalid_chance = 0.0;
+  bench.overrange_chance = 0.0;
+  bench.fullscale_chance = 0.0;
+  bench.stick_chance = 0.0;
+  bench.write(kFrozenRun, 1);
+  for (int lane = 0; lane < 5; ++lane) bench.hold_code[lane] = 100 + 10 * lane;
+  bench.hold_code[5] = -1500;
+  bench.toggle_mask = 0x1F;
+  bench.hold_mask = 0x20;
+  long events_before = bench.events_seen;
+  bench.idle(300);
+  if (bench.events_seen - events_before < 290) bench.fail("too few records from the busy lanes");
+  if (bench.model_wait(5) != 0) bench.fail("lane 5 record still waiting");
+  bench.check_all_reads();
+  bench.toggle_mask = 0;
+  bench.hold_mask = 0;
+  bench.report_progress("round-robin records under busy lower lanes");
+
+  // A write of FROZEN_RUN below the length of a running lane freezes it at
+  // once, a limit above the length unfreezes it until the run reaches it,
+  // and zero disables the detector until the next non-zero write
+  bench.write(kFrozenRun, 0);
+  bench.hold_code[3] = -1234;
+  bench.hold_mask = 0x08;
+  bench.idle(60);
+  uint32_t frozen_before = bench.model_count(kFrozen);
+  bench.write(kFrozenRun, 20);
+  bench.idle(2);
+  if (!bench.model_frozen(3) || bench.model_count(kFrozen) != frozen_before + 1) {
+    bench.fail("lane 3 not frozen once after FROZEN_RUN fell below its run");
+  }
+  bench.check_all_reads();
+  bench.write(kFrozenRun, 120);
+  bench.idle(2);
+  if (bench.model_frozen(3)) bench.fail("lane 3 still frozen below the raised limit");
+  bench.idle(60);
+  if (!bench.model_frozen(3) || bench.model_count(kFrozen) != frozen_before + 2) {
+    bench.fail("lane 3 not frozen again when its run reached the raised limit");
+  }
+  bench.write(kFrozenRun, 0);
+  bench.idle(2);
+  if (bench.model_frozen(3)) bench.fail("lane 3 still frozen with the detector off");
+  bench.write(kFrozenRun, 5);
+  bench.idle(2);
+  if (!bench.model_frozen(3) || bench.model_count(kFrozen) != frozen_before + 3) {
+    bench.fail("lane 3 not frozen at once when the detector came back on");
+  }
+  bench.check_all_reads();
+  bench.hold_mask = 0;
+  bench.stick_chance = 0.02;
+  bench.overrange_chance = 0.01;
+  bench.fullscale_chance = 0.01;
+  bench.invalid_chance = 0.05;
+  bench.report_progress("FROZEN_RUN writes below, above and around a running lane");
+
   // Shift values, host overwrite and freeze of the estimate
   for (uint32_t shift : {0u, 1u, 3u, 12u, 16u, 31u, 6u}) {
     bench.write(kDcCtrl, 1u | (shift << 8));
@@ -600,8 +690,9 @@ int run_tests(Bench& bench) {
     return 1;
   }
   std::printf("PASS ingress: %ld cycles checked, %ld freeze events (%ld with several lanes), "
-              "%llu cycles\n",
+              "longest record wait %llu cycles, %llu cycles\n",
               bench.checked_cycles, bench.events_seen, bench.double_events,
+              static_cast<unsigned long long>(bench.longest_wait),
               static_cast<unsigned long long>(bench.cycle()));
   return 0;
 }

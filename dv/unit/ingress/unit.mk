@@ -11,7 +11,7 @@ $(INGRESS_BIN): $(KRK_SOURCES) $(VLT) $(MAKEFILE_LIST) $(INGRESS_TB)/tb_ingress.
 	+@{ $(VERILATOR) --cc --exe --assert -Wall $(VLT) --x-assign unique \
 	  --x-initial unique --public-flat-rw --top-module krk_ingress \
 	  -Mdir $(BUILD)/tests/ingress/obj +incdir+rtl/include rtl/pkg/krk_pkg.sv \
-	  rtl/readout/krk_ingress.sv $(INGRESS_TB)/tb_ingress.cpp && \
+	  rtl/common/krk_rr_pick.sv rtl/readout/krk_ingress.sv $(INGRESS_TB)/tb_ingress.cpp && \
 	  $(call krk_model_make,$(BUILD)/tests/ingress/obj,Vkrk_ingress); } \
 	  > $(BUILD)/tests/ingress/build.log 2>&1 || \
 	  { grep -E '^%(Error|Warning)|error:' $(BUILD)/tests/ingress/build.log | head -n 10; \

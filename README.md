@@ -150,12 +150,6 @@ weakness found by a test, a probe or by reading.
 - The router proof is bounded (depth 16) and covers local and remote requests,
   not parity units. The event queue's resolution bound is bounded (depth 18).
 - The two-chip model does not model parity units with remote members.
-- With `FROZEN_RUN` at *k* or less, lanes below lane *k* that keep freezing
-  hold back the frozen-lane record of lane *k* without bound, as the
-  specification allows (`top_frozen_short` shows a wait of 58 cycles).
-- The specification does not say what a write of `FROZEN_RUN` does to a lane
-  whose run is already longer than the new value. The design reports such a
-  lane as frozen at once and the model does not; no test depends on it.
 - The error collector, the readout registers and the record path are larger
   than they need to be; doc/synthesis.rst (Area) gives measured reductions
   that are not in the RTL.
