@@ -18,6 +18,11 @@ top_drive := krk_qrs_drive_top
 
 VLT := scripts/verilator.vlt
 LINT_FLAGS := --lint-only --quiet -Wall --assert $(VLT)
+# Verilator keeps only the first synchronous use of each net, and a waived one
+# in an assertion can hide a real one in the logic. A second pass with the
+# assertions compiled out checks the resets of the logic alone.
+RESET_LINT_FLAGS := --lint-only --quiet -Wno-lint -Wno-style -Wwarn-SYNCASYNCNET \
+  -DSYNTHESIS $(VLT)
 SLANG_FLAGS := -q --error-limit 50 -Werror -Winferred-latch -Wunassigned-variable -Wundriven-port
 
 RTL_FILES := $(sort $(shell find rtl -name '*.sv' -o -name '*.svh'))
@@ -65,6 +70,7 @@ $(addprefix lint-,$(BUILDS)): lint-%: lint-verilator-% lint-slang-%
 $(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
 	@echo "lint $(top_$*) (rtl/krk_$*.f) with Verilator"
 	@$(VERILATOR) $(LINT_FLAGS) --top-module $(top_$*) -f rtl/krk_$*.f
+	@$(VERILATOR) $(RESET_LINT_FLAGS) --top-module $(top_$*) -f rtl/krk_$*.f
 
 $(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
 	@echo "lint $(top_$*) (rtl/krk_$*.f) with slang"

@@ -69,7 +69,14 @@ even when one of them fails.
 
 Every Verilator waiver is a ``lint_off`` line in ``scripts/verilator.vlt``, and
 each one has a comment above it that gives its reason. Do not put
-``verilator lint_off`` comments in the RTL. Slang warnings are errors, and
+``verilator lint_off`` comments in the RTL. The one exception is the assertion
+macros in ``rtl/include/krk_assert.svh``, which turn ``SYNCASYNCNET`` off
+around each ``disable iff`` and around the reset checks of
+``KRK_ASSERT_ON_RESET``. Verilator keeps only the first synchronous use of
+each net, so a waived assertion can hide a synchronous use of the reset in the
+logic. The Verilator lint of each build therefore runs a second pass with
+``SYNTHESIS`` defined, which drops the assertions and reports
+``SYNCASYNCNET`` alone. Slang warnings are errors, and
 ``make lint`` also enables slang's checks for inferred latches, variables that
 are never assigned and undriven output ports. If the format check fails, run
 ``make format`` and review the change before you commit it.

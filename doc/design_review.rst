@@ -254,3 +254,15 @@ run that covers it. A test name is the name ``make test`` prints and
        when it becomes frozen within a run, also after a write.
      - ``ingress`` (writes below, above and around a running lane and back
        from zero), ``top_frozen_run_write`` (not in this branch yet)
+   * - KI-4
+     - ``SYNCASYNCNET`` was waived for the whole design, because every
+       ``disable iff`` raised it. A synchronous reset planted in
+       ``krk_link_tx`` passed ``make lint``.
+     - low
+     - The macros turn the rule off around their ``disable iff`` alone, the
+       reset synchronizer keeps its released stage in a variable of its own,
+       and a second Verilator pass per build without assertions reports the
+       rule alone, because Verilator keeps only the first synchronous use of a
+       net.
+     - ``make lint`` (the plant, on a scratch copy, fails the second pass of
+       the full build)

@@ -153,9 +153,6 @@ weakness found by a test, a probe or by reading.
 - The error collector, the readout registers and the record path are larger
   than they need to be; doc/synthesis.rst (Area) gives measured reductions
   that are not in the RTL.
-- `SYNCASYNCNET` is waived for the whole design in `scripts/verilator.vlt`,
-  because every `disable iff (!rst_ni)` raises it, which also hides a real
-  synchronous use of the reset.
 - The accuracy run reads every result through `LAST_RESULT` with the AXI4-Lite
   master's random stalls turned off. The default top-level tests still check
   most results through registers; the record tests read them from the ring.
