@@ -266,3 +266,16 @@ run that covers it. A test name is the name ``make test`` prints and
        net.
      - ``make lint`` (the plant, on a scratch copy, fails the second pass of
        the full build)
+   * - KI-5
+     - The error collector kept a 64-bit time in each of its 70 staged events
+       and an eight-entry buffer that never holds more than one record, the
+       readout registers read their channels through an indexed multiplexer,
+       and the capture buffer delayed the timestamp with a line of its own.
+     - low
+     - One time per ticket in a ``fakeregfile_128x64`` with a bypass,
+       ``DEPTH`` 2 on the chip, a one-hot AND-OR read select, and the
+       capture buffer on the shared delay line of ``krk_readout``. No port,
+       latency or rule changes.
+     - ``error_collector``, ``discriminator``, ``host``, the capture, host and
+       halt top-level tests, ``make synth-unit`` (see the Area section of the
+       synthesis guide)

@@ -114,11 +114,16 @@ Error collector
 Every unit that raises error records drives an ``error_event_t`` into the
 collector (``krk_error_collector``): the sequencers, the trigger and acquire
 queues, the timebase, the barrier, the ingress of each feedline and the
-integrator of each channel. The collector stamps each event with the timestamp
-of the cycle in which it was raised and keeps it in a staging register of its
-source. One staged event per cycle moves into the eight-entry record buffer.
-Events move in order of the cycle in which they were raised, and events raised
-in the same cycle move in round-robin order of their sources.
+integrator of each channel. The collector keeps each event in a staging
+register of its source with a ticket, which every event raised in the same
+cycle shares. The timestamp of that cycle is written once per ticket into a
+table of 128 times (one ``fakeregfile_128x64``), which is read one cycle ahead
+of the ticket's turn. A time written in the cycle in which its row is read is
+taken from a bypass register, because the macro returns the old row then. One
+staged event per cycle moves into the record buffer, which has two entries on
+the chip (``DEPTH``) because the record path never holds it back. Events move
+in order of the cycle in which they were raised, and events raised in the same
+cycle move in round-robin order of their sources.
 
 An event is dropped and counted in ``ERROR_DROP_COUNT`` when its source still
 holds a staged event that does not move in that cycle. That happens when the

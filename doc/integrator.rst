@@ -94,7 +94,8 @@ Opening
 The sample tag on ``tag_i`` is the timestamp, epoch and load strobe delayed by
 ``SAMPLE_TO_INTEGRATOR`` cycles, so a sample carries the timestamp that it had
 at the converter port, including a jump at a load. One delay line in
-``krk_readout`` serves all sixteen integrators. A window opens on the first sample that meets all of these:
+``krk_readout`` serves all sixteen integrators and the capture buffer, which
+takes the whole 64-bit timestamp from it. A window opens on the first sample that meets all of these:
 
 * it was at the port in the cycle the acquire was taken or later,
 * its tag has reached *D* in serial-number arithmetic,

@@ -741,7 +741,7 @@ Error records pass through a collector on their way to the record path. The
 host reads the latest one in ``LAST_ERROR0`` to ``LAST_ERROR3`` and counts them
 in ``ERROR_COUNT``, whether or not the result DMA is enabled. The collector
 stages one record per source and moves one staged record per cycle into an
-eight-entry buffer, oldest first. The buffer hands one record per cycle to the
+two-entry buffer, oldest first. The buffer hands one record per cycle to the
 record path and is never held back by it. Every source
 can raise a record in the same cycle without loss. A record is dropped, counted
 in ``ERROR_DROP_COUNT`` and raises the ``RECORD_DROP`` cause when its source

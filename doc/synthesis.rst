@@ -310,7 +310,8 @@ channel, and each ``krk_nco_channel`` holds six ``krk_sincos``.
 
 The rows of the first table were run on the RTL as it stands, after the error
 collector and the record path came to share one round-robin pick, and the
-integrator and event queue rows after the changes under Area, with
+integrator, event queue, readout register, capture and error collector rows
+after the changes under Area, with
 ``SYNTH_CORES=2`` and at most two runs at a time. The default parameters of
 these modules are those of the full chip, except that the error collector has
 four sources by default and 70 on the chip, so it was run at both sizes, and
@@ -323,6 +324,12 @@ absolute path:
 
    make synth-unit UNIT=krk_error_collector VERILOG_TOP_PARAMS="N_SOURCES 70" \
      SYNTH_BUILD=$PWD/build/synth_chip_size
+
+``syn/config.mk`` keeps ``krk_time_copy`` as a module of its own, and the flow
+stops with "No such module: krk_time_copy" for a unit that does not contain
+it. Add ``SYNTH_KEEP_MODULES=`` to the command line of such a unit, as the
+runs under Area for the collector, the readout registers and the capture
+buffer did.
 
 .. list-table:: Run on the current RTL
    :header-rows: 1
@@ -352,17 +359,17 @@ absolute path:
      - 667.5
      - 1,312.9
    * - ``UNIT=krk_readout_regs``
-     - 35,262
-     - 4,896.1
+     - 31,177
+     - 4,635.6
      - none
-     - 1,669.5
-     - 2,280.4
+     - 1,646.8
+     - 2,272.9
    * - ``UNIT=krk_capture``
-     - 4,483
-     - 7,307.8
+     - 4,077
+     - 7,165.9
      - 2 ``fakeram7_2048x39``
-     - 1,797.4
-     - 2,334.8
+     - 1,744.4
+     - 2,281.8
    * - ``UNIT=krk_crc16``
      - 226
      - 37.0
@@ -394,17 +401,17 @@ absolute path:
      - 1,011.4
      - 2,310.6
    * - ``UNIT=krk_error_collector``
-     - 8,154
-     - 1,143.3
-     - none
-     - 1,811.2
-     - 2,317.7
+     - 6,644
+     - 1,238.6
+     - 1 ``fakeregfile_128x64``
+     - 1,796.2
+     - 2,322.6
    * - ``UNIT=krk_error_collector VERILOG_TOP_PARAMS="N_SOURCES 70"``
-     - 45,596
-     - 7,061.5
-     - none
-     - 1,200.5
-     - 1,310.0
+     - 27,836
+     - 4,477.4
+     - 1 ``fakeregfile_128x64``
+     - 1,268.5
+     - 1,330.0
    * - ``UNIT=krk_record_path``
      - 47,747
      - 6,882.1
@@ -874,9 +881,12 @@ collector (39,915 cells), the readout registers (35,109) and the record path
 and the shared round-robin pick, so each of the three was synthesized again
 alone, flattened, at its chip parameters (see Measured results). Each
 reduction below was then applied to a copy of the tree and measured in the
-same way. None of them changes a port, a latency or a rate, and none has been
-applied to the RTL. In all three modules about half of the area is flops, and
-ASAP7 has no flop with an enable, so every flop that holds its value has a
+same way. None of them changes a port, a latency or a rate. The per-ticket
+time and ``DEPTH`` 2 of the collector and the one-hot read select of the
+readout registers are now in the RTL, and the rows marked "in the RTL" were
+run on it with ``make synth-unit``. The clock gates and the record path
+changes are not applied. In all three modules about half of the area is flops,
+and ASAP7 has no flop with an enable, so every flop that holds its value has a
 multiplexer in front of it.
 
 .. list-table:: Error collector, ``UNIT=krk_error_collector VERILOG_TOP_PARAMS="N_SOURCES 70"``
@@ -887,22 +897,27 @@ multiplexer in front of it.
      - Area (um²)
      - Macros
      - Flop-to-flop slack (ps)
-   * - As it stands
+   * - Time in every staged event (before)
      - 45,596
      - 7,061.5
      - none
      - 1,310.0
-   * - Arrival time kept per ticket
+   * - Arrival time kept per ticket, on the copy
      - 27,439
      - 4,464.5
      - 1 ``fakeregfile_128x64``
      - 1,261.7
-   * - Per-ticket time and ``DEPTH`` 2
+   * - Arrival time kept per ticket (in the RTL, ``DEPTH`` 8)
+     - 27,836
+     - 4,477.4
+     - 1 ``fakeregfile_128x64``
+     - 1,330.0
+   * - Per-ticket time and ``DEPTH`` 2, on the copy
      - 23,487
      - 3,911.3
      - 1 ``fakeregfile_128x64``
      - 1,296.0
-   * - Both, and a clock gate per source
+   * - Both, and a clock gate per source, on the copy
      - 12,978
      - 3,011.8
      - 1 ``fakeregfile_128x64``
@@ -927,10 +942,13 @@ fails on the record times.
 
 The eight-entry record buffer never holds more than one record on the chip,
 because the record path takes one record per cycle and never holds it back.
-``krk_control`` can therefore instantiate the collector with ``DEPTH`` 2, the
+``krk_control`` therefore instantiates the collector with ``DEPTH`` 2, the
 smallest depth of ``krk_fifo``, and the records leave on the same cycles. The
-top-level tests were not run with this depth. Both changes together save
-22,109 cells and 3,150 um², nearly half of the collector. A clock gate per
+host, halt, capture, ingress, link error and DMA error top-level tests pass
+with both changes. The unit default of four sources gains area (6,644 cells
+and 1,238.6 um² against 8,154 and 1,143.3), because the macro is larger than
+the 256 time flops it replaces there. Both changes together save 22,109 cells
+and 3,150 um² on the copy, nearly half of the collector. A clock gate per
 staged event (see the record path below) saves another 10,509 cells and
 900 um², and ``make test-error_collector`` passes with all three.
 
@@ -941,14 +959,18 @@ staged event (see the record path below) saves another 10,509 cells and
      - Cells
      - Area (um²)
      - Flop-to-flop slack (ps)
-   * - As it stands
+   * - Indexed read select (before)
      - 35,262
      - 4,896.1
      - 2,280.4
-   * - One-hot AND-OR read select
+   * - One-hot AND-OR read select, on the copy
      - 31,113
      - 4,632.0
      - 2,294.1
+   * - One-hot AND-OR read select (in the RTL)
+     - 31,177
+     - 4,635.6
+     - 2,272.9
    * - One-hot select and a clock gate per register
      - 21,568
      - 3,687.3
@@ -961,7 +983,9 @@ response registers. Synthesis already merges the 16 copies of the weight
 request into one. The register read indexes the shadow sets and the counters
 with the channel number, which Yosys builds as a tree of two-input
 multiplexers over 229 bits. A decoded channel and an AND-OR tree, as in the
-wait unit, save 4,149 cells and 264 um².
+wait unit, save 4,149 cells and 264 um² on the copy. In the RTL they save 4,085
+cells and 260.5 um², the worst slack going from 1,669.5 ps to 1,646.8 ps, and
+``make test-discriminator`` and the readout top-level tests pass.
 
 The shadow registers load only on a register write and the active set only on
 a commit. One clock gate per shadow register and one per active set, 144
@@ -1022,6 +1046,42 @@ needs a latch model for simulation, which ``make elab`` must accept with a
 reason, and timing needs clock-gating checks and a look at hold after clock
 tree synthesis. None of that was run here.
 
+The capture buffer delayed the 64-bit timestamp by ``SAMPLE_TO_INTEGRATOR``
+(6) cycles with its own line, alongside the integrators' shared line in
+``krk_readout``. The shared line now carries the whole timestamp, and the
+capture buffer takes its last stage on ``sample_time_i``. The capture entries
+and ``START_TIME`` are unchanged. ``make synth-unit UNIT=krk_capture``
+measured:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``krk_capture``
+     - Cells
+     - Area (um²)
+     - Flops
+     - Worst slack (ps)
+     - Flop-to-flop slack (ps)
+   * - Own delay line (before)
+     - 4,483
+     - 7,307.8
+     - 731
+     - 1,797.4
+     - 2,334.8
+   * - Shared line (in the RTL)
+     - 4,077
+     - 7,165.9
+     - 347
+     - 1,744.4
+     - 2,281.8
+
+The capture buffer loses its 384 delay flops and 141.9 um². The shared line
+gains the upper 24 bits of the timestamp in each of its six stages, 144 flops
+or about 52 um² at the flop area of the stat file (computed, not synthesized,
+because ``krk_readout`` holds the whole NCO and mixer bank). The chip
+therefore saves 240 flops and about 90 um². The capture and readout top-level
+tests pass.
+
 What was not run
 ----------------
 
@@ -1032,5 +1092,5 @@ What was not run
   keep the boundary arcs and leave the inside paths to each module's own run.
   A flat run of the current netlists was not made.
 - The flattened ``krk_nco_mixer`` row predates the current sine table.
-- The area reductions of the error collector, the readout registers and the
-  record path under Area were measured on copies and are not in the RTL.
+- The clock gates under Area and the reductions of the record path were
+  measured on copies and are not in the RTL.

@@ -16,7 +16,9 @@ module krk_ram_1r1w #(
     output logic [    WIDTH-1:0] rdata_o
 );
 
-  localparam bit IsRecord = DEPTH == 128 && WIDTH == 128;
+  // The record buffer and the error times fill whole register-file macros
+  localparam int MacroWidth = 64;
+  localparam bit IsRegfile = DEPTH == 128 && (WIDTH == MacroWidth || WIDTH == 2 * MacroWidth);
 
 `ifdef KRK_ASAP7_MACROS
   // Keep arrays in flops up to the memory size that synthesis accepts
@@ -28,7 +30,7 @@ module krk_ram_1r1w #(
 
   `KRK_ASSERT_INIT(depth_at_least_two, DEPTH >= 2)
   `KRK_ASSERT_INIT(width_positive, WIDTH >= 1)
-  `KRK_ASSERT_INIT(macro_tiling_known, UseFlops || IsRecord)
+  `KRK_ASSERT_INIT(macro_tiling_known, UseFlops || IsRegfile)
 
   if (UseFlops) begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
@@ -74,10 +76,8 @@ module krk_ram_1r1w #(
   end
 
 `ifdef KRK_ASAP7_MACROS
-  if (!UseFlops && IsRecord) begin : g_record
-    localparam int MacroWidth = 64;
-
-    for (genvar slice = 0; slice < 2; slice++) begin : g_slice
+  if (!UseFlops && IsRegfile) begin : g_regfile
+    for (genvar slice = 0; slice < WIDTH / MacroWidth; slice++) begin : g_slice
       fakeregfile_128x64 u_macro (
           .rclk     (clk_i),
           .ren_in   (re_i),

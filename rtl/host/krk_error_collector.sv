@@ -28,6 +28,13 @@ module krk_error_collector
   localparam int TicketWidth = $clog2(N_SOURCES + 1);
   localparam int FifoCountWidth = $clog2(DEPTH + 1);
 
+  // One arrival time per ticket, in a whole register-file macro whatever the
+  // number of sources, because a smaller table would stay in flops
+  localparam int TimeRows = 128;
+  localparam int TimeRowWidth = $clog2(TimeRows);
+
+  `KRK_ASSERT_INIT(tickets_fit_time_table, 2 ** TicketWidth <= TimeRows)
+
   typedef logic [TicketWidth-1:0] ticket_t;
   typedef logic [N_SOURCES-1:0] source_mask_t;
 
@@ -35,7 +42,6 @@ module krk_error_collector
     logic [7:0] source;
     error_cause_e cause;
     logic [43:0] detail;
-    timestamp_t time_stamp;
     ticket_t ticket;
   } staged_t;
 
@@ -114,6 +120,42 @@ module krk_error_collector
   assign serve_d = serve_q != issue_q && (eligible & ~grant) == '0 ? serve_q + 1'b1 : serve_q;
   assign above_last_d = push_valid ? pick_above : above_last_q;
 
+  // Keep the arrival time of each ticket. The table is read one cycle ahead
+  // for the ticket served next. A time written in the cycle in which its row
+  // is read passes around the table, because the macro then returns the old
+  // row.
+  timestamp_t table_time;
+  timestamp_t bypass_time_q;
+  logic bypass_q;
+  timestamp_t serve_time;
+
+  krk_ram_1r1w #(
+      .DEPTH(TimeRows),
+      .WIDTH(TS_W)
+  ) u_time_table (
+      .clk_i  (clk_i),
+      .we_i   (accept != '0),
+      .waddr_i(TimeRowWidth'(issue_q)),
+      .wdata_i(now_i),
+      .re_i   (1'b1),
+      .raddr_i(TimeRowWidth'(serve_d)),
+      .rdata_o(table_time)
+  );
+
+  always_ff @(posedge clk_i) begin
+    bypass_time_q <= now_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_q <= 1'b0;
+    end else begin
+      bypass_q <= accept != '0 && serve_d == issue_q;
+    end
+  end
+
+  assign serve_time = bypass_q ? bypass_time_q : table_time;
+
   // Build the granted record
   always_comb begin
     push_record = '0;
@@ -122,11 +164,11 @@ module krk_error_collector
     for (int s = 0; s < N_SOURCES; s++) begin
       if (grant[s]) begin
         push_record.source = push_record.source | staged_q[s].source;
-        push_record.cause = error_cause_e'(push_record.cause | staged_q[s].cause);
+        push_record.cause  = error_cause_e'(push_record.cause | staged_q[s].cause);
         push_record.detail = push_record.detail | staged_q[s].detail;
-        push_record.time_stamp = push_record.time_stamp | staged_q[s].time_stamp;
       end
     end
+    push_record.time_stamp = serve_time;
   end
 
   // Count drops and raise causes in the cycle after arrival
@@ -160,14 +202,13 @@ module krk_error_collector
     end
   end
 
-  // Staged events with their arrival time
+  // Staged events with their ticket
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < N_SOURCES; s++) begin
       if (accept[s]) begin
         staged_q[s].source <= event_i[s].source;
-        staged_q[s].cause <= event_i[s].cause;
+        staged_q[s].cause  <= event_i[s].cause;
         staged_q[s].detail <= event_i[s].detail;
-        staged_q[s].time_stamp <= now_i;
         staged_q[s].ticket <= issue_q;
       end
     end

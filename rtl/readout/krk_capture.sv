@@ -9,6 +9,7 @@ module krk_capture
     input logic rst_ni,
 
     input time_info_t time_i,
+    input timestamp_t sample_time_i,
 
     // Sources: converter words at the port, mixer output per channel
     input adc_word_t    [N_FEEDLINES-1:0] adc_i,
@@ -30,7 +31,6 @@ module krk_capture
   localparam int IndexW = $clog2(Depth);
   localparam int CountW = IndexW + 1;
   localparam int WordsPerEntry = 3;
-  localparam int SampleDelay = SAMPLE_TO_INTEGRATOR;
 
   localparam int OffsetW = 12;
   localparam logic [OffsetW-1:0] CtrlOffset = 12'h000;
@@ -83,17 +83,8 @@ module krk_capture
   logic [CountW-1:0] count_d;
   timestamp_t start_time_q;
 
-  // Port timestamp of the mixer output now at the integrators
-  timestamp_t port_time_q[SampleDelay];
-
-  always_ff @(posedge clk_i) begin
-    port_time_q[0] <= time_i.now;
-    for (int s = 1; s < SampleDelay; s++) begin
-      port_time_q[s] <= port_time_q[s-1];
-    end
-  end
-
-  // Select the source word and its port timestamp
+  // Select the source word and its port timestamp. The mixer output carries
+  // the port timestamp that the shared delay line gives the integrators.
   entry_t raw_word;
   entry_t channel_word;
   entry_t source_word_q;
@@ -119,7 +110,7 @@ module krk_capture
 
   always_ff @(posedge clk_i) begin
     source_word_q <= channel_source_q ? channel_word : raw_word;
-    source_time_q <= channel_source_q ? port_time_q[SampleDelay-1] : time_i.now;
+    source_time_q <= channel_source_q ? sample_time_i : time_i.now;
   end
 
   // Window start: the first acquire taken on the trigger channel

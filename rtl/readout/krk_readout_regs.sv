@@ -68,25 +68,45 @@ module krk_readout_regs
   logic [RegW-1:0] offset;
   logic channel_ok;
   logic [CHANNELS-1:0] write_channel;
+  logic [CHANNELS-1:0] read_channel;
 
   assign channel = reg_req_i.addr[RegW+:ChannelW];
   assign offset = reg_req_i.addr[RegW-1:0];
   assign channel_ok = int'(channel) < CHANNELS;
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_write_channel
-    assign write_channel[c] = reg_req_i.valid && reg_req_i.write && channel == ChannelW'(c);
+    assign read_channel[c]  = channel == ChannelW'(c);
+    assign write_channel[c] = reg_req_i.valid && reg_req_i.write && read_channel[c];
+  end
+
+  // Select the channel's registers with a decoded channel and an AND-OR tree,
+  // which maps to fewer cells than an indexed multiplexer
+  disc_params_t shadow;
+  logic [N_CONTEXTS-1:0] busy;
+  logic [ORDER_COUNT_W-1:0] order;
+  logic [CountW-1:0] refused_count;
+  logic [CountW-1:0] result_count;
+
+  always_comb begin
+    shadow = '0;
+    busy = '0;
+    order = '0;
+    refused_count = '0;
+    result_count = '0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      shadow = shadow | (shadow_q[c] & {$bits(disc_params_t) {read_channel[c]}});
+      busy = busy | (context_busy_i[c] & {N_CONTEXTS{read_channel[c]}});
+      order = order | (order_count_i[c] & {ORDER_COUNT_W{read_channel[c]}});
+      refused_count = refused_count | (refused_count_q[c] & {CountW{read_channel[c]}});
+      result_count = result_count | (result_count_q[c] & {CountW{read_channel[c]}});
+    end
   end
 
   // Answer the register access
   always_comb begin
-    disc_params_t shadow;
     reg_rsp_d = '0;
     reg_rsp_d.ack = reg_req_i.valid;
     reg_rsp_d.resp = RESP_OKAY;
-    shadow = shadow_q[0];
-    if (channel_ok) begin
-      shadow = shadow_q[channel];
-    end
     if (!channel_ok) begin
       reg_rsp_d.resp = RESP_DECERR;
     end else begin
@@ -101,11 +121,11 @@ module krk_readout_regs
         RoMargin: reg_rsp_d.rdata = REG_DATA_W'(shadow.margin);
         RoCommit: reg_rsp_d.rdata = '0;
         RoStatus: begin
-          reg_rsp_d.rdata[N_CONTEXTS-1:0]   = context_busy_i[channel];
-          reg_rsp_d.rdata[4+:ORDER_COUNT_W] = order_count_i[channel];
+          reg_rsp_d.rdata[N_CONTEXTS-1:0]   = busy;
+          reg_rsp_d.rdata[4+:ORDER_COUNT_W] = order;
         end
-        RoRefusedCount: reg_rsp_d.rdata = refused_count_q[channel];
-        RoResultCount: reg_rsp_d.rdata = result_count_q[channel];
+        RoRefusedCount: reg_rsp_d.rdata = refused_count;
+        RoResultCount: reg_rsp_d.rdata = result_count;
         default: reg_rsp_d.resp = RESP_DECERR;
       endcase
     end

@@ -524,7 +524,7 @@ module krk_control
 
   krk_error_collector #(
       .N_SOURCES(NumErrorSources),
-      .DEPTH    (8)
+      .DEPTH    (2)
   ) u_error_collector (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -73,15 +73,16 @@ module krk_readout
       .sample_o   (sample)
   );
 
-  // Delay the timestamp once for every channel, so that each integrator sees
-  // the tag of its sample. The load bit is reset because it marks a jump.
-  open_time_t tag_time_q[SAMPLE_TO_INTEGRATOR];
+  // Delay the timestamp once for every channel and the capture buffer, so that
+  // each sees the tag of its sample. The load bit is reset because it marks a
+  // jump.
+  timestamp_t tag_time_q[SAMPLE_TO_INTEGRATOR];
   epoch_t tag_epoch_q[SAMPLE_TO_INTEGRATOR];
   logic [SAMPLE_TO_INTEGRATOR-1:0] tag_load_q;
   sample_tag_t sample_tag;
 
   always_ff @(posedge clk_i) begin
-    tag_time_q[0]  <= time_i.now[OPEN_TIME_W-1:0];
+    tag_time_q[0]  <= time_i.now;
     tag_epoch_q[0] <= time_i.epoch;
     for (int s = 1; s < SAMPLE_TO_INTEGRATOR; s++) begin
       tag_time_q[s]  <= tag_time_q[s-1];
@@ -97,7 +98,7 @@ module krk_readout
     end
   end
 
-  assign sample_tag.now   = tag_time_q[SAMPLE_TO_INTEGRATOR-1];
+  assign sample_tag.now   = tag_time_q[SAMPLE_TO_INTEGRATOR-1][OPEN_TIME_W-1:0];
   assign sample_tag.epoch = tag_epoch_q[SAMPLE_TO_INTEGRATOR-1];
   assign sample_tag.load  = tag_load_q[SAMPLE_TO_INTEGRATOR-1];
 
@@ -154,17 +155,18 @@ module krk_readout
 
   // Capture buffer
   krk_capture u_capture (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .time_i     (time_i),
-      .adc_i      (adc_i),
-      .sample_i   (sample),
-      .acq_event_i(acq_event_i),
-      .acq_ready_i(acq_ready_o),
-      .reg_req_i  (capture_req_i),
-      .reg_rsp_o  (capture_rsp_o),
-      .data_req_i (capture_data_req_i),
-      .data_rsp_o (capture_data_rsp_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .time_i       (time_i),
+      .sample_time_i(tag_time_q[SAMPLE_TO_INTEGRATOR-1]),
+      .adc_i        (adc_i),
+      .sample_i     (sample),
+      .acq_event_i  (acq_event_i),
+      .acq_ready_i  (acq_ready_o),
+      .reg_req_i    (capture_req_i),
+      .reg_rsp_o    (capture_rsp_o),
+      .data_req_i   (capture_data_req_i),
+      .data_rsp_o   (capture_data_rsp_o)
   );
 
   // Every result carries a channel tag of its own channel

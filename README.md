@@ -150,9 +150,9 @@ weakness found by a test, a probe or by reading.
 - The router proof is bounded (depth 16) and covers local and remote requests,
   not parity units. The event queue's resolution bound is bounded (depth 18).
 - The two-chip model does not model parity units with remote members.
-- The error collector, the readout registers and the record path are larger
-  than they need to be; doc/synthesis.rst (Area) gives measured reductions
-  that are not in the RTL.
+- The record path is larger than it needs to be, and the clock gates that
+  doc/synthesis.rst (Area) measured for the error collector, the readout
+  registers and the record path are not in the RTL.
 - The accuracy run reads every result through `LAST_RESULT` with the AXI4-Lite
   master's random stalls turned off. The default top-level tests still check
   most results through registers; the record tests read them from the ring.
