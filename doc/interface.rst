@@ -301,13 +301,13 @@ in round-robin order of the lanes. The record that leaves is that of the first
 waiting lane after the lane of the previous record, counting upward and
 wrapping from lane 5 to lane 0, and after a reset lane 0 comes first. A lane
 that freezes again before its record has left is reported by that one record,
-with the newer code. A record leaves alone two cycles after the port cycle of
-the sample that froze its lane, and waits at most five cycles more behind the
-records of other lanes, so a lane that froze in port cycle *c* has its record
-raised at the latest in cycle *c* + 7. Records leave in invalid cycles too.
-The collector then takes them as it takes every record (see Error record), so
-a frozen-lane record can still be dropped there when the earlier record of its
-feedline has not moved into the collector's buffer.
+with the newer code. A record that does not wait is raised two cycles after
+the port cycle of the sample that froze its lane. Behind the records of other
+lanes it waits at most five cycles more, so a lane that froze in port cycle
+*c* has its record raised at the latest in cycle *c* + 7. Records leave in
+invalid cycles too. The collector then takes them as it takes every record
+(see Error record), so a frozen-lane record can still be dropped there when
+the earlier record of its feedline has not moved into the collector's buffer.
 
 A write of ``FROZEN_RUN`` applies from the sample of the fourth port cycle
 after the cycle in which the last of its AW and W handshakes completes. It

@@ -917,6 +917,11 @@ multiplexer in front of it.
      - 3,911.3
      - 1 ``fakeregfile_128x64``
      - 1,296.0
+   * - Per-ticket time and ``DEPTH`` 2 (in the RTL, as on the chip)
+     - 23,487
+     - 3,902.2
+     - 1 ``fakeregfile_128x64``
+     - 1,251.0
    * - Both, and a clock gate per source, on the copy
      - 12,978
      - 3,011.8
@@ -948,7 +953,9 @@ host, halt, capture, ingress, link error and DMA error top-level tests pass
 with both changes. The unit default of four sources gains area (6,644 cells
 and 1,238.6 um² against 8,154 and 1,143.3), because the macro is larger than
 the 256 time flops it replaces there. Both changes together save 22,109 cells
-and 3,150 um² on the copy, nearly half of the collector. A clock gate per
+and 3,159.3 um² in the RTL, nearly half of the collector, with a worst slack of
+1,150.8 ps. That run adds ``DEPTH 2`` to ``VERILOG_TOP_PARAMS`` and has its own
+``SYNTH_BUILD``. A clock gate per
 staged event (see the record path below) saves another 10,509 cells and
 900 um², and ``make test-error_collector`` passes with all three.
 
