@@ -128,10 +128,10 @@ counters are held at zero, so reads return zero and writes are ignored.
 Timing
 ------
 
-``make synth-unit`` was run on both units alone at full size. At the slow
-corner and 3.0 ns the receiver maps to 7,332 cells with 2.11 ns of
-flop-to-flop slack, its worst path being the CRC update, and the transmitter
-to 8,386 cells with 2.07 ns.
+``make synth-unit`` was run on both units alone at full size, with the header
+drop field. At the slow corner and 3.0 ns the receiver maps to 7,496 cells
+with 2.09 ns of flop-to-flop slack, and
+the transmitter to 8,593 cells with 2.08 ns.
 
 CRC
 ---

@@ -311,7 +311,8 @@ channel, and each ``krk_nco_channel`` holds six ``krk_sincos``.
 The rows of the first table were run on the RTL as it stands, after the error
 collector and the record path came to share one round-robin pick, and the
 integrator, event queue, readout register, capture and error collector rows
-after the changes under Area, with
+after the changes under Area, and the link rows after the header drop field,
+with
 ``SYNTH_CORES=2`` and at most two runs at a time. The default parameters of
 these modules are those of the full chip, except that the error collector has
 four sources by default and 70 on the chip, so it was run at both sizes, and
@@ -377,17 +378,17 @@ buffer did.
      - not timed
      - no flops
    * - ``UNIT=krk_link_tx``
-     - 8,386
-     - 1,276.7
+     - 8,593
+     - 1,293.9
      - none
-     - 1,429.8
-     - 2,070.4
+     - 1,432.4
+     - 2,081.8
    * - ``UNIT=krk_link_rx``
-     - 7,380
-     - 1,253.9
+     - 7,496
+     - 1,265.3
      - none
      - 1,428.6
-     - 2,109.2
+     - 2,087.8
    * - ``UNIT=krk_link_regs``
      - 1,527
      - 221.8

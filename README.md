@@ -95,7 +95,7 @@ These work and are tested at the top level:
 - Feedback link: a transmitter that packs up to sixteen exported results into a
   CRC-16 packet as soon as the port is free, and a receiver that checks framing,
   CRC and sequence numbers, releases a packet's results in one cycle and flags
-  pending waits on a gap. Tested between a full chip and a drive-only chip.
+  pending waits on a gap or on the transmitter drops that a header reports. Tested between a full chip and a drive-only chip.
 - Record path and result DMA: local results at strict priority, enabled remote
   results and error records into a 128-record buffer, AXI4 INCR bursts of up to
   16 beats with up to four outstanding, ring-phase bits, full-ring drops with an
