@@ -130,8 +130,8 @@ Timing
 
 ``make synth-unit`` was run on both units alone at full size, with the header
 drop field. At the slow corner and 3.0 ns the receiver maps to 7,496 cells
-with 2.09 ns of flop-to-flop slack, and
-the transmitter to 8,593 cells with 2.08 ns.
+with 2.09 ns of flop-to-flop slack, and the transmitter to 8,593 cells with
+2.08 ns.
 
 CRC
 ---
