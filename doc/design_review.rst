@@ -3,11 +3,13 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added six cases
-(SR-1 to SR-6). A later reading of the landed RTL added the rows CR-1 to CR-9, and the rows
-CR-10 to CR-12 came from cases worked through the record path and the order
-store. Each row gives the failing case, its severity, the fix now in
-the specification, and the test or run that covers it. A test name is the name
-``make test`` prints and ``make test-NAME`` runs. Where the cover does not exist yet, the row says so.
+(SR-1 to SR-6). A later reading of the landed RTL added the rows CR-1 to CR-9,
+the rows CR-10 to CR-12 came from cases worked through the record path and the
+order store, and the known issues fixed later added the rows from KI-1. Each
+row gives the failing case, its severity, the fix now in the specification, and
+the test or run that covers it. A test name is the name ``make test`` prints
+and ``make test-NAME`` runs. Where the cover does not exist yet, the row says
+so.
 
 .. list-table::
    :header-rows: 1
@@ -239,7 +241,7 @@ the specification, and the test or run that covers it. A test name is the name
        record, which is a known issue.
      - ``integrator`` (peak rate with the staging taken once per 16 cycles,
        which overflows without pacing), ``dma_directed`` and ``dma_random``
-       (a credit per local result), ``top_record_paced`` (not written yet)
+       (a credit per local result), ``top_record_paced``
    * - CR-11
      - A slave that stalled longer than the buffer holds lost records in the
        record path, and the ring showed no trace of them.
@@ -247,7 +249,7 @@ the specification, and the test or run that covers it. A test name is the name
      - The overflow record counts record path drops in bits 63:32, and leads
        the next burst whenever either count is non-zero.
      - ``dma_directed`` (error watermark and a stalled slave, which fail
-       without the change), ``top_record_stall`` (not written yet)
+       without the change), ``top_record_stall``
    * - CR-12
      - An acquire held at its queue's port behind a full order store across a
        backward load was taken with its deadline far ahead and held the
@@ -259,3 +261,58 @@ the specification, and the test or run that covers it. A test name is the name
      - ``integrator`` (acquire held behind a long window and seven refusals,
        which does not drain without the change), ``top_acquire_stranded`` (not
        written yet)
+   * - KI-1
+     - Channel 2 yields three results while a sixteen-result packet is on the
+       port, and the transmitter drops the third. No sequence number is
+       skipped, so the drive-only chip's wait on it ends by timeout without
+       the link_gap flag, which software cannot tell from a slow link.
+     - medium
+     - Header bits 39:32 carry the drops since the previous header, and the
+       receiver treats a non-zero drop field as a gap, counted and reported
+       once, with the link_gap flag in *t* + 3.
+     - ``link`` (drops during a long packet, a drop in a header cycle, drop
+       fields with and without a sequence skip and without an expectation),
+       ``top_link_tx_drop``
+   * - KI-2
+     - With ``FROZEN_RUN`` at 1, lanes 0 to 4 freeze on every sample and
+       records left lowest lane first, so the record of lane 5 never left.
+     - medium
+     - Waiting records leave round robin from the lane after the last one
+       reported, so a record waits at most five cycles and is raised by
+       *c* + 7 for a lane frozen in port cycle *c*.
+     - ``ingress`` (busy lanes 0 to 4 beside lane 5, longest wait checked in
+       every phase), ``top_frozen_fair``
+   * - KI-3
+     - A write of ``FROZEN_RUN`` below the run length of a running lane had no
+       rule. The RTL froze the lane at once and the model did not.
+     - low
+     - The rule of the RTL is specified: the lane is frozen whenever its run
+       is at least the current value, and freezes, is counted and reported
+       when it becomes frozen within a run, also after a write.
+     - ``ingress`` (writes below, above and around a running lane and back
+       from zero), ``top_frozen_run_write``
+   * - KI-4
+     - ``SYNCASYNCNET`` was waived for the whole design, because every
+       ``disable iff`` raised it. A synchronous reset planted in
+       ``krk_link_tx`` passed ``make lint``.
+     - low
+     - The macros turn the rule off around their ``disable iff`` alone, the
+       reset synchronizer keeps its released stage in a variable of its own,
+       and a second Verilator pass per build without assertions reports the
+       rule alone, because Verilator keeps only the first synchronous use of a
+       net.
+     - ``make lint`` (the plant, on a scratch copy, fails the second pass of
+       the full build)
+   * - KI-5
+     - The error collector kept a 64-bit time in each of its 70 staged events
+       and an eight-entry buffer that never holds more than one record, the
+       readout registers read their channels through an indexed multiplexer,
+       and the capture buffer delayed the timestamp with a line of its own.
+     - low
+     - One time per ticket in a ``fakeregfile_128x64`` with a bypass,
+       ``DEPTH`` 2 on the chip, a one-hot AND-OR read select, and the
+       capture buffer on the shared delay line of ``krk_readout``. No port,
+       latency or rule changes.
+     - ``error_collector``, ``discriminator``, ``host``, the capture, host and
+       halt top-level tests, ``make synth-unit`` (see the Area section of the
+       synthesis guide)

@@ -285,15 +285,39 @@ A valid sample is tainted when its overrange flag is set, when its code is
 result and never changes the sample value.
 
 A lane is frozen when it repeats one code. The run length of a lane counts the
-consecutive valid cycles that carried the same code in that lane, starting at 1.
-When the run reaches ``FROZEN_RUN`` the lane is frozen. That sample and every
-following sample of the same code are tainted, ``FROZEN_COUNT`` increments once
-for the run, an error record is written and the ``INGRESS`` interrupt cause is
-raised. A different code ends the run. ``FROZEN_RUN`` of zero disables the
-detector. Frozen-lane records wait in the ingress, one per lane, and leave one
-per cycle, lowest waiting lane first. A lane that freezes again before its record has left is reported by that
-one record, with the newer code. With ``FROZEN_RUN`` at *k* or less, lanes
-below lane *k* that keep freezing can hold its record back without bound.
+consecutive valid cycles that carried the same code in that lane, starting at 1
+and saturating at 65,535. A different code ends the run. In a valid cycle the
+lane is frozen when ``FROZEN_RUN`` is not zero and the run length, that cycle
+included, is at least ``FROZEN_RUN``, and then its sample is tainted. The lane
+freezes in a valid cycle in which it is frozen and was not frozen in the
+previous valid cycle of the same run. Each time it freezes, ``FROZEN_COUNT``
+increments, an error record is written and the ``INGRESS`` interrupt cause is
+raised. With an unchanged ``FROZEN_RUN`` a lane freezes once per run, on the
+sample with which the run reaches ``FROZEN_RUN``. ``FROZEN_RUN`` of zero
+disables the detector, and no lane is frozen.
+
+Frozen-lane records wait in the ingress, one per lane, and leave one per cycle
+in round-robin order of the lanes. The record that leaves is that of the first
+waiting lane after the lane of the previous record, counting upward and
+wrapping from lane 5 to lane 0, and after a reset lane 0 comes first. A lane
+that freezes again before its record has left is reported by that one record,
+with the newer code. A record that does not wait is raised two cycles after
+the port cycle of the sample that froze its lane. Behind the records of other
+lanes it waits at most five cycles more, so a lane that froze in port cycle
+*c* has its record raised at the latest in cycle *c* + 7. Records leave in
+invalid cycles too. The collector then takes them as it takes every record
+(see Error record), so a frozen-lane record can still be dropped there when
+the earlier record of its feedline has not moved into the collector's buffer.
+
+A write of ``FROZEN_RUN`` applies from the sample of the fourth port cycle
+after the cycle in which the last of its AW and W handshakes completes. It
+does not restart the runs. A lane whose run goes on and already has the new
+length or more is frozen on its next valid sample and freezes there, with one
+``FROZEN_COUNT`` increment and one record. A write that raises ``FROZEN_RUN``
+above the run length of a frozen lane leaves its next samples untainted until
+the run reaches the new value, where the lane freezes again and is counted and
+reported again. A write of zero leaves no lane frozen, and the next non-zero
+write freezes at once every lane whose run already has that length.
 
 The DC estimate *dc* is a signed fixed-point value with 16 fraction bits and
 resets to zero. In each valid cycle with ``RUN`` set it is updated from the
@@ -610,7 +634,8 @@ register that ``WAIT`` writes.
      - the wait ended without a result, state is the default
    * - 9
      - link_gap
-     - the link receiver lost a packet while the wait was pending
+     - the link receiver lost a packet, or the transmitter dropped a result,
+       while the wait was pending
 
 Result record
 ~~~~~~~~~~~~~
@@ -735,7 +760,8 @@ Error record
    * - 0x60
      - link gap
      - 0x52
-     - expected sequence number in 31:16, received in 15:0
+     - header drop field in 39:32, expected sequence number in 31:16,
+       received in 15:0
    * - 0x70
      - link transmit drop
      - 0x53
@@ -753,7 +779,7 @@ Error records pass through a collector on their way to the record path. The
 host reads the latest one in ``LAST_ERROR0`` to ``LAST_ERROR3`` and counts them
 in ``ERROR_COUNT``, whether or not the result DMA is enabled. The collector
 stages one record per source and moves one staged record per cycle into an
-eight-entry buffer, oldest first. The buffer hands one record per cycle to the
+two-entry buffer, oldest first. The buffer hands one record per cycle to the
 record path and is never held back by it. Every source
 can raise a record in the same cycle without loss. A record is dropped, counted
 in ``ERROR_DROP_COUNT`` and raises the ``RECORD_DROP`` cause when its source
@@ -1462,7 +1488,7 @@ Ingress (per feedline)
    * - 0x018
      - ``FROZEN_COUNT``
      - counter
-     - frozen runs
+     - times a lane froze
    * - 0x01C
      - ``INVALID_COUNT``
      - counter
@@ -1617,7 +1643,7 @@ Every register resets to zero. In the drive-only build the transmit registers
    * - 0x030
      - ``RX_GAP_COUNT``
      - counter
-     - sequence gaps
+     - gaps, from a sequence number or a drop field
    * - 0x034
      - ``RX_SEQUENCE``
      - RO
@@ -1951,7 +1977,11 @@ on consecutive cycles with ``sop`` on the header.
      - 47:40
      - result count, 1 to 16
    * - header
-     - 39:0
+     - 39:32
+     - results dropped by the transmitter since the previous header, 0 to
+       255
+   * - header
+     - 31:0
      - zero
    * - result
      - 63:32, 31:0
@@ -2009,8 +2039,21 @@ still overflow it together with window results. A result that arrives while
 its channel holds two waiting results, in a cycle in which no packet starts,
 is dropped. Drops increment ``TX_DROP_COUNT`` by the number of results and, in
 the cycle after the arrival, raise an error record with source 0x70 and cause 0x53 and the
-``LINK`` interrupt cause. No sequence number is skipped, so a wait on a dropped
-result ends by timeout without the link_gap flag.
+``LINK`` interrupt cause.
+
+Every header carries in bits 39:32 the number of results dropped since the
+previous header, saturating at 255. The header at the port in cycle *h*
+carries every drop of a result that reached the transmitter before cycle *h*
+and that no earlier header carried. A result that reaches the transmitter and
+is dropped in cycle *h* itself, while that header is on the port, is carried
+by the next header. No
+result is dropped in a cycle in which a packet starts, so a header never
+misses a drop of the cycle in which it was formed. Drops that no header has
+carried yet are kept while the enable is clear and through the software
+reset, and only ``rst_ni`` clears them. Results discarded by a clear enable or
+a software reset are not drops. The receiver treats a non-zero drop field as a
+gap (see Receiver), so a wait on a dropped result ends with the link_gap flag
+when the next packet arrives before its timeout.
 
 Clearing the enable stops new packets and discards the waiting results and
 every result that arrives while it is clear. A packet that has started is
@@ -2038,16 +2081,24 @@ A remote result carries the epoch in force in cycle *t* + 3, has seen no load,
 and has the remote flag set in addition to the six flags of its entry. Its
 opening cycle is rebuilt as the latest cycle at or before TS(*t*) whose low 16
 bits are those of the entry, which is exact for results less than 65,536 cycles
-old when both chips have aligned their timestamps to the same sync pulse. Header bits 39:0, trailer bits 63:16 and the second entry of the last word
-of a packet with an odd count are ignored.
+old when both chips have aligned their timestamps to the same sync pulse.
+Header bits 31:0, trailer bits 63:16 and the second entry of the last word of
+a packet with an odd count are ignored.
 
 The receiver expects the sequence number of the previous good packet plus one.
 After a reset, during a software reset and while ``RX_CTRL`` enable is clear it
-has no expectation, and the first good packet sets it. A good packet with any
-other sequence number than the expected one is a gap: it is counted, reported,
-and its results are used. Its results and the gap reach the router together in
-*t* + 3, and every request slot that is armed and not filled in that cycle gets
-the link_gap flag. There is no retry.
+has no expectation, and the first good packet sets it. A good packet is a gap
+when it has any other sequence number than the expected one, or when its
+header drop field is not zero, with or without an expectation. A gap is
+counted once in ``RX_GAP_COUNT`` and reported by one error record with cause
+0x52 and the ``LINK`` interrupt cause, also when the packet has both an
+unexpected number and a non-zero drop field, and its results are used. The
+record carries the drop field in detail bits 39:32, the expected number in
+31:16 and the received number in 15:0. Without an expectation the expected
+field repeats the received number, so a gap from the drop field alone shows
+equal numbers. The results and the gap reach the router together in *t* + 3,
+and every request slot that is armed and not filled in that cycle gets the
+link_gap flag. There is no retry.
 
 A packet is dropped for one of these errors, each counted and reported by an
 error record with source 0x60:

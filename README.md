@@ -100,7 +100,7 @@ These work and are tested at the top level:
 - Feedback link: a transmitter that packs up to sixteen exported results into a
   CRC-16 packet as soon as the port is free, and a receiver that checks framing,
   CRC and sequence numbers, releases a packet's results in one cycle and flags
-  pending waits on a gap. Tested between a full chip and a drive-only chip.
+  pending waits on a gap or on the transmitter drops that a header reports. Tested between a full chip and a drive-only chip.
 - Record path and result DMA: local results at strict priority, enabled remote
   results and error records into a 128-record buffer, AXI4 INCR bursts of up to
   16 beats with up to four outstanding, ring-phase bits, an overflow record
@@ -169,13 +169,8 @@ weakness found by a test, a probe or by reading.
   them can still send more than two unpaced results within 39 cycles, and with
   every channel at the peak rate the newest is dropped, counted in
   `RECORD_DROP_COUNT` and reported in the next overflow record.
-- The link transmitter does not yet put its drop count in header bits 39:32,
-  and the receiver does not yet treat a non-zero count as a gap. A result
-  that the transmitter drops, which happens only when refused or retired
-  acquires come faster than one packet per channel, therefore ends the remote
-  wait by timeout without the link_gap flag. `top_link_tx_drop` and
-  `top_link_rx_drops` fail. Paced refused and retired results no longer fill
-  a transmitter queue, so `top_link_tx_drop` also needs a new way to fill one.
+- `top_link_tx_drop` fails: paced refused and retired results no longer fill
+  a transmitter queue, so the test needs a new way to fill one.
 - An acquire held at its queue's port while the integrator's order store is
   full, across a backward timestamp load, is taken afterwards with a deadline
   far ahead and waits for it, holding the channel's later results behind it.
@@ -187,21 +182,8 @@ weakness found by a test, a probe or by reading.
 - The event queue's resolution bound is bounded (depth 18). The DMA engine has
   no proof, so that a record in the buffer is written or counted in the
   overflow record is checked by the DMA tests only.
-- Waiting frozen-lane records leave lowest lane first instead of
-  round-robin, so lanes that keep freezing hold back the records of higher
-  lanes without bound. `top_frozen_fair` and `top_frozen_short` fail.
-  `top_frozen_fair` holds every record to six record slots of the ingress
-  until the specification states its own bound.
-- A lane already frozen in its run is reported again when its run reaches a
-  larger `FROZEN_RUN` written while it was frozen, and `top_frozen_run_write`
-  fails. Lowering `FROZEN_RUN` to or below a run works as agreed.
 - The drop count in the link header, the round-robin frozen-lane records and
   the effect of a `FROZEN_RUN` write on a run under way are agreed, and the
   model and tests follow them, but the specification does not state them yet.
-- The error collector, the readout registers and the record path are larger
-  than they need to be; doc/synthesis.rst (Area) gives measured reductions
-  that are not in the RTL, apart from the record path's channel taken from
-  the staging index and its reduced fields.
-- `SYNCASYNCNET` is waived for the whole design in `scripts/verilator.vlt`,
-  because every `disable iff (!rst_ni)` raises it, which also hides a real
-  synchronous use of the reset.
+- The clock gates that doc/synthesis.rst (Area) measured for the error
+  collector, the readout registers and the record path are not in the RTL.
