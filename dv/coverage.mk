@@ -9,6 +9,7 @@ KRK_COVER_POINTS_full := $(KRK_COVER_POINTS) dv/cover/krk_full_cover_points.sv
 KRK_COVER_POINTS_drive := $(KRK_COVER_POINTS)
 KRK_COVERAGE_DIR := $(BUILD)/coverage
 KRK_COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+KRK_COVERAGE_KNOWN_MISSES := dv/coverage_known_misses.txt
 
 # Where a test writes its coverage data: test name
 krk_coverage_file = $(BUILD)/tests/$(1)/coverage.dat
@@ -32,5 +33,5 @@ coverage:
 	  $(MAKE) --no-print-directory $$missing || true; \
 	fi
 	@$(PYTHON) scripts/coverage.py --build $(BUILD) --out $(KRK_COVERAGE_DIR) \
-	  --exclusions $(KRK_COVERAGE_EXCLUSIONS) $(addprefix --cover-points ,$(KRK_COVER_POINTS_full)) \
+	  --exclusions $(KRK_COVERAGE_EXCLUSIONS) --known-misses $(KRK_COVERAGE_KNOWN_MISSES) $(addprefix --cover-points ,$(KRK_COVER_POINTS_full)) \
 	  $(filter-out $(KRK_COVERAGE_UNCOUNTED),$(KRK_TESTS))

@@ -58,6 +58,20 @@ def read_exclusions(path):
     return rules
 
 
+def read_known_misses(path):
+    """Cover points that no test hits yet: name, then the reason."""
+    known = {}
+    with open(path) as listing:
+        for number, line in enumerate(listing, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            name, _, reason = line.strip().partition(" ")
+            if not reason.strip():
+                raise SystemExit(f"FAIL coverage: line {number} of {path} needs a point name and a reason")
+            known[name] = reason.strip()
+    return known
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -68,6 +82,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-points", action="append", required=True)
+    parser.add_argument("--known-misses", required=True)
     parser.add_argument("tests", nargs="+")
     arguments = parser.parse_args()
     failed = []
@@ -171,8 +186,22 @@ def main():
         failed.append("no cover point of the test plan in the data")
     missed = sorted((path, name) for (path, name), count in covers.items() if count == 0)
     log(f"Cover points: {len(covers) - len(missed)} of {len(covers)} hit")
+
+    # A listed miss is reported and does not fail; a listed point that is hit
+    # or gone fails, so that the list stays true
+    known = read_known_misses(arguments.known_misses)
+    names = {name for _, name in covers}
     for path, name in missed:
-        failed.append(f"cover point {name} ({path}) not hit")
+        if name in known:
+            log(f"KNOWN coverage: cover point {name} ({path}) not hit: {known[name]}")
+        else:
+            failed.append(f"cover point {name} ({path}) not hit")
+    missed_names = {name for _, name in missed}
+    for name in sorted(known):
+        if name not in names:
+            failed.append(f"known miss {name} names no cover point")
+        elif name not in missed_names:
+            failed.append(f"known miss {name} is hit now, take it off the list")
 
     for line in failed:
         log(f"FAIL coverage: {line}")
