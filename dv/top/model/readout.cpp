@@ -2,6 +2,7 @@
 
 #include <cmath>
 #include <cstdio>
+#include <optional>
 
 #include "../records.h"
 #include "impl.h"
@@ -11,10 +12,12 @@ namespace krk::model {
 namespace {
 
 constexpr double kTwoPi = 6.283185307179586;
-// The record path paces refused and retired results so that window results
-// always find room in its staging, so they may leave this much later than
-// the results ahead of them allow. Window results keep their latency.
+// A paced result waits for the record path's credit and the ten-cycle gap
+// unless a window of its channel is due within seven cycles. The model does
+// not follow the credits, so such a result may leave this much later than
+// the results ahead of it allow. Window results keep their latency.
 constexpr uint64_t kPacedDelay = 48;
+constexpr uint64_t kWindowDueCycles = 7;
 constexpr int64_t kIq24Max = (1 << 23) - 1;
 constexpr int64_t kIq24Min = -(1 << 23);
 
@@ -360,6 +363,28 @@ void Chip::Impl::finish_result(unsigned channel, Window& window, uint64_t leave_
 void Chip::Impl::emit_results(unsigned channel) {
   Channel& c = channels[channel];
 
+  // Integrator output cycle of a window that has opened, when it is fixed
+  auto window_ready = [](const Window& window) -> std::optional<uint64_t> {
+    if (window.refused) return std::nullopt;
+    if (window.done) {
+      if (window.ready_cycle != window.ready_cycle_last) return std::nullopt;
+      return window.ready_cycle;
+    }
+    if (!window.opened || window.open_uncertain) return std::nullopt;
+    return window.open_cycle + window.acquire.length - 1 + kIntegratorOut;
+  };
+
+  // A window result that is complete, or will be within seven cycles, sends
+  // the paced results ahead of it at once
+  auto window_due = [&](uint64_t at) {
+    for (const Window& window : c.held) {
+      if (window.left) continue;
+      std::optional<uint64_t> ready = window_ready(window);
+      if (ready && *ready <= at + kWindowDueCycles) return true;
+    }
+    return false;
+  };
+
   // Results leave in acquire order, one per cycle; the window keeps its
   // context until then
   for (Window& window : c.held) {
@@ -369,7 +394,11 @@ void Chip::Impl::emit_results(unsigned channel) {
     uint64_t last = std::max(window.ready_cycle_last, c.last_leave_late + 1);
     c.last_leave = first;
     c.last_leave_late = last;
-    if (window.refused) last += kPacedDelay;
+
+    // Retired results also avoid the integrator's take cycles, so only a
+    // refused one sent by a window due is exact
+    bool sent_by_window = !window.retired && first == last && window_due(first);
+    if (window.refused && !sent_by_window) last += kPacedDelay;
     window.left = true;
     window.leave_first = first;
     window.leave_last = last;
