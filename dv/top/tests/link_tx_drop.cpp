@@ -1,4 +1,4 @@
-// Link transmitter drops behind a burst of refused acquires
+// Link transmitter drops in a burst of results ahead of a window
 
 #include <map>
 
@@ -8,7 +8,7 @@
 namespace krk::tests {
 namespace {
 
-constexpr unsigned kRefused = 7;
+constexpr unsigned kRefused = 6;
 constexpr unsigned kBadLength = 1;
 constexpr unsigned kRefusedSpacing = 4;
 constexpr unsigned kCleanSerial = 9;
@@ -16,7 +16,13 @@ constexpr unsigned kRoundGap = 500;
 constexpr unsigned kWaitTimeout = 150;
 constexpr unsigned kDefaultState = 3;
 
-// Channels that drop, each with the lag of its window and the cycle within
+// Second window, after the last refused deadline
+constexpr unsigned kSecondSerial = kRefused + 1;
+constexpr unsigned kSecondDelay = 29;
+constexpr unsigned kLastSampleGap = 7;
+constexpr unsigned kSecondLength = kWindowLength + kLastSampleGap - kSecondDelay;
+
+// Channels that drop, each with the lag of its windows and the cycle within
 // each four of its refused deadlines, so that no two refusals are taken in
 // one cycle
 struct DropChannel {
@@ -26,14 +32,18 @@ struct DropChannel {
 };
 constexpr DropChannel kDropChannels[] = {{0, 0, 0}, {5, 0, 1}, {10, 1, 3}};
 
-// Full chip: a window, seven refused acquires that queue behind it and leave
-// in the cycles after its result, then one clean window
+// Full chip: a window on context A, six refused acquires held behind it and
+// a window on context B whose last sample comes seven cycles after the
+// first's. The second window is due when the first result leaves, so the
+// refused results follow it one per cycle and the channel yields eight
+// results in eight cycles. One clean window follows.
 as::Program burst_program(const DropChannel& drop) {
   as::Program p;
   p << as::advance(100) << as::play(kWaveReadout, 0x4000) << as::acquire(0, kWindowLength, 0, kWindowOffset + drop.lag);
   for (unsigned k = 1; k <= kRefused; ++k) {
     p << as::acquire(k, kBadLength, 0, kWindowOffset + kRefusedSpacing * k + drop.slot);
   }
+  p << as::acquire(kSecondSerial, kSecondLength, 0, kWindowOffset + drop.lag + kSecondDelay);
   p << as::advance(kRoundGap) << as::play(kWaveReadout, 0x4000)
     << as::acquire(kCleanSerial, kWindowLength, 0, kWindowOffset + drop.lag) << as::halt();
   return p;
@@ -92,6 +102,7 @@ KRK_TWO_CHIP_TEST(link_tx_drop) {
   ring.setup(setup);
   drive_ring.setup(setup);
   full.model.take_errors();
+  full.model.take_results();
 
   // Programs, two drive-only sequencers per dropping channel
   unsigned sequencer = 0;
@@ -125,6 +136,26 @@ KRK_TWO_CHIP_TEST(link_tx_drop) {
   ring.drain(400, 20000);
   drive_ring.drain(400, 20000);
 
+  // Check that the model knows each burst to the cycle, eight results of a
+  // channel in eight consecutive cycles
+  std::map<unsigned, std::vector<model::Result>> bursts;
+  for (const model::Result& result : full.model.take_results()) {
+    if (result.serial <= kSecondSerial) bursts[result.channel].push_back(result);
+  }
+  for (const DropChannel& drop : kDropChannels) {
+    const std::vector<model::Result>& burst = bursts[drop.channel];
+    bool consecutive = burst.size() == kSecondSerial + 1;
+    for (size_t n = 0; consecutive && n < burst.size(); ++n) {
+      consecutive = burst[n].cycle == burst[n].cycle_last && burst[n].cycle == burst[0].cycle + n;
+    }
+    full.check(consecutive, "channel %u: the model does not predict %u results in consecutive cycles", drop.channel,
+               kSecondSerial + 1);
+    if (!burst.empty()) {
+      full.progress("channel %u: %zu results leave the discriminator from cycle %llu", drop.channel, burst.size(),
+                    static_cast<unsigned long long>(burst[0].cycle));
+    }
+  }
+
   // What the transmitter sent: every sequence number once, in order, each
   // result of a channel at most once, and its drops in the headers
   const std::vector<SentPacket>& sent = full.link.sent();
@@ -150,7 +181,7 @@ KRK_TWO_CHIP_TEST(link_tx_drop) {
   unsigned dropped = 0;
   for (const DropChannel& drop : kDropChannels) {
     std::string missing;
-    for (unsigned serial = 0; serial <= kRefused; ++serial) {
+    for (unsigned serial = 0; serial <= kSecondSerial; ++serial) {
       unsigned s = first_sequencer[drop.channel] + serial / 4;
       uint32_t word = read_reg(drive, s, serial % 4 + 1);
       auto found = delivered[drop.channel].find(serial);
