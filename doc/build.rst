@@ -343,12 +343,14 @@ the ring against the reference model:
 * Every record that the ring lacks is counted in ``DROP_COUNT``,
   ``RECORD_DROP_COUNT`` or ``ERROR_DROP_COUNT``.
 
-Arrival cycles are not compared. The model accepts a refused or retired
-result up to 48 cycles later than the results ahead of it allow, because the
-record path paces them so that window results always find room. A weight that
-was never written is unknown, so a window that reads one has no expected IQ or
-state. A hardware reset stops the ring, and only the records made before it
-are matched.
+Arrival cycles are not compared. A refused result that can leave while a
+window result of its channel is complete or due within seven cycles leaves at
+once, and the model predicts its cycle exactly. The model accepts any other
+refused or retired result up to 48 cycles later than the results ahead of it
+allow, because its pacing waits for credits from the record path, which the
+model does not follow. A weight that was never written is unknown, so a window
+that reads one has no expected IQ or state. A hardware reset stops the ring,
+and only the records made before it are matched.
 
 A test that sets up a ring of its own (``RingReader``) releases the default
 ring first, which is matched at that point. A test that must check results

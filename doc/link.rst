@@ -157,10 +157,16 @@ byte-table CRC, and it checks every port and output in every cycle. It runs:
 * the register window of both builds.
 
 The two-chip test ``top_link_tx_drop`` fills the transmitter's channel queues
-from the top level. Channels 0, 5 and 10 each end a window with seven refused
-acquires queued behind it, so that eight results of each channel reach the
-transmitter in consecutive cycles. The test checks the packets and their
-consecutive sequence numbers, ``TX_DROP_COUNT``, each drop record in the ring
-(cause 0x53, channel mask and timestamp) and the ``LINK`` cause. On the
-drive-only chip every dropped result must end its wait by timeout without the
-link_gap flag, and every other result must arrive.
+from the top level. Channels 0, 5 and 10 each run a window on context A, six
+refused acquires held behind it and a window on context B whose last sample
+comes seven cycles after that of the first. The second window is then due when
+the first result leaves, so the refused results follow it one per cycle and
+eight results of each channel reach the transmitter in consecutive cycles,
+while the packets of the other two channels keep the port busy. The test
+checks that the model predicts each burst to the cycle, the packets and their
+consecutive sequence numbers, the drop count in each header,
+``TX_DROP_COUNT``, each drop record in the ring (cause 0x53, channel mask and
+timestamp) and the ``LINK`` cause. On the drive-only chip every dropped result
+must end its wait by timeout with the link_gap flag, every header with drops
+must count as one gap with its gap record on the ring, and every other result
+must arrive.

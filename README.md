@@ -155,11 +155,10 @@ weakness found by a test, a probe or by reading.
   `RECORD_DROP_COUNT` and reported in the next overflow record.
 - The link transmitter does not yet put its drop count in header bits 39:32,
   and the receiver does not yet treat a non-zero count as a gap. A result
-  that the transmitter drops, which happens only when refused or retired
-  acquires come faster than one packet per channel, therefore ends the remote
-  wait by timeout without the link_gap flag. `top_link_tx_drop` and
-  `top_link_rx_drops` fail. Paced refused and retired results no longer fill
-  a transmitter queue, so `top_link_tx_drop` also needs a new way to fill one.
+  that the transmitter drops, which happens when the refused or retired
+  results sent ahead of a window result come faster than one packet per
+  channel, therefore ends the remote wait by timeout without the link_gap
+  flag. `top_link_tx_drop` and `top_link_rx_drops` fail.
 - An acquire held at its queue's port while the integrator's order store is
   full, across a backward timestamp load, is taken afterwards with a deadline
   far ahead and waits for it, holding the channel's later results behind it.
