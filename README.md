@@ -169,8 +169,6 @@ weakness found by a test, a probe or by reading.
   them can still send more than two unpaced results within 39 cycles, and with
   every channel at the peak rate the newest is dropped, counted in
   `RECORD_DROP_COUNT` and reported in the next overflow record.
-- `top_link_tx_drop` fails: paced refused and retired results no longer fill
-  a transmitter queue, so the test needs a new way to fill one.
 - An acquire held at its queue's port while the integrator's order store is
   full, across a backward timestamp load, is taken afterwards with a deadline
   far ahead and waits for it, holding the channel's later results behind it.
