@@ -99,8 +99,8 @@ void Chip::Impl::capture_sample(const PortInputs& inputs) {
     for (unsigned lane = 0; lane < 6; ++lane) {
       int16_t x = adc.sample[lane];
       bool same = g.run_length[lane] > 0 && x == g.last_code[lane];
-      uint32_t run = same ? g.run_length[lane] + 1 : 1;
-      bool frozen = g.frozen_run != 0 && ((same && g.frozen[lane]) || run == g.frozen_run);
+      uint32_t run = same ? std::min<uint32_t>(g.run_length[lane] + 1, 65535) : 1;
+      bool frozen = g.frozen_run != 0 && run >= g.frozen_run;
       entry.taint |= ((adc.overrange >> lane) & 1) || x == -2048 || x == 2047 || frozen;
 
       int64_t y = x - correction;

@@ -440,22 +440,24 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
     for (unsigned k = 0; k < 6; ++k) {
       int16_t x = adc.sample[k];
 
-      // Frozen-lane run
+      // Frozen-lane run, saturating at 65,535
       if (g.run_length[k] > 0 && x == g.last_code[k]) {
-        g.run_length[k] = saturating_increment(g.run_length[k]);
+        g.run_length[k] = std::min<uint32_t>(g.run_length[k] + 1, 65535);
       } else {
         g.run_length[k] = 1;
         g.last_code[k] = x;
         g.frozen[k] = false;
       }
-      // A lane whose record is still waiting shares it, with the newer code.
-      // A FROZEN_RUN write at or below a lane's run freezes it here as well.
-      if (g.frozen_run != 0 && !g.frozen[k] && g.run_length[k] >= g.frozen_run) {
-        g.frozen[k] = true;
+      // A lane is frozen while its run reaches FROZEN_RUN and freezes when it
+      // becomes frozen within a run, also after a FROZEN_RUN write. A lane
+      // whose record is still waiting shares it, with the newer code.
+      bool frozen = g.frozen_run != 0 && g.run_length[k] >= g.frozen_run;
+      if (frozen && !g.frozen[k]) {
         g.frozen_count = saturating_increment(g.frozen_count);
         g.report_pending |= 1u << k;
         g.report_code[k] = x;
       }
+      g.frozen[k] = frozen;
 
       bool overrange = (adc.overrange >> k) & 1;
       bool fullscale = x == -2048 || x == 2047;

@@ -35,6 +35,29 @@ uint64_t write_at(Harness& tb, RingReader& ring, uint64_t cycle, uint64_t latenc
   return applied;
 }
 
+// Freezes of a lane that holds a code for a number of cycles from first on,
+// under FROZEN_RUN values that each apply from the cycle after their write
+// was applied. The lane is frozen while its run is at least the value in
+// force and freezes whenever it becomes frozen within the run.
+struct Threshold {
+  uint64_t applied = 0;
+  unsigned value = 0;
+};
+
+void hold_freezes(std::vector<Freeze>& freezes, const std::vector<Threshold>& thresholds, unsigned lane, int16_t code,
+                  uint64_t first, uint64_t length) {
+  bool frozen = false;
+  for (uint64_t cycle = first; cycle < first + length; ++cycle) {
+    unsigned value = 0;
+    for (const Threshold& threshold : thresholds) {
+      if (threshold.applied < cycle) value = threshold.value;
+    }
+    bool now = value != 0 && cycle - first + 1 >= value;
+    if (now && !frozen) freezes.push_back({cycle, lane, code});
+    frozen = now;
+  }
+}
+
 // Freeze cycle of a lane that holds a code from first on, with a run
 // threshold that applies from the cycle after applied
 uint64_t freeze_cycle(uint64_t first, unsigned run, uint64_t applied) {
@@ -78,19 +101,18 @@ uint64_t lowered_and_raised(Harness& tb, LaneScript& script, RingReader& ring, F
   script.hold(f, 5, first5, first5_start, kNewRun + 5);
   script.hold(f, 5, second5, second5_start, 60);
 
+  // Raising the value above the runs of frozen lanes unfreezes them, and a
+  // run that reaches the raised value or the lowered one freezes again
+  std::vector<Threshold> thresholds = {{0, kOldRun}};
+  thresholds.push_back({write_at(tb, ring, w, latency, f, kNewRun), kNewRun});
+  thresholds.push_back({write_at(tb, ring, raise, latency, f, kRaisedRun), kRaisedRun});
+  thresholds.push_back({write_at(tb, ring, lower, latency, f, kLoweredRun), kLoweredRun});
   std::vector<Freeze> freezes;
-  freezes.push_back({starts[3] + kOldRun - 1, 3, codes[3]});
-  uint64_t applied = write_at(tb, ring, w, latency, f, kNewRun);
-  for (unsigned lane = 0; lane < 3; ++lane) {
-    freezes.push_back({freeze_cycle(starts[lane], kNewRun, applied), lane, codes[lane]});
-  }
-  freezes.push_back({first5_start + kNewRun - 1, 5, first5});
-
-  // Raising the value above the runs of frozen lanes reports none of them
-  // again, and neither does lowering it
-  write_at(tb, ring, raise, latency, f, kRaisedRun);
-  applied = write_at(tb, ring, lower, latency, f, kLoweredRun);
-  freezes.push_back({freeze_cycle(second5_start, kLoweredRun, applied), 5, second5});
+  for (unsigned lane = 0; lane < 4; ++lane) hold_freezes(freezes, thresholds, lane, codes[lane], starts[lane], kHold);
+  hold_freezes(freezes, thresholds, 5, first5, first5_start, kNewRun + 5);
+  hold_freezes(freezes, thresholds, 5, second5, second5_start, 60);
+  std::sort(freezes.begin(), freezes.end(),
+            [](const Freeze& a, const Freeze& b) { return a.cycle != b.cycle ? a.cycle < b.cycle : a.lane < b.lane; });
   ring.run(20);
   uint32_t lanes = tb.read(krk_ingress_reg(f, KRK_IN_FROZEN_LANES)) & 0x3f;
   tb.check(lanes == 0x2f && lanes == tb.model.ingress_counter(f, KRK_IN_FROZEN_LANES),
@@ -98,7 +120,7 @@ uint64_t lowered_and_raised(Harness& tb, LaneScript& script, RingReader& ring, F
            tb.model.ingress_counter(f, KRK_IN_FROZEN_LANES));
 
   std::vector<LaneRecord> expected = FrozenOrder::lanes(order.leave(freezes));
-  cases.run("FROZEN_RUN lowered, raised and lowered again", f, 8, expected, 6);
+  cases.run("FROZEN_RUN lowered, raised and lowered again", f, 8, expected, static_cast<unsigned>(freezes.size()));
   tb.write(krk_ingress_reg(f, KRK_IN_FROZEN_RUN), 0);
   return latency;
 }
