@@ -207,6 +207,7 @@ endef
 -include syn/synth.mk
 -include syn/pnr.mk
 -include dv/eqy/eqy.mk
+-include dv/gls/gls.mk
 
 # Run every test, even after a failure, then summarize. The first pass
 # verilates the top-level models while the rest of its harness compiles, so

@@ -1,0 +1,166 @@
+# Gate-level simulation
+
+GLS_CHIP ?= full
+GLS_SCOPE ?= units
+GLS_CYCLES ?= 200
+GLS_MEMORY_KB ?= 16000000
+GLS_TIMEOUT ?= 7200
+IVERILOG ?= iverilog
+VVP ?= vvp
+
+# Units that run as netlists inside the RTL chip. Each is used at its default
+# parameters, so one netlist serves every instance.
+GLS_UNITS_full := krk_router krk_discriminator krk_timebase
+GLS_UNITS_drive := krk_router krk_link_rx krk_timebase
+GLS_UNITS ?= $(GLS_UNITS_$(GLS_CHIP))
+
+# Test and seed per chip. The drive-only chip runs with an RTL full chip
+# across the link, which measures for it.
+gls_test_full := active_reset
+gls_test_drive := link_loss
+gls_seed_full := 12
+gls_seed_drive := 44
+
+gls_top := $(top_$(GLS_CHIP))
+
+# Synthesize a chip in the work area of make synth, or a unit with its
+# modules kept in a work area of its own, without the timing step. A unit
+# without a timestamp copy must not name krk_time_copy as a kept module,
+# because Yosys stops on a kept module that does not exist.
+GLS_SYNTH_BUILD := $(abspath $(BUILD))/gls/synth
+gls_is_chip = $(filter krk_qrs_top krk_qrs_drive_top,$(1))
+gls_work = $(if $(call gls_is_chip,$(1)),$(SYNTH_BUILD),$(GLS_SYNTH_BUILD))
+gls_netlist = $(call gls_work,$(1))/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+gls_flow_args = SYNTH_HIERARCHICAL=1 $(if $(filter krk_qrs_top,$(1)),KRK_BUILD=full,$(if \
+  $(filter krk_qrs_drive_top,$(1)),KRK_BUILD=drive,SYNTH_KEEP_MODULES=))
+
+GLS_DIR := $(abspath $(BUILD))/gls/$(GLS_CHIP)-$(GLS_SCOPE)
+GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS := $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
+gls_chip_netlist = $(call gls_netlist,$(gls_top))
+gls_unit_netlists = $(foreach unit,$(GLS_UNITS),$(GLS_DIR)/units/$(unit).v)
+
+# A unit with unpacked array ports runs behind a wrapper of the same name,
+# because the netlist flattens each such port into one vector
+gls_wrappers = $(wildcard $(GLS_UNITS:%=dv/gls/%_gls.sv))
+gls_unit_sources = $(foreach unit,$(GLS_UNITS),$(shell grep -lx 'module $(unit)' $(RTL_FILES)))
+
+ifeq ($(GLS_SCOPE),chip)
+gls_sources = $(gls_chip_netlist) $(KRK_MACRO_MODELS) $(GLS_CELLS)
+else
+gls_sources = +incdir+rtl/include $(filter-out $(gls_unit_sources),$(filter %.sv,$(shell cat rtl/krk_$(GLS_CHIP).f))) \
+  $(gls_wrappers) $(gls_unit_netlists) $(KRK_MACRO_MODELS) $(GLS_CELLS)
+endif
+
+.PHONY: gls gls-x gls-setup gls-netlists
+
+gls-setup:
+	@[ -n "$(FLOW_HOME)" ] || { echo "FAIL gls: FLOW_HOME is not set"; exit 1; }
+	@[ -n "$(gls_top)" ] || { echo "FAIL gls: GLS_CHIP must be full or drive"; exit 1; }
+	@case "$(GLS_SCOPE)" in chip|units) ;; *) echo "FAIL gls: GLS_SCOPE must be chip or units"; exit 1;; esac
+	@[ "$(GLS_SCOPE)" = chip ] || [ $(words $(gls_unit_sources)) -eq $(words $(GLS_UNITS)) ] || \
+	  { echo "FAIL gls: a unit of '$(GLS_UNITS)' has no source file of its own"; exit 1; }
+
+gls-synth-%:
+	@[ -n "$(FLOW_HOME)" ] || { echo "FAIL gls: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(call gls_work,$*)/$*
+	@echo "synthesize $* (log in $(call gls_work,$*)/$*/synth.log)"
+	@start=$$(date +%s); ulimit -v $(SYNTH_MEMORY_KB) && TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	  DESIGN_CONFIG=$(SYNTH_DIR)/config.mk WORK_HOME=$(call gls_work,$*)/$* DESIGN_NAME=$* DESIGN_NICKNAME=$* \
+	  NUM_CORES=$(SYNTH_CORES) $(call gls_flow_args,$*) $(call gls_netlist,$*) \
+	  > $(call gls_work,$*)/$*/synth.log 2>&1 || \
+	  { grep -E 'ERROR|Error|bad_alloc|Killed' $(call gls_work,$*)/$*/synth.log | head -n 20; \
+	    echo "FAIL $*: synthesis failed"; exit 1; }; \
+	  echo "synthesis of $* took $$(( $$(date +%s) - start )) s"
+
+# The chip netlists are synthesized once and only when missing, because each
+# takes up to an hour. The unit netlists follow their sources.
+gls-netlists: gls-setup
+ifeq ($(GLS_SCOPE),chip)
+	@[ -f $(gls_chip_netlist) ] || $(MAKE) --no-print-directory gls-synth-$(gls_top)
+else
+	@for unit in $(GLS_UNITS); do $(MAKE) --no-print-directory gls-synth-$$unit || exit 1; done
+endif
+
+# Give the kept modules of each unit netlist names of their own
+define gls_unit_rule
+$(GLS_DIR)/units/$(1).v: $(call gls_netlist,$(1)) dv/gls/prefix_modules.py
+	@mkdir -p $$(@D)
+	@$(PYTHON) dv/gls/prefix_modules.py $$< $$@ --top $(1) \
+	  $(if $(wildcard dv/gls/$(1)_gls.sv),--rename-top $(1)_netlist)
+endef
+
+$(foreach unit,$(GLS_UNITS),$(eval $(call gls_unit_rule,$(unit))))
+
+# Keep the source list in a file that changes only with the list
+$(GLS_DIR)/sources.f: FORCE
+	@mkdir -p $(@D)
+	@printf '%s\n' $(gls_sources) > $@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+# Top-level test on the netlist in Verilator
+GLS_VFLAGS := --cc --assert $(VLT) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
+  --no-timing --x-assign unique --x-initial unique -O2 --output-split 20000 --output-split-cfuncs 2000 \
+  -DKRK_ASAP7_MACROS
+gls_model := $(GLS_DIR)/model/Vkrk_$(GLS_CHIP)
+
+$(gls_model).mk: $(GLS_DIR)/sources.f $(filter-out +%,$(gls_sources)) $(KRK_SOURCES) dv/gls/gls.mk
+	@mkdir -p $(@D)
+	@echo "verilate $(gls_top) with $(if $(filter chip,$(GLS_SCOPE)),its chip netlist,netlists of $(GLS_UNITS))"
+	@ulimit -v $(GLS_MEMORY_KB) && /usr/bin/time -f 'verilation took %e s and %M KiB' \
+	  $(VERILATOR) $(GLS_VFLAGS) --prefix Vkrk_$(GLS_CHIP) --top-module $(gls_top) -Mdir $(@D) \
+	  -f $(GLS_DIR)/sources.f > $(@D)/verilate.log 2>&1 || \
+	  { grep -E '^%Error|Killed|bad_alloc' $(@D)/verilate.log | head -n 10; \
+	    echo "FAIL gls: verilation failed (log in $(@D)/verilate.log)"; exit 1; }
+	@tail -n 1 $(@D)/verilate.log
+
+$(gls_model)__ALL.a: $(gls_model).mk
+	@echo "compile the gate-level model"
+	+@/usr/bin/time -f 'model compile took %e s' $(call krk_model_make,$(@D),Vkrk_$(GLS_CHIP)) \
+	  OPT_FAST="$(TOP_TB_OPT_FAST)" OPT_SLOW="$(TOP_TB_OPT_SLOW)" Vkrk_$(GLS_CHIP)__ALL.a \
+	  verilated.o verilated_threads.o > $(@D)/build.log 2>&1 || \
+	  { grep -E 'error|Killed' $(@D)/build.log | head -n 10; \
+	    echo "FAIL gls: model compile failed (log in $(@D)/build.log)"; exit 1; }
+	@tail -n 1 $(@D)/build.log
+
+$(GLS_DIR)/model/verilated.o $(GLS_DIR)/model/verilated_threads.o: $(gls_model)__ALL.a
+
+$(GLS_DIR)/dut_$(GLS_CHIP).o: dv/top/dut_$(GLS_CHIP).cpp $(gls_model).mk
+	@$(CXX) $(TOP_TB_CXXFLAGS) -I$(GLS_DIR)/model -c -o $@ $<
+
+gls_inputs_full := $(TOP_TB_OBJ)/main_full.o $(TOP_TB_OBJECTS) $(GLS_DIR)/dut_full.o $(gls_model)__ALL.a \
+  $(GLS_DIR)/model/verilated.o $(GLS_DIR)/model/verilated_threads.o
+gls_inputs_drive := $(TOP_TB_OBJ)/main_two.o $(TOP_TB_OBJECTS) $(TOP_TB_FULL_INPUTS) $(GLS_DIR)/dut_drive.o \
+  $(gls_model)__ALL.a $(TOP_TB_RUNTIME)
+
+$(GLS_DIR)/krk_gls: $(gls_inputs_$(GLS_CHIP))
+	@echo "link $(@F) for the $(GLS_CHIP) chip"
+	@$(CXX) -o $@ $(filter %.o %.a,$^) $(TOP_TB_LDLIBS)
+
+gls: gls-netlists
+	@$(MAKE) --no-print-directory $(GLS_DIR)/krk_gls
+	@echo "run $(gls_test_$(GLS_CHIP)) on the gate-level $(GLS_CHIP) chip (log in $(GLS_DIR)/test/run.log)"
+	@/usr/bin/time -f 'test took %e s and %M KiB' scripts/run-test.sh gls_$(GLS_CHIP) $(GLS_DIR)/test \
+	  $(GLS_TIMEOUT) $(GLS_DIR)/krk_gls +test=$(gls_test_$(GLS_CHIP)) +seed=$(or $(SEED),$(gls_seed_$(GLS_CHIP))) \
+	  +verilator+seed+$(or $(SEED),$(gls_seed_$(GLS_CHIP))) +verilator+rand+reset+2
+	@grep -qx PASS $(GLS_DIR)/test/result
+
+# Reset from X on the chip netlist in Icarus
+gls_x_define_full := -DKRK_GLS_FULL
+
+gls-x:
+	@$(MAKE) --no-print-directory gls-netlists GLS_SCOPE=chip
+	@mkdir -p $(BUILD)/gls/$(GLS_CHIP)-x
+	@echo "compile $(gls_top) netlist for Icarus (log in $(BUILD)/gls/$(GLS_CHIP)-x/compile.log)"
+	@ulimit -v $(GLS_MEMORY_KB) && /usr/bin/time -f 'Icarus compile took %e s and %M KiB' \
+	  $(IVERILOG) -g2012 $(gls_x_define_$(GLS_CHIP)) -s krk_gls_x_tb -o $(BUILD)/gls/$(GLS_CHIP)-x/sim.vvp \
+	  dv/gls/krk_gls_x_tb.sv $(gls_chip_netlist) $(KRK_MACRO_MODELS) $(GLS_CELLS) \
+	  > $(BUILD)/gls/$(GLS_CHIP)-x/compile.log 2>&1 || \
+	  { grep -v 'sorry: ifnone' $(BUILD)/gls/$(GLS_CHIP)-x/compile.log | head -n 10; \
+	    echo "FAIL gls-x: Icarus compile failed"; exit 1; }
+	@tail -n 1 $(BUILD)/gls/$(GLS_CHIP)-x/compile.log
+	@echo "run reset from X for $(GLS_CYCLES) cycles (log in $(BUILD)/gls/$(GLS_CHIP)-x/run.log)"
+	@ulimit -v $(GLS_MEMORY_KB) && /usr/bin/time -f 'Icarus run took %e s and %M KiB' \
+	  timeout $(GLS_TIMEOUT) $(VVP) -n $(BUILD)/gls/$(GLS_CHIP)-x/sim.vvp +cycles=$(GLS_CYCLES) \
+	  2>&1 | tee $(BUILD)/gls/$(GLS_CHIP)-x/run.log
+	@grep -q '^PASS' $(BUILD)/gls/$(GLS_CHIP)-x/run.log && ! grep -q '^FAIL' $(BUILD)/gls/$(GLS_CHIP)-x/run.log
