@@ -140,27 +140,32 @@ $(GLS_DIR)/krk_gls: $(gls_inputs_$(GLS_CHIP))
 gls: gls-netlists
 	@$(MAKE) --no-print-directory $(GLS_DIR)/krk_gls
 	@echo "run $(gls_test_$(GLS_CHIP)) on the gate-level $(GLS_CHIP) chip (log in $(GLS_DIR)/test/run.log)"
-	@/usr/bin/time -f 'test took %e s and %M KiB' scripts/run-test.sh gls_$(GLS_CHIP) $(GLS_DIR)/test \
-	  $(GLS_TIMEOUT) $(GLS_DIR)/krk_gls +test=$(gls_test_$(GLS_CHIP)) +seed=$(or $(SEED),$(gls_seed_$(GLS_CHIP))) \
+	@scripts/run-test.sh gls_$(GLS_CHIP) $(GLS_DIR)/test $(GLS_TIMEOUT) /usr/bin/time -f 'test took %e s and %M KiB' \
+	  $(GLS_DIR)/krk_gls +test=$(gls_test_$(GLS_CHIP)) +seed=$(or $(SEED),$(gls_seed_$(GLS_CHIP))) \
 	  +verilator+seed+$(or $(SEED),$(gls_seed_$(GLS_CHIP))) +verilator+rand+reset+2
+	@grep -h 'test took' $(GLS_DIR)/test/run.log || true
 	@grep -qx PASS $(GLS_DIR)/test/result
 
 # Reset from X on the chip netlist in Icarus
+GLS_X_DIR := $(abspath $(BUILD))/gls/$(GLS_CHIP)-x
+GLS_X_ARGS ?=
 gls_x_define_full := -DKRK_GLS_FULL
+
+$(GLS_X_DIR)/sim.vvp: dv/gls/krk_gls_x_tb.sv $(KRK_MACRO_MODELS) dv/gls/gls.mk
+	@mkdir -p $(@D)
+	@echo "compile the $(gls_top) netlist for Icarus (log in $(@D)/compile.log)"
+	@ulimit -v $(GLS_MEMORY_KB) && /usr/bin/time -f 'Icarus compile took %e s and %M KiB' \
+	  $(IVERILOG) -g2012 $(gls_x_define_$(GLS_CHIP)) -s krk_gls_x_tb -o $@ \
+	  dv/gls/krk_gls_x_tb.sv $(gls_chip_netlist) $(KRK_MACRO_MODELS) $(GLS_CELLS) > $(@D)/compile.log 2>&1 || \
+	  { grep -v 'sorry: ifnone' $(@D)/compile.log | head -n 10; echo "FAIL gls-x: Icarus compile failed"; exit 1; }
+	@tail -n 1 $(@D)/compile.log
 
 gls-x:
 	@$(MAKE) --no-print-directory gls-netlists GLS_SCOPE=chip
-	@mkdir -p $(BUILD)/gls/$(GLS_CHIP)-x
-	@echo "compile $(gls_top) netlist for Icarus (log in $(BUILD)/gls/$(GLS_CHIP)-x/compile.log)"
-	@ulimit -v $(GLS_MEMORY_KB) && /usr/bin/time -f 'Icarus compile took %e s and %M KiB' \
-	  $(IVERILOG) -g2012 $(gls_x_define_$(GLS_CHIP)) -s krk_gls_x_tb -o $(BUILD)/gls/$(GLS_CHIP)-x/sim.vvp \
-	  dv/gls/krk_gls_x_tb.sv $(gls_chip_netlist) $(KRK_MACRO_MODELS) $(GLS_CELLS) \
-	  > $(BUILD)/gls/$(GLS_CHIP)-x/compile.log 2>&1 || \
-	  { grep -v 'sorry: ifnone' $(BUILD)/gls/$(GLS_CHIP)-x/compile.log | head -n 10; \
-	    echo "FAIL gls-x: Icarus compile failed"; exit 1; }
-	@tail -n 1 $(BUILD)/gls/$(GLS_CHIP)-x/compile.log
-	@echo "run reset from X for $(GLS_CYCLES) cycles (log in $(BUILD)/gls/$(GLS_CHIP)-x/run.log)"
+	@[ ! $(GLS_X_DIR)/sim.vvp -ot $(gls_chip_netlist) ] || rm -f $(GLS_X_DIR)/sim.vvp
+	@$(MAKE) --no-print-directory $(GLS_X_DIR)/sim.vvp
+	@echo "run reset from X for $(GLS_CYCLES) cycles (log in $(GLS_X_DIR)/run.log)"
 	@ulimit -v $(GLS_MEMORY_KB) && /usr/bin/time -f 'Icarus run took %e s and %M KiB' \
-	  timeout $(GLS_TIMEOUT) $(VVP) -n $(BUILD)/gls/$(GLS_CHIP)-x/sim.vvp +cycles=$(GLS_CYCLES) \
-	  2>&1 | tee $(BUILD)/gls/$(GLS_CHIP)-x/run.log
-	@grep -q '^PASS' $(BUILD)/gls/$(GLS_CHIP)-x/run.log && ! grep -q '^FAIL' $(BUILD)/gls/$(GLS_CHIP)-x/run.log
+	  timeout $(GLS_TIMEOUT) $(VVP) -n $(GLS_X_DIR)/sim.vvp +cycles=$(GLS_CYCLES) $(GLS_X_ARGS) \
+	  2>&1 | tee $(GLS_X_DIR)/run.log
+	@grep -q '^PASS' $(GLS_X_DIR)/run.log && ! grep -q '^FAIL' $(GLS_X_DIR)/run.log

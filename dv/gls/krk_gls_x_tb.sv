@@ -4,16 +4,16 @@
 
 module krk_gls_x_tb;
 
-  localparam int ResetCycles = 16;
   localparam int ClockHalf = 1500;
 
+  integer reset_cycles = 16;
   integer cycles = 200;
   integer cycle = 0;
   integer failures = 0;
   integer first_known = -1;
 
   reg clk = 1'b0;
-  reg rst_n = 1'b0;
+  reg rst_n;
 
   wire [15:0] trig_valid;
   wire [15:0] trig_late;
@@ -97,6 +97,7 @@ module krk_gls_x_tb;
       .irq_o             (irq)
   );
 
+  // Find an X or Z bit
   function automatic bit unknown(input [127:0] value, input integer width);
     integer i;
     unknown = 1'b0;
@@ -105,6 +106,7 @@ module krk_gls_x_tb;
     end
   endfunction
 
+  // Count and print an unknown control output
   task automatic check(input [127:0] value, input integer width, input [8*24-1:0] name);
     if (unknown(value, width)) begin
       failures = failures + 1;
@@ -137,15 +139,20 @@ module krk_gls_x_tb;
   // Sample the outputs in the middle of each cycle
   initial begin
     if ($value$plusargs("cycles=%d", cycles)) $display("run %0d cycles after reset", cycles);
-    $display("hold reset for %0d cycles from time zero", ResetCycles);
-    for (cycle = 0; cycle < ResetCycles; cycle = cycle + 1) begin
+
+    // Hold reset from time zero
+    if ($value$plusargs("reset_cycles=%d", reset_cycles) && reset_cycles == 0)
+      $display("run without a reset, which must fail");
+    else $display("hold reset for %0d cycles from time zero", reset_cycles);
+    rst_n = reset_cycles == 0;
+    for (cycle = 0; cycle < reset_cycles; cycle = cycle + 1) begin
       @(negedge clk);
       if (first_known < 0 && controls_known()) begin
         first_known = cycle;
         $display("control outputs known in reset cycle %0d", cycle);
       end
     end
-    if (first_known < 0) $display("control outputs still unknown at the end of reset");
+    if (first_known < 0 && reset_cycles > 0) $display("control outputs still unknown at the end of reset");
 
     // Release the reset, then check every cycle
     rst_n = 1'b1;
@@ -157,9 +164,11 @@ module krk_gls_x_tb;
     end
 
     // Report data outputs that stay unknown, which the check does not require
-    if (unknown(axil_rdata, 32) || unknown(link_tx_data, 64) || unknown(axi_wdata, 128) ||
-        unknown(axi_awaddr, 64) || unknown(trig_late, 16))
-      $display("note: some data outputs are still unknown after %0d cycles", cycles);
+    if (unknown(axil_rdata, 32)) $display("note: s_axil_rdata_o is still unknown");
+    if (unknown(link_tx_data, 64)) $display("note: link_tx_data_o is still unknown");
+    if (unknown(axi_wdata, 128)) $display("note: m_axi_wdata_o is still unknown");
+    if (unknown(axi_awaddr, 64)) $display("note: m_axi_awaddr_o is still unknown");
+    if (unknown(trig_late, 16)) $display("note: trig_late_o is still unknown");
     if (failures == 0) $display("PASS every control output known for %0d cycles after reset", cycles);
     else $display("FAIL %0d unknown control values after reset", failures);
     $finish;
