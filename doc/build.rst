@@ -52,6 +52,9 @@ Make targets
    * - ``make synth``, ``make synth-drive``, ``make synth-unit UNIT=...``
      - Synthesizes and times a chip or one unit, outside CI (see the
        synthesis document)
+   * - ``make gls``, ``make gls-x``
+     - Runs a top-level test on netlists in Verilator, and a chip netlist from
+       X through reset in Icarus, outside CI (see Gate-level simulation)
    * - ``make clean``
      - Removes ``build/``
 
@@ -388,6 +391,201 @@ Only ``KILLED``, or ``SURVIVED`` on a row with a waiver, counts as a pass. At
 most two rows may carry a waiver. A unit joins ``make mutants-ci`` when you add
 its name to ``dv/mutant_units.txt``, once its own tests pass. While that file
 lists no unit, ``make mutants-ci`` passes.
+
+Gate-level simulation
+---------------------
+
+The gate-level runs take the netlists of the stock flow, with the ASAP7 cell
+models of the platform (the ``*RVT*.v`` files and ``empty.v`` under
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and the macro models in
+``dv/models/``. ``make gls`` runs one top-level test in Verilator with the C++
+harness, and ``make gls-x`` starts a chip netlist from X in Icarus and checks
+that every control output is known once reset ends. Neither runs in CI. You
+choose the chip with ``GLS_CHIP``:
+
+.. code-block:: sh
+
+   make gls                         # active_reset on the full chip
+   make gls GLS_CHIP=drive          # link_loss on the drive-only chip
+   make gls GLS_SCOPE=chip          # the same on the whole chip netlist
+   make gls-x GLS_CHIP=drive        # reset from X on the drive-only chip netlist
+
+On the full chip the test is ``active_reset``, the measure-then-conditional
+pulse loop in both of its forms. The drive-only chip has no readout, so it
+runs ``link_loss`` with an RTL full chip on its link. There the full chip
+measures, the drive-only chip plays the X pulse on the remote result, and one
+packet of the loop is lost. Both tests use the seeds of ``make test`` and the
+pass rule of Tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``GLS_CHIP``
+     - ``full``
+     - ``full`` or ``drive``
+   * - ``GLS_SCOPE``
+     - ``units``
+     - ``units`` runs the RTL chip with the units of ``GLS_UNITS`` as
+       netlists, ``chip`` runs the whole chip netlist
+   * - ``GLS_UNITS``
+     - ``krk_router krk_discriminator krk_timebase`` (full),
+       ``krk_router krk_link_rx krk_timebase`` (drive)
+     - units replaced by their netlists
+   * - ``GLS_CYCLES``
+     - 200
+     - cycles checked after reset by ``make gls-x``
+   * - ``GLS_TIMEOUT``
+     - 7,200
+     - seconds after which a test or an Icarus run fails
+   * - ``GLS_MEMORY_KB``
+     - 16,000,000
+     - virtual memory cap of verilation and of Icarus, in KiB
+
+Unit netlists
+~~~~~~~~~~~~~
+
+Each unit of ``GLS_UNITS`` is synthesized with the flow settings of
+``make synth``, its modules kept and merged, into ``build/gls/synth/UNIT/``.
+The step stops before timing and runs again only when a source changes. Every
+unit in the default lists is used at its default parameters, so one netlist
+serves all of its instances (the sixteen discriminators, for example).
+``dv/gls/prefix_modules.py`` renames the kept modules below the unit's top
+with the unit name in front, because a kept FIFO or wait unit would otherwise
+clash with the RTL module of the same name. The RTL file of the unit is left
+out of the build.
+
+The router and the link receiver have unpacked array ports, which the netlist
+flattens into one vector per port with element 0 in the top bits. Each of them
+runs behind a wrapper of the same name in ``dv/gls/``, which packs and unpacks
+the arrays around the renamed netlist (``krk_router_netlist``). A unit with
+unpacked array ports and no wrapper will not verilate.
+
+Chip sizes
+~~~~~~~~~~
+
+The sizes of the block (``N_CHANNELS``, ``N_SEQUENCERS``, ``N_PARITY`` and the
+rest) are constants of ``krk_pkg``. Neither top has a parameter and no define
+sets them. They also shape the instruction set: the barrier instruction
+carries an ``N_SEQUENCERS``-bit mask and the parity arm instruction two
+``N_CHANNELS``-bit masks, and every instruction must fill 64 bits. The link
+receiver also requires sixteen channels. A chip with fewer channels or
+sequencers is therefore a change of the RTL and of the instruction format, so
+the gate-level runs use units at their full size inside the RTL chip instead
+of a reduced chip.
+
+Reset from X
+~~~~~~~~~~~~
+
+``make gls-x`` compiles ``dv/gls/krk_gls_x_tb.sv`` with the chip netlist in
+Icarus, where every flop starts as X and every macro output is X until its
+first clock. The testbench ties every input to a known idle value, with the
+AXI response ready inputs high, and holds ``rst_ni`` low for 16 cycles from
+time zero. It then releases the reset and samples the outputs at the falling
+clock edge of each of the next ``GLS_CYCLES`` cycles. The run fails on an X or
+Z bit in any of these outputs:
+
+- ``trig_valid_o``
+- ``link_tx_valid_o`` and ``link_tx_sop_o`` (full chip)
+- ``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_bvalid_o``,
+  ``s_axil_arready_o`` and ``s_axil_rvalid_o``
+- ``m_axi_awvalid_o``, ``m_axi_wvalid_o`` and ``m_axi_bready_o``
+- ``irq_o``
+
+The log also gives the reset cycle in which these outputs first became known,
+and notes data outputs that are still unknown at the end, which do not fail
+the run. Verilator has no X, so ``make gls`` starts from random state as
+``make test`` does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``build/gls/CHIP-SCOPE/sources.f``
+     - sources of the Verilator build
+   * - ``build/gls/CHIP-SCOPE/model/verilate.log``, ``build.log``
+     - verilation and C++ compile of the gate-level model
+   * - ``build/gls/CHIP-SCOPE/test/run.log``
+     - test output, which ends with its time and peak memory
+   * - ``build/gls/CHIP-x/compile.log``, ``run.log``
+     - Icarus compile and run
+
+Results
+~~~~~~~
+
+The runs below were made on the current RTL with the netlists of the stock
+flow, on an 8-core machine with 24 GB that other jobs kept at a load average
+of 25 to 30, so the wall times are long. The cell counts come from
+``synth_stat.txt`` and include every instance of a kept module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Netlists
+     - Result
+     - Time and peak memory
+   * - ``make gls GLS_UNITS=krk_timebase``
+     - timebase (6,284 cells) in the RTL full chip
+     - ``active_reset`` passes, 4,522 cycles
+     - verilation 64 s and 0.67 GB, C++ compile 274 s, test 2.5 s
+   * - ``make gls``
+     - router (206,939 cells), discriminator (14,839 cells, 16 instances)
+       and timebase in the RTL full chip
+     - ``active_reset`` fails: no result reaches sequencer 0, every wait ends
+       by timeout and no X pulse is played (22 errors in 4,569 cycles)
+     - verilation 979 s and 7.6 GB, C++ compile 2,114 s, test 63 s
+   * - ``make gls GLS_CHIP=drive GLS_UNITS="krk_link_rx krk_timebase"``
+     - link receiver (7,574 cells) and timebase in the RTL drive-only chip
+     - ``link_loss`` passes, 7,848 cycles, with 11 packets received and
+       the lost one flagged
+     - verilation 47 s and 0.63 GB, C++ compile 267 s, test 6.7 s
+   * - ``make gls GLS_CHIP=drive``
+     - router, link receiver and timebase in the RTL drive-only chip
+     - ``link_loss`` passes, as above
+     - verilation 413 s and 4.2 GB, C++ compile 1,158 s, test 38.3 s
+   * - ``make gls-x GLS_CHIP=drive``
+     - the drive-only chip, 965,335 cells, from ``make synth-drive``
+     - passes: every control output is known from the first reset cycle
+       and for the 200 cycles after reset. ``s_axil_rdata_o`` and
+       ``m_axi_wdata_o`` stay unknown, since no read or write was made
+     - Icarus compile 169 s and 9.7 GB, run 221 s and 3.9 GB
+   * - ``make gls-x GLS_CHIP=drive GLS_X_ARGS=+reset_cycles=0``
+     - the same, never reset
+     - fails as it must, with every control output unknown
+     - run 208 s and 3.9 GB
+
+The C++ of a gate-level model is large (477 MB in 696 files for the full chip
+with the router and discriminators), so most of the time goes to its compile
+at ``-Os``. The test executables themselves take less than 40 MB.
+
+The failure of the full chip most likely comes from the discriminator netlist.
+Run by hand in its unit testbench (``tb_krk_discriminator``, seed 33) in place
+of the RTL, which no make target does, the netlist fails 13,784 of 30,368
+checks in Verilator, with every result three cycles early. The cause is not settled, and it may lie in Verilator rather than
+in the netlist. In a reduced case of three ``DFFASRHQNx1_ASAP7_75t_R`` flops in
+a chain, each driving the next through an inverter, Verilator 5.052 moves a
+new value through two flops at one clock edge, where Icarus moves it through
+one. A plain always-block model of that flop in place of the library model
+mends the reduced case but leaves the unit test three cycles early. Icarus
+cannot read the unit testbench, so the netlist has not been checked in a
+second simulator. The passing rows above contain the same flop types, so a
+pass in Verilator is weaker evidence than a pass in Icarus.
+
+The following were not run:
+
+- ``make gls GLS_SCOPE=chip`` on either chip. Verilation takes about 7.6 GB
+  for 450,000 cells of unit netlists, so the 965,335 cells of the drive-only
+  chip would need more memory than the machine can spare beside other jobs,
+  and a compile of several hours.
+- ``make gls-x`` on the full chip (3,051,713 cells). Its Icarus compile ran
+  out of memory at the 12 GB cap (``GLS_MEMORY_KB=12000000``) after 63 s.
+  Scaled from the drive-only chip, which took 9.7 GB for a third of the cells,
+  it needs about 30 GB, more than the machine has.
+- Any chip at reduced sizes (see Chip sizes), and any unit not named above.
 
 Continuous integration
 ----------------------

@@ -56,6 +56,8 @@ make mutant-equiv ID=M027              # the eqy proof of a waived mutant
 make synth-unit UNIT=krk_event_queue   # synthesis and slow-corner timing of one unit
 make synth     # the full chip, make synth-drive for the drive-only chip
 make synth-timing UNIT=krk_qrs_top     # time the chip netlist already synthesized
+make gls       # active_reset with netlists in the chip, in Verilator; GLS_CHIP=drive for the drive-only chip
+make gls-x GLS_CHIP=drive              # the drive-only chip netlist from X through reset, in Icarus
 ```
 
 CI runs `bash .ci/run`, which installs its packages and calls `make ci`
@@ -122,6 +124,9 @@ These work and are tested at the top level:
 | Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,051,713 cells, 634,096.3 um² with macros; worst setup slack 476.3 ps (converter input into the ingress), 607.3 ps between flops, no failing endpoint | `make synth` |
 | Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 965,335 cells, 341,107.9 um² with macros; worst setup slack 528.1 ps, between flops in a sequencer, no failing endpoint | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 667.5 ps in the event queue among the units run on the current RTL | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
+| Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the timebase netlist in the RTL chip; with the router (206,939 cells), the 16 discriminators and the timebase as netlists it fails, every result wait ending by timeout (see known issues) | `make gls GLS_UNITS=krk_timebase`, `make gls` |
+| Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver and timebase netlists in the RTL drive-only chip beside an RTL full chip | `make gls GLS_CHIP=drive` |
+| Drive-only chip netlist from X in Icarus, 965,335 cells | every control output known after reset | known from the first reset cycle and for 200 cycles after it; Icarus took 9.7 GB to compile and 3.9 GB to run | `make gls-x GLS_CHIP=drive` |
 | Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag, bounded at depth 16 | `make formal-router` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 37 rows: 36 killed by their catching tests, M027 survives and is proved equivalent by eqy | `make mutants`, `make mutant-equiv ID=M027` |
@@ -133,9 +138,15 @@ Each line is a feature not yet built, a target not yet met or run, or a
 weakness found by a test, a probe or by reading.
 
 - The chips are timed before placement only, with timing models of their
-  large modules. Neither `make pnr`, hold timing at the fast corner nor the
-  gate-level simulation from X has been run. See
-  [doc/synthesis.rst](doc/synthesis.rst).
+  large modules. Neither `make pnr` nor hold timing at the fast corner has
+  been run. See [doc/synthesis.rst](doc/synthesis.rst). The gate-level test
+  has run only with unit netlists inside the RTL chips, never on a whole chip
+  netlist, and the full chip netlist has not run from X, because Icarus needs
+  about 30 GB for it. `make gls` fails on the full chip with the discriminator
+  netlist, which also fails its own unit testbench in Verilator with results
+  three cycles early. Whether the netlist or Verilator's model of the ASAP7
+  flops is at fault is not known, and no RTL fault has been found. See
+  [doc/build.rst](doc/build.rst) (Gate-level simulation).
 - `make coverage` does not exist yet, and the coverage, formal and mutant
   targets of the closure flow are not all in CI.
 - On two cores lint, test and elab take 19 minutes, above the ten-minute
