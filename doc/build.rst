@@ -443,13 +443,24 @@ pass rule of Tests.
    * - ``GLS_MEMORY_KB``
      - 16,000,000
      - virtual memory cap of verilation and of Icarus, in KiB
+   * - ``GLS_X_ARGS``
+     - none
+     - extra plusargs of the Icarus run, such as ``+reset_cycles=0`` for a
+       run without reset, which must fail
+
+A chip netlist is the one of ``make synth`` or ``make synth-drive`` in
+``build/synth/``. If it is missing, ``make gls GLS_SCOPE=chip`` and
+``make gls-x`` synthesize it there without the timing step, which takes 8 to
+20 minutes.
 
 Unit netlists
 ~~~~~~~~~~~~~
 
 Each unit of ``GLS_UNITS`` is synthesized with the flow settings of
 ``make synth``, its modules kept and merged, into ``build/gls/synth/UNIT/``.
-The step stops before timing and runs again only when a source changes. Every
+The step stops before timing and runs again only when a source changes. It
+clears ``SYNTH_KEEP_MODULES``, because Yosys stops when a module named there,
+such as ``krk_time_copy``, is missing from the unit. Every
 unit in the default lists is used at its default parameters, so one netlist
 serves all of its instances (the sixteen discriminators, for example).
 ``dv/gls/prefix_modules.py`` renames the kept modules below the unit's top
