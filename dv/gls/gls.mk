@@ -74,7 +74,7 @@ gls-synth-%:
 	  echo "synthesis of $* took $$(( $$(date +%s) - start )) s"
 
 # The chip netlists are synthesized once and only when missing, because each
-# takes up to an hour. The unit netlists follow their sources.
+# takes 8 to 20 minutes. The unit netlists follow their sources.
 gls-netlists: gls-setup
 ifeq ($(GLS_SCOPE),chip)
 	@[ -f $(gls_chip_netlist) ] || $(MAKE) --no-print-directory gls-synth-$(gls_top)
