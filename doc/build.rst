@@ -573,18 +573,21 @@ The C++ of a gate-level model is large (477 MB in 696 files for the full chip
 with the router and discriminators), so most of the time goes to its compile
 at ``-Os``. The test executables themselves take less than 40 MB.
 
-The failure of the full chip most likely comes from the discriminator netlist.
-Run by hand in its unit testbench (``tb_krk_discriminator``, seed 33) in place
-of the RTL, which no make target does, the netlist fails 13,784 of 30,368
-checks in Verilator, with every result three cycles early. The cause is not settled, and it may lie in Verilator rather than
-in the netlist. In a reduced case of three ``DFFASRHQNx1_ASAP7_75t_R`` flops in
-a chain, each driving the next through an inverter, Verilator 5.052 moves a
-new value through two flops at one clock edge, where Icarus moves it through
-one. A plain always-block model of that flop in place of the library model
-mends the reduced case but leaves the unit test three cycles early. Icarus
-cannot read the unit testbench, so the netlist has not been checked in a
-second simulator. The passing rows above contain the same flop types, so a
-pass in Verilator is weaker evidence than a pass in Icarus.
+The failure of the full chip comes from simulating the ASAP7 cell models in
+Verilator, not from the netlist. Run by hand in its unit testbench
+(``tb_krk_discriminator``, seed 33) in place of the RTL, which no make target
+does, the discriminator netlist with the cell models fails 13,784 of 30,368
+checks in Verilator, with every result three cycles early. The same netlist,
+with each cell replaced by its Liberty function through Yosys
+(``read_liberty`` on the TT libraries, ``flatten``, ``write_verilog``), passes
+that testbench in Verilator with the same 9,104 results and the same state
+counts as the RTL. In a reduced case of three ``DFFASRHQNx1_ASAP7_75t_R``
+flops in a chain, each driving the next through an inverter, Verilator 5.052
+moves a new value through two flops at one clock edge, where Icarus moves it
+through one. A plain always-block model of that one flop mends the reduced
+case but not the unit test, so another cell model is also simulated wrongly,
+and which one is not known. The passing rows above use the same cell models,
+so a pass in Verilator is weaker evidence than a pass in Icarus.
 
 The following were not run:
 

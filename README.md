@@ -124,7 +124,7 @@ These work and are tested at the top level:
 | Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,051,713 cells, 634,096.3 um² with macros; worst setup slack 476.3 ps (converter input into the ingress), 607.3 ps between flops, no failing endpoint | `make synth` |
 | Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 965,335 cells, 341,107.9 um² with macros; worst setup slack 528.1 ps, between flops in a sequencer, no failing endpoint | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 667.5 ps in the event queue among the units run on the current RTL | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
-| Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the timebase netlist in the RTL chip; with the router (206,939 cells), the 16 discriminators and the timebase as netlists it fails, every result wait ending by timeout (see known issues) | `make gls GLS_UNITS=krk_timebase`, `make gls` |
+| Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the timebase netlist in the RTL chip; with the router (206,939 cells), the 16 discriminators and the timebase as netlists it fails, every result wait ending by timeout, because Verilator simulates the cell models wrongly (see known issues) | `make gls GLS_UNITS=krk_timebase`, `make gls` |
 | Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver and timebase netlists in the RTL drive-only chip beside an RTL full chip | `make gls GLS_CHIP=drive` |
 | Drive-only chip netlist from X in Icarus, 965,335 cells | every control output known after reset | known from the first reset cycle and for 200 cycles after it; Icarus took 9.7 GB to compile and 3.9 GB to run | `make gls-x GLS_CHIP=drive` |
 | Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
@@ -142,10 +142,10 @@ weakness found by a test, a probe or by reading.
   been run. See [doc/synthesis.rst](doc/synthesis.rst). The gate-level test
   has run only with unit netlists inside the RTL chips, never on a whole chip
   netlist, and the full chip netlist has not run from X, because Icarus needs
-  about 30 GB for it. `make gls` fails on the full chip with the discriminator
-  netlist, which also fails its own unit testbench in Verilator with results
-  three cycles early. Whether the netlist or Verilator's model of the ASAP7
-  flops is at fault is not known, and no RTL fault has been found. See
+  about 30 GB for it. `make gls` fails on the full chip, because Verilator 5.052
+  simulates the ASAP7 cell models of the discriminator netlist wrongly. The
+  same netlist passes its unit testbench with the cells' Liberty functions in
+  their place. No RTL fault has been found. See
   [doc/build.rst](doc/build.rst) (Gate-level simulation).
 - `make coverage` does not exist yet, and the coverage, formal and mutant
   targets of the closure flow are not all in CI.
