@@ -543,6 +543,10 @@ of 25 to 30, so the wall times are long. The cell counts come from
      - timebase (6,284 cells) in the RTL full chip
      - ``active_reset`` passes, 4,522 cycles
      - verilation 64 s and 0.67 GB, C++ compile 274 s, test 2.5 s
+   * - ``make gls GLS_UNITS="krk_router krk_timebase"``
+     - router (206,939 cells) and timebase in the RTL full chip
+     - ``active_reset`` passes, 4,522 cycles
+     - verilation 320 s and 4.2 GB, C++ compile 521 s, test 8.0 s
    * - ``make gls``
      - router (206,939 cells), discriminator (14,839 cells, 16 instances)
        and timebase in the RTL full chip

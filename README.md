@@ -124,7 +124,7 @@ These work and are tested at the top level:
 | Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,051,713 cells, 634,096.3 um² with macros; worst setup slack 476.3 ps (converter input into the ingress), 607.3 ps between flops, no failing endpoint | `make synth` |
 | Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 965,335 cells, 341,107.9 um² with macros; worst setup slack 528.1 ps, between flops in a sequencer, no failing endpoint | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 667.5 ps in the event queue among the units run on the current RTL | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
-| Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the timebase netlist in the RTL chip; with the router (206,939 cells), the 16 discriminators and the timebase as netlists it fails, every result wait ending by timeout, because Verilator simulates the cell models wrongly (see known issues) | `make gls GLS_UNITS=krk_timebase`, `make gls` |
+| Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (206,939 cells) and timebase netlists in the RTL chip; with the 16 discriminator netlists added it fails, every result wait ending by timeout, because Verilator simulates the cell models wrongly (see known issues) | `make gls GLS_UNITS="krk_router krk_timebase"`, `make gls` |
 | Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver and timebase netlists in the RTL drive-only chip beside an RTL full chip | `make gls GLS_CHIP=drive` |
 | Drive-only chip netlist from X in Icarus, 965,335 cells | every control output known after reset | known from the first reset cycle and for 200 cycles after it; Icarus took 9.7 GB to compile and 3.9 GB to run | `make gls-x GLS_CHIP=drive` |
 | Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
