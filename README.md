@@ -57,6 +57,8 @@ make mutant-equiv ID=M027              # the eqy proof of a waived mutant
 make synth-unit UNIT=krk_event_queue   # synthesis and slow-corner timing of one unit
 make synth     # the full chip, make synth-drive for the drive-only chip
 make synth-timing UNIT=krk_qrs_top     # time the chip netlist already synthesized
+make gls       # active_reset with netlists in the chip, in Verilator; GLS_CHIP=drive for the drive-only chip
+make gls-x GLS_CHIP=drive              # the drive-only chip netlist from X through reset, in Icarus
 ```
 
 CI runs `bash .ci/run`, which installs its packages and calls `make ci`
@@ -128,6 +130,9 @@ These work and are tested at the top level:
 | Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,051,713 cells, 634,096.3 um² with macros; worst setup slack 476.3 ps (converter input into the ingress), 607.3 ps between flops, no failing endpoint | `make synth` |
 | Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 965,335 cells, 341,107.9 um² with macros; worst setup slack 528.1 ps, between flops in a sequencer, no failing endpoint | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port, among the units run on the current RTL | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
+| Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (206,939 cells) and timebase netlists in the RTL chip; with the 16 discriminator netlists added it fails, every result wait ending by timeout, because Verilator simulates the cell models wrongly (see known issues) | `make gls GLS_UNITS="krk_router krk_timebase"`, `make gls` |
+| Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver and timebase netlists in the RTL drive-only chip beside an RTL full chip | `make gls GLS_CHIP=drive` |
+| Drive-only chip netlist from X in Icarus, 965,335 cells | every control output known after reset | known from the first reset cycle and for 200 cycles after it; Icarus took 9.7 GB to compile and 3.9 GB to run | `make gls-x GLS_CHIP=drive` |
 | Event queue proofs | | order, no double fire, no fire after cancel, no loss and a kept period proved by k-induction at depth 3 (4 entries, 12-bit time, both kinds); a resolution bound by BMC at depth 18; 198 s on two cores | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag for local, remote and parity requests, parity arms only from the bound owner, no fill from a missing source, proved by k-induction at depth 3 (2 channels, 2 sequencers, 1 parity unit, 2 slots); 32 s | `make formal-router` |
 | Integrator order store proof | | one result per acquire taken, in acquire order, refused and retired ones included, proved by k-induction at depth 2 (one channel, 8-entry store); 27 s | `make formal-integrator` |
@@ -142,9 +147,15 @@ Each line is a feature not yet built, a target not yet met or run, or a
 weakness found by a test, a probe or by reading.
 
 - The chips are timed before placement only, with timing models of their
-  large modules. Neither `make pnr`, hold timing at the fast corner nor the
-  gate-level simulation from X has been run. See
-  [doc/synthesis.rst](doc/synthesis.rst).
+  large modules. Neither `make pnr` nor hold timing at the fast corner has
+  been run. See [doc/synthesis.rst](doc/synthesis.rst). The gate-level test
+  has run only with unit netlists inside the RTL chips, never on a whole chip
+  netlist, and the full chip netlist has not run from X, because Icarus needs
+  about 30 GB for it. `make gls` fails on the full chip, because Verilator 5.052
+  simulates the ASAP7 cell models of the discriminator netlist wrongly. The
+  same netlist passes its unit testbench with the cells' Liberty functions in
+  their place. No RTL fault has been found. See
+  [doc/build.rst](doc/build.rst) (Gate-level simulation).
 - `make coverage` is not in `make ci` yet, and neither are the formal and
   full mutant targets of the closure flow.
 - `make coverage` fails: 17 of its 114 cover points are never hit
