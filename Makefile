@@ -260,8 +260,11 @@ MUTANT_TIMEOUT ?= 300
 MUTANT_JOBS ?=
 MUTANT_FLAGS := --timeout $(MUTANT_TIMEOUT) --jobs $(or $(MUTANT_JOBS),0)
 
+# Draw two rows for each module named in MUTANT_MODULES, or 30 across every unit
+MUTANT_MODULES ?=
+
 mutants-draw:
-	$(PYTHON) scripts/mutants.py draw
+	$(PYTHON) scripts/mutants.py draw $(if $(strip $(MUTANT_MODULES)),--modules "$(MUTANT_MODULES)")
 
 # Marked as recursive, so that --output-sync shows each verdict as it comes
 mutants:

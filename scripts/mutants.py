@@ -164,6 +164,51 @@ def shuffled(items, source):
     return result.stdout.split()
 
 
+def candidate_lines(root, modules, taken):
+    """Map each module to its mutable lines by class, as file:line keys."""
+    lines, texts = {}, {}
+    for folder in UNIT_DIRS:
+        for path in sorted((root / folder).glob("*.sv")):
+            if path.stem.endswith("_pkg"):
+                continue
+            if modules and not any(fnmatch.fnmatch(path.stem, m) for m in modules):
+                continue
+            relative = str(path.relative_to(root))
+            found = lines.setdefault(path.stem, {"control": [], "data": []})
+            for number, text, kind in classify(path.read_text().splitlines()):
+                if (relative, text.strip()) not in taken:
+                    key = f"{relative}:{number}"
+                    found[kind].append(key)
+                    texts[key] = text
+    return lines, texts
+
+
+def pick_lines(lines, count, per_module, source):
+    """Pick (key, class) pairs, half of them from control lines."""
+    pool = {kind: [k for found in lines.values() for k in found[kind]] for kind in ("control", "data")}
+    if not per_module:
+        half = count // 2
+        return ([(k, "control") for k in shuffled(pool["control"], source)[:half]] +
+                [(k, "data") for k in shuffled(pool["data"], source)[: count - half]])
+
+    # Give each module its share of each class, then fill what a module
+    # lacks from the other modules' lines of that class
+    quota = {"control": per_module // 2, "data": per_module - per_module // 2}
+    picks, missing = [], {"control": 0, "data": 0}
+    for module, found in lines.items():
+        for kind in ("control", "data"):
+            chosen = shuffled(found[kind], source)[: quota[kind]]
+            picks += [(k, kind) for k in chosen]
+            missing[kind] += quota[kind] - len(chosen)
+    for kind, other in (("control", "data"), ("data", "control")):
+        chosen = {k for k, _ in picks}
+        spare = shuffled([k for k in pool[kind] if k not in chosen], source)
+        picks += [(k, kind) for k in spare[: missing[kind]]]
+        missing[other] += max(0, missing[kind] - len(spare))
+        missing[kind] = 0
+    return picks
+
+
 def draw(args):
     root = Path(args.root)
     seed = (root / args.seed_file).read_text().strip()
@@ -171,28 +216,27 @@ def draw(args):
     header, rows = read_table(table)
     taken = {(row["file"], row["old"].strip()) for row in rows}
 
-    # List candidate lines by class
-    candidates = {"control": [], "data": []}
-    texts = {}
-    for folder in UNIT_DIRS:
-        for path in sorted((root / folder).glob("*.sv")):
-            if path.stem.endswith("_pkg"):
-                continue
-            relative = str(path.relative_to(root))
-            for number, text, kind in classify(path.read_text().splitlines()):
-                if (relative, text.strip()) not in taken:
-                    key = f"{relative}:{number}"
-                    candidates[kind].append(key)
-                    texts[key] = text
-    print(f"draw: {len(candidates['control'])} control and {len(candidates['data'])} data lines")
+    # List candidate lines by module and class
+    modules = args.modules.split() if args.modules else []
+    lines, texts = candidate_lines(root, modules, taken)
+    for module in modules:
+        if not any(fnmatch.fnmatch(stem, module) for stem in lines):
+            print(f"draw: no file matches {module}")
+            return 1
+    for module, found in lines.items():
+        if modules:
+            print(f"draw: {module} has {len(found['control'])} control and "
+                  f"{len(found['data'])} data lines")
+    empty = [module for module, found in lines.items() if not found["control"] + found["data"]]
+    for module in empty:
+        print(f"draw: {module} has no line that an operator applies to, so it gets no row")
+        del lines[module]
 
-    # Draw half of the new rows from control lines
+    # Shuffle with a random source derived from the seed phrase
     source = root / "build" / "mutants" / "random-source"
     source.parent.mkdir(parents=True, exist_ok=True)
     random_source(seed, source)
-    half = args.count // 2
-    picks = [(k, "control") for k in shuffled(candidates["control"], source)[:half]]
-    picks += [(k, "data") for k in shuffled(candidates["data"], source)[: args.count - half]]
+    picks = pick_lines(lines, args.count, args.per_module if modules else 0, source)
 
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for key, kind in picks:
@@ -206,6 +250,7 @@ def draw(args):
         print(f"draw: {row['id']} {file}:{line} {kind}: {row['new']}")
     write_table(table, header, rows)
     print(f"draw: {len(picks)} rows added to {args.table}")
+    return 0
 
 
 def copy_tree(root, target):
@@ -390,6 +435,8 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--modules", default="")
+    draw_parser.add_argument("--per-module", type=int, default=2)
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--ci", action="store_true")
     run_parser.add_argument("--timeout", type=int, default=300)
@@ -397,8 +444,7 @@ def main():
     run_parser.add_argument("--only", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args)
-        return 0
+        return draw(args)
     return run(args)
 
 
