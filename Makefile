@@ -255,7 +255,7 @@ formal:
 
 # Mutants
 
-# The mutant runs take as many jobs as make was given, or every core
+# The mutants take as many jobs as make was given, or every core
 MUTANT_TIMEOUT ?= 300
 MUTANT_JOBS ?=
 MUTANT_FLAGS := --timeout $(MUTANT_TIMEOUT) --jobs $(or $(MUTANT_JOBS),0)
@@ -270,8 +270,8 @@ mutants-draw:
 mutants:
 	+$(PYTHON) scripts/mutants.py run $(MUTANT_FLAGS)
 
-mutants-ci:
-	+$(PYTHON) scripts/mutants.py run --ci $(MUTANT_FLAGS)
+# Every row runs in CI, so this is the same run as make mutants
+mutants-ci: mutants
 
 clean:
 	rm -rf $(BUILD)

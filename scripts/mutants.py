@@ -10,7 +10,7 @@ import re
 import shutil
 import subprocess
 import sys
-import threading
+import time
 from pathlib import Path
 
 UNIT_DIRS = ["rtl/readout", "rtl/control", "rtl/host", "rtl/link"]
@@ -308,7 +308,8 @@ def run_make(command, log, limit):
 
 
 def run_baseline(root, tests, timeout, jobs):
-    """Run every catching test on the unchanged tree in one make."""
+    """Run every catching test on the unchanged tree in one make, which reuses
+    the benches that make test has built."""
     for test in tests:
         (root / "build" / "tests" / test / "result").unlink(missing_ok=True)
     targets = [f"build/tests/{test}/result" for test in tests]
@@ -351,22 +352,20 @@ def run_mutant(root, row, timeout, runtime):
     return {"FAIL": "KILLED", "PASS": "SURVIVED"}.get(verdict, verdict)
 
 
+def read_durations(path):
+    if not path.exists():
+        return {}
+    return {key: float(value) for key, value in
+            (line.split("\t") for line in path.read_text().splitlines() if "\t" in line)}
+
+
 def run(args):
     root = Path(args.root).resolve()
     _, rows = read_table(root / args.table)
     waivers = [r for r in rows if r["waiver"]]
-    if args.ci:
-        units_file = root / args.units
-        units = [u.split()[0] for u in units_file.read_text().splitlines()
-                 if u.strip() and not u.startswith("#")]
-        if not units:
-            print("mutants: no unit has joined the mutant run yet")
-            print("0 passed, 0 failed")
-            return 0
-        rows = [r for r in rows if any(fnmatch.fnmatch(r["unit"], u) for u in units)]
-        print(f"mutants: {len(rows)} rows of units {' '.join(units)}")
     if args.only:
         rows = [r for r in rows if r["id"] in args.only]
+    started = time.monotonic()
 
     # Build the shared Verilator runtime once, before any tree links it
     jobs = job_count(args.jobs)
@@ -376,38 +375,45 @@ def run(args):
                     BUILD_LIMIT):
         print("mutants: the Verilator runtime did not build in time")
 
-    verdicts = {}
+    # Check the catching tests on the unchanged tree first, because a mutant
+    # of a test that fails unchanged proves nothing
     tests = sorted({r["test"] for r in rows if r["test"]})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs + 1) as pool:
-        # Check the catching tests on the unchanged tree while the mutants run
-        baseline = pool.submit(run_baseline, root, tests, args.timeout, jobs)
-        slots = threading.Semaphore(jobs)
+    begin = time.monotonic()
+    baseline = run_baseline(root, tests, args.timeout, jobs)
+    for test in tests:
+        print(f"{baseline[test]} baseline {test}", flush=True)
+    print(f"mutants: baseline took {time.monotonic() - begin:.0f} s", flush=True)
 
-        # Each mutant builds its own bench once and runs only its catching test
-        def run_row(row):
-            with slots:
-                return run_mutant(root, row, args.timeout, runtime)
+    # Start the mutants that took longest in the last run first, so that no
+    # slot idles at the end
+    durations_file = root / "build" / "mutants" / "durations.tsv"
+    durations = read_durations(durations_file)
+    verdicts = {}
+    queue = []
+    for row in rows:
+        if not row["test"]:
+            verdicts[row["id"]] = "NOTEST"
+        elif baseline[row["test"]] != "PASS":
+            verdicts[row["id"]] = "BASELINE"
+        else:
+            queue.append(row)
+    queue.sort(key=lambda row: -durations.get(row["id"], float("inf")))
 
-        futures = {}
-        for row in rows:
-            if not row["test"]:
-                verdicts[row["id"]] = "NOTEST"
-            else:
-                futures[pool.submit(run_row, row)] = row
+    def run_row(row):
+        begin = time.monotonic()
+        verdict = run_mutant(root, row, args.timeout, runtime)
+        return verdict, time.monotonic() - begin
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(run_row, row): row for row in queue}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            verdicts[row["id"]] = future.result()
+            verdicts[row["id"]], durations[row["id"]] = future.result()
             waived = f" (waived: {row['waiver']})" if row["waiver"] else ""
-            print(f"{verdicts[row['id']]} {row['id']} {row['file']}:{row['line']} "
-                  f"{row['test']}{waived}", flush=True)
-        baseline = baseline.result()
-    for test in tests:
-        print(f"mutants: baseline {test} {baseline[test]}", flush=True)
-
-    # A mutant counts only against a catching test that passes unchanged
-    for row in rows:
-        if row["test"] and baseline[row["test"]] != "PASS":
-            verdicts[row["id"]] = "BASELINE"
+            print(f"{verdicts[row['id']]} {row['id']} {row['file']}:{row['line']} {row['test']} "
+                  f"({durations[row['id']]:.0f} s){waived}", flush=True)
+    durations_file.parent.mkdir(parents=True, exist_ok=True)
+    durations_file.write_text("".join(f"{k}\t{v:.1f}\n" for k, v in sorted(durations.items())))
 
     # Count kills, and survivors that carry a waiver
     passed = failed = 0
@@ -422,6 +428,8 @@ def run(args):
     if len(waivers) > MAX_WAIVERS:
         print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
         failed += 1
+    minutes, seconds = divmod(round(time.monotonic() - started), 60)
+    print(f"mutants: {minutes} min {seconds} s on {jobs} jobs")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
@@ -430,7 +438,6 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", default=".")
     parser.add_argument("--table", default="dv/mutants.tsv")
-    parser.add_argument("--units", default="dv/mutant_units.txt")
     parser.add_argument("--seed-file", default="scripts/mutant-seed.txt")
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw")
@@ -438,7 +445,6 @@ def main():
     draw_parser.add_argument("--modules", default="")
     draw_parser.add_argument("--per-module", type=int, default=2)
     run_parser = commands.add_parser("run")
-    run_parser.add_argument("--ci", action="store_true")
     run_parser.add_argument("--timeout", type=int, default=300)
     run_parser.add_argument("--jobs", type=int, default=0)
     run_parser.add_argument("--only", nargs="*")
