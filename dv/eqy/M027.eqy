@@ -7,11 +7,13 @@
 read_slang -D SYNTHESIS -I root/rtl/include --top krk_integrator_context_eqy root/rtl/pkg/krk_pkg.sv root/rtl/readout/krk_integrator_pkg.sv root/rtl/readout/krk_integrator_context.sv root/dv/eqy/krk_integrator_context_eqy.sv
 prep -top krk_integrator_context_eqy
 flatten
+check -assert
 
 [gate]
 read_slang -D SYNTHESIS -I root/rtl/include --top krk_integrator_context_eqy root/rtl/pkg/krk_pkg.sv root/rtl/readout/krk_integrator_pkg.sv gate/krk_integrator_context.sv root/dv/eqy/krk_integrator_context_eqy.sv
 prep -top krk_integrator_context_eqy
 flatten
+check -assert
 
 # Keep the sync flags, the valid bits that guard them, the nets that read
 # them and the first-cycle reset in one partition, so that its proof starts
@@ -31,6 +33,10 @@ gold-nomatch *last
 gold-nomatch *enter_run
 gold-nomatch *first_target_valid
 gold-nomatch *next_word_use
+gold-nomatch *retire_run*
+gold-nomatch *retire_book*
+gold-nomatch *status
+gold-nomatch *u_context.status_o
 
 # Most partitions are plain logic between matched nets
 [strategy sat]

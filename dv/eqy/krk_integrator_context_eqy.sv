@@ -11,11 +11,15 @@ module krk_integrator_context_eqy
     input  open_time_t                        tag_time_i,
     input  epoch_t                            tag_epoch_i,
     input  logic                              tag_jump_i,
+    input  logic                              retire_check_i,
+    input  deadline_t                         load_time_i,
     input  logic signed     [      MIX_W-1:0] mult_i_i,
     input  logic signed     [      MIX_W-1:0] mult_q_i,
     input  logic                              book_i,
     input  window_t                           window_i,
     output context_status_t                   status_o,
+    output logic                              retire_run_o,
+    output logic                              retire_book_o,
     input  logic                              head_i,
     input  logic                              pop_i,
     output logic                              done_o,
@@ -44,6 +48,19 @@ module krk_integrator_context_eqy
 
   assign context_rst_n = rst_ni && started_q;
 
+  // Register the outputs that show the slot valid bits. Otherwise each valid
+  // bit is also a port net, which eqy matches and cuts, and the proof of the
+  // sync flags would see the valid bits as free inputs.
+  context_status_t status;
+  logic retire_run;
+  logic retire_book;
+
+  always_ff @(posedge clk_i) begin
+    status_o <= status;
+    retire_run_o <= retire_run;
+    retire_book_o <= retire_book;
+  end
+
   krk_integrator_context u_context (
       .clk_i          (clk_i),
       .rst_ni         (context_rst_n),
@@ -52,11 +69,15 @@ module krk_integrator_context_eqy
       .tag_time_i     (tag_time_i),
       .tag_epoch_i    (tag_epoch_i),
       .tag_jump_i     (tag_jump_i),
+      .retire_check_i (retire_check_i),
+      .load_time_i    (load_time_i),
       .mult_i_i       (mult_i_i),
       .mult_q_i       (mult_q_i),
       .book_i         (book_i),
       .window_i       (window_i),
-      .status_o       (status_o),
+      .status_o       (status),
+      .retire_run_o   (retire_run),
+      .retire_book_o  (retire_book),
       .head_i         (head_i),
       .pop_i          (pop_i),
       .done_o         (done_o),
