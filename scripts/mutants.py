@@ -352,6 +352,15 @@ def run_mutant(root, row, timeout, runtime):
     return {"FAIL": "KILLED", "PASS": "SURVIVED"}.get(verdict, verdict)
 
 
+def prove_equivalent(root, row):
+    """Run the row's eqy proof, if it has one, and tell whether it passed."""
+    if not (root / "dv" / "eqy" / f"{row['id']}.eqy").exists():
+        return False
+    command = make_command(root, ["mutant-equiv"], 1, [f"ID={row['id']}", "EQY_JOBS=1"])
+    log = root / "build" / "mutants" / f"{row['id']}-eqy.log"
+    return run_make(command, log, BUILD_LIMIT) and "PASS mutant-equiv" in log.read_text()
+
+
 def read_durations(path):
     if not path.exists():
         return {}
@@ -362,7 +371,8 @@ def read_durations(path):
 def run(args):
     root = Path(args.root).resolve()
     _, rows = read_table(root / args.table)
-    waivers = [r for r in rows if r["waiver"]]
+    waivers = [r for r in rows
+               if r["waiver"] and not (root / "dv" / "eqy" / f"{r['id']}.eqy").exists()]
     if args.only:
         rows = [r for r in rows if r["id"] in args.only]
     started = time.monotonic()
@@ -402,6 +412,8 @@ def run(args):
     def run_row(row):
         begin = time.monotonic()
         verdict = run_mutant(root, row, args.timeout, runtime)
+        if verdict == "SURVIVED" and prove_equivalent(root, row):
+            verdict = "EQUIVALENT"
         return verdict, time.monotonic() - begin
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -415,11 +427,11 @@ def run(args):
     durations_file.parent.mkdir(parents=True, exist_ok=True)
     durations_file.write_text("".join(f"{k}\t{v:.1f}\n" for k, v in sorted(durations.items())))
 
-    # Count kills, and survivors that carry a waiver
+    # Count kills, proved equivalents and survivors that carry a waiver
     passed = failed = 0
     for row in rows:
         verdict = verdicts[row["id"]]
-        if verdict == "KILLED" or (verdict == "SURVIVED" and row["waiver"]):
+        if verdict in ("KILLED", "EQUIVALENT") or (verdict == "SURVIVED" and row in waivers):
             passed += 1
         else:
             failed += 1

@@ -5,6 +5,7 @@
 # only when eqy proves every partition.
 
 EQY ?= eqy
+EQY_JOBS ?= 2
 
 .PHONY: mutant-equiv
 
@@ -15,7 +16,7 @@ mutant-equiv:
 	@mkdir -p $(BUILD)/eqy/$(ID)
 	@$(PYTHON) dv/eqy/apply_mutant.py $(ID) $(BUILD)/eqy/$(ID)/gate
 	@ln -s $(CURDIR) $(BUILD)/eqy/$(ID)/root
-	@cd $(BUILD)/eqy/$(ID) && $(EQY) -f -j 2 -d work root/dv/eqy/$(ID).eqy | tee eqy.log | \
+	@cd $(BUILD)/eqy/$(ID) && $(EQY) -f -j $(EQY_JOBS) -d work root/dv/eqy/$(ID).eqy | tee eqy.log | \
 	  grep --line-buffered -E 'Running strategy|Proved|Could not|ERROR|DONE'; \
 	  if [[ -f work/PASS ]]; then echo "PASS mutant-equiv $(ID)"; \
 	  else echo "FAIL mutant-equiv $(ID) (log in $(BUILD)/eqy/$(ID)/eqy.log)"; exit 1; fi
