@@ -30,9 +30,11 @@ Make targets
      - Applies every row of ``dv/mutants.tsv`` to a copy of the tree and runs
        the row's catching test
    * - ``make mutants-ci``
-     - The same, for the rows of the units listed in ``dv/mutant_units.txt``
+     - The same run as ``make mutants``
    * - ``make mutants-draw``
      - Draws new mutant rows and appends them to ``dv/mutants.tsv``
+   * - ``make mutant-equiv ID=...``
+     - Runs the eqy proof that the mutant of one row is equivalent
    * - ``make ci``
      - Runs ``lint``, ``test``, ``elab`` and ``mutants-ci`` in that order
    * - ``make lint-common``, ``make elab-common``
@@ -334,35 +336,32 @@ reported as passing with a note to remove it from the list.
 Mutants
 -------
 
-``dv/mutants.tsv`` holds deliberate one-line faults, which are only ever
-applied to copies of the tree. Each row has an identifier, the file and line,
-the unit, the class (``control`` or ``data``), the old and new text of the
-line, the catching test and an optional waiver reason. The table is committed
-before any run. Later draws only add rows, and a row is removed only when it
-does not build or its line is gone.
+``dv/mutants.tsv`` holds deliberate one-line faults in the RTL. A fault is only
+ever applied to a copy of the tree. It is never written to ``rtl/``, and no
+parameter or define of the design selects it. Each row has an identifier, the
+file and line, the unit, the class (``control`` or ``data``), the old and new
+text of the line, the catching test and an optional waiver reason. A row is
+committed before it is first run. Later draws only add rows, and a row is
+removed only when it does not build or its line is gone.
 
-``make mutants-draw`` lists the mutable lines of ``rtl/readout``,
-``rtl/control``, ``rtl/host`` and ``rtl/link``, shuffles them with ``shuf``, whose random
-source is derived from the phrase in ``scripts/mutant-seed.txt``, and takes
-half of the rows from control lines. A control line is a line inside
-``always_ff`` or ``always_comb`` that names a state, valid, ready or enable
-signal, is a case item, or is the condition of an ``if`` or ``case``. The fault
-of each line is picked from a fixed list of operators: ``==`` and ``!=``
-swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``+`` and ``-`` swapped, ``&&`` and
-``||`` swapped, ``&`` and ``|`` swapped, ``1'b0`` and ``1'b1`` swapped, a
-constant bit index plus one, and an inverted ``if`` condition. After a draw you
-fill in the catching test of each row of your unit.
+Running the table
+~~~~~~~~~~~~~~~~~
 
-``make mutants`` first builds the Verilator runtime. It then runs every
-catching test on the unchanged tree in one make, and meanwhile copies the tree
-to ``build/mutants/ID/`` for each row, applies the fault and runs only the
-row's ``make test-TEST`` there, so each mutant builds one bench once. The
-mutants run ``MUTANT_JOBS`` at a time, by default as many as the jobs of
-your ``make -jN`` or, without ``-j``, one per core. A mutant's bench is built
-as in ``make test``, at ``-O0`` unless it is one of ``KRK_LONG_BENCHES``, and
-links the runtime of the unchanged tree. Each row gets one verdict, and a row
-whose catching test fails on the unchanged tree is reported as ``BASELINE``
-whatever its own run gave.
+``make mutants`` runs every row of the table, and ``make mutants-ci``, which
+``make ci`` calls, is the same run. It builds the Verilator runtime and then
+runs every catching test on the unchanged tree in one make, which reuses the
+benches that ``make test`` has already built. A row whose catching test fails
+there is reported as ``BASELINE`` and is not run.
+
+Each other row is then copied to ``build/mutants/ID/``, where its fault is
+applied and only its own ``make test-TEST`` is run. The bench is built as in
+``make test``, at ``-O0`` unless it is one of ``KRK_LONG_BENCHES``, and links
+the runtime of the unchanged tree. ``MUTANT_JOBS`` rows run at a time, by
+default as many as the jobs of your ``make -jN`` or, without ``-j``, one per
+core. The rows that took longest in the previous run start first, from the
+times kept in ``build/mutants/durations.tsv``. Each verdict is printed as it
+comes, with the time of its row, and the run closes with its wall time and
+``N passed, N failed``.
 
 .. list-table::
    :header-rows: 1
@@ -370,13 +369,18 @@ whatever its own run gave.
    * - Verdict
      - Meaning
    * - ``KILLED``
-     - The test failed
+     - The test failed, by a check, an assertion or the testbench's own cycle
+       watchdog
    * - ``SURVIVED``
      - The test passed
+   * - ``EQUIVALENT``
+     - The test passed, and the row's eqy proof (``dv/eqy/ID.eqy``) shows
+       that the mutant cannot be told apart from the design
    * - ``NOBUILD``
      - The mutant did not build
    * - ``TIMEOUT``
-     - The test ran past ``MUTANT_TIMEOUT`` seconds (300 by default)
+     - The test ran past ``MUTANT_TIMEOUT`` seconds of wall time (300 by
+       default)
    * - ``GONE``
      - The old text is no longer in the file
    * - ``NOTEST``
@@ -384,10 +388,101 @@ whatever its own run gave.
    * - ``BASELINE``
      - The catching test fails without the fault
 
-Only ``KILLED``, or ``SURVIVED`` on a row with a waiver, counts as a pass. At
-most two rows may carry a waiver. A unit joins ``make mutants-ci`` when you add
-its name to ``dv/mutant_units.txt``, once its own tests pass. While that file
-lists no unit, ``make mutants-ci`` passes.
+Only ``KILLED``, ``EQUIVALENT``, or ``SURVIVED`` on a row with a waiver
+reason, counts as a pass. A build error or a wall-clock time-out is never a
+kill. A survivor gets a new test that checks the specified behaviour, with
+expected values from the specification or a model, or an eqy proof. At most
+two rows may be waived without a proof, and the run fails if more are.
+
+A proof is run only when the row's test passes. ``make mutant-equiv ID=M027``
+runs the proof of row M027 alone. It writes the mutated file to
+``build/eqy/M027/gate`` and runs ``dv/eqy/M027.eqy`` there, and it passes only
+when eqy proves every partition.
+
+Drawing rows
+~~~~~~~~~~~~
+
+``make mutants-draw`` lists the mutable lines of ``rtl/readout``,
+``rtl/control``, ``rtl/host`` and ``rtl/link``, shuffles them with ``shuf``,
+whose random source is derived from the phrase in ``scripts/mutant-seed.txt``,
+and adds 30 rows, half of them from control lines. A control line is a line
+inside ``always_ff`` or ``always_comb`` that names a state, valid, ready or
+enable signal, is a case item, or is the condition of an ``if`` or ``case``.
+The fault of each line is picked from a fixed list of operators: ``==`` and
+``!=`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``+`` and ``-`` swapped,
+``&&`` and ``||`` swapped, ``&`` and ``|`` swapped, ``1'b0`` and ``1'b1``
+swapped, a constant bit index plus one, and an inverted ``if`` condition.
+
+With ``MUTANT_MODULES`` the draw takes two rows from each named module, one
+control line and one data line. A module that has no line of a class gets
+that row from the other named modules' lines of the class, so that half of
+the new rows stay in control logic. A module with no line that an operator
+applies to gets no row, and the draw says so. The rows of the capture buffer,
+the record path, the link transmitter, the DMA engine, the error collector and
+the readout registers are drawn once the changes to those files have merged,
+with this command:
+
+.. code-block:: text
+
+   make mutants-draw MUTANT_MODULES="krk_capture krk_record_path krk_link_tx krk_dma_engine krk_error_collector krk_readout_regs"
+
+After a draw you fill in the catching test of each new row and commit the
+table before you run it.
+
+Results
+~~~~~~~
+
+The table holds 53 rows, 26 of them in control logic, over the timebase,
+sequencer (fetch, control, timeline, ALU, registers and barrier), event queue,
+router (wait, parity and core), ingress, NCO and mixer bank, integrator,
+discriminator, link (receiver, registers and CRC) and host (registers, record
+path and DMA). Rows M039 to M054 were drawn with this command:
+
+.. code-block:: text
+
+   make mutants-draw MUTANT_MODULES="krk_crc16 krk_discriminator krk_mixer krk_sincos krk_sincos_table krk_router krk_barrier krk_parity_unit krk_seq_fetch krk_time_copy"
+
+The sine table and the timestamp copy got no row, because no operator of the
+list applies to any of their lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Rows
+   * - ``KILLED``
+     - 52
+   * - ``EQUIVALENT``
+     - 1 (M027, the reset value of a sync flag that is cleared whenever a
+       window is booked)
+   * - ``SURVIVED``, ``NOBUILD``, ``TIMEOUT``, ``GONE``, ``BASELINE``
+     - 0
+
+No row is waived. Every kill is a failed check or assertion of the catching
+test. Two of them end on a testbench's own cycle bound: the sequencer program
+that never ends (M022) and the DMA that never drains (M038).
+
+The counts come from one run of ``make mutants MUTANT_JOBS=3`` over the whole
+table, in which M027 survived its test, and from ``make mutant-equiv ID=M027``,
+which proved it equivalent. The machine was shared with other builds at a load
+average of about 25 on 8 cores, so every job had well under one core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Wall time
+     - CPU time
+   * - ``make mutants MUTANT_JOBS=3``, 53 rows and 12 baseline tests
+     - 43 min 25 s
+     - 54 min 52 s
+   * - ``make mutant-equiv ID=M027``
+     - 3 min 56 s
+     - not measured
+
+The run on eight cores was not measured. From the CPU time, ``make mutants``
+with eight jobs on an otherwise idle machine should take about 8 minutes, and
+with three jobs about 20 minutes, the eqy proof included.
 
 Continuous integration
 ----------------------
