@@ -414,9 +414,9 @@ The fault of each line is picked from a fixed list of operators: ``==`` and
 swapped, a constant bit index plus one, and an inverted ``if`` condition.
 
 With ``MUTANT_MODULES`` the draw takes two rows from each named module, one
-control line and one data line. A module that has no line of a class gets
-that row from the other named modules' lines of the class, so that half of
-the new rows stay in control logic. A module with no line that an operator
+control line and one data line. A module without control lines, or without
+data lines, leaves that row to the other named modules, so that half of the
+new rows stay in control logic. A module with no line that an operator
 applies to gets no row, and the draw says so. The rows of the capture buffer,
 the record path, the link transmitter, the DMA engine, the error collector and
 the readout registers are drawn once the changes to those files have merged,
