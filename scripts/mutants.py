@@ -296,12 +296,12 @@ def verdict_of(tree, test):
     return "PASS" if verdict == "PASS" else "FAIL"
 
 
-def run_make(command, log, limit):
+def run_make(command, log, limit, environment=None):
     log.parent.mkdir(parents=True, exist_ok=True)
     try:
         with open(log, "w") as output:
             subprocess.run(command, stdout=output, stderr=subprocess.STDOUT,
-                           env=make_environment(), timeout=limit)
+                           env=environment or make_environment(), timeout=limit)
     except subprocess.TimeoutExpired:
         return False
     return True
@@ -318,7 +318,7 @@ def run_baseline(root, tests, timeout, jobs):
     return {test: verdict_of(root, test) if finished else "TIMEOUT" for test in tests}
 
 
-def run_test(tree, test, timeout, runtime):
+def run_test(root, tree, test, timeout, runtime):
     """Run one test in a mutant's tree and return PASS, FAIL, NOBUILD or TIMEOUT.
 
     The bench is built as make test builds it, which already picks the cheaper
@@ -326,7 +326,15 @@ def run_test(tree, test, timeout, runtime):
     """
     variables = [f"TEST_TIMEOUT={timeout}", f"KRK_RUNTIME={runtime}"]
     command = make_command(tree, [f"test-{test}"], 1, variables)
-    if not run_make(command, tree / "build" / f"mutant-{test}.log", timeout + BUILD_LIMIT):
+
+    # Most verilated C++ files of a mutant equal those of the unchanged bench,
+    # so their objects are copied from it rather than compiled again
+    environment = make_environment()
+    environment["OBJCACHE"] = f"{sys.executable} {root / 'scripts' / 'mutant_compile.py'}"
+    environment["KRK_MUTANT_TREE"] = str(tree)
+    environment["KRK_MUTANT_ROOT"] = str(root)
+    if not run_make(command, tree / "build" / f"mutant-{test}.log", timeout + BUILD_LIMIT,
+                    environment):
         return "TIMEOUT"
     return verdict_of(tree, test)
 
@@ -348,7 +356,7 @@ def run_mutant(root, row, timeout, runtime):
     lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
 
-    verdict = run_test(tree, row["test"], timeout, runtime)
+    verdict = run_test(root, tree, row["test"], timeout, runtime)
     return {"FAIL": "KILLED", "PASS": "SURVIVED"}.get(verdict, verdict)
 
 

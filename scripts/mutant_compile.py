@@ -1,0 +1,51 @@
+#!/usr/bin/env python3
+"""Compile one C++ file of a mutant bench, or reuse the unchanged tree's object."""
+
+import os
+import shutil
+import sys
+from pathlib import Path
+
+
+def same_file(first, second):
+    return second.is_file() and first.read_bytes() == second.read_bytes()
+
+
+def reusable(source, target, base):
+    """The unchanged tree's object fits when its source and every header match."""
+    if not same_file(source, base / source.name):
+        return None
+    object_file = base / target.name
+    if not object_file.is_file() or object_file.stat().st_mtime < (base / source.name).stat().st_mtime:
+        return None
+    for header in Path(".").glob("*.h"):
+        if not same_file(header, base / header.name):
+            return None
+    return object_file
+
+
+def main():
+    command = sys.argv[1:]
+    tree = Path(os.environ["KRK_MUTANT_TREE"]).resolve()
+    root = Path(os.environ["KRK_MUTANT_ROOT"]).resolve()
+    if not Path.cwd().resolve().is_relative_to(tree):
+        os.execvp(command[0], command)
+    base = root / Path.cwd().resolve().relative_to(tree)
+
+    # Find the source and the object of a plain compile, anything else runs
+    sources = [Path(a) for a in command if a.endswith(".cpp")]
+    if "-c" in command and len(sources) == 1 and sources[0].parent == Path("."):
+        source = sources[0]
+        target = Path(command[command.index("-o") + 1]) if "-o" in command else source.with_suffix(".o")
+        found = reusable(source, target, base)
+        if found:
+            shutil.copyfile(found, target)
+            dependencies = found.with_suffix(".d")
+            if dependencies.is_file():
+                shutil.copyfile(dependencies, target.with_suffix(".d"))
+            return 0
+    os.execvp(command[0], command)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
