@@ -2,6 +2,7 @@
 """Compile one C++ file of a mutant bench, or reuse the unchanged tree's object."""
 
 import os
+import re
 import shutil
 import sys
 from pathlib import Path
@@ -11,16 +12,28 @@ def same_file(first, second):
     return second.is_file() and first.read_bytes() == second.read_bytes()
 
 
+def local_includes(path, found):
+    """Add every file of this folder that the file includes, at any depth."""
+    for name in re.findall(r'^\s*#\s*include\s+"([^"/]+)"', path.read_text(errors="replace"), re.M):
+        included = Path(name)
+        if included.is_file() and included not in found:
+            found.add(included)
+            local_includes(included, found)
+    return found
+
+
 def reusable(source, target, base):
-    """The unchanged tree's object fits when its source and every header match."""
-    if not same_file(source, base / source.name):
-        return None
+    """The unchanged tree's object fits when its source, every header and
+    every file that it includes match, as in a bench of one file that
+    includes all the others."""
     object_file = base / target.name
-    if not object_file.is_file() or object_file.stat().st_mtime < (base / source.name).stat().st_mtime:
+    if not object_file.is_file() or not (base / source.name).is_file():
         return None
-    for header in Path(".").glob("*.h"):
-        if not same_file(header, base / header.name):
-            return None
+    if object_file.stat().st_mtime < (base / source.name).stat().st_mtime:
+        return None
+    inputs = {source} | set(Path(".").glob("*.h")) | local_includes(source, set())
+    if not all(same_file(path, base / path.name) for path in inputs):
+        return None
     return object_file
 
 
