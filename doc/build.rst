@@ -356,7 +356,11 @@ there is reported as ``BASELINE`` and is not run.
 Each other row is then copied to ``build/mutants/ID/``, where its fault is
 applied and only its own ``make test-TEST`` is run. The bench is built as in
 ``make test``, at ``-O0`` unless it is one of ``KRK_LONG_BENCHES``, and links
-the runtime of the unchanged tree. ``MUTANT_JOBS`` rows run at a time, by
+the runtime of the unchanged tree. Most verilated C++ files of a mutant equal
+those of the unchanged bench, so ``scripts/mutant_compile.py``, which the run
+sets as Verilator's ``OBJCACHE``, copies the unchanged bench's object for each
+such file. It compiles the file when the file or any generated header differs,
+which happens for every file when a fault renames a member of the model. ``MUTANT_JOBS`` rows run at a time, by
 default as many as the jobs of your ``make -jN`` or, without ``-j``, one per
 core. The rows that took longest in the previous run start first, from the
 times kept in ``build/mutants/durations.tsv``. Each verdict is printed as it
@@ -463,9 +467,11 @@ test. Two of them end on a testbench's own cycle bound: the sequencer program
 that never ends (M022) and the DMA that never drains (M038).
 
 The counts come from one run of ``make mutants MUTANT_JOBS=3`` over the whole
-table, in which M027 survived its test, and from ``make mutant-equiv ID=M027``,
-which proved it equivalent. The machine was shared with other builds at a load
-average of about 25 on 8 cores, so every job had well under one core.
+table, the eqy proof of M027 included, with the benches of the unchanged tree
+already built. The machine was shared with other builds at a load average of
+15 to 25 on 8 cores, so every job had well under one core. The earlier run
+in the table was made before objects were copied from the unchanged bench, and
+M027 was proved apart from it by ``make mutant-equiv ID=M027`` in 3 min 56 s.
 
 .. list-table::
    :header-rows: 1
@@ -473,16 +479,16 @@ average of about 25 on 8 cores, so every job had well under one core.
    * - Run
      - Wall time
      - CPU time
-   * - ``make mutants MUTANT_JOBS=3``, 53 rows and 12 baseline tests
+   * - ``make mutants MUTANT_JOBS=3``
+     - 18 min 30 s
+     - 36 min 8 s
+   * - The same without copied objects and without the proof
      - 43 min 25 s
      - 54 min 52 s
-   * - ``make mutant-equiv ID=M027``
-     - 3 min 56 s
-     - not measured
 
 The run on eight cores was not measured. From the CPU time, ``make mutants``
-with eight jobs on an otherwise idle machine should take about 8 minutes, and
-with three jobs about 20 minutes, the eqy proof included.
+with eight jobs on an otherwise idle machine should take about 6 minutes, and
+with three jobs about 13 minutes.
 
 Continuous integration
 ----------------------

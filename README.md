@@ -124,7 +124,7 @@ These work and are tested at the top level:
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 667.5 ps in the event queue among the units run on the current RTL | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Event queue proofs | | order, no double fire, no fire after cancel and no loss proved by k-induction at depth 3 (4 entries, 12-bit time); a resolution bound by BMC at depth 18 | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag, bounded at depth 16 | `make formal-router` |
-| Mutants | 30 faults, survivors killed or proved equivalent | 53 rows, 26 of them in control logic. 52 are killed by their catching tests, and M027 survives its test and is proved equivalent by eqy. None is waived. The run took 43 min 25 s on 3 jobs of a shared machine | `make mutants MUTANT_JOBS=3`, `make mutant-equiv ID=M027` |
+| Mutants | 30 faults, survivors killed or proved equivalent | 53 rows, 26 of them in control logic. 52 are killed by their catching tests, and M027 survives its test and is proved equivalent by eqy. None is waived. The run took 18 min 30 s on 3 jobs of a shared machine | `make mutants MUTANT_JOBS=3`, `make mutant-equiv ID=M027` |
 | CI run on a fresh clone with an empty HOME | ten minutes for lint, test and elab | 8 cores: 6 min 50 s for lint, test (76 passed, 0 failed) and elab, 14 min 58 s in all; 2 cores: 19 min 0 s and 42 min 57 s; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
 
 ## Known issues
