@@ -429,7 +429,7 @@ def run(args):
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             verdicts[row["id"]], durations[row["id"]] = future.result()
-            waived = f" (waived: {row['waiver']})" if row["waiver"] else ""
+            waived = f" (waived: {row['waiver']})" if row in waivers else ""
             print(f"{verdicts[row['id']]} {row['id']} {row['file']}:{row['line']} {row['test']} "
                   f"({durations[row['id']]:.0f} s){waived}", flush=True)
     durations_file.parent.mkdir(parents=True, exist_ok=True)
