@@ -310,6 +310,8 @@ def run_make(command, log, limit, environment=None):
 def run_baseline(root, tests, timeout, jobs):
     """Run every catching test on the unchanged tree in one make, which reuses
     the benches that make test has built."""
+    if not tests:
+        return {}
     for test in tests:
         (root / "build" / "tests" / test / "result").unlink(missing_ok=True)
     targets = [f"build/tests/{test}/result" for test in tests]
