@@ -385,6 +385,10 @@ def run(args):
                if r["waiver"] and not (root / "dv" / "eqy" / f"{r['id']}.eqy").exists()]
     if args.only:
         rows = [r for r in rows if r["id"] in args.only]
+    if not rows:
+        print("mutants: no row to run")
+        print("0 passed, 1 failed")
+        return 1
     started = time.monotonic()
 
     # Build the shared Verilator runtime once, before any tree links it
