@@ -264,20 +264,23 @@ formal:
 
 # Mutants
 
-# The mutant runs take as many jobs as make was given, or every core
+# The mutants take as many jobs as make was given, or every core
 MUTANT_TIMEOUT ?= 300
 MUTANT_JOBS ?=
 MUTANT_FLAGS := --timeout $(MUTANT_TIMEOUT) --jobs $(or $(MUTANT_JOBS),0)
 
+# Draw two rows for each module named in MUTANT_MODULES, or 30 across every unit
+MUTANT_MODULES ?=
+
 mutants-draw:
-	$(PYTHON) scripts/mutants.py draw
+	$(PYTHON) scripts/mutants.py draw $(if $(strip $(MUTANT_MODULES)),--modules "$(MUTANT_MODULES)")
 
 # Marked as recursive, so that --output-sync shows each verdict as it comes
 mutants:
 	+$(PYTHON) scripts/mutants.py run $(MUTANT_FLAGS)
 
-mutants-ci:
-	+$(PYTHON) scripts/mutants.py run --ci $(MUTANT_FLAGS)
+# Every row runs in CI, so this is the same run as make mutants
+mutants-ci: mutants
 
 clean:
 	rm -rf $(BUILD)

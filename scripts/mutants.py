@@ -10,7 +10,7 @@ import re
 import shutil
 import subprocess
 import sys
-import threading
+import time
 from pathlib import Path
 
 UNIT_DIRS = ["rtl/readout", "rtl/control", "rtl/host", "rtl/link"]
@@ -164,6 +164,51 @@ def shuffled(items, source):
     return result.stdout.split()
 
 
+def candidate_lines(root, modules, taken):
+    """Map each module to its mutable lines by class, as file:line keys."""
+    lines, texts = {}, {}
+    for folder in UNIT_DIRS:
+        for path in sorted((root / folder).glob("*.sv")):
+            if path.stem.endswith("_pkg"):
+                continue
+            if modules and not any(fnmatch.fnmatch(path.stem, m) for m in modules):
+                continue
+            relative = str(path.relative_to(root))
+            found = lines.setdefault(path.stem, {"control": [], "data": []})
+            for number, text, kind in classify(path.read_text().splitlines()):
+                if (relative, text.strip()) not in taken:
+                    key = f"{relative}:{number}"
+                    found[kind].append(key)
+                    texts[key] = text
+    return lines, texts
+
+
+def pick_lines(lines, count, per_module, source):
+    """Pick (key, class) pairs, half of them from control lines."""
+    pool = {kind: [k for found in lines.values() for k in found[kind]] for kind in ("control", "data")}
+    if not per_module:
+        half = count // 2
+        return ([(k, "control") for k in shuffled(pool["control"], source)[:half]] +
+                [(k, "data") for k in shuffled(pool["data"], source)[: count - half]])
+
+    # Give each module its share of each class, then fill what a module
+    # lacks from the other modules' lines of that class
+    quota = {"control": per_module // 2, "data": per_module - per_module // 2}
+    picks, missing = [], {"control": 0, "data": 0}
+    for module, found in lines.items():
+        for kind in ("control", "data"):
+            chosen = shuffled(found[kind], source)[: quota[kind]]
+            picks += [(k, kind) for k in chosen]
+            missing[kind] += quota[kind] - len(chosen)
+    for kind, other in (("control", "data"), ("data", "control")):
+        chosen = {k for k, _ in picks}
+        spare = shuffled([k for k in pool[kind] if k not in chosen], source)
+        picks += [(k, kind) for k in spare[: missing[kind]]]
+        missing[other] += max(0, missing[kind] - len(spare))
+        missing[kind] = 0
+    return picks
+
+
 def draw(args):
     root = Path(args.root)
     seed = (root / args.seed_file).read_text().strip()
@@ -171,28 +216,27 @@ def draw(args):
     header, rows = read_table(table)
     taken = {(row["file"], row["old"].strip()) for row in rows}
 
-    # List candidate lines by class
-    candidates = {"control": [], "data": []}
-    texts = {}
-    for folder in UNIT_DIRS:
-        for path in sorted((root / folder).glob("*.sv")):
-            if path.stem.endswith("_pkg"):
-                continue
-            relative = str(path.relative_to(root))
-            for number, text, kind in classify(path.read_text().splitlines()):
-                if (relative, text.strip()) not in taken:
-                    key = f"{relative}:{number}"
-                    candidates[kind].append(key)
-                    texts[key] = text
-    print(f"draw: {len(candidates['control'])} control and {len(candidates['data'])} data lines")
+    # List candidate lines by module and class
+    modules = args.modules.split() if args.modules else []
+    lines, texts = candidate_lines(root, modules, taken)
+    for module in modules:
+        if not any(fnmatch.fnmatch(stem, module) for stem in lines):
+            print(f"draw: no file matches {module}")
+            return 1
+    for module, found in lines.items():
+        if modules:
+            print(f"draw: {module} has {len(found['control'])} control and "
+                  f"{len(found['data'])} data lines")
+    empty = [module for module, found in lines.items() if not found["control"] + found["data"]]
+    for module in empty:
+        print(f"draw: {module} has no line that an operator applies to, so it gets no row")
+        del lines[module]
 
-    # Draw half of the new rows from control lines
+    # Shuffle with a random source derived from the seed phrase
     source = root / "build" / "mutants" / "random-source"
     source.parent.mkdir(parents=True, exist_ok=True)
     random_source(seed, source)
-    half = args.count // 2
-    picks = [(k, "control") for k in shuffled(candidates["control"], source)[:half]]
-    picks += [(k, "data") for k in shuffled(candidates["data"], source)[: args.count - half]]
+    picks = pick_lines(lines, args.count, args.per_module if modules else 0, source)
 
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for key, kind in picks:
@@ -206,6 +250,7 @@ def draw(args):
         print(f"draw: {row['id']} {file}:{line} {kind}: {row['new']}")
     write_table(table, header, rows)
     print(f"draw: {len(picks)} rows added to {args.table}")
+    return 0
 
 
 def copy_tree(root, target):
@@ -251,19 +296,22 @@ def verdict_of(tree, test):
     return "PASS" if verdict == "PASS" else "FAIL"
 
 
-def run_make(command, log, limit):
+def run_make(command, log, limit, environment=None):
     log.parent.mkdir(parents=True, exist_ok=True)
     try:
         with open(log, "w") as output:
             subprocess.run(command, stdout=output, stderr=subprocess.STDOUT,
-                           env=make_environment(), timeout=limit)
+                           env=environment or make_environment(), timeout=limit)
     except subprocess.TimeoutExpired:
         return False
     return True
 
 
 def run_baseline(root, tests, timeout, jobs):
-    """Run every catching test on the unchanged tree in one make."""
+    """Run every catching test on the unchanged tree in one make, which reuses
+    the benches that make test has built."""
+    if not tests:
+        return {}
     for test in tests:
         (root / "build" / "tests" / test / "result").unlink(missing_ok=True)
     targets = [f"build/tests/{test}/result" for test in tests]
@@ -272,7 +320,7 @@ def run_baseline(root, tests, timeout, jobs):
     return {test: verdict_of(root, test) if finished else "TIMEOUT" for test in tests}
 
 
-def run_test(tree, test, timeout, runtime):
+def run_test(root, tree, test, timeout, runtime):
     """Run one test in a mutant's tree and return PASS, FAIL, NOBUILD or TIMEOUT.
 
     The bench is built as make test builds it, which already picks the cheaper
@@ -280,7 +328,15 @@ def run_test(tree, test, timeout, runtime):
     """
     variables = [f"TEST_TIMEOUT={timeout}", f"KRK_RUNTIME={runtime}"]
     command = make_command(tree, [f"test-{test}"], 1, variables)
-    if not run_make(command, tree / "build" / f"mutant-{test}.log", timeout + BUILD_LIMIT):
+
+    # Most verilated C++ files of a mutant equal those of the unchanged bench,
+    # so their objects are copied from it rather than compiled again
+    environment = make_environment()
+    environment["OBJCACHE"] = f"{sys.executable} {root / 'scripts' / 'mutant_compile.py'}"
+    environment["KRK_MUTANT_TREE"] = str(tree)
+    environment["KRK_MUTANT_ROOT"] = str(root)
+    if not run_make(command, tree / "build" / f"mutant-{test}.log", timeout + BUILD_LIMIT,
+                    environment):
         return "TIMEOUT"
     return verdict_of(tree, test)
 
@@ -302,26 +358,38 @@ def run_mutant(root, row, timeout, runtime):
     lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
 
-    verdict = run_test(tree, row["test"], timeout, runtime)
+    verdict = run_test(root, tree, row["test"], timeout, runtime)
     return {"FAIL": "KILLED", "PASS": "SURVIVED"}.get(verdict, verdict)
+
+
+def prove_equivalent(root, row):
+    """Run the row's eqy proof, if it has one, and tell whether it passed."""
+    if not (root / "dv" / "eqy" / f"{row['id']}.eqy").exists():
+        return False
+    command = make_command(root, ["mutant-equiv"], 1, [f"ID={row['id']}", "EQY_JOBS=1"])
+    log = root / "build" / "mutants" / f"{row['id']}-eqy.log"
+    return run_make(command, log, BUILD_LIMIT) and "PASS mutant-equiv" in log.read_text()
+
+
+def read_durations(path):
+    if not path.exists():
+        return {}
+    return {key: float(value) for key, value in
+            (line.split("\t") for line in path.read_text().splitlines() if "\t" in line)}
 
 
 def run(args):
     root = Path(args.root).resolve()
     _, rows = read_table(root / args.table)
-    waivers = [r for r in rows if r["waiver"]]
-    if args.ci:
-        units_file = root / args.units
-        units = [u.split()[0] for u in units_file.read_text().splitlines()
-                 if u.strip() and not u.startswith("#")]
-        if not units:
-            print("mutants: no unit has joined the mutant run yet")
-            print("0 passed, 0 failed")
-            return 0
-        rows = [r for r in rows if any(fnmatch.fnmatch(r["unit"], u) for u in units)]
-        print(f"mutants: {len(rows)} rows of units {' '.join(units)}")
+    waivers = [r for r in rows
+               if r["waiver"] and not (root / "dv" / "eqy" / f"{r['id']}.eqy").exists()]
     if args.only:
         rows = [r for r in rows if r["id"] in args.only]
+    if not rows:
+        print("mutants: no row to run")
+        print("0 passed, 1 failed")
+        return 1
+    started = time.monotonic()
 
     # Build the shared Verilator runtime once, before any tree links it
     jobs = job_count(args.jobs)
@@ -331,44 +399,53 @@ def run(args):
                     BUILD_LIMIT):
         print("mutants: the Verilator runtime did not build in time")
 
-    verdicts = {}
+    # Check the catching tests on the unchanged tree first, because a mutant
+    # of a test that fails unchanged proves nothing
     tests = sorted({r["test"] for r in rows if r["test"]})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs + 1) as pool:
-        # Check the catching tests on the unchanged tree while the mutants run
-        baseline = pool.submit(run_baseline, root, tests, args.timeout, jobs)
-        slots = threading.Semaphore(jobs)
+    begin = time.monotonic()
+    baseline = run_baseline(root, tests, args.timeout, jobs)
+    for test in tests:
+        print(f"{baseline[test]} baseline {test}", flush=True)
+    print(f"mutants: baseline took {time.monotonic() - begin:.0f} s", flush=True)
 
-        # Each mutant builds its own bench once and runs only its catching test
-        def run_row(row):
-            with slots:
-                return run_mutant(root, row, args.timeout, runtime)
+    # Start the mutants that took longest in the last run first, so that no
+    # slot idles at the end
+    durations_file = root / "build" / "mutants" / "durations.tsv"
+    durations = read_durations(durations_file)
+    verdicts = {}
+    queue = []
+    for row in rows:
+        if not row["test"]:
+            verdicts[row["id"]] = "NOTEST"
+        elif baseline[row["test"]] != "PASS":
+            verdicts[row["id"]] = "BASELINE"
+        else:
+            queue.append(row)
+    queue.sort(key=lambda row: -durations.get(row["id"], float("inf")))
 
-        futures = {}
-        for row in rows:
-            if not row["test"]:
-                verdicts[row["id"]] = "NOTEST"
-            else:
-                futures[pool.submit(run_row, row)] = row
+    def run_row(row):
+        begin = time.monotonic()
+        verdict = run_mutant(root, row, args.timeout, runtime)
+        if verdict == "SURVIVED" and prove_equivalent(root, row):
+            verdict = "EQUIVALENT"
+        return verdict, time.monotonic() - begin
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(run_row, row): row for row in queue}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            verdicts[row["id"]] = future.result()
-            waived = f" (waived: {row['waiver']})" if row["waiver"] else ""
-            print(f"{verdicts[row['id']]} {row['id']} {row['file']}:{row['line']} "
-                  f"{row['test']}{waived}", flush=True)
-        baseline = baseline.result()
-    for test in tests:
-        print(f"mutants: baseline {test} {baseline[test]}", flush=True)
+            verdicts[row["id"]], durations[row["id"]] = future.result()
+            waived = f" (waived: {row['waiver']})" if row in waivers else ""
+            print(f"{verdicts[row['id']]} {row['id']} {row['file']}:{row['line']} {row['test']} "
+                  f"({durations[row['id']]:.0f} s){waived}", flush=True)
+    durations_file.parent.mkdir(parents=True, exist_ok=True)
+    durations_file.write_text("".join(f"{k}\t{v:.1f}\n" for k, v in sorted(durations.items())))
 
-    # A mutant counts only against a catching test that passes unchanged
-    for row in rows:
-        if row["test"] and baseline[row["test"]] != "PASS":
-            verdicts[row["id"]] = "BASELINE"
-
-    # Count kills, and survivors that carry a waiver
+    # Count kills, proved equivalents and survivors that carry a waiver
     passed = failed = 0
     for row in rows:
         verdict = verdicts[row["id"]]
-        if verdict == "KILLED" or (verdict == "SURVIVED" and row["waiver"]):
+        if verdict in ("KILLED", "EQUIVALENT") or (verdict == "SURVIVED" and row in waivers):
             passed += 1
         else:
             failed += 1
@@ -377,6 +454,8 @@ def run(args):
     if len(waivers) > MAX_WAIVERS:
         print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
         failed += 1
+    minutes, seconds = divmod(round(time.monotonic() - started), 60)
+    print(f"mutants: {minutes} min {seconds} s on {jobs} jobs")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
@@ -385,20 +464,19 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", default=".")
     parser.add_argument("--table", default="dv/mutants.tsv")
-    parser.add_argument("--units", default="dv/mutant_units.txt")
     parser.add_argument("--seed-file", default="scripts/mutant-seed.txt")
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--modules", default="")
+    draw_parser.add_argument("--per-module", type=int, default=2)
     run_parser = commands.add_parser("run")
-    run_parser.add_argument("--ci", action="store_true")
     run_parser.add_argument("--timeout", type=int, default=300)
     run_parser.add_argument("--jobs", type=int, default=0)
     run_parser.add_argument("--only", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args)
-        return 0
+        return draw(args)
     return run(args)
 
 
