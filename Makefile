@@ -40,14 +40,14 @@ MACRO_TILINGS := krk_ram_sp:4096:72 krk_ram_sp:256:128 krk_ram_sp:2048:78 \
   krk_ram_1r1w:128:128 krk_ram_1r1w:128:64
 
 .PHONY: all ci lint lint-common lint-format format elab elab-common test \
-  test-prepare test-results test-named sim-runtime list-tests formal mutants mutants-ci mutants-draw clean FORCE
+  test-prepare test-results test-named sim-runtime list-tests formal mutants mutants-draw clean FORCE
 
 all: lint test elab
 
 # Run every CI target, continue past a failure and count the targets
 ci:
 	@passed=0; failed=0; \
-	for target in lint test elab mutants-ci; do \
+	for target in lint test coverage elab formal mutants; do \
 	  echo "== make $$target"; \
 	  if $(MAKE) --no-print-directory -k $$target; then \
 	    passed=$$((passed + 1)); echo "== $$target passed"; \
@@ -278,9 +278,6 @@ mutants-draw:
 # Marked as recursive, so that --output-sync shows each verdict as it comes
 mutants:
 	+$(PYTHON) scripts/mutants.py run $(MUTANT_FLAGS)
-
-# Every row runs in CI, so this is the same run as make mutants
-mutants-ci: mutants
 
 clean:
 	rm -rf $(BUILD)

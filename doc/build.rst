@@ -33,14 +33,13 @@ Make targets
    * - ``make mutants``
      - Applies every row of ``dv/mutants.tsv`` to a copy of the tree and runs
        the row's catching test
-   * - ``make mutants-ci``
-     - The same run as ``make mutants``
    * - ``make mutants-draw``
      - Draws new mutant rows and appends them to ``dv/mutants.tsv``
    * - ``make mutant-equiv ID=...``
      - Runs the eqy proof that the mutant of one row is equivalent
    * - ``make ci``
-     - Runs ``lint``, ``test``, ``elab`` and ``mutants-ci`` in that order
+     - Runs ``lint``, ``test``, ``coverage``, ``elab``, ``formal`` and
+       ``mutants`` in that order, and counts each as one check
    * - ``make lint-common``, ``make elab-common``
      - Lint and elaboration of the package and the common blocks alone
    * - ``make format``
@@ -474,8 +473,7 @@ removed only when it does not build or its line is gone.
 Running the table
 ~~~~~~~~~~~~~~~~~
 
-``make mutants`` runs every row of the table, and ``make mutants-ci``, which
-``make ci`` calls, is the same run. It builds the Verilator runtime and then
+``make mutants`` runs every row of the table, and ``make ci`` calls it. It builds the Verilator runtime and then
 runs every catching test on the unchanged tree in one make, which reuses the
 benches that ``make test`` has already built. A row whose catching test fails
 there is reported as ``BASELINE`` and is not run.

@@ -62,7 +62,7 @@ make gls-x GLS_CHIP=drive              # the drive-only chip netlist from X thro
 ```
 
 CI runs `bash .ci/run`, which installs its packages and calls `make ci`
-(`lint`, `test`, `elab` and `mutants-ci`). [doc/build.rst](doc/build.rst)
+(`lint`, `test`, `coverage`, `elab`, `formal` and `mutants`). [doc/build.rst](doc/build.rst)
 describes the targets and the test conventions, and
 [doc/verification.rst](doc/verification.rst) gives the formal proofs with their
 sizes and assumptions. The tools are Verilator 5, slang, Yosys with read_slang,
