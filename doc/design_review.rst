@@ -236,9 +236,10 @@ so.
      - The integrator paces refused and retired results against a credit per
        local record from the record path and a gap of ten cycles, and sends
        them at once only from seven cycles before a window result is complete.
-       Two staging places stay free for window results. Two windows that end
-       close together with refused results between them can still lose a
-       record, which is a known issue.
+       The staging holds ten records per channel, two that pacing can leave
+       owed and the eight that the order store can send at once, so a window
+       result finds room even when two windows end close together with
+       refused results between them.
      - ``integrator`` (peak rate with the staging taken once per 16 cycles,
        which overflows without pacing), ``dma_directed`` and ``dma_random``
        (a credit per local result), ``top_record_paced``

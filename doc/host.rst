@@ -172,7 +172,7 @@ passes on its records. In the drive-only build the local results are never
 valid, so the chip records its error records and the remote results that you
 enable.
 
-The record path stages four local records per channel, one remote record per
+The record path stages ten local records per channel, one remote record per
 channel and four error records, and builds each result record field by field
 as it is staged. A staged record leaves out its channel number, which its
 place in the staging gives, and the channel is put back as the record is

@@ -2161,7 +2161,7 @@ index after the last record it has read into ``TAIL``.
    * - error watermark
      - 96 records
    * - local result staging
-     - 4 records per channel
+     - 10 records per channel
    * - remote result staging
      - 1 record per channel
    * - error record staging
@@ -2214,29 +2214,39 @@ takes one record per cycle, a staged local record is picked within 16 cycles,
 because the round-robin order serves every other channel at most once before
 it.
 
-Each channel stages four local results. For each local result the record path
+Each channel stages ten local results. For each local result the record path
 returns a credit to the integrator of its channel, as Weighted integration
-describes, and the integrator sends a refused or retired result under pacing
-only while the channel owes at most one record. At most two places are then
-taken when a window result arrives, and two stay free for window results.
-Window results of a channel come at most two in any 48 cycles, because each
-context opens a window of at least 48 cycles only after its previous window
-ended. Behind two window results that leave the integrator together the
-staging holds at most four records, and it frees two of them within 32 cycles
-of their arrival, 39 cycles after the first left, before the next window
-result arrives 48 cycles after the first. A window result therefore always
-finds room while the buffer takes one record per cycle, as long as the results
-of its channel that leave without pacing, window results and the refused or
-retired results sent ahead of a window, number at most two in any 39 cycles.
+describes. The integrator sends a refused or retired result under pacing only
+while the channel owes at most one record, so paced results alone never leave
+the channel owing more than two. The other local results leave without pacing.
+These are window results and the refused or retired results that the second
+pacing rule sends ahead of a window result.
 
-A local result can be lost after the buffer has stayed full, which needs an
-AXI4 slave slower than two thirds of a beat per cycle on average, or when more
-than two results of a channel leave without pacing within 39 cycles. That
-happens when refused or retired results wait ahead of a window result that the
-other context follows closely, for example two windows that end three cycles
-apart with refused acquires between them, while the record path picks the
-channel slowly. Every loss is counted in ``RECORD_DROP_COUNT`` and reported in
-the next overflow record.
+A window result always finds room when its channel owes at most two records in
+the cycle in which the integrator takes the window's acquire. Every result of
+the channel that leaves from that cycle until the window result leaves was
+held in the order store ahead of the acquire, because results leave in acquire
+order. The store holds ``ACQ_ORDER_DEPTH`` (8) acquires, so at most seven
+results leave ahead of the window result, however closely two windows end and
+whether or not pacing holds them. At most nine records of the channel are then
+staged or on their way when the window result arrives, and it takes the tenth
+place. This needs no pick of the channel in the meantime, so it holds on every
+channel at once.
+
+A channel owes more than two records only after results that left without
+pacing, until the record path has picked them. The record path picks records at one record per cycle
+over all channels while the buffer has space, so a channel owes at most two
+again soon after its burst unless the records of all channels arrive faster
+than the buffer is emptied. A local result can therefore be lost in two cases,
+and no finite staging absorbs either of them:
+
+* the AXI4 slave accepts fewer beats on average than the local results arrive,
+  which at the peak rate of every channel is two thirds of a beat per cycle,
+* refused or retired results sent ahead of windows arrive on average faster
+  than the record rate that the slave leaves spare beside the window results.
+
+Every loss is counted in ``RECORD_DROP_COUNT`` and reported in the next
+overflow record.
 
 While ``CTRL`` enable is clear, no record enters the record path and none is
 counted. Records that entered before are still written. To set up a new ring,

@@ -311,9 +311,11 @@ channel, and each ``krk_nco_channel`` holds six ``krk_sincos``.
 The rows of the first table were run on the RTL as it stands, after the error
 collector and the record path came to share one round-robin pick, and the
 integrator, event queue, readout register, capture and error collector rows
-after the changes under Area, and the link rows after the header drop field,
-with
-``SYNTH_CORES=2`` and at most two runs at a time. The default parameters of
+after the changes under Area, the link rows after the header drop field, and
+the record path row after its ten-record staging, with ``SYNTH_CORES=2`` and
+at most two runs at a time. The ``krk_dma`` and ``krk_integrator`` rows
+predate the ten-record staging, its wider credits and the one-bit wider owed
+count of the integrator. The default parameters of
 these modules are those of the full chip, except that the error collector has
 four sources by default and 70 on the chip, so it was run at both sizes, and
 the drop count of the host is one bit wider by default than on the chip.
@@ -414,11 +416,11 @@ buffer did.
      - 1,268.5
      - 1,330.0
    * - ``UNIT=krk_record_path``
-     - 41,877
-     - 6,023.9
+     - 92,903
+     - 13,377.2
      - none
-     - 1,226.6
-     - 1,842.7
+     - 1,112.3
+     - 1,639.8
    * - ``UNIT=krk_dma_engine``
      - 5,775
      - 1,324.5
@@ -1097,7 +1099,7 @@ tree synthesis. None of that was run here.
 The RTL now takes the channel of a staged record from its index and stages
 only the fields that each source can set. The first change came with the
 credit that the record path returns to each integrator for its local results
-(16 times 3 bits), and the integrators' pacing keeps the four-record staging.
+(16 times 3 bits), and the integrators' pacing kept the four-record staging.
 Each run used ``SYNTH_CORES=2`` and ``SYNTH_KEEP_MODULES=``, the last one in a
 work area of its own (``SYNTH_BUILD``):
 
@@ -1122,16 +1124,32 @@ work area of its own (``SYNTH_BUILD``):
      - 9,363
      - 1,132.7
      - 1,758.4
-   * - Channel from the index, credits, fields a source can set (in the RTL)
+   * - Channel from the index, credits, fields a source can set
      - 41,877
      - 6,023.9
      - 8,339
      - 1,226.6
      - 1,842.7
+   * - Ten staged records per channel, 4-bit credits (in the RTL)
+     - 92,903
+     - 13,377.2
+     - 18,403
+     - 1,112.3
+     - 1,639.8
 
 The record path loses 5,870 cells and 858.2 um², an eighth of its cells,
 with ``make test-dma_directed`` and ``make test-dma_random`` passing. The
 clock gates were not applied, for the reasons above.
+
+The local staging then grew from four to ten records per channel, so that a
+burst that the order store sends ahead of a window result always fits (see
+the specification, Record path). The credits grew to 4 bits. The record path
+went from 41,877 to 92,903 cells and from 6,023.9 to 13,377.2 um², and its
+flops from 8,339 to 18,403, nearly all of them in the 96 new staging places.
+The worst slack, from ``local_i`` into the discard count, fell from 1,226.6
+to 1,112.3 ps, and the flop-to-flop slack, from the staging valid bits into
+the drop count, to 1,639.8 ps. The integrator and the chip were not
+synthesized again after this change.
 
 The capture buffer delayed the 64-bit timestamp by ``SAMPLE_TO_INTEGRATOR``
 (6) cycles with its own line, alongside the integrators' shared line in

@@ -406,7 +406,7 @@ Record path, result DMA and capture
    * - Local results at strict priority, remote and error records after them,
        and drops on full staging
      - ``dma_directed``, ``dma_random``, ``top_record_rate``,
-       ``top_record_refused``, *top_record_paced*, *top_record_stall*
+       ``top_record_refused``, ``top_record_paced``, *top_record_stall*
      - ``local_burst`` (RTL), ``local_dropped`` (RTL),
        ``error_dropped_at_watermark`` (RTL)
    * - Bursts of up to sixteen beats, four outstanding, split at multiples of
@@ -764,18 +764,21 @@ proof small, and the lists below say which.
      - proved, covers reached
      - 27 s
    * - ``formal-record-path``
-     - ``krk_record_path``, 2 channels, buffer of 8 records, watermark 6,
-       4 error records
+     - ``krk_record_path``, 2 channels, 10 staged local records per channel,
+       buffer of 8 records, watermark 6, 4 error records
      - smtbmc yices
-     - 4 (induction), 12 (cover)
+     - 4 (induction), 16 (cover)
      - proved, covers reached
-     - 6 s
+     - 31 s
 
 The times are wall-clock times of one ``make formal`` on two cores
 (``taskset -c 6,7``) of the shared build machine, while other jobs kept its
 load near 30. ``make formal`` took 4 min 28 s in all, of which 130 s were CPU
 time. A second run, while a chip model compiled on the same cores, took
-5 min 28 s and 173 s of CPU time, with 258 s for the event queue. Note that yices does not close the integrator induction within ten
+5 min 28 s and 173 s of CPU time, with 258 s for the event queue. The record
+path time is from a later run of ``make formal-record-path`` alone, after its
+staging grew to ten records, with the machine's load near 26.
+Note that yices does not close the integrator induction within ten
 minutes, so that task uses bitwuzla and stops, failing, after 150 seconds.
 
 Event queue
@@ -939,7 +942,9 @@ oldest result of the granted source.
      - ``no_write_when_full``
 
 The harness assumes that an error record carries record type 4, as the record
-format gives it. The buffer count from the DMA engine is free. The results
+format gives it. A staged result keeps only its serial, so the reference
+queue expects the written tag to carry the channel of the staging it left,
+whatever channel bits the arriving tag held. The buffer count from the DMA engine is free. The results
 that a software reset clears from the staging are neither written nor
 counted, as the specification allows. ``drops_counted`` is the one assertion
 that states where a dropped result is counted, so it is the one to change when

@@ -36,15 +36,19 @@ module krk_record_path
     output logic             busy_o
 );
 
-  // The integrators release refused and retired results only while two of
-  // these four places stay free for window results
-  localparam int StageDepth = 4;
+  localparam int StageDepth = RECORD_STAGE_DEPTH;
   localparam int StageW = $clog2(StageDepth);
   localparam int ErrorCountW = $clog2(ErrorDepth + 1);
 
   `KRK_ASSERT_INIT(watermark_below_depth, Watermark > 0 && Watermark < BufferDepth)
 
   typedef logic [NumChannels-1:0] channel_mask_t;
+  typedef logic [StageW-1:0] stage_place_t;
+
+  // Wrap at the depth, which need not be a power of two
+  function automatic stage_place_t stage_next(stage_place_t place);
+    return place == stage_place_t'(StageDepth - 1) ? '0 : place + 1'b1;
+  endfunction
 
   // Result to record, field by field. The channel is left out, because the
   // place in the staging gives it.
@@ -93,8 +97,8 @@ module krk_record_path
 
   // Local staging per channel
   logic [NumChannels-1:0][StageDepth-1:0] local_valid_q;
-  logic [NumChannels-1:0][StageW-1:0] local_write_q;
-  logic [NumChannels-1:0][StageW-1:0] local_read_q;
+  stage_place_t [NumChannels-1:0] local_write_q;
+  stage_place_t [NumChannels-1:0] local_read_q;
   result_record_t [NumChannels-1:0][StageDepth-1:0] local_stage_q;
 
   channel_mask_t local_pending;
@@ -282,11 +286,11 @@ module krk_record_path
       for (int c = 0; c < NumChannels; c++) begin
         if (local_grant[c]) begin
           local_valid_q[c][local_read_q[c]] <= 1'b0;
-          local_read_q[c] <= local_read_q[c] + 1'b1;
+          local_read_q[c] <= stage_next(local_read_q[c]);
         end
         if (local_accept[c]) begin
           local_valid_q[c][local_write_q[c]] <= 1'b1;
-          local_write_q[c] <= local_write_q[c] + 1'b1;
+          local_write_q[c] <= stage_next(local_write_q[c]);
         end
         if (remote_accept[c]) begin
           remote_valid_q[c] <= 1'b1;
@@ -348,17 +352,20 @@ module krk_record_path
   for (genvar c = 0; c < NumChannels; c++) begin : g_order_check
 `ifndef SYNTHESIS
     logic [StageDepth-1:0] span;
-    logic [StageW-1:0] span_end;
+    stage_place_t span_end;
 
     // Valid places run from the read pointer up to the write pointer
     always_comb begin
+      stage_place_t place;
       span = '0;
       span_end = local_read_q[c];
+      place = local_read_q[c];
       for (int i = 0; i < StageDepth; i++) begin
-        if (local_valid_q[c][StageW'(local_read_q[c]+StageW'(i))]) begin
+        if (local_valid_q[c][place]) begin
           span[i]  = 1'b1;
-          span_end = StageW'(local_read_q[c] + StageW'(i + 1));
+          span_end = stage_next(place);
         end
+        place = stage_next(place);
       end
     end
 `endif
@@ -366,6 +373,9 @@ module krk_record_path
     `KRK_ASSERT(local_stage_contiguous,
                 (span & (span + 1'b1)) == '0 && (span == '1 || span_end == local_write_q[c]), clk_i,
                 rst_ni)
+    `KRK_ASSERT(local_pointers_in_range,
+                local_read_q[c] < StageW'(StageDepth) && local_write_q[c] < StageW'(StageDepth),
+                clk_i, rst_ni)
     `KRK_ASSERT(local_grant_takes_oldest, !local_grant[c] || local_valid_q[c][local_read_q[c]],
                 clk_i, rst_ni)
     `KRK_ASSERT(remote_grant_takes_staged, !remote_grant[c] || remote_valid_q[c], clk_i, rst_ni)

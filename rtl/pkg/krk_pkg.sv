@@ -89,8 +89,12 @@ package krk_pkg;
   localparam int DMA_DATA_W = 128;
   localparam int DMA_ADDR_W = 64;
 
-  // Local records of one channel that leave the record path staging in a cycle
-  localparam int RECORD_CREDIT_W = 3;
+  // Local records staged per channel in the record path. Ten places hold the
+  // two records that pacing can leave owed and the eight results that the
+  // order store can send at once. A software reset returns the credits of a
+  // full staging and one arrival in one cycle.
+  localparam int RECORD_STAGE_DEPTH = 10;
+  localparam int RECORD_CREDIT_W = $clog2(RECORD_STAGE_DEPTH + 2);
   typedef logic [RECORD_CREDIT_W-1:0] record_credit_t;
 
   typedef logic [TS_W-1:0] timestamp_t;

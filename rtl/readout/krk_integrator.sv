@@ -425,7 +425,7 @@ module krk_integrator
       clk_i, rst_ni)
   `KRK_ASSERT(retired_leave_alone, head_retired_leaves |-> !refuse, clk_i, rst_ni)
   `KRK_ASSERT(credit_owed, OWED_W'(credit_i) <= owed_q, clk_i, rst_ni)
-  `KRK_ASSERT(owed_bounded, owed_q != '1, clk_i, rst_ni)
+  `KRK_ASSERT(owed_bounded, owed_q <= OWED_W'(OWED_MAX), clk_i, rst_ni)
   `KRK_ASSERT(stranded_not_booked, stranded |-> book == '0 && !error_d.valid, clk_i, rst_ni)
   `KRK_ASSERT(loads_saturate, result_o.valid |-> result_o.loads <= load_count_t'(LOAD_COUNT_MAX),
               clk_i, rst_ni)

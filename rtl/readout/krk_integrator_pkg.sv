@@ -23,7 +23,7 @@ package krk_integrator_pkg;
 
   // A refused or retired result leaves at least PACE_GAP cycles after the
   // previous result and only while its channel owes at most PACE_OWED records
-  // to the record path staging, so that two window results always find room
+  // to the record path staging
   localparam int PACE_GAP = 10;
   localparam int PACE_GAP_W = $clog2(PACE_GAP + 1);
   localparam int PACE_OWED = 1;
@@ -31,7 +31,11 @@ package krk_integrator_pkg;
   // A window with this many samples left has its result complete in seven
   // cycles, one for each result that the order store can hold ahead of it
   localparam int PACE_AHEAD = krk_pkg::ACQ_ORDER_DEPTH - 3;
-  localparam int OWED_W = 4;
+
+  // Seven results on their way to the record path, one arriving and a full
+  // staging
+  localparam int OWED_MAX = krk_pkg::RECORD_STAGE_DEPTH + 8;
+  localparam int OWED_W = $clog2(OWED_MAX + 1);
 
   // Held windows of a context: ended, running or waiting, and booked
   localparam int N_HELD = 3;

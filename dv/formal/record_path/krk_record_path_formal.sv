@@ -21,7 +21,7 @@ module krk_record_path_formal
     input logic [               BufferCountW-1:0] buffer_count_i
 );
 
-  localparam int StageDepth = 4;
+  localparam int StageDepth = RECORD_STAGE_DEPTH;
   localparam int StageW = $clog2(StageDepth);
   localparam int ErrorCountW = $clog2(ErrorDepth + 1);
   localparam int ErrorPtrW = $clog2(ErrorDepth);
@@ -88,14 +88,16 @@ module krk_record_path_formal
   // A result is known by its tag and state. The model keeps the results of
   // each source in arrival order and follows the grants of the design, so it
   // checks order, loss and duplication and leaves the arbitration free.
+  // Staging keeps only the serial, and the written record takes its channel
+  // from the staging it left, whatever the arriving tag held.
   typedef struct packed {
     tag_t tag;
     logic [STATE_W-1:0] state;
   } mark_t;
 
-  function automatic mark_t mark_of(result_t result);
+  function automatic mark_t mark_of(result_t result, int channel);
     mark_t mark;
-    mark.tag = result.tag;
+    mark.tag = {CHANNEL_W'(channel), result.tag[SERIAL_W-1:0]};
     mark.state = result.state;
     return mark;
   endfunction
@@ -166,7 +168,7 @@ module krk_record_path_formal
     for (int c = 0; c < NumChannels; c++) begin
       if (local_result[c].valid && accepting) begin
         if (local_count_d[c] < (StageW + 1)'(StageDepth)) begin
-          local_mark_d[c][local_count_d[c][StageW-1:0]] = mark_of(local_result[c]);
+          local_mark_d[c][local_count_d[c][StageW-1:0]] = mark_of(local_result[c], c);
           local_count_d[c] = local_count_d[c] + 1'b1;
         end else begin
           dropped_d = dropped_d + 1'b1;
@@ -174,7 +176,7 @@ module krk_record_path_formal
       end
       if (remote_result[c].valid && remote_enable_i[c] && accepting) begin
         if (!remote_held_d[c]) begin
-          remote_mark_d[c] = mark_of(remote_result[c]);
+          remote_mark_d[c] = mark_of(remote_result[c], c);
           remote_held_d[c] = 1'b1;
         end else begin
           dropped_d = dropped_d + 1'b1;
@@ -292,31 +294,40 @@ module krk_record_path_formal
   logic stage_matches;
   logic error_matches;
 
+  // Bring a place from below twice the depth back into the staging
+  function automatic logic [StageW:0] wrap_place(logic [StageW:0] place);
+    return place >= (StageW + 1)'(StageDepth) ? place - (StageW + 1)'(StageDepth) : place;
+  endfunction
+
   always_comb begin
     stage_matches = 1'b1;
     for (int c = 0; c < NumChannels; c++) begin
+      logic [StageW-1:0] place;
       if (local_count_q[c] > (StageW + 1)'(StageDepth) ||
-          dut.local_write_q[c] != StageW'(dut.local_read_q[c] + local_count_q[c][StageW-1:0])) begin
+          dut.local_read_q[c] >= StageW'(StageDepth) ||
+          dut.local_write_q[c] != StageW'(wrap_place(dut.local_read_q[c] + local_count_q[c]))) begin
         stage_matches = 1'b0;
       end
+      place = dut.local_read_q[c];
       for (int i = 0; i < StageDepth; i++) begin
-        logic [StageW-1:0] place;
         result_record_t staged;
-        place = StageW'(dut.local_read_q[c] + StageW'(i));
         staged = dut.local_stage_q[c][place];
         if (dut.local_valid_q[c][place] != ((StageW + 1)'(i) < local_count_q[c])) begin
           stage_matches = 1'b0;
         end
         if ((StageW + 1)'(i) < local_count_q[c] && (staged.rtype != REC_RESULT ||
-            staged.tag != local_mark_q[c][i].tag || staged.state != local_mark_q[c][i].state)) begin
+            staged.tag[SERIAL_W-1:0] != local_mark_q[c][i].tag[SERIAL_W-1:0] ||
+            local_mark_q[c][i].tag[TAG_W-1-:CHANNEL_W] != CHANNEL_W'(c) || staged.state != local_mark_q[c][i].state)) begin
           stage_matches = 1'b0;
         end
+        place = StageW'(wrap_place(place + 1'b1));
       end
       if (dut.remote_valid_q[c] != remote_held_q[c]) begin
         stage_matches = 1'b0;
       end
       if (remote_held_q[c] && (dut.remote_stage_q[c].rtype != REC_REMOTE ||
-          dut.remote_stage_q[c].tag != remote_mark_q[c].tag ||
+          dut.remote_stage_q[c].tag[SERIAL_W-1:0] != remote_mark_q[c].tag[SERIAL_W-1:0] ||
+          remote_mark_q[c].tag[TAG_W-1-:CHANNEL_W] != CHANNEL_W'(c) ||
           dut.remote_stage_q[c].state != remote_mark_q[c].state)) begin
         stage_matches = 1'b0;
       end
@@ -345,9 +356,10 @@ module krk_record_path_formal
   // ---------------------------------------------------------------------------
 
   cover_local_drop :
-  cover property (@(posedge clk_i) disable iff (!rst_n) dropped_q != '0 && local_count_q[0] == 3'd4);
+  cover property (@(posedge clk_i) disable iff (!rst_n) dropped_q != '0 && local_count_q[0] == (StageW + 1)'(StageDepth));
   cover_order :
   cover property (@(posedge clk_i) disable iff (!rst_n)
-      expect_valid_q && expect_type_q == REC_RESULT && local_count_q[0] == 3'd3);
+      expect_valid_q && expect_type_q == REC_RESULT &&
+      local_count_q[0] == (StageW + 1)'(StageDepth - 1));
 
 endmodule

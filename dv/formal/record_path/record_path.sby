@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 12
+cover: depth 16
 
 [engines]
 smtbmc yices

@@ -101,11 +101,11 @@ These work and are tested at the top level:
   CRC-16 packet as soon as the port is free, and a receiver that checks framing,
   CRC and sequence numbers, releases a packet's results in one cycle and flags
   pending waits on a gap or on the transmitter drops that a header reports. Tested between a full chip and a drive-only chip.
-- Record path and result DMA: local results at strict priority, enabled remote
-  results and error records into a 128-record buffer, AXI4 INCR bursts of up to
-  16 beats with up to four outstanding, ring-phase bits, an overflow record
-  that counts the drops on a full ring and in the record path, and a coalesced
-  notification armed by the host.
+- Record path and result DMA: local results at strict priority from ten staged
+  per channel, enabled remote results and error records into a 128-record
+  buffer, AXI4 INCR bursts of up to 16 beats with up to four outstanding,
+  ring-phase bits, an overflow record that counts the drops on a full ring and
+  in the record path, and a coalesced notification armed by the host.
 - Capture buffer of 2,048 entries for a raw feedline or one channel's mixer
   output, started by a register write or by the next acquire of a channel.
 - Host interface with the AXI4-Lite slave, the register bus, the global
@@ -131,7 +131,7 @@ These work and are tested at the top level:
 | Event queue proofs | | order, no double fire, no fire after cancel, no loss and a kept period proved by k-induction at depth 3 (4 entries, 12-bit time, both kinds); a resolution bound by BMC at depth 18; 198 s on two cores | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag for local, remote and parity requests, parity arms only from the bound owner, no fill from a missing source, proved by k-induction at depth 3 (2 channels, 2 sequencers, 1 parity unit, 2 slots); 32 s | `make formal-router` |
 | Integrator order store proof | | one result per acquire taken, in acquire order, refused and retired ones included, proved by k-induction at depth 2 (one channel, 8-entry store); 27 s | `make formal-integrator` |
-| Record path proof | | every staged result written once and in order per source, or counted as dropped, proved by k-induction at depth 4 (2 channels, 8-record buffer); 6 s | `make formal-record-path` |
+| Record path proof | | every staged result written once and in order per source, or counted as dropped, proved by k-induction at depth 4 (2 channels, ten staged records per channel, 8-record buffer); 31 s | `make formal-record-path` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 37 rows: 36 killed by their catching tests, M027 survives and is proved equivalent by eqy | `make mutants`, `make mutant-equiv ID=M027` |
 | Line and branch coverage of `rtl/` over the 70 counted tests | at least 90 % of lines and 90 % of branches, every cover point hit | lines 99.8 % (2,085 of 2,090) and branches 98.5 % (1,356 of 1,377); per folder at least 99.5 % of lines and 98.3 % of branches, lowest module `krk_nco_mixer` at 71.4 % and 79.2 %; 97 of 114 cover points hit, so the target is not met | `make coverage`, see [doc/verification.rst](doc/verification.rst) |
 | CI run on a fresh clone with an empty HOME | ten minutes for lint, test and elab | 8 cores: 6 min 50 s for lint, test (76 passed, 0 failed) and elab, 14 min 58 s in all; 2 cores: 19 min 0 s and 42 min 57 s; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
@@ -163,12 +163,14 @@ weakness found by a test, a probe or by reading.
   `rtl/`).
 - On two cores lint, test and elab take 19 minutes, above the ten-minute
   aim; see [doc/build.rst](doc/build.rst).
-- A channel stages four local records, and paced refused and retired results
-  leave two places for window results. Two windows of one channel that end
-  within a few cycles of each other with refused or retired acquires between
-  them can still send more than two unpaced results within 39 cycles, and with
-  every channel at the peak rate the newest is dropped, counted in
-  `RECORD_DROP_COUNT` and reported in the next overflow record.
+- A channel stages ten local records, enough for the eight results that the
+  order store can send ahead of a window result on top of the two that pacing
+  leaves owed. A local result is still dropped, counted in `RECORD_DROP_COUNT`
+  and reported in the next overflow record when the AXI4 slave stays below the
+  local result rate on average (two thirds of a beat per cycle with every
+  channel at the peak rate), or when refused and retired results sent ahead of
+  windows exceed on average the record rate that the slave leaves spare. No
+  finite staging absorbs either.
 - `top_link_tx_drop` fails: paced refused and retired results no longer fill
   a transmitter queue, so the test needs a new way to fill one.
 - An acquire held at its queue's port while the integrator's order store is
