@@ -1187,12 +1187,95 @@ because ``krk_readout`` holds the whole NCO and mixer bank). The chip
 therefore saves 240 flops and about 90 um². The capture and readout top-level
 tests pass.
 
+Layout
+------
+
+Both chips are far above the 40,000 cells that one layout run can take on
+this machine, so ``make pnr`` lays out the distinct units one at a time with
+the stock flow, each flattened at its chip parameters. It uses the same
+``config.mk`` and ``constraint.sdc`` as synthesis, so every port keeps its
+maximum and minimum delay of a quarter and a fiftieth of the period. The flow
+routes the unit, extracts its parasitics and times it at the slow corner (WC)
+and the fast corner (BC). ``syn/pnr_corners.tcl`` runs after the flow's final
+report and writes, for each unit, the cell count without fill and tap cells,
+the macros, the area, the utilization, the signal nets left without a wire,
+and the worst setup and hold slack of each corner. ``syn/pnr_report.py`` reads
+those figures and the router's violation report and prints one line per unit.
+A missing report, a missing figure or a line it cannot parse fails the unit.
+
+.. code-block:: sh
+
+   make pnr UNIT=krk_timebase   # one unit, in build/pnr/krk_timebase/
+   make pnr                     # every unit of PNR_UNITS in turn, then the table
+   make pnr-report              # the table of the units already laid out
+
+A unit passes when every net is routed, the router leaves no violation, and
+no setup slack at WC and no hold slack at BC or WC is negative at the 3.0 ns
+clock. The SDC has no timing exception apart from the false path from
+``rst_ni``, whose reason it gives.
+
+Clock tree synthesis repairs hold with a margin of 15 ps
+(``HOLD_SLACK_MARGIN``). Without it the routed timebase missed hold at BC by
+2.5 ps. The DMA engine is repaired without a margin, because its record
+buffer macros take their write data straight from the unit's input ports,
+and with a margin the repair runs out of buffers on those paths and stops the
+flow. The units with many ports for their cell count are placed at 10 % or
+20 % utilization so that their pins fit on the die edge (``pnr_settings`` in
+``syn/pnr.mk``).
+
+.. list-table:: Layout at 3.0 ns, slow corner for setup, both corners for hold
+   :header-rows: 1
+
+   * - ``make pnr`` arguments
+     - Cells
+     - Macros
+     - Area (um²)
+     - Utilization
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Hold WC (ps)
+     - Violations, unrouted nets
+     - Verdict
+   * - ``UNIT=krk_timebase``
+     - 7,048
+     - none
+     - 988.6
+     - 43.7 %
+     - 889.4
+     - 6.9
+     - 41.5
+     - 0, 0
+     - pass
+   * - ``UNIT=krk_dma_engine HOLD_SLACK_MARGIN=0``
+     - 6,338
+     - 2 ``fakeregfile_128x64``
+     - 1,399.3
+     - 42.3 %
+     - 976.6
+     - -15.1
+     - -0.6
+     - 0, 0
+     - fails hold
+
+The DMA engine row was laid out on the RTL before the overflow record gained
+its record path count. Its hold misses are paths into the read address of the
+record buffer macros (BC) and from ``push_record_i`` into their write data
+(WC). The macros need 50 ps of hold after a clock that arrives about 85 ps
+late through the clock tree, against the 150 ps minimum input delay and the
+short flop paths in front of them. Two attempts were made, without a margin
+and with margins of 30 ps and 15 ps, which stopped in clock tree synthesis.
+The fix belongs in the RTL, with a register in front of the macro pins.
+
+The layout runs shared the machine with the unit and top-level simulations of
+the same session, at a load average of 15 to 30 on eight cores, so a run of
+6,000 cells took over an hour, most of it in detailed routing. The units
+below were not laid out, and none of them has a layout figure:
+
 What was not run
 ----------------
 
-- Hold timing at the fast corner and timing after placement belong to
-  ``make pnr`` and were not run. The models hold hold values, but the timing
-  step checks setup alone.
+- Hold timing at the fast corner and timing after placement were run by
+  ``make pnr`` only on the units in the layout table above.
 - The chips were timed with extracted models of their large modules, which
   keep the boundary arcs and leave the inside paths to each module's own run.
   A flat run of the current netlists was not made.

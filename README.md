@@ -53,12 +53,13 @@ make accuracy  # 200,000 readout shots against the float64 model
 make sfdr      # NCO spurious-free dynamic range at twelve frequency words
 make soak      # the long robustness soak, outside make test
 make soak-two  # the long two-chip robustness soak with link faults, outside make test
-make mutant-equiv ID=M027              # the eqy proof of a waived mutant
+make mutant-equiv ID=M027              # the eqy proof of the surviving mutant
 make synth-unit UNIT=krk_event_queue   # synthesis and slow-corner timing of one unit
 make synth     # the full chip, make synth-drive for the drive-only chip
 make synth-timing UNIT=krk_qrs_top     # time the chip netlist already synthesized
 make gls       # active_reset with netlists in the chip, in Verilator; GLS_CHIP=drive for the drive-only chip
 make gls-x GLS_CHIP=drive              # the drive-only chip netlist from X through reset, in Icarus
+make pnr UNIT=krk_timebase             # layout of one unit at both corners, make pnr for every unit
 ```
 
 CI runs `bash .ci/run`, which installs its packages and calls `make ci`
@@ -144,61 +145,48 @@ These work and are tested at the top level:
 ## Known issues
 
 Each line is a feature not yet built, a target not yet met or run, or a
-weakness found by a test, a probe or by reading.
+weakness found by a test, a probe or by reading. Release 1.0 is not declared
+while layout has not run on every unit.
 
-- The chips are timed before placement only, with timing models of their
-  large modules. Neither `make pnr` nor hold timing at the fast corner has
-  been run. See [doc/synthesis.rst](doc/synthesis.rst). The gate-level test
-  has run only with unit netlists inside the RTL chips, never on a whole chip
-  netlist, and the full chip netlist has not run from X, because Icarus needs
-  about 30 GB for it. `make gls` fails on the full chip, because Verilator 5.052
-  simulates the ASAP7 cell models of the discriminator netlist wrongly. The
-  same netlist passes its unit testbench with the cells' Liberty functions in
-  their place. No RTL fault has been found. See
+- `make pnr` has laid out only the units in the layout rows above. The
+  timebase passes. The DMA engine, laid out before its last RTL change, misses
+  hold by 15.1 ps at the fast corner on paths into its record buffer macros
+  after two attempts, and the fix (a register in front of the macro pins) is
+  not made. Every other unit has no layout figure, and the chips are timed
+  before placement only. See [doc/synthesis.rst](doc/synthesis.rst) (Layout).
+- The chips were not synthesized again after this session's RTL changes, so
+  their cell counts and slacks are those of the RTL before them. The record
+  path alone grew from 41,877 to 92,903 cells with its ten-record staging.
+- The gate-level test has run only with unit netlists inside the RTL chips,
+  never on a whole chip netlist, and the full chip netlist has not run from X,
+  because Icarus needs about 30 GB for it. `make gls` fails on the full chip,
+  because Verilator 5.052 simulates the ASAP7 cell models of the discriminator
+  netlist wrongly. The same netlist passes its unit testbench with the cells'
+  Liberty functions in their place. No RTL fault has been found. See
   [doc/build.rst](doc/build.rst) (Gate-level simulation).
-- `make coverage` is not in `make ci` yet, and neither are the formal and
-  full mutant targets of the closure flow.
-- `make coverage` fails: 17 of its 114 cover points are never hit
-  (`chip_reset_in_traffic`, `dma_reset_record_after`, `rx_reset_in_packet`,
-  `rx_reset_header_after`, `tx_reset_result_after`, `load_now_meets_sync`,
-  `parity_rearm_while_armed`, `parity_armed_across_load`,
-  `queue_acquire_held`, `queue_acquire_late`, `queue_cancel_meets_fire`,
-  `queue_flush_meets_cancel`, `queue_push_meets_rearm`,
-  `commit_meets_result`, `tx_disable_in_packet` and the RTL's
-  `open_waits_for_result` and `retire_with_booking_kept`). Most of them are
-  reached only by unit tests, which do not carry the bound cover points. The
-  plan rows are in [doc/verification.rst](doc/verification.rst) (Coverage).
+- Cover points that no counted test hits are listed with their reasons in
+  `dv/coverage_known_misses.txt`; `make coverage` reports them and fails on
+  any other. Most are reached only by unit tests, whose benches do not carry
+  the bound cover points.
 - The `ingress`, `nco_mixer`, `nco_sfdr` and accuracy tests write no coverage
   data, so `krk_nco_mixer` reaches only 71.4 % of its lines, and Verilator
-  line coverage counts only procedural lines (2,090 of the 12,776 lines of
-  `rtl/`).
-- The draw of mutant rows for the capture buffer, the record path, the link
-  transmitter, the DMA engine, the error collector and the readout registers
-  waits until the changes to those files merge. The command is in
-  [doc/build.rst](doc/build.rst) (Mutants).
-- On two cores lint, test and elab take 19 minutes, above the ten-minute
-  aim; see [doc/build.rst](doc/build.rst).
-- A channel stages ten local records, enough for the eight results that the
-  order store can send ahead of a window result on top of the two that pacing
-  leaves owed. A local result is still dropped, counted in `RECORD_DROP_COUNT`
-  and reported in the next overflow record when the AXI4 slave stays below the
-  local result rate on average (two thirds of a beat per cycle with every
-  channel at the peak rate), or when refused and retired results sent ahead of
-  windows exceed on average the record rate that the slave leaves spare. No
-  finite staging absorbs either.
-- An acquire held at its queue's port while the integrator's order store is
-  full, across a backward timestamp load, is taken afterwards with a deadline
-  far ahead and waits for it, holding the channel's later results behind it.
-  `top_acquire_stranded` fails on it.
-- `top_barrier` fails since its ring is checked: three sequencers at
-  barriers with mismatched masks write three barrier-broken records, and the
-  model predicts two, because it moves the second member out of its barrier
-  before it tests that member's own barrier.
-- The event queue's resolution bound is bounded (depth 18). The DMA engine has
-  no proof, so that a record in the buffer is written or counted in the
-  overflow record is checked by the DMA tests only.
-- The drop count in the link header, the round-robin frozen-lane records and
-  the effect of a `FROZEN_RUN` write on a run under way are agreed, and the
-  model and tests follow them, but the specification does not state them yet.
+  line coverage counts only procedural lines.
+- A local result can still be lost, counted in `RECORD_DROP_COUNT` and
+  reported in the next overflow record, when the AXI4 slave stays below the
+  local result rate on average, or when refused and retired results sent
+  ahead of windows exceed on average the record rate that the slave leaves
+  spare. No finite staging absorbs either.
+- The ten-record staging doubles the record path. A staging pool shared
+  between channels would be much smaller and is not designed.
+- A write of the DMA's ring set-up registers clears a pending overflow count,
+  so drops counted before it appear only in `DROP_COUNT` and
+  `RECORD_DROP_COUNT`, never in an overflow record. Found by reading.
+- A parity unit tests a member that enters in the cycle of a load with the
+  member's load count before that load, while a kept result counts it. Found
+  by reading, not tested.
+- The DMA engine has no proof, so that a record in the buffer is written or
+  counted in the overflow record is checked by the DMA tests only. The event
+  queue's resolution bound is bounded (depth 18).
 - The clock gates that doc/synthesis.rst (Area) measured for the error
   collector, the readout registers and the record path are not in the RTL.
+- The CI time on two cores was not measured with the closure targets in CI.
