@@ -317,3 +317,24 @@ so.
      - ``error_collector``, ``discriminator``, ``host``, the capture, host and
        halt top-level tests, ``make synth-unit`` (see the Area section of the
        synthesis guide)
+   * - KI-6
+     - The two-chip model had no parity unit with remote members, so a
+       drive-only sequencer branching on the parity of remote results was not
+       checked, and a lost member could not be told from a stale one.
+     - medium
+     - The model's parity units take remote members and members kept before
+       the arm. A round that loses a member on the link ends by the timeout
+       default with its flag, never with a parity of stale members.
+     - ``top_parity_remote`` (four clean rounds, a lost first, middle and last
+       member)
+   * - KI-7
+     - Most top-level tests checked results through registers only, so a
+       record lost or reordered on the way to the host ring went unseen, and
+       the accuracy run read every result with the AXI4-Lite stalls off.
+     - medium
+     - Every top-level test runs with the DMA on and an AXI4 slave that stalls
+       at random, and matches every record on the ring against the model
+       when it ends. The accuracy run takes its results from the ring with the
+       AXI4-Lite master's random stalls on. The check found the model's
+       barrier fault that ``top_barrier`` now covers.
+     - every ``top_*`` test, ``make accuracy``, ``top_barrier``
