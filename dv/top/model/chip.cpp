@@ -411,7 +411,8 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
           g.shift = (data >> KRK_IN_DC_CTRL_SHIFT_LSB) & 0x1f;
           break;
         case KRK_IN_DC_VALUE: g.dc = static_cast<int32_t>(data); break;
-        case KRK_IN_FROZEN_RUN: g.frozen_run = data & 0xffff; break;
+        // FROZEN_RUN is taken at its accept cycle instead
+        case KRK_IN_FROZEN_RUN: break;
         case KRK_IN_OVERRANGE_COUNT: g.overrange_count = 0; break;
         case KRK_IN_FULLSCALE_COUNT: g.fullscale_count = 0; break;
         case KRK_IN_FROZEN_COUNT: g.frozen_count = 0; break;
@@ -523,6 +524,7 @@ void Chip::step(uint64_t cycle, const PortInputs& inputs) {
     m.start.armed = false;
   }
 
+  if (m.full) m.apply_run_writes();
   if (m.full) m.capture_sample(inputs);
   if (m.full) m.step_readout(inputs);
   m.step_link_rx(inputs);

@@ -119,6 +119,13 @@ struct Ingress {
   bool run = false;
   unsigned shift = 10;
   uint32_t frozen_run = 0;
+  // FROZEN_RUN writes accepted on the bus, by the port cycle they apply from
+  struct RunWrite {
+    uint64_t cycle = 0;
+    uint32_t value = 0;
+  };
+  std::deque<RunWrite> run_writes;
+  std::optional<uint64_t> last_run_write;
   std::array<int16_t, 6> last_code{};
   std::array<uint32_t, 6> run_length{};
   std::array<bool, 6> frozen{};
@@ -399,6 +406,7 @@ struct Chip::Impl {
   // timebase and readout
   void step_timebase(bool sync);
   void apply_load(uint64_t value);
+  void apply_run_writes();
   void step_readout(const PortInputs& inputs);
   void take_acquire(unsigned channel, const AcquireEvent& acquire);
   void integrate(Channel& c, Window& window, uint64_t sample_cycle, const TimedSample& sample);

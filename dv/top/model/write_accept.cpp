@@ -12,14 +12,43 @@ namespace {
 // AW and W handshakes, the timebase registers it, and the timestamp shows
 // LOAD_VALUE in the cycle after that
 constexpr uint64_t kLoadNowShows = 4;
+// FROZEN_RUN applies from the sample of that same cycle
+constexpr uint64_t kFrozenRunApplies = 4;
+constexpr unsigned kFeedlines = 2;
 
 }  // namespace
 
 void Chip::host_write_accepted(uint32_t addr, uint32_t data, uint8_t strobe, uint64_t cycle) {
-  if (strobe != 0xF || addr != KRK_WIN_TIMEBASE + KRK_TB_CTRL) return;
+  if (strobe != 0xF) return;
+
+  // Queue a FROZEN_RUN write for its first cycle
+  for (unsigned f = 0; f < kFeedlines; ++f) {
+    if (addr != krk_ingress_reg(f, KRK_IN_FROZEN_RUN)) continue;
+    Ingress& g = impl_->ingress[f];
+    g.run_writes.push_back(Ingress::RunWrite{cycle + kFrozenRunApplies, data & 0xffff});
+    g.last_run_write = cycle + kFrozenRunApplies;
+    return;
+  }
+
+  // Schedule LOAD_NOW
+  if (addr != KRK_WIN_TIMEBASE + KRK_TB_CTRL) return;
   if (!(data & KRK_TB_CTRL_LOAD_NOW)) return;
   Timebase& t = impl_->timebase;
   t.pending = Timebase::Segment{cycle + kLoadNowShows, t.load_value};
+}
+
+std::optional<uint64_t> Chip::frozen_run_cycle(unsigned feedline) const {
+  return impl_->ingress[feedline & 1].last_run_write;
+}
+
+// Put the FROZEN_RUN writes due by this cycle in force before its samples
+void Chip::Impl::apply_run_writes() {
+  for (Ingress& g : ingress) {
+    while (!g.run_writes.empty() && g.run_writes.front().cycle <= cycle) {
+      g.frozen_run = g.run_writes.front().value;
+      g.run_writes.pop_front();
+    }
+  }
 }
 
 }  // namespace krk::model

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <array>
+#include <optional>
 #include <vector>
 
 #include "frozen_lanes.h"
@@ -17,8 +18,18 @@ constexpr unsigned kEnabledRun = 16;
 constexpr uint64_t kLead = 200;
 constexpr uint64_t kHold = 400;
 
-// Runs the ring reader until a write issued then is applied in the given
-// cycle, writes and returns the cycle in which the model applied it
+// First cycle of the last FROZEN_RUN write that the model took from the bus
+uint64_t write_cycle(Harness& tb, unsigned feedline) {
+  std::optional<uint64_t> first = tb.model.frozen_run_cycle(feedline);
+  if (!first) {
+    tb.fail("feedline %u: the model took no FROZEN_RUN write", feedline);
+    return tb.cycle();
+  }
+  return *first;
+}
+
+// Runs the ring reader until a write issued then applies from the given
+// cycle, writes and returns the cycle from which the model applies it
 uint64_t write_at(Harness& tb, RingReader& ring, uint64_t cycle, uint64_t latency, unsigned feedline, unsigned value) {
   // The host loop may overrun by a read, so the last cycles are plain ticks
   constexpr uint64_t kMargin = 40;
@@ -29,18 +40,18 @@ uint64_t write_at(Harness& tb, RingReader& ring, uint64_t cycle, uint64_t latenc
             static_cast<unsigned long long>(cycle));
   }
   tb.write(krk_ingress_reg(feedline, KRK_IN_FROZEN_RUN), value);
-  uint64_t applied = tb.cycle();
-  tb.progress("feedline %u: FROZEN_RUN %u written for cycle %llu, applied in cycle %llu", feedline, value,
-              static_cast<unsigned long long>(cycle), static_cast<unsigned long long>(applied));
-  return applied;
+  uint64_t first = write_cycle(tb, feedline);
+  tb.progress("feedline %u: FROZEN_RUN %u written for cycle %llu, applies from cycle %llu", feedline, value,
+              static_cast<unsigned long long>(cycle), static_cast<unsigned long long>(first));
+  return first;
 }
 
 // Freezes of a lane that holds a code for a number of cycles from first on,
-// under FROZEN_RUN values that each apply from the cycle after their write
-// was applied. The lane is frozen while its run is at least the value in
-// force and freezes whenever it becomes frozen within the run.
+// under FROZEN_RUN values that each apply from the sample of their first
+// cycle. The lane is frozen while its run is at least the value in force and
+// freezes whenever it becomes frozen within the run.
 struct Threshold {
-  uint64_t applied = 0;
+  uint64_t first = 0;
   unsigned value = 0;
 };
 
@@ -50,7 +61,7 @@ void hold_freezes(std::vector<Freeze>& freezes, const std::vector<Threshold>& th
   for (uint64_t cycle = first; cycle < first + length; ++cycle) {
     unsigned value = 0;
     for (const Threshold& threshold : thresholds) {
-      if (threshold.applied < cycle) value = threshold.value;
+      if (threshold.first <= cycle) value = threshold.value;
     }
     bool now = value != 0 && cycle - first + 1 >= value;
     if (now && !frozen) freezes.push_back({cycle, lane, code});
@@ -59,10 +70,8 @@ void hold_freezes(std::vector<Freeze>& freezes, const std::vector<Threshold>& th
 }
 
 // Freeze cycle of a lane that holds a code from first on, with a run
-// threshold that applies from the cycle after applied
-uint64_t freeze_cycle(uint64_t first, unsigned run, uint64_t applied) {
-  return std::max(first + run - 1, applied + 1);
-}
+// threshold that applies from cycle from on
+uint64_t freeze_cycle(uint64_t first, unsigned run, uint64_t from) { return std::max(first + run - 1, from); }
 
 // Runs longer and shorter than values written over them, with the detector
 // on: lowered below some runs, raised above frozen ones, lowered again.
@@ -72,12 +81,14 @@ uint64_t lowered_and_raised(Harness& tb, LaneScript& script, RingReader& ring, F
   script.set_toggling(f, true);
   tb.tick(4);
 
-  // Measure the write latency, which the AXI4-Lite master keeps fixed
-  // without stalls, so that a run can be at the written value exactly
+  // Measure the cycles from issue to the first cycle of the write, which the
+  // AXI4-Lite master keeps fixed without stalls, so that a run can be at the
+  // written value exactly
   uint64_t issued = tb.cycle();
   tb.write(krk_ingress_reg(f, KRK_IN_FROZEN_RUN), kOldRun);
-  uint64_t latency = tb.cycle() - issued;
-  tb.progress("feedline %u: FROZEN_RUN %u, lanes toggling, writes applied %llu cycles after issue", f, kOldRun,
+  uint64_t old_first = write_cycle(tb, f);
+  uint64_t latency = old_first - issued;
+  tb.progress("feedline %u: FROZEN_RUN %u, lanes toggling, writes apply %llu cycles after issue", f, kOldRun,
               static_cast<unsigned long long>(latency));
 
   // Runs at the first write: lane 0 above the new value, lane 1 at it, lane
@@ -103,7 +114,7 @@ uint64_t lowered_and_raised(Harness& tb, LaneScript& script, RingReader& ring, F
 
   // Raising the value above the runs of frozen lanes unfreezes them, and a
   // run that reaches the raised value or the lowered one freezes again
-  std::vector<Threshold> thresholds = {{0, kOldRun}};
+  std::vector<Threshold> thresholds = {{old_first, kOldRun}};
   thresholds.push_back({write_at(tb, ring, w, latency, f, kNewRun), kNewRun});
   thresholds.push_back({write_at(tb, ring, raise, latency, f, kRaisedRun), kRaisedRun});
   thresholds.push_back({write_at(tb, ring, lower, latency, f, kLoweredRun), kLoweredRun});
@@ -143,10 +154,10 @@ void enabled_over_runs(Harness& tb, LaneScript& script, RingReader& ring, Frozen
   tb.progress("feedline %u: lanes 0 to 4 reach runs of 100, %u, %u, %u and 5 as the detector turns on at %u, lane 5 "
               "toggles", f, kEnabledRun + 1, kEnabledRun, kEnabledRun - 1, kEnabledRun);
 
-  uint64_t applied = write_at(tb, ring, w, latency, f, kEnabledRun);
+  uint64_t from = write_at(tb, ring, w, latency, f, kEnabledRun);
   std::vector<Freeze> freezes;
   for (unsigned lane = 0; lane < 5; ++lane) {
-    freezes.push_back({freeze_cycle(starts[lane], kEnabledRun, applied), lane, codes[lane]});
+    freezes.push_back({freeze_cycle(starts[lane], kEnabledRun, from), lane, codes[lane]});
   }
   ring.run(40);
   uint32_t lanes = tb.read(krk_ingress_reg(f, KRK_IN_FROZEN_LANES)) & 0x3f;
