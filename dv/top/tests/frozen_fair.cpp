@@ -1,7 +1,9 @@
-// Frozen-lane records within six record slots
+// Frozen-lane records raised by cycle c + 7 of a freeze in cycle c
 
 #include <algorithm>
+#include <cstddef>
 #include <map>
+#include <optional>
 #include <vector>
 
 #include "frozen_lanes.h"
@@ -9,10 +11,12 @@
 namespace krk::tests {
 namespace {
 
-// A waiting record must leave within six record slots of the ingress, its
-// freeze cycle and the five after it. The specification will state its own
-// bound for the round-robin service, and this one is used until it does.
-constexpr uint64_t kBoundSlots = 6;
+// A record that does not wait is raised two cycles after its freeze, and
+// every record by seven. A lane that freezes in every cycle therefore has a
+// record leave at least once in six cycles.
+constexpr uint64_t kRaiseDelay = 2;
+constexpr uint64_t kRecordBound = 7;
+constexpr uint64_t kLongestGap = kRecordBound - kRaiseDelay + 1;
 
 constexpr unsigned kFeedline = 0;
 constexpr unsigned kStormCycles = 60;
@@ -20,16 +24,24 @@ constexpr unsigned kStormLanes = 5;
 constexpr unsigned kShortRun = 3;
 constexpr unsigned kPeriods = 16;
 
-// Every record of the rule leaves within the bound
+unsigned lane_of(const ErrorRecord& record) { return static_cast<unsigned>((record.detail >> 12) & 7); }
+
+int16_t code_of(const ErrorRecord& record) {
+  return static_cast<int16_t>(static_cast<int16_t>((record.detail & 0xfff) << 4) >> 4);
+}
+
+// Every record of the rule is raised within the bound
 void check_bound(Harness& tb, const std::string& what, const std::vector<LeftRecord>& records) {
   uint64_t worst = 0;
   for (const LeftRecord& record : records) {
-    uint64_t wait = record.leave - record.first_freeze;
-    worst = std::max(worst, wait);
-    tb.check(wait < kBoundSlots, "%s: the rule sends lane %u's record %llu cycles after its freeze", what.c_str(),
-             record.lane, static_cast<unsigned long long>(wait));
+    uint64_t raised = record.leave + kRaiseDelay;
+    worst = std::max(worst, raised - record.first_freeze);
+    tb.check(raised <= record.first_freeze + kRecordBound,
+             "%s: the rule raises lane %u's record in cycle %llu for a freeze in cycle %llu", what.c_str(),
+             record.lane, static_cast<unsigned long long>(raised),
+             static_cast<unsigned long long>(record.first_freeze));
   }
-  tb.progress("%s: %zu records, each within %llu cycles of its first freeze", what.c_str(), records.size(),
+  tb.progress("%s: %zu records, each raised within %llu cycles of its first freeze", what.c_str(), records.size(),
               static_cast<unsigned long long>(worst));
 }
 
@@ -41,10 +53,6 @@ void check_storm_ring(Harness& tb, const std::vector<ErrorRecord>& ring, const s
                       uint64_t first, uint64_t last) {
   std::map<int16_t, uint64_t> cycle_of_code;
   for (const Freeze& freeze : freezes) cycle_of_code[freeze.code] = freeze.cycle;
-  auto lane_of = [](const ErrorRecord& record) { return static_cast<unsigned>((record.detail >> 12) & 7); };
-  auto code_of = [](const ErrorRecord& record) {
-    return static_cast<int16_t>(static_cast<int16_t>((record.detail & 0xfff) << 4) >> 4);
-  };
 
   // Leave cycle of each storm record that left before the storm's last cycle
   std::vector<std::optional<uint64_t>> leave(ring.size());
@@ -54,18 +62,19 @@ void check_storm_ring(Harness& tb, const std::vector<ErrorRecord>& ring, const s
     if (found != cycle_of_code.end() && found->second < last) leave[n] = found->second;
   }
 
-  // Lanes 0 to 4: consecutive records at most six cycles apart
+  // Lanes 0 to 4: each record raised by the bound of its first freeze
   for (unsigned lane = 0; lane < kStormLanes; ++lane) {
     uint64_t covered = first;
     unsigned seen = 0;
     for (size_t n = 0; n < ring.size(); ++n) {
       if (lane_of(ring[n]) != lane || !leave[n]) continue;
-      tb.check(*leave[n] - covered < kBoundSlots, "ring: lane %u's record left in cycle %llu, waiting since %llu",
-               lane, static_cast<unsigned long long>(*leave[n]), static_cast<unsigned long long>(covered));
+      tb.check(*leave[n] + kRaiseDelay <= covered + kRecordBound,
+               "ring: lane %u's record left in cycle %llu, waiting since %llu", lane,
+               static_cast<unsigned long long>(*leave[n]), static_cast<unsigned long long>(covered));
       covered = *leave[n] + 1;
       ++seen;
     }
-    uint64_t least = (last - first) / kBoundSlots;
+    uint64_t least = (last - first) / kLongestGap;
     tb.check(seen >= least, "ring: lane %u has %u records inside the storm, expected at least %llu", lane, seen,
              static_cast<unsigned long long>(least));
   }
@@ -87,7 +96,7 @@ void check_storm_ring(Harness& tb, const std::vector<ErrorRecord>& ring, const s
       continue;
     }
     uint64_t latest = *leave[next] - (next - n);
-    tb.check(latest - frozen->second < kBoundSlots,
+    tb.check(latest + kRaiseDelay <= frozen->second + kRecordBound,
              "ring: lane 5's record of cycle %llu left in cycle %llu or earlier, %llu cycles late at most",
              static_cast<unsigned long long>(frozen->second), static_cast<unsigned long long>(latest),
              static_cast<unsigned long long>(latest - frozen->second));
@@ -108,15 +117,28 @@ KRK_TEST(frozen_fair, true) {
   FrozenOrder order;
   tb.tick(20);
 
-  // A run of 1, set while every lane holds one code, freezes all six lanes
-  // in the next cycle. Their records go before the ring starts.
-  uint64_t written = tb.cycle();
+  // A run of 1, written while every lane holds code 0, freezes all six lanes
+  // in the first cycle of the write. Their records go to the default ring.
   tb.write(krk_ingress_reg(kFeedline, KRK_IN_FROZEN_RUN), 1);
-  tb.progress("feedline %u: FROZEN_RUN 1", kFeedline);
+  std::optional<uint64_t> from = tb.model.frozen_run_cycle(kFeedline);
+  tb.check(from.has_value(), "feedline %u: the model took no FROZEN_RUN write", kFeedline);
+  uint64_t written = from.value_or(tb.cycle());
+  tb.progress("feedline %u: FROZEN_RUN 1 from cycle %llu", kFeedline, static_cast<unsigned long long>(written));
   std::vector<Freeze> held;
   for (unsigned lane = 0; lane < kLanes; ++lane) held.push_back({written, lane, 0});
-  order.leave(held);
+  std::vector<LeftRecord> held_records = order.leave(held);
+  check_bound(tb, "FROZEN_RUN 1 over held codes", held_records);
   tb.tick(40);
+
+  // Read the freezes of the write, then clear the counters
+  uint32_t count = tb.read(krk_ingress_reg(kFeedline, KRK_IN_FROZEN_COUNT));
+  uint32_t lanes = tb.read(krk_ingress_reg(kFeedline, KRK_IN_FROZEN_LANES)) & 0x3f;
+  tb.check(count == kLanes && count == tb.model.ingress_counter(kFeedline, KRK_IN_FROZEN_COUNT),
+           "feedline %u: FROZEN_COUNT %u after FROZEN_RUN 1, model %u, expected %u", kFeedline, count,
+           tb.model.ingress_counter(kFeedline, KRK_IN_FROZEN_COUNT), kLanes);
+  tb.check(lanes == 0x3f && lanes == tb.model.ingress_counter(kFeedline, KRK_IN_FROZEN_LANES),
+           "feedline %u: FROZEN_LANES 0x%02x after FROZEN_RUN 1, model 0x%02x, expected 0x3f", kFeedline, lanes,
+           tb.model.ingress_counter(kFeedline, KRK_IN_FROZEN_LANES));
   tb.write(krk_ingress_reg(kFeedline, KRK_IN_FROZEN_COUNT), 0);
   tb.write(KRK_WIN_GLOBAL + KRK_ERROR_COUNT, 0);
   tb.tick(4);
@@ -142,7 +164,18 @@ KRK_TEST(frozen_fair, true) {
   check_bound(tb, "storm at a run of 1", expected);
   unsigned storm_freezes = kStormCycles * kStormLanes + 3;
   cases.collect("storm at a run of 1", kFeedline, kStormCycles, expected.size(), storm_freezes);
-  check_storm_ring(tb, cases.ring_records(), freezes, t, t + kStormCycles - 1);
+
+  // The records of the FROZEN_RUN 1 write come first, from the default ring
+  std::vector<ErrorRecord> storm_ring = cases.ring_records();
+  std::vector<LaneRecord> write_records = FrozenOrder::lanes(held_records);
+  std::vector<LaneRecord> ring_first;
+  for (size_t n = 0; n < std::min(write_records.size(), storm_ring.size()); ++n) {
+    ring_first.emplace_back(lane_of(storm_ring[n]), code_of(storm_ring[n]));
+  }
+  tb.check(ring_first == write_records, "ring: the FROZEN_RUN 1 write left %s, expected %s",
+           FrozenCases::describe(ring_first).c_str(), FrozenCases::describe(write_records).c_str());
+  storm_ring.erase(storm_ring.begin(), storm_ring.begin() + static_cast<std::ptrdiff_t>(ring_first.size()));
+  check_storm_ring(tb, storm_ring, freezes, t, t + kStormCycles - 1);
   cases.check("storm at a run of 1", kFeedline, FrozenOrder::lanes(expected), storm_freezes);
 
   // Lanes toggle while the detector is off, then a run of 3
