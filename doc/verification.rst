@@ -62,7 +62,7 @@ left unchanged, or one of the designers' ``KRK_COVER`` lines in the RTL (marked
 RTL). A cover point holds when it is hit on any instance in any counted test.
 The bound cover points are compiled into the two top-level models only, so a
 case that only a unit test reaches leaves its bound point unhit, while the RTL
-cover points also count in the unit tests. Tests in italics are planned and not yet in the suite. Where a row
+cover points also count in the unit tests. Where a row
 has no test or no cover point, it says so.
 
 Time and sync
@@ -120,10 +120,10 @@ Ingress, NCO and mixer
    * - A frozen lane is tainted, counted once per run and recorded, and its
        records leave one per cycle, lowest lane first
      - ``ingress``, ``top_ingress``, ``top_frozen_short``,
-       ``top_soak_frozen_pair``, *top_frozen_fair*
+       ``top_soak_frozen_pair``, ``top_frozen_fair``
      - ``error_frozen_lane``
    * - A write of ``FROZEN_RUN`` below the run of a lane
-     - *top_frozen_run_write*
+     - ``top_frozen_run_write``
      - none
    * - The DC estimate follows the untainted samples, ``RUN`` freezes it and a
        ``DC_VALUE`` write wins over the update
@@ -168,7 +168,7 @@ Weighted integration and discrimination
      - ``refused_for_contexts`` (RTL), ``error_acquire_refused``,
        ``result_erasure``
    * - A full order store holds the acquire in its queue, where it becomes late
-     - ``integrator_random``, *top_acquire_stranded*
+     - ``integrator_random``, ``top_acquire_stranded``
      - ``queue_acquire_held``, ``queue_acquire_late``
    * - A late acquire opens late with the late flag
      - ``integrator``, ``integrator_random``, ``top_sync``
@@ -234,7 +234,7 @@ Router, parity and waits
      - ``router_random``
      - ``parity_rearm_while_armed``, ``parity_armed_across_load``
    * - Parity units with remote members
-     - *top_parity_remote*
+     - ``top_parity_remote``
      - none
    * - ``WAIT`` ends with the result or by timeout with the default state and
        the timeout flag
@@ -406,7 +406,7 @@ Record path, result DMA and capture
    * - Local results at strict priority, remote and error records after them,
        and drops on full staging
      - ``dma_directed``, ``dma_random``, ``top_record_rate``,
-       ``top_record_refused``, ``top_record_paced``, *top_record_stall*
+       ``top_record_refused``, ``top_record_paced``, ``top_record_stall``
      - ``local_burst`` (RTL), ``local_dropped`` (RTL),
        ``error_dropped_at_watermark`` (RTL)
    * - Bursts of up to sixteen beats, four outstanding, split at multiples of
@@ -688,8 +688,8 @@ the points below stay in the plan until a test hits them.
      - only ``router_random`` re-arms units and loads while they are armed
    * - ``queue_acquire_held``, ``queue_acquire_late``
      - Integration, full order store
-     - no top-level test fills an order store (``top_acquire_stranded`` is
-       planned)
+     - the coverage run predates ``top_acquire_stranded``, which fills an order
+       store at the top level
    * - ``queue_cancel_meets_fire``, ``queue_flush_meets_cancel``,
        ``queue_push_meets_rearm``
      - Timed event queues
@@ -705,8 +705,10 @@ the points below stay in the plan until a test hits them.
      - no test, unit tests included, reaches these cases
 
 The ingress, NCO and accuracy tests ran in the same ``make test`` but wrote no
-coverage data, and the tests marked as planned in the plan were not part of
-the run.
+coverage data. The figures above come from a run made before
+``top_record_paced``, ``top_record_stall``, ``top_acquire_stranded``,
+``top_frozen_fair``, ``top_frozen_run_write`` and ``top_parity_remote`` joined
+the suite.
 
 Formal proofs
 -------------
