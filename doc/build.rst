@@ -561,18 +561,24 @@ table before you run it.
 Results
 ~~~~~~~
 
-The table holds 53 rows, 26 of them in control logic, over the timebase,
+The table holds 65 rows, 32 of them in control logic, over the timebase,
 sequencer (fetch, control, timeline, ALU, registers and barrier), event queue,
 router (wait, parity and core), ingress, NCO and mixer bank, integrator,
-discriminator, link (receiver, registers and CRC) and host (registers, record
-path and DMA). Rows M039 to M054 were drawn with this command:
+discriminator, readout registers, capture buffer, link (transmitter,
+receiver, registers and CRC) and host (registers, error collector, record path
+and DMA). Rows M039 to M054 were drawn with this command:
 
 .. code-block:: text
 
    make mutants-draw MUTANT_MODULES="krk_crc16 krk_discriminator krk_mixer krk_sincos krk_sincos_table krk_router krk_barrier krk_parity_unit krk_seq_fetch krk_time_copy"
 
 The sine table and the timestamp copy got no row, because no operator of the
-list applies to any of their lines.
+list applies to any of their lines. Rows M055 to M066 were drawn once the
+changes to their files had landed, with this command:
+
+.. code-block:: text
+
+   make mutants-draw MUTANT_MODULES="krk_capture krk_record_path krk_link_tx krk_dma_engine krk_error_collector krk_readout_regs"
 
 .. list-table::
    :header-rows: 1
@@ -580,7 +586,7 @@ list applies to any of their lines.
    * - Verdict
      - Rows
    * - ``KILLED``
-     - 52
+     - 64
    * - ``EQUIVALENT``
      - 1 (M027, the reset value of a sync flag that is cleared whenever a
        window is booked)
@@ -591,9 +597,11 @@ No row is waived. Every kill is a failed check or assertion of the catching
 test. Two of them end on a testbench's own cycle bound: the sequencer program
 that never ends (M022) and the DMA that never drains (M038).
 
-The counts come from one run of ``make mutants MUTANT_JOBS=3`` over the whole
-table, the eqy proof of M027 included, with the benches of the unchanged tree
-already built. The machine was shared with other builds at a load average of
+The counts of rows M001 to M054 come from one run of ``make mutants
+MUTANT_JOBS=3`` over the table as it was then, the eqy proof of M027
+included, with the benches of the unchanged tree already built. Rows M055 to
+M066 were run on their own with ``scripts/mutants.py run --jobs 3 --only
+M055 ... M066``, which took 18 min 36 s, and all twelve were killed. The machine was shared with other builds at a load average of
 15 to 25 on 8 cores, so every job had well under one core. The earlier run
 in the table was made before objects were copied from the unchanged bench, and
 M027 was proved apart from it by ``make mutant-equiv ID=M027`` in 3 min 56 s.
