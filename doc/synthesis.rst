@@ -1246,6 +1246,16 @@ flow. The units with many ports for their cell count are placed at 10 % or
      - 41.5
      - 0, 0
      - pass
+   * - ``UNIT=krk_link_regs``
+     - 1,718
+     - none
+     - 239.9
+     - 21.7 %
+     - 1,652.6
+     - 9.7
+     - 25.1
+     - 0, 0
+     - pass
    * - ``UNIT=krk_dma_engine HOLD_SLACK_MARGIN=0``
      - 6,338
      - 2 ``fakeregfile_128x64``
@@ -1262,8 +1272,9 @@ its record path count. Its hold misses are paths into the read address of the
 record buffer macros (BC) and from ``push_record_i`` into their write data
 (WC). The macros need 50 ps of hold after a clock that arrives about 85 ps
 late through the clock tree, against the 150 ps minimum input delay and the
-short flop paths in front of them. Two attempts were made, without a margin
-and with margins of 30 ps and 15 ps, which stopped in clock tree synthesis.
+short flop paths in front of them. It was laid out three times: without a margin, which gave the row, with
+margins of 30 ps and 15 ps, which stopped in clock tree synthesis, and again
+without a margin, which gave the same figures.
 The fix belongs in the RTL, with a register in front of the macro pins.
 
 The layout runs shared the machine with the unit and top-level simulations of
