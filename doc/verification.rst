@@ -611,8 +611,8 @@ The ingress and the NCO are covered through the top-level tests.
 Results
 ~~~~~~~
 
-One ``make test`` of the 76 tests on this tree passed all of them, and
-``make coverage`` merged the data of the 70 counted tests. Three exclusions
+One ``make test`` of the 83 tests on this tree passed all of them, and
+``make coverage`` merged the data of the 77 counted tests. Three exclusions
 were applied: the unreachable ``default`` of the weight memory's host state
 machine, whose case names all four states, and the one-level arms of the
 barrier's final stage, which only a two-sequencer barrier takes.
@@ -627,23 +627,23 @@ barrier's final stage, which only a two-sequencer barrier takes.
      - 37 of 37, 100.0 %
      - 26 of 26, 100.0 %
    * - ``rtl/control/``
-     - 811 of 812, 99.9 %
-     - 421 of 428, 98.4 %
+     - 817 of 818, 99.9 %
+     - 423 of 430, 98.4 %
    * - ``rtl/host/``
-     - 260 of 260, 100.0 %
-     - 247 of 250, 98.8 %
+     - 286 of 286, 100.0 %
+     - 270 of 274, 98.5 %
    * - ``rtl/link/``
-     - 206 of 206, 100.0 %
-     - 84 of 85, 98.8 %
+     - 214 of 214, 100.0 %
+     - 90 of 91, 98.9 %
    * - ``rtl/readout/``
-     - 757 of 761, 99.5 %
-     - 562 of 572, 98.3 %
+     - 762 of 766, 99.5 %
+     - 568 of 578, 98.3 %
    * - ``rtl/top/``
      - 14 of 14, 100.0 %
      - 16 of 16, 100.0 %
    * - Whole design
-     - 2,085 of 2,090, 99.8 %
-     - 1,356 of 1,377, 98.5 %
+     - 2,130 of 2,135, 99.8 %
+     - 1,393 of 1,415, 98.4 %
 
 The lowest module is ``krk_nco_mixer`` (71.4 % of lines, 79.2 % of branches),
 because only the uncounted ``nco_mixer`` test reads the NCO registers back.
@@ -651,8 +651,11 @@ The other misses are counter saturation, which needs 2^32 increments, a few
 register reads that no test makes (``AQ_NEXT_DEADLINE``) and some arms of the
 load-count saturation.
 
-Of the 114 cover points, 97 were hit. ``make coverage`` therefore fails, and
-the points below stay in the plan until a test hits them.
+Of the 119 cover points, 105 were hit. The 14 below are listed with their
+reasons in ``dv/coverage_known_misses.txt``. ``make coverage`` reports each of
+them and fails on any other point that is not hit, and on a listed point that
+a test hits or that no longer exists, so the list stays true. The points stay
+in the plan until a test hits them.
 
 .. list-table::
    :header-rows: 1
@@ -683,13 +686,9 @@ the points below stay in the plan until a test hits them.
    * - ``load_now_meets_sync``
      - Time and sync, ``LOAD_NOW`` against a sync load
      - only the ``timebase`` unit test makes them meet
-   * - ``parity_rearm_while_armed``, ``parity_armed_across_load``
+   * - ``parity_armed_across_load``
      - Router, parity re-arm and loads
-     - only ``router_random`` re-arms units and loads while they are armed
-   * - ``queue_acquire_held``, ``queue_acquire_late``
-     - Integration, full order store
-     - the coverage run predates ``top_acquire_stranded``, which fills an order
-       store at the top level
+     - only ``router_random`` loads while a unit is armed
    * - ``queue_cancel_meets_fire``, ``queue_flush_meets_cancel``,
        ``queue_push_meets_rearm``
      - Timed event queues
