@@ -75,7 +75,8 @@ OpenROAD flow scripts with the ASAP7 platform.
 These work and are tested at the top level:
 
 - Sample ingress per feedline with running DC removal, saturation and overrange
-  taint, frozen-lane detection and saturating error counters.
+  taint, frozen-lane detection with round-robin frozen-lane records, and
+  saturating error counters.
 - NCO and mixer bank: sixteen 32-bit phase accumulators, six lane phases per
   cycle, a quarter-wave sine table with first-order correction, complex mixing
   and the six-to-one sum, realigned at every timestamp load.
