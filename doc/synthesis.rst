@@ -1292,6 +1292,11 @@ What was not run
   A flat run of the current netlists was not made.
 - The flattened ``krk_nco_mixer`` row predates the current sine table.
 - The clock gates under Area were measured on copies and are not in the RTL.
-- The chips were not synthesized again after the area changes of the
+- The full chip was not synthesized again after the area changes of the
   integrator, the record path, the error collector, the readout registers and
-  the capture buffer.
+  the capture buffer. The drive-only chip was: ``make synth-drive`` gave
+  992,000 cells and 345,359.6 um² with its 64 ``fakeram7_2048x39`` and 3
+  ``fakeregfile_128x64`` macros, a worst setup slack of 609.5 ps between
+  flops and no failing endpoint, against 965,335 cells before the changes.
+  The ten-record staging of the record path adds more than the error
+  collector and the other reductions save.

@@ -15,14 +15,16 @@ PNR_UNITS ?= krk_timebase krk_time_copy krk_event_queue krk_sequencer krk_barrie
 # Units with many ports for their area get a lower utilization so that the
 # pins fit on the die edge.
 pnr_settings.krk_time_copy := CORE_UTILIZATION=10
+pnr_settings.krk_parity_unit := CORE_UTILIZATION=10
 pnr_settings.krk_router_regs := CORE_UTILIZATION=20
 pnr_settings.krk_link_regs := CORE_UTILIZATION=20
 pnr_settings.krk_dma_regs := CORE_UTILIZATION=20
-pnr_settings.krk_global_regs := CORE_UTILIZATION=20
+pnr_settings.krk_global_regs := CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=0
 
 # The record buffer's macros take their write data straight from the unit's
 # input ports. With a hold margin, clock tree repair runs out of buffers on
-# those paths and stops, so this unit is repaired without one.
+# those paths and stops, so this unit is repaired without one, and so are the
+# global registers, where the same happened.
 pnr_settings.krk_dma_engine := HOLD_SLACK_MARGIN=0
 
 define krk_pnr_recipe

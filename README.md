@@ -132,7 +132,7 @@ These work and are tested at the top level:
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the error records collected equal the model's count | `make soak` |
 | Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 993,296 cycles and 27,730 packets (27 lost, 25 corrupted), with 185 early or late syncs and 427 glitches, 32,941 local and 32,883 remote results and 1,437 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted | `make soak-two` |
 | Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,051,713 cells, 634,096.3 um² with macros; worst setup slack 476.3 ps (converter input into the ingress), 607.3 ps between flops, no failing endpoint | `make synth` |
-| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 965,335 cells, 341,107.9 um² with macros; worst setup slack 528.1 ps, between flops in a sequencer, no failing endpoint | `make synth-drive` |
+| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 992,000 cells, 345,359.6 um² with macros, on the RTL with this release's record path, link and collector changes (965,335 cells before them); worst setup slack 609.5 ps, between flops, no failing endpoint | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port, among the units run on the current RTL | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (206,939 cells) and timebase netlists in the RTL chip; with the 16 discriminator netlists added it fails, every result wait ending by timeout, because Verilator simulates the cell models wrongly (see known issues) | `make gls GLS_UNITS="krk_router krk_timebase"`, `make gls` |
 | Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver and timebase netlists in the RTL drive-only chip beside an RTL full chip | `make gls GLS_CHIP=drive` |
@@ -160,9 +160,11 @@ while layout has not run on every unit.
   after two attempts, and the fix (a register in front of the macro pins) is
   not made. Every other unit has no layout figure, and the chips are timed
   before placement only. See [doc/synthesis.rst](doc/synthesis.rst) (Layout).
-- The chips were not synthesized again after this session's RTL changes, so
-  their cell counts and slacks are those of the RTL before them. The record
-  path alone grew from 41,877 to 92,903 cells with its ten-record staging.
+- The full chip was not synthesized again after the record path, integrator,
+  link, ingress, collector, readout register and capture changes, so its cell
+  count and slacks are those of the RTL before them. The record path alone
+  grew from 41,877 to 92,903 cells with its ten-record staging. The drive-only
+  chip was synthesized and timed again.
 - The gate-level test has run only with unit netlists inside the RTL chips,
   never on a whole chip netlist, and the full chip netlist has not run from X,
   because Icarus needs about 30 GB for it. `make gls` fails on the full chip,
