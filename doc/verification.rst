@@ -889,9 +889,10 @@ in this proof.
 Integrator order store
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The harness keeps a ring of every acquire taken, with the refusal that the
-integrator decides. Every result must carry the serial of the oldest entry,
-and a refused entry must give a refused and erased result. Accepted and
+The harness keeps a ring of every acquire taken, with the refusal and the
+retirement at the port (an acquire taken far ahead after a backward load) that
+the integrator decides. Every result must carry the serial of the oldest
+entry, and a refused entry must give a refused and erased result. Accepted and
 retired windows are included, because the result of an accepted window
 carries the serial that its context kept, not the one in the order store.
 
@@ -911,7 +912,12 @@ carries the serial that its context kept, not the one in the order store.
      - ``result_matches_head_entry``, ``ended_window_in_one_stage``,
        ``ended_window_leaves_first``
 
-No input is constrained. The weight memory, its read and return strobes, the
+The harness drives the integrator's view of the shared tag line's first
+stage from the timestamp and load of the previous cycle, as ``krk_readout``
+does. The record credits are free, and one assumption (``credit_owed``) keeps
+them at or below the records that the channel owes, as the record path
+guarantees. No other input is constrained. The weight memory, its read and
+return strobes, the
 weight words, the multipliers, the products and the accumulators are replaced
 by free values (Yosys ``cutpoint``). This only adds behaviour, so the proof
 still holds for the real datapath. The proof shows order and the absence of

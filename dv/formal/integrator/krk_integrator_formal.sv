@@ -9,7 +9,8 @@ module krk_integrator_formal
     input logic [$bits(sample_tag_t)-1:0] tag_bits_i,
     input logic [$bits(cplx_sample_t)-1:0] sample_bits_i,
     input logic [ $bits(acq_event_t)-1:0] acq_bits_i,
-    input logic [   $bits(reg_req_t)-1:0] weight_req_bits_i
+    input logic [   $bits(reg_req_t)-1:0] weight_req_bits_i,
+    input logic [$bits(record_credit_t)-1:0] credit_bits_i
 );
 
   localparam int Depth = ACQ_ORDER_DEPTH;
@@ -45,11 +46,35 @@ module krk_integrator_formal
   logic [N_CONTEXTS-1:0] context_busy;
   logic [ORDER_COUNT_W-1:0] order_count;
 
+  // The first stage of the shared tag line holds the timestamp and load of
+  // the last cycle. Credits are free, up to the records the channel owes.
+  sample_tag_t prior_tag;
+  record_credit_t credit;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_tag.load <= 1'b0;
+    end else begin
+      prior_tag.load <= time_info.load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    prior_tag.now   <= time_info.now[OPEN_TIME_W-1:0];
+    prior_tag.epoch <= '0;
+  end
+
+  assign credit = record_credit_t'(credit_bits_i);
+
+  credit_owed :
+  assume property (@(posedge clk_i) disable iff (!rst_n) OWED_W'(credit) <= dut.owed_q);
+
   krk_integrator dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .channel_i     (CHANNEL_W'(5)),
       .time_i        (time_info),
+      .prior_tag_i   (prior_tag),
       .tag_i         (tag),
       .sample_i      (sample),
       .acq_i         (acq),
@@ -57,6 +82,7 @@ module krk_integrator_formal
       .weight_req_i  (weight_req),
       .weight_rsp_o  (weight_rsp),
       .result_o      (result),
+      .credit_i      (credit),
       .error_o       (error),
       .context_busy_o(context_busy),
       .order_count_o (order_count)
@@ -72,6 +98,7 @@ module krk_integrator_formal
   typedef struct packed {
     logic [SERIAL_W-1:0] serial;
     logic refused;
+    logic stranded;
   } taken_t;
 
   logic take;
@@ -98,7 +125,7 @@ module krk_integrator_formal
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      ring_q[back_q] <= '{serial: acq.payload.serial, refused: dut.refuse};
+      ring_q[back_q] <= '{serial: acq.payload.serial, refused: dut.refuse, stranded: dut.stranded};
     end
   end
 
@@ -201,7 +228,7 @@ module krk_integrator_formal
   for (genvar e = 0; e < Depth; e++) begin : g_place
     assign place[e] = PtrW'(PtrW'(e) - dut.read_ptr_q);
     assign in_store[e] = ORDER_COUNT_W'(place[e]) < count_q;
-    assign accepted[e] = in_store[e] && !dut.order_q[e].refused;
+    assign accepted[e] = in_store[e] && !dut.order_q[e].refused && !ring_q[e].stranded;
   end
 
   always_comb begin
@@ -215,7 +242,8 @@ module krk_integrator_formal
         if (accepted[f] && place[f] >= place[e]) newer = newer + 1'b1;
       end
       if (in_store[e] && (dut.order_q[e].serial != ring_q[e].serial ||
-          dut.order_q[e].refused != ring_q[e].refused)) begin
+          dut.order_q[e].refused != ring_q[e].refused ||
+          (ring_q[e].stranded && !dut.order_q[e].retired))) begin
         store_ok = 1'b0;
       end
       if (accepted[e] && dut.order_q[e].seq != ORDER_SEQ_W'(dut.seq_q - newer)) begin
