@@ -1256,6 +1256,26 @@ flow. The units with many ports for their cell count are placed at 10 % or
      - 25.1
      - 0, 0
      - pass
+   * - ``UNIT=krk_event_queue HOLD_SLACK_MARGIN=0``
+     - 22,549
+     - none
+     - 3,104.5
+     - 40.9 %
+     - 324.5
+     - -0.6
+     - 37.9
+     - 0, 0
+     - fails hold
+   * - ``UNIT=krk_global_regs``
+     - 2,820
+     - none
+     - 416.9
+     - 22.8 %
+     - 830.3
+     - -4.8
+     - 8.2
+     - 0, 0
+     - fails hold
    * - ``UNIT=krk_dma_engine HOLD_SLACK_MARGIN=0``
      - 6,338
      - 2 ``fakeregfile_128x64``
@@ -1277,10 +1297,28 @@ margins of 30 ps and 15 ps, which stopped in clock tree synthesis, and again
 without a margin, which gave the same figures.
 The fix belongs in the RTL, with a register in front of the macro pins.
 
+The event queue was laid out once, before the hold margin was added to the
+flow, and misses hold at BC by 0.6 ps on a path from a flop of its sorted
+array back to itself. The 15 ps margin closed the same kind of path in the
+timebase, but a second run of the event queue, which took over three hours on
+the shared machine, did not fit in the time left. The global registers were
+laid out twice. With the 15 ps margin, clock tree repair ran out of buffers
+and stopped the flow, and without it the routed unit misses hold at BC by
+4.8 ps between two flops of its error register. Its fix (a margin between
+0 and 15 ps, or a delay cell on those paths in the RTL) was not tried.
+
 The layout runs shared the machine with the unit and top-level simulations of
-the same session, at a load average of 15 to 30 on eight cores, so a run of
-6,000 cells took over an hour, most of it in detailed routing. The units
-below were not laid out, and none of them has a layout figure:
+the same session, at a load average of 10 to 30 on eight cores, so a run of
+6,000 cells took over an hour, most of it in detailed routing. These units of
+``PNR_UNITS`` were not laid out, and none of them has a layout figure:
+``krk_time_copy``, ``krk_sequencer``, ``krk_barrier``, ``krk_wait_unit``,
+``krk_parity_unit`` (its run did not finish), ``krk_router_regs``,
+``krk_sincos``, ``krk_nco_channel``, ``krk_mixer``, ``krk_discriminator``,
+``krk_link_rx``, ``krk_host``, ``krk_dma_regs``, ``krk_ingress``,
+``krk_integrator``, ``krk_readout_regs``, ``krk_capture``, ``krk_link_tx``,
+``krk_error_collector`` and ``krk_record_path``. The router core is not in the
+list yet. At 333,455 cells it must be laid out at reduced parameters or as its
+wait units, parity units and registers apart, and neither was set up.
 
 What was not run
 ----------------

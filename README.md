@@ -139,6 +139,8 @@ These work and are tested at the top level:
 | Drive-only chip netlist from X in Icarus, 965,335 cells | every control output known after reset | known from the first reset cycle and for 200 cycles after it; Icarus took 9.7 GB to compile and 3.9 GB to run | `make gls-x GLS_CHIP=drive` |
 | Layout of `krk_timebase` at 3.0 ns, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | 7,048 cells, 988.6 um², 43.7 % utilization; setup 889.4 ps at WC, hold 6.9 ps at BC and 41.5 ps at WC; no violation, no unrouted net | `make pnr UNIT=krk_timebase` |
 | Layout of `krk_link_regs` at 3.0 ns, both corners | as above | 1,718 cells, 239.9 um², 21.7 % utilization; setup 1,652.6 ps at WC, hold 9.7 ps at BC and 25.1 ps at WC; no violation, no unrouted net | `make pnr UNIT=krk_link_regs` |
+| Layout of `krk_event_queue` at 3.0 ns, both corners, without the hold margin | as above | 22,549 cells, 3,104.5 um², 40.9 % utilization; setup 324.5 ps at WC, hold -0.6 ps at BC and 37.9 ps at WC, so the target is not met; no violation, no unrouted net | `make pnr UNIT=krk_event_queue HOLD_SLACK_MARGIN=0` |
+| Layout of `krk_global_regs` at 3.0 ns, both corners | as above | 2,820 cells, 416.9 um², 22.8 % utilization; setup 830.3 ps at WC, hold -4.8 ps at BC and 8.2 ps at WC, so the target is not met; no violation, no unrouted net | `make pnr UNIT=krk_global_regs` |
 | Layout of `krk_dma_engine` at 3.0 ns, both corners, RTL before the overflow change | as above | 6,338 cells and 2 `fakeregfile_128x64`, 1,399.3 um²; setup 976.6 ps at WC, hold -15.1 ps at BC and -0.6 ps at WC, so the target is not met; no violation, no unrouted net | `make pnr UNIT=krk_dma_engine` |
 | Event queue proofs | | order, no double fire, no fire after cancel, no loss and a kept period proved by k-induction at depth 3 (4 entries, 12-bit time, both kinds); a resolution bound by BMC at depth 18; 198 s on two cores | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag for local, remote and parity requests, parity arms only from the bound owner, no fill from a missing source, proved by k-induction at depth 3 (2 channels, 2 sequencers, 1 parity unit, 2 slots); 32 s | `make formal-router` |
@@ -154,12 +156,16 @@ Each line is a feature not yet built, a target not yet met or run, or a
 weakness found by a test, a probe or by reading. Release 1.0 is not declared
 while layout has not run on every unit.
 
-- `make pnr` has laid out only the units in the layout rows above. The
-  timebase passes. The DMA engine, laid out before its last RTL change, misses
-  hold by 15.1 ps at the fast corner on paths into its record buffer macros
-  after two attempts, and the fix (a register in front of the macro pins) is
-  not made. Every other unit has no layout figure, and the chips are timed
-  before placement only. See [doc/synthesis.rst](doc/synthesis.rst) (Layout).
+- `make pnr` has laid out five of the 25 units in the layout rows above, on
+  the RTL as it stood at the start of this release's work. The timebase and
+  the link registers pass. Three miss hold at the fast corner: the DMA engine
+  by 15.1 ps into its record buffer macros after two attempts (the fix, a
+  register in front of the macro pins, is not made), the global registers by
+  4.8 ps after two attempts, and the event queue by 0.6 ps after one attempt
+  without the hold margin that closed the same kind of path in the timebase.
+  The other twenty units, the router core among them, have no layout figure,
+  and the chips are timed before placement only. See
+  [doc/synthesis.rst](doc/synthesis.rst) (Layout).
 - The full chip was not synthesized again after the record path, integrator,
   link, ingress, collector, readout register and capture changes, so its cell
   count and slacks are those of the RTL before them. The record path alone
