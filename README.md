@@ -163,7 +163,7 @@ while layout has not run on every unit.
   register in front of the macro pins, is not made), the global registers by
   4.8 ps after two attempts, and the event queue by 0.6 ps after one attempt
   without the hold margin that closed the same kind of path in the timebase.
-  The other twenty units, the router core among them, have no layout figure,
+  The other twenty units and the router core have no layout figure,
   and the chips are timed before placement only. See
   [doc/synthesis.rst](doc/synthesis.rst) (Layout).
 - The full chip was not synthesized again after the record path, integrator,
