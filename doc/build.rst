@@ -843,27 +843,42 @@ CI runs ``.ci/run``. It installs any missing Debian packages and NumPy and
 SciPy with pip, checks that every tool it needs is present, and then runs
 ``make ci`` with one job per core (``nproc``), or with ``CI_JOBS`` jobs if you
 set it. The output is grouped by target (``--output-sync=target``). Each of
-the four targets counts as one check, and a failing target does not stop the
-later ones. The run ends with the line ``N passed, N failed``
-over the four targets and exits with a non-zero status if any failed.
+the six targets (``lint``, ``test``, ``coverage``, ``elab``, ``formal`` and
+``mutants``) counts as one check, and a failing target does not stop the
+later ones. The run ends with the line ``N passed, N failed`` over the six
+targets and exits with a non-zero status if any failed. ``coverage`` merges
+the data that ``test`` left, so it adds seconds, not a second run of the
+suite.
 
-Both runs below used a fresh clone with an empty ``HOME`` and closed with
-``4 passed, 0 failed`` (``test`` 76 passed, ``mutants-ci`` 37 passed). The
-times of lint, test and elab are taken from the end of ``make elab``.
+The run below used a fresh clone with an empty ``HOME`` on eight cores and
+closed with ``6 passed, 0 failed`` (``test`` 83 passed, ``mutants`` 65
+passed). One layout run shared the machine, on two of its cores. The times
+per target are taken from the lines that ``make ci`` prints between targets,
+read every five seconds.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
-     - Lint, test and elab
-     - Whole run
-   * - 8 cores, default jobs, machine otherwise idle
-     - 6 min 50 s
-     - 14 min 58 s
-   * - 2 cores (``taskset -c 6,7``), default jobs
-     - 19 min 0 s
-     - 42 min 57 s
+   * - Target
+     - 8 cores
+   * - ``lint``
+     - 55 s
+   * - ``test``
+     - 6 min 49 s
+   * - ``coverage``
+     - under 5 s
+   * - ``elab``
+     - 40 s
+   * - ``formal``
+     - 36 s
+   * - ``mutants``
+     - 12 min 27 s
+   * - Whole run, installs included
+     - 21 min 36 s
 
-The two-core run was pinned to two cores of the same machine while a chip
-synthesis ran on the other six, so memory bandwidth was shared. On two cores
-lint, test and elab stay above their ten-minute aim.
+The run was not repeated on two cores with these targets. Before this
+release, lint, test, elab and the per-unit mutants took 19 min 0 s and
+42 min 57 s in all on two cores of the same machine (``taskset -c 6,7``).
+From the CPU time of the mutant runs, the whole table adds about 36 minutes
+of CPU, so a two-core run is expected to stay inside the CI limit of two
+hours but above the one-hour aim. That is an estimate, not a measurement.

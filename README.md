@@ -148,7 +148,7 @@ These work and are tested at the top level:
 | Record path proof | | every staged result written once and in order per source, or counted as dropped, proved by k-induction at depth 4 (2 channels, ten staged records per channel, 8-record buffer); 31 s | `make formal-record-path` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 65 rows, 32 of them in control logic. 64 are killed by their catching tests, and M027 survives its test and is proved equivalent by eqy. None is waived | `make mutants`, `make mutant-equiv ID=M027` |
 | Line and branch coverage of `rtl/` over the counted tests | at least 90 % of lines and 90 % of branches, every cover point hit | lines 99.8 % (2,130 of 2,135) and branches 98.4 % (1,393 of 1,415); per folder at least 99.5 % of lines and 98.3 % of branches, lowest module `krk_nco_mixer` at 71.4 % and 79.2 %; 105 of 119 cover points hit, the other 14 listed in `dv/coverage_known_misses.txt`, so the cover-point target is not met | `make coverage`, see [doc/verification.rst](doc/verification.rst) |
-| CI run on a fresh clone with an empty HOME | ten minutes for lint, test and elab | 8 cores: 6 min 50 s for lint, test (76 passed, 0 failed) and elab, 14 min 58 s in all; 2 cores: 19 min 0 s and 42 min 57 s; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
+| CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores | 8 cores: 21 min 36 s in all, `6 passed, 0 failed` (test 83 passed, mutants 65 passed); lint 55 s, test 6 min 49 s, coverage under 5 s, elab 40 s, formal 36 s, mutants 12 min 27 s; a layout run shared the machine. 2 cores: not measured with these targets; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
 
 ## Known issues
 
@@ -204,3 +204,5 @@ while layout has not run on every unit.
 - The clock gates that doc/synthesis.rst (Area) measured for the error
   collector, the readout registers and the record path are not in the RTL.
 - The CI time on two cores was not measured with the closure targets in CI.
+  The last two-core measurement, of lint, test, elab and the per-unit
+  mutants before this release, took 42 min 57 s.
