@@ -879,6 +879,3 @@ read every five seconds.
 The run was not repeated on two cores with these targets. Before this
 release, lint, test, elab and the per-unit mutants took 19 min 0 s and
 42 min 57 s in all on two cores of the same machine (``taskset -c 6,7``).
-From the CPU time of the mutant runs, the whole table adds about 36 minutes
-of CPU, so a two-core run is expected to stay inside the CI limit of two
-hours but above the one-hour aim. That is an estimate, not a measurement.
