@@ -131,12 +131,12 @@ These work and are tested at the top level:
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the error records collected equal the model's count | `make soak` |
 | Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 993,296 cycles and 27,730 packets (27 lost, 25 corrupted), with 185 early or late syncs and 427 glitches, 32,941 local and 32,883 remote results and 1,437 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted | `make soak-two` |
-| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,051,713 cells, 634,096.3 um² with macros; worst setup slack 476.3 ps (converter input into the ingress), 607.3 ps between flops, no failing endpoint | `make synth` |
+| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the RTL before this release's changes: 3,051,713 cells, 634,096.3 um² with macros; worst setup slack 476.3 ps (converter input into the ingress), 607.3 ps between flops, no failing endpoint | `make synth` |
 | Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 992,000 cells, 345,359.6 um² with macros, on the RTL with this release's record path, link and collector changes (965,335 cells before them); worst setup slack 609.5 ps, between flops, no failing endpoint | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port, among the units run on the current RTL | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (206,939 cells) and timebase netlists in the RTL chip; with the 16 discriminator netlists added it fails, every result wait ending by timeout, because Verilator simulates the cell models wrongly (see known issues) | `make gls GLS_UNITS="krk_router krk_timebase"`, `make gls` |
 | Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver and timebase netlists in the RTL drive-only chip beside an RTL full chip | `make gls GLS_CHIP=drive` |
-| Drive-only chip netlist from X in Icarus, 965,335 cells | every control output known after reset | known from the first reset cycle and for 200 cycles after it; Icarus took 9.7 GB to compile and 3.9 GB to run | `make gls-x GLS_CHIP=drive` |
+| Drive-only chip netlist from X in Icarus, 965,335 cells (RTL before the record path and link changes) | every control output known after reset | known from the first reset cycle and for 200 cycles after it; Icarus took 9.7 GB to compile and 3.9 GB to run | `make gls-x GLS_CHIP=drive` |
 | Layout of `krk_timebase` at 3.0 ns, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | 7,048 cells, 988.6 um², 43.7 % utilization; setup 889.4 ps at WC, hold 6.9 ps at BC and 41.5 ps at WC; no violation, no unrouted net | `make pnr UNIT=krk_timebase` |
 | Layout of `krk_link_regs` at 3.0 ns, both corners | as above | 1,718 cells, 239.9 um², 21.7 % utilization; setup 1,652.6 ps at WC, hold 9.7 ps at BC and 25.1 ps at WC; no violation, no unrouted net | `make pnr UNIT=krk_link_regs` |
 | Layout of `krk_event_queue` at 3.0 ns, both corners, without the hold margin | as above | 22,549 cells, 3,104.5 um², 40.9 % utilization; setup 324.5 ps at WC, hold -0.6 ps at BC and 37.9 ps at WC, so the target is not met; no violation, no unrouted net | `make pnr UNIT=krk_event_queue HOLD_SLACK_MARGIN=0` |
