@@ -1221,7 +1221,7 @@ buffer macros take their write data straight from the unit's input ports,
 and with a margin the repair runs out of buffers on those paths and stops the
 flow. The units with many ports for their cell count are placed at 10 % or
 20 % utilization so that their pins fit on the die edge (``pnr_settings`` in
-``syn/pnr.mk``).
+``syn/pnr.mk``). The parity unit's 3,585 pins did not fit at 40 %.
 
 .. list-table:: Layout at 3.0 ns, slow corner for setup, both corners for hold
    :header-rows: 1
@@ -1254,6 +1254,16 @@ flow. The units with many ports for their cell count are placed at 10 % or
      - 1,652.6
      - 9.7
      - 25.1
+     - 0, 0
+     - pass
+   * - ``UNIT=krk_parity_unit``
+     - 10,961
+     - none
+     - 1,127.0
+     - 12.7 %
+     - 197.6
+     - 12.4
+     - 55.9
      - 0, 0
      - pass
    * - ``UNIT=krk_event_queue HOLD_SLACK_MARGIN=0``
@@ -1312,7 +1322,7 @@ the same session, at a load average of 10 to 30 on eight cores, so a run of
 6,000 cells took over an hour, most of it in detailed routing. These units of
 ``PNR_UNITS`` were not laid out, and none of them has a layout figure:
 ``krk_time_copy``, ``krk_sequencer``, ``krk_barrier``, ``krk_wait_unit``,
-``krk_parity_unit`` (its run did not finish), ``krk_router_regs``,
+``krk_router_regs``,
 ``krk_sincos``, ``krk_nco_channel``, ``krk_mixer``, ``krk_discriminator``,
 ``krk_link_rx``, ``krk_host``, ``krk_dma_regs``, ``krk_ingress``,
 ``krk_integrator``, ``krk_readout_regs``, ``krk_capture``, ``krk_link_tx``,

@@ -139,6 +139,7 @@ These work and are tested at the top level:
 | Drive-only chip netlist from X in Icarus, 965,335 cells (RTL before the record path and link changes) | every control output known after reset | known from the first reset cycle and for 200 cycles after it; Icarus took 9.7 GB to compile and 3.9 GB to run | `make gls-x GLS_CHIP=drive` |
 | Layout of `krk_timebase` at 3.0 ns, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | 7,048 cells, 988.6 um², 43.7 % utilization; setup 889.4 ps at WC, hold 6.9 ps at BC and 41.5 ps at WC; no violation, no unrouted net | `make pnr UNIT=krk_timebase` |
 | Layout of `krk_link_regs` at 3.0 ns, both corners | as above | 1,718 cells, 239.9 um², 21.7 % utilization; setup 1,652.6 ps at WC, hold 9.7 ps at BC and 25.1 ps at WC; no violation, no unrouted net | `make pnr UNIT=krk_link_regs` |
+| Layout of `krk_parity_unit` at 3.0 ns, both corners | as above | 10,961 cells, 1,127.0 um², 12.7 % utilization; setup 197.6 ps at WC, hold 12.4 ps at BC and 55.9 ps at WC; no violation, no unrouted net | `make pnr UNIT=krk_parity_unit` |
 | Layout of `krk_event_queue` at 3.0 ns, both corners, without the hold margin | as above | 22,549 cells, 3,104.5 um², 40.9 % utilization; setup 324.5 ps at WC, hold -0.6 ps at BC and 37.9 ps at WC, so the target is not met; no violation, no unrouted net | `make pnr UNIT=krk_event_queue HOLD_SLACK_MARGIN=0` |
 | Layout of `krk_global_regs` at 3.0 ns, both corners | as above | 2,820 cells, 416.9 um², 22.8 % utilization; setup 830.3 ps at WC, hold -4.8 ps at BC and 8.2 ps at WC, so the target is not met; no violation, no unrouted net | `make pnr UNIT=krk_global_regs` |
 | Layout of `krk_dma_engine` at 3.0 ns, both corners, RTL before the overflow change | as above | 6,338 cells and 2 `fakeregfile_128x64`, 1,399.3 um²; setup 976.6 ps at WC, hold -15.1 ps at BC and -0.6 ps at WC, so the target is not met; no violation, no unrouted net | `make pnr UNIT=krk_dma_engine` |
@@ -156,14 +157,14 @@ Each line is a feature not yet built, a target not yet met or run, or a
 weakness found by a test, a probe or by reading. Release 1.0 is not declared
 while layout has not run on every unit.
 
-- `make pnr` has laid out five of the 25 units in the layout rows above, on
-  the RTL as it stood at the start of this release's work. The timebase and
-  the link registers pass. Three miss hold at the fast corner: the DMA engine
+- `make pnr` has laid out six of the 25 units in the layout rows above, on
+  the RTL as it stood at the start of this release's work. The timebase, the
+  link registers and the parity unit pass. Three miss hold at the fast corner: the DMA engine
   by 15.1 ps into its record buffer macros after two attempts (the fix, a
   register in front of the macro pins, is not made), the global registers by
   4.8 ps after two attempts, and the event queue by 0.6 ps after one attempt
   without the hold margin that closed the same kind of path in the timebase.
-  The other twenty units and the router core have no layout figure,
+  The other nineteen units and the router core have no layout figure,
   and the chips are timed before placement only. See
   [doc/synthesis.rst](doc/synthesis.rst) (Layout).
 - The full chip was not synthesized again after the record path, integrator,
