@@ -1317,8 +1317,8 @@ and stopped the flow, and without it the routed unit misses hold at BC by
 4.8 ps between two flops of its error register. Its fix (a margin between
 0 and 15 ps, or a delay cell on those paths in the RTL) was not tried.
 
-The layout runs shared the machine with the unit and top-level simulations of
-the same session, at a load average of 10 to 30 on eight cores, so a run of
+The layout runs shared the machine with unit and top-level simulations and
+other builds, at a load average of 10 to 30 on eight cores, so a run of
 6,000 cells took over an hour, most of it in detailed routing. These units of
 ``PNR_UNITS`` were not laid out, and none of them has a layout figure:
 ``krk_time_copy``, ``krk_sequencer``, ``krk_barrier``, ``krk_wait_unit``,
