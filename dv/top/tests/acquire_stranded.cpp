@@ -8,28 +8,9 @@ namespace krk::tests {
 namespace {
 
 constexpr uint64_t kJumpBack = 1000000;
-constexpr unsigned kSyncWidth = 4;
 constexpr double kAmplitude = 400.0;
 constexpr unsigned kLong = 1024;
 constexpr unsigned kRefused = 6;
-
-// Load through SYNC_ARM, so that the cycle of timestamp shows_ts reads value
-uint64_t sync_load_at(Harness& tb, uint64_t value, uint64_t shows_ts) {
-  uint64_t shows = tb.cycle_of_ts(shows_ts);
-  uint64_t edge = shows - kSyncWidth - 1;
-  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_LO, static_cast<uint32_t>(value - kSyncWidth - 1));
-  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_HI, static_cast<uint32_t>((value - kSyncWidth - 1) >> 32));
-  tb.write(KRK_WIN_TIMEBASE + KRK_TB_SYNC_WIDTH, kSyncWidth);
-  tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_SYNC_ARM);
-  if (tb.cycle() >= edge) tb.fail("load to %llu set up too late", static_cast<unsigned long long>(value));
-  tb.sync.pulse(edge, kSyncWidth + 1);
-  while (tb.cycle() <= shows) tb.tick();
-  tb.check(tb.model.last_load_cycle() == shows, "model did not load %llu in cycle %llu",
-           static_cast<unsigned long long>(value), static_cast<unsigned long long>(shows));
-  tb.progress("timestamp load to %llu shows in cycle %llu", static_cast<unsigned long long>(value),
-              static_cast<unsigned long long>(shows));
-  return shows;
-}
 
 // Acquire with a slot for its result, opening offset cycles after the cursor
 uint64_t acquire_at(unsigned serial, unsigned length, unsigned offset, int slot = -1) {

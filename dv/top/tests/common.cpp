@@ -85,6 +85,25 @@ void wait_stopped(Harness& tb, uint32_t mask, uint64_t max_cycles) {
 
 void settle(Harness& tb, uint64_t cycles) { tb.tick(cycles); }
 
+uint64_t sync_load_at(Harness& tb, uint64_t value, uint64_t shows_ts) {
+  constexpr unsigned kSyncWidth = 4;
+  uint64_t shows = tb.cycle_of_ts(shows_ts);
+  uint64_t edge = shows - kSyncWidth - 1;
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_LO, static_cast<uint32_t>(value - kSyncWidth - 1));
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_HI, static_cast<uint32_t>((value - kSyncWidth - 1) >> 32));
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_SYNC_WIDTH, kSyncWidth);
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_SYNC_ARM);
+  if (tb.cycle() >= edge) tb.fail("load to %llu set up too late", static_cast<unsigned long long>(value));
+  tb.sync.pulse(edge, kSyncWidth + 1);
+  while (tb.cycle() <= shows) tb.tick();
+  tb.check(tb.model.last_load_cycle() == shows && tb.ts() == value + (tb.cycle() - shows),
+           "model did not load %llu in cycle %llu", static_cast<unsigned long long>(value),
+           static_cast<unsigned long long>(shows));
+  tb.progress("timestamp load to %llu shows in cycle %llu, epoch %u", static_cast<unsigned long long>(value),
+              static_cast<unsigned long long>(shows), tb.model.epoch());
+  return shows;
+}
+
 uint32_t read_reg(Harness& tb, unsigned sequencer, unsigned r) { return tb.read(krk_seq_reg(sequencer, KRK_SQ_REG(r))); }
 
 void set_late_fire(Harness& tb, unsigned sequencer, bool on) {

@@ -44,6 +44,11 @@ void wait_stopped(Harness& tb, uint32_t mask, uint64_t max_cycles);
 // Runs on until every predicted trigger has come due
 void settle(Harness& tb, uint64_t cycles = 200);
 
+// Load the timestamp through SYNC_ARM, whose cycle the specification fixes at
+// the port, so that the cycle of timestamp shows_ts reads value instead.
+// Returns that cycle.
+uint64_t sync_load_at(Harness& tb, uint64_t value, uint64_t shows_ts);
+
 // Register checks against the model
 void check_sequencer(Harness& tb, unsigned sequencer, const std::string& what);
 void check_last_result(Harness& tb, unsigned channel, const std::string& what);

@@ -6,7 +6,6 @@ namespace krk::tests {
 namespace {
 
 constexpr uint64_t kJumpBack = 1000000;
-constexpr unsigned kSyncWidth = 4;
 constexpr uint64_t kLoadNowShows = 4;
 constexpr double kAmplitude = 400.0;
 constexpr uint32_t kRetiredWord = FLAG_ERASURE | FLAG_REFUSED | FLAG_SYNC;
@@ -43,25 +42,6 @@ class Timeline {
  private:
   uint64_t cursor_;
 };
-
-// Load through SYNC_ARM, whose cycle the specification fixes at the port,
-// so that the cycle of timestamp shows_ts reads value instead
-uint64_t sync_load_at(Harness& tb, uint64_t value, uint64_t shows_ts) {
-  uint64_t shows = tb.cycle_of_ts(shows_ts);
-  uint64_t edge = shows - kSyncWidth - 1;
-  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_LO, static_cast<uint32_t>(value - kSyncWidth - 1));
-  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_HI, static_cast<uint32_t>((value - kSyncWidth - 1) >> 32));
-  tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_SYNC_ARM);
-  if (tb.cycle() >= edge) tb.fail("load to %llu set up too late", static_cast<unsigned long long>(value));
-  tb.sync.pulse(edge, kSyncWidth + 1);
-  while (tb.cycle() <= shows) tb.tick();
-  tb.check(tb.model.last_load_cycle() == shows && tb.ts() == value + (tb.cycle() - shows),
-           "model did not load %llu in cycle %llu", static_cast<unsigned long long>(value),
-           static_cast<unsigned long long>(shows));
-  tb.progress("timestamp load to %llu shows in cycle %llu, epoch %u", static_cast<unsigned long long>(value),
-              static_cast<unsigned long long>(shows), tb.model.epoch());
-  return shows;
-}
 
 // The design's timestamp against the model's, bracketed by the read and
 // widened by slack

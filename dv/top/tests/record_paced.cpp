@@ -12,27 +12,9 @@ namespace {
 
 constexpr unsigned kShortest = 48;
 constexpr unsigned kBurst = 4;
-constexpr unsigned kSyncWidth = 4;
 constexpr uint64_t kJumpBack = 1000000;
 // Channels whose newest acquire the backward load retires
 constexpr uint32_t kRetiring = 0x0421;
-
-// Load through SYNC_ARM, so that the cycle of timestamp shows_ts reads value
-void sync_load_at(Harness& tb, uint64_t value, uint64_t shows_ts) {
-  uint64_t shows = tb.cycle_of_ts(shows_ts);
-  uint64_t edge = shows - kSyncWidth - 1;
-  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_LO, static_cast<uint32_t>(value - kSyncWidth - 1));
-  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_HI, static_cast<uint32_t>((value - kSyncWidth - 1) >> 32));
-  tb.write(KRK_WIN_TIMEBASE + KRK_TB_SYNC_WIDTH, kSyncWidth);
-  tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_SYNC_ARM);
-  if (tb.cycle() >= edge) tb.fail("load to %llu set up too late", static_cast<unsigned long long>(value));
-  tb.sync.pulse(edge, kSyncWidth + 1);
-  while (tb.cycle() <= shows) tb.tick();
-  tb.check(tb.model.last_load_cycle() == shows, "model did not load %llu in cycle %llu",
-           static_cast<unsigned long long>(value), static_cast<unsigned long long>(shows));
-  tb.progress("timestamp load to %llu shows in cycle %llu", static_cast<unsigned long long>(value),
-              static_cast<unsigned long long>(shows));
-}
 
 // Every local and remote record on the ring and nothing dropped at the
 // ring. The error records of the refused acquires meet the window results,
