@@ -1716,7 +1716,8 @@ Result DMA and notification
 
 A write of ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE`` sets the ring up:
 ``HEAD``, ``TAIL`` and the issue position return to 0 and the next record is on
-the first lap. Such a write is refused with SLVERR, and changes nothing, while
+the first lap. Pending overflow counts are kept (see Full ring and overflow
+record). Such a write is refused with SLVERR, and changes nothing, while
 ``CTRL`` enable or software reset is set or ``STATUS`` busy is set. A
 ``RING_SIZE`` that is not a power of two from 16 to 2^20 is refused the same
 way. A ``TAIL`` is accepted only when it lies from the current ``TAIL`` up to
@@ -2310,8 +2311,9 @@ cycle *x*. A drop counted
 in the cycle in which a burst with an overflow record starts therefore goes
 into the next overflow record. A burst starts in the cycle before its address
 is first presented on AW. Drops on the ring and in the record path after an
-error response are in neither count, and a software reset or a ring set-up
-clears both.
+error response are in neither count, and a software reset clears both. A ring
+set-up keeps both counts, so the drops counted before it are reported in the
+overflow record that leads the first burst into the new ring.
 
 .. list-table:: Overflow record
    :header-rows: 1

@@ -68,8 +68,11 @@ a slot re-armed on the unit never sees the result of the previous arm.
 A kept result carries the load count it entered with, and the wait and parity
 units see that count plus a load in the current cycle. A load in any cycle
 between entry and test would have dropped the kept result, so the count seen is
-exactly the number of loads up to the test. A request slot and a parity unit
-skip a result whose count is ``LOAD_COUNT_MAX``, whatever its epoch.
+exactly the number of loads up to the test. A result on the bus in a load
+cycle is tested with that load counted, whether it fills a request slot or
+joins a parity unit, exactly as its kept copy would be. A request slot and a
+parity unit skip a result whose count is ``LOAD_COUNT_MAX``, whatever its
+epoch.
 
 Request slots
 -------------
