@@ -9,7 +9,7 @@ PNR_UNITS ?= krk_timebase krk_time_copy krk_event_queue krk_sequencer krk_barrie
   krk_wait_unit krk_parity_unit krk_router_regs krk_sincos krk_nco_channel krk_mixer \
   krk_discriminator krk_link_rx krk_link_regs krk_host krk_global_regs krk_dma_engine \
   krk_dma_regs krk_ingress krk_integrator krk_readout_regs krk_capture krk_link_tx \
-  krk_error_collector krk_record_path
+  krk_error_collector krk_record_path krk_router
 
 # Flow settings of a unit that differ from config.mk, as VARIABLE=value words.
 # Units with many ports for their area get a lower utilization so that the
@@ -19,12 +19,24 @@ pnr_settings.krk_parity_unit := CORE_UTILIZATION=10
 pnr_settings.krk_router_regs := CORE_UTILIZATION=20
 pnr_settings.krk_link_regs := CORE_UTILIZATION=20
 pnr_settings.krk_dma_regs := CORE_UTILIZATION=20
-pnr_settings.krk_global_regs := CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=0
+pnr_settings.krk_global_regs := CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=5
+
+# The error collector of the full chip has 70 sources and a two-deep queue
+pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES 70 DEPTH 2"
+
+# The record path (92,903 cells) and the router (333,455 cells) are past the
+# 40,000 cells of one layout run, so they are laid out at reduced sizes: the
+# record path with four channels, and the router with two sequencers and one
+# parity unit beside its own logic for sixteen local and sixteen remote
+# channels. Their wait and parity units are also laid out alone at full size.
+pnr_settings.krk_record_path := VERILOG_TOP_PARAMS="NumChannels 4"
+pnr_settings.krk_router := VERILOG_TOP_PARAMS="NumSequencers 2 NumParity 1" CORE_UTILIZATION=20
 
 # The record buffer's macros take their write data straight from the unit's
 # input ports. With a hold margin, clock tree repair runs out of buffers on
-# those paths and stops, so this unit is repaired without one, and so are the
-# global registers, where the same happened.
+# those paths and stops, so this unit is repaired without one. The global
+# registers stopped the same way at 15 ps and missed hold by 4.8 ps at 0 ps,
+# so they are repaired with 5 ps.
 pnr_settings.krk_dma_engine := HOLD_SLACK_MARGIN=0
 
 define krk_pnr_recipe
