@@ -2315,6 +2315,11 @@ error response are in neither count, and a software reset clears both. A ring
 set-up keeps both counts, so the drops counted before it are reported in the
 overflow record that leads the first burst into the new ring.
 
+An overflow record with no record behind it in the buffer waits for ``CTRL``
+enable. A ring set-up is made with enable clear, and its first write gives
+the ring space, so without this rule the overflow burst could start between
+the set-up writes and make the later ones meet ``STATUS`` busy.
+
 .. list-table:: Overflow record
    :header-rows: 1
 
