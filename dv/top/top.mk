@@ -160,6 +160,7 @@ $(eval $(call krk_top_test,load_backward,load_backward,full,41))
 $(eval $(call krk_top_test,epoch_loads,epoch_loads,full,42))
 $(eval $(call krk_top_test,booking_stagger,booking_stagger,full,43))
 $(eval $(call krk_top_test,acquire_stranded,acquire_stranded,full,44))
+$(eval $(call krk_top_test,parity_load,parity_load,full,45))
 
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it

@@ -346,7 +346,11 @@ void Chip::Impl::step_router() {
     result.flags_uncertain = unit.flags_uncertain;
     result.epoch = unit.epoch;
     result.open_cycle = unit.not_before;
-    result.cycle = std::max(unit.last_arrival, cycle) + 1;
+    // A unit completed by a member that arrives now puts its result on the
+    // bus in the cycle after the member entered, so both reach the wait
+    // units together and the result counts the loads up to its bus cycle.
+    // A completion at the arm keeps the arm's issue slack.
+    result.cycle = unit.last_arrival == cycle ? cycle : std::max(unit.last_arrival, cycle) + 1;
     result.cycle_last = std::max(unit.last_arrival_late, cycle) + 6;
     result.loads_before = unit.loads_before;
     result.loads_uncertain = unit.loads_uncertain;
