@@ -154,6 +154,7 @@ $(eval $(call krk_top_test,link_tx_drop,link_tx_drop,two,51))
 $(eval $(call krk_top_test,link_rx_drops,link_rx_drops,drive,56))
 $(eval $(call krk_top_test,record_paced,record_paced,full,53))
 $(eval $(call krk_top_test,record_stall,record_stall,full,54))
+$(eval $(call krk_top_test,dma_setup_overflow,dma_setup_overflow,full,55))
 
 # Load retirement, load count and booking
 $(eval $(call krk_top_test,load_backward,load_backward,full,41))
