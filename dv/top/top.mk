@@ -155,6 +155,12 @@ $(eval $(call krk_top_test,link_rx_drops,link_rx_drops,drive,56))
 $(eval $(call krk_top_test,record_paced,record_paced,full,53))
 $(eval $(call krk_top_test,record_stall,record_stall,full,54))
 
+# Resets under traffic, each followed at once by an access
+$(eval $(call krk_top_test,chip_reset_traffic,chip_reset_traffic,full,61))
+$(eval $(call krk_top_test,dma_reset_record_after,dma_reset_record_after,full,62))
+$(eval $(call krk_top_test,seq_reset_release,seq_reset_release,full,63))
+$(eval $(call krk_top_test,capture_reset_release,capture_reset_release,full,64))
+
 # Load retirement, load count and booking
 $(eval $(call krk_top_test,load_backward,load_backward,full,41))
 $(eval $(call krk_top_test,epoch_loads,epoch_loads,full,42))
