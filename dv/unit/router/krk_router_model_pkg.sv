@@ -338,6 +338,12 @@ package krk_router_model_pkg;
               seen_t from_input = seen_of(
                   m < NumChannels ? in.local_result[m] : in.remote_result[m-NumChannels]
               );
+              // A load drops the kept results, but one on the bus now is
+              // still tested in the first armed cycle, with the load counted
+              if (in.time_info.load) begin
+                from_kept = entered[m];
+                from_kept.loads = count_load(from_kept.loads, 1'b1);
+              end
               if (p.starting && qualifies(from_kept, 1'b1, '0, p.epoch, p.not_before)) begin
                 member = from_kept;
                 found  = 1'b1;

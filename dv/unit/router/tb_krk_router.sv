@@ -476,6 +476,92 @@ module tb_krk_router;
     end
   endtask
 
+  // Members and results on the bus in the cycle of a load, which counts
+  task automatic test_load_cycle_members();
+    deadline_t not_before;
+    epoch_t arm_epoch;
+    logic fresh;
+    $display("router: members and results on the bus in a load cycle");
+    bind_unit(0, 11);
+    load_timestamp();
+    cycle();
+    not_before = ago(10);
+
+    // Arm the unit and a slot as the member enters, then load on its bus cycle
+    for (int loads = 0; loads <= 3; loads++) begin
+      arm_epoch = epoch;
+      fresh = loads < 3;
+      arm_parity(11, 0, 16'h0004, '0, not_before);
+      arm_slot(11, 0, SRC_KIND_PARITY, 0, 0, not_before);
+      arm_slot(12, 0, SRC_KIND_LOCAL, 2, 5, not_before);
+      next.local_result[2] = make_result(2, 5, not_before + 3, arm_epoch, 1, 1'b0);
+      next.local_result[2].loads = load_count_t'(loads);
+      cycle();
+      load_timestamp();
+      settle(3);
+      expect_status(11, 0, fresh, 1, $sformatf("parity member of %0d loads, load on the bus", loads
+                    ));
+      expect_status(12, 0, fresh, 1, $sformatf("result of %0d loads, load on the bus", loads));
+
+      // Check that a stale member leaves the unit waiting for a later one
+      if (!fresh) begin
+        next.local_result[2] = make_result(2, 6, not_before + 4, arm_epoch, 0, 1'b0);
+        next.local_result[2].loads = 3'd1;
+        settle(3);
+        expect_status(11, 0, 1'b1, 0, "later member after a stale one");
+      end
+      release_slot_of(11, 0);
+      release_slot_of(12, 0);
+      cycle();
+    end
+
+    // Repeat with a remote member, which has seen no load when it enters
+    arm_epoch = epoch;
+    arm_parity(11, 0, '0, 16'h0008, not_before);
+    arm_slot(11, 0, SRC_KIND_PARITY, 0, 0, not_before);
+    next.remote_result[3] = make_result(3, 2, not_before + 3, arm_epoch, 1, 1'b1);
+    cycle();
+    load_timestamp();
+    settle(3);
+    expect_status(11, 0, 1'b1, 1, "remote parity member, load on the bus");
+    release_slot_of(11, 0);
+    cycle();
+
+    // Enter in the load cycle, whose load the discriminator has counted
+    for (int loads = 3; loads <= 4; loads++) begin
+      arm_epoch = epoch;
+      fresh = loads < 4;
+      arm_parity(11, 0, 16'h0010, '0, not_before);
+      arm_slot(11, 0, SRC_KIND_PARITY, 0, 0, not_before);
+      settle(2);
+      load_timestamp();
+      next.local_result[4] = make_result(4, 1, not_before + 3, arm_epoch, 1, 1'b0);
+      next.local_result[4].loads = load_count_t'(loads);
+      settle(3);
+      expect_status(11, 0, fresh, 1, $sformatf("parity member of %0d loads entering at a load",
+                                               loads));
+      release_slot_of(11, 0);
+      cycle();
+    end
+
+    // Parity units test a member as it enters, a cycle before the bus load
+    arm_epoch = epoch;
+    arm_parity(11, 0, 16'h0020, '0, not_before);
+    arm_slot(11, 0, SRC_KIND_PARITY, 0, 0, not_before);
+    arm_slot(12, 0, SRC_KIND_LOCAL, 5, 3, not_before);
+    settle(2);
+    next.local_result[5] = make_result(5, 3, not_before + 3, arm_epoch, 1, 1'b0);
+    next.local_result[5].loads = 3'd3;
+    cycle();
+    load_timestamp();
+    settle(3);
+    expect_status(11, 0, 1'b1, 1, "parity member of three loads before the bus load");
+    expect_status(12, 0, 1'b0, 0, "result of three loads before the bus load");
+    release_slot_of(11, 0);
+    release_slot_of(12, 0);
+    cycle();
+  endtask
+
   task automatic test_parity_members();
     deadline_t not_before;
     $display("router: parity with members in state 2 or erased");
@@ -836,6 +922,7 @@ module tb_krk_router;
     test_same_cycle();
     test_load_between();
     test_load_count();
+    test_load_cycle_members();
     test_parity_members();
     test_parity_rearm();
     test_link_gap();
