@@ -117,7 +117,11 @@ for its own unit index, so an arm by any other sequencer is ignored even if the
 sequencer failed to halt. In the first cycle after the arm, the unit tests the
 kept result of every masked channel together with the results entering that
 cycle, and from then on it tests the entering results. The earlier of the two
-counts when both qualify. A software reset of the owner cancels the unit and
+counts when both qualify. When the first cycle is a load cycle, the load has
+dropped the older kept results, and the unit tests only the results on the bus,
+with the load counted. An entering result is tested with the count it carries,
+which for a local result already includes a load in that cycle, while a remote
+result has seen no load. A software reset of the owner cancels the unit and
 ignores the owner's arms while it is held. The unit stays armed across a
 timestamp load, and its members must still carry its own epoch. The unit counts
 the loads from its arm cycle on, and its result leaves with that count, so a
@@ -155,11 +159,12 @@ Verification
 the model in ``krk_router_model_pkg``. It runs the directed cases (latency,
 stale result of an earlier round, result before the arm, arm and result in one
 cycle, load between result and arm, results after three, four and five loads
-with the epoch of the waiting request, parity members in state 2 or erased,
-parity re-arm and ownership, link gap, software reset, register window) and
-120,000 cycles of random traffic with a reset in mid-traffic every 20,000
-cycles. The delivery properties of ``dv/formal/router/krk_router_check.sv``
-run as concurrent assertions in the same test.
+with the epoch of the waiting request, parity members and request results on
+the bus in a load cycle, parity members in state 2 or erased, parity re-arm
+and ownership, link gap, software reset, register window) and 120,000 cycles
+of random traffic with a reset in mid-traffic every 20,000 cycles. The
+delivery properties of ``dv/formal/router/krk_router_check.sv`` run as
+concurrent assertions in the same test.
 
 ``make formal-router`` proves the same properties by k-induction, together
 with the parity units and the slots armed on a parity unit or on no source.

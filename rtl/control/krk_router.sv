@@ -160,12 +160,15 @@ module krk_router
   end
 
   // Kept results as the wait units and parity units see them. A load hides
-  // every kept result in its own cycle, and an accepted parity arm hides the
-  // result of its unit.
+  // every kept result from an arm in its own cycle, and an accepted parity arm
+  // hides the result of its unit.
   result_t last_local_view[NumChannels];
   bus_result_t kept[NumBus];
   logic [NumBus-1:0] hidden;
   bus_result_t member_last[NumMembers];
+  logic [NumMembers-1:0] on_bus;
+
+  assign on_bus = {remote_valid_q, local_valid_q};
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_kept_channel
     always_comb begin
@@ -189,11 +192,13 @@ module krk_router
     assign hidden[NumMembers+u] = time_i.load || parity_arm_accept[u];
   end
 
+  // In a load cycle a parity unit still tests the results on the bus, with the
+  // load counted, because a unit armed in the cycle before has not seen them yet
   for (genvar m = 0; m < NumMembers; m++) begin : g_kept_member
     assign hidden[m] = time_i.load;
     always_comb begin
       member_last[m] = kept[m];
-      member_last[m].valid = kept[m].valid && !time_i.load;
+      member_last[m].valid = time_i.load ? on_bus[m] : kept[m].valid;
     end
   end
 
@@ -257,6 +262,27 @@ module krk_router
     );
 
     `KRK_ASSERT(result_needs_arm, parity_result[u].valid |-> armed, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+    // Members on the bus in a load cycle, judged by the loads they entered with
+    for (genvar m = 0; m < NumMembers; m++) begin : g_load_member
+      load_count_t entry_loads;
+      logic in_round;
+      logic fresh;
+
+      assign entry_loads = m < NumChannels ? last_local_q[m%NumChannels].loads :
+          last_remote_q[m%NumChannels].loads;
+      assign in_round = time_i.load && on_bus[m] && u_parity.pending_q[m] &&
+          kept[m].epoch == u_parity.epoch_q && time_reached(
+          kept[m].open_cycle, u_parity.not_before_q
+      );
+      assign fresh = 32'(entry_loads) < LOAD_COUNT_MAX - 1;
+
+      `KRK_ASSERT(fresh_member_joins, in_round && fresh |-> u_parity.take[m], clk_i, rst_ni)
+      `KRK_ASSERT(stale_member_skipped, in_round && !fresh |-> !u_parity.from_last[m], clk_i,
+                  rst_ni)
+    end
+`endif
   end
 
   // Wait units

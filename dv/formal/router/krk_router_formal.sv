@@ -151,16 +151,27 @@ module krk_router_formal
     end
   end
 
-  // The checker's kept results are those the parity units test
+  // The checker's kept results are those the parity units test. A load drops
+  // them, but the results on the bus in its cycle are still tested, with the
+  // load counted, as the request slots test them.
   for (genvar m = 0; m < NumMembers; m++) begin : g_kept_view
     always_comb begin
       kept_member[m] = '0;
-      kept_member[m].valid = u_check.kept[m].valid;
-      kept_member[m].state = u_check.kept[m].state;
-      kept_member[m].flags = u_check.kept[m].flags;
-      kept_member[m].epoch = u_check.kept[m].epoch;
-      kept_member[m].loads = u_check.kept[m].loads;
-      kept_member[m].open_cycle = u_check.kept[m].open_cycle;
+      if (time_info.load) begin
+        kept_member[m].valid = u_check.arrived[m].valid;
+        kept_member[m].state = u_check.arrived[m].state;
+        kept_member[m].flags = u_check.arrived[m].flags;
+        kept_member[m].epoch = u_check.arrived[m].epoch;
+        kept_member[m].loads = u_check.arrived[m].loads;
+        kept_member[m].open_cycle = u_check.arrived[m].open_cycle;
+      end else begin
+        kept_member[m].valid = u_check.kept[m].valid;
+        kept_member[m].state = u_check.kept[m].state;
+        kept_member[m].flags = u_check.kept[m].flags;
+        kept_member[m].epoch = u_check.kept[m].epoch;
+        kept_member[m].loads = u_check.kept[m].loads;
+        kept_member[m].open_cycle = u_check.kept[m].open_cycle;
+      end
     end
   end
 
