@@ -499,9 +499,8 @@ module tb_krk_router;
       cycle();
       load_timestamp();
       settle(3);
-      expect_status(11, 0, fresh, 1, $sformatf("parity member of %0d loads, load on the bus", loads
-                    ));
-      expect_status(12, 0, fresh, 1, $sformatf("result of %0d loads, load on the bus", loads));
+      expect_status(11, 0, fresh, 1, $sformatf("member of %0d loads, bus load", loads));
+      expect_status(12, 0, fresh, 1, $sformatf("result of %0d loads, bus load", loads));
 
       // Check that a stale member leaves the unit waiting for a later one
       if (!fresh) begin
@@ -538,8 +537,7 @@ module tb_krk_router;
       next.local_result[4] = make_result(4, 1, not_before + 3, arm_epoch, 1, 1'b0);
       next.local_result[4].loads = load_count_t'(loads);
       settle(3);
-      expect_status(11, 0, fresh, 1, $sformatf("parity member of %0d loads entering at a load",
-                                               loads));
+      expect_status(11, 0, fresh, 1, $sformatf("member of %0d loads entering at a load", loads));
       release_slot_of(11, 0);
       cycle();
     end
