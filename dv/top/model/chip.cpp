@@ -450,9 +450,8 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
         case KRK_RO_THRESHOLD0: p.t0 = static_cast<int32_t>(data); break;
         case KRK_RO_THRESHOLD1: p.t1 = static_cast<int32_t>(data); break;
         case KRK_RO_MARGIN: p.margin = data & 0x7fffffff; break;
-        case KRK_RO_COMMIT:
-          if (data & 1) c.active = c.shadow;
-          break;
+        // COMMIT is taken at its accept cycle instead
+        case KRK_RO_COMMIT: break;
         case KRK_RO_REFUSED_COUNT: c.refused_count = 0; break;
         case KRK_RO_RESULT_COUNT: c.result_count = 0; break;
         default: break;

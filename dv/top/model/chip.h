@@ -194,7 +194,7 @@ class Chip {
   // Host register write, applied in the cycle its response arrives
   void host_write(uint32_t addr, uint32_t data, uint8_t strobe, uint64_t cycle);
   // The same write in the cycle both its address and its data were accepted.
-  // Only LOAD_NOW and FROZEN_RUN take effect from it.
+  // Only LOAD_NOW, FROZEN_RUN and COMMIT take effect from it.
   void host_write_accepted(uint32_t addr, uint32_t data, uint8_t strobe, uint64_t cycle);
   // Port cycle from which the last accepted FROZEN_RUN write of a feedline
   // applies

@@ -210,10 +210,27 @@ struct Window {
   uint64_t leave_last = 0;
 };
 
+// A parameter set committed for the results that enter the discriminator
+// from cycle on
+struct Commit {
+  uint64_t cycle = 0;
+  DiscParams params;
+};
+
+// A result that has left the integrator, held until every commit that can
+// apply to it is known
+struct Leaving {
+  Window window;
+  uint64_t first = 0;
+  uint64_t last = 0;
+};
+
 struct Channel {
   std::array<Weight, 1024> weights{};
   DiscParams shadow;
   DiscParams active;
+  std::deque<Commit> commits;
+  std::deque<Leaving> leaving;
   std::deque<Window> held;  // acquire order, until the result leaves
   std::deque<std::pair<uint64_t, TimedSample>> history;
   uint64_t last_leave = 0;
@@ -411,6 +428,7 @@ struct Chip::Impl {
   void take_acquire(unsigned channel, const AcquireEvent& acquire);
   void integrate(Channel& c, Window& window, uint64_t sample_cycle, const TimedSample& sample);
   bool acquire_store_full(unsigned channel) const;
+  bool waits_to_open(const Channel& c, const Window& window, uint64_t sample_cycle) const;
   void emit_results(unsigned channel);
   void finish_result(unsigned channel, Window& window, uint64_t leave_first, uint64_t leave_last);
   int choose_context(const Channel& c, const AcquireEvent& acquire, bool count_leaving) const;

@@ -18,6 +18,9 @@ constexpr double kTwoPi = 6.283185307179586;
 // the results ahead of it allow. Window results keep their latency.
 constexpr uint64_t kPacedDelay = 48;
 constexpr uint64_t kWindowDueCycles = 7;
+// A result is discriminated this many cycles before it enters the
+// discriminator, when the model has heard of every COMMIT that can apply to it
+constexpr uint64_t kCommitKnown = 2;
 constexpr int64_t kIq24Max = (1 << 23) - 1;
 constexpr int64_t kIq24Min = -(1 << 23);
 
@@ -245,6 +248,32 @@ void Chip::Impl::retire_held(unsigned channel) {
   rearm(s, aq, head, false);
 }
 
+// A window opens only once the previous window of its context has taken its
+// last sample and that window's result is the next to leave, which the
+// integrator tests when the sample reaches it
+bool Chip::Impl::waits_to_open(const Channel& c, const Window& window, uint64_t sample_cycle) const {
+  const Window* previous = nullptr;
+  const Window* ahead = nullptr;
+  const Window* entry_before = nullptr;
+  for (const Window& entry : c.held) {
+    if (&entry == &window) break;
+    if (!entry.refused && entry.context == window.context) {
+      previous = &entry;
+      ahead = entry_before;
+    }
+    entry_before = &entry;
+  }
+  if (!previous) return false;
+  if (!previous->done || previous->last_cycle >= sample_cycle) return true;
+  if (!ahead) return false;
+
+  // The latest cycle of a result behind a paced one carries the pacing slack
+  // on, although the paced results ahead of a window leave before it is
+  // complete. Its earliest cycle is the one the rules give.
+  uint64_t at = sample_cycle + kSampleDelay;
+  return !ahead->left || ahead->leave_first >= at;
+}
+
 void Chip::Impl::integrate(Channel& c, Window& window, uint64_t sample_cycle, const TimedSample& sample) {
   const AcquireEvent& acquire = window.acquire;
   if (window.done) return;
@@ -252,6 +281,7 @@ void Chip::Impl::integrate(Channel& c, Window& window, uint64_t sample_cycle, co
   // Open on the first sample that has reached the deadline
   if (!window.opened) {
     if (!reached(static_cast<uint32_t>(sample.ts), acquire.deadline)) return;
+    if (waits_to_open(c, window, sample_cycle)) return;
     window.opened = true;
     window.open_cycle = sample_cycle;
     window.open_ts = sample.ts;
@@ -284,6 +314,12 @@ void Chip::Impl::integrate(Channel& c, Window& window, uint64_t sample_cycle, co
 
 void Chip::Impl::finish_result(unsigned channel, Window& window, uint64_t leave_first, uint64_t leave_last) {
   Channel& c = channels[channel];
+
+  // Take the set in force when the result enters the discriminator
+  while (!c.commits.empty() && c.commits.front().cycle <= leave_first) {
+    c.active = c.commits.front().params;
+    c.commits.pop_front();
+  }
   Result result;
   result.channel = channel;
   result.serial = window.acquire.serial;
@@ -308,6 +344,10 @@ void Chip::Impl::finish_result(unsigned channel, Window& window, uint64_t leave_
       result.open_time_slack = 8;
     }
     const DiscParams& params = c.active;
+    if (!c.commits.empty() && c.commits.front().cycle <= leave_last) {
+      fail("channel " + std::to_string(channel) + ": a COMMIT meets result serial " + std::to_string(result.serial) +
+           ", whose discriminator cycle is not fixed");
+    }
     Discriminated d = discriminate(wrap48(window.acc_i), wrap48(window.acc_q), params);
     result.i = d.i;
     result.q = d.q;
@@ -402,7 +442,14 @@ void Chip::Impl::emit_results(unsigned channel) {
     window.left = true;
     window.leave_first = first;
     window.leave_last = last;
-    finish_result(channel, window, first, last);
+    c.leaving.push_back(Leaving{window, first, last});
+  }
+
+  // Discriminate once every COMMIT that can meet the result is known
+  while (!c.leaving.empty() && c.leaving.front().first <= cycle + kCommitKnown) {
+    Leaving leaving = c.leaving.front();
+    c.leaving.pop_front();
+    finish_result(channel, leaving.window, leaving.first, leaving.last);
   }
   while (!c.held.empty() && c.held.front().left && c.held.front().leave_last + kTakeSlack < cycle) {
     c.held.pop_front();

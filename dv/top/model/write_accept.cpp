@@ -14,6 +14,10 @@ namespace {
 constexpr uint64_t kLoadNowShows = 4;
 // FROZEN_RUN applies from the sample of that same cycle
 constexpr uint64_t kFrozenRunApplies = 4;
+// The readout registers copy the shadow set at the end of the cycle in which
+// they get COMMIT, so a result that enters the discriminator from the next
+// cycle on takes the new set
+constexpr uint64_t kCommitApplies = 3;
 constexpr unsigned kFeedlines = 2;
 
 }  // namespace
@@ -27,6 +31,16 @@ void Chip::host_write_accepted(uint32_t addr, uint32_t data, uint8_t strobe, uin
     Ingress& g = impl_->ingress[f];
     g.run_writes.push_back(Ingress::RunWrite{cycle + kFrozenRunApplies, data & 0xffff});
     g.last_run_write = cycle + kFrozenRunApplies;
+    return;
+  }
+
+  // Schedule COMMIT with the shadow set of its accept cycle
+  uint32_t readout_end = KRK_WIN_READOUT + kChannels * KRK_READOUT_STRIDE;
+  if (impl_->full && addr >= KRK_WIN_READOUT && addr < readout_end &&
+      (addr - KRK_WIN_READOUT) % KRK_READOUT_STRIDE == KRK_RO_COMMIT) {
+    if (!(data & 1)) return;
+    Channel& c = impl_->channels[(addr - KRK_WIN_READOUT) / KRK_READOUT_STRIDE];
+    c.commits.push_back(Commit{cycle + kCommitApplies, c.shadow});
     return;
   }
 
