@@ -160,6 +160,9 @@ $(eval $(call krk_top_test,load_backward,load_backward,full,41))
 $(eval $(call krk_top_test,epoch_loads,epoch_loads,full,42))
 $(eval $(call krk_top_test,booking_stagger,booking_stagger,full,43))
 $(eval $(call krk_top_test,acquire_stranded,acquire_stranded,full,44))
+$(eval $(call krk_top_test,open_wait,open_wait,full,45))
+$(eval $(call krk_top_test,retire_booking,retire_booking,full,46))
+$(eval $(call krk_top_test,commit_result,commit_result,full,47))
 
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it
