@@ -48,11 +48,11 @@ all: lint test elab
 ci:
 	@passed=0; failed=0; \
 	for target in lint test coverage elab formal mutants; do \
-	  echo "== make $$target"; \
+	  echo "== make $$target"; start=$$(date +%s); \
 	  if $(MAKE) --no-print-directory -k $$target; then \
-	    passed=$$((passed + 1)); echo "== $$target passed"; \
+	    passed=$$((passed + 1)); echo "== $$target passed in $$(( $$(date +%s) - start )) s"; \
 	  else \
-	    failed=$$((failed + 1)); echo "== $$target FAILED"; \
+	    failed=$$((failed + 1)); echo "== $$target FAILED in $$(( $$(date +%s) - start )) s"; \
 	  fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
