@@ -456,6 +456,7 @@ struct Chip::Impl {
   void route_remote(RemoteRelease& release);
   void release_remote(const RemoteRelease& release);
   void link_host_write(uint32_t offset, uint32_t data);
+  void apply_link_controls(uint32_t offset, uint64_t until);
   void link_reset();
   void link_load();
 

@@ -76,6 +76,8 @@ std::vector<uint64_t> link_packet(uint16_t sequence, const std::vector<LinkEntry
 // model cycle c and their headers are due in c at the earliest.
 
 void Chip::Impl::step_link_tx() {
+  apply_link_controls(KRK_LK_TX_CTRL, cycle - 1);
+
   std::array<std::optional<LinkExport>, kChannels> arriving{};
   bool any = false;
   for (unsigned channel = 0; channel < kChannels; ++channel) {
@@ -284,6 +286,8 @@ void Chip::Impl::release_remote(const RemoteRelease& release) {
 }
 
 void Chip::Impl::step_link_rx(const PortInputs& inputs) {
+  apply_link_controls(KRK_LK_RX_CTRL, cycle);
+
   bool active = link.rx_enable && !link.rx_soft_reset;
 
   // A packet is released only if the receiver stayed active up to t + 2
@@ -381,6 +385,19 @@ void Chip::Impl::link_host_write(uint32_t offset, uint32_t data) {
     case KRK_LK_RX_FRAMING_ERROR_COUNT: link.counters.framing_errors = 0; break;
     case KRK_LK_RX_GAP_COUNT: link.counters.gaps = 0; break;
     default: break;
+  }
+}
+
+// Put the control writes of one register in force from their first cycle
+void Chip::Impl::apply_link_controls(uint32_t offset, uint64_t until) {
+  auto& writes = link.control_writes;
+  for (auto write = writes.begin(); write != writes.end();) {
+    if (write->offset == offset && write->cycle <= until) {
+      link_host_write(write->offset, write->data);
+      write = writes.erase(write);
+    } else {
+      ++write;
+    }
   }
 }
 

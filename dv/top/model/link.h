@@ -19,6 +19,10 @@ constexpr unsigned kLinkReleaseDelay = 5;
 constexpr unsigned kLinkQueueDepth = 2;
 // Largest drop count a header carries
 constexpr unsigned kLinkDropMax = 255;
+// A TX_CTRL or RX_CTRL write reads back from the third cycle after its AW
+// and W handshakes, because the request reaches the link registers in the
+// second cycle and they take it at the end of that cycle
+constexpr unsigned kLinkControlDelay = 3;
 
 constexpr unsigned kSourceLinkTx = 0x70;
 constexpr unsigned kCauseLinkCrc = 0x50;
@@ -102,8 +106,17 @@ struct LinkCounters {
   uint32_t drop_headers = 0;
 };
 
+// A control register write waiting for its first cycle
+struct LinkControlWrite {
+  uint64_t cycle = 0;
+  uint32_t offset = 0;
+  uint32_t data = 0;
+};
+
 // Link state of one chip model
 struct Link {
+  std::vector<LinkControlWrite> control_writes;
+
   // Transmitter
   bool tx_enable = false;
   bool tx_soft_reset = false;

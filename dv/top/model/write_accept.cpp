@@ -30,6 +30,13 @@ void Chip::host_write_accepted(uint32_t addr, uint32_t data, uint8_t strobe, uin
     return;
   }
 
+  // Schedule a link control write
+  bool transmit = addr == KRK_WIN_LINK + KRK_LK_TX_CTRL && impl_->full;
+  if (transmit || addr == KRK_WIN_LINK + KRK_LK_RX_CTRL) {
+    impl_->link.control_writes.push_back(LinkControlWrite{cycle + kLinkControlDelay, addr - KRK_WIN_LINK, data});
+    return;
+  }
+
   // Schedule LOAD_NOW
   if (addr != KRK_WIN_TIMEBASE + KRK_TB_CTRL) return;
   if (!(data & KRK_TB_CTRL_LOAD_NOW)) return;
