@@ -1657,6 +1657,11 @@ Every register resets to zero. In the drive-only build the transmit registers
      - bit 16 set when the receiver holds an expectation, bits 15:0 the next
        expected sequence number
 
+A write of ``TX_CTRL`` or ``RX_CTRL`` takes effect in the third cycle after
+the cycle in which the last of its AW and W handshakes completes. A result at
+the transmitter or a word at the receive port in that cycle already sees the
+new enable and software reset bits.
+
 Result DMA and notification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
