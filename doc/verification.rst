@@ -485,7 +485,10 @@ presented in the first cycle after the reset ends. For the chip reset that
 cycle is the first one in which the synchronized reset is released. For a
 software reset it is the first cycle in which the bit reads clear, and the
 access is the one that the specification names for that cycle, if any,
-besides a host access.
+besides a host access. A host register access reaches a unit at the earliest
+two cycles after the bit reads clear, because the slave performs an access
+queued behind the releasing write only after that write is answered, so the
+register access cover points count the first access the host can make.
 
 .. list-table::
    :header-rows: 1
@@ -495,24 +498,35 @@ besides a host access.
      - Tests
      - Cover points
    * - Chip reset ``rst_ni``
-     - ``top_resets``, ``top_dma_reset_response``, ``top_capture_rules``
+     - ``top_resets``, ``top_dma_reset_response``, ``top_capture_rules``,
+       ``top_chip_reset_traffic`` (reset in a cycle with a trigger, a burst
+       with part of its data sent, a half-taken AXI4-Lite write and link words
+       both ways; ports closed through the release; active reset after)
      - ``chip_reset_in_traffic``, ``chip_reset_access_after``
    * - Sequencer ``SOFT_RESET``
-     - ``top_resets``
+     - ``top_resets``, ``top_seq_reset_release``
      - ``seq_reset_in_traffic``, ``seq_reset_access_after``
    * - Link transmitter, ``TX_CTRL`` bit 1
-     - ``top_link_resets``
+     - ``top_link_resets``, ``top_link_tx_reset_after`` (results in the last
+       held cycle, the first clear cycle and the one after, between packets
+       and after a cut packet)
      - ``tx_reset_in_packet``, ``tx_reset_cuts_packet``,
        ``tx_reset_access_after``, ``tx_reset_result_after``
    * - Link receiver, ``RX_CTRL`` bit 1
-     - ``top_link_resets``
+     - ``top_link_resets``, ``top_link_rx_reset_packet`` (reset inside a
+       packet, held past its trailer or released inside it),
+       ``top_link_rx_header_after`` (release one cycle before, on and one
+       cycle after a header)
      - ``rx_reset_in_packet``, ``rx_reset_header_after``
    * - DMA, ``CTRL`` bit 1
-     - ``top_dma_soft_reset``, ``top_dma_reset_response``
+     - ``top_dma_soft_reset``, ``top_dma_reset_response``,
+       ``top_dma_reset_record_after`` (arrivals while held counted in
+       ``DROP_COUNT``, the record of the first clear cycle on the ring at
+       index 0)
      - ``dma_reset_with_bursts``, ``dma_reset_record_after``,
        ``dma_reset_access_after``
    * - Capture, ``CTRL`` bit 3
-     - ``top_capture_rules``
+     - ``top_capture_rules``, ``top_capture_reset_release``
      - ``capture_reset_in_capture``, ``capture_reset_access_after``
 
 Error cases
