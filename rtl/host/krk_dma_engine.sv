@@ -177,7 +177,10 @@ module krk_dma_engine
   logic [BurstW-1:0] follow_length;
 
   assign reader_idle = read_ptr_q == claim_ptr_q;
-  assign may_start = !soft_reset_i && !error_q && !aw_valid_q &&
+
+  // Start nothing in a set-up cycle, because the issue position and head
+  // still belong to the old ring until the end of it.
+  assign may_start = !soft_reset_i && !setup_i && !error_q && !aw_valid_q &&
       outstanding_q < OutstandingW'(MaxOutstanding);
   assign overflow_pending = overflow_q != '0 || path_drops_q != '0;
   assign start_overflow = may_start && overflow_pending && ring_space != '0;
@@ -321,13 +324,11 @@ module krk_dma_engine
       read_ptr_d = read_ptr_q + 1'b1;
     end
 
-    // Set a new ring up
+    // Set a new ring up, keeping the overflow counts for its first burst
     if (setup_i) begin
       issue_d = '0;
-      head_d = '0;
+      head_d  = '0;
       phase_d = 1'b1;
-      overflow_d = '0;
-      path_drops_d = '0;
     end
 
     // Clear everything once the outstanding bursts are complete
@@ -494,7 +495,9 @@ module krk_dma_engine
 
   assign head_o = head_q;
   assign error_o = error_q;
-  assign busy_o = write_ptr_q != read_ptr_q || !quiet;
+  // Count a burst as busy from its start cycle, so that a ring set-up write in
+  // that cycle is refused rather than clearing the issue position under it.
+  assign busy_o = write_ptr_q != read_ptr_q || !quiet || start;
   assign reset_done_o = soft_reset_i && quiet;
 
   // Buffer and burst invariants
@@ -511,6 +514,7 @@ module krk_dma_engine
               start |-> start_length != '0 && start_length <= BurstW'(MaxBurst), clk_i, rst_ni)
   `KRK_ASSERT(outstanding_bounded, outstanding_q <= OutstandingW'(MaxOutstanding), clk_i, rst_ni)
   `KRK_ASSERT(response_expected, m_axi_bvalid_i |-> outstanding_q != '0, clk_i, rst_ni)
+  `KRK_ASSERT(setup_when_quiet, setup_i |-> quiet, clk_i, rst_ni)
 
   // AXI4 master rules
   `KRK_ASSERT(aw_held, m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o, clk_i, rst_ni)
@@ -532,5 +536,6 @@ module krk_dma_engine
   `KRK_COVER(overflow_written, start_overflow, clk_i, rst_ni)
   `KRK_COVER(overflow_with_records, start_overflow && claim_length != '0, clk_i, rst_ni)
   `KRK_COVER(path_drops_reported, start_overflow && path_drops_q != '0, clk_i, rst_ni)
+  `KRK_COVER(setup_keeps_counts, setup_i && overflow_q != '0 && path_drops_q != '0, clk_i, rst_ni)
 
 endmodule

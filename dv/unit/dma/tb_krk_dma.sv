@@ -561,6 +561,7 @@ module tb_krk_dma;
   longint host_tail;
   bit host_phase;
   longint last_overflow_count;
+  longint last_path_overflow_count;
   int overflow_records;
 
   // Check one ring record against the sent records
@@ -581,6 +582,7 @@ module tb_krk_dma;
       path_overflow_sum += longint'(record[63:32]);
       overflow_records++;
       last_overflow_count = longint'(record[31:0]);
+      last_path_overflow_count = longint'(record[63:32]);
       return;
     end
     id = rtype == 3'd4 ? longint'(record[63:0]) : longint'(record[39:0]);
@@ -600,8 +602,8 @@ module tb_krk_dma;
     found_records++;
   endtask
 
-  // Read the ring up to HEAD and hand the space back
-  task automatic consume();
+  // Check the ring up to HEAD without handing the space back
+  task automatic read_ring();
     logic [31:0] head;
     reg_read(RegHead, head);
     while (host_tail != longint'(head)) begin
@@ -618,6 +620,11 @@ module tb_krk_dma;
         host_phase = !host_phase;
       end
     end
+  endtask
+
+  // Read the ring up to HEAD and hand the space back
+  task automatic consume();
+    read_ring();
     reg_write(RegTail, 32'(host_tail));
   endtask
 
@@ -1183,6 +1190,108 @@ module tb_krk_dma;
              overflow_records, path_overflow_sum);
   endtask
 
+  // Wait until STATUS busy reads 0
+  task automatic wait_not_busy(string what);
+    logic [31:0] status;
+    longint start;
+    start = cycle;
+    forever begin
+      reg_read(RegStatus, status);
+      if (!status[1]) break;
+      if (cycle - start > 20_000) begin
+        fail({what, ": STATUS busy does not clear"});
+        break;
+      end
+      repeat (10) @(negedge clk);
+    end
+  endtask
+
+  // Drops counted before a ring set-up lead the first burst into the new ring.
+  // With spaced set, the second set-up write comes in the cycle in which that
+  // burst starts and must be refused.
+  task automatic test_setup_keeps_counts(bit spaced);
+    logic [31:0] drops;
+    logic [31:0] record_drops;
+    logic [31:0] head;
+    longint ring_expected;
+    longint path_expected;
+    longint aw_before;
+    longint old_base;
+    longint new_base;
+    $display("dma: ring set-up with overflow counts pending%s",
+             spaced ? ", second write in the burst start cycle" : "");
+    hard_reset();
+    old_base = 64'h0000_0000_0090_0000;
+    new_base = spaced ? 64'h0000_0000_00A0_0000 : 64'h0000_0001_00B0_0000;
+    setup_ring(old_base, 16);
+    enable_dma();
+
+    // Fill the ring with the host stopped, faster than drops empty the buffer
+    remote_enable = '1;
+    random_percent = 20;
+    local_mode = 2;
+    remote_mode = 1;
+    error_mode = 1;
+    repeat (400) @(negedge clk);
+    stop_stimulus();
+    reg_write(RegCtrl, 0);
+    model_enable = 1'b0;
+    wait_not_busy("set-up with counts");
+    expect_reg("PENDING of the full ring", RegPending, 15);
+
+    // Everything dropped since the last overflow record is still pending
+    read_ring();
+    reg_read(RegDropCount, drops);
+    reg_read(RegRecordDropCount, record_drops);
+    ring_expected = longint'(drops) - overflow_sum;
+    path_expected = longint'(record_drops) - path_overflow_sum;
+    $display("set-up with counts: %0d ring drops and %0d record path drops pending",
+             ring_expected, path_expected);
+    if (ring_expected == 0 || path_expected == 0) begin
+      fail("set-up with counts: a count is not pending before the set-up");
+    end
+    aw_before = aw_count;
+    overflow_records = 0;
+
+    // Set the new ring up while enable is clear
+    if (spaced) begin
+      ring_base = {old_base[63:32], new_base[31:0]};
+      ring_size = 16;
+      beats_addressed = 0;
+      reg_write(RegBaseLo, new_base[31:0]);
+      @(negedge clk);
+      reg_write(RegBaseHi, new_base[63:32], SlvErr);
+    end else begin
+      setup_ring(new_base, 64);
+    end
+    host_tail  = 0;
+    host_phase = 1'b1;
+    repeat (40) @(negedge clk);
+    expect_equal("bursts after the set-up", aw_count, aw_before + 1);
+    expect_reg("HEAD after the overflow burst", RegHead, 1);
+    expect_reg("RING_SIZE after the set-up", RegRingSize, ring_size);
+    consume();
+    expect_equal("overflow records in the new ring", overflow_records, 1);
+    expect_equal("ring count carried over", last_overflow_count, ring_expected);
+    expect_equal("record path count carried over", last_path_overflow_count, path_expected);
+    reg_read(RegHead, head);
+    expect_equal("records after the overflow record", longint'(head), 1);
+
+    // Traffic into the new ring loses nothing
+    enable_dma();
+    consumer_on = 1'b1;
+    random_percent = 3;
+    local_mode = 2;
+    repeat (2000) @(negedge clk);
+    drain();
+    check_accounting("set-up with counts", 1'b0);
+    reg_read(RegDropCount, drops);
+    reg_read(RegRecordDropCount, record_drops);
+    expect_equal("set-up with counts: ring drops reported", overflow_sum, longint'(drops));
+    expect_equal("set-up with counts: record path drops reported", path_overflow_sum,
+                 longint'(record_drops));
+  endtask
+
   // Wait for an acknowledged record count, then note the cycle
   task automatic wait_acked(longint count, output longint at);
     while (acked_records < count) begin
@@ -1317,6 +1426,10 @@ module tb_krk_dma;
     end
     if (scenario == "all" || scenario == "directed" || scenario == "notify") begin
       test_notify();
+    end
+    if (scenario == "all" || scenario == "directed" || scenario == "setup") begin
+      test_setup_keeps_counts(1'b0);
+      test_setup_keeps_counts(1'b1);
     end
     if (scenario == "all" || scenario == "random") begin
       test_wrap(64'h0000_0000_0060_0000, 64, 60, 20000);
