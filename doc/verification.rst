@@ -771,6 +771,13 @@ proof small, and the lists below say which.
      - 4 (induction), 16 (cover)
      - proved, covers reached
      - 31 s
+   * - ``formal-dma-engine``
+     - ``krk_dma_engine``, buffer of 4 records, bursts of up to 2 records,
+       2 bursts outstanding, burst wait of 2 cycles, rings of 2 to 16 records
+     - smtbmc yices
+     - 4 (induction), 16 (cover)
+     - proved, covers reached
+     - 66 s
 
 The times are wall-clock times of one ``make formal`` on two cores
 (``taskset -c 6,7``) of the shared build machine, while other jobs kept its
@@ -778,7 +785,9 @@ load near 30. ``make formal`` took 4 min 28 s in all, of which 130 s were CPU
 time. A second run, while a chip model compiled on the same cores, took
 5 min 28 s and 173 s of CPU time, with 258 s for the event queue. The record
 path time is from a later run of ``make formal-record-path`` alone, after its
-staging grew to ten records, with the machine's load near 26.
+staging grew to ten records, with the machine's load near 26. The DMA engine
+time is from ``make formal-dma-engine`` alone on the same two cores, with the
+load near 40.
 Note that yices does not close the integrator induction within ten
 minutes, so that task uses bitwuzla and stops, failing, after 150 seconds.
 
@@ -957,8 +966,92 @@ counted, as the specification allows. ``drops_counted`` is the one assertion
 that states where a dropped result is counted, so it is the one to change when
 drops are counted in the overflow record.
 
+DMA engine
+~~~~~~~~~~
+
+The harness numbers the records that it pushes, with a serial number in bits
+3:0, and follows the engine's decisions to start a burst, read a beat and drop
+a record, so the burst planning stays free. It keeps the bursts started and not
+yet read, the beats read and not yet taken on W, the lengths of the bursts
+waiting for their response, and its own issue position, ring phase, ``HEAD``,
+error flag and both overflow counts. A drop adds to the ring count unless an
+error response has been taken, the record path's drops add to the path count,
+and an overflow burst takes both counts at its start. A ring set-up clears the
+issue position, phase and ``HEAD`` of the shadow and keeps the counts, and the
+clear at the end of a software reset also clears the counts and discards the
+buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertions
+   * - every record beat on W is the oldest record read and not dropped, with
+       the ring phase of its burst, so records reach the ring in push order
+       and none twice
+     - ``record_in_order``
+   * - an overflow record carries both counts taken when its burst started,
+       so every drop is in exactly one overflow record
+     - ``overflow_record_counts``, ``overflow_leads``
+   * - W presents a beat only after it was read, with ``wlast`` on the last
+       beat of its burst
+     - ``w_beat_expected``
+   * - AW presents the ring base plus 16 bytes per issued index and the burst
+       length
+     - ``aw_at_issue_position``
+   * - a burst holds 1 to 2 records, ends by the next multiple of 2, leaves
+       one ring index free and never starts in a set-up cycle, in software
+       reset or after an error response
+     - ``burst_fits``
+   * - every drop reaches ``DROP_COUNT`` in the next cycle
+     - ``drop_reported``
+   * - ``HEAD`` moves by the length of each OKAY burst and stops at an error
+       response
+     - ``head_at_acknowledged``
+   * - the engine is idle in the cycle after the response to its last
+       outstanding burst, unless it started a burst in the response cycle
+     - ``idle_after_last_response``
+
+The lemmas (``lemma_buffer``, ``lemma_bursts``, ``lemma_flight``,
+``lemma_responses``, ``lemma_ring_state``, ``lemma_counts``,
+``lemma_ring_order`` and ``lemma_unanswered``) tie the shadow to the buffer
+contents, the burst and output queues, the response lengths and the ring
+registers. The proof was also run on copies of the engine with one planted
+fault each. It failed for a ring set-up that clears the ring count, a burst
+start allowed in the set-up cycle, a buffer read at the claim pointer and path
+drops counted after an error response. The idle property is a bound of one cycle, and the induction proves
+it at every depth. It does not bound the time that the slave takes.
+
+The harness assumes these guarantees of the specification:
+
+* the record path never pushes into a full buffer and never pushes an
+  overflow record,
+* the ring base and size change only in a set-up cycle, a set-up comes only
+  when the engine was idle and out of software reset in the cycle before, and
+  ``TAIL`` is then 0,
+* ``TAIL`` moves forward by at most the records pending at the ``HEAD`` of
+  the cycle before, and is 0 in a set-up cycle, in the cycle after it and in
+  the cycle after a software-reset clear, as the register window gives it,
+* the slave answers a burst only after it has taken its address and its last
+  beat.
+
+It also limits the proof in these ways:
+
+* the ring holds at most 16 records, while the index stays 8 bits wide,
+  because the engine puts 8 index bits into the address within a 4 KB page,
+* only the serial number and the record type of a pushed record are followed.
+  The other bits are free and not checked, and the DMA unit tests compare
+  every bit.
+
+The unit carries the planning rules as concurrent assertions
+(``no_start_when_stopped``, ``overflow_leads``, ``burst_fits_ring``,
+``burst_within_boundary``, ``drop_reported``, ``idle_after_last_response``,
+``record_read_written`` and ``setup_when_quiet``), which every test that
+contains the engine checks. Record order and loss are checked in simulation by
+the scoreboards of the DMA unit testbench and the top-level ring check.
+
 Not proved
 ~~~~~~~~~~
 
-The DMA engine has no proof. That a result in the buffer is written to the
-ring or counted in the overflow record is checked by the DMA tests only.
+No proof shows that a record in the DMA buffer is written within a bound, or
+covers the DMA register window. The DMA tests check both.

@@ -515,6 +515,23 @@ module krk_dma_engine
   `KRK_ASSERT(outstanding_bounded, outstanding_q <= OutstandingW'(MaxOutstanding), clk_i, rst_ni)
   `KRK_ASSERT(response_expected, m_axi_bvalid_i |-> outstanding_q != '0, clk_i, rst_ni)
   `KRK_ASSERT(setup_when_quiet, setup_i |-> quiet, clk_i, rst_ni)
+  `KRK_ASSERT(record_read_written, beat_issue && !overflow_beat |-> read_ptr_q != write_ptr_q,
+              clk_i, rst_ni)
+  `KRK_ASSERT(drop_reported, drop |=> drop_o, clk_i, rst_ni)
+
+  // Burst planning, also proved in the DMA engine harness
+  `KRK_ASSERT(no_start_when_stopped, start |-> !setup_i && !soft_reset_i && !error_q, clk_i, rst_ni)
+  `KRK_ASSERT(overflow_leads, start |-> start_overflow == overflow_pending, clk_i, rst_ni)
+  `KRK_ASSERT(
+      burst_fits_ring,
+      start |-> (RingIndexW + 1)'(ring_used) + (RingIndexW + 1)'(start_length) <= (RingIndexW + 1)'(ring_mask_i),
+      clk_i, rst_ni)
+  `KRK_ASSERT(
+      burst_within_boundary,
+      start |-> (BurstW + 1)'(issue_q[BeatW-1:0]) + (BurstW + 1)'(start_length) <= (BurstW + 1)'(MaxBurst),
+      clk_i, rst_ni)
+  `KRK_ASSERT(idle_after_last_response,
+              response && outstanding_q == OutstandingW'(1) && !start |=> quiet, clk_i, rst_ni)
 
   // AXI4 master rules
   `KRK_ASSERT(aw_held, m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o, clk_i, rst_ni)

@@ -19,3 +19,12 @@ formal-record-path:
 	@mkdir -p $(BUILD)/formal
 	cd dv/formal/record_path && $(SBY) -f -j 2 --prefix $(abspath $(BUILD))/formal/record_path \
 	  record_path.sby
+
+# Proof of the DMA engine: every record is written once, in order, or counted
+FORMAL_TARGETS += formal-dma-engine
+
+.PHONY: formal-dma-engine
+formal-dma-engine:
+	@mkdir -p $(BUILD)/formal
+	cd dv/formal/dma_engine && $(SBY) -f -j 2 --prefix $(abspath $(BUILD))/formal/dma_engine \
+	  dma_engine.sby
