@@ -305,10 +305,11 @@ ring and a burst of drops in the record path. In the first, the three set-up
 writes come in consecutive cycles and must all be accepted. In the second, the
 second write comes in the cycle in which the overflow burst starts and must be
 refused. Either way, with enable still clear, the first burst must put the
-overflow record at index 0 of the new ring with both counts. The random test runs long ring wraps with random delays. After the
-error watermark and the stalled slave the overflow records must count every
-drop in ``RECORD_DROP_COUNT`` (the old overflow record counted none), and in
-every scenario the credits of each channel must equal its local results.
+overflow record at index 0 of the new ring with both counts. The random test
+runs long ring wraps with random delays. After the error watermark and the
+stalled slave the overflow records must count every drop in
+``RECORD_DROP_COUNT`` (the old overflow record counted none), and in every
+scenario the credits of each channel must equal its local results.
 
 ``top_dma_reset_response`` resets the full chip while four bursts wait for
 their responses, and the testbench's slave presents a SLVERR response through

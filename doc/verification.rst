@@ -418,6 +418,10 @@ Record path, result DMA and capture
        frees
      - ``top_dma_full_ring``, ``dma_random``
      - ``dma_ring_full_drop``, ``overflow_written`` (RTL)
+   * - A ring set-up keeps both overflow counts for the first burst into the
+       new ring, and a set-up write in a burst's start cycle is refused
+     - ``dma_directed``, ``formal-dma-engine``
+     - ``setup_keeps_counts`` (RTL)
    * - An error response stops the DMA until its software reset
      - ``top_dma_error``, ``dma_directed``
      - ``dma_error_response``
