@@ -420,7 +420,7 @@ Record path, result DMA and capture
      - ``dma_ring_full_drop``, ``overflow_written`` (RTL)
    * - A ring set-up keeps both overflow counts for the first burst into the
        new ring, and a set-up write in a burst's start cycle is refused
-     - ``dma_directed``, ``formal-dma-engine``
+     - ``dma_directed``
      - ``setup_keeps_counts`` (RTL)
    * - An error response stops the DMA until its software reset
      - ``top_dma_error``, ``dma_directed``
