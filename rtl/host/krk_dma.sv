@@ -97,6 +97,7 @@ module krk_dma
   ) u_engine (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .enable_i         (enable),
       .soft_reset_i     (soft_reset),
       .setup_i          (setup),
       .ring_base_i      (ring_base),

@@ -18,6 +18,7 @@ module krk_dma_engine
     input logic rst_ni,
 
     // Ring set-up from the register window
+    input logic                      enable_i,
     input logic                      soft_reset_i,
     input logic                      setup_i,
     input logic [DMA_ADDR_W-1:PageW] ring_base_i,
@@ -168,6 +169,7 @@ module krk_dma_engine
   logic reader_idle;
   logic may_start;
   logic overflow_pending;
+  logic buffer_waiting;
   logic start_overflow;
   logic start_records;
   logic start;
@@ -183,8 +185,15 @@ module krk_dma_engine
   assign may_start = !soft_reset_i && !setup_i && !error_q && !aw_valid_q &&
       outstanding_q < OutstandingW'(MaxOutstanding);
   assign overflow_pending = overflow_q != '0 || path_drops_q != '0;
-  assign start_overflow = may_start && overflow_pending && ring_space != '0;
-  assign start_records = may_start && !overflow_pending && available != '0 &&
+  assign buffer_waiting = available != '0;
+
+  // Hold an overflow record with an empty buffer behind it until enable is
+  // set. A ring set-up is written with enable clear and its first write gives
+  // the ring space, so the burst would otherwise start between the set-up
+  // writes and lock out the later ones with busy.
+  assign start_overflow = may_start && overflow_pending && ring_space != '0 &&
+      (enable_i || buffer_waiting);
+  assign start_records = may_start && !overflow_pending && buffer_waiting &&
       burst_limit != '0 && (available_limit >= burst_limit || wait_q == WaitW'(BurstWait));
   assign start = start_overflow || start_records;
   assign follow_length = available_limit < burst_limit - 1'b1 ? available_limit :
@@ -495,8 +504,8 @@ module krk_dma_engine
 
   assign head_o = head_q;
   assign error_o = error_q;
-  // Count a burst as busy from its start cycle, so that a ring set-up write in
-  // that cycle is refused rather than clearing the issue position under it.
+  // Count a burst as busy from its start cycle, because it is outstanding from
+  // then but not yet in the counters that make the engine quiet.
   assign busy_o = write_ptr_q != read_ptr_q || !quiet || start;
   assign reset_done_o = soft_reset_i && quiet;
 
@@ -522,6 +531,7 @@ module krk_dma_engine
   // Burst planning, also proved in the DMA engine harness
   `KRK_ASSERT(no_start_when_stopped, start |-> !setup_i && !soft_reset_i && !error_q, clk_i, rst_ni)
   `KRK_ASSERT(overflow_leads, start |-> start_overflow == overflow_pending, clk_i, rst_ni)
+  `KRK_ASSERT(lone_overflow_waits_for_enable, start && !enable_i |-> available != '0, clk_i, rst_ni)
   `KRK_ASSERT(
       burst_fits_ring,
       start |-> (RingIndexW + 1)'(ring_used) + (RingIndexW + 1)'(start_length) <= (RingIndexW + 1)'(ring_mask_i),
@@ -554,5 +564,8 @@ module krk_dma_engine
   `KRK_COVER(overflow_with_records, start_overflow && claim_length != '0, clk_i, rst_ni)
   `KRK_COVER(path_drops_reported, start_overflow && path_drops_q != '0, clk_i, rst_ni)
   `KRK_COVER(setup_keeps_counts, setup_i && overflow_q != '0 && path_drops_q != '0, clk_i, rst_ni)
+  `KRK_COVER(overflow_waits_for_enable,
+             may_start && overflow_pending && ring_space != '0 && !enable_i && !buffer_waiting,
+             clk_i, rst_ni)
 
 endmodule
