@@ -1206,27 +1206,12 @@ module tb_krk_dma;
     end
   endtask
 
-  // Drops counted before a ring set-up lead the first burst into the new ring.
-  // With spaced set, the second set-up write comes in the cycle in which that
-  // burst starts and must be refused.
-  task automatic test_setup_keeps_counts(bit spaced);
-    logic [31:0] drops;
-    logic [31:0] record_drops;
-    logic [31:0] head;
-    longint ring_expected;
-    longint path_expected;
-    longint aw_before;
-    longint old_base;
-    longint new_base;
-    $display("dma: ring set-up with overflow counts pending%s",
-             spaced ? ", second write in the burst start cycle" : "");
+  // Fill a ring of 16 with the host stopped, faster than drops empty the
+  // buffer, so records are dropped both on the ring and in the record path
+  task automatic fill_ring(longint base);
     hard_reset();
-    old_base = 64'h0000_0000_0090_0000;
-    new_base = spaced ? 64'h0000_0000_00A0_0000 : 64'h0000_0001_00B0_0000;
-    setup_ring(old_base, 16);
+    setup_ring(base, 16);
     enable_dma();
-
-    // Fill the ring with the host stopped, faster than drops empty the buffer
     remote_enable = '1;
     random_percent = 20;
     local_mode = 2;
@@ -1236,10 +1221,39 @@ module tb_krk_dma;
     stop_stimulus();
     reg_write(RegCtrl, 0);
     model_enable = 1'b0;
+  endtask
+
+  // Check the record at a ring index against an expected overflow record
+  task automatic expect_overflow_at(string what, longint base, longint index, longint ring_count,
+                                    longint path_count);
+    logic [DMA_DATA_W-1:0] record;
+    if (!memory.exists((base >> 4) + index)) begin
+      fail($sformatf("%s: ring index %0d was never written", what, index));
+      return;
+    end
+    record = memory[(base>>4)+index];
+    expect_equal({what, ": record type"}, longint'(record[126:124]), 5);
+    expect_equal({what, ": ring count"}, longint'(record[31:0]), ring_count);
+    expect_equal({what, ": record path count"}, longint'(record[63:32]), path_count);
+  endtask
+
+  // Drops counted before a ring set-up lead the first burst into the new ring.
+  // No record is behind the overflow record, so it waits for enable while the
+  // set-up writes come a few cycles apart.
+  task automatic test_setup_keeps_counts();
+    logic [31:0] drops;
+    logic [31:0] record_drops;
+    longint ring_expected;
+    longint path_expected;
+    longint aw_before;
+    longint new_base;
+    $display("dma: ring set-up with overflow counts pending");
+    new_base = 64'h0000_0001_00B0_0000;
+    fill_ring(64'h0000_0000_0090_0000);
     wait_not_busy("set-up with counts");
     expect_reg("PENDING of the full ring", RegPending, 15);
 
-    // Everything dropped since the last overflow record is still pending
+    // Work out the counts that no overflow record has reported
     read_ring();
     reg_read(RegDropCount, drops);
     reg_read(RegRecordDropCount, record_drops);
@@ -1251,34 +1265,36 @@ module tb_krk_dma;
       fail("set-up with counts: a count is not pending before the set-up");
     end
     aw_before = aw_count;
-    overflow_records = 0;
 
-    // Set the new ring up while enable is clear
-    if (spaced) begin
-      ring_base = {old_base[63:32], new_base[31:0]};
-      ring_size = 16;
-      beats_addressed = 0;
-      reg_write(RegBaseLo, new_base[31:0]);
-      @(negedge clk);
-      reg_write(RegBaseHi, new_base[63:32], SlvErr);
-    end else begin
-      setup_ring(new_base, 64);
-    end
-    host_tail  = 0;
+    // Write the set-up a few cycles apart with enable clear
+    ring_base = new_base;
+    ring_size = 64;
+    beats_addressed = 0;
+    host_tail = 0;
     host_phase = 1'b1;
+    reg_write(RegBaseLo, new_base[31:0]);
+    repeat (6) @(negedge clk);
+    expect_reg("STATUS between the set-up writes", RegStatus, 0);
+    reg_write(RegBaseHi, new_base[63:32]);
+    repeat (6) @(negedge clk);
+    reg_write(RegRingSize, 64);
     repeat (40) @(negedge clk);
-    expect_equal("bursts after the set-up", aw_count, aw_before + 1);
+    expect_equal("set-up with counts: bursts before enable", aw_count, aw_before);
+    expect_reg("HEAD before enable", RegHead, 0);
+    expect_reg("STATUS before enable", RegStatus, 0);
+
+    // Enable with no traffic, so the overflow record goes alone to index 0
+    $display("set-up with counts: enable with the overflow record pending");
+    enable_dma();
+    repeat (40) @(negedge clk);
+    expect_equal("set-up with counts: bursts after enable", aw_count, aw_before + 1);
     expect_reg("HEAD after the overflow burst", RegHead, 1);
-    expect_reg("RING_SIZE after the set-up", RegRingSize, ring_size);
+    expect_overflow_at("set-up with counts, index 0", new_base, 0, ring_expected, path_expected);
+    overflow_records = 0;
     consume();
     expect_equal("overflow records in the new ring", overflow_records, 1);
-    expect_equal("ring count carried over", last_overflow_count, ring_expected);
-    expect_equal("record path count carried over", last_path_overflow_count, path_expected);
-    reg_read(RegHead, head);
-    expect_equal("records after the overflow record", longint'(head), 1);
 
-    // Traffic into the new ring loses nothing
-    enable_dma();
+    // Check that traffic into the new ring loses nothing
     consumer_on = 1'b1;
     random_percent = 3;
     local_mode = 2;
@@ -1289,6 +1305,74 @@ module tb_krk_dma;
     reg_read(RegRecordDropCount, record_drops);
     expect_equal("set-up with counts: ring drops reported", overflow_sum, longint'(drops));
     expect_equal("set-up with counts: record path drops reported", path_overflow_sum,
+                 longint'(record_drops));
+  endtask
+
+  // With enable clear, an overflow record with records behind it in the buffer
+  // starts as soon as the ring has space, and one with none behind it waits.
+  task automatic test_overflow_while_disabled();
+    logic [31:0] drops;
+    logic [31:0] record_drops;
+    logic [31:0] status;
+    logic [DMA_DATA_W-1:0] record;
+    longint base;
+    longint aw_before;
+    longint position;
+    $display("dma: overflow records with enable clear");
+    base = 64'h0000_0000_00C0_0000;
+    fill_ring(base);
+
+    // Hand the full ring back while the buffer still holds records
+    reg_read(RegStatus, status);
+    if (!status[1]) begin
+      fail("overflow with enable clear: the buffer is empty before the ring is handed back");
+    end
+    consume();
+    position = host_tail;
+    wait_not_busy("overflow with enable clear");
+
+    // Expect the overflow record first and a buffered record after it
+    reg_read(RegRecordDropCount, record_drops);
+    if (!memory.exists((base >> 4) + position)) begin
+      fail("overflow with enable clear: no burst started after the ring was handed back");
+    end else begin
+      record = memory[(base>>4)+position];
+      expect_equal("overflow with enable clear: first record type", longint'(record[126:124]), 5);
+      expect_equal("overflow with enable clear: record path count", longint'(record[63:32]),
+                   longint'(record_drops) - path_overflow_sum);
+      record = memory[(base>>4)+(position+1)%16];
+      if (record[126:124] == 3'd5) begin
+        fail("overflow with enable clear: no buffered record follows the overflow record");
+      end
+    end
+    read_ring();
+    expect_reg("PENDING of the refilled ring", RegPending, 15);
+
+    // Hand the ring back again with the buffer empty, and expect no burst
+    reg_read(RegDropCount, drops);
+    if (longint'(drops) == overflow_sum) begin
+      fail("overflow with enable clear: no ring drop after the refill");
+    end
+    aw_before = aw_count;
+    position  = host_tail;
+    reg_write(RegTail, 32'(host_tail));
+    repeat (40) @(negedge clk);
+    expect_equal("overflow with enable clear: bursts with the buffer empty", aw_count, aw_before);
+    expect_reg("STATUS with the overflow record held", RegStatus, 0);
+
+    // Enable, and expect the held overflow record alone
+    reg_read(RegRecordDropCount, record_drops);
+    enable_dma();
+    repeat (40) @(negedge clk);
+    expect_equal("overflow with enable clear: bursts after enable", aw_count, aw_before + 1);
+    expect_overflow_at("overflow with enable clear, after enable", base, position,
+                       longint'(drops) - overflow_sum, longint'(record_drops) - path_overflow_sum);
+    drain();
+    check_accounting("overflow with enable clear", 1'b0);
+    reg_read(RegDropCount, drops);
+    reg_read(RegRecordDropCount, record_drops);
+    expect_equal("overflow with enable clear: ring drops reported", overflow_sum, longint'(drops));
+    expect_equal("overflow with enable clear: record path drops reported", path_overflow_sum,
                  longint'(record_drops));
   endtask
 
@@ -1428,8 +1512,8 @@ module tb_krk_dma;
       test_notify();
     end
     if (scenario == "all" || scenario == "directed" || scenario == "setup") begin
-      test_setup_keeps_counts(1'b0);
-      test_setup_keeps_counts(1'b1);
+      test_setup_keeps_counts();
+      test_overflow_while_disabled();
     end
     if (scenario == "all" || scenario == "random") begin
       test_wrap(64'h0000_0000_0060_0000, 64, 60, 20000);
