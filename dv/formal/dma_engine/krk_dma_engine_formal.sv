@@ -14,6 +14,7 @@ module krk_dma_engine_formal
     localparam int PageW = 12
 ) (
     input logic                      clk_i,
+    input logic                      enable_i,
     input logic                      soft_reset_i,
     input logic                      setup_i,
     input logic [DMA_ADDR_W-1:PageW] ring_base_i,
@@ -87,6 +88,7 @@ module krk_dma_engine_formal
   ) dut (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
+      .enable_i         (enable_i),
       .soft_reset_i     (soft_reset_i),
       .setup_i          (setup_i),
       .ring_base_i      (ring_base_i),
@@ -210,6 +212,7 @@ module krk_dma_engine_formal
   logic reset_done_prev_q;
   logic setup_prev_q;
   logic drop_prev_q;
+  logic push_prev_q;
   logic last_response_q;
   logic last_response_d;
 
@@ -365,6 +368,7 @@ module krk_dma_engine_formal
       w_done_q <= '0;
       last_response_q <= 1'b0;
       drop_prev_q <= 1'b0;
+      push_prev_q <= 1'b0;
     end else begin
       push_serial_q <= push_serial_d;
       read_serial_q <= read_serial_d;
@@ -382,6 +386,7 @@ module krk_dma_engine_formal
       w_done_q <= w_done_d;
       last_response_q <= last_response_d;
       drop_prev_q <= dut.drop;
+      push_prev_q <= push_valid_i;
     end
   end
 
@@ -503,13 +508,43 @@ module krk_dma_engine_formal
   assert property (@(posedge clk_i) disable iff (!rst_n)
       !last_response_q || dut.quiet);
 
+  // Records pushed and not yet claimed by a burst or a drop, and ring space
+  // left after the issued records
+  logic [BufferPtrW-1:0] burst_records;
+  logic [SerialW-1:0] unclaimed;
+  index_t ring_space;
+  logic may_start;
+
+  assign unclaimed = SerialW'(push_serial_q - read_serial_q) - SerialW'(burst_records);
+  assign ring_space = ring_mask_i - ((issue_q - tail_i) & ring_mask_i);
+  assign may_start = !setup_i && !soft_reset_i && !error_q && !awvalid &&
+      response_count_q < QueueW'(MaxOutstanding);
+
+  // With enable clear, a burst starts only with a record in the buffer behind
+  // its first beat
+  lone_overflow_waits_for_enable :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !start || enable_i || unclaimed != '0);
+
+  // A pending overflow record starts as soon as a burst can start and the ring
+  // has space, once enable is set or a record waits behind it
+  overflow_starts :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !(may_start && (ring_count_q != '0 || path_count_q != '0) && ring_space != '0 &&
+      (enable_i || unclaimed != '0)) || (start && dut.start_overflow));
+
+  // With enable clear, an idle engine that takes no record stays idle, so
+  // every write of a ring set-up finds STATUS busy clear
+  idle_while_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      busy_prev_q || push_prev_q || enable_i || !busy);
+
   // ---------------------------------------------------------------------------
   // Lemmas for induction
   // ---------------------------------------------------------------------------
 
   logic [BufferPtrW-1:0] held;
   logic [BufferPtrW-1:0] claimed;
-  logic [BufferPtrW-1:0] burst_records;
   logic [FlightW-1:0] lasts_in_flight;
   logic buffer_matches;
   logic bursts_match;
@@ -678,6 +713,10 @@ module krk_dma_engine_formal
   cover_two_outstanding :
   cover property (@(posedge clk_i) disable iff (!rst_n)
       dut.outstanding_q == QueueW'(MaxOutstanding) && drop);
+  cover_overflow_held :
+  cover property (@(posedge clk_i) disable iff (!rst_n)
+      may_start && ring_count_q != '0 && path_count_q != '0 && ring_space != '0 && !enable_i &&
+      setup_prev_q);
   cover_idle_after_soft_reset :
   cover property (@(posedge clk_i) disable iff (!rst_n) last_response_q && reset_done);
 
