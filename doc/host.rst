@@ -214,25 +214,25 @@ after the read, every read lands in the output queue, and W never reads the
 macro output directly. A drop is taken only when the W side has read every
 claimed record, so drops and reads move the read pointer in order.
 
+The engine takes ``CTRL`` enable from the register window for one decision
+only. An overflow burst starts with enable clear only when at least one
+unclaimed record is in the buffer, even if the burst ends before that record.
+With the buffer empty it waits for enable. A burst that holds buffered records
+therefore starts and is led by the overflow record whether enable is set or
+not, which is how the records that entered before enable was cleared still
+reach the ring.
+
 A ring set-up reaches the engine as a pulse in the cycle after the accepted
 register write. The engine starts no burst in that cycle, because its issue
 position and ``HEAD`` still belong to the old ring, and at the end of it
 returns both to 0 and the ring phase to 1. The two overflow counts are kept.
-With a count pending, the overflow record therefore leads the first burst into
-the new ring, which starts at the earliest in the second cycle after the write,
-whether ``CTRL`` enable is set or not. ``STATUS`` busy is set from the cycle in
-which a burst starts, so a set-up write in that cycle is refused instead of
-moving the issue position under a started burst.
-
-Note that such a burst can start between two of the writes that set a ring up.
-A later set-up write is then refused with SLVERR until the burst has its
-response, and the overflow record goes to the ring that the earlier writes
-left, at the old ``RING_BASE_HI`` if that is the one still to be written. If a
-count may be pending (``DROP_COUNT`` or ``RECORD_DROP_COUNT`` has grown since
-the last overflow record) and more than one set-up register must change, you
-read the old ring, apply the software reset as the specification describes it
-and then write the set-up registers. The software reset clears both counts, and
-the losses stay in ``DROP_COUNT`` and ``RECORD_DROP_COUNT``.
+You make a set-up with enable clear and ``STATUS`` busy at 0, so the buffer is
+empty, and the overflow record waits for enable although the first set-up write
+already gives ring space. The set-up writes can therefore come any number of
+cycles apart, and none of them meets ``STATUS`` busy. Once you set enable, the
+overflow record leads the first burst at index 0 of the new ring with both
+counts. ``STATUS`` busy is also set in the cycle in which a burst starts,
+because the burst is outstanding from that cycle.
 
 The register window holds ``TAIL`` and the notification. ``PENDING`` is
 (``HEAD`` - ``TAIL``) masked by the ring size. A 32-bit counter holds the
@@ -300,16 +300,20 @@ in the first cycle after it, records while disabled, remote enables, the error
 watermark, a slave that stalls longer than the buffer holds three times at
 the peak rate, notification by count, by timer, by an arm with records pending
 and by an arm at twelve offsets around the record that makes ``PENDING``
-non-zero, and two ring set-ups with both overflow counts pending after a full
-ring and a burst of drops in the record path. In the first, the three set-up
-writes come in consecutive cycles and must all be accepted. In the second, the
-second write comes in the cycle in which the overflow burst starts and must be
-refused. Either way, with enable still clear, the first burst must put the
-overflow record at index 0 of the new ring with both counts. The random test
-runs long ring wraps with random delays. After the error watermark and the
-stalled slave the overflow records must count every drop in
-``RECORD_DROP_COUNT`` (the old overflow record counted none), and in every
-scenario the credits of each channel must equal its local results.
+non-zero, a ring set-up and overflow records with enable clear. The set-up
+follows a full ring and a burst of drops in the record path, so both overflow
+counts are pending. Its three writes come six cycles apart with enable clear
+and must all be accepted, and no burst may start until enable is set. The
+first burst must then put the overflow record alone at index 0 of the new ring
+with both counts. In the other case enable is cleared while the buffer still
+holds records behind a full ring. When the host returns the ring, the overflow
+record must lead the next burst at once with a buffered record after it. When
+the host returns the ring again after the buffer has drained, no burst may
+start until enable is set. The random test runs long ring wraps with random
+delays. After the error watermark and the stalled slave the overflow records
+must count every drop in ``RECORD_DROP_COUNT`` (the old overflow record
+counted none), and in every scenario the credits of each channel must equal
+its local results.
 
 ``top_dma_reset_response`` resets the full chip while four bursts wait for
 their responses, and the testbench's slave presents a SLVERR response through

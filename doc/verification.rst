@@ -419,9 +419,10 @@ Record path, result DMA and capture
      - ``top_dma_full_ring``, ``dma_random``
      - ``dma_ring_full_drop``, ``overflow_written`` (RTL)
    * - A ring set-up keeps both overflow counts for the first burst into the
-       new ring, and a set-up write in a burst's start cycle is refused
-     - ``dma_directed``
-     - ``setup_keeps_counts`` (RTL)
+       new ring, and an overflow record with no record behind it in the buffer
+       waits for ``CTRL`` enable
+     - ``dma_directed``, ``top_dma_setup_overflow``
+     - ``setup_keeps_counts`` (RTL), ``overflow_waits_for_enable`` (RTL)
    * - An error response stops the DMA until its software reset
      - ``top_dma_error``, ``dma_directed``
      - ``dma_error_response``
@@ -781,7 +782,7 @@ proof small, and the lists below say which.
      - smtbmc yices
      - 4 (induction), 16 (cover)
      - proved, covers reached
-     - 66 s
+     - 14 s
 
 The times are wall-clock times of one ``make formal`` on two cores
 (``taskset -c 6,7``) of the shared build machine, while other jobs kept its
@@ -790,8 +791,8 @@ time. A second run, while a chip model compiled on the same cores, took
 5 min 28 s and 173 s of CPU time, with 258 s for the event queue. The record
 path time is from a later run of ``make formal-record-path`` alone, after its
 staging grew to ten records, with the machine's load near 26. The DMA engine
-time is from ``make formal-dma-engine`` alone on the same two cores, with the
-load near 40.
+time is from a later run of ``make formal-dma-engine`` alone on the same two
+cores, with the load near 17.
 Note that yices does not close the integrator induction within ten
 minutes, so that task uses bitwuzla and stops, failing, after 150 seconds.
 
@@ -983,7 +984,8 @@ error response has been taken, the record path's drops add to the path count,
 and an overflow burst takes both counts at its start. A ring set-up clears the
 issue position, phase and ``HEAD`` of the shadow and keeps the counts, and the
 clear at the end of a software reset also clears the counts and discards the
-buffer.
+buffer. ``CTRL`` enable is a free input in every cycle, and the harness counts
+the records pushed and not yet claimed by a burst or a drop.
 
 .. list-table::
    :header-rows: 1
@@ -1007,6 +1009,13 @@ buffer.
        one ring index free and never starts in a set-up cycle, in software
        reset or after an error response
      - ``burst_fits``
+   * - with enable clear, a burst starts only with an unclaimed record in the
+       buffer, and an idle engine that takes no record stays idle, so no
+       set-up write meets ``STATUS`` busy
+     - ``lone_overflow_waits_for_enable``, ``idle_while_disabled``
+   * - a pending overflow record starts as soon as a burst can start and the
+       ring has space, once enable is set or a record waits in the buffer
+     - ``overflow_starts``
    * - every drop reaches ``DROP_COUNT`` in the next cycle
      - ``drop_reported``
    * - ``HEAD`` moves by the length of each OKAY burst and stops at an error
@@ -1022,9 +1031,13 @@ The lemmas (``lemma_buffer``, ``lemma_bursts``, ``lemma_flight``,
 contents, the burst and output queues, the response lengths and the ring
 registers. The proof was also run on copies of the engine with one planted
 fault each. It failed for a ring set-up that clears the ring count, a burst
-start allowed in the set-up cycle, a buffer read at the claim pointer and path
-drops counted after an error response. The idle property is a bound of one cycle, and the induction proves
-it at every depth. It does not bound the time that the slave takes.
+start allowed in the set-up cycle, a buffer read at the claim pointer, path
+drops counted after an error response, an overflow burst that starts with
+enable clear and an empty buffer (``lone_overflow_waits_for_enable`` and
+``idle_while_disabled``), and an overflow burst that waits for enable with
+records in the buffer (``overflow_starts``). The idle property is a bound of
+one cycle, and the induction proves it at every depth. It does not bound the
+time that the slave takes.
 
 The harness assumes these guarantees of the specification:
 
@@ -1048,7 +1061,8 @@ It also limits the proof in these ways:
   every bit.
 
 The unit carries the planning rules as concurrent assertions
-(``no_start_when_stopped``, ``overflow_leads``, ``burst_fits_ring``,
+(``no_start_when_stopped``, ``overflow_leads``,
+``lone_overflow_waits_for_enable``, ``burst_fits_ring``,
 ``burst_within_boundary``, ``drop_reported``, ``idle_after_last_response``,
 ``record_read_written`` and ``setup_when_quiet``), which every test that
 contains the engine checks. Record order and loss are checked in simulation by
