@@ -18,6 +18,7 @@ module krk_dma_engine
     input logic rst_ni,
 
     // Ring set-up from the register window
+    input logic                      enable_i,
     input logic                      soft_reset_i,
     input logic                      setup_i,
     input logic [DMA_ADDR_W-1:PageW] ring_base_i,
@@ -168,6 +169,7 @@ module krk_dma_engine
   logic reader_idle;
   logic may_start;
   logic overflow_pending;
+  logic buffer_waiting;
   logic start_overflow;
   logic start_records;
   logic start;
@@ -177,11 +179,21 @@ module krk_dma_engine
   logic [BurstW-1:0] follow_length;
 
   assign reader_idle = read_ptr_q == claim_ptr_q;
-  assign may_start = !soft_reset_i && !error_q && !aw_valid_q &&
+
+  // Start nothing in a set-up cycle, because the issue position and head
+  // still belong to the old ring until the end of it.
+  assign may_start = !soft_reset_i && !setup_i && !error_q && !aw_valid_q &&
       outstanding_q < OutstandingW'(MaxOutstanding);
   assign overflow_pending = overflow_q != '0 || path_drops_q != '0;
-  assign start_overflow = may_start && overflow_pending && ring_space != '0;
-  assign start_records = may_start && !overflow_pending && available != '0 &&
+  assign buffer_waiting = available != '0;
+
+  // Hold an overflow record with an empty buffer behind it until enable is
+  // set. A ring set-up is written with enable clear and its first write gives
+  // the ring space, so the burst would otherwise start between the set-up
+  // writes and lock out the later ones with busy.
+  assign start_overflow = may_start && overflow_pending && ring_space != '0 &&
+      (enable_i || buffer_waiting);
+  assign start_records = may_start && !overflow_pending && buffer_waiting &&
       burst_limit != '0 && (available_limit >= burst_limit || wait_q == WaitW'(BurstWait));
   assign start = start_overflow || start_records;
   assign follow_length = available_limit < burst_limit - 1'b1 ? available_limit :
@@ -321,13 +333,11 @@ module krk_dma_engine
       read_ptr_d = read_ptr_q + 1'b1;
     end
 
-    // Set a new ring up
+    // Set a new ring up, keeping the overflow counts for its first burst
     if (setup_i) begin
       issue_d = '0;
-      head_d = '0;
+      head_d  = '0;
       phase_d = 1'b1;
-      overflow_d = '0;
-      path_drops_d = '0;
     end
 
     // Clear everything once the outstanding bursts are complete
@@ -494,7 +504,9 @@ module krk_dma_engine
 
   assign head_o = head_q;
   assign error_o = error_q;
-  assign busy_o = write_ptr_q != read_ptr_q || !quiet;
+  // Count a burst as busy from its start cycle, because it is outstanding from
+  // then but not yet in the counters that make the engine quiet.
+  assign busy_o = write_ptr_q != read_ptr_q || !quiet || start;
   assign reset_done_o = soft_reset_i && quiet;
 
   // Buffer and burst invariants
@@ -511,6 +523,25 @@ module krk_dma_engine
               start |-> start_length != '0 && start_length <= BurstW'(MaxBurst), clk_i, rst_ni)
   `KRK_ASSERT(outstanding_bounded, outstanding_q <= OutstandingW'(MaxOutstanding), clk_i, rst_ni)
   `KRK_ASSERT(response_expected, m_axi_bvalid_i |-> outstanding_q != '0, clk_i, rst_ni)
+  `KRK_ASSERT(setup_when_quiet, setup_i |-> quiet, clk_i, rst_ni)
+  `KRK_ASSERT(record_read_written, beat_issue && !overflow_beat |-> read_ptr_q != write_ptr_q,
+              clk_i, rst_ni)
+  `KRK_ASSERT(drop_reported, drop |=> drop_o, clk_i, rst_ni)
+
+  // Burst planning, also proved in the DMA engine harness
+  `KRK_ASSERT(no_start_when_stopped, start |-> !setup_i && !soft_reset_i && !error_q, clk_i, rst_ni)
+  `KRK_ASSERT(overflow_leads, start |-> start_overflow == overflow_pending, clk_i, rst_ni)
+  `KRK_ASSERT(lone_overflow_waits_for_enable, start && !enable_i |-> available != '0, clk_i, rst_ni)
+  `KRK_ASSERT(
+      burst_fits_ring,
+      start |-> (RingIndexW + 1)'(ring_used) + (RingIndexW + 1)'(start_length) <= (RingIndexW + 1)'(ring_mask_i),
+      clk_i, rst_ni)
+  `KRK_ASSERT(
+      burst_within_boundary,
+      start |-> (BurstW + 1)'(issue_q[BeatW-1:0]) + (BurstW + 1)'(start_length) <= (BurstW + 1)'(MaxBurst),
+      clk_i, rst_ni)
+  `KRK_ASSERT(idle_after_last_response,
+              response && outstanding_q == OutstandingW'(1) && !start |=> quiet, clk_i, rst_ni)
 
   // AXI4 master rules
   `KRK_ASSERT(aw_held, m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o, clk_i, rst_ni)
@@ -532,5 +563,9 @@ module krk_dma_engine
   `KRK_COVER(overflow_written, start_overflow, clk_i, rst_ni)
   `KRK_COVER(overflow_with_records, start_overflow && claim_length != '0, clk_i, rst_ni)
   `KRK_COVER(path_drops_reported, start_overflow && path_drops_q != '0, clk_i, rst_ni)
+  `KRK_COVER(setup_keeps_counts, setup_i && overflow_q != '0 && path_drops_q != '0, clk_i, rst_ni)
+  `KRK_COVER(overflow_waits_for_enable,
+             may_start && overflow_pending && ring_space != '0 && !enable_i && !buffer_waiting,
+             clk_i, rst_ni)
 
 endmodule

@@ -561,6 +561,7 @@ module tb_krk_dma;
   longint host_tail;
   bit host_phase;
   longint last_overflow_count;
+  longint last_path_overflow_count;
   int overflow_records;
 
   // Check one ring record against the sent records
@@ -581,6 +582,7 @@ module tb_krk_dma;
       path_overflow_sum += longint'(record[63:32]);
       overflow_records++;
       last_overflow_count = longint'(record[31:0]);
+      last_path_overflow_count = longint'(record[63:32]);
       return;
     end
     id = rtype == 3'd4 ? longint'(record[63:0]) : longint'(record[39:0]);
@@ -600,8 +602,8 @@ module tb_krk_dma;
     found_records++;
   endtask
 
-  // Read the ring up to HEAD and hand the space back
-  task automatic consume();
+  // Check the ring up to HEAD without handing the space back
+  task automatic read_ring();
     logic [31:0] head;
     reg_read(RegHead, head);
     while (host_tail != longint'(head)) begin
@@ -618,6 +620,11 @@ module tb_krk_dma;
         host_phase = !host_phase;
       end
     end
+  endtask
+
+  // Read the ring up to HEAD and hand the space back
+  task automatic consume();
+    read_ring();
     reg_write(RegTail, 32'(host_tail));
   endtask
 
@@ -1183,6 +1190,192 @@ module tb_krk_dma;
              overflow_records, path_overflow_sum);
   endtask
 
+  // Wait until STATUS busy reads 0
+  task automatic wait_not_busy(string what);
+    logic [31:0] status;
+    longint start;
+    start = cycle;
+    forever begin
+      reg_read(RegStatus, status);
+      if (!status[1]) break;
+      if (cycle - start > 20_000) begin
+        fail({what, ": STATUS busy does not clear"});
+        break;
+      end
+      repeat (10) @(negedge clk);
+    end
+  endtask
+
+  // Fill a ring of 16 with the host stopped, faster than drops empty the
+  // buffer, so records are dropped both on the ring and in the record path
+  task automatic fill_ring(longint base);
+    hard_reset();
+    setup_ring(base, 16);
+    enable_dma();
+    remote_enable = '1;
+    random_percent = 20;
+    local_mode = 2;
+    remote_mode = 1;
+    error_mode = 1;
+    repeat (400) @(negedge clk);
+    stop_stimulus();
+    reg_write(RegCtrl, 0);
+    model_enable = 1'b0;
+  endtask
+
+  // Check the record at a ring index against an expected overflow record
+  task automatic expect_overflow_at(string what, longint base, longint index, longint ring_count,
+                                    longint path_count);
+    logic [DMA_DATA_W-1:0] record;
+    if (!memory.exists((base >> 4) + index)) begin
+      fail($sformatf("%s: ring index %0d was never written", what, index));
+      return;
+    end
+    record = memory[(base>>4)+index];
+    expect_equal({what, ": record type"}, longint'(record[126:124]), 5);
+    expect_equal({what, ": ring count"}, longint'(record[31:0]), ring_count);
+    expect_equal({what, ": record path count"}, longint'(record[63:32]), path_count);
+  endtask
+
+  // Drops counted before a ring set-up lead the first burst into the new ring.
+  // No record is behind the overflow record, so it waits for enable while the
+  // set-up writes come a few cycles apart.
+  task automatic test_setup_keeps_counts();
+    logic [31:0] drops;
+    logic [31:0] record_drops;
+    longint ring_expected;
+    longint path_expected;
+    longint aw_before;
+    longint new_base;
+    $display("dma: ring set-up with overflow counts pending");
+    new_base = 64'h0000_0001_00B0_0000;
+    fill_ring(64'h0000_0000_0090_0000);
+    wait_not_busy("set-up with counts");
+    expect_reg("PENDING of the full ring", RegPending, 15);
+
+    // Work out the counts that no overflow record has reported
+    read_ring();
+    reg_read(RegDropCount, drops);
+    reg_read(RegRecordDropCount, record_drops);
+    ring_expected = longint'(drops) - overflow_sum;
+    path_expected = longint'(record_drops) - path_overflow_sum;
+    $display("set-up with counts: %0d ring drops and %0d record path drops pending",
+             ring_expected, path_expected);
+    if (ring_expected == 0 || path_expected == 0) begin
+      fail("set-up with counts: a count is not pending before the set-up");
+    end
+    aw_before = aw_count;
+
+    // Write the set-up a few cycles apart with enable clear
+    ring_base = new_base;
+    ring_size = 64;
+    beats_addressed = 0;
+    host_tail = 0;
+    host_phase = 1'b1;
+    reg_write(RegBaseLo, new_base[31:0]);
+    repeat (6) @(negedge clk);
+    expect_reg("STATUS between the set-up writes", RegStatus, 0);
+    reg_write(RegBaseHi, new_base[63:32]);
+    repeat (6) @(negedge clk);
+    reg_write(RegRingSize, 64);
+    repeat (40) @(negedge clk);
+    expect_equal("set-up with counts: bursts before enable", aw_count, aw_before);
+    expect_reg("HEAD before enable", RegHead, 0);
+    expect_reg("STATUS before enable", RegStatus, 0);
+
+    // Enable with no traffic, so the overflow record goes alone to index 0
+    $display("set-up with counts: enable with the overflow record pending");
+    enable_dma();
+    repeat (40) @(negedge clk);
+    expect_equal("set-up with counts: bursts after enable", aw_count, aw_before + 1);
+    expect_reg("HEAD after the overflow burst", RegHead, 1);
+    expect_overflow_at("set-up with counts, index 0", new_base, 0, ring_expected, path_expected);
+    overflow_records = 0;
+    consume();
+    expect_equal("overflow records in the new ring", overflow_records, 1);
+
+    // Check that traffic into the new ring loses nothing
+    consumer_on = 1'b1;
+    random_percent = 3;
+    local_mode = 2;
+    repeat (2000) @(negedge clk);
+    drain();
+    check_accounting("set-up with counts", 1'b0);
+    reg_read(RegDropCount, drops);
+    reg_read(RegRecordDropCount, record_drops);
+    expect_equal("set-up with counts: ring drops reported", overflow_sum, longint'(drops));
+    expect_equal("set-up with counts: record path drops reported", path_overflow_sum,
+                 longint'(record_drops));
+  endtask
+
+  // With enable clear, an overflow record with records behind it in the buffer
+  // starts as soon as the ring has space, and one with none behind it waits.
+  task automatic test_overflow_while_disabled();
+    logic [31:0] drops;
+    logic [31:0] record_drops;
+    logic [31:0] status;
+    logic [DMA_DATA_W-1:0] record;
+    longint base;
+    longint aw_before;
+    longint position;
+    $display("dma: overflow records with enable clear");
+    base = 64'h0000_0000_00C0_0000;
+    fill_ring(base);
+
+    // Hand the full ring back while the buffer still holds records
+    reg_read(RegStatus, status);
+    if (!status[1]) begin
+      fail("overflow with enable clear: the buffer is empty before the ring is handed back");
+    end
+    consume();
+    position = host_tail;
+    wait_not_busy("overflow with enable clear");
+
+    // Expect the overflow record first and a buffered record after it
+    reg_read(RegRecordDropCount, record_drops);
+    if (!memory.exists((base >> 4) + position)) begin
+      fail("overflow with enable clear: no burst started after the ring was handed back");
+    end else begin
+      record = memory[(base>>4)+position];
+      expect_equal("overflow with enable clear: first record type", longint'(record[126:124]), 5);
+      expect_equal("overflow with enable clear: record path count", longint'(record[63:32]),
+                   longint'(record_drops) - path_overflow_sum);
+      record = memory[(base>>4)+(position+1)%16];
+      if (record[126:124] == 3'd5) begin
+        fail("overflow with enable clear: no buffered record follows the overflow record");
+      end
+    end
+    read_ring();
+    expect_reg("PENDING of the refilled ring", RegPending, 15);
+
+    // Hand the ring back again with the buffer empty, and expect no burst
+    reg_read(RegDropCount, drops);
+    if (longint'(drops) == overflow_sum) begin
+      fail("overflow with enable clear: no ring drop after the refill");
+    end
+    aw_before = aw_count;
+    position  = host_tail;
+    reg_write(RegTail, 32'(host_tail));
+    repeat (40) @(negedge clk);
+    expect_equal("overflow with enable clear: bursts with the buffer empty", aw_count, aw_before);
+    expect_reg("STATUS with the overflow record held", RegStatus, 0);
+
+    // Enable, and expect the held overflow record alone
+    reg_read(RegRecordDropCount, record_drops);
+    enable_dma();
+    repeat (40) @(negedge clk);
+    expect_equal("overflow with enable clear: bursts after enable", aw_count, aw_before + 1);
+    expect_overflow_at("overflow with enable clear, after enable", base, position,
+                       longint'(drops) - overflow_sum, longint'(record_drops) - path_overflow_sum);
+    drain();
+    check_accounting("overflow with enable clear", 1'b0);
+    reg_read(RegDropCount, drops);
+    reg_read(RegRecordDropCount, record_drops);
+    expect_equal("overflow with enable clear: ring drops reported", overflow_sum, longint'(drops));
+    expect_equal("overflow with enable clear: record path drops reported", path_overflow_sum,
+                 longint'(record_drops));
+  endtask
+
   // Wait for an acknowledged record count, then note the cycle
   task automatic wait_acked(longint count, output longint at);
     while (acked_records < count) begin
@@ -1317,6 +1510,10 @@ module tb_krk_dma;
     end
     if (scenario == "all" || scenario == "directed" || scenario == "notify") begin
       test_notify();
+    end
+    if (scenario == "all" || scenario == "directed" || scenario == "setup") begin
+      test_setup_keeps_counts();
+      test_overflow_while_disabled();
     end
     if (scenario == "all" || scenario == "random") begin
       test_wrap(64'h0000_0000_0060_0000, 64, 60, 20000);
