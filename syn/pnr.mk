@@ -19,7 +19,8 @@ pnr_settings.krk_parity_unit := CORE_UTILIZATION=10
 pnr_settings.krk_router_regs := CORE_UTILIZATION=20
 pnr_settings.krk_link_regs := CORE_UTILIZATION=20
 pnr_settings.krk_dma_regs := CORE_UTILIZATION=20
-pnr_settings.krk_global_regs := CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=5
+pnr_settings.krk_host := CORE_UTILIZATION=7
+pnr_settings.krk_global_regs := CORE_UTILIZATION=20
 
 # The error collector of the full chip has 70 sources and a two-deep queue
 pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES 70 DEPTH 2"
@@ -32,12 +33,10 @@ pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES 70 DEPTH 2"
 pnr_settings.krk_record_path := VERILOG_TOP_PARAMS="NumChannels 4"
 pnr_settings.krk_router := VERILOG_TOP_PARAMS="NumSequencers 2 NumParity 1" CORE_UTILIZATION=20
 
-# The record buffer's macros take their write data straight from the unit's
-# input ports. With a hold margin, clock tree repair runs out of buffers on
-# those paths and stops, so this unit is repaired without one. The global
-# registers stopped the same way at 15 ps and missed hold by 4.8 ps at 0 ps,
-# so they are repaired with 5 ps.
-pnr_settings.krk_dma_engine := HOLD_SLACK_MARGIN=0
+# Every unit is repaired for hold with the margin of config.mk. The hold
+# repair may insert more buffers than the stock limit (syn/pnr_hold.tcl),
+# because with the stock limit it stopped on the DMA engine, the global
+# registers and the link receiver before hold was met.
 
 define krk_pnr_recipe
 	@[ -n "$(FLOW_HOME)" ] || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
@@ -46,6 +45,7 @@ define krk_pnr_recipe
 	@start=$$(date +%s); ulimit -v $(PNR_MEMORY_KB) && TMPDIR=/tmp $(MAKE) --no-print-directory \
 	  -C $(FLOW_HOME) DESIGN_CONFIG=$(SYNTH_DIR)/config.mk WORK_HOME=$(PNR_BUILD)/$(1) \
 	  DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) NUM_CORES=$(PNR_CORES) \
+	  PRE_CTS_TCL=$(SYNTH_DIR)/pnr_hold.tcl PRE_GLOBAL_ROUTE_TCL=$(SYNTH_DIR)/pnr_hold.tcl \
 	  POST_FINAL_REPORT_TCL=$(SYNTH_DIR)/pnr_corners.tcl $(pnr_settings.$(1)) finish \
 	  > $(PNR_BUILD)/$(1)/flow.log 2>&1; status=$$?; \
 	  echo "layout of $(1) took $$(( $$(date +%s) - start )) s"; \
