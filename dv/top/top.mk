@@ -170,6 +170,7 @@ $(eval $(call krk_top_test,acquire_stranded,acquire_stranded,full,44))
 $(eval $(call krk_top_test,parity_load,parity_load,full,45))
 $(eval $(call krk_top_test,open_wait,open_wait,full,45))
 $(eval $(call krk_top_test,retire_booking,retire_booking,full,46))
+$(eval $(call krk_top_test,retire_run_booking,retire_run_booking,full,48))
 $(eval $(call krk_top_test,commit_result,commit_result,full,47))
 
 # Robustness soak: the short form runs in make test, make soak runs the long

@@ -431,7 +431,7 @@ struct Chip::Impl {
   bool waits_to_open(const Channel& c, const Window& window, uint64_t sample_cycle) const;
   void emit_results(unsigned channel);
   void finish_result(unsigned channel, Window& window, uint64_t leave_first, uint64_t leave_last);
-  int choose_context(const Channel& c, const AcquireEvent& acquire, bool count_leaving) const;
+  int choose_context(const Channel& c, const AcquireEvent& acquire, bool count_leaving, bool late_ended) const;
   void retire_held(unsigned channel);
   void count_loads(BusResult& result) const;
 

@@ -71,8 +71,10 @@ bool Chip::Impl::acquire_store_full(unsigned channel) const {
 // Idle context A, idle context B, then a booking behind the newest window of
 // A or B. A context stays busy until its result leaves; near that cycle the
 // model tries both ways. A retired window keeps its context in the cycle it
-// is retired.
-int Chip::Impl::choose_context(const Channel& c, const AcquireEvent& acquire, bool count_leaving) const {
+// is retired. With late_ended set, a window that took its last sample within
+// the sample delay and the take slack still holds the run slot.
+int Chip::Impl::choose_context(const Channel& c, const AcquireEvent& acquire, bool count_leaving,
+                               bool late_ended) const {
   bool length_ok = acquire.length >= 48 && acquire.length <= 1024 && acquire.base + acquire.length <= 1024;
   if (!length_ok) return -1;
   std::array<std::vector<size_t>, 2> windows;
@@ -94,10 +96,22 @@ int Chip::Impl::choose_context(const Channel& c, const AcquireEvent& acquire, bo
     uint32_t first = window.opened ? static_cast<uint32_t>(window.open_ts) : window.acquire.deadline;
     return first + window.acquire.length;
   };
+  // The booking slot is free while at most one window of the context has not
+  // taken its last sample, since a finished window waits for its result in
+  // the accumulators
+  auto booking_free = [&](const std::vector<size_t>& own) {
+    size_t running = 0;
+    for (size_t n : own) {
+      const Window& window = c.held[n];
+      bool ending = late_ended && window.done && window.last_cycle + kSampleDelay + kTakeSlack >= cycle;
+      if (!window.done || ending) ++running;
+    }
+    return running <= 1;
+  };
   for (int context = 0; context < 2; ++context) {
     const std::vector<size_t>& own = windows[context];
     const std::vector<size_t>& other = windows[1 - context];
-    if (own.size() != 1) continue;
+    if (!booking_free(own)) continue;
     const Window& newest = c.held[own.back()];
     if (serial_difference(end_of(newest), acquire.deadline) > 0) continue;
     bool older_clear = true;
@@ -126,11 +140,15 @@ void Chip::Impl::take_acquire(unsigned channel, const AcquireEvent& acquire) {
   if (t.pending && t.pending->cycle <= cycle + kTakeSlack) load_near = true;
   window.acquire.loads_uncertain = load_near;
 
-  int chosen = choose_context(c, acquire, false);
-  int chosen_leaving = choose_context(c, acquire, true);
+  int chosen = choose_context(c, acquire, false, false);
+  int chosen_leaving = choose_context(c, acquire, true, false);
   if (chosen != chosen_leaving) {
     fail("channel " + std::to_string(channel) + ": acquire serial " + std::to_string(acquire.serial) +
          " is taken while a result leaves, so its context is not fixed");
+  }
+  if (chosen != choose_context(c, acquire, false, true)) {
+    fail("channel " + std::to_string(channel) + ": acquire serial " + std::to_string(acquire.serial) +
+         " is taken while a window of its context ends, so its context is not fixed");
   }
 
   if (chosen < 0) {
@@ -332,9 +350,11 @@ void Chip::Impl::finish_result(unsigned channel, Window& window, uint64_t leave_
   // that retires it is open
   result.epoch_certain = !window.stranded;
 
+  // Extend D to the timestamp nearest the one of the take cycle, which a load
+  // since then does not move
   if (window.refused) {
-    uint64_t now = now_ts();
-    result.open_time = now + serial_difference(window.acquire.deadline, static_cast<uint32_t>(now));
+    uint64_t taken = timebase.at(window.acquire.taken_cycle);
+    result.open_time = taken + serial_difference(window.acquire.deadline, static_cast<uint32_t>(taken));
     result.state = 0;
     result.i = result.q = 0;
   } else {
