@@ -578,10 +578,12 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
       if (window.refused || window.done) continue;
 
       // A load from the cycle the acquire was taken to the last sample flags
-      // the window; the integrated samples stay known when the count runs on
+      // the window; the integrated samples stay known when the count runs on.
+      // A window that has not opened yet takes only samples mixed after the
+      // load, whose phases restart exactly, so its sums stay known.
       if (timebase.loaded_this_cycle) {
         bool jump = timebase.at(cycle) != timebase.at(cycle - 1) + 1;
-        if (jump) window.iq_known = false;
+        if (jump && window.opened) window.iq_known = false;
         if (cycle > window.acquire.taken_cycle + 1) {
           window.flags |= FLAG_SYNC;
         } else {
