@@ -194,7 +194,12 @@ void Chip::Impl::retire_held(unsigned channel) {
     const AcquireEvent& acquire = window.acquire;
     std::string name = "channel " + std::to_string(channel) + " acquire serial " + std::to_string(acquire.serial);
 
+    // A deadline exactly 2^31 cycles from the new timestamp is neither ahead
+    // nor behind it in serial arithmetic
     int32_t ahead = serial_difference(acquire.deadline, loaded);
+    if (ahead == INT32_MIN && !window.opened) {
+      fail(name + " lies 2^31 cycles from the load, so whether it is retired is not fixed");
+    }
     if (ahead <= static_cast<int32_t>(kAcqLead)) continue;
 
     // The integrator sees a sample six cycles after the port, so a window
@@ -231,6 +236,9 @@ void Chip::Impl::retire_held(unsigned channel) {
   Event head = aq.entries.front();
   std::string name = "channel " + std::to_string(channel) + " acquire serial " + std::to_string(head.serial);
   int32_t ahead = serial_difference(head.deadline, loaded);
+  if (ahead == INT32_MIN) {
+    fail(name + " at the queue's port lies 2^31 cycles from the load, so whether it is retired is not fixed");
+  }
   if (ahead <= static_cast<int32_t>(kAcqLead)) return;
   if (ahead == static_cast<int32_t>(kAcqLead) + 1) {
     fail(name + " at the queue's port lies ACQ_LEAD + 1 cycles after the load, so whether it is retired is not "
