@@ -119,10 +119,11 @@ KRK_TEST(retire_run_booking, true) {
   if (own.size() == 5) {
     const uint64_t open_mask = (uint64_t{1} << 40) - 1;
     for (size_t n : {size_t{0}, size_t{2}}) {
-      tb.check((own[n].flags & (FLAG_SYNC | FLAG_LATE | FLAG_REFUSED)) == 0 && own[n].open_time == t + planned[n].offset,
+      uint64_t opens = t + planned[n].offset;
+      tb.check((own[n].flags & (FLAG_SYNC | FLAG_LATE | FLAG_REFUSED)) == 0 && own[n].open_time == opens,
                "result %zu opens at %llu with flags %s, expected %llu with no load", n,
                static_cast<unsigned long long>(own[n].open_time), flags_str(own[n].flags).c_str(),
-               static_cast<unsigned long long>(t + planned[n].offset));
+               static_cast<unsigned long long>(opens));
       tb.check(!own[n].state_certain || own[n].state == 1, "result %zu in state %u, expected 1", n, own[n].state);
     }
     tb.check((own[1].flags & FLAG_SYNC) != 0 && (own[1].flags & FLAG_REFUSED) == 0,
