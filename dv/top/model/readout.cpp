@@ -71,8 +71,10 @@ bool Chip::Impl::acquire_store_full(unsigned channel) const {
 // Idle context A, idle context B, then a booking behind the newest window of
 // A or B. A context stays busy until its result leaves; near that cycle the
 // model tries both ways. A retired window keeps its context in the cycle it
-// is retired.
-int Chip::Impl::choose_context(const Channel& c, const AcquireEvent& acquire, bool count_leaving) const {
+// is retired. With late_ended set, a window that took its last sample within
+// the sample delay and the take slack still holds the run slot.
+int Chip::Impl::choose_context(const Channel& c, const AcquireEvent& acquire, bool count_leaving,
+                               bool late_ended) const {
   bool length_ok = acquire.length >= 48 && acquire.length <= 1024 && acquire.base + acquire.length <= 1024;
   if (!length_ok) return -1;
   std::array<std::vector<size_t>, 2> windows;
@@ -94,10 +96,22 @@ int Chip::Impl::choose_context(const Channel& c, const AcquireEvent& acquire, bo
     uint32_t first = window.opened ? static_cast<uint32_t>(window.open_ts) : window.acquire.deadline;
     return first + window.acquire.length;
   };
+  // The booking slot is free while at most one window of the context has not
+  // taken its last sample, since a finished window waits for its result in
+  // the accumulators
+  auto booking_free = [&](const std::vector<size_t>& own) {
+    size_t running = 0;
+    for (size_t n : own) {
+      const Window& window = c.held[n];
+      bool ending = late_ended && window.done && window.last_cycle + kSampleDelay + kTakeSlack >= cycle;
+      if (!window.done || ending) ++running;
+    }
+    return running <= 1;
+  };
   for (int context = 0; context < 2; ++context) {
     const std::vector<size_t>& own = windows[context];
     const std::vector<size_t>& other = windows[1 - context];
-    if (own.size() != 1) continue;
+    if (!booking_free(own)) continue;
     const Window& newest = c.held[own.back()];
     if (serial_difference(end_of(newest), acquire.deadline) > 0) continue;
     bool older_clear = true;
@@ -126,11 +140,15 @@ void Chip::Impl::take_acquire(unsigned channel, const AcquireEvent& acquire) {
   if (t.pending && t.pending->cycle <= cycle + kTakeSlack) load_near = true;
   window.acquire.loads_uncertain = load_near;
 
-  int chosen = choose_context(c, acquire, false);
-  int chosen_leaving = choose_context(c, acquire, true);
+  int chosen = choose_context(c, acquire, false, false);
+  int chosen_leaving = choose_context(c, acquire, true, false);
   if (chosen != chosen_leaving) {
     fail("channel " + std::to_string(channel) + ": acquire serial " + std::to_string(acquire.serial) +
          " is taken while a result leaves, so its context is not fixed");
+  }
+  if (chosen != choose_context(c, acquire, false, true)) {
+    fail("channel " + std::to_string(channel) + ": acquire serial " + std::to_string(acquire.serial) +
+         " is taken while a window of its context ends, so its context is not fixed");
   }
 
   if (chosen < 0) {
@@ -176,7 +194,12 @@ void Chip::Impl::retire_held(unsigned channel) {
     const AcquireEvent& acquire = window.acquire;
     std::string name = "channel " + std::to_string(channel) + " acquire serial " + std::to_string(acquire.serial);
 
+    // A deadline exactly 2^31 cycles from the new timestamp is neither ahead
+    // nor behind it in serial arithmetic
     int32_t ahead = serial_difference(acquire.deadline, loaded);
+    if (ahead == INT32_MIN && !window.opened) {
+      fail(name + " lies 2^31 cycles from the load, so whether it is retired is not fixed");
+    }
     if (ahead <= static_cast<int32_t>(kAcqLead)) continue;
 
     // The integrator sees a sample six cycles after the port, so a window
@@ -213,6 +236,9 @@ void Chip::Impl::retire_held(unsigned channel) {
   Event head = aq.entries.front();
   std::string name = "channel " + std::to_string(channel) + " acquire serial " + std::to_string(head.serial);
   int32_t ahead = serial_difference(head.deadline, loaded);
+  if (ahead == INT32_MIN) {
+    fail(name + " at the queue's port lies 2^31 cycles from the load, so whether it is retired is not fixed");
+  }
   if (ahead <= static_cast<int32_t>(kAcqLead)) return;
   if (ahead == static_cast<int32_t>(kAcqLead) + 1) {
     fail(name + " at the queue's port lies ACQ_LEAD + 1 cycles after the load, so whether it is retired is not "
@@ -332,9 +358,11 @@ void Chip::Impl::finish_result(unsigned channel, Window& window, uint64_t leave_
   // that retires it is open
   result.epoch_certain = !window.stranded;
 
+  // Extend D to the timestamp nearest the one of the take cycle, which a load
+  // since then does not move
   if (window.refused) {
-    uint64_t now = now_ts();
-    result.open_time = now + serial_difference(window.acquire.deadline, static_cast<uint32_t>(now));
+    uint64_t taken = timebase.at(window.acquire.taken_cycle);
+    result.open_time = taken + serial_difference(window.acquire.deadline, static_cast<uint32_t>(taken));
     result.state = 0;
     result.i = result.q = 0;
   } else {
@@ -558,10 +586,12 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
       if (window.refused || window.done) continue;
 
       // A load from the cycle the acquire was taken to the last sample flags
-      // the window; the integrated samples stay known when the count runs on
+      // the window; the integrated samples stay known when the count runs on.
+      // A window that has not opened yet takes only samples mixed after the
+      // load, whose phases restart exactly, so its sums stay known.
       if (timebase.loaded_this_cycle) {
         bool jump = timebase.at(cycle) != timebase.at(cycle - 1) + 1;
-        if (jump) window.iq_known = false;
+        if (jump && window.opened) window.iq_known = false;
         if (cycle > window.acquire.taken_cycle + 1) {
           window.flags |= FLAG_SYNC;
         } else {
