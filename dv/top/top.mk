@@ -169,6 +169,10 @@ $(eval $(call krk_top_test,booking_stagger,booking_stagger,full,43))
 $(eval $(call krk_top_test,acquire_stranded,acquire_stranded,full,44))
 $(eval $(call krk_top_test,parity_load,parity_load,full,45))
 
+# Periodic chains that meet late
+$(eval $(call krk_top_test,periodic_late,periodic_late,full,65))
+$(eval $(call krk_top_test,periodic_late_acquire,periodic_late_acquire,full,66))
+
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it
 $(eval $(call krk_top_test,soak,soak,full,44))

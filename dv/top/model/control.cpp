@@ -58,53 +58,58 @@ void Chip::Impl::insert(Queue& queue, const Event& event) {
 void Chip::Impl::report_late(Sequencer& s, Queue& queue, const Event& event, unsigned cause, uint32_t deadline) {
   queue.late_count = saturating_increment(queue.late_count);
   unsigned source = (queue.acquire ? SOURCE_ACQUIRE_QUEUE : SOURCE_TRIGGER_QUEUE) + s.index;
-  uint64_t mask = cause == CAUSE_CHAIN_END ? (uint64_t{0xff} << 32) : ~uint64_t{0};
-  raise_error(source, cause, (uint64_t{event.id & 0xff} << 32) | deadline, mask);
+  raise_error(source, cause, (uint64_t{event.id & 0xff} << 32) | deadline);
   raise_irq(4);
   note(std::string(queue.acquire ? "acquire" : "trigger") + " event id " + std::to_string(event.id) + " of sequencer " +
        std::to_string(s.index) + (cause == CAUSE_CHAIN_END ? " ends its chain" : " is late"));
 }
 
+// An acquire that is taken measures its next deadline from its own
+// deadline
 void Chip::Impl::rearm(Sequencer& s, Queue& queue, const Event& event, bool cancelled) {
-  if (event.period == 0 || cancelled) return;
+  if (cancelled) return;
+  uint32_t from = queue.acquire ? event.deadline : now32();
+  rearm(s, queue, event, cycle + 2, from, from);
+}
+
+// Re-arms a periodic event that left, placed in the next cycle and decided
+// from ready on, or ends its chain when the next deadline is less than two
+// cycles after the timestamp it is measured from. A trigger measures from
+// its port cycle and a dropped event from the cycle after it left, which the
+// model may know only to a range. Returns whether the chain ended.
+bool Chip::Impl::rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t ready, uint32_t from_first,
+                       uint32_t from_last) {
+  if (event.period == 0) return false;
   Event next = event;
   next.deadline = event.deadline + event.period;
   next.late = false;
   next.order = ++order;
-  if (serial_difference(next.deadline, now32()) < 2) {
-    report_late(s, queue, event, CAUSE_CHAIN_END, next.deadline);
-    return;
+  next.ready = ready;
+  next.ready_last = ready;
+  bool ends = serial_difference(next.deadline, from_last) < 2;
+  if (ends != (serial_difference(next.deadline, from_first) < 2)) {
+    fail("sequencer " + std::to_string(s.index) + ": " + (queue.acquire ? "acquire" : "trigger") + " id " +
+         std::to_string(event.id) + " is measured from timestamps " + std::to_string(from_first) + " to " +
+         std::to_string(from_last) + ", so whether its chain ends is not fixed");
+  }
+  if (ends) {
+    report_late(s, queue, event, CAUSE_CHAIN_END, event.deadline);
+    return true;
   }
   insert(queue, next);
+  return false;
 }
 
-void Chip::Impl::step_queues(Sequencer& s) {
-  uint32_t now = now32();
-
-  // Trigger queue: one fire per cycle, on the deadline cycle
-  Queue& tq = s.trigger;
-  bool fired = false;
-  while (!tq.entries.empty()) {
-    Event head = tq.entries.front();
-    bool due = head.deadline == now;
-    bool passed = reached(now, head.deadline) && !due;
-    if (!head.late && !due && !passed) break;
-    if (!head.late && (passed || (due && fired))) {
-      report_late(s, tq, head, CAUSE_LATE, head.deadline);
-      tq.entries.front().late = true;
-      tq.entries.front().late_first = cycle;
-      tq.entries.front().late_last = cycle + kLateFireSlack;
-      if (!s.late_fire) {
-        tq.entries.erase(tq.entries.begin());
-        tq.last_leave = cycle;
-        rearm(s, tq, head, false);
-        continue;
-      }
-      head = tq.entries.front();
-    }
-    if (fired) break;
-    if (head.late && cycle < head.late_first) break;
-
+// Pops the head of the trigger queue as late: dropped, or fired at the port
+// in this cycle with LATE_FIRE set
+void Chip::Impl::leave_late(Sequencer& s, Queue& queue) {
+  Event head = queue.entries.front();
+  queue.entries.erase(queue.entries.begin());
+  if (!head.late) report_late(s, queue, head, CAUSE_LATE, head.deadline);
+  queue.last_leave = cycle;
+  queue.head_leave = 0;
+  uint64_t port_last = head.late ? std::max(cycle, head.ready_last) : cycle;
+  if (s.late_fire || head.late) {
     ExpectedTrigger trigger;
     trigger.port = s.index;
     trigger.wave = head.wave;
@@ -112,20 +117,61 @@ void Chip::Impl::step_queues(Sequencer& s) {
     trigger.frame_phase = head.frame_phase;
     trigger.fine_delay = head.phase;
     trigger.id = head.id;
-    trigger.late = head.late;
-    if (head.late) {
-      trigger.first = head.late_first;
-      trigger.last = std::max(head.late_last, cycle + kLateFireSlack);
-    } else {
-      trigger.first = cycle - std::min<uint64_t>(head.slack, cycle);
-      trigger.last = cycle;
-    }
+    trigger.late = true;
+    trigger.first = head.late ? head.late_first : cycle - std::min<uint64_t>(head.slack, cycle);
+    trigger.last = std::max(head.late ? head.late_last : cycle, cycle + kLateFireSlack);
     triggers.push_back(trigger);
-    fired = true;
-    tq.entries.erase(tq.entries.begin());
-    tq.last_leave = cycle;
     note("expect trigger " + trigger.str());
-    rearm(s, tq, head, false);
+  }
+  queue.last_pop_ended = rearm(s, queue, head, cycle + 2, now32(), static_cast<uint32_t>(timebase.at(port_last)));
+}
+
+// The model steps at port cycles, so the queue decision of cycle c - 1 is
+// made here against TS(c). One event leaves per cycle. A late head leaves in
+// its first cycle at the head, or in the cycle after the one that found it
+// late. In its first cycle it waits one more when the pop before it ended a
+// chain, because that chain-end record takes the cycle its own record needs.
+void Chip::Impl::step_queues(Sequencer& s) {
+  uint32_t now = now32();
+
+  // Trigger queue
+  Queue& tq = s.trigger;
+  if (!tq.entries.empty()) {
+    const Event& head = tq.entries.front();
+    if (head.order != tq.head_order) {
+      tq.head_order = head.order;
+      tq.head_first = std::max(cycle, head.ready);
+      tq.head_leave = 0;
+    }
+    int32_t ahead = serial_difference(head.deadline, now);
+    if (tq.head_leave != 0) {
+      if (cycle >= tq.head_leave) leave_late(s, tq);
+    } else if (head.late) {
+      if (cycle >= tq.head_first && cycle >= head.late_first) leave_late(s, tq);
+    } else if (cycle >= tq.head_first && ahead == 0) {
+      Event fired = head;
+      ExpectedTrigger trigger;
+      trigger.port = s.index;
+      trigger.wave = fired.wave;
+      trigger.amplitude = fired.amplitude;
+      trigger.frame_phase = fired.frame_phase;
+      trigger.fine_delay = fired.phase;
+      trigger.id = fired.id;
+      trigger.first = cycle - std::min<uint64_t>(fired.slack, cycle);
+      trigger.last = cycle;
+      triggers.push_back(trigger);
+      tq.entries.erase(tq.entries.begin());
+      tq.last_leave = cycle;
+      note("expect trigger " + trigger.str());
+      tq.last_pop_ended = rearm(s, tq, fired, cycle + 2, now, now);
+    } else if (cycle >= tq.head_first && ahead < 0) {
+      bool record_in_way = tq.last_pop_ended && tq.last_leave + 1 == cycle;
+      if (cycle == tq.head_first && !record_in_way) {
+        leave_late(s, tq);
+      } else {
+        tq.head_leave = cycle + 1;
+      }
+    }
   }
 
   // Acquire queue: leaves ACQ_LEAD cycles ahead of the window
@@ -134,6 +180,7 @@ void Chip::Impl::step_queues(Sequencer& s) {
   bool left = false;
   while (!aq.entries.empty() && !left) {
     Event head = aq.entries.front();
+    if (cycle < head.ready) break;
     uint32_t leave = head.deadline - kAcqLead;
     bool due = leave == now;
     bool passed = reached(now, leave) && !due;
@@ -146,7 +193,7 @@ void Chip::Impl::step_queues(Sequencer& s) {
       if (!s.late_fire) {
         aq.entries.erase(aq.entries.begin());
         aq.last_leave = cycle;
-        rearm(s, aq, head, false);
+        rearm(s, aq, head, cycle + 2, now, now);
         continue;
       }
       head = aq.entries.front();
@@ -199,10 +246,21 @@ void Chip::Impl::push_event(Sequencer& s, Event event, bool acquire) {
          " is pushed in cycles " + std::to_string(s.issue_first) + " to " + std::to_string(s.issue_last) +
          ", so whether it is late is not fixed");
   }
+  // An event is taken in the cycle after its issue and is at the head in the
+  // cycle after that, so a late one leaves there and a late trigger reaches
+  // its port, or would have, one cycle later again. A taken event may wait a
+  // cycle behind a re-arm.
+  uint64_t port_first = s.issue_first + kInsertToPort - 1;
+  uint64_t port_last = s.issue_last + kInsertToPort;
+  if (!acquire) {
+    event.ready = port_first;
+    event.ready_last = port_last;
+  }
   if (late) {
     report_late(s, queue, event, CAUSE_LATE, event.deadline);
     if (!s.late_fire) {
-      rearm(s, queue, event, false);
+      rearm(s, queue, event, port_first + 2, static_cast<uint32_t>(timebase.at(port_first)),
+            static_cast<uint32_t>(timebase.at(port_last)));
       return;
     }
     event.late = true;

@@ -295,6 +295,8 @@ struct Event {
   uint64_t late_first = 0;     // earliest cycle a late fire may show
   uint64_t late_last = 0;      // latest cycle a late fire may show
   uint64_t slack = 0;          // uncertainty of the deadline's port cycle
+  uint64_t ready = 0;          // first cycle in which it can be decided at the head
+  uint64_t ready_last = 0;     // the same, latest, for a trigger pushed late
 };
 
 struct Queue {
@@ -303,6 +305,12 @@ struct Queue {
   uint32_t late_count = 0;
   uint32_t cancel_miss = 0;
   uint64_t last_leave = 0;
+  bool last_pop_ended = false;
+  // Head of the trigger queue: its order, first cycle at the head and the
+  // cycle in which it leaves once found late
+  uint64_t head_order = 0;
+  uint64_t head_first = 0;
+  uint64_t head_leave = 0;
 };
 
 struct Sequencer {
@@ -438,6 +446,8 @@ struct Chip::Impl {
   void push_event(Sequencer& s, Event event, bool acquire);
   void insert(Queue& queue, const Event& event);
   void rearm(Sequencer& s, Queue& queue, const Event& event, bool cancelled);
+  bool rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t ready, uint32_t from_first, uint32_t from_last);
+  void leave_late(Sequencer& s, Queue& queue);
   void report_late(Sequencer& s, Queue& queue, const Event& event, unsigned cause, uint32_t deadline);
   void cancel(Sequencer& s, unsigned id, bool acquire, bool trigger, bool from_host);
   void start_sequencer(Sequencer& s, uint64_t slack);
