@@ -181,7 +181,7 @@ KRK_TEST(periodic_late, true) {
     if (record.type == RECORD_ERROR) ring.push_back(record);
   });
 
-  // Name the cases, with fires and records in timestamps from C
+  // Expected fires and records, in timestamps from each case's C or deadline
   constexpr unsigned L = CAUSE_LATE;
   constexpr unsigned E = CAUSE_CHAIN_END;
   std::vector<Case> cases = {
