@@ -177,6 +177,10 @@ $(eval $(call krk_top_test,retire_booking,retire_booking,full,46))
 $(eval $(call krk_top_test,retire_run_booking,retire_run_booking,full,48))
 $(eval $(call krk_top_test,commit_result,commit_result,full,47))
 
+# Periodic chains that meet late
+$(eval $(call krk_top_test,periodic_late,periodic_late,full,65))
+$(eval $(call krk_top_test,periodic_late_acquire,periodic_late_acquire,full,66))
+
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it
 $(eval $(call krk_top_test,soak,soak,full,44))
