@@ -118,9 +118,10 @@ The rules below are what you see at the ports. Cycle *c* has timestamp TS(c).
 - A periodic event that leaves (fired, or dropped as late) is placed again in
   the following cycle with its next key. That placement goes first, so a taken
   event waits one cycle. The chain ends instead, with a chain-end record, when
-  the next deadline is less than two cycles after the timestamp of the port
-  cycle of the fire. For an acquire that is the deadline, not the release
-  time.
+  the next deadline is less than two cycles after the timestamp of the cycle
+  after the pop, which is the port cycle of a trigger. For an acquire the next
+  deadline, not the next release time, is compared, whether the acquire was
+  taken on time, taken late or dropped.
 - A cancel in cycle *c* removes every event with the identifier that has not
   reached the port by cycle *c*: the sorted positions (including a head due to
   leave in that cycle), a taken event that waits, a pending re-arm, and an

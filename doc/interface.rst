@@ -1129,15 +1129,16 @@ time, or is reported late, and never both.
 A periodic event, after it fires or is dropped, is pushed again with deadline
 one period after its previous deadline, so late firing does not drift the
 schedule. When that next deadline is less than two cycles after the timestamp
-of the event's port cycle the chain ends instead: ``LATE_COUNT`` increments and
-an error record with the chain-end cause is written. The port cycle of a
-trigger is the cycle in which it is on the port, and for an acquire it is its
-deadline cycle. A dropped event has the port cycle that it would have had if
-it had fired late, which is the cycle after it leaves the queue (see the event
-queue guide for the cycle a late event leaves). For example, a periodic
-trigger of period 2 that meets another trigger with the same deadline cycle
-*C* is dropped with its port cycle at *C* + 1, and its chain ends, because
-*C* + 2 is only one cycle after it.
+of the cycle after the event leaves its queue, the chain ends instead:
+``LATE_COUNT`` increments and an error record with the chain-end cause is
+written. For a trigger that fires, that is the cycle in which it is on the
+port. The rule is the same for a dropped event and for an acquire, so an
+acquire chain that has fallen behind the timestamp ends rather than re-arming
+late until it catches up. For example, a periodic trigger of period 2 that
+meets another trigger with the same deadline cycle *C* is late, leaves the
+queue in *C* at the earliest, and ends its chain, because *C* + 2 is less
+than two cycles after *C* + 1. See the event queue guide for the cycle in which a late event
+leaves.
 
 ``CANCEL`` removes every entry with the identifier in one cycle. A cancel that
 meets the cycle in which an entry with that identifier fires also stops its

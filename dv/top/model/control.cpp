@@ -64,11 +64,11 @@ void Chip::Impl::report_late(Sequencer& s, Queue& queue, const Event& event, uns
        std::to_string(s.index) + (cause == CAUSE_CHAIN_END ? " ends its chain" : " is late"));
 }
 
-// An acquire that is taken measures its next deadline from its own
-// deadline
+// An acquire that is taken measures its next deadline from the cycle it
+// leaves, like a dropped one
 void Chip::Impl::rearm(Sequencer& s, Queue& queue, const Event& event, bool cancelled) {
   if (cancelled) return;
-  uint32_t from = queue.acquire ? event.deadline : now32();
+  uint32_t from = now32();
   rearm(s, queue, event, cycle + 2, from, from);
 }
 

@@ -332,9 +332,9 @@ KRK_TEST(periodic_late, true) {
   tb.progress("periodic acquire dropped: %u late records, %u results", acquire_late_count, results);
 }
 
-// A taken acquire measures its next deadline from its own deadline, so a
-// chain fired late runs on late at start + 150 and start + 300 until it
-// catches up, and is then taken on time
+// A taken acquire measures its next deadline from the cycle after it leaves,
+// so a chain fired late near start + 360 ends at once, because start + 150
+// is behind the timestamp
 KRK_TEST(periodic_late_acquire, true) {
   tb.set_watchdog(30000);
   setup_readout(tb, kAcquireFiredSequencer);
@@ -353,7 +353,7 @@ KRK_TEST(periodic_late_acquire, true) {
   uint32_t mask = 1u << kAcquireFiredSequencer;
   uint64_t start_ts = start(tb, mask);
   tb.run_until_ts(start_ts + 400);
-  tb.progress("the chain has caught up by timestamp %llu", static_cast<unsigned long long>(start_ts + 400));
+  tb.progress("the late window is taken by timestamp %llu", static_cast<unsigned long long>(start_ts + 400));
   wait_stopped(tb, mask, 4000);
   tb.run_until_ts(start_ts + 900);
   settle(tb, 200);
@@ -364,9 +364,9 @@ KRK_TEST(periodic_late_acquire, true) {
   fired.name = "period 150 acquire pushed late and fired late";
   fired.sequencer = kAcquireFiredSequencer;
   fired.base = start_ts;
-  fired.records = {{CAUSE_LATE, kAcquireId, 0}, {CAUSE_LATE, kAcquireId, 150}, {CAUSE_LATE, kAcquireId, 300}};
+  fired.records = {{CAUSE_LATE, kAcquireId, 0}, {CAUSE_CHAIN_END, kAcquireId, 0}};
   uint32_t late = tb.read(krk_seq_reg(kAcquireFiredSequencer, KRK_SQ_AQ_LATE_COUNT));
-  tb.check(late == 3, "%s: AQ_LATE_COUNT %u, expected 3", fired.name.c_str(), late);
+  tb.check(late == 2, "%s: AQ_LATE_COUNT %u, expected 2", fired.name.c_str(), late);
   check_sequencer(tb, kAcquireFiredSequencer, fired.name);
   check_result_count(tb, kAcquireFiredSequencer);
   check_errors(tb, fired.name);
