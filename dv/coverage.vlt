@@ -8,6 +8,5 @@ coverage_off -file "*dv/unit/*"
 coverage_off -file "*dv/models/*"
 coverage_off -file "*dv/formal/*"
 
-// The cover modules share one file and read a few fields of whole structs.
-lint_off -rule DECLFILENAME -file "*dv/cover/*"
+// The cover modules read a few fields of whole structs.
 lint_off -rule UNUSEDSIGNAL -file "*dv/cover/*"

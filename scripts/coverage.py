@@ -180,10 +180,16 @@ def main():
     if branch_figure < BRANCH_TARGET:
         failed.append(f"branch coverage {branch_figure:.1f} % is below {BRANCH_TARGET:.0f} %")
 
-    # Every cover point of the plan and of the RTL must be hit
+    # Every cover point of the plan and of the RTL must be hit, and every
+    # file of bound cover points must be compiled into some counted test
     plan_points = sum(1 for path, _ in covers if path in arguments.cover_points)
     if plan_points == 0:
         failed.append("no cover point of the test plan in the data")
+    for path in arguments.cover_points:
+        with open(path) as source:
+            declares = "`KRK_COVER(" in source.read()
+        if declares and not any(point_path == path for point_path, _ in covers):
+            failed.append(f"the cover points of {path} are in no counted test")
     missed = sorted((path, name) for (path, name), count in covers.items() if count == 0)
     log(f"Cover points: {len(covers) - len(missed)} of {len(covers)} hit")
 

@@ -85,6 +85,8 @@ def run_testbench(arguments, directory, seed):
         "+verilator+rand+reset+2",
         f"+accuracy={directory}",
     ]
+    if arguments.coverage:
+        command.append(f"+verilator+coverage+file+{arguments.coverage}")
     log("accuracy: running " + " ".join(command))
     process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     for line in process.stdout:
@@ -224,6 +226,7 @@ def main():
     parser.add_argument("--period", type=int, default=384, help="cycles between windows")
     parser.add_argument("--length", type=int, default=256, help="window length in cycles")
     parser.add_argument("--gain", type=float, default=1.0, help="scale of every tone and of the noise")
+    parser.add_argument("--coverage", help="coverage data file that the testbench writes")
     arguments = parser.parse_args()
     os.makedirs(arguments.dir, exist_ok=True)
     directory = os.path.abspath(arguments.dir)

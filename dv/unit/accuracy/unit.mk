@@ -7,15 +7,16 @@ ACCURACY_SHOTS ?= 200000
 
 # The top-level testbench rule comes from dv/top/top.mk, read after this file
 $(eval $(call krk_cmd_test,accuracy,$(ACCURACY_DEPENDENCIES),$(ACCURACY_DRIVER) --shots 2048 \
-  --dir $(BUILD)/tests/accuracy/run))
+  --dir $(BUILD)/tests/accuracy/run --coverage $(call krk_coverage_file,accuracy)))
 
 # Tones and noise two and a half times as loud, up to about 1,500 codes
 $(eval $(call krk_cmd_test,accuracy_loud,$(ACCURACY_DEPENDENCIES),$(ACCURACY_DRIVER) --shots 1024 --gain 2.5 \
-  --dir $(BUILD)/tests/accuracy_loud/run))
+  --dir $(BUILD)/tests/accuracy_loud/run --coverage $(call krk_coverage_file,accuracy_loud)))
 
 # The loud tones again in the longest window, where the IQ is largest
 $(eval $(call krk_cmd_test,accuracy_long,$(ACCURACY_DEPENDENCIES),$(ACCURACY_DRIVER) --shots 1024 --gain 2.5 \
-  --length 1024 --period 1088 --dir $(BUILD)/tests/accuracy_long/run))
+  --length 1024 --period 1088 --dir $(BUILD)/tests/accuracy_long/run \
+  --coverage $(call krk_coverage_file,accuracy_long)))
 
 # Run the full shot count and print every figure
 .PHONY: accuracy

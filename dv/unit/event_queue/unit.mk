@@ -2,7 +2,8 @@
 
 EVENT_QUEUE_TB := dv/unit/event_queue
 EVENT_QUEUE_FILES := $(KRK_COMMON_FILES) rtl/control/krk_event_queue_pkg.sv \
-  rtl/control/krk_event_queue.sv dv/formal/event_queue/krk_event_queue_checker.sv \
+  rtl/control/krk_event_queue.sv $(call krk_cover_points,event_queue) \
+  dv/formal/event_queue/krk_event_queue_checker.sv \
   +incdir+$(EVENT_QUEUE_TB) $(EVENT_QUEUE_TB)/tb_krk_event_queue.sv
 
 $(eval $(call krk_sv_test,event_queue_trigger,tb_krk_event_queue,$(EVENT_QUEUE_FILES),21,-GACQUIRE=0))

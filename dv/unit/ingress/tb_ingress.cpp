@@ -12,6 +12,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <cstring>
 #include <deque>
 #include <memory>
 #include <random>
@@ -21,6 +22,7 @@
 #include "Vkrk_ingress.h"
 #include "Vkrk_ingress___024root.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 namespace {
 
@@ -186,7 +188,14 @@ class Bench {
     top_->eval();
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+
+    // Write coverage only when the run names a file, as the test rules do
+    if (std::strlen(context_->commandArgsPlusMatch("verilator+coverage+file+")) > 0) {
+      context_->coveragep()->write();
+    }
+  }
 
   // Stimulus shape
   double invalid_chance = 0.05;

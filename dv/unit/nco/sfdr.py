@@ -91,8 +91,9 @@ def measure(path):
     return results
 
 
-def capture(args, offset, samples, frequencies):
-    command = [args.sim, *args.plusargs, "--out", str(args.out), "--samples", str(samples),
+def capture(args, offset, samples, frequencies, plusargs=None):
+    plusargs = args.plusargs if plusargs is None else plusargs
+    command = [args.sim, *plusargs, "--out", str(args.out), "--samples", str(samples),
                "--offset", f"0x{offset:08x}"]
     for frequency in frequencies:
         command += ["--freq", f"0x{frequency:08x}"]
@@ -139,9 +140,11 @@ def main():
     if not capture(args, DEFAULT_OFFSET, SAMPLES, frequencies):
         return 1
 
-    # Capture the phase sweep
+    # Capture the phase sweep. It writes no coverage, because it would
+    # overwrite the data of the first run and takes no path that run missed.
     print(f"capturing the phase sweep, {SWEEP_SAMPLES} samples", flush=True)
-    if not capture(args, SWEEP_OFFSET, SWEEP_SAMPLES, [SWEEP_FREQUENCY]):
+    plusargs = [arg for arg in args.plusargs if not arg.startswith("+verilator+coverage+file+")]
+    if not capture(args, SWEEP_OFFSET, SWEEP_SAMPLES, [SWEEP_FREQUENCY], plusargs):
         return 1
 
     # Measure and compare with the target

@@ -15,6 +15,7 @@
 #include "Vkrk_nco_channel.h"
 #include "tb_bits.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 namespace {
 
@@ -158,6 +159,12 @@ int main(int argc, char** argv) {
   }
 
   top->final();
+
+  // Write coverage only when the run names a file, as the test rules do
+  if (std::strlen(bench.context->commandArgsPlusMatch("verilator+coverage+file+")) > 0) {
+    bench.context->coveragep()->write();
+  }
+
   if (failures != 0) {
     std::printf("FAIL %ld samples beyond 1 LSB of the rounded ideal\n", failures);
     return 1;

@@ -10,6 +10,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <cstring>
 #include <deque>
 #include <memory>
 #include <random>
@@ -18,6 +19,7 @@
 #include "Vkrk_nco_mixer.h"
 #include "tb_bits.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 namespace {
 
@@ -102,7 +104,14 @@ class Bench {
     top_->eval();
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+
+    // Write coverage only when the run names a file, as the test rules do
+    if (std::strlen(context_->commandArgsPlusMatch("verilator+coverage+file+")) > 0) {
+      context_->coveragep()->write();
+    }
+  }
 
   // Traffic shape
   double load_chance = 0.0;

@@ -5,7 +5,7 @@ NCO_RTL := +incdir+rtl/include rtl/pkg/krk_pkg.sv \
   $(addprefix rtl/readout/,krk_sincos_table.sv krk_sincos.sv krk_nco_channel.sv \
   krk_mixer.sv krk_nco_mixer.sv)
 NCO_CPP_FLAGS := --cc --exe --assert -Wall $(VLT) \
-  --x-assign unique --x-initial unique
+  --x-assign unique --x-initial unique $(KRK_COVERAGE_FLAGS)
 NCO_SEED := $(or $(SEED),5)
 
 # Build a C++ harness: top module, harness source, test name
@@ -28,11 +28,13 @@ NCO_MIXER_BIN := $(BUILD)/tests/nco_mixer/obj/Vkrk_nco_mixer
 NCO_CHANNEL_BIN := $(BUILD)/tests/nco_sfdr/obj/Vkrk_nco_channel
 
 $(eval $(call krk_cmd_test,nco_mixer,$(NCO_MIXER_BIN),\
-  $(NCO_MIXER_BIN) +verilator+seed+$(NCO_SEED) +verilator+rand+reset+2))
+  $(NCO_MIXER_BIN) +verilator+seed+$(NCO_SEED) +verilator+rand+reset+2 \
+  $(call krk_coverage_plusarg,nco_mixer)))
 
 $(eval $(call krk_cmd_test,nco_sfdr,$(NCO_CHANNEL_BIN),\
   $(PYTHON) $(NCO_TB)/sfdr.py --sim $(NCO_CHANNEL_BIN) --out $(BUILD)/tests/nco_sfdr/capture \
-  --set quick +verilator+seed+$(NCO_SEED) +verilator+rand+reset+2))
+  --set quick +verilator+seed+$(NCO_SEED) +verilator+rand+reset+2 \
+  $(call krk_coverage_plusarg,nco_sfdr)))
 
 # Measure every frequency of the full set and print each figure
 .PHONY: sfdr

@@ -2,7 +2,7 @@
 
 ROUTER_RTL := $(addprefix rtl/control/,krk_wait_unit.sv krk_parity_unit.sv krk_router_regs.sv \
   krk_router.sv)
-ROUTER_TB := $(ROUTER_RTL) dv/formal/router/krk_router_check.sv \
+ROUTER_TB := $(ROUTER_RTL) $(call krk_cover_points,parity_unit) dv/formal/router/krk_router_check.sv \
   dv/unit/router/krk_router_model_pkg.sv dv/unit/router/tb_krk_router.sv
 
 # The testbench helpers take int arguments and the model keeps whole results,
