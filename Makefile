@@ -181,7 +181,7 @@ krk_bench_key := $(subst =,.eq.,$(subst $(space),.,$(strip $(2) $(3) $(5))))
 ifeq ($$(krk_bench.$$(krk_bench_key)),)
 krk_bench.$$(krk_bench_key) := $(1)
 
-$(BUILD)/tests/$(1)/obj/V$(2): $(KRK_SOURCES) $(VLT) Makefile dv/coverage.mk $(lastword $(MAKEFILE_LIST)) \
+$(BUILD)/tests/$(1)/obj/V$(2): $(KRK_SOURCES) $(VLT) Makefile dv/coverage.mk dv/coverage.vlt $(lastword $(MAKEFILE_LIST)) \
     $(wildcard $(filter-out -% +%,$(3))) $(KRK_RUNTIME)/commands
 	@mkdir -p $(BUILD)/tests/$(1)
 	@echo "build $(1)$$(if $$(filter-out $(1),$$(krk_bench_tests.$(1))), (also for $$(filter-out $(1),$$(krk_bench_tests.$(1)))))"

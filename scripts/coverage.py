@@ -3,6 +3,7 @@
 
 import argparse
 import collections
+import math
 import os
 import re
 import subprocess
@@ -74,6 +75,11 @@ def read_known_misses(path):
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
+
+
+def shown(hit, total):
+    """Percentage rounded down, so that a figure short of all reads below 100."""
+    return f"{math.floor(10 * percent(hit, total)) / 10:.1f} %"
 
 
 def main():
@@ -154,8 +160,8 @@ def main():
 
     # Report per file and per rtl/ folder
     def row(name, lines_hit, lines_total, branch_hit, branch_total):
-        return (f"  {name:<44} {lines_hit:>5}/{lines_total:<5} {percent(lines_hit, lines_total):6.1f} %"
-                f"   {branch_hit:>5}/{branch_total:<5} {percent(branch_hit, branch_total):6.1f} %")
+        return (f"  {name:<44} {lines_hit:>5}/{lines_total:<5} {shown(lines_hit, lines_total):>8}"
+                f"   {branch_hit:>5}/{branch_total:<5} {shown(branch_hit, branch_total):>8}")
 
     folders = collections.defaultdict(lambda: [0, 0, 0, 0])
     report = [f"  {'Unit':<44} {'Lines':<11} {'':>8}   {'Branches':<11}"]
@@ -176,9 +182,9 @@ def main():
     line_figure = percent(total[0], total[1])
     branch_figure = percent(total[2], total[3])
     if line_figure < LINE_TARGET:
-        failed.append(f"line coverage {line_figure:.1f} % is below {LINE_TARGET:.0f} %")
+        failed.append(f"line coverage {shown(total[0], total[1])} is below {LINE_TARGET:.0f} %")
     if branch_figure < BRANCH_TARGET:
-        failed.append(f"branch coverage {branch_figure:.1f} % is below {BRANCH_TARGET:.0f} %")
+        failed.append(f"branch coverage {shown(total[2], total[3])} is below {BRANCH_TARGET:.0f} %")
 
     # Every cover point of the plan and of the RTL must be hit, and every
     # file of bound cover points must be compiled into some counted test

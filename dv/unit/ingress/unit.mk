@@ -4,7 +4,7 @@ INGRESS_TB := dv/unit/ingress
 INGRESS_BIN := $(BUILD)/tests/ingress/obj/Vkrk_ingress
 
 # The harness preloads the error counters, so their flops stay visible
-$(INGRESS_BIN): $(KRK_SOURCES) $(VLT) $(MAKEFILE_LIST) $(INGRESS_TB)/tb_ingress.cpp \
+$(INGRESS_BIN): $(KRK_SOURCES) $(VLT) dv/coverage.vlt $(MAKEFILE_LIST) $(INGRESS_TB)/tb_ingress.cpp \
     dv/unit/nco/tb_bits.h
 	@mkdir -p $(BUILD)/tests/ingress
 	@echo "build ingress"

@@ -8,21 +8,25 @@ NCO_CPP_FLAGS := --cc --exe --assert -Wall $(VLT) \
   --x-assign unique --x-initial unique $(KRK_COVERAGE_FLAGS)
 NCO_SEED := $(or $(SEED),5)
 
-# Build a C++ harness: top module, harness source, test name
+# Build a C++ harness: top module, harness source, test name, optimization
 define nco_harness
-$(BUILD)/tests/$(3)/obj/V$(1): $(KRK_SOURCES) $(VLT) $(MAKEFILE_LIST) \
+$(BUILD)/tests/$(3)/obj/V$(1): $(KRK_SOURCES) $(VLT) dv/coverage.vlt $(MAKEFILE_LIST) \
     $(NCO_TB)/$(2) $(NCO_TB)/tb_bits.h
 	@mkdir -p $(BUILD)/tests/$(3)
 	@echo "build $(3)"
 	+@{ $(VERILATOR) $(NCO_CPP_FLAGS) --top-module $(1) -Mdir $(BUILD)/tests/$(3)/obj \
-	  $(NCO_RTL) $(NCO_TB)/$(2) && $(call krk_model_make,$(BUILD)/tests/$(3)/obj,V$(1)); } \
+	  $(NCO_RTL) $(NCO_TB)/$(2) && $(call krk_model_make,$(BUILD)/tests/$(3)/obj,V$(1)) OPT_FAST=$(4); } \
 	  > $(BUILD)/tests/$(3)/build.log 2>&1 || \
 	  { grep -E '^%(Error|Warning)|error:' $(BUILD)/tests/$(3)/build.log | head -n 10; \
 	    echo "FAIL $(3): build failed (log in $(BUILD)/tests/$(3)/build.log)"; exit 1; }
 endef
 
-$(eval $(call nco_harness,krk_nco_mixer,tb_nco_mixer.cpp,nco_mixer))
-$(eval $(call nco_harness,krk_nco_channel,tb_nco_channel.cpp,nco_sfdr))
+# With coverage, the 192 sine tables of the mixer bank take about 350 CPU
+# seconds to compile at -Os and 80 at -O0, while its test runs for under
+# three seconds at either level. The single channel of the SFDR test stays at
+# -Os for its four-million-sample sweep.
+$(eval $(call nco_harness,krk_nco_mixer,tb_nco_mixer.cpp,nco_mixer,$(KRK_SIM_OPT)))
+$(eval $(call nco_harness,krk_nco_channel,tb_nco_channel.cpp,nco_sfdr,$(KRK_SIM_OPT_LONG)))
 
 NCO_MIXER_BIN := $(BUILD)/tests/nco_mixer/obj/Vkrk_nco_mixer
 NCO_CHANNEL_BIN := $(BUILD)/tests/nco_sfdr/obj/Vkrk_nco_channel
