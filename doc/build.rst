@@ -263,10 +263,28 @@ Every test model is built with Verilator line and user coverage
 (``KRK_COVERAGE_FLAGS`` in ``dv/coverage.mk``), and each test writes its
 counters to ``build/tests/NAME/coverage.dat`` as it ends, so the suite runs
 once for both ``make test`` and ``make coverage``. A test that you run by
-hand writes coverage only when you give ``+verilator+coverage+file+PATH``.
-The top-level models also contain the cover points of ``dv/cover/``, which
-are bound into the units. ``dv/cover/krk_full_cover_points.sv`` holds those of
-the units that only the full chip has.
+hand writes coverage only when you give ``+verilator+coverage+file+PATH``,
+which the accuracy driver takes as ``--coverage PATH``. The SFDR test passes
+it to its frequency-set capture only. Its phase sweep is a second run of the
+same program, which would overwrite the file, and it reaches no line or branch
+that the first run misses.
+
+The cover points of the test plan are bound into the units from
+``dv/cover/``, which holds one file per unit (``krk_UNIT_cover.sv``) with the
+cover module and its ``bind`` statement, and the helper that counts the
+cycles after a software reset (``krk_cover_release.sv``). The top-level models
+compile the files of their build (``KRK_COVER_POINTS_full`` and
+``KRK_COVER_POINTS_drive`` in ``dv/coverage.mk``), and a unit bench adds those
+of its own units to its sources:
+
+.. code-block:: make
+
+   TIMEBASE_FILES := $(KRK_COMMON_FILES) rtl/control/krk_timebase.sv \
+     $(call krk_cover_points,timebase) dv/unit/timebase/tb_krk_timebase.sv
+
+Add only units that the bench contains, because a cover module reads the
+internal signals of its unit and imports its packages. The timebase, router
+(``parity_unit``) and event queue benches carry their points this way.
 
 ``make coverage`` runs ``scripts/coverage.py``, which merges the data into
 ``build/coverage/merged.dat`` and ``merged.info``, prints lines and branches
@@ -301,6 +319,29 @@ SciPy was not installed yet. They passed in the run with coverage and took 191
 CPU seconds when run again alone. Like for like, coverage therefore adds about
 726 CPU seconds (45 %) to ``make test``. The split between the builds and the
 runs was not measured. ``make coverage`` then takes about 2 seconds.
+
+The C++ harnesses and the accuracy runs were counted later, and their extra
+cost was measured one program at a time on the same shared machine. The
+accuracy runs use the top-level testbench, which has the counters already, so
+each of them only writes one more file of about 370 KB. The mixer bank harness
+is compiled at ``-O0`` (``KRK_SIM_OPT``), because with coverage it takes about
+350 CPU seconds to compile at ``-Os``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build, without and with coverage
+     - Run, without and with coverage
+   * - ``nco_mixer``
+     - 30 CPU s at ``-Os``, 81 CPU s at ``-O0``
+     - 0.25 and 2.6 CPU s
+   * - ``nco_sfdr``
+     - not measured
+     - 1.5 and 2.0 CPU s
+   * - ``ingress``
+     - not measured
+     - 0.04 and 0.04 CPU s
 
 Top-level testbench
 -------------------

@@ -56,14 +56,13 @@ Each row below is a feature or rule of the specification, the tests that
 exercise it and the cover points that show that its case occurred. In a row
 with a cover point that was hit, every top-level test named hits at least one
 of the row's points. A cover
-point is a ``KRK_COVER`` in ``dv/cover/krk_cover_points.sv`` or
-``dv/cover/krk_full_cover_points.sv``, bound into the unit so that the RTL is
-left unchanged, or one of the designers' ``KRK_COVER`` lines in the RTL (marked
-RTL). A cover point holds when it is hit on any instance in any counted test.
-The bound cover points are compiled into the two top-level models only, so a
-case that only a unit test reaches leaves its bound point unhit, while the RTL
-cover points also count in the unit tests. Where a row
-has no test or no cover point, it says so.
+point is a ``KRK_COVER`` in one of the files of ``dv/cover/``, bound into the
+unit so that the RTL is left unchanged, or one of the designers' ``KRK_COVER``
+lines in the RTL (marked RTL). A cover point holds when it is hit on any
+instance in any test, unit or top level. The bound cover points are compiled
+into both top-level models and into the unit benches of the timebase, the
+router and the event queue. Where a row has no test or no cover point, it says
+so.
 
 Time and sync
 ~~~~~~~~~~~~~
@@ -592,9 +591,12 @@ macro models and the formal checkers carry no counters
 
 ``make coverage`` fails when:
 
-* a counted test left no coverage data,
+* a test of ``make test`` left no coverage data,
 * the whole design is below 90 % of its lines or 90 % of its branches,
-* a cover point of ``dv/cover/`` or of the RTL was never hit,
+* a cover point of ``dv/cover/`` or of the RTL was never hit and is not on
+  ``dv/coverage_known_misses.txt``,
+* a point on that list was hit, or no longer exists,
+* a file of ``dv/cover/`` that holds cover points is compiled into no test,
 * an exclusion of ``dv/coverage_exclusions.txt`` matches no point.
 
 Each exclusion names a file, a text of the source line and the reason, and it
@@ -602,20 +604,23 @@ removes the lines and branches on every source line of that file that contains
 the text. Only assertion bodies, unreachable defaults of full cases and the
 like may be excluded.
 
-The ingress, NCO and accuracy tests (``ingress``, ``nco_mixer``, ``nco_sfdr``,
-``accuracy``, ``accuracy_loud`` and ``accuracy_long``) are not counted. The
-first three have C++ programs of their own that do not write coverage, and the
-accuracy driver starts the top-level testbench with arguments of its own.
-The ingress and the NCO are covered through the top-level tests.
+Every test of ``make test`` is counted, including the C++ harnesses of the
+ingress and the NCO and the three accuracy runs. Only the lines and branches of
+``rtl/`` enter the figures, whichever bench compiled them.
 
 Results
 ~~~~~~~
 
-One ``make test`` of the 83 tests on this tree passed all of them, and
-``make coverage`` merged the data of the 77 counted tests. Three exclusions
-were applied: the unreachable ``default`` of the weight memory's host state
-machine, whose case names all four states, and the one-level arms of the
-barrier's final stage, which only a two-sequencer barrier takes.
+The figures below were measured by ``make coverage`` on the data of one
+``make test`` of this tree, in which all 83 tests that ``make list-tests``
+gives passed, from ``top_parity_remote`` and the other newest top-level tests
+to the C++ harnesses and the three accuracy runs. All 83 wrote coverage data.
+Three exclusions were applied: the unreachable ``default`` of the weight
+memory's host state machine, whose case names all four states, and the
+one-level arms of the barrier's final stage, which only a two-sequencer
+barrier takes. The functions of ``rtl/pkg/`` carry no line points
+(``dv/coverage.vlt``), because only the ingress harness keeps them as code of
+their own, and it calls none of them.
 
 .. list-table::
    :header-rows: 1
@@ -627,8 +632,8 @@ barrier's final stage, which only a two-sequencer barrier takes.
      - 37 of 37, 100.0 %
      - 26 of 26, 100.0 %
    * - ``rtl/control/``
-     - 817 of 818, 99.9 %
-     - 423 of 430, 98.4 %
+     - 817 of 818, 99.8 %
+     - 423 of 430, 98.3 %
    * - ``rtl/host/``
      - 286 of 286, 100.0 %
      - 270 of 274, 98.5 %
@@ -636,26 +641,50 @@ barrier's final stage, which only a two-sequencer barrier takes.
      - 214 of 214, 100.0 %
      - 90 of 91, 98.9 %
    * - ``rtl/readout/``
-     - 762 of 766, 99.5 %
-     - 568 of 578, 98.3 %
+     - 766 of 766, 100.0 %
+     - 574 of 578, 99.3 %
    * - ``rtl/top/``
      - 14 of 14, 100.0 %
      - 16 of 16, 100.0 %
    * - Whole design
-     - 2,130 of 2,135, 99.8 %
-     - 1,393 of 1,415, 98.4 %
+     - 2,134 of 2,135, 99.9 %
+     - 1,399 of 1,415, 98.8 %
 
-The lowest module is ``krk_nco_mixer`` (71.4 % of lines, 79.2 % of branches),
-because only the uncounted ``nco_mixer`` test reads the NCO registers back.
-The other misses are counter saturation, which needs 2^32 increments, a few
-register reads that no test makes (``AQ_NEXT_DEADLINE``) and some arms of the
-load-count saturation.
+Percentages are rounded down. ``krk_nco_mixer`` now reaches all 14 of its
+lines and all 24 of its branches, through the ``nco_mixer`` test. The lowest
+module is ``krk_discriminator``, with all 100 of its lines and 14 of its 16
+branches (87.5 %).
 
-Of the 119 cover points, 105 were hit. The 14 below are listed with their
+Eight of the 16 missed branches, both of the discriminator's among them, are
+the first arm of an ``if`` that ends in a ``return`` inside a function
+(``near`` and ``count_load`` in the discriminator, ``count_load`` in the parity
+unit and the router, ``key_le`` in the event queue, ``count_up`` in the
+timebase and the DMA registers). Verilator 5.052 does not count such an arm
+when it runs. In a small module whose ``count_load`` takes the arm 15 times,
+its point stays at 0, while the same function written with a local variable
+and one ``return`` counts 15. These eight therefore say nothing about the
+tests, and they would be measured if the functions were written that way. The
+other eight are real misses:
+
+* saturation of the counters of the DMA engine and of the DMA, global and link
+  registers, which needs 2^32 events, and of the ingress run length, which
+  needs 65,535 equal codes on one lane (five branches),
+* the ``AQ_NEXT_DEADLINE`` read of the sequencer registers, which no test
+  makes (also the one missed line),
+* the failing arm of the event queue's sort check, which only an assertion
+  reads and a correct queue never takes,
+* a booking retired in the cycle in which the run window of its context takes
+  its last sample (``krk_integrator_context``).
+
+Of the 119 cover points, 110 were hit. The 9 below are listed with their
 reasons in ``dv/coverage_known_misses.txt``. ``make coverage`` reports each of
 them and fails on any other point that is not hit, and on a listed point that
 a test hits or that no longer exists, so the list stays true. The points stay
-in the plan until a test hits them.
+in the plan until a test hits them. The five points that only the timebase,
+router and event queue unit tests reach (``load_now_meets_sync``,
+``parity_armed_across_load``, ``queue_cancel_meets_fire``,
+``queue_flush_meets_cancel`` and ``queue_push_meets_rearm``) are hit now that
+those benches carry the bound cover points.
 
 .. list-table::
    :header-rows: 1
@@ -683,16 +712,6 @@ in the plan until a test hits them.
    * - ``tx_reset_result_after``
      - Resets, link transmitter
      - no result arrives in the first cycle after ``TX_CTRL`` bit 1 clears
-   * - ``load_now_meets_sync``
-     - Time and sync, ``LOAD_NOW`` against a sync load
-     - only the ``timebase`` unit test makes them meet
-   * - ``parity_armed_across_load``
-     - Router, parity re-arm and loads
-     - only ``router_random`` loads while a unit is armed
-   * - ``queue_cancel_meets_fire``, ``queue_flush_meets_cancel``,
-       ``queue_push_meets_rearm``
-     - Timed event queues
-     - only the event queue unit tests make these requests meet
    * - ``commit_meets_result``
      - Discrimination, ``COMMIT``
      - only the ``discriminator`` unit test commits while results flow
@@ -703,11 +722,6 @@ in the plan until a test hits them.
      - Integration, bookings and retirement
      - no test, unit tests included, reaches these cases
 
-The ingress, NCO and accuracy tests ran in the same ``make test`` but wrote no
-coverage data. The figures above come from a run made before
-``top_record_paced``, ``top_record_stall``, ``top_acquire_stranded``,
-``top_frozen_fair``, ``top_frozen_run_write`` and ``top_parity_remote`` joined
-the suite.
 
 Formal proofs
 -------------
