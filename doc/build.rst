@@ -342,6 +342,9 @@ is compiled at ``-O0`` (``KRK_SIM_OPT``), because with coverage it takes about
    * - ``ingress``
      - not measured
      - 0.04 and 0.04 CPU s
+   * - ``accuracy``
+     - none, the testbench is shared
+     - 49.8 and 51.0 CPU s, within the spread between runs
 
 Top-level testbench
 -------------------
