@@ -440,13 +440,12 @@ error record.
 
 A window opens on the sample of port cycle *D*. When that sample has already
 passed by the time the acquire is taken, because the acquire left its queue late
-or a load moved the timestamp forward, the window opens on the first sample that
-reaches the integrator after the acquire was taken and whose timestamp has
-reached *D*. The opening time in the result is always the timestamp of the
+or a load moved the timestamp forward, the window opens on the first sample
+that was at the converter port in the cycle the acquire was taken or later and
+whose timestamp has reached *D*. The opening time in the result is always the timestamp of the
 first integrated sample. The result carries the late flag when its acquire
 event was late or when the window opened on a sample after *D*. An acquire that
-its queue releases late but still within six cycles of *D* opens on *D*,
-because its samples are still on their way through ingress and mixer, and is
+its queue releases late but still in cycle *D* or earlier opens on *D* and is
 flagged late by its event alone.
 
 A load can leave a held acquire far ahead of the new timestamp. In the cycle

@@ -168,13 +168,14 @@ void Chip::Impl::take_acquire(unsigned channel, const AcquireEvent& acquire) {
     if (timebase.loaded_this_cycle) window.flags_uncertain |= FLAG_SYNC;
     c.held.push_back(window);
 
-    // Samples already on their way through ingress and mixer reach the
-    // integrator after the acquire was taken, so replay them
+    // A window opens only on a sample that was at the port in the cycle its
+    // acquire was taken or later, so replay the sample of this cycle if it
+    // has been seen. The take cycle is known to one cycle.
     Window& placed = c.held.back();
     for (const auto& [sample_cycle, sample] : c.history) {
-      if (sample_cycle + kSampleDelay < cycle) continue;
+      if (sample_cycle < cycle) continue;
       integrate(c, placed, sample_cycle, sample);
-      if (placed.opened && sample_cycle + kSampleDelay == cycle) {
+      if (placed.opened && sample_cycle == cycle) {
         placed.open_uncertain = true;
         placed.iq_known = false;
       }
@@ -599,6 +600,10 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
         }
       }
       integrate(c, window, cycle, sample);
+      if (window.opened && window.open_cycle == cycle && window.acquire.taken_cycle == cycle) {
+        window.open_uncertain = true;
+        window.iq_known = false;
+      }
     }
     emit_results(channel);
   }
