@@ -603,31 +603,38 @@ builds, at a load average of about 12, so the wall times are long.
      - Worst flop-to-flop slack (ps)
      - Synthesis and timing wall time
    * - Full, ``make synth``
-     - 3,051,713
-     - 634,096.3
-     - 476.3
-     - 607.3
-     - 1,749 s and 264 s
+     - 3,084,345
+     - 638,318.7
+     - 576.1
+     - 576.1
+     - 5,390 s and 557 s
    * - Drive-only, ``make synth-drive``
-     - 965,335
-     - 341,107.9
-     - 528.1
-     - 528.1
-     - 954 s and 280 s
+     - 992,000
+     - 345,359.6
+     - 609.5
+     - 609.5
+     - not recorded
 
 Neither chip has a failing endpoint. The full chip holds 66
-``fakeram7_2048x39``, 16 ``fakeram_256x128`` and 2 ``fakeregfile_128x64``, and
+``fakeram7_2048x39``, 16 ``fakeram_256x128`` and 3 ``fakeregfile_128x64``, and
 the drive-only chip 64 ``fakeram7_2048x39`` and 2 ``fakeregfile_128x64``. The
-full chip timed 12 modules alone and the top with 359,727 cells, the
-drive-only chip 5 modules and the top with 253,307 cells.
+full chip timed 12 modules alone, the drive-only chip 5.
 
-On the full chip the worst path runs from the converter samples
-(``adc_sample_i``) into the ingress of each feedline, with the 750 ps input
-budget. On both chips the worst path between flops starts at the operand
-index of a sequencer's control and runs through the ALU, the timeline and the
-control into the fetch buffer. Of the modules timed alone, the ingress has the
-least slack between flops (1,126.8 ps), followed by the integrator context
-(1,137.1 ps).
+The full-chip row was run on the RTL with this release's record path,
+integrator, link, ingress, error collector, readout register and capture
+changes, before the router's load-cycle fix and the DMA engine's enable term,
+each of which adds a few gates. The machine was shared with four layout runs
+and the simulations, at a load average of 12 to 40, so its wall times are
+three times those of an idle machine. Its worst path runs from the timebase's
+sync width register into the ``time_next_i`` port of every acquire queue, and
+its worst port path from the converter samples (``adc_sample_i``) into the
+ingress of each feedline (618.0 ps, with the 750 ps input budget). The
+drive-only row was run on the same record path, link and collector changes,
+and its worst path between flops starts at the operand index of a sequencer's
+control and runs through the ALU, the timeline and the control into the fetch
+buffer. Of the modules that the full chip timed alone, the ingress has the
+least slack inside (1,191.2 ps), followed by the integrator context
+(1,256.7 ps).
 
 The timebase gives the sequencers, the router, the barrier and the readout
 each a registered copy of the timestamp (``krk_time_copy``), loaded from the
@@ -1340,11 +1347,5 @@ What was not run
   A flat run of the current netlists was not made.
 - The flattened ``krk_nco_mixer`` row predates the current sine table.
 - The clock gates under Area were measured on copies and are not in the RTL.
-- The full chip was not synthesized again after the area changes of the
-  integrator, the record path, the error collector, the readout registers and
-  the capture buffer. The drive-only chip was: ``make synth-drive`` gave
-  992,000 cells and 345,359.6 um² with its 64 ``fakeram7_2048x39`` and 3
-  ``fakeregfile_128x64`` macros, a worst setup slack of 609.5 ps between
-  flops and no failing endpoint, against 965,335 cells before the changes.
-  The ten-record staging of the record path adds more than the error
-  collector and the other reductions save.
+- Neither chip was synthesized again after the router's load-cycle fix and
+  the DMA engine's enable term.
