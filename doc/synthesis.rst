@@ -625,7 +625,7 @@ integrator, link, ingress, error collector, readout register and capture
 changes, before the router's load-cycle fix and the DMA engine's enable term,
 each of which adds a few gates. The machine was shared with four layout runs
 and the simulations, at a load average of 12 to 40, so its wall times are
-three times those of an idle machine. Its worst path runs from the timebase's
+about three times those of the run before. Its worst path runs from the timebase's
 sync width register into the ``time_next_i`` port of every acquire queue, and
 its worst port path from the converter samples (``adc_sample_i``) into the
 ingress of each feedline (618.0 ps, with the 750 ps input budget). The
