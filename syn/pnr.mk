@@ -22,6 +22,10 @@ pnr_settings.krk_dma_regs := CORE_UTILIZATION=20
 pnr_settings.krk_host := CORE_UTILIZATION=7
 pnr_settings.krk_global_regs := CORE_UTILIZATION=20
 
+# The capture buffer's two fakeram7_2048x39 macros are 166.6 um tall, more
+# than the side of a core at 40 % utilization
+pnr_settings.krk_capture := CORE_UTILIZATION=20
+
 # The error collector of the full chip has 70 sources and a two-deep queue
 pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES 70 DEPTH 2"
 
