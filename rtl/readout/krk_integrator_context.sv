@@ -56,6 +56,7 @@ module krk_integrator_context
   window_t run_q, run_d;
   logic [AGE_W-1:0] run_age_q, run_age_d;
   logic run_sync_q, run_sync_d;
+  logic run_due_q, run_due_d;
   window_meta_t run_meta_q, run_meta_d;
   logic [LENGTH_W-1:0] remaining_q, remaining_d;
   logic [LANE_W-1:0] lane_q, lane_d;
@@ -65,6 +66,7 @@ module krk_integrator_context
   window_t book_q, book_d;
   logic [AGE_W-1:0] book_age_q, book_age_d;
   logic book_sync_q, book_sync_d;
+  logic book_due_q, book_due_d;
 
   // Ended window whose result has not left
   logic pend_valid_q, pend_valid_d;
@@ -93,6 +95,8 @@ module krk_integrator_context
 
   deadline_t tag_cycle;
   logic run_waiting;
+  logic run_reached;
+  logic book_reached;
   logic open_allowed;
   logic open_now;
   logic take;
@@ -114,12 +118,22 @@ module krk_integrator_context
   );
   assign retire_book = retire_check_i && book_valid_q && far_ahead(book_q.deadline, load_time_i);
 
-  // Decide whether the waiting window opens on this sample
   assign tag_cycle = tag_time_i[DEADLINE_W-1:0];
-  assign run_waiting = run_valid_q && !run_open_q;
-  assign open_allowed = run_waiting && run_age_q >= AGE_W'(OPEN_AGE) && time_reached(
+
+  // Hold a deadline as reached from the first sample that may open the
+  // window and has reached it. A window kept at a load can lie just under
+  // 2^31 cycles behind the new timestamp, and without the due bit its
+  // deadline would read as not reached again after a few cycles.
+  assign run_reached = run_due_q || (run_age_q >= AGE_W'(OPEN_AGE) && time_reached(
       tag_cycle, run_q.deadline
-  ) && (!pend_valid_q || head_i) && !retire_run;
+  ));
+  assign book_reached = book_due_q || (book_age_q >= AGE_W'(OPEN_AGE) && time_reached(
+      tag_cycle, book_q.deadline
+  ));
+
+  // Decide whether the waiting window opens on this sample
+  assign run_waiting = run_valid_q && !run_open_q;
+  assign open_allowed = run_waiting && run_reached && (!pend_valid_q || head_i) && !retire_run;
   assign open_now = open_allowed && first_valid_q;
   assign take = (run_valid_q && run_open_q) || open_now;
   assign last = run_valid_q && run_open_q && remaining_q == LENGTH_W'(1);
@@ -151,6 +165,7 @@ module krk_integrator_context
     run_d = run_q;
     run_age_d = age_step(run_age_q);
     run_sync_d = run_sync_q || (tag_jump_i && run_age_q >= AGE_W'(OPEN_AGE));
+    run_due_d = run_waiting && run_reached && !open_now;
     run_meta_d = take ? window_meta : run_meta_q;
     remaining_d = remaining_q;
     lane_d = take ? lane + 1'b1 : lane_q;
@@ -158,6 +173,7 @@ module krk_integrator_context
     book_d = book_q;
     book_age_d = age_step(book_age_q);
     book_sync_d = book_sync_q || (tag_jump_i && book_age_q >= AGE_W'(OPEN_AGE));
+    book_due_d = book_valid_q && book_reached && !retire_book;
     enter_run = 1'b0;
     entering_base = window_i.base;
     entering_length = window_i.length;
@@ -176,7 +192,9 @@ module krk_integrator_context
       run_d = book_q;
       run_age_d = book_age_d;
       run_sync_d = book_sync_d;
+      run_due_d = book_due_d;
       book_valid_d = 1'b0;
+      book_due_d = 1'b0;
       enter_run = book_valid_q;
       entering_base = book_q.base;
       entering_length = book_q.length;
@@ -189,7 +207,9 @@ module krk_integrator_context
       run_d = book_q;
       run_age_d = book_age_d;
       run_sync_d = book_sync_d;
+      run_due_d = book_due_d;
       book_valid_d = 1'b0;
+      book_due_d = 1'b0;
       enter_run = book_valid_q && !retire_book;
       entering_base = book_q.base;
       entering_length = book_q.length;
@@ -209,6 +229,7 @@ module krk_integrator_context
         run_d = window_i;
         run_age_d = AGE_W'(1);
         run_sync_d = 1'b0;
+        run_due_d = 1'b0;
         enter_run = 1'b1;
         entering_base = window_i.base;
         entering_length = window_i.length;
@@ -217,6 +238,7 @@ module krk_integrator_context
         book_d = window_i;
         book_age_d = AGE_W'(1);
         book_sync_d = 1'b0;
+        book_due_d = 1'b0;
       end
     end
   end
@@ -324,11 +346,13 @@ module krk_integrator_context
       run_open_q <= 1'b0;
       run_age_q <= '0;
       run_sync_q <= 1'b0;
+      run_due_q <= 1'b0;
       remaining_q <= '0;
       lane_q <= '0;
       book_valid_q <= 1'b0;
       book_age_q <= '0;
       book_sync_q <= 1'b0;
+      book_due_q <= 1'b0;
       pend_valid_q <= 1'b0;
       first_valid_q <= 1'b0;
       next_valid_q <= 1'b0;
@@ -347,11 +371,13 @@ module krk_integrator_context
       run_open_q <= run_open_d;
       run_age_q <= run_age_d;
       run_sync_q <= run_sync_d;
+      run_due_q <= run_due_d;
       remaining_q <= remaining_d;
       lane_q <= lane_d;
       book_valid_q <= book_valid_d;
       book_age_q <= book_age_d;
       book_sync_q <= book_sync_d;
+      book_due_q <= book_due_d;
       pend_valid_q <= pend_valid_d;
       first_valid_q <= first_valid_d;
       next_valid_q <= next_valid_d;
@@ -438,9 +464,48 @@ module krk_integrator_context
   `KRK_COVER(retire_with_booking_kept, retire_run && book_valid_q && !retire_book, clk_i, rst_ni)
   `KRK_COVER(open_late, open_now && tag_cycle != run_q.deadline, clk_i, rst_ni)
   `KRK_COVER(open_behind_pending, open_now && pend_valid_q, clk_i, rst_ni)
-  `KRK_COVER(open_waits_for_result, run_waiting && run_age_q >= AGE_W'(OPEN_AGE) && time_reached(
-             tag_cycle, run_q.deadline) && pend_valid_q && !head_i, clk_i, rst_ni)
+  `KRK_COVER(open_waits_for_result, run_waiting && run_reached && pend_valid_q && !head_i, clk_i,
+             rst_ni)
   `KRK_COVER(word_bypass, next_word_use && stream_return_i && !next_valid_q, clk_i, rst_ni)
+
+  // Due deadlines after a load
+`ifndef SYNTHESIS
+  logic run_due_waiting;
+  logic book_due_held;
+  assign run_due_waiting = run_waiting && run_due_q;
+  assign book_due_held   = book_valid_q && book_due_q;
+
+  function automatic logic kept_at_load(deadline_t deadline);
+    deadline_t ahead;
+    ahead = deadline - load_time_i;
+    return ahead <= DEADLINE_W'(ACQ_LEAD) || ahead > DEADLINE_HALF;
+  endfunction
+`endif
+
+  `KRK_ASSERT(run_kept_near_or_behind,
+              retire_check_i && run_waiting && !retire_run |-> kept_at_load(run_q.deadline), clk_i,
+              rst_ni)
+  `KRK_ASSERT(booking_kept_near_or_behind,
+              retire_check_i && book_valid_q && !retire_book |-> kept_at_load(book_q.deadline),
+              clk_i, rst_ni)
+  `KRK_ASSERT(run_due_only_waiting, run_due_q |-> run_waiting && run_age_q >= AGE_W'(OPEN_AGE),
+              clk_i, rst_ni)
+  `KRK_ASSERT(booking_due_only_held, book_due_q |-> book_valid_q && book_age_q >= AGE_W'(OPEN_AGE),
+              clk_i, rst_ni)
+  `KRK_ASSERT(run_due_until_open, run_due_waiting && !retire_run && !open_now |=> run_due_waiting,
+              clk_i, rst_ni)
+  `KRK_ASSERT(booking_due_carried,
+              book_due_held && !retire_book |=> book_due_held || run_due_waiting, clk_i, rst_ni)
+  `KRK_ASSERT(
+      due_window_opens_when_free,
+      run_due_waiting && (!pend_valid_q || head_i) && first_valid_q && !retire_run |-> open_now,
+      clk_i, rst_ni)
+  `KRK_COVER(retire_half_range,
+             retire_check_i && run_waiting && run_q.deadline - load_time_i == DEADLINE_HALF, clk_i,
+             rst_ni)
+  `KRK_COVER(open_due_after_lapse, open_now && !time_reached(tag_cycle, run_q.deadline), clk_i,
+             rst_ni)
+  `KRK_COVER(booking_due_carried_up, book_due_held && last, clk_i, rst_ni)
 
   // Ended window
 `ifndef SYNTHESIS

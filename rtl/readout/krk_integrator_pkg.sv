@@ -117,11 +117,16 @@ package krk_integrator_pkg;
     return loads;
   endfunction
 
-  // A deadline lies more than ACQ_LEAD cycles after the given timestamp
+  // Half the deadline range, the largest distance a deadline can lie ahead
+  localparam krk_pkg::deadline_t DEADLINE_HALF = {1'b1, {(krk_pkg::DEADLINE_W - 1) {1'b0}}};
+
+  // A deadline lies more than ACQ_LEAD and at most DEADLINE_HALF cycles after
+  // the given timestamp. Exactly DEADLINE_HALF counts as ahead because such a
+  // deadline never reads as reached.
   function automatic logic far_ahead(krk_pkg::deadline_t deadline, krk_pkg::deadline_t now);
     krk_pkg::deadline_t ahead;
     ahead = deadline - now;
-    return !ahead[krk_pkg::DEADLINE_W-1] && ahead > krk_pkg::DEADLINE_W'(krk_pkg::ACQ_LEAD);
+    return ahead > krk_pkg::DEADLINE_W'(krk_pkg::ACQ_LEAD) && ahead <= DEADLINE_HALF;
   endfunction
 
 endpackage

@@ -22,6 +22,12 @@ package krk_integrator_model_pkg;
     return !diff[31];
   endfunction
 
+  // A deadline lies more than ACQ_LEAD and at most 2^31 cycles after a timestamp
+  function automatic bit far_ahead(bit [31:0] deadline, bit [31:0] now);
+    bit [31:0] ahead = deadline - now;
+    return ahead > ACQ_LEAD && ahead <= 32'h8000_0000;
+  endfunction
+
   // One state of a weight word and the cycles in which a window can read it
   class weight_version;
     word_t value;
@@ -110,6 +116,7 @@ package krk_integrator_model_pkg;
     bit invalid;
     bit sync;
     bit late;
+    bit due;
     int sample_i[$];
     int sample_q[$];
   endclass
@@ -284,9 +291,8 @@ package krk_integrator_model_pkg;
         window_model kept[$];
         foreach (contexts[c][w]) begin
           window_model window = contexts[c][w];
-          bit [31:0] ahead = window.deadline - load_time;
-          if (window.open_cycle < 0 && window.accept_cycle < cycle && !ahead[31] &&
-              ahead > ACQ_LEAD) begin
+          if (window.open_cycle < 0 && window.accept_cycle < cycle &&
+              far_ahead(window.deadline, load_time)) begin
             window.retired = 1'b1;
             window.retire_cycle = cycle;
             window.sync = 1'b1;
@@ -337,8 +343,7 @@ package krk_integrator_model_pkg;
           window.base * 4 + window.length <= WEIGHT_DEPTH;
 
       // Held at the port across a backward load: retired as it is taken
-      if (!time_info.load && window.deadline - time_info.now[31:0] > ACQ_LEAD &&
-          !reached(time_info.now[31:0], window.deadline)) begin
+      if (!time_info.load && far_ahead(window.deadline, time_info.now[31:0])) begin
         window.retired = 1'b1;
         window.retire_cycle = cycle;
         window.sync = 1'b1;
@@ -400,6 +405,17 @@ package krk_integrator_model_pkg;
       for (int c = 0; c < Contexts; c++) begin
         window_model target = null;
         window_model earlier = null;
+
+        // A deadline stays reached from the first sample that may open the
+        // window and has reached it
+        foreach (contexts[c][w]) begin
+          window_model window = contexts[c][w];
+          if (window.open_cycle < 0 && cycle >= window.accept_cycle + OpenAfterTake &&
+              tag_known(cycle) && reached(tag[31:0], window.deadline)) begin
+            window.due = 1'b1;
+          end
+        end
+
         foreach (contexts[c][w]) begin
           if (contexts[c][w].last_cycle < 0) begin
             target = contexts[c][w];
@@ -407,8 +423,7 @@ package krk_integrator_model_pkg;
           end
           earlier = contexts[c][w];
         end
-        if (target != null && target.open_cycle < 0 && cycle >= target.accept_cycle +
-            OpenAfterTake && tag_known(cycle) && reached(tag[31:0], target.deadline) &&
+        if (target != null && target.open_cycle < 0 && target.due &&
             (earlier == null || order[0] == earlier)) begin
           target.open_cycle = cycle;
           target.open_time = tag[OPEN_TIME_W-1:0];

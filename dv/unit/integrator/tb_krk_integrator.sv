@@ -8,6 +8,7 @@ module tb_krk_integrator;
   localparam longint Watchdog = 3_000_000;
   localparam int FullScale = 2 ** (MIX_W - 1);
   localparam int EdgeLengths[3] = '{WINDOW_MIN, 333, WINDOW_MAX};
+  localparam longint HalfRange = 64'd1 << 31;
 
   // Cycles from a window result to its record in the record path staging,
   // through the discriminator and the router register, and its places
@@ -826,6 +827,112 @@ module tb_krk_integrator;
     end
   endtask
 
+  // Loads that leave a waiting window 2^31 - 1, 2^31 and 2^31 + 1 cycles
+  // ahead, and a booking exactly 2^31 ahead
+  task automatic scenario_half_range_edge();
+    bit [SERIAL_W-1:0] s[3];
+    bit [31:0] deadline;
+    int first;
+    int errors;
+    $display("scenario: retirement at 2^31 - 1, 2^31 and 2^31 + 1 cycles ahead");
+    for (longint ahead = HalfRange - 1; ahead <= HalfRange + 1; ahead++) begin
+      first = result_log.size();
+      acquire(30, 48, 0, 0, s[0]);
+      deadline = now_value[31:0] + 32'd30;
+      wait_cycles(25);
+      load_value = {now_value[63:32], deadline - 32'(ahead)};
+      load_request = 1'b1;
+      wait_quiet();
+      check(result_log.size() - first == 1, "one result");
+      if (result_log.size() - first == 1) begin
+        window_result_t window = result_log[first].window;
+        bit retired = ahead <= HalfRange;
+        check(window.flags.refused == retired && window.flags.sync, $sformatf(
+              "window 0x%08x cycles ahead of the load retired %0b, expected %0b", ahead,
+              window.flags.refused, retired));
+        check(retired || window.flags.late, "kept window opens late");
+      end
+    end
+
+    // A runs, B runs, and the booking behind A lies exactly 2^31 ahead
+    first = result_log.size();
+    errors = error_log.size();
+    acquire(30, 100, 0, 0, s[0]);
+    acquire(35, 48, 30, 0, s[1]);
+    acquire(130, 48, 60, 0, s[2]);
+    deadline = now_value[31:0] + 32'd130;
+    while (model.held() < 3) @(negedge clk);
+    check(model.booked_context[model.booked_context.size()-1] == 0, "booked behind A");
+    wait_cycles(3);
+    load_value = {now_value[63:32], deadline - 32'(HalfRange)};
+    load_request = 1'b1;
+    wait_quiet();
+    check(result_log.size() - first == 3, "three results");
+    if (result_log.size() - first == 3) begin
+      check(!result_log[first].window.flags.refused && !result_log[first+1].window.flags.refused,
+            "open windows keep running");
+      check(result_log[first+2].window.flags.refused && result_log[first+2].window.flags.sync,
+            "booking 2^31 ahead retired");
+    end
+    check(error_log.size() - errors == 1, "one retirement record");
+  endtask
+
+  // A forward load lets the bookings below pass the booking rule while the
+  // long window of A has hundreds of cycles left. A second load then leaves
+  // the booking of A 2^31 + span cycles ahead of the new timestamp and the
+  // window waiting in the run slot of B two cycles further, so that their
+  // deadlines read as reached for span cycles only.
+  task automatic scenario_half_range_kept(bit after_deadline, int span);
+    bit [SERIAL_W-1:0] s[4];
+    bit [63:0] start = now_value;
+    bit [31:0] deadline;
+    int first = result_log.size();
+    int errors = error_log.size();
+    longint load_cycle;
+    $display("scenario: booking 2^31 + %0d cycles ahead of a load %s its deadline", span,
+             after_deadline ? "after" : "before");
+
+    // Place the long window in A and a short one in B whose result waits
+    acquire(30, 1024, 0, 0, s[0]);
+    acquire(40, 48, 40, 0, s[1]);
+    wait_cycles(150);
+    load_value = now_value + 64'd600;
+    load_request = 1'b1;
+    wait_cycles(2);
+
+    // Book A behind the long window and put one window in the run slot of B
+    deadline = start[31:0] + 32'd1060;
+    acquire(int'(deadline - now_value[31:0]), 48, 80, 0, s[2]);
+    acquire(int'(deadline + 32'd2 - now_value[31:0]), 48, 120, 0, s[3]);
+    while (model.held() < 4) @(negedge clk);
+    check(model.booked_context[model.booked_context.size()-2] == 0 &&
+          model.booked_context[model.booked_context.size()-1] == 1, "booked A, then B");
+    while (now_value[31:0] != (after_deadline ? deadline + 32'd10 : deadline - 32'd4)) begin
+      @(negedge clk);
+    end
+    load_value = {now_value[63:32], deadline - 32'(HalfRange) - 32'(span)};
+    load_request = 1'b1;
+    wait_cycles(1);
+    load_cycle = cycle;
+    wait_quiet();
+
+    check(result_log.size() - first == 4, "one result per held acquire");
+    check(error_log.size() == errors, "no retirement");
+    if (result_log.size() - first == 4) begin
+      $display("  held windows left %0d and %0d cycles after the load",
+               result_log[first+2].cycle - load_cycle, result_log[first+3].cycle - load_cycle);
+    end
+    for (int r = 2; r < 4 && first + r < result_log.size(); r++) begin
+      window_result_t window = result_log[first+r].window;
+      check(window.tag[SERIAL_W-1:0] == s[r] && !window.flags.refused && window.flags.late &&
+            window.flags.sync, $sformatf("held window %0d kept, opened late with flags %b", r,
+                                         window.flags));
+      check(result_log[first+r].cycle - load_cycle <= longint'(WINDOW_MAX), $sformatf(
+            "held window %0d left %0d cycles after the load", r, result_log[first+r].cycle -
+            load_cycle));
+    end
+  endtask
+
   // Three, four and five loads while a window integrates
   task automatic scenario_load_count();
     bit [SERIAL_W-1:0] serial;
@@ -1024,6 +1131,10 @@ module tb_krk_integrator;
       scenario_jumps();
       scenario_backward_load();
       scenario_retire_edge();
+      scenario_half_range_edge();
+      scenario_half_range_kept(1'b0, 20);
+      scenario_half_range_kept(1'b0, 1);
+      scenario_half_range_kept(1'b1, 1);
       scenario_load_count();
       scenario_bad_samples();
       scenario_reset();
