@@ -317,6 +317,40 @@ module krk_integrator_formal
     end
   end
 
+  // A waiting window that a load keeps lies at most ACQ_LEAD cycles ahead of
+  // the load timestamp or has reached it, and a due bit belongs to a held
+  // window that may open on the sample at hand
+  logic [N_CONTEXTS-1:0] kept_ok;
+  logic [N_CONTEXTS-1:0] due_ok;
+
+  function automatic logic kept_at_load(deadline_t deadline, deadline_t load_time);
+    deadline_t ahead;
+    ahead = deadline - load_time;
+    return ahead <= DEADLINE_W'(ACQ_LEAD) || ahead > DEADLINE_HALF;
+  endfunction
+
+  for (genvar c = 0; c < N_CONTEXTS; c++) begin : g_due
+    logic run_waiting;
+    logic book_held;
+    assign run_waiting = dut.g_context[c].u_context.run_valid_q &&
+        !dut.g_context[c].u_context.run_open_q;
+    assign book_held = dut.g_context[c].u_context.book_valid_q;
+    assign kept_ok[c] = !dut.retire_check ||
+        ((!run_waiting || dut.retire_run[c] ||
+          kept_at_load(dut.g_context[c].u_context.run_q.deadline, dut.load_time)) &&
+         (!book_held || dut.retire_book[c] ||
+          kept_at_load(dut.g_context[c].u_context.book_q.deadline, dut.load_time)));
+    assign due_ok[c] = (!dut.g_context[c].u_context.run_due_q ||
+        (run_waiting && dut.g_context[c].u_context.run_age_q >= AGE_W'(OPEN_AGE))) &&
+        (!dut.g_context[c].u_context.book_due_q ||
+         (book_held && dut.g_context[c].u_context.book_age_q >= AGE_W'(OPEN_AGE)));
+  end
+
+  kept_near_or_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_n) &kept_ok);
+  due_only_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n) &due_ok);
+
   lemma_store :
   assert property (@(posedge clk_i) disable iff (!rst_n) store_ok);
   lemma_contexts :
@@ -334,5 +368,8 @@ module krk_integrator_formal
   cover property (@(posedge clk_i) disable iff (!rst_n) count_q == ORDER_COUNT_W'(Depth));
   cover_both_busy :
   cover property (@(posedge clk_i) disable iff (!rst_n) context_busy == 2'b11);
+  cover_booking_due :
+  cover property (@(posedge clk_i) disable iff (!rst_n)
+      dut.g_context[0].u_context.book_due_d);
 
 endmodule
