@@ -124,7 +124,8 @@ takes the whole 64-bit timestamp from it. A window opens on the first sample
 that meets all of these:
 
 * it was at the port in the cycle the acquire was taken or later,
-* its tag has reached *D* in serial-number arithmetic,
+* its tag, or the tag of an earlier sample that met the first condition, has
+  reached *D* in serial-number arithmetic,
 * the context's previous window has taken its last sample, and the previous
   window's result is at the head of the order store or has left,
 * it is not the cycle after a load in which the window is retired.
@@ -135,6 +136,15 @@ load that jumps over *D*, opens the window on the sample of the cycle the
 acquire was taken or on the first sample after the jump. The window then runs
 for its full length by count, whatever the tags do.
 
+The run slot and the booking slot each keep the second condition in a due bit
+(``run_due_q``, ``book_due_q``). It is set on the first sample that meets the
+first two conditions, moves with the booking into the run slot, and is cleared
+when the window opens or is retired. A window kept at a load can have its
+deadline just under 2^31 cycles behind the new timestamp, so that its tags
+reach *D* for only a few cycles. Without the due bit a window that waits for
+the previous result during those cycles would then wait about 2^31 cycles
+(6.4 s).
+
 Loads
 ~~~~~
 
@@ -142,21 +152,22 @@ The first stage of the shared tag line in ``krk_readout`` holds ``time_i.load``
 and the timestamp of the previous cycle, and reaches the integrator on
 ``prior_tag_i``. In the cycle after a load, each context compares the deadline
 of its waiting run window and of its booking with that timestamp and retires
-each one whose deadline lies more than ``ACQ_LEAD`` cycles ahead. A retired run
-slot takes the booking if the booking stays, a retired booking is dropped, and
-the order store marks the entry with the same sequence number as retired. A
-first or next weight word that was read for a retired window is discarded, and
-no weight read starts in that cycle. An acquire taken in the load cycle or the
-cycle after it is booked against the contexts as they were before the
-retirement. Windows that are open keep running and their results keep their
-place.
+each one whose deadline lies from ``ACQ_LEAD`` + 1 to 2^31 cycles ahead
+(``far_ahead``). The upper end is included because a deadline exactly 2^31
+cycles ahead never reads as reached. A retired run slot takes the booking if the
+booking stays, a retired booking is dropped, and the order store marks the entry
+with the same sequence number as retired. A first or next weight word that was
+read for a retired window is discarded, and no weight read starts in that cycle.
+An acquire taken in the load cycle or the cycle after it is booked against the
+contexts as they were before the retirement. Windows that are open keep running
+and their results keep their place.
 
-An acquire that waited at the port while the store was full can be taken after
-a backward load with its deadline far ahead. When an acquire is taken in a
-cycle without a load and its deadline lies more than ``ACQ_LEAD`` cycles after
-``time_i``, the store takes it as a retired entry at once and no context is
-booked. It is complete from the next cycle and leaves under the same pacing
-and error record as any retired entry.
+An acquire that waited at the port while the store was full can be taken after a
+backward load with its deadline far ahead. When an acquire is taken in a cycle
+without a load and ``far_ahead`` holds for its deadline and ``time_i``, the
+store takes it as a retired entry at once and no context is booked. It is
+complete from the next cycle and leaves under the same pacing and error record
+as any retired entry.
 
 Each order store entry holds a 3-bit load count. It starts at 1 when the
 acquire is taken in a load cycle, otherwise at 0, and counts every later load
@@ -369,20 +380,31 @@ and the head taken once per 16 cycles, every window result leaves
 ``INTEGRATOR_LATENCY`` cycles after its last sample and the staging never holds
 more than four records. Without pacing the same case overflows the staging.
 
-A backward load of 10^6 cycles is applied while context A runs a window of
-1,024 cycles, B holds a finished result behind it, a window waits to open in B
-and A holds a booking. Every acquire yields exactly one result, in acquire
-order, the two waiting ones retired with two error records. The load falls in
-the last cycles of the long window, so the four results leave 10 to 31 cycles
-after it, the two retired ones paced, and the test allows 1,040 cycles. The
-channel then runs six overlapping windows with no flag. An acquire that waits
-at the port behind a full order store (a long window and seven refused
-acquires) across a backward load of 10^6 cycles is retired as it is taken, with
-the sync flag and an error record, and the next window integrates. Without that
-rule the channel does not drain. Loads that leave a waiting window 7 to 10
-cycles ahead show the retirement boundary at ``ACQ_LEAD``, and three, four and
-five loads in one window give load counts of 3, 4 and 4 through the
-discriminator.
+A backward load of 10^6 cycles is applied while context A runs a window of 1,024
+cycles, B holds a finished result behind it, a window waits to open in B and A
+holds a booking. Every acquire yields exactly one result, in acquire order, the
+two waiting ones retired with two error records. The load falls in the last
+cycles of the long window, so the four results leave 10 to 31 cycles after it,
+the two retired ones paced, and the test allows 1,040 cycles. The channel then
+runs six overlapping windows with no flag. An acquire that waits at the port
+behind a full order store (a long window and seven refused acquires) across a
+backward load of 10^6 cycles is retired as it is taken, with the sync flag and
+an error record, and the next window integrates. Without that rule the channel
+does not drain. Loads that leave a waiting window 7 to 10 cycles ahead show the
+retirement boundary at ``ACQ_LEAD``, and loads that leave it 2^31 - 1, 2^31 and
+2^31 + 1 cycles ahead show the boundary at 2^31, where the first two retire it
+and the third keeps it. A booking exactly 2^31 cycles ahead is retired while the
+two open windows go on. Three, four and five loads in one window give load
+counts of 3, 4 and 4 through the discriminator.
+
+Three cases hold a window for longer than its deadline reads as reached after a
+load. A forward load of 600 cycles lets a booking of A and a window in the run
+slot of B pass the booking rule while the window of 1,024 cycles in A still has
+about 600 cycles to run. A second load then leaves the booking 2^31 + 20 or 2^31 +
+1 cycles ahead of the new timestamp, in its lead or 10 cycles after its
+deadline, and the window of B two cycles further. Both are kept and open late
+with the sync flag, and their results leave 638 to 655 cycles after the load.
+Without the due bits neither of them opens.
 
 ``make test-integrator_booking`` runs, for every length from 48 to 1,024, a
 chain of five windows whose openings alternate gaps of *N* - 3 and 3 cycles, so

@@ -449,28 +449,43 @@ its queue releases late but still within six cycles of *D* opens on *D*,
 because its samples are still on their way through ingress and mixer, and is
 flagged late by its event alone.
 
-A load can leave a held acquire far ahead of the new timestamp. In the cycle
-after a load, every acquire that the integrator holds, whose window has not
-opened and whose deadline lies more than ``ACQ_LEAD`` cycles after the new
-timestamp in serial-number arithmetic, is retired. Only a load that moves the
-timestamp backward does that, because an acquire is taken at most ``ACQ_LEAD``
-cycles before its deadline. Acquires taken in the load cycle are included, and
-a window that would open in the cycle after the load is retired instead. A
-retired acquire opens no window. It yields its result in its place in the
-window order, with the erasure, refused and sync flags, state 0, zero IQ,
+The deadline of a window counts as reached from the first sample on which the
+window may open and whose timestamp has reached *D*. It stays reached until the
+window opens or is retired, whatever the timestamps of later samples are. A
+window that waits for the previous window of its context therefore opens as soon
+as that wait ends, even when a load has since moved the timestamp back before
+*D*, and even when a load left *D* just under 2^31 cycles behind the new
+timestamp, where serial-number arithmetic reads it as ahead again a few cycles
+later. Such a window opens on a sample whose timestamp differs from *D* and
+carries the late and sync flags.
+
+A load can leave a held acquire far ahead of the new timestamp. A deadline *D*
+is far ahead of a timestamp TS when the 32-bit difference *D* - TS lies from
+``ACQ_LEAD`` + 1 to 2^31. A deadline exactly 2^31 cycles away is included,
+because it is neither reached nor ahead in serial-number arithmetic and its
+window would never open. In the cycle after a load, every acquire that the
+integrator holds, whose window has not opened and whose deadline is far ahead of
+the new timestamp, is retired. Every other held acquire is kept. Its deadline
+then lies at most ``ACQ_LEAD`` cycles ahead of the new timestamp or has been
+reached, so a kept window waits only as any window does. Only a load that moves
+the timestamp backward retires acquires, because an acquire is taken at most
+``ACQ_LEAD`` cycles before its deadline. Acquires taken in the load cycle are
+included, and a window that would open in the cycle after the load is retired
+instead. A retired acquire opens no window. It yields its result in its place in
+the window order, with the erasure, refused and sync flags, state 0, zero IQ,
 opening time *D* and the epoch in force when it was taken, and it writes an
 error record with the acquire-retired cause when that result leaves. It frees
 its context or booking for the acquires taken from the second cycle after the
-load on. Windows that are open at the load keep integrating for their *N*
-cycles and carry the sync flag.
+load on. Windows that are open at the load keep integrating for their *N* cycles
+and carry the sync flag.
 
 An acquire can also wait at its queue's port, while the order store is full,
 across a backward load and be taken afterwards. An acquire that is taken in a
-cycle without a load, and whose deadline lies more than ``ACQ_LEAD`` cycles
-after the timestamp of that cycle in serial-number arithmetic, is retired as it
-is taken. It books no context and is not refused, even when its length or base
-is out of range. It yields the retired result described above and writes the
-error record with the acquire-retired cause when that result leaves.
+cycle without a load, and whose deadline is far ahead of the timestamp of that
+cycle, is retired as it is taken. It books no context and is not refused, even
+when its length or base is out of range. It yields the retired result described
+above and writes the error record with the acquire-retired cause when that
+result leaves.
 
 Results leave the integrator in acquire order per channel, at most one per
 cycle. A window result leaves in the cycle in which it is complete, three
