@@ -188,6 +188,7 @@ struct Window {
   int context = -1;
   unsigned epoch = 0;
   bool opened = false;
+  bool due = false;  // deadline reached on a sample it may open on
   uint64_t open_cycle = 0;
   uint64_t open_ts = 0;
   bool open_uncertain = false;

@@ -195,13 +195,11 @@ void Chip::Impl::retire_held(unsigned channel) {
     const AcquireEvent& acquire = window.acquire;
     std::string name = "channel " + std::to_string(channel) + " acquire serial " + std::to_string(acquire.serial);
 
-    // A deadline exactly 2^31 cycles from the new timestamp is neither ahead
-    // nor behind it in serial arithmetic
+    // A deadline exactly 2^31 cycles from the new timestamp counts as far
+    // ahead
     int32_t ahead = serial_difference(acquire.deadline, loaded);
-    if (ahead == INT32_MIN && !window.opened) {
-      fail(name + " lies 2^31 cycles from the load, so whether it is retired is not fixed");
-    }
-    if (ahead <= static_cast<int32_t>(kAcqLead)) continue;
+    bool far = ahead > static_cast<int32_t>(kAcqLead) || ahead == INT32_MIN;
+    if (!far) continue;
 
     // The integrator sees a sample six cycles after the port, so a window
     // that opened just before the load may not have opened there yet
@@ -237,10 +235,8 @@ void Chip::Impl::retire_held(unsigned channel) {
   Event head = aq.entries.front();
   std::string name = "channel " + std::to_string(channel) + " acquire serial " + std::to_string(head.serial);
   int32_t ahead = serial_difference(head.deadline, loaded);
-  if (ahead == INT32_MIN) {
-    fail(name + " at the queue's port lies 2^31 cycles from the load, so whether it is retired is not fixed");
-  }
-  if (ahead <= static_cast<int32_t>(kAcqLead)) return;
+  bool far = ahead > static_cast<int32_t>(kAcqLead) || ahead == INT32_MIN;
+  if (!far) return;
   if (ahead == static_cast<int32_t>(kAcqLead) + 1) {
     fail(name + " at the queue's port lies ACQ_LEAD + 1 cycles after the load, so whether it is retired is not "
          "fixed");
@@ -305,9 +301,11 @@ void Chip::Impl::integrate(Channel& c, Window& window, uint64_t sample_cycle, co
   const AcquireEvent& acquire = window.acquire;
   if (window.done) return;
 
-  // Open on the first sample that has reached the deadline
+  // Open on the first sample after the deadline was reached, which stays
+  // reached while the window waits for its context
   if (!window.opened) {
-    if (!reached(static_cast<uint32_t>(sample.ts), acquire.deadline)) return;
+    if (!window.due && !reached(static_cast<uint32_t>(sample.ts), acquire.deadline)) return;
+    window.due = true;
     if (waits_to_open(c, window, sample_cycle)) return;
     window.opened = true;
     window.open_cycle = sample_cycle;
