@@ -338,3 +338,137 @@ so.
        AXI4-Lite master's random stalls on. The check found the model's
        barrier fault that ``top_barrier`` now covers.
      - every ``top_*`` test, ``make accuracy``, ``top_barrier``
+   * - KI-8
+     - A parity unit armed in cycle *a* on a member that enters the router in
+       *a*, with a timestamp load in *a* + 1, dropped the fresh member,
+       because the load hid every kept result in the unit's first armed
+       cycle. The ``WAIT`` then ended by timeout.
+     - medium
+     - In its first armed cycle during a load, the unit tests the results on
+       the bus with the load counted. A member with four loads is still
+       skipped.
+     - ``router_random`` (members and results on the bus in a load cycle),
+       ``formal-router``, the assertions ``fresh_member_joins`` and
+       ``stale_member_skipped``, ``top_parity_load``
+   * - KI-9
+     - A ring set-up cleared the pending overflow counts, so drops counted
+       before it never reached the ring.
+     - medium
+     - A ring set-up keeps both counts, and the overflow record leads the
+       first burst into the new ring.
+     - ``dma_directed``, ``top_dma_setup_overflow``, ``formal-dma-engine``
+   * - KI-10
+     - With the counts kept, the first set-up write gave the full ring space
+       and the overflow burst started at once into a ring with the new low
+       base and the old high base and size. The later set-up writes met
+       ``STATUS`` busy and were refused.
+     - high
+     - An overflow record with no record behind it in the buffer waits for
+       ``CTRL`` enable.
+     - ``dma_directed``, ``top_dma_setup_overflow``, ``formal-dma-engine``
+       (``lone_overflow_waits_for_enable``, ``idle_while_disabled``,
+       ``overflow_starts``)
+   * - KI-11
+     - An overflow burst could start in the cycle of a set-up write, at the
+       old issue position, and a set-up write in the cycle a burst started
+       was accepted and cleared the issue position under it.
+     - high
+     - No burst starts in a set-up cycle, and ``STATUS`` busy includes the
+       cycle in which a burst starts.
+     - ``dma_directed``, the assertion ``setup_when_quiet``
+   * - KI-12
+     - The DMA engine was the one unit on the output path without a proof,
+       so a record lost or written twice between the buffer and the ring was
+       caught only by the tests that happened to reach it.
+     - medium
+     - A k-induction proof at a small size that every record is written once
+       and in order or counted, that every overflow record carries the counts
+       of its start, and that the engine is idle in the cycle after its last
+       response, with the same rules as assertions in the engine.
+     - ``formal-dma-engine``, ``dma_directed``, ``dma_random``
+   * - KI-13
+     - No test reset the chip with a trigger, a burst, a half-taken AXI4-Lite
+       write and link words in flight, sent a record or a result into the
+       first cycle after a DMA or transmitter software reset, reset the
+       receiver inside a packet, or put a header on the first cycle after its
+       release.
+     - medium
+     - Tests of each case. A host register access reaches a unit at the
+       earliest two cycles after its bit clears, which the verification guide
+       states.
+     - ``top_chip_reset_traffic``, ``top_dma_reset_record_after``,
+       ``top_seq_reset_release``, ``top_capture_reset_release``,
+       ``top_link_tx_reset_after``, ``top_link_tx_disable``,
+       ``top_link_rx_reset_packet``, ``top_link_rx_header_after``
+   * - KI-14
+     - The cycle in which a ``TX_CTRL`` or ``RX_CTRL`` write takes effect was
+       not specified, and the reference model applied it at the write
+       response, which hid a result or header in the first cycle after a
+       release.
+     - low
+     - The specification gives the third cycle after the handshakes, and the
+       model applies the write there.
+     - ``top_link_tx_reset_after``, ``top_link_rx_header_after``
+   * - KI-15
+     - The reference model applied ``COMMIT`` at its write response and had
+       no rule that a window waits for the previous window of its context, so
+       a commit in the cycle of a result and a window opened behind a held
+       result were not checked.
+     - low
+     - The model applies ``COMMIT`` from the third cycle after its accept and
+       follows the opening rule of the integrator guide.
+     - ``top_commit_result``, ``top_open_wait``
+   * - KI-16
+     - A periodic trigger of period 2 met a one-shot on its deadline cycle.
+       The model re-armed it and fired it every two cycles, the chip ended its
+       chain, and the specification did not say from which cycle a dropped
+       event measures its next deadline. For an acquire it said the deadline,
+       so a chain far behind the timestamp would re-arm late until it caught
+       up.
+     - medium
+     - Every periodic event measures its next deadline from the cycle after
+       it leaves its queue, dropped or fired, trigger or acquire, so a chain
+       behind the timestamp ends. The model follows it.
+     - ``top_periodic_late``, ``top_periodic_late_acquire``, ``top_resets``
+   * - KI-17
+     - The specification and the integrator guide gave different first
+       samples for a window whose acquire was taken after its deadline, up to
+       five samples apart.
+     - low
+     - The window opens on the first sample at the converter port in the
+       cycle the acquire was taken or later, as the chip does. The model
+       follows it.
+     - ``top_periodic_late_acquire``
+   * - KI-18
+     - A load that left a kept booking 2^31 + *x* cycles after the new
+       timestamp let its deadline read as reached for *x* cycles only. Held
+       longer, the window waited about 2^31 cycles (6.4 s). A deadline exactly
+       2^31 away was neither retired nor reached.
+     - high
+     - A reached deadline stays reached until the window opens or is retired,
+       and a deadline exactly 2^31 away counts as far ahead and is retired.
+     - ``integrator`` (half-range cases), ``formal-integrator``,
+       ``top_retire_run_booking``
+   * - KI-19
+     - The model put a parity result on the wait units one cycle after its
+       last member, so it counted a load of the cycle after the result's bus
+       cycle.
+     - low
+     - The result reaches the wait units with its last member, as the router
+       timing gives.
+     - ``top_parity_load``
+   * - KI-20
+     - Cover points that only unit benches reach were never counted, and the
+       ingress, NCO, SFDR and accuracy harnesses wrote no coverage, so the
+       NCO and mixer bank reached 71.4 % of its lines.
+     - low
+     - Each unit's cover points are bound from a file of their own, the unit
+       benches carry their units' points, and every test writes coverage.
+     - ``make coverage``
+   * - KI-21
+     - Layout hold repair stopped on the tool's buffer limit in units with
+       many short port paths (DMA engine, global registers, link receiver).
+     - medium
+     - Hold repair may insert buffers up to 60 % of the cells
+       (``syn/pnr_hold.tcl``). The clock and the port delays are unchanged.
+     - ``make pnr``
