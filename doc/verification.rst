@@ -96,8 +96,8 @@ Time and sync
      - ``timebase``
      - ``load_now_meets_sync``
    * - A result that has seen four loads fills no request slot and joins no
-       parity unit
-     - ``top_epoch_loads``, ``router_random``
+       parity unit, with a load in its test cycle counted
+     - ``top_epoch_loads``, ``router_random``, ``top_parity_load``
      - none
 
 Ingress, NCO and mixer
@@ -158,7 +158,7 @@ Weighted integration and discrimination
      - ``integrator``, ``integrator_booking``, ``top_overlap``
      - ``window_opens_while_other_integrates``, ``both_contexts_busy`` (RTL)
    * - Bookings, and staggered windows of any length never refused
-     - ``integrator_booking``, ``top_booking_stagger``
+     - ``integrator_booking``, ``top_booking_stagger``, ``top_open_wait``
      - ``open_behind_pending`` (RTL), ``open_waits_for_result`` (RTL)
    * - A refused acquire yields an erasure result in its place and an error
        record
@@ -169,12 +169,16 @@ Weighted integration and discrimination
    * - A full order store holds the acquire in its queue, where it becomes late
      - ``integrator_random``, ``top_acquire_stranded``
      - ``queue_acquire_held``, ``queue_acquire_late``
-   * - A late acquire opens late with the late flag
-     - ``integrator``, ``integrator_random``, ``top_sync``
+   * - A late acquire opens late with the late flag, on the first sample at
+       the port in its take cycle or later
+     - ``integrator``, ``integrator_random``, ``top_sync``,
+       ``top_periodic_late_acquire`` (known issue)
      - ``open_late`` (RTL), ``result_late``
    * - A backward load retires held acquires with a flagged result and a
-       record
-     - ``integrator``, ``top_load_backward``
+       record, a deadline exactly 2^31 away included, and a reached deadline
+       stays reached while its window waits
+     - ``integrator``, ``top_load_backward``, ``top_retire_booking``,
+       ``top_retire_run_booking``
      - ``retired_run`` (RTL), ``retired_booking`` (RTL),
        ``retire_with_booking_kept`` (RTL), ``error_acquire_retired``
    * - Results leave in acquire order, one per cycle
@@ -197,7 +201,7 @@ Weighted integration and discrimination
      - ``discriminator``, ``top_overlap``, ``top_sync``, ``accuracy``
      - ``erased_by_margin`` (RTL)
    * - ``COMMIT`` applies from the next result that enters
-     - ``discriminator``
+     - ``discriminator``, ``top_commit_result``
      - ``commit_meets_result``
 
 Router, parity and waits
@@ -230,7 +234,7 @@ Router, parity and waits
      - ``router_random``, ``top_parity_owner``
      - ``parity_result``, ``parity_result_state_1``
    * - Re-arming restarts a unit, and units stay armed across loads
-     - ``router_random``
+     - ``router_random``, ``top_parity_load``
      - ``parity_rearm_while_armed``, ``parity_armed_across_load``
    * - Parity units with remote members
      - ``top_parity_remote``
@@ -308,13 +312,15 @@ Timed event queues
    * - A late event is dropped or fired flagged, counted and recorded, never
        both
      - ``event_queue_trigger``, ``event_queue_acquire``, ``top_latency``,
-       ``top_sync``, ``top_record_drive``
+       ``top_sync``, ``top_record_drive``, ``top_periodic_late``
      - ``queue_late_dropped``, ``queue_late_fired``, ``queue_acquire_late``,
        ``trigger_fired_late``, ``error_late_event``
    * - Periodic re-arm one period after the previous deadline, and the chain
-       end
+       end measured from the cycle after the event leaves, dropped or fired,
+       trigger or acquire
      - ``event_queue_trigger``, ``top_resets``, ``top_load_backward``,
-       ``top_sync``
+       ``top_sync``, ``top_periodic_late``, ``top_periodic_late_acquire``
+       (known issue)
      - ``queue_rearm``, ``error_chain_end``
    * - A push waits one cycle behind a re-arm
      - ``event_queue_trigger``
