@@ -26,8 +26,9 @@ pnr_settings.krk_global_regs := CORE_UTILIZATION=20
 # than the side of a core at 40 % utilization
 pnr_settings.krk_capture := CORE_UTILIZATION=20
 
-# The error collector of the full chip has 70 sources and a two-deep queue
-pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES 70 DEPTH 2"
+# The error collector of the full chip has 70 sources and a two-deep queue,
+# and its 4,483 pins need a core at 30 % utilization
+pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES 70 DEPTH 2" CORE_UTILIZATION=30
 
 # The record path (92,903 cells) and the router (333,455 cells) are past the
 # 40,000 cells of one layout run, so they are laid out at reduced sizes: the
