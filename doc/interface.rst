@@ -429,9 +429,11 @@ true by *D*, because the older windows of context B are then three cycles past
 their end and their results have left. It is exact: with *D* - 2 the new window
 would open one cycle late. Staggered windows of any length therefore never
 meet a refusal when each opens at least three cycles after the previous one
-and no earlier than the end of the one before that. A late acquire, or a load
-while older windows are held, can still make a window wait, and it then opens
-late with the late flag.
+and no earlier than the end of the one before that. A late acquire, a load
+while older windows are held, or a refused or retired result that leaves
+between the previous window's result and the new window's first sample can
+still make a window wait, each such result by one cycle, and the window then
+opens late with the late flag.
 
 A refused acquire opens no window but still yields a result, in its place in
 the window order, with the erasure and refused flags only, state 0, zero IQ,
