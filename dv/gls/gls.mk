@@ -37,6 +37,11 @@ gls_flow_args = SYNTH_HIERARCHICAL=1 $(if $(filter krk_qrs_top,$(1)),KRK_BUILD=f
 GLS_DIR := $(abspath $(BUILD))/gls/$(GLS_CHIP)-$(GLS_SCOPE)
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS := $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
+
+# Verilator takes the flops and latches from dv/gls, because it simulates the
+# sequential UDPs of the platform models out of order
+GLS_SEQ_CELLS := $(wildcard $(GLS_CELL_DIR)/*_SEQ_RVT_*.v)
+GLS_VERILATOR_CELLS := $(filter-out $(GLS_SEQ_CELLS),$(GLS_CELLS)) dv/gls/krk_asap7_seq_cells.v
 gls_chip_netlist = $(call gls_netlist,$(gls_top))
 gls_unit_netlists = $(foreach unit,$(GLS_UNITS),$(GLS_DIR)/units/$(unit).v)
 
@@ -46,13 +51,13 @@ gls_wrappers = $(wildcard $(GLS_UNITS:%=dv/gls/%_gls.sv))
 gls_unit_sources = $(foreach unit,$(GLS_UNITS),$(shell grep -lx 'module $(unit)' $(RTL_FILES)))
 
 ifeq ($(GLS_SCOPE),chip)
-gls_sources = $(gls_chip_netlist) $(KRK_MACRO_MODELS) $(GLS_CELLS)
+gls_sources = $(gls_chip_netlist) $(KRK_MACRO_MODELS) $(GLS_VERILATOR_CELLS)
 else
 gls_sources = +incdir+rtl/include $(filter-out $(gls_unit_sources),$(filter %.sv,$(shell cat rtl/krk_$(GLS_CHIP).f))) \
-  $(gls_wrappers) $(gls_unit_netlists) $(KRK_MACRO_MODELS) $(GLS_CELLS)
+  $(gls_wrappers) $(gls_unit_netlists) $(KRK_MACRO_MODELS) $(GLS_VERILATOR_CELLS)
 endif
 
-.PHONY: gls gls-x gls-setup gls-netlists
+.PHONY: gls gls-x gls-x-units gls-compare gls-setup gls-netlists
 
 gls-setup:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FAIL gls: FLOW_HOME is not set"; exit 1; }
@@ -169,3 +174,76 @@ gls-x:
 	  timeout $(GLS_TIMEOUT) $(VVP) -n $(GLS_X_DIR)/sim.vvp +cycles=$(GLS_CYCLES) $(GLS_X_ARGS) \
 	  2>&1 | tee $(GLS_X_DIR)/run.log
 	@grep -q '^PASS' $(GLS_X_DIR)/run.log && ! grep -q '^FAIL' $(GLS_X_DIR)/run.log
+
+# Reset from X on unit netlists of the full chip in Icarus
+GLS_X_UNITS ?= krk_link_tx krk_integrator krk_discriminator krk_ingress krk_capture krk_nco_mixer \
+  krk_readout_regs
+GLS_X_UNIT_DIR := $(abspath $(BUILD))/gls/x-units
+
+gls-x-unit-%:
+	@mkdir -p $(GLS_X_UNIT_DIR)/$*
+	@rm -f $(GLS_X_UNIT_DIR)/$*/result
+	@$(MAKE) --no-print-directory gls-synth-$*
+	@echo "compile the $* netlist for Icarus (log in $(GLS_X_UNIT_DIR)/$*/compile.log)"
+	@define=KRK_GLS_X_$$(echo $* | sed 's/^krk_//' | tr a-z A-Z); \
+	  ulimit -v $(GLS_MEMORY_KB) && /usr/bin/time -f 'Icarus compile took %e s and %M KiB' \
+	  $(IVERILOG) -g2012 -D$$define -s krk_gls_x_unit_tb -o $(GLS_X_UNIT_DIR)/$*/sim.vvp -I rtl/include \
+	  rtl/pkg/krk_pkg.sv dv/gls/krk_gls_x_unit_tb.sv $(call gls_netlist,$*) $(KRK_MACRO_MODELS) $(GLS_CELLS) \
+	  > $(GLS_X_UNIT_DIR)/$*/compile.log 2>&1 || \
+	  { grep -v 'sorry: ifnone' $(GLS_X_UNIT_DIR)/$*/compile.log | head -n 10; \
+	    echo "FAIL Icarus compile" > $(GLS_X_UNIT_DIR)/$*/result; echo "FAIL $*: Icarus compile failed"; exit 1; }
+	@tail -n 1 $(GLS_X_UNIT_DIR)/$*/compile.log
+	@echo "run $* from X for $(GLS_CYCLES) cycles (log in $(GLS_X_UNIT_DIR)/$*/run.log)"
+	@ulimit -v $(GLS_MEMORY_KB) && /usr/bin/time -f 'Icarus run took %e s and %M KiB' \
+	  timeout $(GLS_TIMEOUT) $(VVP) -n $(GLS_X_UNIT_DIR)/$*/sim.vvp +cycles=$(GLS_CYCLES) $(GLS_X_ARGS) \
+	  > $(GLS_X_UNIT_DIR)/$*/run.log 2>&1; \
+	  grep -E '^(PASS|FAIL)|known in|still unknown|took' $(GLS_X_UNIT_DIR)/$*/run.log | head -n 8
+	@if grep -q '^PASS' $(GLS_X_UNIT_DIR)/$*/run.log && ! grep -q '^FAIL' $(GLS_X_UNIT_DIR)/$*/run.log; then \
+	  echo PASS > $(GLS_X_UNIT_DIR)/$*/result; \
+	else echo "FAIL see run.log" > $(GLS_X_UNIT_DIR)/$*/result; exit 1; fi
+
+# Run every unit even when one fails, then give the count
+gls-x-units:
+	@for unit in $(GLS_X_UNITS); do $(MAKE) --no-print-directory gls-x-unit-$$unit; done; \
+	  passed=0; failed=0; \
+	  for unit in $(GLS_X_UNITS); do \
+	    if grep -qx PASS $(GLS_X_UNIT_DIR)/$$unit/result 2>/dev/null; then passed=$$((passed + 1)); \
+	    else failed=$$((failed + 1)); echo "FAIL $$unit"; fi; \
+	  done; \
+	  echo "gls-x-units: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+# Discriminator netlist and RTL side by side in Verilator
+# GLS_COMPARE_MODELS=platform takes the flops of the platform instead of those
+# of dv/gls, which shows the fault that the latter avoid.
+GLS_COMPARE_MODELS ?= project
+GLS_COMPARE_DIR := $(abspath $(BUILD))/gls/compare-$(GLS_COMPARE_MODELS)
+gls_compare_cells_project := $(GLS_VERILATOR_CELLS)
+gls_compare_cells_platform := $(GLS_CELLS)
+GLS_COMPARE_CELLS := $(gls_compare_cells_$(GLS_COMPARE_MODELS))
+GLS_COMPARE_CYCLES ?= 20000
+gls_compare_sources := +incdir+rtl/include rtl/pkg/krk_pkg.sv rtl/readout/krk_discriminator_pkg.sv \
+  rtl/readout/krk_discriminator.sv $(GLS_COMPARE_DIR)/krk_discriminator_netlist.v $(GLS_COMPARE_CELLS) \
+  dv/gls/krk_gls_compare_tb.sv
+
+$(GLS_COMPARE_DIR)/krk_discriminator_netlist.v: $(call gls_netlist,krk_discriminator) dv/gls/prefix_modules.py
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/gls/prefix_modules.py $< $@ --top krk_discriminator --rename-top krk_discriminator_netlist
+
+$(GLS_COMPARE_DIR)/obj/Vkrk_gls_compare_tb: $(filter-out +%,$(gls_compare_sources)) dv/gls/gls.mk
+	@echo "build the discriminator comparison (log in $(GLS_COMPARE_DIR)/build.log)"
+	+@{ ulimit -v $(GLS_MEMORY_KB) && $(VERILATOR) --cc --exe --main --timing --assert $(VLT) -Wno-fatal -Wno-lint \
+	  -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --x-assign unique --x-initial unique \
+	  --top-module krk_gls_compare_tb -Mdir $(GLS_COMPARE_DIR)/obj $(gls_compare_sources) && \
+	  $(call krk_model_make,$(GLS_COMPARE_DIR)/obj,Vkrk_gls_compare_tb); } > $(GLS_COMPARE_DIR)/build.log 2>&1 || \
+	  { grep -E '^%Error|error:|Killed' $(GLS_COMPARE_DIR)/build.log | head -n 10; \
+	    echo "FAIL gls-compare: build failed"; exit 1; }
+
+gls-compare:
+	@case "$(GLS_COMPARE_MODELS)" in project|platform) ;; \
+	  *) echo "FAIL gls-compare: GLS_COMPARE_MODELS must be project or platform"; exit 1;; esac
+	@$(MAKE) --no-print-directory gls-synth-krk_discriminator
+	@$(MAKE) --no-print-directory $(GLS_COMPARE_DIR)/obj/Vkrk_gls_compare_tb
+	@scripts/run-test.sh gls_compare $(GLS_COMPARE_DIR) $(GLS_TIMEOUT) $(GLS_COMPARE_DIR)/obj/Vkrk_gls_compare_tb \
+	  +cycles=$(GLS_COMPARE_CYCLES) +seed=$(or $(SEED),1) +verilator+seed+$(or $(SEED),1) +verilator+rand+reset+2
+	@grep -h '^PASS\|^FAIL [0-9]' $(GLS_COMPARE_DIR)/run.log || true
+	@grep -qx PASS $(GLS_COMPARE_DIR)/result
