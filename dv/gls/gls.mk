@@ -188,7 +188,8 @@ gls-x-unit-%:
 	@define=KRK_GLS_X_$$(echo $* | sed 's/^krk_//' | tr a-z A-Z); \
 	  ulimit -v $(GLS_MEMORY_KB) && /usr/bin/time -f 'Icarus compile took %e s and %M KiB' \
 	  $(IVERILOG) -g2012 -D$$define -s krk_gls_x_unit_tb -o $(GLS_X_UNIT_DIR)/$*/sim.vvp -I rtl/include \
-	  rtl/pkg/krk_pkg.sv dv/gls/krk_gls_x_unit_tb.sv $(call gls_netlist,$*) $(KRK_MACRO_MODELS) $(GLS_CELLS) \
+	  rtl/pkg/krk_pkg.sv rtl/readout/krk_integrator_pkg.sv dv/gls/krk_gls_x_unit_tb.sv $(call gls_netlist,$*) \
+	  $(KRK_MACRO_MODELS) $(GLS_CELLS) \
 	  > $(GLS_X_UNIT_DIR)/$*/compile.log 2>&1 || \
 	  { grep -v 'sorry: ifnone' $(GLS_X_UNIT_DIR)/$*/compile.log | head -n 10; \
 	    echo "FAIL Icarus compile" > $(GLS_X_UNIT_DIR)/$*/result; echo "FAIL $*: Icarus compile failed"; exit 1; }

@@ -47,6 +47,8 @@ module krk_gls_x_unit_tb;
       .error_o      (error)
   );
 `elsif KRK_GLS_X_INTEGRATOR
+  import krk_integrator_pkg::N_CONTEXTS;
+
   localparam string Unit = "krk_integrator";
   localparam int NumControls = 4 + N_CONTEXTS;
 
@@ -217,7 +219,7 @@ module krk_gls_x_unit_tb;
 
     // Hold reset from time zero
     if ($value$plusargs("reset_cycles=%d", reset_cycles) && reset_cycles == 0)
-      $display("run without a reset, which must fail");
+      $display("run without a reset");
     else $display("hold reset for %0d cycles from time zero", reset_cycles);
     rst_n = reset_cycles == 0;
     for (cycle = 0; cycle < reset_cycles; cycle = cycle + 1) begin
