@@ -13,8 +13,9 @@
 
 // Flop with asynchronous preset and clear
 // The Liberty clear (!SETN) drives IQN low and wins over the preset
-// (!RESETN), as clear_preset_var1 is L. The output follows both pins while
-// they are low, and the state holds their value until the next clock edge.
+// (!RESETN), as clear_preset_var1 is L. The clock edge and the pins write
+// separate registers, and the two marks differ while a clock edge came last.
+// A release of SETN while RESETN is low thus leaves IQN high, as in Liberty.
 module DFFASRHQNx1_ASAP7_75t_R (
     output QN,
     input  D,
@@ -22,15 +23,25 @@ module DFFASRHQNx1_ASAP7_75t_R (
     input  SETN,
     input  CLK
 );
-  reg state;
+  reg clocked;
+  reg clock_mark;
+  reg forced;
+  reg forced_mark;
 
-  always @(posedge CLK or negedge RESETN or negedge SETN) begin
-    if (!SETN) state <= 1'b0;
-    else if (!RESETN) state <= 1'b1;
-    else state <= !D;
+  always @(posedge CLK) begin
+    if (SETN && RESETN) begin
+      clocked <= !D;
+      clock_mark <= !forced_mark;
+    end
   end
 
-  assign QN = !SETN ? 1'b0 : !RESETN ? 1'b1 : state;
+  always @(negedge SETN or negedge RESETN or posedge SETN) begin
+    if (!SETN) forced <= 1'b0;
+    else if (!RESETN) forced <= 1'b1;
+    forced_mark <= clock_mark;
+  end
+
+  assign QN = !SETN ? 1'b0 : !RESETN ? 1'b1 : clock_mark != forced_mark ? clocked : forced;
 endmodule
 
 // Rising-edge flops
