@@ -123,18 +123,22 @@ $(gls_model)__ALL.a: $(gls_model).mk
 	@echo "compile the gate-level model"
 	+@/usr/bin/time -f 'model compile took %e s' $(call krk_model_make,$(@D),Vkrk_$(GLS_CHIP)) \
 	  OPT_FAST="$(TOP_TB_OPT_FAST)" OPT_SLOW="$(TOP_TB_OPT_SLOW)" Vkrk_$(GLS_CHIP)__ALL.a \
-	  verilated.o verilated_threads.o > $(@D)/build.log 2>&1 || \
+	  verilated.o verilated_threads.o verilated_cov.o > $(@D)/build.log 2>&1 || \
 	  { grep -E 'error|Killed' $(@D)/build.log | head -n 10; \
 	    echo "FAIL gls: model compile failed (log in $(@D)/build.log)"; exit 1; }
 	@tail -n 1 $(@D)/build.log
 
-$(GLS_DIR)/model/verilated.o $(GLS_DIR)/model/verilated_threads.o: $(gls_model)__ALL.a
+# The harness is compiled with coverage on, so the model brings the coverage
+# runtime too
+gls_runtime := $(addprefix $(GLS_DIR)/model/,verilated.o verilated_threads.o verilated_cov.o)
+
+$(gls_runtime): $(gls_model)__ALL.a
 
 $(GLS_DIR)/dut_$(GLS_CHIP).o: dv/top/dut_$(GLS_CHIP).cpp $(gls_model).mk
 	@$(CXX) $(TOP_TB_CXXFLAGS) -I$(GLS_DIR)/model -c -o $@ $<
 
 gls_inputs_full := $(TOP_TB_OBJ)/main_full.o $(TOP_TB_OBJECTS) $(GLS_DIR)/dut_full.o $(gls_model)__ALL.a \
-  $(GLS_DIR)/model/verilated.o $(GLS_DIR)/model/verilated_threads.o
+  $(gls_runtime)
 gls_inputs_drive := $(TOP_TB_OBJ)/main_two.o $(TOP_TB_OBJECTS) $(TOP_TB_FULL_INPUTS) $(GLS_DIR)/dut_drive.o \
   $(gls_model)__ALL.a $(TOP_TB_RUNTIME)
 
