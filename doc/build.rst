@@ -629,10 +629,14 @@ Gate-level simulation
 The gate-level runs take the netlists of the stock flow, with the ASAP7 cell
 models of the platform (the ``*RVT*.v`` files and ``empty.v`` under
 ``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and the macro models in
-``dv/models/``. ``make gls`` runs one top-level test in Verilator with the C++
-harness, and ``make gls-x`` starts a chip netlist from X in Icarus and checks
-that every control output is known once reset ends. Neither runs in CI. You
-choose the chip with ``GLS_CHIP``:
+``dv/models/``. The Verilator runs take the flops and latches from
+``dv/gls/krk_asap7_seq_cells.v`` instead (see Sequential cells in Verilator).
+``make gls`` runs one top-level test in Verilator with the C++ harness.
+``make gls-x`` starts a chip netlist from X in Icarus and checks that every
+control output is known once reset ends, and ``make gls-x-units`` does the
+same for the units that only the full chip has. ``make gls-compare`` runs
+the discriminator netlist beside its RTL in Verilator. None of them runs in
+CI. You choose the chip with ``GLS_CHIP``:
 
 .. code-block:: sh
 
@@ -640,6 +644,8 @@ choose the chip with ``GLS_CHIP``:
    make gls GLS_CHIP=drive          # link_loss on the drive-only chip
    make gls GLS_SCOPE=chip          # the same on the whole chip netlist
    make gls-x GLS_CHIP=drive        # reset from X on the drive-only chip netlist
+   make gls-x-units                 # reset from X on unit netlists of the full chip
+   make gls-compare                 # discriminator netlist against its RTL
 
 On the full chip the test is ``active_reset``, the measure-then-conditional
 pulse loop in both of its forms. The drive-only chip has no readout, so it
@@ -665,9 +671,20 @@ pass rule of Tests.
      - ``krk_router krk_discriminator krk_timebase`` (full),
        ``krk_router krk_link_rx krk_timebase`` (drive)
      - units replaced by their netlists
+   * - ``GLS_X_UNITS``
+     - ``krk_link_tx krk_integrator krk_discriminator krk_ingress
+       krk_capture krk_nco_mixer krk_readout_regs``
+     - units that ``make gls-x-units`` starts from X
    * - ``GLS_CYCLES``
      - 200
-     - cycles checked after reset by ``make gls-x``
+     - cycles checked after reset by ``make gls-x`` and ``make gls-x-units``
+   * - ``GLS_COMPARE_CYCLES``
+     - 20,000
+     - cycles compared by ``make gls-compare``
+   * - ``GLS_COMPARE_MODELS``
+     - ``project``
+     - ``platform`` runs ``make gls-compare`` with the sequential cells of
+       the platform, which shows the Verilator fault
    * - ``GLS_TIMEOUT``
      - 7,200
      - seconds after which a test or an Icarus run fails
@@ -676,13 +693,13 @@ pass rule of Tests.
      - virtual memory cap of verilation and of Icarus, in KiB
    * - ``GLS_X_ARGS``
      - none
-     - extra plusargs of the Icarus run, such as ``+reset_cycles=0`` for a
-       run without reset, which must fail
+     - extra plusargs of the Icarus runs, such as ``+reset_cycles=0`` for a
+       run without reset, which must fail on a chip
 
 A chip netlist is the one of ``make synth`` or ``make synth-drive`` in
-``build/synth/``. If it is missing, ``make gls GLS_SCOPE=chip`` and
-``make gls-x`` synthesize it there without the timing step, which takes 8 to
-20 minutes.
+``build/synth/``, or in the folder that you give as ``SYNTH_BUILD``. If it is
+missing, ``make gls GLS_SCOPE=chip`` and ``make gls-x`` synthesize it there
+without the timing step, which takes 8 to 20 minutes.
 
 Unit netlists
 ~~~~~~~~~~~~~
@@ -705,6 +722,35 @@ runs behind a wrapper of the same name in ``dv/gls/``, which packs and unpacks
 the arrays around the renamed netlist (``krk_router_netlist``). A unit with
 unpacked array ports and no wrapper will not verilate.
 
+Sequential cells in Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every flop and latch of the platform models is built from a sequential UDP
+(``altos_dff``, ``altos_dff_sr_0``, ``altos_latch`` and the rest). Verilator
+5.052 turns each such UDP into a block that runs on every change of the clock
+and writes the UDP output with blocking assignments. It then puts the blocks
+of all flops on one clock into one function in an order of its own choice.
+Where the block of a flop comes after the block of the flop that feeds it,
+the flop reads the value its driver took at the same edge, so a new value
+passes two flops in one cycle. Icarus schedules a UDP output as an event and
+does not do this. The combinational cells are built from gate primitives and
+are not affected.
+
+The Verilator runs therefore leave out the sequential cell file of the
+platform and take ``dv/gls/krk_asap7_seq_cells.v`` in its place. It models
+every cell of that file (flops with and without asynchronous set and reset,
+latches, clock gates and scan flops) from the ``ff``, ``latch`` or
+``statetable`` group of the cell's Liberty file, with nonblocking writes. The
+Icarus runs keep the platform models, so that the X checks see the platform's
+own X behaviour.
+
+``make gls-compare`` shows the fault and its fix on the discriminator. It
+drives the RTL and the renamed netlist (``krk_discriminator_netlist``) with the
+same random inputs, 20,000 cycles by default, and fails on any output bit that
+differs once the eight-cycle warm-up after reset has passed. The discriminator
+has no state beyond its pipeline, so every output bit must match. With
+``GLS_COMPARE_MODELS=platform`` it runs on the platform's sequential cells.
+
 Chip sizes
 ~~~~~~~~~~
 
@@ -714,9 +760,11 @@ sets them. They also shape the instruction set: the barrier instruction
 carries an ``N_SEQUENCERS``-bit mask and the parity arm instruction two
 ``N_CHANNELS``-bit masks, and every instruction must fill 64 bits. The link
 receiver also requires sixteen channels. A chip with fewer channels or
-sequencers is therefore a change of the RTL and of the instruction format, so
-the gate-level runs use units at their full size inside the RTL chip instead
-of a reduced chip.
+sequencers is therefore a change of the RTL and of the instruction format. It
+would need a define that selects smaller sizes in ``krk_pkg``, barrier and
+parity masks padded to their full widths in the instruction format, and a
+link receiver for fewer channels. The gate-level runs use units at their full
+size instead, inside the RTL chip for Verilator and alone for Icarus.
 
 Reset from X
 ~~~~~~~~~~~~
@@ -754,14 +802,88 @@ the run. Verilator has no X, so ``make gls`` starts from random state as
      - test output, which ends with its time and peak memory
    * - ``build/gls/CHIP-x/compile.log``, ``run.log``
      - Icarus compile and run
+   * - ``build/gls/x-units/UNIT/compile.log``, ``run.log``, ``result``
+     - Icarus compile, run and verdict of one unit of ``make gls-x-units``
+   * - ``build/gls/compare-MODELS/build.log``, ``run.log``
+     - build and run of ``make gls-compare``
+
+Reset from X on units
+~~~~~~~~~~~~~~~~~~~~~
+
+The full chip netlist is too large for Icarus on this machine (see Results),
+so ``make gls-x-units`` runs the same check on unit netlists. The
+``make gls-x`` run of the drive-only chip covers the sequencers, event queues,
+router, timebase, link receiver, host registers and DMA, because both chips
+use the same source of these units, although that run was made on earlier RTL
+(see Results). The units of ``GLS_X_UNITS`` are those that only the full chip
+has, the NCO and mixer bank being the largest. The link transmitter drives
+``link_tx_valid_o`` and
+``link_tx_sop_o`` of the chip, and each readout unit drives a handshake that
+reaches the router, the capture path or the host. Each unit is synthesized as
+for ``make gls`` and compiled with ``dv/gls/krk_gls_x_unit_tb.sv``, which
+selects it with a define (``KRK_GLS_X_LINK_TX`` and so on). The testbench ties
+every input to zero, holds ``rst_ni`` low for 16 cycles from time zero and
+then fails on an X or Z bit in any of these outputs during the next
+``GLS_CYCLES`` cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Control outputs checked
+   * - ``krk_link_tx``
+     - ``tx_valid_o``, ``tx_sop_o``, ``packet_sent_o``, ``error_o.valid``
+   * - ``krk_integrator``
+     - ``acq_ready_o``, ``weight_rsp_o.ack``, ``result_o.valid``,
+       ``error_o.valid``, ``context_busy_o``
+   * - ``krk_discriminator``
+     - ``result_o.valid``
+   * - ``krk_ingress``
+     - ``ingress_o.valid``, ``reg_rsp_o.ack``, ``error_o.valid``, ``irq_o``
+   * - ``krk_capture``
+     - ``reg_rsp_o.ack``, ``data_rsp_o.ack``
+   * - ``krk_nco_mixer``
+     - ``reg_rsp_o.ack`` and the ``valid`` bit of every ``sample_o`` channel
+   * - ``krk_readout_regs``
+     - ``reg_rsp_o.ack``, ``weight_rsp_o.ack`` and the ``valid`` bit of every
+       ``channel_weight_req_o`` channel
+
+Every unit runs even when an earlier one fails, and the target closes with
+``gls-x-units: N passed, N failed``.
 
 Results
 ~~~~~~~
 
 The runs below were made on the current RTL with the netlists of the stock
-flow, on an 8-core machine with 24 GB that other jobs kept at a load average
-of 25 to 30, so the wall times are long. The cell counts come from
-``synth_stat.txt`` and include every instance of a kept module.
+flow, on an 8-core machine with 24 GB that a chip synthesis, layout runs and
+other jobs kept at a load average near 40, so the wall times are long. The
+cell counts come from ``synth_stat.txt`` and include every instance of a kept
+module. Every Verilator run took its sequential cells from
+``dv/gls/krk_asap7_seq_cells.v`` unless the row says otherwise.
+
+The discriminator unit testbench (``tb_krk_discriminator``, seed 33) was also
+run by hand with the discriminator netlist in place of the RTL, which no make
+target does. It makes 30,368 checks on 9,104 results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sequential cells in Verilator
+     - Failed checks
+   * - all from the platform
+     - 13,784
+   * - ``DFFHQx4_ASAP7_75t_R`` (1,396 instances) from ``dv/gls``, the rest
+       from the platform
+     - 7,468
+   * - ``DFFASRHQNx1_ASAP7_75t_R`` (6 instances) from ``dv/gls``, the rest
+       from the platform
+     - 9,104
+   * - all from ``dv/gls``
+     - 0, with the state counts of the RTL (7,171, 824 and 1,109)
+
+Both flop types of the netlist are therefore simulated wrongly, each on its
+own. The Verilator runs of earlier releases used the platform cells, so their
+passes carry less weight than the runs below.
 
 .. list-table::
    :header-rows: 1
@@ -770,31 +892,47 @@ of 25 to 30, so the wall times are long. The cell counts come from
      - Netlists
      - Result
      - Time and peak memory
-   * - ``make gls GLS_UNITS=krk_timebase``
-     - timebase (6,284 cells) in the RTL full chip
-     - ``active_reset`` passes, 4,522 cycles
-     - verilation 64 s and 0.67 GB, C++ compile 274 s, test 2.5 s
-   * - ``make gls GLS_UNITS="krk_router krk_timebase"``
-     - router (206,939 cells) and timebase in the RTL full chip
-     - ``active_reset`` passes, 4,522 cycles
-     - verilation 320 s and 4.2 GB, C++ compile 521 s, test 8.0 s
+   * - ``make gls-compare``
+     - discriminator (14,839 cells) beside its RTL
+     - passes, 20,000 cycles and 9,965 results with every output bit equal
+     - build 5 min, run 2 s
+   * - ``make gls-compare GLS_COMPARE_MODELS=platform``
+     - the same with the platform's sequential cells
+     - fails as it must, 19,992 of 20,000 cycles differ and every result
+       leaves the netlist three cycles before the RTL
+     - build 21 min, run 2 s
    * - ``make gls``
      - router (206,939 cells), discriminator (14,839 cells, 16 instances)
-       and timebase in the RTL full chip
-     - ``active_reset`` fails: no result reaches sequencer 0, every wait ends
-       by timeout and no X pulse is played (22 errors in 4,569 cycles)
-     - verilation 979 s and 7.6 GB, C++ compile 2,114 s, test 63 s
+       and timebase (6,284 cells) in the RTL full chip, model compiled at
+       ``-O1``
+     - ``active_reset`` passes, 5,208 cycles, 6 triggers matched
+     - verilation 603 s and 6.5 GB, C++ compile 450 s, test 4.5 s
+   * - ``make gls GLS_UNITS=krk_discriminator``
+     - discriminator (14,839 cells, 16 instances) in the RTL full chip, with
+       an earlier form of the ``DFFASRHQNx1_ASAP7_75t_R`` model that differs
+       only when both of its pins are low, which the netlist never has
+     - ``active_reset`` passes, 5,208 cycles, 6 triggers matched
+     - verilation 297 s and 3.3 GB, C++ compile 603 s, test 1.9 s
+   * - ``make gls GLS_UNITS="krk_discriminator krk_timebase"``
+     - discriminator and timebase (6,284 cells) in the RTL full chip, model
+       compiled at ``-O1``
+     - ``active_reset`` passes, 5,208 cycles, 6 triggers matched
+     - verilation 212 s and 3.4 GB, C++ compile 318 s, test 5.3 s
    * - ``make gls GLS_CHIP=drive GLS_UNITS="krk_link_rx krk_timebase"``
-     - link receiver (7,574 cells) and timebase in the RTL drive-only chip
-     - ``link_loss`` passes, 7,848 cycles, with 11 packets received and
+     - link receiver (7,574 cells) and timebase (6,284 cells) in the RTL
+       drive-only chip
+     - ``link_loss`` passes, 9,237 cycles, with 11 packets received and
        the lost one flagged
-     - verilation 47 s and 0.63 GB, C++ compile 267 s, test 6.7 s
-   * - ``make gls GLS_CHIP=drive``
-     - router, link receiver and timebase in the RTL drive-only chip
-     - ``link_loss`` passes, as above
-     - verilation 413 s and 4.2 GB, C++ compile 1,158 s, test 38.3 s
+     - verilation 54 s and 0.54 GB, C++ compile 239 s, test 6.5 s
+   * - ``make gls GLS_SCOPE=chip``
+     - the full chip netlist of ``make synth`` (65 MB of Verilog, kept
+       hierarchy with merged modules)
+     - verilation fails: Verilator runs out of memory at the 10 GB cap
+       (``GLS_MEMORY_KB=10000000``) before it writes any C++
+     - 61 s and 9.9 GB until the failure
    * - ``make gls-x GLS_CHIP=drive``
-     - the drive-only chip, 965,335 cells, from ``make synth-drive``
+     - the drive-only chip, 965,335 cells, from ``make synth-drive`` on the
+       RTL before the record path and link changes
      - passes: every control output is known from the first reset cycle
        and for the 200 cycles after reset. ``s_axil_rdata_o`` and
        ``m_axi_wdata_o`` stay unknown, since no read or write was made
@@ -804,37 +942,73 @@ of 25 to 30, so the wall times are long. The cell counts come from
      - fails as it must, with every control output unknown
      - run 208 s and 3.9 GB
 
-The C++ of a gate-level model is large (477 MB in 696 files for the full chip
-with the router and discriminators), so most of the time goes to its compile
-at ``-Os``. The test executables themselves take less than 40 MB.
+``make gls-x-units`` gave the results below, each unit from X through 16
+reset cycles and 200 cycles after them. Every control output of every unit
+was known from the first reset cycle on. Run again with
+``GLS_X_ARGS=+reset_cycles=0``, the link transmitter, integrator, ingress,
+capture and discriminator fail as they must. The readout registers pass
+without a reset too, because each of their checked outputs takes a known
+value from the idle inputs at the first clock edge.
 
-The failure of the full chip comes from simulating the ASAP7 cell models in
-Verilator, not from the netlist. Run by hand in its unit testbench
-(``tb_krk_discriminator``, seed 33) in place of the RTL, which no make target
-does, the discriminator netlist with the cell models fails 13,784 of 30,368
-checks in Verilator, with every result three cycles early. The same netlist,
-with each cell replaced by its Liberty function through Yosys
-(``read_liberty`` on the TT libraries, ``flatten``, ``write_verilog``), passes
-that testbench in Verilator with the same 9,104 results and the same state
-counts as the RTL. In a reduced case of three ``DFFASRHQNx1_ASAP7_75t_R``
-flops in a chain, each driving the next through an inverter, Verilator 5.052
-moves a new value through two flops at one clock edge, where Icarus moves it
-through one. A plain always-block model of that one flop mends the reduced
-case but not the unit test, so another cell model is also simulated wrongly,
-and which one is not known. The passing rows above use the same cell models,
-so a pass in Verilator is weaker evidence than a pass in Icarus.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Result
+     - Icarus compile, run and peak memory
+   * - ``krk_link_tx``
+     - 9,173
+     - passes
+     - 6 s and 0.12 GB, 6 s
+   * - ``krk_integrator``
+     - 37,520 and one ``fakeram_256x128``
+     - passes
+     - 3 s and 0.39 GB, 3 s
+   * - ``krk_discriminator``
+     - 14,839
+     - passes
+     - 3 s and 0.18 GB, 2 s
+   * - ``krk_ingress``
+     - 5,971
+     - passes
+     - 4 s and 0.10 GB, 4 s
+   * - ``krk_capture``
+     - 4,267 and two ``fakeram7_2048x39``
+     - passes
+     - 2 s and 0.06 GB, 1 s
+   * - ``krk_readout_regs``
+     - 31,177
+     - passes
+     - 65 s and 0.49 GB, 34 s
+   * - ``krk_nco_mixer``
+     - 801,141
+     - passes
+     - 105 s and 7.3 GB, 126 s and 3.1 GB
+
+The C++ of a gate-level model is large, so most of the time goes to its
+compile. The rows that say so set ``TOP_TB_OPT_FAST=-O1`` on the command line,
+which compiles faster than the default ``-Os`` and still runs the test in
+seconds. The test executables themselves take less than 40 MB.
 
 The following were not run:
 
-- ``make gls GLS_SCOPE=chip`` on either chip. Verilation takes about 7.6 GB
-  for 450,000 cells of unit netlists, so the 965,335 cells of the drive-only
-  chip would need more memory than the machine can spare beside other jobs,
-  and a compile of several hours.
+- ``make gls GLS_SCOPE=chip`` on the drive-only chip. Verilator flattens the
+  kept modules and needs about 15 kB per cell instance (6.5 GB for the
+  450,000 cell instances of ``make gls``), so the 965,335 cells of the
+  drive-only chip would need about 14 GB and the three million cells of the
+  full chip about 45 GB. Hierarchical verilation, with the kept modules of the
+  netlist as hierarchical blocks, could bring both chips within reach and
+  was not tried.
 - ``make gls-x`` on the full chip (3,051,713 cells). Its Icarus compile ran
-  out of memory at the 12 GB cap (``GLS_MEMORY_KB=12000000``) after 63 s.
-  Scaled from the drive-only chip, which took 9.7 GB for a third of the cells,
-  it needs about 30 GB, more than the machine has.
-- Any chip at reduced sizes (see Chip sizes), and any unit not named above.
+  out of memory at the 12 GB cap after 63 s in an earlier release. Scaled from
+  the drive-only chip, which took 9.7 GB for a third of the cells, it needs
+  about 30 GB, more than the machine has. ``make gls-x-units`` covers the
+  units that only the full chip has instead.
+- The readout as one netlist (``krk_readout``), which holds about two million
+  cells by the difference of the two chips, for the same reason.
+- ``make gls-x GLS_CHIP=drive`` on this release's RTL.
+- Any chip at reduced sizes (see Chip sizes).
 
 Continuous integration
 ----------------------
