@@ -918,11 +918,15 @@ passes carry less weight than the runs below.
        compiled at ``-O1``
      - ``active_reset`` passes, 5,208 cycles, 6 triggers matched
      - verilation 212 s and 3.4 GB, C++ compile 318 s, test 5.3 s
-   * - ``make gls GLS_CHIP=drive GLS_UNITS="krk_link_rx krk_timebase"``
-     - link receiver (7,574 cells) and timebase (6,284 cells) in the RTL
-       drive-only chip
+   * - ``make gls GLS_CHIP=drive``
+     - router, link receiver (7,574 cells) and timebase in the RTL drive-only
+       chip, model compiled at ``-O1``
      - ``link_loss`` passes, 9,237 cycles, with 11 packets received and
        the lost one flagged
+     - verilation 282 s and 3.7 GB, C++ compile 183 s, test 11 s
+   * - ``make gls GLS_CHIP=drive GLS_UNITS="krk_link_rx krk_timebase"``
+     - link receiver and timebase in the RTL drive-only chip
+     - ``link_loss`` passes, as above
      - verilation 54 s and 0.54 GB, C++ compile 239 s, test 6.5 s
    * - ``make gls GLS_SCOPE=chip``
      - the full chip netlist of ``make synth`` (65 MB of Verilog, kept
