@@ -16,7 +16,7 @@ PNR_UNITS ?= krk_timebase krk_time_copy krk_event_queue krk_sequencer krk_barrie
 # pins fit on the die edge.
 pnr_settings.krk_time_copy := CORE_UTILIZATION=10
 pnr_settings.krk_parity_unit := CORE_UTILIZATION=10
-pnr_settings.krk_router_regs := CORE_UTILIZATION=20
+pnr_settings.krk_router_regs := CORE_UTILIZATION=15
 pnr_settings.krk_link_regs := CORE_UTILIZATION=20
 pnr_settings.krk_dma_regs := CORE_UTILIZATION=20
 pnr_settings.krk_host := CORE_UTILIZATION=7
