@@ -636,16 +636,16 @@ ingress and the NCO and the three accuracy runs. Only the lines and branches of
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` on the data of one
-``make test`` of this tree, in which all 83 tests that ``make list-tests``
-gives passed, from ``top_parity_remote`` and the other newest top-level tests
-to the C++ harnesses and the three accuracy runs. All 83 wrote coverage data.
-Three exclusions were applied: the unreachable ``default`` of the weight
-memory's host state machine, whose case names all four states, and the
-one-level arms of the barrier's final stage, which only a two-sequencer
-barrier takes. The functions of ``rtl/pkg/`` carry no line points
-(``dv/coverage.vlt``), because only the ingress harness keeps them as code of
-their own, and it calls none of them.
+The figures below were measured by ``make coverage`` in the ``.ci/run`` of
+this tree on a fresh clone, on the data of its ``make test``, in which all 99
+tests that ``make list-tests`` gives ran and wrote coverage data. 98 passed,
+and ``top_periodic_late_acquire`` failed as its known issue says. Three
+exclusions were applied: the unreachable ``default`` of the weight memory's
+host state machine, whose case names all four states, and the one-level arms
+of the barrier's final stage, which only a two-sequencer barrier takes. The
+functions of ``rtl/pkg/`` carry no line points (``dv/coverage.vlt``), because
+only the ingress harness keeps them as code of their own, and it calls none
+of them.
 
 .. list-table::
    :header-rows: 1
@@ -658,7 +658,7 @@ their own, and it calls none of them.
      - 26 of 26, 100.0 %
    * - ``rtl/control/``
      - 817 of 818, 99.8 %
-     - 423 of 430, 98.3 %
+     - 427 of 434, 98.3 %
    * - ``rtl/host/``
      - 286 of 286, 100.0 %
      - 270 of 274, 98.5 %
@@ -666,19 +666,19 @@ their own, and it calls none of them.
      - 214 of 214, 100.0 %
      - 90 of 91, 98.9 %
    * - ``rtl/readout/``
-     - 766 of 766, 100.0 %
+     - 774 of 774, 100.0 %
      - 574 of 578, 99.3 %
    * - ``rtl/top/``
      - 14 of 14, 100.0 %
      - 16 of 16, 100.0 %
    * - Whole design
-     - 2,134 of 2,135, 99.9 %
-     - 1,399 of 1,415, 98.8 %
+     - 2,142 of 2,143, 99.9 %
+     - 1,403 of 1,419, 98.8 %
 
-Percentages are rounded down. ``krk_nco_mixer`` now reaches all 14 of its
-lines and all 24 of its branches, through the ``nco_mixer`` test. The lowest
-module is ``krk_discriminator``, with all 100 of its lines and 14 of its 16
-branches (87.5 %).
+Percentages are rounded down. ``krk_nco_mixer`` reaches all 14 of its lines
+and all 24 of its branches, through the ``nco_mixer`` test. The lowest module
+is ``krk_discriminator``, with all 100 of its lines and 14 of its 16 branches
+(87.5 %).
 
 Eight of the 16 missed branches, both of the discriminator's among them, are
 the first arm of an ``if`` that ends in a ``return`` inside a function
@@ -701,51 +701,10 @@ other eight are real misses:
 * a booking retired in the cycle in which the run window of its context takes
   its last sample (``krk_integrator_context``).
 
-Of the 119 cover points, 110 were hit. The 9 below are listed with their
-reasons in ``dv/coverage_known_misses.txt``. ``make coverage`` reports each of
-them and fails on any other point that is not hit, and on a listed point that
-a test hits or that no longer exists, so the list stays true. The points stay
-in the plan until a test hits them. The five points that only the timebase,
-router and event queue unit tests reach (``load_now_meets_sync``,
-``parity_armed_across_load``, ``queue_cancel_meets_fire``,
-``queue_flush_meets_cancel`` and ``queue_push_meets_rearm``) are hit now that
-those benches carry the bound cover points.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 25 45
-
-   * - Cover point
-     - Plan row
-     - Why it is not hit
-   * - ``chip_reset_in_traffic``
-     - Resets, chip reset
-     - ``top_resets`` resets the chip while two sequencers run and a window
-       integrates, but the point asks for a trigger, a DMA write or a link word
-       in the cycle before the reset, and no test has one there
-   * - ``dma_reset_record_after``
-     - Resets, DMA
-     - no test delivers a record in the first cycle after ``CTRL`` bit 1
-       clears
-   * - ``rx_reset_in_packet``
-     - Resets, link receiver
-     - ``top_link_resets`` resets the receiver between packets
-   * - ``rx_reset_header_after``
-     - Resets, link receiver
-     - the test's packet reaches the port after the releasing write is
-       answered, not in the first cycle in which the bit reads clear
-   * - ``tx_reset_result_after``
-     - Resets, link transmitter
-     - no result arrives in the first cycle after ``TX_CTRL`` bit 1 clears
-   * - ``commit_meets_result``
-     - Discrimination, ``COMMIT``
-     - only the ``discriminator`` unit test commits while results flow
-   * - ``tx_disable_in_packet``
-     - Feedback link, enable cleared
-     - only the ``link`` unit test clears the enable during a packet
-   * - ``open_waits_for_result`` (RTL), ``retire_with_booking_kept`` (RTL)
-     - Integration, bookings and retirement
-     - no test, unit tests included, reaches these cases
+All 124 cover points were hit, and ``dv/coverage_known_misses.txt`` is empty.
+``make coverage`` fails on any point that is not hit, so a point that a later
+change leaves unreached fails CI until a test reaches it or the list names it
+with its reason.
 
 
 Formal proofs
