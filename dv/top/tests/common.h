@@ -160,6 +160,10 @@ class SyncStorm {
   unsigned missing_ = 0;
 };
 
+// Measure, then an X pulse on state 1, for a number of rounds on the
+// sequencer's own channel
+as::Program reset_loop(unsigned rounds);
+
 // State, halt cause, registers and late counts of a sequencer against the
 // model, leaving out register bits that came from results the model cannot
 // fix

@@ -5,18 +5,6 @@
 namespace krk::tests {
 namespace {
 
-// Active-reset rounds on sequencer 0
-as::Program reset_loop(unsigned rounds) {
-  as::Program p;
-  p << as::li(9, rounds) << as::advance(100);
-  p.label("loop") << as::play(kWaveReadout, 0x4000) << as::acquire(1, kWindowLength, 0, kWindowOffset, true, 0)
-                  << as::advance(kWindowOffset + kWindowLength) << as::wait(0, 1, 0, 40)
-                  << as::play_if(1, 1, kWaveX, 0x7fff, 30) << as::advance(100);
-  p.emit(as::dbnz(9, 0), "loop");
-  p << as::halt();
-  return p;
-}
-
 // Plays on sequencer 1 every 50 cycles
 as::Program player(unsigned count) {
   as::Program p;

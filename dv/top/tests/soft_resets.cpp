@@ -101,18 +101,6 @@ std::array<uint32_t, 3> raw_words(const AdcCycle& adc) {
 
 uint32_t capture_reg(uint32_t offset) { return KRK_WIN_CAPTURE + offset; }
 
-// Measure, then an X pulse on state 1, for a number of rounds
-as::Program reset_loop(unsigned rounds) {
-  as::Program p;
-  p << as::li(9, rounds) << as::advance(100);
-  p.label("loop") << as::play(kWaveReadout, 0x4000) << as::acquire(1, kWindowLength, 0, kWindowOffset, true, 0)
-                  << as::advance(kWindowOffset + kWindowLength) << as::wait(0, 1, 0, 40)
-                  << as::play_if(1, 1, kWaveX, 0x7fff, 30) << as::advance(100);
-  p.emit(as::dbnz(9, 0), "loop");
-  p << as::halt();
-  return p;
-}
-
 }  // namespace
 
 // DMA software reset released while the results of a round reach the
