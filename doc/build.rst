@@ -1072,32 +1072,46 @@ targets and exits with a non-zero status if any failed. ``coverage`` merges
 the data that ``test`` left, so it adds seconds, not a second run of the
 suite.
 
-The run below used a fresh clone with an empty ``HOME`` on eight cores and
-closed with ``6 passed, 0 failed`` (``test`` 83 passed, ``mutants`` 65
-passed). One layout run shared the machine, on two of its cores. The times
-per target are taken from the lines that ``make ci`` prints between targets,
-read every five seconds.
+``make ci`` prints the time of each target after it. The runs below used a
+fresh clone with an empty ``HOME``. The eight-core run is of this tree, with
+99 tests and 65 mutant rows, and closed with ``6 passed, 0 failed`` (``test``
+98 passed and ``top_periodic_late_acquire`` failed as its known issue says,
+``mutants`` 65 passed). Five layout runs and a soak shared the machine on six
+of its cores, at a load average of about 16, so its times are long. The
+two-core run (``taskset -c 0,1`` and ``CI_JOBS=2``) is of the tree at the start
+of this release's closure work, with 83 tests, 65 mutant rows and no DMA engine
+proof, while layout runs and the closure work kept the other six cores busy.
+It also closed with ``6 passed, 0 failed``. Its times per target are read from
+the times of the files that each target wrote, because ``make ci`` did not
+print them yet.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
-     - 8 cores
+     - 8 cores, this tree
+     - 2 cores, 83 tests
    * - ``lint``
-     - 55 s
+     - 50 s
+     - about 1 min
    * - ``test``
-     - 6 min 49 s
+     - 14 min 53 s
+     - about 21 min
    * - ``coverage``
+     - 3 s
      - under 5 s
    * - ``elab``
-     - 40 s
+     - 48 s
+     - about 1 min
    * - ``formal``
-     - 36 s
+     - 1 min 5 s
+     - about 2 min
    * - ``mutants``
-     - 12 min 27 s
+     - 24 min 27 s
+     - about 32 min
    * - Whole run, installs included
-     - 21 min 36 s
+     - 42 min 9 s
+     - 56 min 38 s
 
-The run was not repeated on two cores with these targets. Before this
-release, lint, test, elab and the per-unit mutants took 19 min 0 s and
-42 min 57 s in all on two cores of the same machine (``taskset -c 6,7``).
+Both are well under the two hours of a CI run. A two-core run of this tree
+adds the 16 new tests and the DMA engine proof to the figures above.

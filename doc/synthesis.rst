@@ -1201,7 +1201,8 @@ Both chips are far above the 40,000 cells that one layout run can take on
 this machine, so ``make pnr`` lays out the distinct units one at a time with
 the stock flow, each flattened at its chip parameters. It uses the same
 ``config.mk`` and ``constraint.sdc`` as synthesis, so every port keeps its
-maximum and minimum delay of a quarter and a fiftieth of the period. The flow
+maximum delay of a quarter of the period and its minimum delay of a twentieth
+(inputs) or a fiftieth (outputs). The flow
 routes the unit, extracts its parasitics and times it at the slow corner (WC)
 and the fast corner (BC). ``syn/pnr_corners.tcl`` runs after the flow's final
 report and writes, for each unit, the cell count without fill and tap cells,
@@ -1222,13 +1223,21 @@ clock. The SDC has no timing exception apart from the false path from
 ``rst_ni``, whose reason it gives.
 
 Clock tree synthesis repairs hold with a margin of 15 ps
-(``HOLD_SLACK_MARGIN``). Without it the routed timebase missed hold at BC by
-2.5 ps. The DMA engine is repaired without a margin, because its record
-buffer macros take their write data straight from the unit's input ports,
-and with a margin the repair runs out of buffers on those paths and stops the
-flow. The units with many ports for their cell count are placed at 10 % or
-20 % utilization so that their pins fit on the die edge (``pnr_settings`` in
-``syn/pnr.mk``). The parity unit's 3,585 pins did not fit at 40 %.
+(``HOLD_SLACK_MARGIN``) on every unit. Without it the routed timebase missed
+hold at BC by 2.5 ps. With it, the repair stopped on the tool's buffer limit
+(20 % of the cells) in the DMA engine, the global registers and the link
+receiver, whose many short paths from input ports and between flops all need
+delay against the clock tree's insertion delay and the 50 ps clock
+uncertainty. ``syn/pnr_hold.tcl`` raises that limit to 60 % for the repair at
+clock tree synthesis and after global routing. The clock, the port delays and
+the margin are unchanged. Units with many pins for their cells, and the
+capture buffer, whose ``fakeram7_2048x39`` macros are 166.6 um tall, are
+placed at a lower utilization (``pnr_settings`` in ``syn/pnr.mk``). The record
+path (92,903 cells) and the router (333,455 cells) are past the 40,000 cells of
+one run, so they are laid out at reduced sizes, the record path with four
+channels and the router with two sequencers and one parity unit, and their
+wait and parity units alone at full size. The error collector is laid out
+with the full chip's 70 sources.
 
 .. list-table:: Layout at 3.0 ns, slow corner for setup, both corners for hold
    :header-rows: 1
@@ -1253,6 +1262,16 @@ flow. The units with many ports for their cell count are placed at 10 % or
      - 41.5
      - 0, 0
      - pass
+   * - ``UNIT=krk_time_copy``
+     - 356
+     - none
+     - 47.0
+     - 15.6 %
+     - 1,959.1
+     - 60.5
+     - 25.4
+     - 0, 0
+     - pass
    * - ``UNIT=krk_link_regs``
      - 1,718
      - none
@@ -1273,69 +1292,136 @@ flow. The units with many ports for their cell count are placed at 10 % or
      - 55.9
      - 0, 0
      - pass
-   * - ``UNIT=krk_event_queue HOLD_SLACK_MARGIN=0``
-     - 22,549
+   * - ``UNIT=krk_sincos``
+     - 4,629
      - none
-     - 3,104.5
-     - 40.9 %
-     - 324.5
-     - -0.6
-     - 37.9
+     - 542.0
+     - 40.0 %
+     - 1,286.0
+     - 15.7
+     - 30.0
      - 0, 0
-     - fails hold
+     - pass
+   * - ``UNIT=krk_dma_regs``
+     - 2,737
+     - none
+     - 352.5
+     - 22.0 %
+     - 1,353.7
+     - 10.5
+     - 22.9
+     - 0, 0
+     - pass
+   * - ``UNIT=krk_ingress``
+     - 7,111
+     - none
+     - 941.1
+     - 43.5 %
+     - 512.0
+     - 11.5
+     - 27.3
+     - 0, 0
+     - pass
    * - ``UNIT=krk_global_regs``
-     - 2,820
+     - 3,492
      - none
-     - 416.9
-     - 22.8 %
-     - 830.3
-     - -4.8
-     - 8.2
+     - 465.9
+     - 25.4 %
+     - 826.1
+     - 11.2
+     - 25.8
      - 0, 0
-     - fails hold
-   * - ``UNIT=krk_dma_engine HOLD_SLACK_MARGIN=0``
-     - 6,338
+     - pass
+   * - ``UNIT=krk_link_tx``
+     - 11,966
+     - none
+     - 1,585.0
+     - 49.2 %
+     - 949.3
+     - 11.8
+     - 33.3
+     - 0, 0
+     - pass
+   * - ``UNIT=krk_dma_engine``
+     - 9,690
      - 2 ``fakeregfile_128x64``
-     - 1,399.3
-     - 42.3 %
-     - 976.6
-     - -15.1
-     - -0.6
+     - 1,728.6
+     - 46.6 %
+     - 454.9
+     - 8.7
+     - 39.8
      - 0, 0
-     - fails hold
+     - pass
 
-The DMA engine row was laid out on the RTL before the overflow record gained
-its record path count. Its hold misses are paths into the read address of the
-record buffer macros (BC) and from ``push_record_i`` into their write data
-(WC). The macros need 50 ps of hold after a clock that arrives about 85 ps
-late through the clock tree, against the 150 ps minimum input delay and the
-short flop paths in front of them. It was laid out three times: without a margin, which gave the row, with
-margins of 30 ps and 15 ps, which stopped in clock tree synthesis, and again
-without a margin, which gave the same figures.
-The fix belongs in the RTL, with a register in front of the macro pins.
+The timebase, link register and parity unit rows were laid out on the RTL of
+the release before, which this release did not change. The other rows are of
+this release's RTL. The DMA engine missed hold at BC by 15.1 ps when it was
+repaired without a margin. With the margin and the raised buffer limit it
+passes, and its hold buffers take it from 6,338 to 9,690 cells. A register in
+front of its macro pins, proposed before, would not have helped, because the
+failing read address already comes straight from flops and the miss is the
+macros' late clock pin against their 50 ps hold time.
 
-The event queue was laid out once, before the hold margin was added to the
-flow, and misses hold at BC by 0.6 ps on a path from a flop of its sorted
-array back to itself. The 15 ps margin closed the same kind of path in the
-timebase, but a second run of the event queue, which took over three hours on
-the shared machine, did not fit in the time left. The global registers were
-laid out twice. With the 15 ps margin, clock tree repair ran out of buffers
-and stopped the flow, and without it the routed unit misses hold at BC by
-4.8 ps between two flops of its error register. Its fix (a margin between
-0 and 15 ps, or a delay cell on those paths in the RTL) was not tried.
+These units have no passing layout yet:
 
-The layout runs shared the machine with unit and top-level simulations and
-other builds, at a load average of 10 to 30 on eight cores, so a run of
-6,000 cells took over an hour, most of it in detailed routing. These units of
-``PNR_UNITS`` were not laid out, and none of them has a layout figure:
-``krk_time_copy``, ``krk_sequencer``, ``krk_barrier``, ``krk_wait_unit``,
-``krk_router_regs``,
-``krk_sincos``, ``krk_nco_channel``, ``krk_mixer``, ``krk_discriminator``,
-``krk_link_rx``, ``krk_host``, ``krk_dma_regs``, ``krk_ingress``,
-``krk_integrator``, ``krk_readout_regs``, ``krk_capture``, ``krk_link_tx``,
-``krk_error_collector`` and ``krk_record_path``. The router core is not in the
-list yet. At 333,455 cells it must be laid out at reduced parameters or as its
-wait units, parity units and registers apart, and neither was set up.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - State
+   * - ``krk_event_queue``
+     - 22,549 (layout)
+     - first attempt, without the hold margin: setup 324.5 ps at WC, hold -0.6 ps at BC and 37.9 ps at WC; second attempt, with the margin, stopped by the machine's memory limit in detailed routing after 3 h 13 min
+   * - ``krk_sequencer``
+     - 17,561 and 4 macros (synthesis)
+     - not laid out
+   * - ``krk_barrier``
+     - 19,346 (synthesis)
+     - started, and stopped to leave the machine to the smaller units
+   * - ``krk_wait_unit``
+     - 9,030 (synthesis)
+     - started, did not finish within this release's work
+   * - ``krk_router_regs``
+     - 3,721 (synthesis)
+     - first attempt stopped in pin placement (1,955 pins at 20 %); not run again at 15 %
+   * - ``krk_nco_channel``
+     - 29,824 (synthesis)
+     - started, and stopped to leave the machine to the smaller units
+   * - ``krk_mixer``
+     - 18,104 (synthesis)
+     - not laid out
+   * - ``krk_discriminator``
+     - 14,564 (synthesis)
+     - started, did not finish within this release's work
+   * - ``krk_link_rx``
+     - 7,496 (synthesis)
+     - first attempt stopped in hold repair on the buffer limit; second attempt, with the raised limit, did not finish within this release's work
+   * - ``krk_host``
+     - 6,931 (synthesis)
+     - first attempt stopped in pin placement (4,391 pins at 40 %); second attempt at 7 % did not finish within this release's work
+   * - ``krk_integrator``
+     - 36,229 and 1 macro (synthesis)
+     - first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min
+   * - ``krk_readout_regs``
+     - 31,177 (synthesis)
+     - not laid out
+   * - ``krk_capture``
+     - 4,077 and 2 macros (synthesis)
+     - first attempt stopped in floorplan, its macros taller than the core at 40 %; not run again at 20 %
+   * - ``krk_error_collector``
+     - 27,836 at 70 sources (synthesis)
+     - first attempt stopped in pin placement (4,483 pins at 40 %); not run again at 30 %
+   * - ``krk_record_path``
+     - 92,903 at 16 channels (synthesis)
+     - not laid out at 4 channels
+   * - ``krk_router``
+     - 333,455 at full size (synthesis)
+     - not laid out at 2 sequencers and 1 parity unit
+
+The layout runs shared the machine with the simulations, the chip synthesis
+and each other, at a load average of 12 to 40 on eight cores, so the sine unit
+of 4,629 cells took 87 minutes, most of it in detailed routing.
 
 What was not run
 ----------------

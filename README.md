@@ -48,7 +48,7 @@ make test      # unit and top-level tests, closing with "N passed, N failed"
 make coverage  # line, branch and cover-point coverage of rtl/ from the data make test left
 make elab      # Yosys read_slang of both builds: no latch, loop, undriven or multiply driven net
 make mutants   # the deliberate one-line faults of dv/mutants.tsv against their catching tests
-make formal    # SymbiYosys proofs of the event queue, router, integrator and record path
+make formal    # SymbiYosys proofs of the event queue, router, integrator, record path and DMA engine
 make accuracy  # 200,000 readout shots against the float64 model
 make sfdr      # NCO spurious-free dynamic range at twelve frequency words
 make soak      # the long robustness soak, outside make test
@@ -59,6 +59,8 @@ make synth     # the full chip, make synth-drive for the drive-only chip
 make synth-timing UNIT=krk_qrs_top     # time the chip netlist already synthesized
 make gls       # active_reset with netlists in the chip, in Verilator; GLS_CHIP=drive for the drive-only chip
 make gls-x GLS_CHIP=drive              # the drive-only chip netlist from X through reset, in Icarus
+make gls-x-units                       # the netlists of the full chip's own units from X, in Icarus
+make gls-compare                       # the discriminator netlist beside its RTL, bit for bit
 make pnr UNIT=krk_timebase             # layout of one unit at both corners, make pnr for every unit
 ```
 
@@ -109,7 +111,8 @@ These work and are tested at the top level:
   per channel, enabled remote results and error records into a 128-record
   buffer, AXI4 INCR bursts of up to 16 beats with up to four outstanding,
   ring-phase bits, an overflow record that counts the drops on a full ring and
-  in the record path, and a coalesced notification armed by the host.
+  in the record path and survives a ring set-up, and a coalesced notification
+  armed by the host.
 - Capture buffer of 2,048 entries for a raw feedline or one channel's mixer
   output, started by a register write or by the next acquire of a channel.
 - Host interface with the AXI4-Lite slave, the register bus, the global
@@ -126,66 +129,103 @@ These work and are tested at the top level:
 | Local results at the peak rate with four refused acquires behind a window on every channel, a backward load retiring held acquires, random AXI4 stalls and a link peer | no local result lost while the ring has space | all 1,728 local results on the ring in window order per channel; the records dropped are error records only | `make test-top_record_paced` |
 | AXI4 slave stalled for 10,000 cycles under full traffic | every loss reaches the ring | overflow records on the ring count the drops on the full ring and in the record path, and with the register counts add up to the results the model produced | `make test-top_record_stall` |
 | NCO SFDR over 65,536 samples | at least 85 dBc | lowest 95.5 dBc over twelve frequency words (sine at fs/6) | `make sfdr` |
-| Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | largest error 0.891 LSB, rms 0.299 LSB, mean below 0.001 LSB; all 200,000 results taken from the host ring while the AXI4-Lite master stalls at random | `make accuracy` |
-| State agreement, 200,000 shots | at least 99.99 % | 100.0000 % (200,000 of 200,000), no miss | `make accuracy` |
+| Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | largest error 0.891 LSB, rms 0.299 LSB, mean below 0.001 LSB; all 200,000 results taken from the host ring while the AXI4-Lite master stalls at random; on the RTL before this release's closure changes | `make accuracy` |
+| State agreement, 200,000 shots | at least 99.99 % | 100.0000 % (200,000 of 200,000), no miss; on the RTL before this release's closure changes | `make accuracy` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
-| Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the error records collected equal the model's count | `make soak` |
-| Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 993,296 cycles and 27,730 packets (27 lost, 25 corrupted), with 185 early or late syncs and 427 glitches, 32,941 local and 32,883 remote results and 1,437 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted | `make soak-two` |
-| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the RTL before this release's changes: 3,051,713 cells, 634,096.3 um² with macros; worst setup slack 476.3 ps (converter input into the ingress), 607.3 ps between flops, no failing endpoint | `make synth` |
-| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 992,000 cells, 345,359.6 um² with macros, on the RTL with this release's record path, link and collector changes (965,335 cells before them); worst setup slack 609.5 ps, between flops, no failing endpoint | `make synth-drive` |
-| Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port, among the units run on the current RTL | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
-| Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (206,939 cells) and timebase netlists in the RTL chip; with the 16 discriminator netlists added it fails, every result wait ending by timeout, because Verilator simulates the cell models wrongly (see known issues) | `make gls GLS_UNITS="krk_router krk_timebase"`, `make gls` |
+| Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | on this release's RTL, over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the error records collected equal the model's count | `make soak` |
+| Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | on this release's RTL, over 994,395 cycles and 27,730 packets (27 lost, 25 corrupted), with 166 early or late syncs and 438 glitches, 32,941 local and 32,883 remote results and 1,552 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted | `make soak-two` |
+| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,084,345 cells, 638,318.7 um² with macros; worst setup slack 576.1 ps, between flops (timebase into the acquire queues), no failing endpoint; on this release's RTL before the router's load-cycle fix and the DMA engine's enable term | `make synth` |
+| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 992,000 cells, 345,359.6 um² with macros, on the RTL with this release's record path, link and collector changes; worst setup slack 609.5 ps, between flops, no failing endpoint | `make synth-drive` |
+| Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
+| Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (206,939 cells), the 16 discriminator (14,839 cells each) and the timebase netlists in the RTL full chip, with the project's flop and latch models in place of the platform's | `make gls` |
 | Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver and timebase netlists in the RTL drive-only chip beside an RTL full chip | `make gls GLS_CHIP=drive` |
+| Discriminator netlist beside its RTL | every output bit equal | 20,000 cycles and 9,965 results, every bit equal | `make gls-compare` |
 | Drive-only chip netlist from X in Icarus, 965,335 cells (RTL before the record path and link changes) | every control output known after reset | known from the first reset cycle and for 200 cycles after it; Icarus took 9.7 GB to compile and 3.9 GB to run | `make gls-x GLS_CHIP=drive` |
-| Layout of `krk_timebase` at 3.0 ns, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | 7,048 cells, 988.6 um², 43.7 % utilization; setup 889.4 ps at WC, hold 6.9 ps at BC and 41.5 ps at WC; no violation, no unrouted net | `make pnr UNIT=krk_timebase` |
-| Layout of `krk_link_regs` at 3.0 ns, both corners | as above | 1,718 cells, 239.9 um², 21.7 % utilization; setup 1,652.6 ps at WC, hold 9.7 ps at BC and 25.1 ps at WC; no violation, no unrouted net | `make pnr UNIT=krk_link_regs` |
-| Layout of `krk_parity_unit` at 3.0 ns, both corners | as above | 10,961 cells, 1,127.0 um², 12.7 % utilization; setup 197.6 ps at WC, hold 12.4 ps at BC and 55.9 ps at WC; no violation, no unrouted net | `make pnr UNIT=krk_parity_unit` |
-| Layout of `krk_event_queue` at 3.0 ns, both corners, without the hold margin | as above | 22,549 cells, 3,104.5 um², 40.9 % utilization; setup 324.5 ps at WC, hold -0.6 ps at BC and 37.9 ps at WC, so the target is not met; no violation, no unrouted net | `make pnr UNIT=krk_event_queue HOLD_SLACK_MARGIN=0` |
-| Layout of `krk_global_regs` at 3.0 ns, both corners | as above | 2,820 cells, 416.9 um², 22.8 % utilization; setup 830.3 ps at WC, hold -4.8 ps at BC and 8.2 ps at WC, so the target is not met; no violation, no unrouted net | `make pnr UNIT=krk_global_regs` |
-| Layout of `krk_dma_engine` at 3.0 ns, both corners, RTL before the overflow change | as above | 6,338 cells and 2 `fakeregfile_128x64`, 1,399.3 um²; setup 976.6 ps at WC, hold -15.1 ps at BC and -0.6 ps at WC, so the target is not met; no violation, no unrouted net | `make pnr UNIT=krk_dma_engine` |
+| Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator, discriminator, ingress, capture, readout registers and the NCO and mixer bank (801,141 cells): every control output known from the first reset cycle | `make gls-x-units` |
+| Layout of every unit at 3.0 ns, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | see Layout below | `make pnr UNIT=...` |
 | Event queue proofs | | order, no double fire, no fire after cancel, no loss and a kept period proved by k-induction at depth 3 (4 entries, 12-bit time, both kinds); a resolution bound by BMC at depth 18; 198 s on two cores | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag for local, remote and parity requests, parity arms only from the bound owner, no fill from a missing source, proved by k-induction at depth 3 (2 channels, 2 sequencers, 1 parity unit, 2 slots); 32 s | `make formal-router` |
 | Integrator order store proof | | one result per acquire taken, in acquire order, refused and retired ones included, proved by k-induction at depth 2 (one channel, 8-entry store); 27 s | `make formal-integrator` |
 | Record path proof | | every staged result written once and in order per source, or counted as dropped, proved by k-induction at depth 4 (2 channels, ten staged records per channel, 8-record buffer); 31 s | `make formal-record-path` |
+| DMA engine proof | | every record written to the ring once and in order or counted, every overflow record carrying the counts of its start, a lone overflow record waiting for enable, and the engine idle in the cycle after its last response, proved by k-induction at depth 4 (4-record buffer, bursts of up to 2, 2 outstanding, rings of 2 to 16 records); 14 s | `make formal-dma-engine` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 65 rows, 32 of them in control logic. 64 are killed by their catching tests, and M027 survives its test and is proved equivalent by eqy. None is waived | `make mutants`, `make mutant-equiv ID=M027` |
-| Line and branch coverage of `rtl/` over the counted tests | at least 90 % of lines and 90 % of branches, every cover point hit | lines 99.8 % (2,130 of 2,135) and branches 98.4 % (1,393 of 1,415); per folder at least 99.5 % of lines and 98.3 % of branches, lowest module `krk_nco_mixer` at 71.4 % and 79.2 %; 105 of 119 cover points hit, the other 14 listed in `dv/coverage_known_misses.txt`, so the cover-point target is not met | `make coverage`, see [doc/verification.rst](doc/verification.rst) |
-| CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores | 8 cores: 21 min 36 s in all, `6 passed, 0 failed` (test 83 passed, mutants 65 passed); lint 55 s, test 6 min 49 s, coverage under 5 s, elab 40 s, formal 36 s, mutants 12 min 27 s; a layout run shared the machine. 2 cores: not measured with these targets; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
+| Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | lines 99.9 % (2,142 of 2,143) and branches 98.8 % (1,403 of 1,419); lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 124 cover points hit | `make coverage`, see [doc/verification.rst](doc/verification.rst) |
+| CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | 8 cores, shared with five layout runs and a soak: 42 min 9 s, `6 passed, 0 failed` (test 98 passed and the one listed failure, mutants 65 passed); lint 50 s, test 14 min 53 s, coverage 3 s, elab 48 s, formal 1 min 5 s, mutants 24 min 27 s, so the half-hour aim was not met on the shared machine. 2 cores, on the tree at the start of this release's closure work (83 tests): 56 min 38 s, `6 passed, 0 failed`; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
+
+## Layout
+
+Both chips are far above the 40,000 cells of one layout run, so `make pnr`
+lays out the distinct units one at a time, each flattened at its chip
+parameters, with the stock OpenROAD flow and the same `syn/config.mk` and
+`syn/constraint.sdc` as synthesis. The record path and the router are past
+40,000 cells alone and are laid out at reduced sizes (record path with four
+channels, router with two sequencers and one parity unit), and the error
+collector at the full chip's 70 sources. A unit passes when every net is
+routed, the router leaves no violation, and no setup slack at WC and no hold
+slack at BC or WC is negative at 3.0 ns. Each figure below was measured by
+`make pnr UNIT=` with the unit's name; [doc/synthesis.rst](doc/synthesis.rst)
+(Layout) gives the full table.
+
+| Unit | Cells | Setup WC (ps) | Hold BC (ps) | Hold WC (ps) | State | Measured by |
+|---|---|---|---|---|---|---|
+| `krk_timebase` | 7,048 | 889.4 | 6.9 | 41.5 | pass, every net routed, no violation | `make pnr UNIT=krk_timebase` |
+| `krk_time_copy` | 356 | 1,959.1 | 60.5 | 25.4 | pass, every net routed, no violation | `make pnr UNIT=krk_time_copy` |
+| `krk_link_regs` | 1,718 | 1,652.6 | 9.7 | 25.1 | pass, every net routed, no violation | `make pnr UNIT=krk_link_regs` |
+| `krk_parity_unit` | 10,961 | 197.6 | 12.4 | 55.9 | pass, every net routed, no violation | `make pnr UNIT=krk_parity_unit` |
+| `krk_sincos` | 4,629 | 1,286.0 | 15.7 | 30.0 | pass, every net routed, no violation | `make pnr UNIT=krk_sincos` |
+| `krk_dma_regs` | 2,737 | 1,353.7 | 10.5 | 22.9 | pass, every net routed, no violation | `make pnr UNIT=krk_dma_regs` |
+| `krk_ingress` | 7,111 | 512.0 | 11.5 | 27.3 | pass, every net routed, no violation | `make pnr UNIT=krk_ingress` |
+| `krk_global_regs` | 3,492 | 826.1 | 11.2 | 25.8 | pass, every net routed, no violation | `make pnr UNIT=krk_global_regs` |
+| `krk_link_tx` | 11,966 | 949.3 | 11.8 | 33.3 | pass, every net routed, no violation | `make pnr UNIT=krk_link_tx` |
+| `krk_dma_engine` | 9,690 and 2 `fakeregfile_128x64` | 454.9 | 8.7 | 39.8 | pass, every net routed, no violation | `make pnr UNIT=krk_dma_engine` |
+| `krk_event_queue` | 22,549 (layout) | | | | first attempt, without the hold margin: setup 324.5 ps at WC, hold -0.6 ps at BC and 37.9 ps at WC; second attempt, with the margin, stopped by the machine's memory limit in detailed routing after 3 h 13 min | `make pnr UNIT=krk_event_queue` |
+| `krk_sequencer` | 17,561 and 4 macros (synthesis) | | | | not laid out | `make pnr UNIT=krk_sequencer` |
+| `krk_barrier` | 19,346 (synthesis) | | | | started, and stopped to leave the machine to the smaller units | `make pnr UNIT=krk_barrier` |
+| `krk_wait_unit` | 9,030 (synthesis) | | | | started, did not finish within this release's work | `make pnr UNIT=krk_wait_unit` |
+| `krk_router_regs` | 3,721 (synthesis) | | | | first attempt stopped in pin placement (1,955 pins at 20 %); not run again at 15 % | `make pnr UNIT=krk_router_regs` |
+| `krk_nco_channel` | 29,824 (synthesis) | | | | started, and stopped to leave the machine to the smaller units | `make pnr UNIT=krk_nco_channel` |
+| `krk_mixer` | 18,104 (synthesis) | | | | not laid out | `make pnr UNIT=krk_mixer` |
+| `krk_discriminator` | 14,564 (synthesis) | | | | started, did not finish within this release's work | `make pnr UNIT=krk_discriminator` |
+| `krk_link_rx` | 7,496 (synthesis) | | | | first attempt stopped in hold repair on the buffer limit; second attempt, with the raised limit, did not finish within this release's work | `make pnr UNIT=krk_link_rx` |
+| `krk_host` | 6,931 (synthesis) | | | | first attempt stopped in pin placement (4,391 pins at 40 %); second attempt at 7 % did not finish within this release's work | `make pnr UNIT=krk_host` |
+| `krk_integrator` | 36,229 and 1 macro (synthesis) | | | | first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min | `make pnr UNIT=krk_integrator` |
+| `krk_readout_regs` | 31,177 (synthesis) | | | | not laid out | `make pnr UNIT=krk_readout_regs` |
+| `krk_capture` | 4,077 and 2 macros (synthesis) | | | | first attempt stopped in floorplan, its macros taller than the core at 40 %; not run again at 20 % | `make pnr UNIT=krk_capture` |
+| `krk_error_collector` | 27,836 at 70 sources (synthesis) | | | | first attempt stopped in pin placement (4,483 pins at 40 %); not run again at 30 % | `make pnr UNIT=krk_error_collector` |
+| `krk_record_path` | 92,903 at 16 channels (synthesis) | | | | not laid out at 4 channels | `make pnr UNIT=krk_record_path` |
+| `krk_router` | 333,455 at full size (synthesis) | | | | not laid out at 2 sequencers and 1 parity unit | `make pnr UNIT=krk_router` |
 
 ## Known issues
 
 Each line is a feature not yet built, a target not yet met or run, or a
-weakness found by a test, a probe or by reading. Release 1.0 is not declared
-while layout has not run on every unit.
+weakness found by a test, a probe or by reading. Release 1.0 is not declared,
+because layout has not passed on every unit.
 
-- `make pnr` has laid out six of the 25 units in the layout rows above, on
-  the RTL as it stood at the start of this release's work. The timebase, the
-  link registers and the parity unit pass. Three miss hold at the fast corner: the DMA engine
-  by 15.1 ps into its record buffer macros after two attempts (the fix, a
-  register in front of the macro pins, is not made), the global registers by
-  4.8 ps after two attempts, and the event queue by 0.6 ps after one attempt
-  without the hold margin that closed the same kind of path in the timebase.
-  The other nineteen units and the router core have no layout figure,
-  and the chips are timed before placement only. See
-  [doc/synthesis.rst](doc/synthesis.rst) (Layout).
-- The full chip was not synthesized again after the record path, integrator,
-  link, ingress, collector, readout register and capture changes, so its cell
-  count and slacks are those of the RTL before them. The record path alone
-  grew from 41,877 to 92,903 cells with its ten-record staging. The drive-only
-  chip was synthesized and timed again.
-- The gate-level test has run only with unit netlists inside the RTL chips,
-  never on a whole chip netlist, and the full chip netlist has not run from X,
-  because Icarus needs about 30 GB for it. `make gls` fails on the full chip,
-  because Verilator 5.052 simulates the ASAP7 cell models of the discriminator
-  netlist wrongly. The same netlist passes its unit testbench with the cells'
-  Liberty functions in their place. No RTL fault has been found. See
-  [doc/build.rst](doc/build.rst) (Gate-level simulation).
-- Cover points that no counted test hits are listed with their reasons in
-  `dv/coverage_known_misses.txt`; `make coverage` reports them and fails on
-  any other. Most are reached only by unit tests, whose benches do not carry
-  the bound cover points.
-- The `ingress`, `nco_mixer`, `nco_sfdr` and accuracy tests write no coverage
-  data, so `krk_nco_mixer` reaches only 71.4 % of its lines, and Verilator
-  line coverage counts only procedural lines.
+- Layout has passed on 10 of the 26 entries of `PNR_UNITS`. The others
+  are listed in the Layout table with the state of their runs. The runs
+  shared an eight-core machine with the simulations, the chip synthesis and
+  each other, at a load average of 12 to 40, so a 4,629-cell unit took 87
+  minutes, and the integrator (36,229 cells) and the event queue (22,549) were
+  stopped by the machine's memory limit in detailed routing after 2 hours 34
+  minutes and 3 hours 13 minutes. The router and the record path need their
+  reduced sizes, set in `syn/pnr.mk`, and were not started.
+- The gate-level test has run only with unit netlists inside the RTL chips. A
+  whole chip netlist does not fit in Verilator on this machine (the full chip
+  ran out of memory at 10 GB), and the full chip netlist has not run from X,
+  because Icarus needs about 30 GB for it. The units that only the full chip
+  has pass the X check one by one (`make gls-x-units`), and `make gls-x
+  GLS_CHIP=drive` was not rerun on this release's RTL. A chip at reduced sizes
+  needs a size-selecting define in the package, which does not exist.
+- Verilator 5.052 simulates the sequential primitives of the ASAP7 cell models
+  out of order (a value can pass two flops at one edge), so the Verilator
+  gate-level runs use the flop and latch models of `dv/gls`, which follow the
+  cells' Liberty functions. Gate-level passes of earlier releases were made
+  with the platform models and carry less weight.
+- `top_periodic_late_acquire` fails: the reference model takes an acquire
+  pushed late in the cycle it is pushed, about 12 cycles before the chip's
+  queue and port take it, so it expects the late window to open 12 samples
+  early. The late and chain-end records and `AQ_LATE_COUNT` match the
+  specification.
 - A local result can still be lost, counted in `RECORD_DROP_COUNT` and
   reported in the next overflow record, when the AXI4 slave stays below the
   local result rate on average, or when refused and retired results sent
@@ -193,17 +233,37 @@ while layout has not run on every unit.
   spare. No finite staging absorbs either.
 - The ten-record staging doubles the record path. A staging pool shared
   between channels would be much smaller and is not designed.
-- A write of the DMA's ring set-up registers clears a pending overflow count,
-  so drops counted before it appear only in `DROP_COUNT` and
-  `RECORD_DROP_COUNT`, never in an overflow record. Found by reading.
-- A parity unit tests a member that enters in the cycle of a load with the
-  member's load count before that load, while a kept result counts it. Found
-  by reading, not tested.
-- The DMA engine has no proof, so that a record in the buffer is written or
-  counted in the overflow record is checked by the DMA tests only. The event
-  queue's resolution bound is bounded (depth 18).
+- When a load retires a run slot and keeps its booking (a run deadline about
+  2^31 cycles ahead), the booking's first weight word is dropped. If the
+  previous result reaches the head of the order store within about five
+  cycles, the window could open before the word is read again, which the
+  assertion `first_word_ready_at_open` would stop in simulation. Found by
+  reading, and no test reaches it.
+- `make accuracy` was not rerun on this release's RTL, because it takes over
+  two hours on the shared machine. This release changed no arithmetic of the
+  readout path. `make soak` and `make soak-two` were rerun and give the
+  figures above.
+- The full chip was synthesized before the router's load-cycle fix and the DMA
+  engine's enable term, and the drive-only chip before this release's closure
+  changes.
+- The event queue's resolution bound is proved only to depth 18 (BMC). The DMA
+  engine proof bounds the return to idle after the last response, not the time
+  a buffered record takes to reach the ring.
+- Verilator 5.052 does not count the first arm of an `if` that ends in a
+  `return` inside a function, so eight branches read as missed, and its line
+  coverage counts only procedural lines.
+- A host register access reaches a unit at the earliest two cycles after a
+  software reset bit clears, so the first-cycle register access of the reset
+  tests is the first the host can make. A `START_TIME` start in the first
+  cycle after a sequencer's reset is not tested, because the model applies
+  host writes at their response.
+- The scoreboard accepts a trigger fired late up to 6 cycles after the model's
+  cycle, and the link port check keeps a slack of 4 cycles around resets, so
+  only `top_periodic_late` and the link reset tests check those cycles exactly.
 - The clock gates that doc/synthesis.rst (Area) measured for the error
   collector, the readout registers and the record path are not in the RTL.
-- The CI time on two cores was not measured with the closure targets in CI.
-  The last two-core measurement, of lint, test, elab and the per-unit
-  mutants before this release, took 42 min 57 s.
+- The two-core CI time was measured on the tree at the start of this
+  release's closure work (56 min 38 s with 83 tests). On this tree, `lint`,
+  `test` (99 tests), `coverage`, `elab` and `formal` took 1 min, 24 min 33 s,
+  2 s, 59 s and 2 min 2 s on two cores; its `mutants` run did not finish in
+  time to be given here.
