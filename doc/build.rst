@@ -1113,5 +1113,7 @@ print them yet.
      - 42 min 9 s
      - 56 min 38 s
 
-Both are well under the two hours of a CI run. A two-core run of this tree
-adds the 16 new tests and the DMA engine proof to the figures above.
+Both are well under the two hours of a CI run. A two-core run of this tree,
+started later beside the layout runs, took 57 s for ``lint``, 24 min 33 s for
+``test`` (99 tests), 2 s for ``coverage``, 59 s for ``elab`` and 2 min 2 s for
+``formal``. Its ``mutants`` run did not finish in time to be given here.
