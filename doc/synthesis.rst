@@ -1352,6 +1352,16 @@ with the full chip's 70 sources.
      - 39.8
      - 0, 0
      - pass
+   * - ``UNIT=krk_discriminator``
+     - 18,706
+     - none
+     - 2,356.6
+     - 46.6 %
+     - 759.1
+     - 12.9
+     - 53.4
+     - 0, 0
+     - pass
 
 The timebase, link register and parity unit rows were laid out on the RTL of
 the release before, which this release did not change. The other rows are of
@@ -1391,9 +1401,6 @@ These units have no passing layout yet:
    * - ``krk_mixer``
      - 18,104 (synthesis)
      - not laid out
-   * - ``krk_discriminator``
-     - 14,564 (synthesis)
-     - started, did not finish within this release's work
    * - ``krk_link_rx``
      - 7,496 (synthesis)
      - first attempt stopped in hold repair on the buffer limit; second attempt, with the raised limit, did not finish within this release's work
@@ -1414,7 +1421,7 @@ These units have no passing layout yet:
      - first attempt stopped in pin placement (4,483 pins at 40 %); not run again at 30 %
    * - ``krk_record_path``
      - 92,903 at 16 channels (synthesis)
-     - not laid out at 4 channels
+     - started at 4 channels, did not finish within this release's work
    * - ``krk_router``
      - 333,455 at full size (synthesis)
      - not laid out at 2 sequencers and 1 parity unit

@@ -178,6 +178,7 @@ slack at BC or WC is negative at 3.0 ns. Each figure below was measured by
 | `krk_global_regs` | 3,492 | 826.1 | 11.2 | 25.8 | pass, every net routed, no violation | `make pnr UNIT=krk_global_regs` |
 | `krk_link_tx` | 11,966 | 949.3 | 11.8 | 33.3 | pass, every net routed, no violation | `make pnr UNIT=krk_link_tx` |
 | `krk_dma_engine` | 9,690 and 2 `fakeregfile_128x64` | 454.9 | 8.7 | 39.8 | pass, every net routed, no violation | `make pnr UNIT=krk_dma_engine` |
+| `krk_discriminator` | 18,706 | 759.1 | 12.9 | 53.4 | pass, every net routed, no violation | `make pnr UNIT=krk_discriminator` |
 | `krk_event_queue` | 22,549 (layout) | | | | first attempt, without the hold margin: setup 324.5 ps at WC, hold -0.6 ps at BC and 37.9 ps at WC; second attempt, with the margin, stopped by the machine's memory limit in detailed routing after 3 h 13 min | `make pnr UNIT=krk_event_queue` |
 | `krk_sequencer` | 17,561 and 4 macros (synthesis) | | | | not laid out | `make pnr UNIT=krk_sequencer` |
 | `krk_barrier` | 19,346 (synthesis) | | | | started, and stopped to leave the machine to the smaller units | `make pnr UNIT=krk_barrier` |
@@ -185,14 +186,13 @@ slack at BC or WC is negative at 3.0 ns. Each figure below was measured by
 | `krk_router_regs` | 3,721 (synthesis) | | | | first attempt stopped in pin placement (1,955 pins at 20 %); not run again at 15 % | `make pnr UNIT=krk_router_regs` |
 | `krk_nco_channel` | 29,824 (synthesis) | | | | started, and stopped to leave the machine to the smaller units | `make pnr UNIT=krk_nco_channel` |
 | `krk_mixer` | 18,104 (synthesis) | | | | not laid out | `make pnr UNIT=krk_mixer` |
-| `krk_discriminator` | 14,564 (synthesis) | | | | started, did not finish within this release's work | `make pnr UNIT=krk_discriminator` |
 | `krk_link_rx` | 7,496 (synthesis) | | | | first attempt stopped in hold repair on the buffer limit; second attempt, with the raised limit, did not finish within this release's work | `make pnr UNIT=krk_link_rx` |
 | `krk_host` | 6,931 (synthesis) | | | | first attempt stopped in pin placement (4,391 pins at 40 %); second attempt at 7 % did not finish within this release's work | `make pnr UNIT=krk_host` |
 | `krk_integrator` | 36,229 and 1 macro (synthesis) | | | | first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min | `make pnr UNIT=krk_integrator` |
 | `krk_readout_regs` | 31,177 (synthesis) | | | | not laid out | `make pnr UNIT=krk_readout_regs` |
 | `krk_capture` | 4,077 and 2 macros (synthesis) | | | | first attempt stopped in floorplan, its macros taller than the core at 40 %; not run again at 20 % | `make pnr UNIT=krk_capture` |
 | `krk_error_collector` | 27,836 at 70 sources (synthesis) | | | | first attempt stopped in pin placement (4,483 pins at 40 %); not run again at 30 % | `make pnr UNIT=krk_error_collector` |
-| `krk_record_path` | 92,903 at 16 channels (synthesis) | | | | not laid out at 4 channels | `make pnr UNIT=krk_record_path` |
+| `krk_record_path` | 92,903 at 16 channels (synthesis) | | | | started at 4 channels, did not finish within this release's work | `make pnr UNIT=krk_record_path` |
 | `krk_router` | 333,455 at full size (synthesis) | | | | not laid out at 2 sequencers and 1 parity unit | `make pnr UNIT=krk_router` |
 
 ## Known issues
@@ -201,14 +201,15 @@ Each line is a feature not yet built, a target not yet met or run, or a
 weakness found by a test, a probe or by reading. Release 1.0 is not declared,
 because layout has not passed on every unit.
 
-- Layout has passed on 10 of the 26 entries of `PNR_UNITS`. The others
+- Layout has passed on 11 of the 26 entries of `PNR_UNITS`. The others
   are listed in the Layout table with the state of their runs. The runs
   shared an eight-core machine with the simulations, the chip synthesis and
   each other, at a load average of 12 to 40, so a 4,629-cell unit took 87
   minutes, and the integrator (36,229 cells) and the event queue (22,549) were
   stopped by the machine's memory limit in detailed routing after 2 hours 34
   minutes and 3 hours 13 minutes. The router and the record path need their
-  reduced sizes, set in `syn/pnr.mk`, and were not started.
+  reduced sizes, set in `syn/pnr.mk`. The record path was started at four
+  channels and did not finish, and the router was not started.
 - The gate-level test has run only with unit netlists inside the RTL chips. A
   whole chip netlist does not fit in Verilator on this machine (the full chip
   ran out of memory at 10 GB), and the full chip netlist has not run from X,
