@@ -1114,6 +1114,9 @@ print them yet.
      - 56 min 38 s
 
 Both are well under the two hours of a CI run. A two-core run of this tree,
-started later beside the layout runs, took 57 s for ``lint``, 24 min 33 s for
-``test`` (99 tests), 2 s for ``coverage``, 59 s for ``elab`` and 2 min 2 s for
-``formal``. Its ``mutants`` run did not finish in time to be given here.
+made later beside the layout runs, closed with ``6 passed, 0 failed`` in
+67 min 9 s: 57 s for ``lint``, 24 min 33 s for ``test`` (99 tests), 2 s for
+``coverage``, 59 s for ``elab``, 2 min 2 s for ``formal`` and 38 min 33 s for
+``mutants``. That is above the aim of an hour, and ``mutants`` is the target
+to make cheaper first, for example by running each mutant's catching test on
+a model built once per unit.
