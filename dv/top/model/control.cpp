@@ -100,6 +100,23 @@ bool Chip::Impl::rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t 
   return false;
 }
 
+// Expect a trigger of the event at the port within a range of cycles
+void Chip::Impl::expect_trigger(const Sequencer& s, const Event& event, bool late, uint64_t first,
+                                uint64_t last) {
+  ExpectedTrigger trigger;
+  trigger.port = s.index;
+  trigger.wave = event.wave;
+  trigger.amplitude = event.amplitude;
+  trigger.frame_phase = event.frame_phase;
+  trigger.fine_delay = event.phase;
+  trigger.id = event.id;
+  trigger.late = late;
+  trigger.first = first;
+  trigger.last = last;
+  triggers.push_back(trigger);
+  note("expect trigger " + trigger.str());
+}
+
 // Pops the head of the trigger queue as late: dropped, or fired at the port
 // in this cycle with LATE_FIRE set
 void Chip::Impl::leave_late(Sequencer& s, Queue& queue) {
@@ -110,18 +127,8 @@ void Chip::Impl::leave_late(Sequencer& s, Queue& queue) {
   queue.head_leave = 0;
   uint64_t port_last = head.late ? std::max(cycle, head.ready_last) : cycle;
   if (s.late_fire || head.late) {
-    ExpectedTrigger trigger;
-    trigger.port = s.index;
-    trigger.wave = head.wave;
-    trigger.amplitude = head.amplitude;
-    trigger.frame_phase = head.frame_phase;
-    trigger.fine_delay = head.phase;
-    trigger.id = head.id;
-    trigger.late = true;
-    trigger.first = head.late ? head.late_first : cycle - std::min<uint64_t>(head.slack, cycle);
-    trigger.last = std::max(head.late ? head.late_last : cycle, cycle + kLateFireSlack);
-    triggers.push_back(trigger);
-    note("expect trigger " + trigger.str());
+    expect_trigger(s, head, true, head.late ? head.late_first : cycle - std::min<uint64_t>(head.slack, cycle),
+                   std::max(head.late ? head.late_last : cycle, cycle + kLateFireSlack));
   }
   queue.last_pop_ended = rearm(s, queue, head, cycle + 2, now32(), static_cast<uint32_t>(timebase.at(port_last)));
 }
@@ -150,19 +157,9 @@ void Chip::Impl::step_queues(Sequencer& s) {
       if (cycle >= tq.head_first && cycle >= head.late_first) leave_late(s, tq);
     } else if (cycle >= tq.head_first && ahead == 0) {
       Event fired = head;
-      ExpectedTrigger trigger;
-      trigger.port = s.index;
-      trigger.wave = fired.wave;
-      trigger.amplitude = fired.amplitude;
-      trigger.frame_phase = fired.frame_phase;
-      trigger.fine_delay = fired.phase;
-      trigger.id = fired.id;
-      trigger.first = cycle - std::min<uint64_t>(fired.slack, cycle);
-      trigger.last = cycle;
-      triggers.push_back(trigger);
       tq.entries.erase(tq.entries.begin());
       tq.last_leave = cycle;
-      note("expect trigger " + trigger.str());
+      expect_trigger(s, fired, false, cycle - std::min<uint64_t>(fired.slack, cycle), cycle);
       tq.last_pop_ended = rearm(s, tq, fired, cycle + 2, now, now);
     } else if (cycle >= tq.head_first && ahead < 0) {
       bool record_in_way = tq.last_pop_ended && tq.last_leave + 1 == cycle;

@@ -233,7 +233,7 @@ struct Channel {
   std::deque<Commit> commits;
   std::deque<Leaving> leaving;
   std::deque<Window> held;  // acquire order, until the result leaves
-  std::deque<std::pair<uint64_t, TimedSample>> history;
+  std::optional<std::pair<uint64_t, TimedSample>> last_sample;  // mixed in this or an earlier cycle
   uint64_t last_leave = 0;
   uint64_t last_leave_late = 0;
   uint32_t refused_count = 0;
@@ -466,6 +466,7 @@ struct Chip::Impl {
   void insert(Queue& queue, const Event& event);
   void rearm(Sequencer& s, Queue& queue, const Event& event, bool cancelled);
   bool rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t ready, uint32_t from_first, uint32_t from_last);
+  void expect_trigger(const Sequencer& s, const Event& event, bool late, uint64_t first, uint64_t last);
   void leave_late(Sequencer& s, Queue& queue);
   void report_late(Sequencer& s, Queue& queue, const Event& event, unsigned cause, uint32_t deadline);
   void cancel(Sequencer& s, unsigned id, bool acquire, bool trigger, bool from_host);

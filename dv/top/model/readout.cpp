@@ -169,13 +169,13 @@ void Chip::Impl::take_acquire(unsigned channel, const AcquireEvent& acquire) {
     c.held.push_back(window);
 
     // A window opens only on a sample that was at the port in the cycle its
-    // acquire was taken or later, so replay the sample of this cycle if it
-    // has been seen. The take cycle is known to one cycle.
+    // acquire was taken or later. The readout step has already mixed the
+    // sample of this cycle, so integrate it here. The take cycle is known to
+    // one cycle.
     Window& placed = c.held.back();
-    for (const auto& [sample_cycle, sample] : c.history) {
-      if (sample_cycle < cycle) continue;
-      integrate(c, placed, sample_cycle, sample);
-      if (placed.opened && sample_cycle == cycle) {
+    if (c.last_sample && c.last_sample->first == cycle) {
+      integrate(c, placed, cycle, c.last_sample->second);
+      if (placed.opened) {
         placed.open_uncertain = true;
         placed.iq_known = false;
       }
@@ -185,8 +185,16 @@ void Chip::Impl::take_acquire(unsigned channel, const AcquireEvent& acquire) {
   c.held.push_back(window);
 }
 
+// A deadline lies far ahead of a load when it is more than ACQ_LEAD cycles
+// after the new timestamp. Exactly 2^31 cycles counts as far ahead, because
+// such a deadline never reads as reached.
+static bool far_ahead(uint32_t deadline, uint32_t loaded) {
+  int32_t ahead = serial_difference(deadline, loaded);
+  return ahead > static_cast<int32_t>(kAcqLead) || ahead == INT32_MIN;
+}
+
 // In the cycle after a load, acquires whose window has not opened and whose
-// deadline lies more than ACQ_LEAD ahead of the new timestamp are retired
+// deadline lies far ahead of the new timestamp are retired
 void Chip::Impl::retire_held(unsigned channel) {
   Channel& c = channels[channel];
   uint32_t loaded = static_cast<uint32_t>(timebase.at(timebase.last_load_cycle));
@@ -195,11 +203,8 @@ void Chip::Impl::retire_held(unsigned channel) {
     const AcquireEvent& acquire = window.acquire;
     std::string name = "channel " + std::to_string(channel) + " acquire serial " + std::to_string(acquire.serial);
 
-    // A deadline exactly 2^31 cycles from the new timestamp counts as far
-    // ahead
+    if (!far_ahead(acquire.deadline, loaded)) continue;
     int32_t ahead = serial_difference(acquire.deadline, loaded);
-    bool far = ahead > static_cast<int32_t>(kAcqLead) || ahead == INT32_MIN;
-    if (!far) continue;
 
     // The integrator sees a sample six cycles after the port, so a window
     // that opened just before the load may not have opened there yet
@@ -234,9 +239,8 @@ void Chip::Impl::retire_held(unsigned channel) {
   if (aq.entries.empty() || !aq.entries.front().late || !acquire_store_full(channel)) return;
   Event head = aq.entries.front();
   std::string name = "channel " + std::to_string(channel) + " acquire serial " + std::to_string(head.serial);
+  if (!far_ahead(head.deadline, loaded)) return;
   int32_t ahead = serial_difference(head.deadline, loaded);
-  bool far = ahead > static_cast<int32_t>(kAcqLead) || ahead == INT32_MIN;
-  if (!far) return;
   if (ahead == static_cast<int32_t>(kAcqLead) + 1) {
     fail(name + " at the queue's port lies ACQ_LEAD + 1 cycles after the load, so whether it is retired is not "
          "fixed");
@@ -549,7 +553,7 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
   for (unsigned channel = 0; channel < kChannels; ++channel) {
     Channel& c = channels[channel];
     if (c.held.empty() && sequencers[channel].acquire.entries.empty()) {
-      c.history.clear();
+      c.last_sample.reset();
       continue;
     }
 
@@ -577,8 +581,7 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
       sample.value.q = arithmetic_shift(sq + 256, 9);
       sample.value.variance = 1.0 / 6.0 + power / (3.0 * 512.0 * 512.0);
     }
-    c.history.emplace_back(cycle, sample);
-    if (c.history.size() > kSampleDelay + 1) c.history.pop_front();
+    c.last_sample.emplace(cycle, sample);
 
     if (timebase.load_total > 0 && cycle == timebase.last_load_cycle + 1) retire_held(channel);
     for (Window& window : c.held) {
