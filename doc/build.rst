@@ -55,11 +55,15 @@ Make targets
    * - ``make accuracy``, ``make sfdr``
      - Runs the 200,000-shot accuracy run and the NCO purity run
    * - ``make synth``, ``make synth-drive``, ``make synth-unit UNIT=...``
-     - Synthesizes and times a chip or one unit, outside CI (see the
-       synthesis document)
-   * - ``make gls``, ``make gls-x``
-     - Runs a top-level test on netlists in Verilator, and a chip netlist from
-       X through reset in Icarus, outside CI (see Gate-level simulation)
+     - Synthesizes and times a chip or one unit, outside CI (see Synthesis and
+       timing)
+   * - ``make pnr UNIT=...``, ``make pnr``
+     - Lays out one unit, or every unit of ``PNR_UNITS`` in turn, outside CI
+       (see Synthesis and timing, Layout)
+   * - ``make gls``, ``make gls-x``, ``make gls-x-units``, ``make gls-compare``
+     - Runs a top-level test on netlists in Verilator, a netlist from X
+       through reset in Icarus, and the discriminator netlist beside its RTL,
+       outside CI (see Gate-level simulation)
    * - ``make clean``
      - Removes ``build/``
 
@@ -121,6 +125,9 @@ trailing semicolon.
      - Concurrent assumption, for formal runs
    * - ``KRK_COVER(name, prop, clk, rst_n)``
      - Cover point
+   * - ``KRK_ASSERT_ON_RESET(name, prop, clk)``
+     - Concurrent assertion with no disable, for a property that reads a
+       reset as data
    * - ``KRK_ASSERT_INIT(name, cond)``
      - Parameter check at elaboration, kept in synthesis
 
@@ -203,10 +210,10 @@ a flag, so it makes a separate build.
 Each bench is verilated without ``--build`` and then compiled with the model's
 own makefile from a recursive make, so its C++ files compile in parallel within
 the jobs of your ``make -jN``. The Verilator runtime (``verilated.o``,
-``verilated_timing.o`` and ``verilated_threads.o``) is compiled once, with
-``-Os``, into ``build/sim-runtime`` (``make sim-runtime``), and every bench
-copies it. A bench whose makefile would compile the runtime with other
-commands compiles its own and says so in its build log.
+``verilated_timing.o``, ``verilated_threads.o`` and ``verilated_cov.o``) is
+compiled once, with ``-Os``, into ``build/sim-runtime`` (``make sim-runtime``),
+and every bench copies it. A bench whose makefile would compile the runtime
+with other commands compiles its own and says so in its build log.
 
 Most unit tests run for well under a second, so their benches are compiled
 with ``KRK_SIM_OPT`` (``-O0``), which takes about half the CPU time of
@@ -230,9 +237,10 @@ one make and summarizes them together, so that two tests that share a build
 never build it at the same time.
 
 The CPU time of each step of ``make test`` is given below, measured in one
-``make ci`` with 8 jobs on a shared machine with a load of about 15. Wall
-time on such a machine tells you little. The unit bench builds took 2,418 CPU
-seconds when every test had its own ``--binary`` build at ``-Os``.
+``make ci`` with 8 jobs on a shared machine with a load of about 15, when the
+suite held 25 unit tests and 44 top-level tests. Wall time on such a machine
+tells you little. The unit bench builds took 2,418 CPU seconds when every test
+had its own ``--binary`` build at ``-Os``.
 
 .. list-table::
    :header-rows: 1
@@ -292,7 +300,7 @@ per module and per ``rtl/`` folder, lists every cover point that was not hit
 and closes with ``PASS coverage`` or one ``FAIL coverage`` line per reason. To
 exclude a line, add it to ``dv/coverage_exclusions.txt`` as
 ``FILE | TEXT | REASON``, where ``TEXT`` is part of the source line. The rules
-and the figures are in the verification document, under Coverage.
+and the figures are in Verification (Coverage).
 
 The cost of the instrumentation was measured with two ``make -j4 test`` runs
 from an empty ``build/`` on one eight-core machine that other jobs shared at a
@@ -517,10 +525,11 @@ removed only when it does not build or its line is gone.
 Running the table
 ~~~~~~~~~~~~~~~~~
 
-``make mutants`` runs every row of the table, and ``make ci`` calls it. It builds the Verilator runtime and then
-runs every catching test on the unchanged tree in one make, which reuses the
-benches that ``make test`` has already built. A row whose catching test fails
-there is reported as ``BASELINE`` and is not run.
+``make mutants`` runs every row of the table, and ``make ci`` calls it. It
+builds the Verilator runtime and then runs every catching test on the unchanged
+tree in one make, which reuses the benches that ``make test`` has already
+built. A row whose catching test fails there is reported as ``BASELINE`` and is
+not run.
 
 Each other row is then copied to ``build/mutants/ID/``, where its fault is
 applied and only its own ``make test-TEST`` is run. The bench is built as in
@@ -529,12 +538,13 @@ the runtime of the unchanged tree. Most verilated C++ files of a mutant equal
 those of the unchanged bench, so ``scripts/mutant_compile.py``, which the run
 sets as Verilator's ``OBJCACHE``, copies the unchanged bench's object for each
 such file. It compiles the file when the file or any generated header differs,
-which happens for every file when a fault renames a member of the model. ``MUTANT_JOBS`` rows run at a time, by
-default as many as the jobs of your ``make -jN`` or, without ``-j``, one per
-core. The rows that took longest in the previous run start first, from the
-times kept in ``build/mutants/durations.tsv``. Each verdict is printed as it
-comes, with the time of its row, and the run closes with its wall time and
-``N passed, N failed``.
+which happens for every file when a fault renames a member of the model.
+``MUTANT_JOBS`` rows run at a time, by default as many as the jobs of your
+``make -jN`` or, without ``-j``, one per core. The rows that took longest in
+the previous run start first, from the times kept in
+``build/mutants/durations.tsv``. Each verdict is printed as it comes, with the
+time of its row, and the run closes with its wall time and ``N passed, N
+failed``.
 
 .. list-table::
    :header-rows: 1
@@ -590,14 +600,7 @@ With ``MUTANT_MODULES`` the draw takes two rows from each named module, one
 control line and one data line. A module without control lines, or without
 data lines, leaves that row to the other named modules, so that half of the
 new rows stay in control logic. A module with no line that an operator
-applies to gets no row, and the draw says so. The rows of the capture buffer,
-the record path, the link transmitter, the DMA engine, the error collector and
-the readout registers are drawn once the changes to those files have merged,
-with this command:
-
-.. code-block:: text
-
-   make mutants-draw MUTANT_MODULES="krk_capture krk_record_path krk_link_tx krk_dma_engine krk_error_collector krk_readout_regs"
+applies to gets no row, and the draw says so.
 
 After a draw you fill in the catching test of each new row and commit the
 table before you run it.
@@ -610,7 +613,8 @@ sequencer (fetch, control, timeline, ALU, registers and barrier), event queue,
 router (wait, parity and core), ingress, NCO and mixer bank, integrator,
 discriminator, readout registers, capture buffer, link (transmitter,
 receiver, registers and CRC) and host (registers, error collector, record path
-and DMA). Rows M039 to M054 were drawn with this command:
+and DMA). The identifiers run from M001 to M066, and M036 is not in the table.
+Rows M039 to M054 were drawn with this command:
 
 .. code-block:: text
 
@@ -645,10 +649,11 @@ The counts of rows M001 to M054 come from one run of ``make mutants
 MUTANT_JOBS=3`` over the table as it was then, the eqy proof of M027
 included, with the benches of the unchanged tree already built. Rows M055 to
 M066 were run on their own with ``scripts/mutants.py run --jobs 3 --only
-M055 ... M066``, which took 18 min 36 s, and all twelve were killed. The machine was shared with other builds at a load average of
-15 to 25 on 8 cores, so every job had well under one core. The earlier run
-in the table was made before objects were copied from the unchanged bench, and
-M027 was proved apart from it by ``make mutant-equiv ID=M027`` in 3 min 56 s.
+M055 ... M066``, which took 18 min 36 s, and all twelve were killed. The
+machine was shared with other builds at a load average of 15 to 25 on 8 cores,
+so every job had well under one core. The earlier run in the table was made
+before objects were copied from the unchanged bench, and M027 was proved apart
+from it by ``make mutant-equiv ID=M027`` in 3 min 56 s.
 
 .. list-table::
    :header-rows: 1
