@@ -1,15 +1,14 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan, and a second reading of the plan added six cases
-(SR-1 to SR-6). A later reading of the landed RTL added the rows CR-1 to CR-9,
-the rows CR-10 to CR-12 came from cases worked through the record path and the
-order store, and the known issues fixed later added the rows from KI-1. Each
-row gives the failing case, its severity, the fix now in the specification, and
-the test or run that covers it. A test name is the name ``make test`` prints
-and ``make test-NAME`` runs. Where the cover does not exist yet, the row says
-so.
+The plan was reviewed before any design work against the requirements alone,
+which gave the rows DR-1 to DR-11, and a second reading of the plan added six
+cases (SR-1 to SR-6). A later reading of the landed RTL added the rows CR-1 to
+CR-9, the rows CR-10 to CR-12 came from cases worked through the record path
+and the order store, and the known issues fixed later added the rows from KI-1.
+Each row gives the failing case, its severity, the fix now in the
+specification, and the test or run that covers it. A test name is the name
+``make test`` prints and ``make test-NAME`` runs.
 
 .. list-table::
    :header-rows: 1
@@ -100,8 +99,9 @@ so.
      - medium
      - Each entry stores its next deadline, one insert per cycle with the
        re-arm first.
-     - ``make synth-unit UNIT=krk_event_queue``: 1,483 ps of flop-to-flop
-       slack at the slow corner before placement
+     - ``make synth-unit UNIT=krk_event_queue``, whose flop-to-flop slack at
+       the slow corner before placement is given in Synthesis and timing
+       (Area)
    * - SR-1
      - After a timestamp load, the previous round's last result with the same
        tag and a later opening time filled a new request at once.
@@ -136,9 +136,10 @@ so.
      - medium
      - ``sync_i`` is synchronous to the shared reference clock, captured in an
        ordinary flop and constrained with input delays.
-     - ``timebase`` (exact load cycle at three widths), ``top_sync``; the input
-       delays are in ``syn/constraint.sdc``; ``top_two_chip_sync`` (two chips
-       on one pulse, triggers of one deadline in the same cycle and phase)
+     - ``timebase`` (exact load cycle at three widths), ``top_sync``,
+       ``top_two_chip_sync`` (two chips on one pulse, triggers of one deadline
+       in the same cycle and phase), and the input delays in
+       ``syn/constraint.sdc``
    * - SR-6
      - Acquires refused while two long windows ran owed ordered results that
        nothing could store.
@@ -260,8 +261,7 @@ so.
        cycles ahead is retired as it is taken, with the same result and error
        record as a retirement by the load.
      - ``integrator`` (acquire held behind a long window and seven refusals,
-       which does not drain without the change), ``top_acquire_stranded`` (not
-       written yet)
+       which does not drain without the change), ``top_acquire_stranded``
    * - KI-1
      - Channel 2 yields three results while a sixteen-result packet is on the
        port, and the transmitter drops the third. No sequence number is
@@ -315,8 +315,8 @@ so.
        capture buffer on the shared delay line of ``krk_readout``. No port,
        latency or rule changes.
      - ``error_collector``, ``discriminator``, ``host``, the capture, host and
-       halt top-level tests, ``make synth-unit`` (see the Area section of the
-       synthesis guide)
+       halt top-level tests, ``make synth-unit`` (see Synthesis and timing,
+       Area)
    * - KI-6
      - The two-chip model had no parity unit with remote members, so a
        drive-only sequencer branching on the parity of remote results was not
@@ -394,7 +394,7 @@ so.
        release.
      - medium
      - Tests of each case. A host register access reaches a unit at the
-       earliest two cycles after its bit clears, which the verification guide
+       earliest two cycles after its bit clears, which Verification (Resets)
        states.
      - ``top_chip_reset_traffic``, ``top_dma_reset_record_after``,
        ``top_seq_reset_release``, ``top_capture_reset_release``,
@@ -416,7 +416,8 @@ so.
        result were not checked.
      - low
      - The model applies ``COMMIT`` from the third cycle after its accept and
-       follows the opening rule of the integrator guide.
+       follows the opening rule of Weighted integrator and discriminator
+       (Opening).
      - ``top_commit_result``, ``top_open_wait``
    * - KI-16
      - A periodic trigger of period 2 met a one-shot on its deadline cycle.
@@ -429,7 +430,8 @@ so.
      - Every periodic event measures its next deadline from the cycle after
        it leaves its queue, dropped or fired, trigger or acquire, so a chain
        behind the timestamp ends. The model follows it.
-     - ``top_periodic_late``, ``top_periodic_late_acquire``, ``top_resets``
+     - ``top_periodic_late``, ``top_periodic_late_acquire`` (known issue),
+       ``top_resets``
    * - KI-17
      - The specification and the integrator guide gave different first
        samples for a window whose acquire was taken after its deadline, up to
@@ -438,7 +440,7 @@ so.
      - The window opens on the first sample at the converter port in the
        cycle the acquire was taken or later, as the chip does. The model
        follows it.
-     - ``top_periodic_late_acquire``
+     - ``top_periodic_late_acquire`` (known issue)
    * - KI-18
      - A load that left a kept booking 2^31 + *x* cycles after the new
        timestamp let its deadline read as reached for *x* cycles only. Held
