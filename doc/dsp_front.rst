@@ -6,9 +6,8 @@ The front end of the readout path is one sample ingress per feedline
 cleans and flags the converter samples two cycles after the port, and the bank
 turns them into one complex sample per channel four cycles later, so the
 complex sample of port cycle *c* reaches the integrator in cycle *c* + 6. The
-behaviour at the ports and registers is given in the interface specification.
-This guide describes the implementation and the few choices that the
-specification leaves to it.
+behaviour at the ports and registers is that of the interface specification,
+which leaves a few choices to the implementation.
 
 Sample ingress
 --------------
@@ -74,8 +73,8 @@ so each waiting lane is served within six cycles however often the other
 lanes freeze. The detector compares the run length with the current
 ``FROZEN_RUN`` in every valid cycle and keeps the frozen state of the previous
 valid cycle, so a write of ``FROZEN_RUN`` needs no special case. A lane whose
-run already exceeds the new value freezes on its next valid sample, and a lane
-whose run falls below it is released.
+run already has the new value or more freezes on its next valid sample, and a
+lane whose run falls below it is released.
 
 Register timing
 ~~~~~~~~~~~~~~~
@@ -155,7 +154,9 @@ The first quadrant is split into 256 segments of width 2 *h*. The table
 mean of the sine over each segment, round(8 * 32767 * sin(x0) * sin(h) / h)
 for the segment middle *x0*, an 18-bit value with three fraction bits. The
 cosine of segment *i* is entry 255 - *i*, so each oscillator reads the table
-twice.
+twice. The table file is generated, so you change it by editing the script and
+running ``python3 scripts/gen_sincos_table.py``, which rewrites
+``rtl/readout/krk_sincos_table.sv``.
 
 A phase is split into a 2-bit quadrant, an 8-bit segment and a 12-bit
 residual. The residual gives the offset *d* from the segment middle, to which
@@ -231,9 +232,11 @@ where the rounding error repeats every six samples. The frequency words with
 many low bits set, the irrational ratios and the words near Nyquist all reach
 106 dBc or more.
 
-An unplaced Yosys and OpenSTA run at the slow corner with a 3.0 ns clock and
-0.6 ns input delays gave 2.4 ns for the ingress DC loop, 1.8 ns from the
-converter inputs to the first ingress registers with no input delay, 1.6 ns for
-the channel accumulator from the load strobe and 1.9 ns for the mixer
-multipliers.
-The stock layout flow has not been run on these blocks.
+An early unplaced Yosys and OpenSTA run at the slow corner with a 3.0 ns clock
+and 0.6 ns input delays, rather than the 750 ps of the project constraints,
+gave 2.4 ns for the ingress DC loop, 1.8 ns from the converter inputs to the
+first ingress registers with no input delay, 1.6 ns for the channel
+accumulator from the load strobe and 1.9 ns for the mixer multipliers. The
+runs of ``make synth-unit`` and ``make pnr`` on these blocks are in Synthesis
+and timing, where ``krk_ingress`` and ``krk_sincos`` pass layout at both
+corners.
