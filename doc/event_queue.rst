@@ -51,6 +51,9 @@ Ports
    * - Port
      - Direction
      - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - clock, asynchronous active-low reset
    * - ``time_next_i``
      - in
      - low 32 bits of the timestamp of the next cycle
@@ -62,7 +65,7 @@ Ports
      - discards every event, a level while a software reset is held
    * - ``push_valid_i``, ``push_ready_o``, ``push_event_i``
      - in, out, in
-     - new event (``event_t``); an acquire carries its ``acq_payload_t`` in
+     - new event (``event_t``), and for an acquire its ``acq_payload_t`` in
        the low bits of the payload
    * - ``cancel_i``
      - in
@@ -156,5 +159,5 @@ the queue in this testbench.
 
 ``make formal-event-queue`` proves the ordering, double-fire, cancel, loss and
 period properties by k-induction and runs the resolution bound to a fixed
-depth. The section Formal proofs of the verification document lists the
-properties, the assumptions and the depths.
+depth. Verification (Formal proofs) lists the properties, the assumptions and
+the depths.
