@@ -57,6 +57,9 @@ SLVERR when it refuses the access.
    * - Target
      - Window
      - Builds
+   * - global registers
+     - 0x000000, 4 KB
+     - both
    * - timebase
      - 0x001000, 4 KB
      - both
@@ -72,9 +75,15 @@ SLVERR when it refuses the access.
    * - router
      - 0x005000, 4 KB
      - both
+   * - feedback link
+     - 0x006000, 4 KB
+     - both, transmit registers read zero in the drive-only build
    * - result DMA
      - 0x007000, 4 KB
      - both
+   * - capture control
+     - 0x008000, 4 KB
+     - full
    * - sequencer *s*
      - 0x010000 + 0x1000 *s*
      - both
@@ -83,12 +92,6 @@ SLVERR when it refuses the access.
      - both
    * - weights
      - 0x200000, 0x1000 per channel
-     - full
-   * - feedback link
-     - 0x006000, 4 KB
-     - both, transmit registers read zero in the drive-only build
-   * - capture control
-     - 0x008000, 4 KB
      - full
    * - capture buffer
      - 0x300000, 32 KB
@@ -113,8 +116,8 @@ Error collector
 
 Every unit that raises error records drives an ``error_event_t`` into the
 collector (``krk_error_collector``): the sequencers, the trigger and acquire
-queues, the timebase, the barrier, the ingress of each feedline and the
-integrator of each channel. The collector keeps each event in a staging
+queues, the timebase, the barrier, the ingress of each feedline, the link
+receiver and transmitter, and the integrator of each channel. The collector keeps each event in a staging
 register of its source with a ticket, which every event raised in the same
 cycle shares. The timestamp of that cycle is written once per ticket into a
 table of 128 times (one ``fakeregfile_128x64``), which is read one cycle ahead
@@ -152,9 +155,9 @@ Interrupt causes are raised from the events as they arrive, before any drop:
      - ``SYNC_ALARM``
    * - 0x40, 0x41 (barrier)
      - ``BARRIER``
-   * - 0x50 to 0x52 (link)
+   * - 0x50 to 0x53 (link receive errors, transmit drop)
      - ``LINK``
-   * - 0x60 (acquire refused)
+   * - 0x60, 0x61 (acquire refused, acquire retired)
      - none
 
 A dropped record raises ``RECORD_DROP``. ``SEQ_DONE`` and ``SEQ_HALT`` are also
@@ -173,16 +176,17 @@ valid, so the chip records its error records and the remote results that you
 enable.
 
 The record path stages ten local records per channel, one remote record per
-channel and four error records, and builds each result record field by field
-as it is staged. A staged record leaves out its channel number, which its
-place in the staging gives, and the channel is put back as the record is
-picked. It also leaves out the fields that its source never sets: the IQ, the
-refused, timeout and link gap flags of a remote result, whose remote flag is
-always set, and the remote, timeout and link gap flags of a local result. Two round-robin arbiters, one over the local staging and one over the
-remote staging, pick at most one record per cycle, local first. The picked
-record is registered and written into the record buffer in the next cycle. The
-record path decides with the buffer count of the engine plus that registered
-record, so it never writes into a full buffer.
+channel and four error records, and builds each result record field by field as
+it is staged. A staged record leaves out its channel number, which its place in
+the staging gives, and the channel is put back as the record is picked. It also
+leaves out the fields that its source never sets: the IQ, the refused, timeout
+and link gap flags of a remote result, whose remote flag is always set, and the
+remote, timeout and link gap flags of a local result. Two round-robin arbiters,
+one over the local staging and one over the remote staging, pick at most one
+record per cycle, local first. The picked record is registered and written into
+the record buffer in the next cycle. The record path decides with the buffer
+count of the engine plus that registered record, so it never writes into a full
+buffer.
 
 For each channel the record path returns credits to the integrator on
 ``local_credit_o``: one in the cycle after it picks a local record, one in the
@@ -207,11 +211,11 @@ started burst loads the AW register and pushes a descriptor (length, ring
 phase, overflow flag and both counts) into a four-entry queue for the W side
 and its length into a four-entry queue for the responses. The W side builds
 the overflow record in place of the first beat of an overflow burst, and
-otherwise reads one record per cycle from the buffer while its four-entry output queue
-has room for the data in flight, puts the ring phase into bit 127, and
-presents the queue head on W. Because the macro returns data only in the cycle
-after the read, every read lands in the output queue, and W never reads the
-macro output directly. A drop is taken only when the W side has read every
+otherwise reads one record per cycle from the buffer while its four-entry
+output queue has room for the data in flight, puts the ring phase into bit 127,
+and presents the queue head on W. Because the macro returns data only in the
+cycle after the read, every read lands in the output queue, and W never reads
+the macro output directly. A drop is taken only when the W side has read every
 claimed record, so drops and reads move the read pointer in order.
 
 The engine takes ``CTRL`` enable from the register window for one decision
@@ -244,30 +248,9 @@ through the same set inputs as the other causes.
 
 The path from ``TAIL`` through the ring space, the burst length and the next
 issue index to the ring phase and the AW address register is the longest in
-the engine. Each module was synthesized alone with ``make synth-unit`` and
-timed at the slow corner against the 3.0 ns clock, with the input delays of
-the project constraints. The engine row predates the overflow record that
-counts record path drops:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Cells
-     - Worst slack
-     - Flop-to-flop slack
-   * - ``krk_dma_engine`` (two ``fakeregfile_128x64``)
-     - 5,775
-     - 1,031 ps
-     - 1,655 ps
-   * - ``krk_record_path``
-     - 41,877
-     - 1,227 ps
-     - 1,843 ps
-   * - ``krk_dma_regs``
-     - 2,416
-     - 1,461 ps
-     - 2,075 ps
+the engine. The cells and slack of each module, synthesized alone with
+``make synth-unit``, are in Synthesis and timing (Measured results), and the
+layout of the engine and the register window in its Layout section.
 
 Tests
 -----
