@@ -7,8 +7,7 @@ packs results into packets and exists only in the full build. ``krk_link_rx``
 checks packets and releases their results onto the router's remote slots, and
 it exists in both builds. Both use ``krk_crc16``, and ``krk_link_regs`` holds
 the register window of both. The packet format and every rule seen at the
-ports are those of the interface specification (section Feedback link format).
-This page describes how the RTL meets them.
+ports are those of the interface specification (Feedback link format).
 
 Transmitter
 -----------
@@ -48,9 +47,8 @@ word is on the port.
 
 A queue drops the arriving result when it already holds two and no packet
 starts in that cycle. The error record carries the mask of the channels that
-dropped in the cycle and is registered, and ``krk_control`` raises the
-``LINK`` interrupt cause from the same pulse because the error collector maps
-only the receive causes to it.
+dropped in the cycle and is registered, and the error collector raises the
+``LINK`` interrupt cause from it as from the receive errors.
 
 ``unsent_drops_q`` counts the drops that no header has carried, saturating at
 255. A new header takes that count plus the registered drops of the cycle
