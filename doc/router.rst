@@ -5,9 +5,8 @@ Result router
 all sequencers at a fixed latency, folds masked results into parity results,
 keeps the last result of every bus slot and passes the result streams on to the
 record path and the link transmitter. The rules a request follows are those of
-the interface specification (section Results, Result router). This page
-describes how the RTL meets them and the choices it makes where the
-specification leaves the cycle open.
+the interface specification (Results, Result router), and where it leaves the
+cycle open the RTL makes the choices given here.
 
 Structure
 ---------
@@ -168,5 +167,4 @@ concurrent assertions in the same test.
 
 ``make formal-router`` proves the same properties by k-induction, together
 with the parity units and the slots armed on a parity unit or on no source.
-The section Formal proofs of the verification document gives its size, its
-properties and its run time.
+Verification (Formal proofs) gives its size, its properties and its run time.
