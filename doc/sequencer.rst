@@ -134,7 +134,7 @@ Events already in the push buffers still reach their queues.
      - the instruction
 
 A ``PLAY`` whose predicate suppresses it is not checked, because it pushes
-nothing. ``START`` is refused in ``HALTED``; a software reset returns the
+nothing. ``START`` is refused in ``HALTED``, and a software reset returns the
 sequencer to ``IDLE``. ``STOP`` ends a running program as ``DONE``.
 
 Barrier
@@ -159,25 +159,10 @@ through every stage.
 Synthesis
 ---------
 
-Both modules were synthesized alone with ``make -f syn/synth.mk synth-unit``
-and timed before placement at the slow corner, with the 750 ps input delay of
-the chip constraints.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Cells
-     - Worst slack
-     - Flop-to-flop slack
-   * - ``krk_sequencer`` (with four ``fakeram7_2048x39``)
-     - 17,594
-     - 760 ps
-     - 1,356 ps
-   * - ``krk_barrier``
-     - 19,346
-     - 1,396 ps
-     - 2,110 ps
+Both modules are synthesized alone with ``make synth-unit UNIT=krk_sequencer``
+and ``make synth-unit UNIT=krk_barrier`` and timed before placement at the slow
+corner, with the 750 ps input delay of the chip constraints. Their cells and
+slack are in Synthesis and timing (Measured results).
 
 Tests
 -----
