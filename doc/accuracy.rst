@@ -4,11 +4,12 @@ Readout accuracy
 The accuracy run holds the readout path of the full chip to a float64 model of
 the same path. Synthetic readout traces for sixteen qubits are driven into both
 converter ports, every channel integrates one window per round, and the host
-reads each result through the registers. The float model takes the same integer
-samples, the same DC estimate, exact cosine and sine of amplitude 32767, no
-mixer rounding and the same weights, and divides by 2^(9 + ``SHIFT``), as the
-Accuracy section of the interface specification describes. It then applies the
-discriminator formulas in floating point with the channel's integer parameters.
+takes each result from the ring that the result DMA writes. The float model
+takes the same integer samples, the same DC estimate, exact cosine and sine of
+amplitude 32767, no mixer rounding and the same weights, and divides by 2^(9 +
+``SHIFT``), as the Accuracy section of the interface specification describes.
+It then applies the discriminator formulas in floating point with the channel's
+integer parameters.
 
 The run consists of three Python files and one top-level test:
 
@@ -117,7 +118,7 @@ state 1 separation and assignment fidelity.
 Running it
 ----------
 
-``make test`` runs two short tests, and ``make accuracy`` runs the full
+``make test`` runs three short tests, and ``make accuracy`` runs the full
 200,000 shots (12,500 rounds). All of them build the full-chip top-level
 testbench first.
 
