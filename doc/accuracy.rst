@@ -6,8 +6,9 @@ the same path. Synthetic readout traces for sixteen qubits are driven into both
 converter ports, every channel integrates one window per round, and the host
 takes each result from the ring that the result DMA writes. The float model
 takes the same integer samples, the same DC estimate, exact cosine and sine of
-amplitude 32767, no mixer rounding and the same weights, and divides by 2^(9 +
-``SHIFT``), as the Accuracy section of the interface specification describes.
+amplitude 32767, no mixer rounding and the same weights, and divides by
+2^(9 + ``SHIFT``), as the Accuracy section of the interface specification
+describes.
 It then applies the discriminator formulas in floating point with the channel's
 integer parameters.
 
