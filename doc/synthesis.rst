@@ -160,6 +160,11 @@ module does not propagate into it.
      - 644
      - 112
 
+The table was measured while the sequencer, its control, the event queue and
+the integrator took their index as a parameter. They now take it as an input
+port, as the ingress does, and this document gives no merge count of the RTL
+since that change.
+
 Flow settings
 -------------
 
@@ -308,20 +313,20 @@ at the module's default parameters unless the row sets others. The bank
 (``krk_nco_mixer``) holds one ``krk_nco_channel`` and one ``krk_mixer`` per
 channel, and each ``krk_nco_channel`` holds six ``krk_sincos``.
 
-The rows of the first table were run on the RTL as it stands, after the error
-collector and the record path came to share one round-robin pick, and the
-integrator, event queue, readout register, capture and error collector rows
-after the changes under Area, the link rows after the header drop field, and
-the record path row after its ten-record staging, with ``SYNTH_CORES=2`` and
-at most two runs at a time. The ``krk_dma`` and ``krk_integrator`` rows
-predate the ten-record staging, its wider credits and the one-bit wider owed
-count of the integrator. The default parameters of
-these modules are those of the full chip, except that the error collector has
-four sources by default and 70 on the chip, so it was run at both sizes, and
-the drop count of the host is one bit wider by default than on the chip.
-``VERILOG_TOP_PARAMS`` passes top-level parameters to the flow. The flow does
-not see a parameter change, so such a run needs its own work area, given as an
-absolute path:
+The rows of the first table were run with ``SYNTH_CORES=2`` and at most two
+runs at a time, after the error collector and the record path came to share one
+round-robin pick. The integrator, event queue, readout register, capture and
+error collector rows follow the changes under Area, the link rows the header
+drop field, and the record path row its ten-record staging. Three rows are
+older. The ``krk_dma`` and ``krk_integrator`` rows predate the ten-record
+staging, its wider credits and the one-bit wider owed count of the integrator,
+and the ``krk_dma_engine`` row predates the overflow record that counts record
+path drops. The default parameters of these modules are those of the full chip,
+except that the error collector has four sources by default and 70 on the chip,
+so it was run at both sizes, and the drop count of the host is one bit wider by
+default than on the chip. ``VERILOG_TOP_PARAMS`` passes top-level parameters to
+the flow. The flow does not see a parameter change, so such a run needs its own
+work area, given as an absolute path:
 
 .. code-block:: sh
 
@@ -334,7 +339,7 @@ it. Add ``SYNTH_KEEP_MODULES=`` to the command line of such a unit, as the
 runs under Area for the collector, the readout registers and the capture
 buffer did.
 
-.. list-table:: Run on the current RTL
+.. list-table:: Run on recent RTL
    :header-rows: 1
 
    * - ``make synth-unit`` arguments
@@ -532,10 +537,9 @@ from ``now_i`` to ``start_o`` with no flop in between, so it carries both
 budgets. Of the flattened runs, the NCO and mixer bank has the least margin
 (538.1 ps), from the timestamp input to a phase accumulator, and the ingress
 follows (602.5 ps), from the converter samples to the lane sum. Of the units
-run on the current RTL, the integrator has the least margin (546.6 ps, from
+in the first table, the integrator has the least margin (546.6 ps, from
 its ``prior_tag_i`` port) and the least between flops (1,075.2 ps), and the
-event queue follows (667.5 ps). The ``krk_dma_engine`` row predates the
-overflow record that counts record path drops and was not run again.
+event queue follows (667.5 ps).
 
 The event queue fires, re-arms and inserts in one cycle. Its worst path
 between flops starts at the pending re-arm and runs through the insert compare
@@ -917,12 +921,12 @@ a context. In the chip that input comes straight from a flop of the shared
 line, so the budget does not apply there. The flop-to-flop slack fell by
 143.4 ps and keeps 1,075.2 ps.
 
-The full chip was synthesized again after both changes (see Chips). There
-the trigger queue fell from 29,093 to 23,196 cells and the acquire queue from
-27,901 to 21,646, which saves 194,432 cells over the 32 queues, and the
-integrator's own logic, apart from its contexts and weights, from 6,051 to
-5,632 cells. The 19 timestamp copies add 135 cells each. The chip went from
-3,253,911 to 3,051,713 cells.
+A full-chip run after both changes, earlier than the one under Chips, showed
+the effect on the chip. There the trigger queue fell from 29,093 to 23,196
+cells and the acquire queue from 27,901 to 21,646, which saves 194,432 cells
+over the 32 queues, and the integrator's own logic, apart from its contexts and
+weights, from 6,051 to 5,632 cells. The 19 timestamp copies add 135 cells each.
+The chip went from 3,253,911 to 3,051,713 cells.
 
 The largest modules with a single instance on the full chip are the error
 collector (39,915 cells), the readout registers (35,109) and the record path
@@ -1057,7 +1061,7 @@ multiplexers of 5,280 flops. That saves a further 9,545 cells and 945 um².
      - Cells
      - Area (um²)
      - Flop-to-flop slack (ps)
-   * - As it stands
+   * - Channel in every staged record (before)
      - 47,747
      - 6,882.1
      - 1,730.9
@@ -1078,19 +1082,19 @@ multiplexers of 5,280 flops. That saves a further 9,545 cells and 945 um².
      - 5,047.0
      - 1,829.2
 
-The record path has 9,440 data flops, which take 3,441 um². They hold 64 local
-and 16 remote staged records of 110 bits (synthesis drops the 18 constant bits
-of a record), four error records and the output record. The rest is mostly
-the hold multiplexers and the AND-OR tree that selects the granted record from
-the 80. A staged record needs no channel number, because its place in the
-staging gives it. A remote result carries no IQ and sets only the six flags of
-its link entry and the remote flag, and a local result never sets the
-timeout, link gap or remote flag. Remote staging then needs 54 bits and local
-staging 103. ``make test-dma_directed`` and ``make test-dma_random`` pass with
-the channel change alone. With the fields reduced as well,
-``make test-dma_directed`` failed as long as its testbench drove remote results
-with IQ and local results with the timeout and link gap flags, which no unit
-produces. The stimulus now follows the result formats.
+With four staged records per channel, the record path had 9,440 data flops,
+which took 3,441 um². They held 64 local and 16 remote staged records of 110
+bits (synthesis drops the 18 constant bits of a record), four error records and
+the output record. The rest is mostly the hold multiplexers and the AND-OR tree
+that selects the granted record from the 80. A staged record needs no channel
+number, because its place in the staging gives it. A remote result carries no
+IQ and sets only the six flags of its link entry and the remote flag, and a
+local result never sets the timeout, link gap or remote flag. Remote staging
+then needs 54 bits and local staging 103. ``make test-dma_directed`` and
+``make test-dma_random`` pass with the channel change alone. With the fields
+reduced as well, ``make test-dma_directed`` failed as long as its testbench
+drove remote results with IQ and local results with the timeout and link gap
+flags, which no unit produces. The stimulus now follows the result formats.
 
 Each staged record loads only when its channel accepts a result into it. One
 clock gate per staged record, 80 in all, removes the hold multiplexers of
