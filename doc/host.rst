@@ -138,7 +138,7 @@ The buffer output is a stream of 128-bit error records, one per cycle, that is
 never held back. Each record is counted in ``ERROR_COUNT``, kept in
 ``LAST_ERROR0`` to ``3`` and passed to the record path.
 
-Interrupt causes are raised from the events as they arrive, before any drop:
+Interrupt causes are set in the cycle after the events arrive, dropped or not:
 
 .. list-table::
    :header-rows: 1
