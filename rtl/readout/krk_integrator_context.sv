@@ -131,7 +131,8 @@ module krk_integrator_context
       tag_cycle, book_q.deadline
   ));
 
-  // Decide whether the waiting window opens on this sample
+  // Decide whether the waiting window opens on this sample. A booking that a
+  // retirement moves up has no first word yet and opens once the word is back.
   assign run_waiting = run_valid_q && !run_open_q;
   assign open_allowed = run_waiting && run_reached && (!pend_valid_q || head_i) && !retire_run;
   assign open_now = open_allowed && first_valid_q;
@@ -446,10 +447,26 @@ module krk_integrator_context
   assign acc_i_o = acc_i_q;
   assign acc_q_o = acc_q_q;
 
+  // First word read again after a retirement
+`ifndef SYNTHESIS
+  logic refetch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refetch_q <= 1'b0;
+    end else if (retire_run) begin
+      refetch_q <= enter_run;
+    end else if (first_return_i) begin
+      refetch_q <= 1'b0;
+    end
+  end
+`endif
+
   // Slot, word and result invariants
   `KRK_ASSERT(book_only_when_free, book_i |-> !book_valid_q, clk_i, rst_ni)
   `KRK_ASSERT(book_needs_run, book_valid_q |-> run_valid_q, clk_i, rst_ni)
-  `KRK_ASSERT(first_word_ready_at_open, open_allowed |-> first_valid_q, clk_i, rst_ni)
+  `KRK_ASSERT(first_word_ready_at_open, open_allowed |-> first_valid_q || refetch_q, clk_i, rst_ni)
+  `KRK_ASSERT(open_holds_first_word, open_now |-> first_valid_q && !refetch_q, clk_i, rst_ni)
   `KRK_ASSERT(next_word_ready, next_word_use |-> next_valid_q || stream_return_i, clk_i, rst_ni)
   `KRK_ASSERT(next_word_not_lost, stream_return_i |-> !next_valid_q || next_word_use, clk_i, rst_ni)
   `KRK_ASSERT(first_word_not_lost, first_return_i |-> !first_valid_q && first_target_valid, clk_i,
@@ -467,6 +484,7 @@ module krk_integrator_context
   `KRK_COVER(open_waits_for_result, run_waiting && run_reached && pend_valid_q && !head_i, clk_i,
              rst_ni)
   `KRK_COVER(word_bypass, next_word_use && stream_return_i && !next_valid_q, clk_i, rst_ni)
+  `KRK_COVER(open_waits_for_word, open_allowed && !first_valid_q, clk_i, rst_ni)
 
   // Due deadlines after a load
 `ifndef SYNTHESIS

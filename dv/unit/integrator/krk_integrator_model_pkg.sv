@@ -117,6 +117,9 @@ package krk_integrator_model_pkg;
     bit sync;
     bit late;
     bit due;
+    bit word_wait;
+    longint word_after;
+    longint word_ready = -1;
     int sample_i[$];
     int sample_q[$];
   endclass
@@ -145,6 +148,10 @@ package krk_integrator_model_pkg;
     error_event_t exp_error;
     bit next_error_valid;
     error_event_t next_error;
+
+    // Weight slot rotation, which starts in the first cycle after reset
+    longint rotation_origin;
+    bit [Contexts-1:0] retired_now;
 
     // Records owed to the record path and the cycle of the last result
     int owed;
@@ -222,7 +229,10 @@ package krk_integrator_model_pkg;
       bit [2:0] slot = ring_slot(cycle);
       bit taking;
       bit paced_go;
-      if (in_reset) clear();
+      if (in_reset) begin
+        clear();
+        rotation_origin = cycle + 1;
+      end
       now_ring[slot] = time_info.now;
       epoch_ring[slot] = time_info.epoch;
       load_ring[slot] = time_info.load && !in_reset;
@@ -285,12 +295,18 @@ package krk_integrator_model_pkg;
       return 1'b1;
     endfunction
 
-    // Retire the waiting windows that a load in the previous cycle left far ahead
+    // Retire the waiting windows that a load in the previous cycle left far
+    // ahead. A window that takes the place of a retired run window has no
+    // first weight word and reads it again.
     function void retire(longint cycle, bit [31:0] load_time);
       for (int c = 0; c < Contexts; c++) begin
         window_model kept[$];
+        bit run_seen = 1'b0;
+        bit run_retired = 1'b0;
         foreach (contexts[c][w]) begin
           window_model window = contexts[c][w];
+          bit is_run = !run_seen && window.last_cycle < 0;
+          if (window.last_cycle < 0) run_seen = 1'b1;
           if (window.open_cycle < 0 && window.accept_cycle < cycle &&
               far_ahead(window.deadline, load_time)) begin
             window.retired = 1'b1;
@@ -299,12 +315,25 @@ package krk_integrator_model_pkg;
             window.epoch = window.take_epoch;
             window.open_time = window.take_time;
             retired_count++;
+            retired_now[c] = 1'b1;
+            if (is_run) run_retired = 1'b1;
           end else begin
+            if (run_retired && window.last_cycle < 0) begin
+              window.word_wait = 1'b1;
+              window.word_after = cycle;
+              window.word_ready = -1;
+              run_retired = 1'b0;
+            end
             kept.push_back(window);
           end
         end
         contexts[c] = kept;
       end
+    endfunction
+
+    // Context A reads first words in slot 2 of the rotation and B in slot 3
+    function bit first_word_slot(longint cycle, int context_id);
+      return (cycle - rotation_origin) % 4 == 64'(Contexts + context_id);
     endfunction
 
     function bit [31:0] newest_end(int context_id);
@@ -398,6 +427,7 @@ package krk_integrator_model_pkg;
         clear();
         return;
       end
+      retired_now = '0;
       if (load_ring[ring_slot(cycle-1)] && ring_cycle[ring_slot(cycle-1)] == cycle - 1) begin
         bit [63:0] load_now = now_ring[ring_slot(cycle-1)];
         retire(cycle, load_now[31:0]);
@@ -423,8 +453,15 @@ package krk_integrator_model_pkg;
           end
           earlier = contexts[c][w];
         end
+        // Read the first word again in a free slot
+        if (target != null && target.word_wait && target.word_ready < 0 &&
+            cycle > target.word_after && !retired_now[c] && first_word_slot(cycle, c)) begin
+          target.word_ready = cycle + 2;
+        end
+
         if (target != null && target.open_cycle < 0 && target.due &&
-            (earlier == null || order[0] == earlier)) begin
+            (earlier == null || order[0] == earlier) &&
+            (!target.word_wait || (target.word_ready >= 0 && cycle >= target.word_ready))) begin
           target.open_cycle = cycle;
           target.open_time = tag[OPEN_TIME_W-1:0];
           target.epoch = tag_epoch(cycle);

@@ -933,6 +933,92 @@ module tb_krk_integrator;
     end
   endtask
 
+  function automatic window_model model_window(bit [SERIAL_W-1:0] serial);
+    for (int c = 0; c < Contexts; c++) begin
+      foreach (model.contexts[c][w]) begin
+        if (model.contexts[c][w].serial == serial) return model.contexts[c][w];
+      end
+    end
+    return null;
+  endfunction
+
+  // A backward load retires the window waiting in the run slot of A and keeps
+  // its booking, whose deadline was reached before the load. The long window
+  // of B ends so that its result leaves ahead cycles after the load, and the
+  // result that the booking waits for leaves right behind it.
+  task automatic scenario_retire_run_kept(int ahead);
+    bit [SERIAL_W-1:0] s[5];
+    bit [63:0] start = now_value;
+    bit [31:0] run_deadline;
+    bit [31:0] booked_deadline;
+    longint long_result;
+    longint load_cycle;
+    int first = result_log.size();
+    int errors = error_log.size();
+    int picks = model.booked_context.size();
+    int index;
+    window_model long_window;
+    window_model booked;
+    $display("scenario: load retires a waiting run window and keeps its due booking, %0d cycles %s",
+             ahead, "before the result ahead of it leaves");
+
+    // Run a short window in A and the long one in B, then one in A whose
+    // result waits behind the long one
+    acquire(30, 48, 0, 0, s[0]);
+    acquire(32, 1024, 0, 0, s[1]);
+    acquire(85, 48, 20, 0, s[2]);
+    wait_cycles(150);
+    load_value = now_value + 64'd600;
+    load_request = 1'b1;
+    wait_cycles(2);
+
+    // Place a window in the run slot of A and book A behind it
+    run_deadline = start[31:0] + 32'd1060;
+    booked_deadline = run_deadline + 32'd50;
+    acquire(int'(run_deadline - now_value[31:0]), 48, 30, 0, s[3]);
+    acquire(int'(booked_deadline - now_value[31:0]), 48, 40, 0, s[4]);
+    while (model.booked_context.size() < picks + 5) @(negedge clk);
+    check(model.booked_context[picks] == 0 && model.booked_context[picks+1] == 1 &&
+          model.booked_context[picks+2] == 0 && model.booked_context[picks+3] == 0 &&
+          model.booked_context[picks+4] == 0, $sformatf("booked %0d %0d %0d %0d %0d, expected A, B, A, A, A",
+          model.booked_context[picks], model.booked_context[picks+1], model.booked_context[picks+2],
+          model.booked_context[picks+3], model.booked_context[picks+4]));
+
+    // Load while the booking is due and the long window is about to end
+    long_window = model_window(s[1]);
+    booked = model_window(s[4]);
+    check(long_window != null && booked != null && long_window.open_cycle >= 0,
+          "long window open before the load");
+    if (long_window == null || booked == null) return;
+    long_result = long_window.open_cycle + longint'(WINDOW_MAX) - 1 + longint'(INTEGRATOR_LATENCY);
+    while (cycle < long_result - longint'(ahead) - 1) @(negedge clk);
+    check(booked.due, "booking due before the load");
+    load_value = {now_value[63:32], booked_deadline - 32'(HalfRange) - 32'd20};
+    load_request = 1'b1;
+    wait_cycles(1);
+    load_cycle = cycle;
+    check(load_cycle == long_result - longint'(ahead), $sformatf(
+          "load in cycle %0d, expected %0d", load_cycle, long_result - longint'(ahead)));
+    wait_quiet();
+
+    check(result_log.size() - first == 5, "one result per held acquire");
+    check(error_log.size() - errors == 1, "one retirement record");
+    if (result_log.size() - first == 5) begin
+      for (int r = 0; r < 5; r++) begin
+        check(result_log[first+r].window.tag[SERIAL_W-1:0] == s[r], $sformatf(
+              "result %0d in acquire order", r));
+      end
+      check(result_log[first+3].window.flags.refused && result_log[first+3].window.flags.sync,
+            "run window retired");
+      index = first + 4;
+      check(!result_log[index].window.flags.refused && result_log[index].window.flags.late &&
+            result_log[index].window.flags.sync, $sformatf("booking kept, opened late with flags %b",
+                                                           result_log[index].window.flags));
+      $display("  first word of the booking back %0d cycles and booking opened %0d cycles after the load",
+               booked.word_ready - load_cycle, booked.open_cycle - load_cycle);
+    end
+  endtask
+
   // Three, four and five loads while a window integrates
   task automatic scenario_load_count();
     bit [SERIAL_W-1:0] serial;
@@ -1135,6 +1221,7 @@ module tb_krk_integrator;
       scenario_half_range_kept(1'b0, 20);
       scenario_half_range_kept(1'b0, 1);
       scenario_half_range_kept(1'b1, 1);
+      for (int ahead = 0; ahead <= 6; ahead++) scenario_retire_run_kept(ahead);
       scenario_load_count();
       scenario_bad_samples();
       scenario_reset();
