@@ -944,9 +944,10 @@ module tb_krk_integrator;
 
   // A backward load retires the window waiting in the run slot of A and keeps
   // its booking, whose deadline was reached before the load. The long window
-  // of B ends so that its result leaves ahead cycles after the load, and the
-  // result that the booking waits for leaves right behind it.
-  task automatic scenario_retire_run_kept(int ahead);
+  // of B, delayed by shift cycles, ends so that its result leaves ahead cycles
+  // after the load, and the result that the booking waits for leaves right
+  // behind it.
+  task automatic scenario_retire_run_kept(int shift, int ahead);
     bit [SERIAL_W-1:0] s[5];
     bit [63:0] start = now_value;
     bit [31:0] run_deadline;
@@ -959,13 +960,13 @@ module tb_krk_integrator;
     int index;
     window_model long_window;
     window_model booked;
-    $display("scenario: load retires a waiting run window and keeps its due booking, %0d cycles %s",
-             ahead, "before the result ahead of it leaves");
+    $display("scenario: load retires a waiting run window and keeps its due booking, %0d cycles %s%0d",
+             ahead, "before the result ahead of it leaves, shift ", shift);
 
     // Run a short window in A and the long one in B, then one in A whose
     // result waits behind the long one
     acquire(30, 48, 0, 0, s[0]);
-    acquire(32, 1024, 0, 0, s[1]);
+    acquire(32 + shift, 1024, 0, 0, s[1]);
     acquire(85, 48, 20, 0, s[2]);
     wait_cycles(150);
     load_value = now_value + 64'd600;
@@ -973,7 +974,7 @@ module tb_krk_integrator;
     wait_cycles(2);
 
     // Place a window in the run slot of A and book A behind it
-    run_deadline = start[31:0] + 32'd1060;
+    run_deadline = start[31:0] + 32'd1063;
     booked_deadline = run_deadline + 32'd50;
     acquire(int'(run_deadline - now_value[31:0]), 48, 30, 0, s[3]);
     acquire(int'(booked_deadline - now_value[31:0]), 48, 40, 0, s[4]);
@@ -1221,7 +1222,9 @@ module tb_krk_integrator;
       scenario_half_range_kept(1'b0, 20);
       scenario_half_range_kept(1'b0, 1);
       scenario_half_range_kept(1'b1, 1);
-      for (int ahead = 0; ahead <= 6; ahead++) scenario_retire_run_kept(ahead);
+      for (int shift = 0; shift < 4; shift++) begin
+        for (int ahead = 0; ahead <= 4; ahead++) scenario_retire_run_kept(shift, ahead);
+      end
       scenario_load_count();
       scenario_bad_samples();
       scenario_reset();
