@@ -20,7 +20,8 @@ result has left. A context is busy from the acquire that books it until the
 result of its last window has left.
 
 The weight memory is one 256 x 128 single-port RAM with four weights per word.
-Its cycles rotate through four slots:
+Its cycles rotate through four slots, with slot 0 in the first cycle after
+reset:
 
 .. list-table::
    :header-rows: 1
@@ -128,12 +129,16 @@ that meets all of these:
   reached *D* in serial-number arithmetic,
 * the context's previous window has taken its last sample, and the previous
   window's result is at the head of the order store or has left,
+* the context holds the first weight word of the window,
 * it is not the cycle after a load in which the window is retired.
 
 In normal operation the acquire is taken ``ACQ_LEAD`` cycles before *D* and the
-window opens on the sample of *D*. An acquire taken after *D*, or a forward
-load that jumps over *D*, opens the window on the sample of the cycle the
-acquire was taken or on the first sample after the jump. The window then runs
+window opens on the sample of *D*. The first word is then held in time, because
+it is read within four cycles after the acquire is taken, or while the previous
+window of the context runs. Only a window that takes the place of a retired one
+can wait for its word (see Loads). An acquire taken after *D*, or a forward load
+that jumps over *D*, opens the window on the sample of the cycle the acquire was
+taken or on the first sample after the jump. The window then runs
 for its full length by count, whatever the tags do.
 
 The run slot and the booking slot each keep the second condition in a due bit
@@ -161,6 +166,18 @@ read for a retired window is discarded, and no weight read starts in that cycle.
 An acquire taken in the load cycle or the cycle after it is booked against the
 contexts as they were before the retirement. Windows that are open keep running
 and their results keep their place.
+
+The window that takes the place of a retired run window, whether the booking
+that stays or an acquire taken in the retiring cycle, has no first word, since
+the word held belonged to the retired window. Its word is read in the next
+first-word slot of the context (slot 2 for A, slot 3 for B) after the retiring
+cycle, skipping any other cycle in which a window of the context is retired, and
+it is held from the second cycle after the read. After a single load in cycle
+*L* the word is therefore held by cycle *L* + 7. A window that is due before
+then, such as a booking whose deadline was reached before the load, waits for
+the word. It opens late with the late flag, on the sample of the first cycle in
+which it holds the word and meets the other conditions, as a late acquire does,
+and runs its full length by count.
 
 An acquire that waited at the port while the store was full can be taken after a
 backward load with its deadline far ahead. When an acquire is taken in a cycle
@@ -405,6 +422,15 @@ about 600 cycles to run. A second load then leaves the booking 2^31 + 20 or 2^31
 deadline, and the window of B two cycles further. Both are kept and open late
 with the sync flag, and their results leave 638 to 655 cycles after the load.
 Without the due bits neither of them opens.
+
+A backward load retires the window waiting in the run slot of A and keeps the
+booking behind it, which was due before the load and lies 2^31 + 20 cycles
+ahead of the new timestamp. The load falls 0 to 4 cycles before the result
+ahead of the booking leaves, with the long window of B started at each of the
+four phases of the slot rotation. The model reads the booking's first word in
+the slot that the rules above give, and the booking opens 4 to 7 cycles after
+the load, late and with the sync flag. In 17 of the 20 cases it waits for its
+word.
 
 ``make test-integrator_booking`` runs, for every length from 48 to 1,024, a
 chain of five windows whose openings alternate gaps of *N* - 3 and 3 cycles, so

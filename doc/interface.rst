@@ -468,17 +468,30 @@ window would never open. In the cycle after a load, every acquire that the
 integrator holds, whose window has not opened and whose deadline is far ahead of
 the new timestamp, is retired. Every other held acquire is kept. Its deadline
 then lies at most ``ACQ_LEAD`` cycles ahead of the new timestamp or has been
-reached, so a kept window waits only as any window does. Only a load that moves
-the timestamp backward retires acquires, because an acquire is taken at most
-``ACQ_LEAD`` cycles before its deadline. Acquires taken in the load cycle are
-included, and a window that would open in the cycle after the load is retired
-instead. A retired acquire opens no window. It yields its result in its place in
-the window order, with the erasure, refused and sync flags, state 0, zero IQ,
-opening time *D* and the epoch in force when it was taken, and it writes an
-error record with the acquire-retired cause when that result leaves. It frees
-its context or booking for the acquires taken from the second cycle after the
-load on. Windows that are open at the load keep integrating for their *N* cycles
-and carry the sync flag.
+reached. Only a load that moves the timestamp backward retires acquires, because
+an acquire is taken at most ``ACQ_LEAD`` cycles before its deadline. Acquires
+taken in the load cycle are included, and a window that would open in the cycle
+after the load is retired instead. A retired acquire opens no window. It yields
+its result in its place in the window order, with the erasure, refused and sync
+flags, state 0, zero IQ, opening time *D* and the epoch in force when it was
+taken, and it writes an error record with the acquire-retired cause when that
+result leaves. It frees its context or booking for the acquires taken from the
+second cycle after the load on. Windows that are open at the load keep
+integrating for their *N* cycles and carry the sync flag.
+
+A window opens only once the integrator holds its first weight word. The word is
+read ahead of the window. Only a kept window that was booked behind a retired
+window of its context can wait for it, because the word held belonged to the
+retired window and has to be read again. The integrator reads the first words of
+context A in cycles 2, 6, 10 and so on, and those of context B in cycles 3, 7,
+11 and so on, counted from cycle 0, the cycle before the timestamp first reads 1
+after reset. The read takes the first such cycle from the second cycle after the
+load on, skipping a cycle in which a further load retires a window of the same
+context. From the second cycle after the read the window may open, on the sample
+that enters the integrator in that cycle, which was at the port six cycles
+before. After a single load in cycle *L* that is cycle *L* + 7 at the latest. A
+window that waits for its word opens late with the late flag and still
+integrates *N* samples.
 
 An acquire can also wait at its queue's port, while the order store is full,
 across a backward load and be taken afterwards. An acquire that is taken in a
