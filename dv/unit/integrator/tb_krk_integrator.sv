@@ -145,6 +145,7 @@ module tb_krk_integrator;
   int state_seen[4];
   int full_cycles;
   int windows_seen;
+  int word_waits;
 
   // Stand-in for the channel's staging in the record path. It takes the
   // head record once every stage_period cycles, as the round-robin pick does
@@ -1017,6 +1018,7 @@ module tb_krk_integrator;
                                                            result_log[index].window.flags));
       $display("  first word of the booking back %0d cycles and booking opened %0d cycles after the load",
                booked.word_ready - load_cycle, booked.open_cycle - load_cycle);
+      if (booked.word_ready > result_log[first+2].cycle) word_waits++;
     end
   endtask
 
@@ -1225,6 +1227,8 @@ module tb_krk_integrator;
       for (int shift = 0; shift < 4; shift++) begin
         for (int ahead = 0; ahead <= 4; ahead++) scenario_retire_run_kept(shift, ahead);
       end
+      $display("  %0d of 20 bookings waited for their first word", word_waits);
+      check(word_waits > 0, "a booking waited for its first word");
       scenario_load_count();
       scenario_bad_samples();
       scenario_reset();
