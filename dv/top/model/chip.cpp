@@ -372,7 +372,6 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
         case KRK_START_MASK:
           start.armed = true;
           start.mask = data & 0xffff;
-          start.time = start_time;
           break;
         case KRK_SEQ_DONE_STATUS: collector.done_status &= ~data; break;
         case KRK_SEQ_HALT_STATUS: collector.halt_status &= ~data; break;
@@ -484,13 +483,14 @@ void Chip::set_error_sink(ErrorSink sink) { impl_->error = std::move(sink); }
 void Chip::set_log(std::function<void(const std::string&)> log) { impl_->log = std::move(log); }
 
 void Chip::reset(uint64_t cycle) {
+  pending_writes_.clear();
   impl_->cycle = cycle;
   impl_->in_reset = true;
   impl_->hard_reset();
 }
 
 void Chip::host_write(uint32_t addr, uint32_t data, uint8_t strobe, uint64_t cycle) {
-  if (strobe != 0xF) return;
+  if (strobe != 0xF || performed_at_unit(addr)) return;
   impl_->cycle = cycle;
   size_t results_before = impl_->results.size();
   size_t errors_before = impl_->collector.taken.size();
@@ -504,18 +504,22 @@ void Chip::step(uint64_t cycle, const PortInputs& inputs) {
   if (inputs.reset) {
     if (!m.in_reset) m.hard_reset();
     m.in_reset = true;
+    pending_writes_.clear();
     return;
   }
   m.in_reset = false;
   size_t results_before = m.results.size();
   size_t errors_before = m.collector.taken.size();
+  perform_writes(cycle);
   m.move_error();
 
   m.step_timebase(inputs.sync);
 
-  // Masked start in the cycle whose timestamp reaches START_TIME
-  if (m.start.armed && m.timebase.known && reached(m.now32(), static_cast<uint32_t>(m.start.time))) {
-    if (m.now_ts() != m.start.time) m.fail("masked start happened after START_TIME, start cycle not exact");
+  // Masked start in the first cycle whose timestamp reaches START_TIME, which
+  // is the cycle after the arming write when that time has passed. A
+  // sequencer in its software reset misses the pulse.
+  if (m.start.armed && m.timebase.known && m.now_ts() >= m.start_time) {
+    if (m.now_ts() != m.start_time) m.note("START_TIME had passed, masked start at once");
     for (unsigned index = 0; index < kSequencers; ++index) {
       Sequencer& s = m.sequencers[index];
       if (((m.start.mask >> index) & 1) && (s.state == SEQ_IDLE || s.state == SEQ_DONE)) m.start_sequencer(s, 0);

@@ -191,11 +191,16 @@ class Chip {
   // until the next alignment
   void reset(uint64_t cycle);
 
-  // Host register write, applied in the cycle its response arrives
+  // Host register write, applied in the cycle its response arrives. Writes
+  // that performed_at_unit() names are left to host_write_accepted().
   void host_write(uint32_t addr, uint32_t data, uint8_t strobe, uint64_t cycle);
   // The same write in the cycle both its address and its data were accepted.
-  // Only LOAD_NOW, FROZEN_RUN and COMMIT take effect from it.
+  // The global, timebase and router registers and the sequencer registers
+  // other than QUEUE_CANCEL and QUEUE_FLUSH show it from the third cycle
+  // after, LOAD_NOW, FROZEN_RUN, COMMIT and the link controls at their own
+  // cycles.
   void host_write_accepted(uint32_t addr, uint32_t data, uint8_t strobe, uint64_t cycle);
+  static bool performed_at_unit(uint32_t addr);
   // Port cycle from which the last accepted FROZEN_RUN write of a feedline
   // applies
   std::optional<uint64_t> frozen_run_cycle(unsigned feedline) const;
@@ -267,6 +272,16 @@ class Chip {
  private:
   struct Impl;
   Impl* impl_;
+
+  // Register writes accepted on the bus, by the cycle their unit performs
+  // them
+  struct PendingWrite {
+    uint64_t cycle = 0;
+    uint32_t addr = 0;
+    uint32_t data = 0;
+  };
+  std::deque<PendingWrite> pending_writes_;
+  void perform_writes(uint64_t cycle);
 };
 
 }  // namespace krk::model

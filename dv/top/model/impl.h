@@ -25,7 +25,10 @@ namespace krk::model {
 constexpr unsigned kIssueSlack = 3;
 constexpr unsigned kStartSlack = 6;
 constexpr unsigned kLateFireSlack = 6;
-constexpr unsigned kHostStartSlack = 24;
+// A START in CTRL reaches its sequencer in the second cycle after the
+// handshakes and the model starts it in the third, which the specification
+// does not tell apart, so its cursor may read one cycle lower
+constexpr unsigned kHostStartSlack = 1;
 
 // Loads a result may see before it qualifies for nothing, and the cause of
 // an acquire retired by a load
@@ -376,7 +379,6 @@ struct Sequencer {
 struct StartRequest {
   bool armed = false;
   uint32_t mask = 0;
-  uint64_t time = 0;
 };
 
 struct Capture;

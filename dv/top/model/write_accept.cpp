@@ -9,8 +9,10 @@ namespace krk::model {
 namespace {
 
 // The register bus hands a write to its unit in the second cycle after the
-// AW and W handshakes, the timebase registers it, and the timestamp shows
-// LOAD_VALUE in the cycle after that
+// AW and W handshakes, and the unit's registers show it from the cycle after
+constexpr uint64_t kRequestAtUnit = 2;
+// The timebase registers LOAD_NOW, and the timestamp shows LOAD_VALUE in the
+// cycle after that
 constexpr uint64_t kLoadNowShows = 4;
 // FROZEN_RUN applies from the sample of that same cycle
 constexpr uint64_t kFrozenRunApplies = 4;
@@ -22,8 +24,23 @@ constexpr unsigned kFeedlines = 2;
 
 }  // namespace
 
+bool Chip::performed_at_unit(uint32_t addr) {
+  if (addr & 3) return false;
+  uint32_t window = addr & 0xfff000u;
+  if (window == KRK_WIN_GLOBAL || window == KRK_WIN_TIMEBASE || window == KRK_WIN_ROUTER) return true;
+  if (addr < KRK_WIN_SEQUENCER || addr >= KRK_WIN_SEQUENCER + kSequencers * KRK_SEQUENCER_STRIDE) return false;
+
+  // The specification gives no cycle for a host cancel or flush at the
+  // queues, so those two stay at the response
+  uint32_t offset = addr & 0xfffu;
+  return offset != KRK_SQ_QUEUE_CANCEL && offset != KRK_SQ_QUEUE_FLUSH;
+}
+
 void Chip::host_write_accepted(uint32_t addr, uint32_t data, uint8_t strobe, uint64_t cycle) {
   if (strobe != 0xF) return;
+
+  // Queue a register write for the cycle its unit performs it
+  if (performed_at_unit(addr)) pending_writes_.push_back(PendingWrite{cycle + kRequestAtUnit, addr, data});
 
   // Queue a FROZEN_RUN write for its first cycle
   for (unsigned f = 0; f < kFeedlines; ++f) {
@@ -56,6 +73,15 @@ void Chip::host_write_accepted(uint32_t addr, uint32_t data, uint8_t strobe, uin
   if (!(data & KRK_TB_CTRL_LOAD_NOW)) return;
   Timebase& t = impl_->timebase;
   t.pending = Timebase::Segment{cycle + kLoadNowShows, t.load_value};
+}
+
+// Put the register writes performed before this cycle in force
+void Chip::perform_writes(uint64_t cycle) {
+  while (!pending_writes_.empty() && pending_writes_.front().cycle < cycle) {
+    const PendingWrite& write = pending_writes_.front();
+    impl_->host_write(write.addr, write.data, write.cycle);
+    pending_writes_.pop_front();
+  }
 }
 
 std::optional<uint64_t> Chip::frozen_run_cycle(unsigned feedline) const {

@@ -1,0 +1,230 @@
+// Masked starts at a software reset release
+
+#include <algorithm>
+#include <map>
+#include <memory>
+
+#include "common.h"
+
+namespace krk::tests {
+namespace {
+
+// A write taken in cycle h reaches its unit in h + 2 and shows from h + 3
+constexpr uint64_t kShows = 3;
+constexpr unsigned kSequencer = 5;
+// Cycles from the issue of a planned pair of writes, far enough ahead for
+// the START_TIME writes before it
+constexpr uint64_t kPlanLead = 150;
+
+// Three marks at fixed offsets from the start cursor, so that a start one
+// cycle off moves every trigger and the final cursor
+constexpr uint64_t kMarksAdvance = 16 + 1 + 40;
+
+as::Program marks(unsigned serial) {
+  as::Program p;
+  p << as::advance(16) << as::play(kWaveMark, 0x0100 + serial, 0, 0, 1) << as::frame_add(0, 0x1234 + serial)
+    << as::advance(1, 3) << as::play(kWaveMark + 1, 0x0200 + serial, 0, 0, 2) << as::advance(40)
+    << as::play(kWaveX, 0x0300 + serial, 0, 5, 3) << as::halt();
+  return p;
+}
+
+// Cycles from the issue to the accept of each write of a pair issued back
+// to back from an idle master that never stalls
+struct PairTiming {
+  uint64_t issued = 0;
+  uint64_t first = 0;
+  uint64_t second = 0;
+  bool ok = true;
+};
+
+PairTiming issue_pair(Harness& tb, uint32_t addr0, uint32_t data0, uint32_t addr1, uint32_t data1) {
+  tb.wait_until([&] { return tb.axil.idle(); }, 400, "an idle AXI4-Lite master");
+  PairTiming timing;
+  timing.issued = tb.cycle();
+  uint64_t seen = tb.last_write_accept();
+  size_t first = tb.axil.issue_write(addr0, data0);
+  size_t second = tb.axil.issue_write(addr1, data1);
+  std::vector<uint64_t> accepts;
+  uint64_t limit = tb.cycle() + 400;
+  while (!tb.axil.operation(first).done || !tb.axil.operation(second).done) {
+    if (tb.cycle() >= limit) {
+      tb.fail("writes to 0x%06x and 0x%06x got no responses", addr0, addr1);
+      timing.ok = false;
+      return timing;
+    }
+    tb.tick();
+    if (tb.last_write_accept() != seen) {
+      seen = tb.last_write_accept();
+      accepts.push_back(seen - timing.issued);
+    }
+  }
+  timing.ok = accepts.size() == 2 && tb.axil.operation(first).resp == Resp::Okay &&
+              tb.axil.operation(second).resp == Resp::Okay;
+  tb.check(timing.ok, "pair of writes to 0x%06x and 0x%06x: %zu accepts, responses %s and %s", addr0, addr1,
+           accepts.size(), resp_name(tb.axil.operation(first).resp), resp_name(tb.axil.operation(second).resp));
+  if (accepts.size() == 2) {
+    timing.first = accepts[0];
+    timing.second = accepts[1];
+  }
+  return timing;
+}
+
+// Levels of irq_o by port cycle while recording is on
+struct IrqLog {
+  bool recording = false;
+  std::map<uint64_t, bool> level;
+};
+
+}  // namespace
+
+// START_TIME one cycle before, on and one cycle after the first cycle that
+// a sequencer can start in after its software reset clears, once with the
+// mask armed before the release and once with START_MASK as the write right
+// behind it. Then a software reset that shows one cycle before, on and one
+// cycle after a trigger, and IRQ_ENABLE and IRQ_STATUS against irq_o.
+KRK_TEST(start_release, true) {
+  tb.set_watchdog(200000);
+  align(tb);
+  tb.axil.set_stall(0.0);
+  uint32_t ctrl = krk_seq_reg(kSequencer, KRK_SQ_CTRL);
+  uint32_t bit = 1u << kSequencer;
+  unsigned serial = 0;
+
+  for (bool behind : {false, true}) {
+    for (int delta : {-1, 0, 1}) {
+      tb.load_program(kSequencer, marks(++serial).words());
+      tb.write(ctrl, KRK_SQ_CTRL_SOFT_RESET);
+
+      // Time the pair on the same units while the sequencer is held
+      PairTiming dry = issue_pair(tb, ctrl, KRK_SQ_CTRL_SOFT_RESET, KRK_WIN_GLOBAL + KRK_SCRATCH, serial);
+      if (!dry.ok) return;
+
+      // Plan START_TIME against the cycle the release or START_MASK shows
+      uint64_t issue = tb.cycle() + kPlanLead;
+      uint64_t shows = issue + (behind ? dry.second : dry.first) + kShows;
+      uint64_t start_time = tb.model.ts_at(shows) + static_cast<uint64_t>(static_cast<int64_t>(delta));
+      tb.write(KRK_WIN_GLOBAL + KRK_START_TIME_LO, static_cast<uint32_t>(start_time));
+      tb.write(KRK_WIN_GLOBAL + KRK_START_TIME_HI, static_cast<uint32_t>(start_time >> 32));
+      if (!behind) tb.write(KRK_WIN_GLOBAL + KRK_START_MASK, bit);
+      tb.check(tb.cycle() < issue, "planned issue cycle %llu passed", static_cast<unsigned long long>(issue));
+      while (tb.cycle() < issue) tb.tick();
+      PairTiming pair = behind ? issue_pair(tb, ctrl, 0, KRK_WIN_GLOBAL + KRK_START_MASK, bit)
+                               : issue_pair(tb, ctrl, 0, KRK_WIN_GLOBAL + KRK_SCRATCH, serial);
+      if (!pair.ok) return;
+      uint64_t release = pair.issued + pair.first + kShows;
+      uint64_t armed = pair.issued + pair.second + kShows;
+      tb.check(pair.first == dry.first && pair.second == dry.second,
+               "the pair was accepted %llu and %llu cycles after its issue, planned %llu and %llu",
+               static_cast<unsigned long long>(pair.first), static_cast<unsigned long long>(pair.second),
+               static_cast<unsigned long long>(dry.first), static_cast<unsigned long long>(dry.second));
+
+      // The start the specification gives: the first cycle at or after
+      // START_TIME from the one after the arming write, and none while held
+      uint64_t pulse = behind ? std::max(armed, tb.cycle_of_ts(start_time)) : tb.cycle_of_ts(start_time);
+      bool starts = pulse >= release;
+      tb.progress("%s release, bit clear from cycle %llu, START_MASK from %llu, START_TIME at cycle %llu: %s",
+                  behind ? "START_MASK behind the" : "armed", static_cast<unsigned long long>(release),
+                  static_cast<unsigned long long>(behind ? armed : release),
+                  static_cast<unsigned long long>(tb.cycle_of_ts(start_time)),
+                  starts ? ("start in cycle " + std::to_string(pulse)).c_str() : "no start");
+
+      // The model agrees with that start, and the chip with the model
+      tb.tick(200);
+      model::SequencerView view = tb.model.sequencer(kSequencer);
+      if (starts) {
+        uint64_t cursor = tb.model.ts_at(pulse) + kMarksAdvance;
+        tb.check(view.state == KRK_SEQ_DONE && view.cursor == cursor,
+                 "model: sequencer %u state %u cursor %llu, expected done at cursor %llu", kSequencer, view.state,
+                 static_cast<unsigned long long>(view.cursor), static_cast<unsigned long long>(cursor));
+      } else {
+        tb.check(view.state == KRK_SEQ_IDLE, "model: sequencer %u state %u, expected idle", kSequencer, view.state);
+      }
+      check_sequencer(tb, kSequencer, behind ? "START_MASK behind the release" : "START_MASK before the release");
+    }
+  }
+
+  // Software reset showing one cycle before, on and one cycle after the
+  // cycle of a trigger
+  for (int delta : {-1, 0, 1}) {
+    as::Program program;
+    program << as::advance(300) << as::play(kWaveMark, 0x0400 + delta + 1, 0, 0, 4) << as::advance(300)
+            << as::play(kWaveMark, 0x0500, 0, 0, 5) << as::halt();
+    tb.load_program(kSequencer, program.words());
+    uint64_t start_ts = start(tb, bit, 60);
+    uint64_t trigger = tb.cycle_of_ts(start_ts + 300);
+    PairTiming dry = issue_pair(tb, krk_seq_reg(kSequencer, KRK_SQ_START_PC), 0, KRK_WIN_GLOBAL + KRK_SCRATCH, 0);
+    if (!dry.ok) return;
+    uint64_t issue = trigger + static_cast<uint64_t>(static_cast<int64_t>(delta)) - kShows - dry.first;
+    tb.check(tb.cycle() < issue, "planned reset issue cycle %llu passed", static_cast<unsigned long long>(issue));
+    while (tb.cycle() < issue) tb.tick();
+    size_t triggers = tb.wavegen.triggers().size();
+    PairTiming pair = issue_pair(tb, ctrl, KRK_SQ_CTRL_SOFT_RESET, KRK_WIN_GLOBAL + KRK_SCRATCH, 0);
+    if (!pair.ok) return;
+    uint64_t held = pair.issued + pair.first + kShows;
+    tb.progress("software reset held from cycle %llu, trigger due in cycle %llu", static_cast<unsigned long long>(held),
+                static_cast<unsigned long long>(trigger));
+    tb.tick(400);
+    size_t fired = tb.wavegen.triggers().size() - triggers;
+    size_t expected = held > trigger ? 1 : 0;
+    tb.check(fired == expected, "%zu triggers with the software reset held from cycle %llu and one due in %llu, "
+             "expected %zu", fired, static_cast<unsigned long long>(held), static_cast<unsigned long long>(trigger),
+             expected);
+    check_sequencer(tb, kSequencer, "in the software reset");
+    tb.write(ctrl, 0);
+  }
+
+  // START in CTRL reaches the sequencer in the second cycle after the
+  // handshakes, and the start cycle is that one or the next
+  tb.progress("START written to CTRL");
+  tb.load_program(kSequencer, marks(++serial).words());
+  PairTiming host_start = issue_pair(tb, ctrl, KRK_SQ_CTRL_START, KRK_WIN_GLOBAL + KRK_SCRATCH, 0);
+  if (!host_start.ok) return;
+  wait_stopped(tb, bit, 2000);
+  uint64_t at_unit = host_start.issued + host_start.first + 2;
+  uint64_t cursor = tb.read(krk_seq_reg(kSequencer, KRK_SQ_CURSOR_LO));
+  cursor |= uint64_t{tb.read(krk_seq_reg(kSequencer, KRK_SQ_CURSOR_HI))} << 32;
+  uint64_t earliest = tb.model.ts_at(at_unit) + kMarksAdvance;
+  tb.check(cursor == earliest || cursor == earliest + 1, "START in CTRL: cursor %llu, expected %llu or %llu",
+           static_cast<unsigned long long>(cursor), static_cast<unsigned long long>(earliest),
+           static_cast<unsigned long long>(earliest + 1));
+  tb.progress("START in CTRL starts in cycle %llu, %llu cycles after the handshakes",
+              static_cast<unsigned long long>(tb.cycle_of_ts(cursor - kMarksAdvance)),
+              static_cast<unsigned long long>(tb.cycle_of_ts(cursor - kMarksAdvance) - at_unit + 2));
+  tb.expect_read(krk_seq_reg(kSequencer, KRK_SQ_STATUS), KRK_SEQ_DONE, 0x7, "STATUS after START in CTRL");
+
+  // irq_o follows IRQ_ENABLE and IRQ_STATUS from the cycle each write shows
+  auto log = std::make_shared<IrqLog>();
+  tb.on_cycle([log, &tb](uint64_t cycle) {
+    if (log->recording) log->level[cycle] = tb.irq();
+  });
+  tb.load_program(kSequencer, marks(++serial).words());
+  start(tb, bit, 60);
+  wait_stopped(tb, bit, 2000);
+  tb.tick(20);
+  tb.check((tb.model.irq_status() & KRK_IRQ_SEQ_DONE) != 0, "model: SEQ_DONE is not pending after HALT");
+  auto expect_edge = [&](uint32_t addr, uint32_t data, bool before, const char* what) {
+    log->level.clear();
+    log->recording = true;
+    PairTiming pair = issue_pair(tb, addr, data, KRK_WIN_GLOBAL + KRK_SCRATCH, 0);
+    tb.tick(8);
+    log->recording = false;
+    if (!pair.ok) return;
+    uint64_t shows = pair.issued + pair.first + kShows;
+    for (uint64_t cycle = shows - 2; cycle <= shows + 2; ++cycle) {
+      bool level = cycle < shows ? before : !before;
+      auto found = log->level.find(cycle);
+      tb.check(found != log->level.end() && found->second == level, "%s: irq_o %d in cycle %llu, expected %d", what,
+               found == log->level.end() ? -1 : static_cast<int>(found->second),
+               static_cast<unsigned long long>(cycle), level);
+    }
+    tb.progress("%s shows at irq_o in cycle %llu", what, static_cast<unsigned long long>(shows));
+  };
+  expect_edge(KRK_WIN_GLOBAL + KRK_IRQ_ENABLE, KRK_IRQ_SEQ_DONE, false, "IRQ_ENABLE write");
+  expect_edge(KRK_WIN_GLOBAL + KRK_IRQ_STATUS, KRK_IRQ_SEQ_DONE, true, "IRQ_STATUS clear");
+  tb.axil.set_stall(0.3);
+
+  check_irq(tb);
+  check_errors(tb, "start at release");
+}
+
+}  // namespace krk::tests
