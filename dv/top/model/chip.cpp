@@ -323,7 +323,7 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
         s.soft_reset = soft;
         if (soft) break;
         if ((data & KRK_SQ_CTRL_START) && (s.state == SEQ_IDLE || s.state == SEQ_DONE)) {
-          start_sequencer(s, kHostStartSlack);
+          start_sequencer(s, 0);
         }
         if ((data & KRK_SQ_CTRL_STOP) && s.state != SEQ_IDLE && s.state != SEQ_HALTED && s.state != SEQ_RESET &&
             s.state != SEQ_DONE) {

@@ -25,10 +25,6 @@ namespace krk::model {
 constexpr unsigned kIssueSlack = 3;
 constexpr unsigned kStartSlack = 6;
 constexpr unsigned kLateFireSlack = 6;
-// A START in CTRL reaches its sequencer in the second cycle after the
-// handshakes and the model starts it in the third, which the specification
-// does not tell apart, so its cursor may read one cycle lower
-constexpr unsigned kHostStartSlack = 1;
 
 // Loads a result may see before it qualifies for nothing, and the cause of
 // an acquire retired by a load

@@ -81,7 +81,8 @@ struct IrqLog {
 // a sequencer can start in after its software reset clears, once with the
 // mask armed before the release and once with START_MASK as the write right
 // behind it. Then a software reset that shows one cycle before, on and one
-// cycle after a trigger, and IRQ_ENABLE and IRQ_STATUS against irq_o.
+// cycle after a trigger, START in CTRL, and IRQ_ENABLE and IRQ_STATUS
+// against irq_o.
 KRK_TEST(start_release, true) {
   tb.set_watchdog(200000);
   align(tb);
@@ -173,24 +174,19 @@ KRK_TEST(start_release, true) {
     tb.write(ctrl, 0);
   }
 
-  // START in CTRL reaches the sequencer in the second cycle after the
-  // handshakes, and the start cycle is that one or the next
+  // START in CTRL starts the sequencer in the cycle the write shows
   tb.progress("START written to CTRL");
   tb.load_program(kSequencer, marks(++serial).words());
   PairTiming host_start = issue_pair(tb, ctrl, KRK_SQ_CTRL_START, KRK_WIN_GLOBAL + KRK_SCRATCH, 0);
   if (!host_start.ok) return;
   wait_stopped(tb, bit, 2000);
-  uint64_t at_unit = host_start.issued + host_start.first + 2;
-  uint64_t cursor = tb.read(krk_seq_reg(kSequencer, KRK_SQ_CURSOR_LO));
-  cursor |= uint64_t{tb.read(krk_seq_reg(kSequencer, KRK_SQ_CURSOR_HI))} << 32;
-  uint64_t earliest = tb.model.ts_at(at_unit) + kMarksAdvance;
-  tb.check(cursor == earliest || cursor == earliest + 1, "START in CTRL: cursor %llu, expected %llu or %llu",
-           static_cast<unsigned long long>(cursor), static_cast<unsigned long long>(earliest),
-           static_cast<unsigned long long>(earliest + 1));
-  tb.progress("START in CTRL starts in cycle %llu, %llu cycles after the handshakes",
-              static_cast<unsigned long long>(tb.cycle_of_ts(cursor - kMarksAdvance)),
-              static_cast<unsigned long long>(tb.cycle_of_ts(cursor - kMarksAdvance) - at_unit + 2));
-  tb.expect_read(krk_seq_reg(kSequencer, KRK_SQ_STATUS), KRK_SEQ_DONE, 0x7, "STATUS after START in CTRL");
+  uint64_t started = host_start.issued + host_start.first + kShows;
+  uint64_t cursor = tb.model.ts_at(started) + kMarksAdvance;
+  tb.check(tb.model.sequencer(kSequencer).cursor == cursor, "model: START in CTRL ends at cursor %llu, expected %llu",
+           static_cast<unsigned long long>(tb.model.sequencer(kSequencer).cursor),
+           static_cast<unsigned long long>(cursor));
+  tb.progress("START in CTRL shows in cycle %llu", static_cast<unsigned long long>(started));
+  check_sequencer(tb, kSequencer, "START in CTRL");
 
   // irq_o follows IRQ_ENABLE and IRQ_STATUS from the cycle each write shows
   auto log = std::make_shared<IrqLog>();
