@@ -166,6 +166,7 @@ $(eval $(call krk_top_test,dma_reset_record_after,dma_reset_record_after,full,62
 $(eval $(call krk_top_test,seq_reset_release,seq_reset_release,full,63))
 $(eval $(call krk_top_test,capture_reset_release,capture_reset_release,full,64))
 $(eval $(call krk_top_test,start_release,start_release,full,67))
+$(eval $(call krk_top_test,start_time_compare,start_time_compare,full,68))
 
 # Load retirement, load count and booking
 $(eval $(call krk_top_test,load_backward,load_backward,full,41))

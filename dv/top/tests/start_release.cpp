@@ -224,3 +224,85 @@ KRK_TEST(start_release, true) {
 }
 
 }  // namespace krk::tests
+
+namespace krk::tests {
+namespace {
+
+// The timestamp shows LOAD_VALUE in the fourth cycle after the LOAD_NOW write
+constexpr uint64_t kLoadNowShows = 4;
+constexpr uint64_t kHalfRange = uint64_t{1} << 32;
+
+// Writes LOAD_VALUE and LOAD_NOW and returns the cycle that shows the value
+uint64_t load_now(Harness& tb, uint64_t value) {
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_LO, static_cast<uint32_t>(value));
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_HI, static_cast<uint32_t>(value >> 32));
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_LOAD_NOW);
+  uint64_t shows = tb.last_write_accept() + kLoadNowShows;
+  tb.check(tb.model.last_load_cycle() == shows, "model: LOAD_NOW shows in cycle %llu, expected %llu",
+           static_cast<unsigned long long>(tb.model.last_load_cycle()), static_cast<unsigned long long>(shows));
+  return shows;
+}
+
+// Checks that the sequencer ran the marks from a start in cycle started
+void expect_marks_from(Harness& tb, uint64_t started, const std::string& what) {
+  wait_stopped(tb, 1u << kSequencer, 2000);
+  settle(tb, 60);
+  uint64_t cursor = tb.model.ts_at(started) + kMarksAdvance;
+  model::SequencerView view = tb.model.sequencer(kSequencer);
+  tb.check(view.state == KRK_SEQ_DONE && view.cursor == cursor,
+           "model, %s: sequencer %u state %u cursor %llu, expected done at cursor %llu", what.c_str(), kSequencer,
+           view.state, static_cast<unsigned long long>(view.cursor), static_cast<unsigned long long>(cursor));
+  check_sequencer(tb, kSequencer, what);
+}
+
+}  // namespace
+
+// START_TIME against the timestamp as an unsigned 64-bit compare: a load
+// that lands one cycle short of, on and one cycle past START_TIME, and times
+// that a 32-bit serial compare would read the other way round
+KRK_TEST(start_time_compare, true) {
+  tb.set_watchdog(100000);
+  align(tb);
+  uint32_t bit = 1u << kSequencer;
+  unsigned serial = 0;
+
+  // Loads around an armed START_TIME
+  for (int delta : {-1, 0, 1}) {
+    tb.load_program(kSequencer, marks(++serial).words());
+    uint64_t start_time = tb.ts() + 100000;
+    tb.start_at(bit, start_time);
+    uint64_t value = start_time + static_cast<uint64_t>(static_cast<int64_t>(delta));
+    uint64_t shows = load_now(tb, value);
+    uint64_t started = delta < 0 ? shows + 1 : shows;
+    tb.progress("load of START_TIME %+d shows in cycle %llu, start in cycle %llu", delta,
+                static_cast<unsigned long long>(shows), static_cast<unsigned long long>(started));
+    expect_marks_from(tb, started, "load of START_TIME " + std::to_string(delta));
+  }
+
+  // Times 2^32 cycles behind and ahead, beyond the low word
+  load_now(tb, 5 * kHalfRange + 1000);
+  tb.load_program(kSequencer, marks(++serial).words());
+  uint64_t behind = tb.ts() + 200 - kHalfRange;
+  tb.write(KRK_WIN_GLOBAL + KRK_START_TIME_LO, static_cast<uint32_t>(behind));
+  tb.write(KRK_WIN_GLOBAL + KRK_START_TIME_HI, static_cast<uint32_t>(behind >> 32));
+  tb.write(KRK_WIN_GLOBAL + KRK_START_MASK, bit);
+  uint64_t started = tb.last_write_accept() + kShows;
+  tb.progress("START_TIME 2^32 - 200 cycles behind, start in cycle %llu", static_cast<unsigned long long>(started));
+  expect_marks_from(tb, started, "START_TIME 2^32 cycles behind");
+
+  uint64_t ahead = tb.ts() - 200 + kHalfRange;
+  tb.write(KRK_WIN_GLOBAL + KRK_START_TIME_LO, static_cast<uint32_t>(ahead));
+  tb.write(KRK_WIN_GLOBAL + KRK_START_TIME_HI, static_cast<uint32_t>(ahead >> 32));
+  tb.write(KRK_WIN_GLOBAL + KRK_START_MASK, bit);
+  tb.progress("START_TIME 2^32 - 200 cycles ahead, no start");
+  tb.tick(600);
+  tb.write(KRK_WIN_GLOBAL + KRK_START_MASK, 0);
+  tb.check(tb.model.sequencer(kSequencer).state == KRK_SEQ_DONE, "model: sequencer %u started on a time 2^32 ahead",
+           kSequencer);
+  check_sequencer(tb, kSequencer, "START_TIME 2^32 cycles ahead");
+
+  check_irq(tb);
+  check_errors(tb, "START_TIME compare");
+}
+
+}  // namespace krk::tests
