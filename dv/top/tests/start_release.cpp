@@ -119,8 +119,8 @@ KRK_TEST(start_release, true) {
                static_cast<unsigned long long>(pair.first), static_cast<unsigned long long>(pair.second),
                static_cast<unsigned long long>(dry.first), static_cast<unsigned long long>(dry.second));
 
-      // The start the specification gives: the first cycle at or after
-      // START_TIME from the one after the arming write, and none while held
+      // Expect the start in the first cycle at or after START_TIME from the
+      // one after the arming write, and none while the reset is held
       uint64_t pulse = behind ? std::max(armed, tb.cycle_of_ts(start_time)) : tb.cycle_of_ts(start_time);
       bool starts = pulse >= release;
       tb.progress("%s release, bit clear from cycle %llu, START_MASK from %llu, START_TIME at cycle %llu: %s",
@@ -129,7 +129,7 @@ KRK_TEST(start_release, true) {
                   static_cast<unsigned long long>(tb.cycle_of_ts(start_time)),
                   starts ? ("start in cycle " + std::to_string(pulse)).c_str() : "no start");
 
-      // The model agrees with that start, and the chip with the model
+      // Check the model against that start, and the chip against the model
       tb.tick(200);
       model::SequencerView view = tb.model.sequencer(kSequencer);
       if (starts) {
@@ -266,7 +266,7 @@ KRK_TEST(start_time_compare, true) {
   uint32_t bit = 1u << kSequencer;
   unsigned serial = 0;
 
-  // Loads around an armed START_TIME
+  // Load the timestamp around an armed START_TIME
   for (int delta : {-1, 0, 1}) {
     tb.load_program(kSequencer, marks(++serial).words());
     uint64_t start_time = tb.ts() + 100000;
@@ -279,7 +279,7 @@ KRK_TEST(start_time_compare, true) {
     expect_marks_from(tb, started, "load of START_TIME " + std::to_string(delta));
   }
 
-  // Times 2^32 cycles behind and ahead, beyond the low word
+  // Set START_TIME 2^32 cycles behind and ahead, beyond the low word
   load_now(tb, 5 * kHalfRange + 1000);
   tb.load_program(kSequencer, marks(++serial).words());
   uint64_t behind = tb.ts() + 200 - kHalfRange;
