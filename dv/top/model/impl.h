@@ -25,7 +25,6 @@ namespace krk::model {
 constexpr unsigned kIssueSlack = 3;
 constexpr unsigned kStartSlack = 6;
 constexpr unsigned kLateFireSlack = 6;
-constexpr unsigned kHostStartSlack = 24;
 
 // Loads a result may see before it qualifies for nothing, and the cause of
 // an acquire retired by a load
@@ -376,7 +375,6 @@ struct Sequencer {
 struct StartRequest {
   bool armed = false;
   uint32_t mask = 0;
-  uint64_t time = 0;
 };
 
 struct Capture;
