@@ -40,6 +40,34 @@ which ``bvalid`` (or ``rvalid``) is first high, for a unit that acknowledges
    * - local error (SLVERR or DECERR)
      - 3
 
+The cycles of a write are counted from *h*, the cycle of the later of its AW
+and W handshakes, so its request reaches the unit in *h* + 2. That holds for a
+write that finds the slave idle. A write that waits behind a read in progress
+is issued only in the cycle after that read's unit answers, and every cycle
+given from *h* then moves later by the same wait.
+
+Unless a register table gives another cycle, a unit performs a write in
+*h* + 2, the cycle in which the request reaches it. A written value is in force
+from *h* + 3. From that cycle the register reads it and the logic behind the
+register acts on it. A clear and a write of 1 to clear act in *h* + 2 itself,
+so a hardware update of the same register in *h* + 2 meets them with the
+outcome given in the interface specification (Contention). The global
+registers follow this rule, so ``irq_o`` follows an ``IRQ_ENABLE`` write or an
+``IRQ_STATUS`` clear from *h* + 3 and a new ``START_TIME`` is compared from
+*h* + 3. A read that follows a write always returns the new value, because the
+slave performs it only after the write is complete.
+
+The timebase, ingress, NCO and sequencer windows and the instruction memory
+windows register the request once more before they decode it. They perform a
+write in *h* + 3, so a written value is in force from *h* + 4, and a pulse
+bit, a clear and a write of 1 to clear act in *h* + 3. An instruction memory access takes the
+memory port in *h* + 3. A ``QUEUE_CANCEL`` reaches its queues in *h* + 4, and
+one cycle later for every cycle in which a ``CANCEL`` of the program takes the
+cancel port.
+
+What ``START``, ``STOP`` and ``SOFT_RESET`` do from these cycles on is given in
+the interface specification, in Sequencer (per sequencer) and Resets.
+
 Responses
 ---------
 
@@ -100,11 +128,24 @@ SLVERR when it refuses the access.
 Start at a time
 ---------------
 
-A write of ``START_MASK`` arms the sequencers in the mask. In the first cycle
-whose timestamp is at or after ``START_TIME`` (an unsigned 64-bit compare) the
-host drives a start pulse to every armed sequencer and disarms them. A start
-time already passed therefore starts them in the cycle after the write. A new
-write of ``START_MASK`` replaces the armed set, and a write of zero disarms it.
+A write of ``START_MASK`` arms the sequencers in its mask and replaces the
+armed set, and a write of zero disarms it. In every cycle *c* in which a set is
+armed and TS(c), the timestamp of cycle *c* itself, is at or after
+``START_TIME`` in an unsigned 64-bit compare, the host drives a start pulse to
+every armed sequencer in cycle *c* and disarms the whole set. Both registers
+are global registers and are in force from *h* + 3 of their write, so a
+``START_MASK`` write with ``START_TIME`` already passed starts its set in
+*h* + 3, the same cycle in which a ``START`` written to a sequencer's ``CTRL``
+starts it. A set armed earlier whose pulse falls in *h* + 2 of a new
+``START_MASK`` write still receives it, and the new set is armed from *h* + 3.
+
+The pulse disarms every bit of the set, whether its sequencer takes the start
+or not. A sequencer takes a start only in ``IDLE`` or ``DONE`` and outside its
+software reset (see Resets in the interface specification for the cycles), so
+a member that is running, halted or in reset misses the start that the rest
+of the set takes, and its bit is not armed any more. Write ``START_TIME``
+before ``START_MASK``, because each half of ``START_TIME`` is compared from its
+own *h* + 3 and an armed set can fire on a value that is half written.
 
 The start pulse comes from a combinational compare of the timestamp with
 ``START_TIME``, so it lands in the exact cycle even right after a timestamp

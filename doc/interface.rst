@@ -1400,13 +1400,15 @@ Global
    * - 0x020, 0x024
      - ``START_TIME_LO``, ``_HI``
      - RW
-     - timestamp for a masked start
+     - timestamp for a masked start, compared unsigned with the timestamp of
+       every cycle
    * - 0x028
      - ``START_MASK``
      - WO
-     - writing arms a start of every sequencer in the mask in the cycle whose
-       timestamp reaches ``START_TIME`` (at once when it has passed); all start
-       in the same cycle
+     - writing arms a start of every sequencer in the mask, in place of the
+       armed set, for the first cycle whose timestamp is at or after
+       ``START_TIME``; all start in that cycle (see the host interface guide,
+       Start at a time)
    * - 0x030
      - ``SEQ_DONE_STATUS``
      - W1C
@@ -1812,9 +1814,9 @@ Sequencer (per sequencer)
    * - 0x000
      - ``CTRL``
      - RW
-     - bit 0 ``START`` (pulse, in ``IDLE`` or ``DONE``), bit 1 ``STOP``
-       (pulse, goes to ``DONE``), bit 2 ``SOFT_RESET`` (level), bit 3
-       ``LATE_FIRE`` (level, reset 0 = drop late events)
+     - bit 0 ``START`` (pulse), bit 1 ``STOP`` (pulse), bit 2
+       ``SOFT_RESET`` (level, see Resets), bit 3 ``LATE_FIRE`` (level, reset
+       0 = drop late events); bits 0 and 1 read as zero
    * - 0x004
      - ``STATUS``
      - RO
@@ -1879,6 +1881,24 @@ Sequencer (per sequencer)
      - pulse
      - bit 0 trigger queue, bit 1 acquire queue
 
+Cycles of a write are counted from *h* as in the host interface guide
+(Transfers), and the sequencer window performs a write in *h* + 3. A sequencer takes a start pulse, from ``START`` or from
+``START_MASK``, only in a cycle in which it is in ``IDLE`` or ``DONE`` and its
+software reset is not in force, and that cycle is its start cycle. ``STATUS``
+reads running from the cycle after it. A start pulse in any other cycle is
+lost. ``START`` is a start pulse in *h* + 3. A
+``START`` in a write that sets ``SOFT_RESET`` or in the write that releases it
+is lost, so you write it in a write of its own after the release.
+
+``STOP`` acts in *h* + 3. A running sequencer completes no instruction from
+that cycle on, ``STATUS`` reads done from *h* + 4, and its
+``SEQ_DONE_STATUS`` bit and the ``SEQ_DONE`` cause are set from *h* + 5.
+Events already in its push buffers still reach its queues, and the queues keep
+firing what they hold. ``STOP`` has no effect in any other state.
+
+``LATE_FIRE`` is in force from *h* + 4, so it decides for every late event that
+leaves its queue from *h* + 4 on.
+
 Memory windows
 ~~~~~~~~~~~~~~
 
@@ -1904,12 +1924,14 @@ unit while it is held:
      - Clears
      - Ports and registers while held
    * - Sequencer ``SOFT_RESET``
-     - the sequencer (state ``IDLE``, program counter, registers, cursor,
-       frames), its trigger and acquire queues, its request slots, the parity
-       units it owns, its barrier membership (which breaks a barrier it is in)
+     - the sequencer (state, program counter, registers, cursor, frames), its
+       trigger and acquire queues and push buffers, its request slots, the
+       parity units it owns, its barrier membership (which breaks a barrier it
+       is in); not ``START_PC``, ``LATE_FIRE``, ``PARITY_INJECT``, the queue
+       counters or the instruction memory
      - its trigger port is idle; its instruction memory answers SLVERR; its
-       register window stays accessible; acquires already in the integrator
-       complete and yield results
+       register window stays accessible, and writes of ``REG(r)`` are ignored;
+       acquires already in the integrator complete and yield results
    * - Link receiver ``RX_CTRL`` bit 1
      - packet state, sequence expectation, results not yet released
      - received words are ignored; registers stay accessible
@@ -1929,6 +1951,40 @@ unit while it is held:
    * - Capture ``CTRL`` bit 3
      - the running or armed capture, done and ``COUNT``; not the buffer
      - the data window answers SLVERR; ``CTRL`` stays writable
+
+Sequencer software reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cycles here count from *h* of the ``CTRL`` write that sets or clears
+``SOFT_RESET`` (see the host interface guide, Transfers). The reset is in force
+from *h* + 4 of the write that sets the bit up to *h* + 3 of the write that
+clears it.
+
+When the bit is set, the sequencer runs as before up to *h* + 3, and an
+instruction that completes in *h* + 3 still reports ``DONE`` or its halt. From
+*h* + 4 no instruction completes. ``STATUS`` reads in reset from *h* + 5, and
+the program counter, registers, cursor and frames read zero from then on.
+
+Its queues are flushed in every cycle in which the reset is in force, so they
+discard every event from port cycle *h* + 5 on and read empty from *h* + 5. A
+trigger on the port in *h* + 4 or earlier still goes out, because its queue
+decided it in the cycle before. An acquire on the acquire queue's port in
+*h* + 4 or earlier that the integrator takes in that cycle opens its window and
+yields its result, and one that the integrator has not taken by *h* + 4 is
+discarded without a record. The queues raise no late or chain-end record after
+*h* + 4. The request slots read empty from *h* + 5. The parity units that the
+sequencer owns are cancelled in *h* + 4, so none of them completes from that
+cycle on. The barrier sees the sequencer inactive from *h* + 5.
+
+When the bit is cleared, the sequencer leaves its reset in *h* + 4 and is in
+``IDLE`` from *h* + 5, which ``STATUS`` shows. It takes a start pulse from
+*h* + 5 on. A start pulse in *h* + 3 or *h* + 4 is lost, and a ``START_MASK``
+pulse also clears its mask bit, so that sequencer misses a start that the rest
+of its mask takes. The B response of the releasing write is valid from *h* + 5
+at the earliest, so a ``START_MASK`` written after that response is always in
+time, and so is a ``START_TIME`` later than a timestamp that you read after it.
+Its queues take pushes and its instruction memory takes accesses again from
+*h* + 4.
 
 Contention
 ----------

@@ -137,6 +137,28 @@ A ``PLAY`` whose predicate suppresses it is not checked, because it pushes
 nothing. ``START`` is refused in ``HALTED``, and a software reset returns the
 sequencer to ``IDLE``. ``STOP`` ends a running program as ``DONE``.
 
+Start, stop and software reset
+------------------------------
+
+``krk_seq_regs`` registers every request of the window before it decodes it.
+``START`` and ``STOP`` are decoded from that register and reach
+``krk_seq_control`` in the decode cycle. The start pulse of ``START_MASK``
+comes straight from the compare in the global registers and is ORed with
+``START``.
+``SOFT_RESET`` is a register behind the same decode, so it acts from the cycle
+after the decode cycle. Its output aborts execute, flushes the fetch buffer,
+clears the registers, the cursor and the frames, drives the flush input of the
+queues and the push buffers, and resets the request slots and the owned parity
+units in the router.
+
+The run state enters ``RESET`` in the cycle after the level rises. After the
+level falls the state stays in ``RESET`` for one more cycle and then moves to
+``IDLE``, and a start is taken only in ``IDLE`` or ``DONE``. A start pulse in
+the decode cycle of the releasing write or in the cycle after it is therefore
+lost, and the global registers have already disarmed the mask bit of a
+``START_MASK`` pulse. The cycles, counted from the host handshakes, are in the
+interface specification (Resets).
+
 Barrier
 -------
 
