@@ -1882,13 +1882,14 @@ Sequencer (per sequencer)
      - bit 0 trigger queue, bit 1 acquire queue
 
 Cycles of a write are counted from *h* as in the host interface guide
-(Transfers), and the sequencer window performs a write in *h* + 3. A sequencer takes a start pulse, from ``START`` or from
-``START_MASK``, only in a cycle in which it is in ``IDLE`` or ``DONE`` and its
-software reset is not in force, and that cycle is its start cycle. ``STATUS``
-reads running from the cycle after it. A start pulse in any other cycle is
-lost. ``START`` is a start pulse in *h* + 3. A
-``START`` in a write that sets ``SOFT_RESET`` or in the write that releases it
-is lost, so you write it in a write of its own after the release.
+(Transfers), and the sequencer window performs a write in *h* + 3. A sequencer
+takes a start pulse, from ``START`` or from ``START_MASK``, only in a cycle in
+which it is in ``IDLE`` or ``DONE`` and its software reset is not in force,
+and that cycle is its start cycle. ``STATUS`` reads running from the cycle
+after it. A start pulse in any other cycle is lost. ``START`` is a start pulse
+in *h* + 3. A ``START`` in a write that sets ``SOFT_RESET`` or in the write
+that releases it is lost, so you write it in a write of its own after the
+release.
 
 ``STOP`` acts in *h* + 3. A running sequencer completes no instruction from
 that cycle on, ``STATUS`` reads done from *h* + 4, and its
