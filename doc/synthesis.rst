@@ -592,10 +592,10 @@ for the router and 514 s for the bank.
 Chips
 -----
 
-Both chips were synthesized by their targets from the same tree, with every
-module kept and the copies merged, and timed by the same targets' timing step
-at the default settings. The runs shared a machine of 8 cores with other
-builds, at a load average of about 12, so the wall times are long.
+Both chips were synthesized by their targets from this release's RTL, with
+every module kept and the copies merged, and timed by the same targets' timing
+step at the default settings. The runs shared a machine of 8 cores with three
+layout runs and the simulations, at a load average of 13 to 20.
 
 .. list-table::
    :header-rows: 1
@@ -607,38 +607,31 @@ builds, at a load average of about 12, so the wall times are long.
      - Worst flop-to-flop slack (ps)
      - Synthesis and timing wall time
    * - Full, ``make synth``
-     - 3,084,345
-     - 638,318.7
-     - 576.1
-     - 576.1
-     - 5,390 s and 557 s
+     - 3,079,834
+     - 638,183.5
+     - 553.5
+     - 553.5
+     - 1,404 s and 417 s
    * - Drive-only, ``make synth-drive``
-     - 992,000
-     - 345,359.6
-     - 609.5
-     - 609.5
-     - not recorded
+     - 1,001,060
+     - 346,272.9
+     - 585.4
+     - 585.4
+     - 727 s and 247 s
 
 Neither chip has a failing endpoint. The full chip holds 66
 ``fakeram7_2048x39``, 16 ``fakeram_256x128`` and 3 ``fakeregfile_128x64``, and
-the drive-only chip 64 ``fakeram7_2048x39`` and 2 ``fakeregfile_128x64``. The
+the drive-only chip 64 ``fakeram7_2048x39`` and 3 ``fakeregfile_128x64``. The
 full chip timed 12 modules alone, the drive-only chip 5.
 
-The full-chip row was run on the RTL with this release's record path,
-integrator, link, ingress, error collector, readout register and capture
-changes, before the router's load-cycle fix and the DMA engine's enable term,
-each of which adds a few gates. The machine was shared with four layout runs
-and the simulations, at a load average of 12 to 40, so its wall times are
-about three times those of the run before. Its worst path runs from the timebase's
-sync width register into the ``time_next_i`` port of every acquire queue, and
-its worst port path from the converter samples (``adc_sample_i``) into the
-ingress of each feedline (618.0 ps, with the 750 ps input budget). The
-drive-only row was run on the same record path, link and collector changes,
-and its worst path between flops starts at the operand index of a sequencer's
-control and runs through the ALU, the timeline and the control into the fetch
-buffer. Of the modules that the full chip timed alone, the ingress has the
-least slack inside (1,191.2 ps), followed by the integrator context
-(1,256.7 ps).
+The worst path of the full chip runs from the timebase's sync width register
+into the ``time_next_i`` port of every acquire queue, and its worst port path
+from the converter samples (``adc_sample_i``) into the ingress of each feedline
+(608.0 ps, with the 750 ps input budget). The worst path of the drive-only chip
+runs from the operand index of a sequencer's control through the ALU, the
+timeline and the control into the retire input of its timeline. Of the modules that the full
+chip timed alone, the ingress has the least slack inside (1,191.2 ps), followed
+by the integrator context (1,274.0 ps).
 
 The timebase gives the sequencers, the router, the barrier and the readout
 each a registered copy of the timestamp (``krk_time_copy``), loaded from the

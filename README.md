@@ -134,8 +134,8 @@ These work and are tested at the top level:
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | on this release's RTL, over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the error records collected equal the model's count | `make soak` |
 | Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | on this release's RTL, over 994,395 cycles and 27,730 packets (27 lost, 25 corrupted), with 166 early or late syncs and 438 glitches, 32,941 local and 32,883 remote results and 1,552 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted | `make soak-two` |
-| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,084,345 cells, 638,318.7 um² with macros; worst setup slack 576.1 ps, between flops (timebase into the acquire queues), no failing endpoint; on this release's RTL before the router's load-cycle fix and the DMA engine's enable term | `make synth` |
-| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 992,000 cells, 345,359.6 um² with macros, on the RTL with this release's record path, link and collector changes; worst setup slack 609.5 ps, between flops, no failing endpoint | `make synth-drive` |
+| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,079,834 cells, 638,183.5 um² with macros, worst setup slack 553.5 ps between flops (timebase into the acquire queues), no failing endpoint | `make synth` |
+| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 1,001,060 cells, 346,272.9 um² with macros, worst setup slack 585.4 ps between flops, no failing endpoint | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (206,939 cells), the 16 discriminator (14,839 cells each) and the timebase netlists in the RTL full chip, with the project's flop and latch models in place of the platform's | `make gls` |
 | Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver and timebase netlists in the RTL drive-only chip beside an RTL full chip | `make gls GLS_CHIP=drive` |
@@ -244,9 +244,6 @@ because layout has not passed on every unit.
   two hours on the shared machine. This release changed no arithmetic of the
   readout path. `make soak` and `make soak-two` were rerun and give the
   figures above.
-- The full chip was synthesized before the router's load-cycle fix and the DMA
-  engine's enable term, and the drive-only chip before this release's closure
-  changes.
 - The event queue's resolution bound is proved only to depth 18 (BMC). The DMA
   engine proof bounds the return to idle after the last response, not the time
   a buffered record takes to reach the ring.
