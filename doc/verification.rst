@@ -9,7 +9,7 @@ the link, against the transaction-level reference model (``model::Chip``) and a
 scoreboard, with its own AXI4-Lite master, AXI4 slave memory, converter, qubit,
 link and waveform-generator models. Expected values come from the models,
 never from the design. Every test runs in ``make test``, with assertions on and
-from random initial state, and the build document describes how a test is
+from random initial state, and Build and test flow describes how a test is
 written and registered.
 
 Coverage is measured over the same runs. Each test model is built with
@@ -117,7 +117,7 @@ Ingress, NCO and mixer
      - ``ingress``, ``top_ingress``, ``top_soak``
      - ``ingress_overrange``, ``result_taint``
    * - A frozen lane is tainted, counted once per run and recorded, and its
-       records leave one per cycle, lowest lane first
+       records leave one per cycle, in round-robin order of the lanes
      - ``ingress``, ``top_ingress``, ``top_frozen_short``,
        ``top_soak_frozen_pair``, ``top_frozen_fair``
      - ``error_frozen_lane``
@@ -136,7 +136,7 @@ Ingress, NCO and mixer
      - ``nco_mixer``, ``top_capture_mixer``, ``accuracy``
      - none
    * - NCO purity of at least 85 dBc
-     - ``nco_sfdr`` (four frequencies), ``make sfdr`` (twelve)
+     - ``nco_sfdr`` (five frequencies), ``make sfdr`` (twelve)
      - none
 
 Weighted integration and discrimination
@@ -606,8 +606,8 @@ that were not hit.
 A line is a source line of ``rtl/`` that holds a statement of an ``always``
 block or a function, and it is covered when a statement on it ran. Verilator
 gives a continuous assignment no line point, so lines count the procedural
-code only (2,090 of the 12,776 lines of ``rtl/``). The branches are both arms
-of every ``if``, including the implicit ``else``, both arms of every ``?:``,
+code only (2,143 line points in 13,365 lines of ``rtl/``). The branches are
+both arms of every ``if``, including the implicit ``else``, both arms of every ``?:``,
 also in continuous assignments, and every ``case`` item, including
 ``default``. Lines and branches of every instance are joined, so a line counts
 once whatever the number of channels or sequencers. The testbenches, the
@@ -787,7 +787,8 @@ staging grew to ten records, with the machine's load near 26. The DMA engine
 time is from a later run of ``make formal-dma-engine`` alone on the same two
 cores, with the load near 17.
 Note that yices does not close the integrator induction within ten
-minutes, so that task uses bitwuzla and stops, failing, after 150 seconds.
+minutes, so that task uses bitwuzla, and a run that has not closed the
+induction after 150 seconds stops and fails.
 
 Event queue
 ~~~~~~~~~~~
@@ -961,8 +962,7 @@ queue expects the written tag to carry the channel of the staging it left,
 whatever channel bits the arriving tag held. The buffer count from the DMA engine is free. The results
 that a software reset clears from the staging are neither written nor
 counted, as the specification allows. ``drops_counted`` is the one assertion
-that states where a dropped result is counted, so it is the one to change when
-drops are counted in the overflow record.
+that states where a dropped result is counted.
 
 DMA engine
 ~~~~~~~~~~
