@@ -23,8 +23,10 @@ pnr_settings.krk_host := CORE_UTILIZATION=7
 pnr_settings.krk_global_regs := CORE_UTILIZATION=20
 
 # The capture buffer's two fakeram7_2048x39 macros are 166.6 um tall, more
-# than the side of a core at 40 % utilization
-pnr_settings.krk_capture := CORE_UTILIZATION=20
+# than the side of a core at 40 % utilization. Their clock pins end far from
+# the data flops, and routing moved the macro data paths from 15 ps to -19.3 ps
+# of hold at BC, so the hold repair gets a 50 ps margin there.
+pnr_settings.krk_capture := CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=50
 
 # The error collector of the full chip has 70 sources and a two-deep queue,
 # and its 4,483 pins need a core at 30 % utilization
