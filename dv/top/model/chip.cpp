@@ -518,7 +518,10 @@ void Chip::step(uint64_t cycle, const PortInputs& inputs) {
     if (m.now_ts() != m.start.time) m.fail("masked start happened after START_TIME, start cycle not exact");
     for (unsigned index = 0; index < kSequencers; ++index) {
       Sequencer& s = m.sequencers[index];
-      if (((m.start.mask >> index) & 1) && (s.state == SEQ_IDLE || s.state == SEQ_DONE)) m.start_sequencer(s, 0);
+      if (((m.start.mask >> index) & 1) && (s.state == SEQ_IDLE || s.state == SEQ_DONE)) {
+        m.start_sequencer(s, 0);
+        s.issue_first = s.issue_last = cycle + kStartToExecute;
+      }
     }
     m.start.armed = false;
   }

@@ -64,28 +64,22 @@ void Chip::Impl::report_late(Sequencer& s, Queue& queue, const Event& event, uns
        std::to_string(s.index) + (cause == CAUSE_CHAIN_END ? " ends its chain" : " is late"));
 }
 
-// An acquire that is taken measures its next deadline from the cycle it
-// leaves, like a dropped one
-void Chip::Impl::rearm(Sequencer& s, Queue& queue, const Event& event, bool cancelled) {
-  if (cancelled) return;
-  uint32_t from = now32();
-  rearm(s, queue, event, cycle + 2, from, from);
-}
-
-// Re-arms a periodic event that left, placed in the next cycle and decided
-// from ready on, or ends its chain when the next deadline is less than two
-// cycles after the timestamp it is measured from. A trigger measures from
-// its port cycle and a dropped event from the cycle after it left, which the
-// model may know only to a range. Returns whether the chain ended.
-bool Chip::Impl::rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t ready, uint32_t from_first,
-                       uint32_t from_last) {
+// Re-arms a periodic event that left, placed in the cycle after the pop and
+// decided from ready on, or ends its chain when the next deadline is less
+// than two cycles after the timestamp it is measured from. A trigger
+// measures from its port cycle and a dropped or taken event from the cycle
+// after it left, which the model may know only to a range. Returns whether
+// the chain ended.
+bool Chip::Impl::rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t ready, uint64_t ready_last,
+                       uint32_t from_first, uint32_t from_last) {
   if (event.period == 0) return false;
   Event next = event;
   next.deadline = event.deadline + event.period;
   next.late = false;
+  next.pushed = false;
   next.order = ++order;
   next.ready = ready;
-  next.ready_last = ready;
+  next.ready_last = ready_last;
   bool ends = serial_difference(next.deadline, from_last) < 2;
   if (ends != (serial_difference(next.deadline, from_first) < 2)) {
     fail("sequencer " + std::to_string(s.index) + ": " + (queue.acquire ? "acquire" : "trigger") + " id " +
@@ -96,8 +90,36 @@ bool Chip::Impl::rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t 
     report_late(s, queue, event, CAUSE_CHAIN_END, event.deadline);
     return true;
   }
+  delay_pushes(queue, ready - 2, ready_last - 2);
   insert(queue, next);
   return false;
+}
+
+// A re-arm is placed before a push taken in the cycle before, so that push
+// waits one cycle, and so does each push taken right behind it, because the
+// queue takes nothing while a taken event waits. A push is placed two
+// cycles before its ready cycle.
+void Chip::Impl::delay_pushes(Queue& queue, uint64_t placed_first, uint64_t placed_last) {
+  std::vector<Event*> pushes;
+  for (Event& event : queue.entries) {
+    if (event.pushed && event.ready_last >= placed_first + 2) pushes.push_back(&event);
+  }
+  std::sort(pushes.begin(), pushes.end(), [](const Event* a, const Event* b) { return a->order < b->order; });
+  uint64_t blocked_first = placed_first;
+  uint64_t blocked_last = placed_last;
+  for (Event* event : pushes) {
+    uint64_t first = event->ready - 2;
+    uint64_t last = event->ready_last - 2;
+    if (first > blocked_last || last < blocked_first) break;
+    if (first == last && blocked_first == blocked_last) {
+      event->ready += 1;
+      event->ready_last += 1;
+    } else {
+      event->ready_last += 1;
+    }
+    blocked_first = std::max(blocked_first, first) + 1;
+    blocked_last = last + 1;
+  }
 }
 
 // Expect a trigger of the event at the port within a range of cycles
@@ -117,20 +139,55 @@ void Chip::Impl::expect_trigger(const Sequencer& s, const Event& event, bool lat
   note("expect trigger " + trigger.str());
 }
 
+// Latest port cycle of a late pop that the model makes in this cycle. It is
+// later only when the push or the pop before it is known to a range.
+uint64_t Chip::Impl::push_port_last(const Queue& queue, const Event& head) const {
+  return std::max({cycle, head.ready_last, queue.last_leave_late + 1});
+}
+
 // Pops the head of the trigger queue as late: dropped, or fired at the port
 // in this cycle with LATE_FIRE set
 void Chip::Impl::leave_late(Sequencer& s, Queue& queue) {
   Event head = queue.entries.front();
   queue.entries.erase(queue.entries.begin());
   if (!head.late) report_late(s, queue, head, CAUSE_LATE, head.deadline);
+
+  // A head found late at the head carries the uncertainty of its deadline
+  uint64_t slack = head.late ? 0 : head.slack;
+  uint64_t port_last = push_port_last(queue, head) + slack;
   queue.last_leave = cycle;
+  queue.last_leave_late = port_last;
   queue.head_leave = 0;
-  uint64_t port_last = head.late ? std::max(cycle, head.ready_last) : cycle;
-  if (s.late_fire || head.late) {
-    expect_trigger(s, head, true, head.late ? head.late_first : cycle - std::min<uint64_t>(head.slack, cycle),
-                   std::max(head.late ? head.late_last : cycle, cycle + kLateFireSlack));
-  }
-  queue.last_pop_ended = rearm(s, queue, head, cycle + 2, now32(), static_cast<uint32_t>(timebase.at(port_last)));
+  if (s.late_fire || head.late) expect_trigger(s, head, true, cycle - std::min<uint64_t>(slack, cycle), port_last);
+  queue.last_pop_ended = rearm(s, queue, head, cycle + 2, port_last + 2, now32(),
+                               static_cast<uint32_t>(timebase.at(port_last)));
+}
+
+// Takes the head of the acquire queue at its port in this cycle, known to
+// the range up to taken_last
+void Chip::Impl::take_head(Sequencer& s, uint64_t taken_last, bool loose) {
+  Queue& aq = s.acquire;
+  Event head = aq.entries.front();
+  AcquireEvent acquire;
+  acquire.channel = s.index;
+  acquire.serial = head.serial;
+  acquire.length = head.length;
+  acquire.base = head.base;
+  acquire.id = head.id;
+  acquire.deadline = head.deadline;
+  acquire.late = head.late;
+  acquire.taken_last = taken_last;
+  acquire.take_loose = loose;
+  take_acquire(s.index, acquire);
+
+  // A take from the port keeps the model's own cycle for what follows it
+  uint64_t measured = loose ? cycle : taken_last;
+  aq.entries.erase(aq.entries.begin());
+  aq.last_leave = cycle;
+  aq.last_leave_late = measured;
+  aq.head_leave = 0;
+  aq.port_order = 0;
+  aq.last_pop_ended = rearm(s, aq, head, cycle + 2, measured + 2, now32(), static_cast<uint32_t>(timebase.at(measured)));
 }
 
 // The model steps at port cycles, so the queue decision of cycle c - 1 is
@@ -153,15 +210,16 @@ void Chip::Impl::step_queues(Sequencer& s) {
     int32_t ahead = serial_difference(head.deadline, now);
     if (tq.head_leave != 0) {
       if (cycle >= tq.head_leave) leave_late(s, tq);
-    } else if (head.late) {
-      if (cycle >= tq.head_first && cycle >= head.late_first) leave_late(s, tq);
-    } else if (cycle >= tq.head_first && ahead == 0) {
+    } else if (cycle < tq.head_first) {
+      // not yet at the head
+    } else if (!head.late && ahead == 0) {
       Event fired = head;
       tq.entries.erase(tq.entries.begin());
       tq.last_leave = cycle;
+      tq.last_leave_late = cycle;
       expect_trigger(s, fired, false, cycle - std::min<uint64_t>(fired.slack, cycle), cycle);
-      tq.last_pop_ended = rearm(s, tq, fired, cycle + 2, now, now);
-    } else if (cycle >= tq.head_first && ahead < 0) {
+      tq.last_pop_ended = rearm(s, tq, fired, cycle + 2, cycle + 2, now, now);
+    } else if (head.late || ahead < 0) {
       bool record_in_way = tq.last_pop_ended && tq.last_leave + 1 == cycle;
       if (cycle == tq.head_first && !record_in_way) {
         leave_late(s, tq);
@@ -171,46 +229,67 @@ void Chip::Impl::step_queues(Sequencer& s) {
     }
   }
 
-  // Acquire queue: leaves ACQ_LEAD cycles ahead of the window
+  // Acquire queue: an acquire is at its port in the cycle of its release
+  // time, ACQ_LEAD cycles ahead of the window, and the integrator takes it
+  // there unless its order store is full
   if (!full) return;
   Queue& aq = s.acquire;
-  bool left = false;
-  while (!aq.entries.empty() && !left) {
-    Event head = aq.entries.front();
-    if (cycle < head.ready) break;
-    uint32_t leave = head.deadline - kAcqLead;
-    bool due = leave == now;
-    bool passed = reached(now, leave) && !due;
-    if (!head.late && !due && !passed) break;
-    bool store_full = acquire_store_full(s.index);
-    if (!head.late && (passed || store_full)) {
-      report_late(s, aq, head, CAUSE_LATE, head.deadline);
-      aq.entries.front().late = true;
-      aq.entries.front().late_first = cycle;
-      if (!s.late_fire) {
-        aq.entries.erase(aq.entries.begin());
-        aq.last_leave = cycle;
-        rearm(s, aq, head, cycle + 2, now, now);
-        continue;
-      }
-      head = aq.entries.front();
-    }
-    if (store_full) break;
+  if (aq.entries.empty()) return;
+  Event& head = aq.entries.front();
 
-    AcquireEvent acquire;
-    acquire.channel = s.index;
-    acquire.serial = head.serial;
-    acquire.length = head.length;
-    acquire.base = head.base;
-    acquire.id = head.id;
-    acquire.deadline = head.deadline;
-    acquire.late = head.late;
-    take_acquire(s.index, acquire);
-    left = true;
+  // A late acquire that waits at the port is taken once the store has room.
+  // The model knows the cycle in which a result frees the store only to a
+  // range.
+  if (aq.port_order == head.order) {
+    if (!acquire_store_full(s.index)) take_head(s, cycle + kTakeSlack, true);
+    return;
+  }
+
+  if (head.order != aq.head_order) {
+    aq.head_order = head.order;
+    aq.head_first = std::max(cycle, head.ready);
+    aq.head_leave = 0;
+  }
+  int32_t ahead = serial_difference(head.deadline - kAcqLead, now);
+  bool late = head.late;
+  if (aq.head_leave != 0) {
+    if (cycle < aq.head_leave) return;
+    late = true;
+  } else if (cycle < aq.head_first) {
+    return;
+  } else if (head.late || ahead < 0) {
+    bool record_in_way = aq.last_pop_ended && aq.last_leave + 1 == cycle;
+    if (cycle != aq.head_first || record_in_way) {
+      aq.head_leave = cycle + 1;
+      return;
+    }
+    late = true;
+  } else if (ahead != 0) {
+    return;
+  }
+
+  // The acquire leaves: on time, or late and then dropped, or fired late
+  bool store_full = acquire_store_full(s.index);
+  if (!head.late && (late || store_full)) {
+    report_late(s, aq, head, CAUSE_LATE, head.deadline);
+    head.late = true;
+  }
+  uint64_t port_last = push_port_last(aq, head);
+  if (head.late && !s.late_fire) {
+    Event dropped = head;
     aq.entries.erase(aq.entries.begin());
     aq.last_leave = cycle;
-    rearm(s, aq, head, false);
+    aq.last_leave_late = port_last;
+    aq.head_leave = 0;
+    aq.last_pop_ended = rearm(s, aq, dropped, cycle + 2, port_last + 2, now,
+                              static_cast<uint32_t>(timebase.at(port_last)));
+    return;
   }
+  if (store_full) {
+    aq.port_order = head.order;
+    return;
+  }
+  take_head(s, port_last, false);
 }
 
 void Chip::Impl::cancel(Sequencer& s, unsigned id, bool acquire, bool trigger, bool from_host) {
@@ -230,6 +309,7 @@ void Chip::Impl::push_event(Sequencer& s, Event event, bool acquire) {
   Queue& queue = acquire ? s.acquire : s.trigger;
   event.order = ++order;
   event.slack = s.cursor_slack;
+  event.pushed = true;
 
   // Compare the deadline with the insert time, which is known to a range
   uint64_t deadline_ts = now_ts() + serial_difference(event.deadline, now32());
@@ -243,26 +323,21 @@ void Chip::Impl::push_event(Sequencer& s, Event event, bool acquire) {
          " is pushed in cycles " + std::to_string(s.issue_first) + " to " + std::to_string(s.issue_last) +
          ", so whether it is late is not fixed");
   }
-  // An event is taken in the cycle after its issue and is at the head in the
-  // cycle after that, so a late one leaves there and a late trigger reaches
-  // its port, or would have, one cycle later again. A taken event may wait a
-  // cycle behind a re-arm.
-  uint64_t port_first = s.issue_first + kInsertToPort - 1;
-  uint64_t port_last = s.issue_last + kInsertToPort;
-  if (!acquire) {
-    event.ready = port_first;
-    event.ready_last = port_last;
-  }
+
+  // An event is taken in the cycle after its issue and placed in the cycle
+  // after that, and it is decided at the head from the next cycle on. A late
+  // one leaves there, so a late trigger or acquire reaches its port, or
+  // would have, four cycles after the issue.
+  event.ready = s.issue_first + kInsertToPort;
+  event.ready_last = s.issue_last + kInsertToPort;
   if (late) {
     report_late(s, queue, event, CAUSE_LATE, event.deadline);
     if (!s.late_fire) {
-      rearm(s, queue, event, port_first + 2, static_cast<uint32_t>(timebase.at(port_first)),
-            static_cast<uint32_t>(timebase.at(port_last)));
+      rearm(s, queue, event, event.ready + 2, event.ready_last + 2, static_cast<uint32_t>(timebase.at(event.ready)),
+            static_cast<uint32_t>(timebase.at(event.ready_last)));
       return;
     }
     event.late = true;
-    event.late_first = s.issue_first + 1;
-    event.late_last = s.issue_last + kInsertToPort + kLateFireSlack;
   }
   insert(queue, event);
 }

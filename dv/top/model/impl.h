@@ -24,8 +24,10 @@ namespace krk::model {
 // differs across them.
 constexpr unsigned kIssueSlack = 3;
 constexpr unsigned kStartSlack = 6;
-constexpr unsigned kLateFireSlack = 6;
 constexpr unsigned kHostStartSlack = 24;
+// A masked start is exact, and the first instruction executes three cycles
+// after the start cycle
+constexpr unsigned kStartToExecute = 3;
 
 // Loads a result may see before it qualifies for nothing, and the cause of
 // an acquire retired by a load
@@ -178,6 +180,8 @@ struct AcquireEvent {
   bool late = false;
   bool late_uncertain = false;
   uint64_t taken_cycle = 0;
+  uint64_t taken_last = 0;     // latest take cycle, for a take the model knows to a range
+  bool take_loose = false;     // taken from the port once the order store had room
   uint64_t loads_before = 0;   // load_total before the take cycle
   bool loads_uncertain = false;
 };
@@ -192,6 +196,7 @@ struct Window {
   uint64_t open_cycle = 0;
   uint64_t open_ts = 0;
   bool open_uncertain = false;
+  std::optional<uint64_t> open_spread;  // later opening samples a take range allows
   unsigned integrated = 0;
   bool done = false;
   uint64_t last_cycle = 0;
@@ -310,11 +315,10 @@ struct Event {
   unsigned base = 0;
   uint64_t order = 0;
   bool late = false;           // already reported late, waiting to fire
-  uint64_t late_first = 0;     // earliest cycle a late fire may show
-  uint64_t late_last = 0;      // latest cycle a late fire may show
   uint64_t slack = 0;          // uncertainty of the deadline's port cycle
-  uint64_t ready = 0;          // first cycle in which it can be decided at the head
-  uint64_t ready_last = 0;     // the same, latest, for a trigger pushed late
+  uint64_t ready = 0;          // first port cycle of a decision at the head
+  uint64_t ready_last = 0;     // the same, latest, for a push known to a range
+  bool pushed = false;         // placed from a push, not re-armed
 };
 
 struct Queue {
@@ -323,12 +327,14 @@ struct Queue {
   uint32_t late_count = 0;
   uint32_t cancel_miss = 0;
   uint64_t last_leave = 0;
+  uint64_t last_leave_late = 0;  // latest port cycle of that pop
   bool last_pop_ended = false;
-  // Head of the trigger queue: its order, first cycle at the head and the
-  // cycle in which it leaves once found late
+  // Head: its order, first cycle at the head and the cycle in which it
+  // leaves once found late
   uint64_t head_order = 0;
   uint64_t head_first = 0;
   uint64_t head_leave = 0;
+  uint64_t port_order = 0;  // late acquire that left and waits at the port
 };
 
 struct Sequencer {
@@ -464,10 +470,13 @@ struct Chip::Impl {
   void halt(Sequencer& s, unsigned cause, unsigned opcode);
   void push_event(Sequencer& s, Event event, bool acquire);
   void insert(Queue& queue, const Event& event);
-  void rearm(Sequencer& s, Queue& queue, const Event& event, bool cancelled);
-  bool rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t ready, uint32_t from_first, uint32_t from_last);
+  bool rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t ready, uint64_t ready_last, uint32_t from_first,
+             uint32_t from_last);
+  void delay_pushes(Queue& queue, uint64_t placed_first, uint64_t placed_last);
+  uint64_t push_port_last(const Queue& queue, const Event& head) const;
   void expect_trigger(const Sequencer& s, const Event& event, bool late, uint64_t first, uint64_t last);
   void leave_late(Sequencer& s, Queue& queue);
+  void take_head(Sequencer& s, uint64_t taken_last, bool loose);
   void report_late(Sequencer& s, Queue& queue, const Event& event, unsigned cause, uint32_t deadline);
   void cancel(Sequencer& s, unsigned id, bool acquire, bool trigger, bool from_host);
   void start_sequencer(Sequencer& s, uint64_t slack);

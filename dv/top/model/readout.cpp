@@ -170,14 +170,15 @@ void Chip::Impl::take_acquire(unsigned channel, const AcquireEvent& acquire) {
 
     // A window opens only on a sample that was at the port in the cycle its
     // acquire was taken or later. The readout step has already mixed the
-    // sample of this cycle, so integrate it here. The take cycle is known to
-    // one cycle.
+    // sample of this cycle, so integrate it here. When the take is known
+    // only to a range, so are the opening sample and the sums.
     Window& placed = c.held.back();
     if (c.last_sample && c.last_sample->first == cycle) {
       integrate(c, placed, cycle, c.last_sample->second);
-      if (placed.opened) {
+      if (placed.opened && (acquire.take_loose || acquire.taken_last > cycle)) {
         placed.open_uncertain = true;
         placed.iq_known = false;
+        if (!acquire.take_loose) placed.open_spread = timebase.at(acquire.taken_last) - placed.open_ts;
       }
     }
     return;
@@ -236,7 +237,7 @@ void Chip::Impl::retire_held(unsigned channel) {
   if (!full) return;
   Sequencer& s = sequencers[channel];
   Queue& aq = s.acquire;
-  if (aq.entries.empty() || !aq.entries.front().late || !acquire_store_full(channel)) return;
+  if (aq.entries.empty() || aq.port_order != aq.entries.front().order || !acquire_store_full(channel)) return;
   Event head = aq.entries.front();
   std::string name = "channel " + std::to_string(channel) + " acquire serial " + std::to_string(head.serial);
   if (!far_ahead(head.deadline, loaded)) return;
@@ -272,7 +273,9 @@ void Chip::Impl::retire_held(unsigned channel) {
   note(name + " held at its queue's port is retired by the load");
   aq.entries.erase(aq.entries.begin());
   aq.last_leave = cycle;
-  rearm(s, aq, head, false);
+  aq.last_leave_late = cycle;
+  aq.port_order = 0;
+  aq.last_pop_ended = rearm(s, aq, head, cycle + 2, cycle + 2, now32(), now32());
 }
 
 // A window opens only once the previous window of its context has taken its
@@ -370,7 +373,9 @@ void Chip::Impl::finish_result(unsigned channel, Window& window, uint64_t leave_
     result.i = result.q = 0;
   } else {
     result.open_time = window.open_ts;
-    if (window.open_uncertain) {
+    if (window.open_spread) {
+      result.open_time_slack = *window.open_spread;
+    } else if (window.open_uncertain) {
       result.open_time = window.open_ts - 7;
       result.open_time_slack = 8;
     }
@@ -601,9 +606,13 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
         }
       }
       integrate(c, window, cycle, sample);
-      if (window.opened && window.open_cycle == cycle && window.acquire.taken_cycle == cycle) {
+
+      // A window that opens on D within its take range may open later
+      const AcquireEvent& acquire = window.acquire;
+      if (window.opened && window.open_cycle == cycle && !acquire.take_loose && cycle <= acquire.taken_last) {
         window.open_uncertain = true;
         window.iq_known = false;
+        window.open_spread = timebase.at(acquire.taken_last) - window.open_ts;
       }
     }
     emit_results(channel);
