@@ -13,14 +13,11 @@ constexpr unsigned kAcquireSequencer = 12;
 constexpr unsigned kAcquireFiredSequencer = 13;
 constexpr unsigned kAcquireId = 9;
 
-// A trigger expected at the port, in timestamps from the case's base. A late
-// fire whose push cycle the sequencer's start leaves open may come up to
-// spread cycles after ts.
+// A trigger expected at the port, in timestamps from the case's base
 struct Fire {
   uint64_t ts = 0;
   unsigned id = 0;
   bool late = false;
-  unsigned spread = 0;
 };
 
 struct Record {
@@ -69,6 +66,12 @@ as::Program meeting(unsigned sequencer, unsigned p, unsigned q, unsigned stopper
   return program;
 }
 
+// With 80 turns the late PLAY issues 243 cycles after the start: three to
+// the first instruction, two loads, 79 taken turns of three and the last
+// turn. Fired late it reaches the port four cycles later, 237 cycles after
+// its deadline at start + 10.
+constexpr uint64_t kLateFire = 237;
+
 // Spins three cycles a turn with the cursor at the start, then pushes chain
 // P with deadline start + 10, which is late. A chain that goes on is
 // cancelled near start + cancel, midway between two of its fires.
@@ -111,12 +114,26 @@ as::Program acquire_late() {
   return program;
 }
 
-// Spins about 360 cycles, then pushes a periodic acquire of period 150 and
-// length 48 with its deadline at the start, to be fired late. It is
-// cancelled near start + 700, midway between two releases.
+// The late acquire below issues 364 cycles after the start: three to the
+// first instruction, three before the loop, 119 taken turns of three and the
+// last turn. It leaves its queue three cycles later and the integrator takes
+// it in the fourth, so its window opens on the sample of start + 368.
+constexpr uint64_t kLateTake = 368;
+// The readout pulse reaches the converter 16 cycles into that window, so a
+// window that opens a cycle early or late sums a different part of it
+constexpr unsigned kLatePulse = kLateTake + 16 - kTimeOfFlight;
+
+// Plays a readout pulse, spins about 360 cycles, then pushes a periodic
+// acquire of period 150 and length 48 with its deadline at the start, to be
+// fired late. It is cancelled near start + 700, midway between two releases.
 as::Program acquire_fired_late() {
   as::Program program;
-  program << as::li(2, 150) << as::li(5, 120);
+  as::Play readout;
+  readout.wave = kWaveReadout;
+  readout.amplitude = 0x4000;
+  readout.id = kAcquireId + 1;
+  readout.offset = kLatePulse;
+  program << as::play(readout) << as::li(2, 150) << as::li(5, 120);
   program.label("spin");
   program.emit(as::dbnz(5, 0), "spin");
   as::Acquire window;
@@ -139,8 +156,7 @@ void check_fires(Harness& tb, const Case& test, const std::vector<Trigger>& seen
     const Fire& fire = test.fires[n];
     const Trigger& trigger = seen[n];
     uint64_t first = tb.cycle_of_ts(test.base + fire.ts);
-    uint64_t last = first + fire.spread;
-    bool ok = trigger.cycle >= first && trigger.cycle <= last && trigger.wave == wave_of(test.sequencer, fire.id) &&
+    bool ok = trigger.cycle == first && trigger.wave == wave_of(test.sequencer, fire.id) &&
               trigger.amplitude == amplitude_of(test.sequencer) && trigger.late == fire.late &&
               trigger.fine_delay == 0;
     tb.check(ok, "%s: trigger %zu is %s, expected id %u%s in cycle %llu (timestamp %llu)", name.c_str(), n,
@@ -244,7 +260,7 @@ KRK_TEST(periodic_late, true) {
        11,
        true,
        0,
-       {{220, 2, true, 40}, {300, 2}, {600, 2}},
+       {{kLateFire, 2, true}, {300, 2}, {600, 2}},
        {{L, 2, 0}}},
   };
 
@@ -333,18 +349,21 @@ KRK_TEST(periodic_late, true) {
 }
 
 // A taken acquire measures its next deadline from the cycle after it leaves,
-// so a chain fired late near start + 360 ends at once, because start + 150
-// is behind the timestamp
+// so a chain fired late near start + 368 ends at once, because start + 150
+// is behind the timestamp. Its window opens on the sample of the take cycle.
 KRK_TEST(periodic_late_acquire, true) {
   tb.set_watchdog(30000);
   setup_readout(tb, kAcquireFiredSequencer);
   align(tb);
 
-  // Collect every error record of the default ring
+  // Collect every error and result record of the default ring
   std::vector<ErrorRecord> ring;
-  tb.default_ring()->on_record([&ring](const std::array<uint32_t, 4>& words) {
+  std::vector<ResultRecord> results_seen;
+  tb.default_ring()->on_record([&](const std::array<uint32_t, 4>& words) {
     ErrorRecord record = decode_error(words.data());
     if (record.type == RECORD_ERROR) ring.push_back(record);
+    ResultRecord result = decode_result(words.data());
+    if (result.type == RECORD_RESULT) results_seen.push_back(result);
   });
 
   // Start the acquire chain with LATE_FIRE set
@@ -373,8 +392,20 @@ KRK_TEST(periodic_late_acquire, true) {
   tb.close_default_ring();
   tb.progress("ring closed with %zu error records", ring.size());
   check_records(tb, fired, SOURCE_ACQUIRE_QUEUE + kAcquireFiredSequencer, ring);
-  tb.progress("periodic acquire fired late: %u late records, %u results", late,
-              tb.result_count(kAcquireFiredSequencer));
+
+  // One late window, opened on the sample of the take cycle
+  tb.check(results_seen.size() == 1, "%s: %zu results on the ring, expected 1", fired.name.c_str(),
+           results_seen.size());
+  for (const ResultRecord& result : results_seen) {
+    uint64_t open = (start_ts + kLateTake) & ((uint64_t{1} << 40) - 1);
+    bool ok = result.channel == kAcquireFiredSequencer && result.serial == 2 && (result.flags & FLAG_LATE) &&
+              result.open_time == open;
+    tb.check(ok, "%s: result %s, expected tag %u.2 late and opened at %llu", fired.name.c_str(),
+             result.str().c_str(), kAcquireFiredSequencer, static_cast<unsigned long long>(open));
+  }
+  tb.progress("periodic acquire fired late: %u late records, %u results, window opened at %llu", late,
+              tb.result_count(kAcquireFiredSequencer),
+              static_cast<unsigned long long>(results_seen.empty() ? 0 : results_seen.front().open_time));
 }
 
 }  // namespace krk::tests
