@@ -210,16 +210,14 @@ void Chip::Impl::step_queues(Sequencer& s) {
     int32_t ahead = serial_difference(head.deadline, now);
     if (tq.head_leave != 0) {
       if (cycle >= tq.head_leave) leave_late(s, tq);
-    } else if (cycle < tq.head_first) {
-      // not yet at the head
-    } else if (!head.late && ahead == 0) {
+    } else if (cycle >= tq.head_first && !head.late && ahead == 0) {
       Event fired = head;
       tq.entries.erase(tq.entries.begin());
       tq.last_leave = cycle;
       tq.last_leave_late = cycle;
       expect_trigger(s, fired, false, cycle - std::min<uint64_t>(fired.slack, cycle), cycle);
       tq.last_pop_ended = rearm(s, tq, fired, cycle + 2, cycle + 2, now, now);
-    } else if (head.late || ahead < 0) {
+    } else if (cycle >= tq.head_first && (head.late || ahead < 0)) {
       bool record_in_way = tq.last_pop_ended && tq.last_leave + 1 == cycle;
       if (cycle == tq.head_first && !record_in_way) {
         leave_late(s, tq);
