@@ -145,11 +145,19 @@ uint64_t Chip::Impl::push_port_last(const Queue& queue, const Event& head) const
   return std::max({cycle, head.ready_last, queue.last_leave_late + 1});
 }
 
+// The head is the first entry placed by now, counting a push known to a
+// range from its earliest cycle. A late push that is not placed yet stands in
+// no other entry's way.
+std::vector<Event>::iterator Chip::Impl::head_of(Queue& queue) {
+  return std::find_if(queue.entries.begin(), queue.entries.end(),
+                      [&](const Event& event) { return event.ready <= cycle; });
+}
+
 // Pops the head of the trigger queue as late: dropped, or fired at the port
 // in this cycle with LATE_FIRE set
-void Chip::Impl::leave_late(Sequencer& s, Queue& queue) {
-  Event head = queue.entries.front();
-  queue.entries.erase(queue.entries.begin());
+void Chip::Impl::leave_late(Sequencer& s, Queue& queue, std::vector<Event>::iterator position) {
+  Event head = *position;
+  queue.entries.erase(position);
   if (!head.late) report_late(s, queue, head, CAUSE_LATE, head.deadline);
 
   // A head found late at the head carries the uncertainty of its deadline
@@ -165,9 +173,9 @@ void Chip::Impl::leave_late(Sequencer& s, Queue& queue) {
 
 // Takes the head of the acquire queue at its port in this cycle, known to
 // the range up to taken_last
-void Chip::Impl::take_head(Sequencer& s, uint64_t taken_last, bool loose) {
+void Chip::Impl::take_head(Sequencer& s, std::vector<Event>::iterator position, uint64_t taken_last, bool loose) {
   Queue& aq = s.acquire;
-  Event head = aq.entries.front();
+  Event head = *position;
   AcquireEvent acquire;
   acquire.channel = s.index;
   acquire.serial = head.serial;
@@ -182,7 +190,7 @@ void Chip::Impl::take_head(Sequencer& s, uint64_t taken_last, bool loose) {
 
   // A take from the port keeps the model's own cycle for what follows it
   uint64_t measured = loose ? cycle : taken_last;
-  aq.entries.erase(aq.entries.begin());
+  aq.entries.erase(position);
   aq.last_leave = cycle;
   aq.last_leave_late = measured;
   aq.head_leave = 0;
@@ -200,8 +208,9 @@ void Chip::Impl::step_queues(Sequencer& s) {
 
   // Trigger queue
   Queue& tq = s.trigger;
-  if (!tq.entries.empty()) {
-    const Event& head = tq.entries.front();
+  auto position = head_of(tq);
+  if (position != tq.entries.end()) {
+    const Event& head = *position;
     if (head.order != tq.head_order) {
       tq.head_order = head.order;
       tq.head_first = std::max(cycle, head.ready);
@@ -209,10 +218,10 @@ void Chip::Impl::step_queues(Sequencer& s) {
     }
     int32_t ahead = serial_difference(head.deadline, now);
     if (tq.head_leave != 0) {
-      if (cycle >= tq.head_leave) leave_late(s, tq);
+      if (cycle >= tq.head_leave) leave_late(s, tq, position);
     } else if (cycle >= tq.head_first && !head.late && ahead == 0) {
       Event fired = head;
-      tq.entries.erase(tq.entries.begin());
+      tq.entries.erase(position);
       tq.last_leave = cycle;
       tq.last_leave_late = cycle;
       expect_trigger(s, fired, false, cycle - std::min<uint64_t>(fired.slack, cycle), cycle);
@@ -220,7 +229,7 @@ void Chip::Impl::step_queues(Sequencer& s) {
     } else if (cycle >= tq.head_first && (head.late || ahead < 0)) {
       bool record_in_way = tq.last_pop_ended && tq.last_leave + 1 == cycle;
       if (cycle == tq.head_first && !record_in_way) {
-        leave_late(s, tq);
+        leave_late(s, tq, position);
       } else {
         tq.head_leave = cycle + 1;
       }
@@ -232,16 +241,20 @@ void Chip::Impl::step_queues(Sequencer& s) {
   // there unless its order store is full
   if (!full) return;
   Queue& aq = s.acquire;
-  if (aq.entries.empty()) return;
-  Event& head = aq.entries.front();
 
   // A late acquire that waits at the port is taken once the store has room.
   // The model knows the cycle in which a result frees the store only to a
   // range.
-  if (aq.port_order == head.order) {
-    if (!acquire_store_full(s.index)) take_head(s, cycle + kTakeSlack, true);
+  auto waiting = std::find_if(aq.entries.begin(), aq.entries.end(),
+                              [&](const Event& event) { return event.order == aq.port_order; });
+  if (waiting != aq.entries.end()) {
+    if (!acquire_store_full(s.index)) take_head(s, waiting, cycle + kTakeSlack, true);
     return;
   }
+  aq.port_order = 0;
+  auto head_position = head_of(aq);
+  if (head_position == aq.entries.end()) return;
+  Event& head = *head_position;
 
   if (head.order != aq.head_order) {
     aq.head_order = head.order;
@@ -275,7 +288,7 @@ void Chip::Impl::step_queues(Sequencer& s) {
   uint64_t port_last = push_port_last(aq, head);
   if (head.late && !s.late_fire) {
     Event dropped = head;
-    aq.entries.erase(aq.entries.begin());
+    aq.entries.erase(head_position);
     aq.last_leave = cycle;
     aq.last_leave_late = port_last;
     aq.head_leave = 0;
@@ -287,7 +300,7 @@ void Chip::Impl::step_queues(Sequencer& s) {
     aq.port_order = head.order;
     return;
   }
-  take_head(s, port_last, false);
+  take_head(s, head_position, port_last, false);
 }
 
 void Chip::Impl::cancel(Sequencer& s, unsigned id, bool acquire, bool trigger, bool from_host) {

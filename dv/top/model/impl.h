@@ -475,8 +475,9 @@ struct Chip::Impl {
   void delay_pushes(Queue& queue, uint64_t placed_first, uint64_t placed_last);
   uint64_t push_port_last(const Queue& queue, const Event& head) const;
   void expect_trigger(const Sequencer& s, const Event& event, bool late, uint64_t first, uint64_t last);
-  void leave_late(Sequencer& s, Queue& queue);
-  void take_head(Sequencer& s, uint64_t taken_last, bool loose);
+  std::vector<Event>::iterator head_of(Queue& queue);
+  void leave_late(Sequencer& s, Queue& queue, std::vector<Event>::iterator position);
+  void take_head(Sequencer& s, std::vector<Event>::iterator position, uint64_t taken_last, bool loose);
   void report_late(Sequencer& s, Queue& queue, const Event& event, unsigned cause, uint32_t deadline);
   void cancel(Sequencer& s, unsigned id, bool acquire, bool trigger, bool from_host);
   void start_sequencer(Sequencer& s, uint64_t slack);

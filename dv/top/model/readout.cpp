@@ -1,5 +1,6 @@
 // Reference model: ingress, mixer, integrator and discriminator
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <optional>
@@ -237,8 +238,10 @@ void Chip::Impl::retire_held(unsigned channel) {
   if (!full) return;
   Sequencer& s = sequencers[channel];
   Queue& aq = s.acquire;
-  if (aq.entries.empty() || aq.port_order != aq.entries.front().order || !acquire_store_full(channel)) return;
-  Event head = aq.entries.front();
+  auto waiting = std::find_if(aq.entries.begin(), aq.entries.end(),
+                              [&](const Event& event) { return event.order == aq.port_order; });
+  if (aq.port_order == 0 || waiting == aq.entries.end() || !acquire_store_full(channel)) return;
+  Event head = *waiting;
   std::string name = "channel " + std::to_string(channel) + " acquire serial " + std::to_string(head.serial);
   if (!far_ahead(head.deadline, loaded)) return;
   int32_t ahead = serial_difference(head.deadline, loaded);
@@ -271,7 +274,7 @@ void Chip::Impl::retire_held(unsigned channel) {
   c.held.push_back(window);
   raise_error(SOURCE_INTEGRATOR + channel, kCauseRetired, (uint64_t{head.serial} << 32) | head.deadline);
   note(name + " held at its queue's port is retired by the load");
-  aq.entries.erase(aq.entries.begin());
+  aq.entries.erase(waiting);
   aq.last_leave = cycle;
   aq.last_leave_late = cycle;
   aq.port_order = 0;

@@ -10,6 +10,7 @@ constexpr uint64_t kLead = 100;
 constexpr unsigned kMeet = 500;
 constexpr unsigned kMeetSpacing = 50;
 constexpr unsigned kAcquireSequencer = 12;
+constexpr unsigned kRearmSequencer = 14;
 constexpr unsigned kAcquireFiredSequencer = 13;
 constexpr unsigned kAcquireId = 9;
 
@@ -84,6 +85,23 @@ as::Program pushed_late(unsigned sequencer, unsigned period, unsigned turns, uns
   if (cancel != 0) {
     program << as::arm(3, as::LOCAL, 15, 15, 0) << as::wait(3, 4, 0, cancel) << as::cancel(2, false, true);
   }
+  program << as::halt();
+  return program;
+}
+
+// Pushes chain P of period 20 from start + 26, spins 80 turns and pushes the
+// one-shot A (id 3) late at start + 244, two cycles before P fires at
+// start + 246. A is taken in the cycle before P's re-arm is placed, so it
+// waits one cycle behind the re-arm and reaches the port at start + 249,
+// five cycles after its issue. P is cancelled near start + 256, midway
+// between two of its fires.
+as::Program push_meets_rearm(unsigned sequencer) {
+  as::Program program;
+  program << as::li(2, 20) << as::li(5, 80) << as::play(event(sequencer, 2, 2, 26));
+  program.label("spin");
+  program.emit(as::dbnz(5, 0), "spin");
+  program << as::play(event(sequencer, 3, 0, 10));
+  program << as::arm(3, as::LOCAL, 15, 15, 0) << as::wait(3, 4, 0, 256) << as::cancel(2, false, true);
   program << as::halt();
   return program;
 }
@@ -262,6 +280,13 @@ KRK_TEST(periodic_late, true) {
        0,
        {{kLateFire, 2, true}, {300, 2}, {600, 2}},
        {{L, 2, 0}}},
+      {"push taken behind a re-arm and fired late",
+       kRearmSequencer,
+       true,
+       0,
+       {{16, 2}, {36, 2}, {56, 2}, {76, 2}, {96, 2}, {116, 2}, {136, 2}, {156, 2}, {176, 2}, {196, 2}, {216, 2},
+        {236, 2}, {kLateFire + 2, 3, true}},
+       {{L, 3, 0}}},
   };
 
   // Load the programs, the meeting cases with C from start + 600 on and the
@@ -282,6 +307,7 @@ KRK_TEST(periodic_late, true) {
       case 9: program = pushed_late(s, 200, 40, 500); break;
       case 10: program = pushed_late(s, 60, 60, 0); break;
       case 11: program = pushed_late(s, 300, 80, 700); break;
+      case kRearmSequencer: program = push_meets_rearm(s); break;
       default: break;
     }
     tb.load_program(s, program.words());
@@ -290,8 +316,8 @@ KRK_TEST(periodic_late, true) {
   tb.load_program(kAcquireSequencer, acquire_late().words());
   set_late_fire(tb, kAcquireSequencer, false);
 
-  // Start thirteen sequencers together
-  uint32_t mask = (1u << (kAcquireSequencer + 1)) - 1;
+  // Start fourteen sequencers together
+  uint32_t mask = ((1u << (kAcquireSequencer + 1)) - 1) | (1u << kRearmSequencer);
   size_t before = tb.wavegen.triggers().size();
   uint64_t start_ts = start(tb, mask);
   for (Case& test : cases) {
