@@ -69,9 +69,10 @@ Timing
    * - broken or timed-out barrier to the answer
      - 1
 
-With the queue's four cycles from push to port, a predicated ``PLAY`` fires on
-time with a deadline of *R* + 6 or later and a ``PLAY`` behind a ``BRANCH``
-with *R* + 9 or later, against the budgets of *R* + 9 and *R* + 12.
+An event that the queue takes in cycle *p* fires on time when its deadline is
+TS(*p*) + 3 or later (Timed event queue, Timing). A predicated ``PLAY`` therefore
+fires on time with a deadline of *R* + 5 or later and a ``PLAY`` behind a
+``BRANCH`` with *R* + 8 or later, against the budgets of *R* + 9 and *R* + 12.
 
 A ``PLAY`` whose push buffer has room retires in one cycle, so sixteen
 ``PLAY`` instructions in a row push one event per cycle into a queue that
