@@ -241,6 +241,26 @@ void Chip::Impl::reset_sequencer(Sequencer& s) {
   }
 }
 
+// SOFT_RESET level in force from this cycle. A held reset stops execution
+// and cancels the owned parity units at once, and clears the sequencer and
+// its queues from the next cycle, so a trigger that its queue decided in the
+// cycle before still goes out. A released sequencer stays in RESET for one
+// more cycle.
+void Chip::Impl::sequencer_control(Sequencer& s, bool soft_reset) {
+  if (soft_reset == s.soft_reset) return;
+  s.soft_reset = soft_reset;
+  if (soft_reset) {
+    s.flush_from = cycle + 1;
+    for (auto& unit : parity) {
+      if (unit.bound && unit.owner == s.index) unit.armed = false;
+    }
+    note("sequencer " + std::to_string(s.index) + " software reset in force");
+    return;
+  }
+  s.idle_from = cycle + 1;
+  note("sequencer " + std::to_string(s.index) + " software reset released");
+}
+
 void Chip::Impl::hard_reset() {
   collector = Collector{};
   Timebase fresh;
@@ -272,6 +292,7 @@ void Chip::Impl::hard_reset() {
   for (auto& bus : bus_local) bus.clear();
   for (auto& bus : bus_parity) bus.clear();
   start = StartRequest{};
+  stop_done.clear();
   link_reset();
   reset_capture();
 }
@@ -311,28 +332,7 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
   if (addr >= KRK_WIN_SEQUENCER && addr < KRK_WIN_SEQUENCER + 16 * KRK_SEQUENCER_STRIDE) {
     Sequencer& s = sequencers[(addr - KRK_WIN_SEQUENCER) / KRK_SEQUENCER_STRIDE];
     switch (offset) {
-      case KRK_SQ_CTRL: {
-        s.late_fire = data & KRK_SQ_CTRL_LATE_FIRE;
-        bool soft = data & KRK_SQ_CTRL_SOFT_RESET;
-        if (soft && !s.soft_reset) {
-          reset_sequencer(s);
-          s.state = SEQ_RESET;
-        } else if (!soft && s.soft_reset) {
-          s.state = SEQ_IDLE;
-        }
-        s.soft_reset = soft;
-        if (soft) break;
-        if ((data & KRK_SQ_CTRL_START) && (s.state == SEQ_IDLE || s.state == SEQ_DONE)) {
-          start_sequencer(s, 0);
-        }
-        if ((data & KRK_SQ_CTRL_STOP) && s.state != SEQ_IDLE && s.state != SEQ_HALTED && s.state != SEQ_RESET &&
-            s.state != SEQ_DONE) {
-          s.state = SEQ_DONE;
-          collector.done_status |= 1u << s.index;
-          raise_irq(1);
-        }
-        break;
-      }
+      case KRK_SQ_CTRL: sequencer_control(s, data & KRK_SQ_CTRL_SOFT_RESET); break;
       case KRK_SQ_START_PC: s.start_pc = data & 0xfff; break;
       case KRK_SQ_PARITY_INJECT: s.parity_inject = data & 1; break;
       case KRK_SQ_TQ_LATE_COUNT: s.trigger.late_count = 0; break;
@@ -349,7 +349,8 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
       default:
         if (offset >= KRK_SQ_REG(0) && offset <= KRK_SQ_REG(15)) {
           bool running = s.state == SEQ_RUNNING || s.state == SEQ_WAITING || s.state == SEQ_BARRIER;
-          if (!running) set_reg(s, (offset - KRK_SQ_REG(0)) / 4, data);
+          bool held = s.soft_reset || s.state == SEQ_RESET;
+          if (!running && !held) set_reg(s, (offset - KRK_SQ_REG(0)) / 4, data);
         }
         break;
     }
@@ -484,6 +485,7 @@ void Chip::set_log(std::function<void(const std::string&)> log) { impl_->log = s
 
 void Chip::reset(uint64_t cycle) {
   pending_writes_.clear();
+  pending_pulses_.clear();
   impl_->cycle = cycle;
   impl_->in_reset = true;
   impl_->hard_reset();
@@ -505,27 +507,29 @@ void Chip::step(uint64_t cycle, const PortInputs& inputs) {
     if (!m.in_reset) m.hard_reset();
     m.in_reset = true;
     pending_writes_.clear();
+    pending_pulses_.clear();
     return;
   }
   m.in_reset = false;
   size_t results_before = m.results.size();
   size_t errors_before = m.collector.taken.size();
   perform_writes(cycle);
+  m.step_soft_resets();
   m.move_error();
 
   m.step_timebase(inputs.sync);
 
-  // Masked start in the first cycle whose timestamp reaches START_TIME, which
-  // is the cycle after the arming write when that time has passed. A
-  // sequencer in its software reset misses the pulse.
+  // Start pulses of an armed set in every cycle whose timestamp is at or
+  // after START_TIME, which disarm the whole set, and START and STOP
+  uint32_t starts = 0;
+  uint32_t stops = 0;
   if (m.start.armed && m.timebase.known && m.now_ts() >= m.start_time) {
     if (m.now_ts() != m.start_time) m.note("START_TIME had passed, masked start at once");
-    for (unsigned index = 0; index < kSequencers; ++index) {
-      Sequencer& s = m.sequencers[index];
-      if (((m.start.mask >> index) & 1) && (s.state == SEQ_IDLE || s.state == SEQ_DONE)) m.start_sequencer(s, 0);
-    }
+    starts = m.start.mask;
     m.start.armed = false;
   }
+  take_pulses(cycle, starts, stops);
+  m.start_and_stop(starts, stops);
 
   if (m.full) m.apply_run_writes();
   if (m.full) m.capture_sample(inputs);

@@ -194,11 +194,11 @@ class Chip {
   // Host register write, applied in the cycle its response arrives. Writes
   // that performed_at_unit() names are left to host_write_accepted().
   void host_write(uint32_t addr, uint32_t data, uint8_t strobe, uint64_t cycle);
-  // The same write in the cycle both its address and its data were accepted.
-  // The global, timebase and router registers and the sequencer registers
-  // other than QUEUE_CANCEL and QUEUE_FLUSH show it from the third cycle
-  // after, LOAD_NOW, FROZEN_RUN, COMMIT and the link controls at their own
-  // cycles.
+  // The same write in the cycle h of the later of its AW and W handshakes.
+  // The global and router registers are in force from h + 3, the timebase
+  // and sequencer registers from h + 4, START and STOP act in h + 3, and
+  // LOAD_NOW, FROZEN_RUN, COMMIT and the link controls have cycles of their
+  // own.
   void host_write_accepted(uint32_t addr, uint32_t data, uint8_t strobe, uint64_t cycle);
   static bool performed_at_unit(uint32_t addr);
   // Port cycle from which the last accepted FROZEN_RUN write of a feedline
@@ -273,14 +273,19 @@ class Chip {
   struct Impl;
   Impl* impl_;
 
-  // Register writes accepted on the bus, by the cycle their unit performs
-  // them
+  // Register writes accepted on the bus, by the first cycle in which they
+  // are in force, and the START and STOP pulses by the cycle they act in
+  enum class WriteKind { Register, LateFire };
   struct PendingWrite {
     uint64_t cycle = 0;
     uint32_t addr = 0;
     uint32_t data = 0;
+    WriteKind kind = WriteKind::Register;
   };
   std::deque<PendingWrite> pending_writes_;
+  std::deque<PendingWrite> pending_pulses_;
+  void queue_write(std::deque<PendingWrite>& queue, const PendingWrite& write);
+  void take_pulses(uint64_t cycle, uint32_t& starts, uint32_t& stops);
   void perform_writes(uint64_t cycle);
 };
 

@@ -40,6 +40,48 @@ void Chip::Impl::start_sequencer(Sequencer& s, uint64_t slack) {
   note("sequencer " + std::to_string(s.index) + " starts at pc " + std::to_string(s.pc));
 }
 
+// START and STOP pulses act on the state at the start of the cycle. A start
+// is taken only in IDLE or DONE with the software reset not in force, which
+// leaves out the cycle in RESET after a release. STOP ends a running program
+// at once, and its done status and cause follow two cycles later.
+void Chip::Impl::start_and_stop(uint32_t starts, uint32_t stops) {
+  while (!stop_done.empty() && stop_done.front().cycle <= cycle) {
+    collector.done_status |= 1u << stop_done.front().sequencer;
+    raise_irq(1);
+    stop_done.pop_front();
+  }
+
+  for (Sequencer& s : sequencers) {
+    uint32_t bit = 1u << s.index;
+    bool running = s.state == SEQ_RUNNING || s.state == SEQ_WAITING || s.state == SEQ_BARRIER;
+    bool startable = (s.state == SEQ_IDLE || s.state == SEQ_DONE) && !s.soft_reset;
+    if ((stops & bit) && running) {
+      s.state = SEQ_DONE;
+      stop_done.push_back(StopDone{cycle + 2, s.index});
+      note("sequencer " + std::to_string(s.index) + " stopped");
+    }
+    if (!(starts & bit)) continue;
+    if (startable) {
+      start_sequencer(s, 0);
+    } else {
+      note("sequencer " + std::to_string(s.index) + " misses a start pulse in state " + std::to_string(s.state));
+    }
+  }
+}
+
+// Clear a sequencer and flush its queues in every cycle of a held software
+// reset, and bring a released one to IDLE
+void Chip::Impl::step_soft_resets() {
+  for (Sequencer& s : sequencers) {
+    if (s.soft_reset && cycle >= s.flush_from) {
+      reset_sequencer(s);
+      s.state = SEQ_RESET;
+    } else if (!s.soft_reset && s.state == SEQ_RESET && cycle >= s.idle_from) {
+      s.state = SEQ_IDLE;
+    }
+  }
+}
+
 // Queues
 
 void Chip::Impl::insert(Queue& queue, const Event& event) {
@@ -899,6 +941,9 @@ void Chip::Impl::execute(Sequencer& s) {
 }
 
 void Chip::Impl::step_sequencer(Sequencer& s) {
+  // Complete nothing once a software reset is in force
+  if (s.soft_reset) return;
+
   if (s.state == SEQ_WAITING) check_wait(s);
 
   // Finish a push held by a full queue once an entry has left

@@ -337,7 +337,9 @@ struct Sequencer {
   unsigned pc = 0;
   unsigned start_pc = 0;
   bool late_fire = false;
-  bool soft_reset = false;
+  bool soft_reset = false;    // software reset in force
+  uint64_t flush_from = 0;    // first cycle of a held reset that clears the sequencer and its queues
+  uint64_t idle_from = 0;     // first cycle in IDLE after a release
   bool parity_inject = false;
   std::array<uint32_t, 16> regs{};
   std::array<uint32_t, 16> unknown{};  // register bits the model cannot fix
@@ -377,6 +379,12 @@ struct StartRequest {
   uint32_t mask = 0;
 };
 
+// SEQ_DONE_STATUS bit and SEQ_DONE cause of a STOP, set in a later cycle
+struct StopDone {
+  uint64_t cycle = 0;
+  unsigned sequencer = 0;
+};
+
 struct Capture;
 
 struct Chip::Impl {
@@ -403,6 +411,7 @@ struct Chip::Impl {
   std::deque<BusResult> bus_parity[kParityUnits];
   StartRequest start;
   uint64_t start_time = 0;
+  std::deque<StopDone> stop_done;
   Link link;
 
   std::vector<ExpectedTrigger> triggers;
@@ -426,6 +435,9 @@ struct Chip::Impl {
   void hard_reset();
   void host_write(uint32_t addr, uint32_t data, uint64_t cycle);
   void reset_sequencer(Sequencer& s);
+  void sequencer_control(Sequencer& s, bool soft_reset);
+  void step_soft_resets();
+  void start_and_stop(uint32_t starts, uint32_t stops);
 
   // timebase and readout
   void step_timebase(bool sync);

@@ -1,5 +1,7 @@
 // Host writes at their accept cycle
 
+#include <iterator>
+
 #include "krk_regs.h"
 #include "chip.h"
 #include "impl.h"
@@ -8,9 +10,15 @@ namespace krk::model {
 
 namespace {
 
-// The register bus hands a write to its unit in the second cycle after the
-// AW and W handshakes, and the unit's registers show it from the cycle after
-constexpr uint64_t kRequestAtUnit = 2;
+// A write reaches its unit in h + 2. The global and router registers perform
+// it there, and the timebase and sequencer windows register it once more and
+// perform it in h + 3, so their pulses act in h + 3.
+constexpr uint64_t kGlobalInForce = 3;
+constexpr uint64_t kWindowInForce = 4;
+constexpr uint64_t kPulseActs = 3;
+// The queue step of cycle c makes the queue decision of cycle c - 1, so a
+// LATE_FIRE in force from h + 4 reaches the queue steps from h + 5
+constexpr uint64_t kLateFireStep = 5;
 // The timebase registers LOAD_NOW, and the timestamp shows LOAD_VALUE in the
 // cycle after that
 constexpr uint64_t kLoadNowShows = 4;
@@ -30,17 +38,40 @@ bool Chip::performed_at_unit(uint32_t addr) {
   if (window == KRK_WIN_GLOBAL || window == KRK_WIN_TIMEBASE || window == KRK_WIN_ROUTER) return true;
   if (addr < KRK_WIN_SEQUENCER || addr >= KRK_WIN_SEQUENCER + kSequencers * KRK_SEQUENCER_STRIDE) return false;
 
-  // The specification gives no cycle for a host cancel or flush at the
-  // queues, so those two stay at the response
-  uint32_t offset = addr & 0xfffu;
-  return offset != KRK_SQ_QUEUE_CANCEL && offset != KRK_SQ_QUEUE_FLUSH;
+  // QUEUE_CANCEL stays at the response, because its cycle at the queues
+  // depends on the program's own CANCEL traffic
+  return (addr & 0xfffu) != KRK_SQ_QUEUE_CANCEL;
+}
+
+void Chip::queue_write(std::deque<PendingWrite>& queue, const PendingWrite& write) {
+  auto position = queue.end();
+  while (position != queue.begin() && std::prev(position)->cycle > write.cycle) --position;
+  queue.insert(position, write);
 }
 
 void Chip::host_write_accepted(uint32_t addr, uint32_t data, uint8_t strobe, uint64_t cycle) {
   if (strobe != 0xF) return;
 
-  // Queue a register write for the cycle its unit performs it
-  if (performed_at_unit(addr)) pending_writes_.push_back(PendingWrite{cycle + kRequestAtUnit, addr, data});
+  // Split a sequencer CTRL write into its pulses and its levels. A START in
+  // a write that sets SOFT_RESET is lost.
+  bool sequencer = addr >= KRK_WIN_SEQUENCER && addr < KRK_WIN_SEQUENCER + kSequencers * KRK_SEQUENCER_STRIDE;
+  if (sequencer && (addr & 0xfffu) == KRK_SQ_CTRL) {
+    uint32_t pulses = data & (KRK_SQ_CTRL_START | KRK_SQ_CTRL_STOP);
+    if (data & KRK_SQ_CTRL_SOFT_RESET) pulses &= ~KRK_SQ_CTRL_START;
+    if (pulses) queue_write(pending_pulses_, PendingWrite{cycle + kPulseActs, addr, pulses, WriteKind::Register});
+    queue_write(pending_writes_, PendingWrite{cycle + kWindowInForce, addr, data & KRK_SQ_CTRL_SOFT_RESET,
+                                              WriteKind::Register});
+    queue_write(pending_writes_, PendingWrite{cycle + kLateFireStep, addr, data & KRK_SQ_CTRL_LATE_FIRE,
+                                              WriteKind::LateFire});
+    return;
+  }
+
+  // Queue a register write for the first cycle it is in force
+  if (performed_at_unit(addr)) {
+    bool window = sequencer || (addr & 0xfff000u) == KRK_WIN_TIMEBASE;
+    uint64_t in_force = cycle + (window ? kWindowInForce : kGlobalInForce);
+    queue_write(pending_writes_, PendingWrite{in_force, addr, data, WriteKind::Register});
+  }
 
   // Queue a FROZEN_RUN write for its first cycle
   for (unsigned f = 0; f < kFeedlines; ++f) {
@@ -75,12 +106,27 @@ void Chip::host_write_accepted(uint32_t addr, uint32_t data, uint8_t strobe, uin
   t.pending = Timebase::Segment{cycle + kLoadNowShows, t.load_value};
 }
 
-// Put the register writes performed before this cycle in force
+// Put the register writes due by this cycle in force
 void Chip::perform_writes(uint64_t cycle) {
-  while (!pending_writes_.empty() && pending_writes_.front().cycle < cycle) {
-    const PendingWrite& write = pending_writes_.front();
-    impl_->host_write(write.addr, write.data, write.cycle);
+  while (!pending_writes_.empty() && pending_writes_.front().cycle <= cycle) {
+    PendingWrite write = pending_writes_.front();
     pending_writes_.pop_front();
+    if (write.kind == WriteKind::LateFire) {
+      impl_->sequencers[(write.addr - KRK_WIN_SEQUENCER) / KRK_SEQUENCER_STRIDE].late_fire = write.data != 0;
+      continue;
+    }
+    impl_->host_write(write.addr, write.data, cycle);
+  }
+}
+
+// Collect the START and STOP pulses that act in this cycle
+void Chip::take_pulses(uint64_t cycle, uint32_t& starts, uint32_t& stops) {
+  while (!pending_pulses_.empty() && pending_pulses_.front().cycle <= cycle) {
+    const PendingWrite& pulse = pending_pulses_.front();
+    uint32_t bit = 1u << ((pulse.addr - KRK_WIN_SEQUENCER) / KRK_SEQUENCER_STRIDE);
+    if (pulse.data & KRK_SQ_CTRL_START) starts |= bit;
+    if (pulse.data & KRK_SQ_CTRL_STOP) stops |= bit;
+    pending_pulses_.pop_front();
   }
 }
 
