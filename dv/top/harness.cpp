@@ -584,8 +584,13 @@ void Harness::start_at(uint32_t mask, uint64_t time) {
   write(KRK_WIN_GLOBAL + KRK_START_TIME_LO, static_cast<uint32_t>(time));
   write(KRK_WIN_GLOBAL + KRK_START_TIME_HI, static_cast<uint32_t>(time >> 32));
   write(KRK_WIN_GLOBAL + KRK_START_MASK, mask);
-  if (model.ts_known() && static_cast<int64_t>(time - ts()) <= 0) {
-    fail("start time %llu passed before START_MASK was written", static_cast<unsigned long long>(time));
+
+  // Fail a start that cannot land on its time, because START_MASK is in
+  // force only from the third cycle after its handshakes
+  uint64_t armed = last_write_accept() + 3;
+  if (model.ts_known() && static_cast<int64_t>(time - model.ts_at(armed)) < 0) {
+    fail("start time %llu passed before START_MASK was in force in cycle %llu", static_cast<unsigned long long>(time),
+         static_cast<unsigned long long>(armed));
   }
 }
 
