@@ -9,8 +9,13 @@
 namespace krk::tests {
 namespace {
 
-// A write taken in cycle h reaches its unit in h + 2 and shows from h + 3
+// A global register write or START in CTRL taken in cycle h acts from h + 3.
+// A sequencer takes a start from h + 5 of the write that releases its
+// software reset, and its trigger port is idle from h + 5 of the write that
+// sets it.
 constexpr uint64_t kShows = 3;
+constexpr uint64_t kReleaseStarts = 5;
+constexpr uint64_t kPortIdle = 5;
 constexpr unsigned kSequencer = 5;
 // Cycles from the issue of a planned pair of writes, far enough ahead for
 // the START_TIME writes before it
@@ -77,12 +82,13 @@ struct IrqLog {
 
 }  // namespace
 
-// START_TIME one cycle before, on and one cycle after the first cycle that
-// a sequencer can start in after its software reset clears, once with the
-// mask armed before the release and once with START_MASK as the write right
-// behind it. Then a software reset that shows one cycle before, on and one
-// cycle after a trigger, START in CTRL, and IRQ_ENABLE and IRQ_STATUS
-// against irq_o.
+// START_TIME two cycles before, one before, on and one after the first cycle
+// that a sequencer can start in after its software reset clears, with the
+// mask armed before the release, and one cycle before, on and after the
+// cycle that START_MASK is in force when it is the write right behind the
+// release. Then START_MASK written after the release's response, a software
+// reset that idles the port one cycle before, on and one cycle after a
+// trigger, START in CTRL, and IRQ_ENABLE and IRQ_STATUS against irq_o.
 KRK_TEST(start_release, true) {
   tb.set_watchdog(200000);
   align(tb);
@@ -92,7 +98,8 @@ KRK_TEST(start_release, true) {
   unsigned serial = 0;
 
   for (bool behind : {false, true}) {
-    for (int delta : {-1, 0, 1}) {
+    for (int delta : {-2, -1, 0, 1}) {
+      if (behind && delta < -1) continue;
       tb.load_program(kSequencer, marks(++serial).words());
       tb.write(ctrl, KRK_SQ_CTRL_SOFT_RESET);
 
@@ -100,9 +107,10 @@ KRK_TEST(start_release, true) {
       PairTiming dry = issue_pair(tb, ctrl, KRK_SQ_CTRL_SOFT_RESET, KRK_WIN_GLOBAL + KRK_SCRATCH, serial);
       if (!dry.ok) return;
 
-      // Plan START_TIME against the cycle the release or START_MASK shows
+      // Plan START_TIME against the first start after the release, or the
+      // cycle START_MASK is in force
       uint64_t issue = tb.cycle() + kPlanLead;
-      uint64_t shows = issue + (behind ? dry.second : dry.first) + kShows;
+      uint64_t shows = issue + (behind ? dry.second + kShows : dry.first + kReleaseStarts);
       uint64_t start_time = tb.model.ts_at(shows) + static_cast<uint64_t>(static_cast<int64_t>(delta));
       tb.write(KRK_WIN_GLOBAL + KRK_START_TIME_LO, static_cast<uint32_t>(start_time));
       tb.write(KRK_WIN_GLOBAL + KRK_START_TIME_HI, static_cast<uint32_t>(start_time >> 32));
@@ -112,18 +120,20 @@ KRK_TEST(start_release, true) {
       PairTiming pair = behind ? issue_pair(tb, ctrl, 0, KRK_WIN_GLOBAL + KRK_START_MASK, bit)
                                : issue_pair(tb, ctrl, 0, KRK_WIN_GLOBAL + KRK_SCRATCH, serial);
       if (!pair.ok) return;
-      uint64_t release = pair.issued + pair.first + kShows;
+      uint64_t release = pair.issued + pair.first + kReleaseStarts;
       uint64_t armed = pair.issued + pair.second + kShows;
       tb.check(pair.first == dry.first && pair.second == dry.second,
                "the pair was accepted %llu and %llu cycles after its issue, planned %llu and %llu",
                static_cast<unsigned long long>(pair.first), static_cast<unsigned long long>(pair.second),
                static_cast<unsigned long long>(dry.first), static_cast<unsigned long long>(dry.second));
 
-      // Expect the start in the first cycle at or after START_TIME from the
-      // one after the arming write, and none while the reset is held
+      // Expect the pulse in the first cycle at or after START_TIME once
+      // START_MASK is in force. A pulse before the first start cycle of the
+      // release is lost and disarms the bit, which an armed bit would show
+      // as a start in that first cycle.
       uint64_t pulse = behind ? std::max(armed, tb.cycle_of_ts(start_time)) : tb.cycle_of_ts(start_time);
       bool starts = pulse >= release;
-      tb.progress("%s release, bit clear from cycle %llu, START_MASK from %llu, START_TIME at cycle %llu: %s",
+      tb.progress("%s release, first start cycle %llu, START_MASK from %llu, START_TIME at cycle %llu: %s",
                   behind ? "START_MASK behind the" : "armed", static_cast<unsigned long long>(release),
                   static_cast<unsigned long long>(behind ? armed : release),
                   static_cast<unsigned long long>(tb.cycle_of_ts(start_time)),
@@ -138,14 +148,41 @@ KRK_TEST(start_release, true) {
                  "model: sequencer %u state %u cursor %llu, expected done at cursor %llu", kSequencer, view.state,
                  static_cast<unsigned long long>(view.cursor), static_cast<unsigned long long>(cursor));
       } else {
-        tb.check(view.state == KRK_SEQ_IDLE, "model: sequencer %u state %u, expected idle", kSequencer, view.state);
+        tb.check(view.state == KRK_SEQ_IDLE, "model: sequencer %u state %u, expected idle with its bit disarmed",
+                 kSequencer, view.state);
       }
       check_sequencer(tb, kSequencer, behind ? "START_MASK behind the release" : "START_MASK before the release");
     }
   }
 
-  // Software reset showing one cycle before, on and one cycle after the
-  // cycle of a trigger
+  // START_MASK written after the response of the releasing write, with
+  // START_TIME passed, starts in the cycle it is in force
+  tb.write(KRK_WIN_GLOBAL + KRK_START_TIME_LO, 0);
+  tb.write(KRK_WIN_GLOBAL + KRK_START_TIME_HI, 0);
+  for (uint64_t gap : {0, 1, 3}) {
+    tb.load_program(kSequencer, marks(++serial).words());
+    tb.write(ctrl, KRK_SQ_CTRL_SOFT_RESET);
+    tb.write(ctrl, 0);
+    uint64_t released = tb.last_write_accept() + kReleaseStarts;
+    tb.tick(gap);
+    tb.write(KRK_WIN_GLOBAL + KRK_START_MASK, bit);
+    uint64_t started = tb.last_write_accept() + kShows;
+    tb.progress("START_MASK %llu cycles after the release response, first start cycle %llu, start in cycle %llu",
+                static_cast<unsigned long long>(gap), static_cast<unsigned long long>(released),
+                static_cast<unsigned long long>(started));
+    tb.check(started >= released, "START_MASK in force in cycle %llu, before the first start cycle %llu",
+             static_cast<unsigned long long>(started), static_cast<unsigned long long>(released));
+    wait_stopped(tb, bit, 2000);
+    uint64_t cursor = tb.model.ts_at(started) + kMarksAdvance;
+    model::SequencerView view = tb.model.sequencer(kSequencer);
+    tb.check(view.state == KRK_SEQ_DONE && view.cursor == cursor,
+             "model: sequencer %u state %u cursor %llu, expected done at cursor %llu", kSequencer, view.state,
+             static_cast<unsigned long long>(view.cursor), static_cast<unsigned long long>(cursor));
+    check_sequencer(tb, kSequencer, "START_MASK after the release response");
+  }
+
+  // Software reset idling the trigger port one cycle before, on and one
+  // cycle after the cycle of a trigger
   for (int delta : {-1, 0, 1}) {
     as::Program program;
     program << as::advance(300) << as::play(kWaveMark, 0x0400 + delta + 1, 0, 0, 4) << as::advance(300)
@@ -155,21 +192,20 @@ KRK_TEST(start_release, true) {
     uint64_t trigger = tb.cycle_of_ts(start_ts + 300);
     PairTiming dry = issue_pair(tb, krk_seq_reg(kSequencer, KRK_SQ_START_PC), 0, KRK_WIN_GLOBAL + KRK_SCRATCH, 0);
     if (!dry.ok) return;
-    uint64_t issue = trigger + static_cast<uint64_t>(static_cast<int64_t>(delta)) - kShows - dry.first;
+    uint64_t issue = trigger + static_cast<uint64_t>(static_cast<int64_t>(delta)) - kPortIdle - dry.first;
     tb.check(tb.cycle() < issue, "planned reset issue cycle %llu passed", static_cast<unsigned long long>(issue));
     while (tb.cycle() < issue) tb.tick();
     size_t triggers = tb.wavegen.triggers().size();
     PairTiming pair = issue_pair(tb, ctrl, KRK_SQ_CTRL_SOFT_RESET, KRK_WIN_GLOBAL + KRK_SCRATCH, 0);
     if (!pair.ok) return;
-    uint64_t held = pair.issued + pair.first + kShows;
-    tb.progress("software reset held from cycle %llu, trigger due in cycle %llu", static_cast<unsigned long long>(held),
-                static_cast<unsigned long long>(trigger));
+    uint64_t idle = pair.issued + pair.first + kPortIdle;
+    tb.progress("software reset idles the port from cycle %llu, trigger due in cycle %llu",
+                static_cast<unsigned long long>(idle), static_cast<unsigned long long>(trigger));
     tb.tick(400);
     size_t fired = tb.wavegen.triggers().size() - triggers;
-    size_t expected = held > trigger ? 1 : 0;
-    tb.check(fired == expected, "%zu triggers with the software reset held from cycle %llu and one due in %llu, "
-             "expected %zu", fired, static_cast<unsigned long long>(held), static_cast<unsigned long long>(trigger),
-             expected);
+    size_t expected = idle > trigger ? 1 : 0;
+    tb.check(fired == expected, "%zu triggers with the port idle from cycle %llu and one due in %llu, expected %zu",
+             fired, static_cast<unsigned long long>(idle), static_cast<unsigned long long>(trigger), expected);
     check_sequencer(tb, kSequencer, "in the software reset");
     tb.write(ctrl, 0);
   }
