@@ -26,18 +26,59 @@ std::string where(const Sequencer& s) {
 
 // Start
 
-void Chip::Impl::start_sequencer(Sequencer& s, uint64_t slack) {
+void Chip::Impl::start_sequencer(Sequencer& s) {
   if (!timebase.known) fail("sequencer " + std::to_string(s.index) + " started before the timestamp is aligned");
   s.state = SEQ_RUNNING;
   s.pc = s.start_pc;
   s.cursor = now_ts();
   s.cursor_phase = 0;
-  s.cursor_slack = slack;
+  s.cursor_slack = 0;
   s.frames.fill(0);
   s.stalled_push.reset();
-  s.issue_first = cycle + 1 - std::min<uint64_t>(slack, cycle);
-  s.issue_last = cycle + 1 + kStartSlack;
+  s.issue_first = s.issue_last = cycle + kStartToExecute;
   note("sequencer " + std::to_string(s.index) + " starts at pc " + std::to_string(s.pc));
+}
+
+// START and STOP pulses act on the state at the start of the cycle. A start
+// is taken only in IDLE or DONE with the software reset not in force, which
+// leaves out the cycle in RESET after a release. STOP ends a running program
+// at once, and its done status and cause follow two cycles later.
+void Chip::Impl::start_and_stop(uint32_t starts, uint32_t stops) {
+  while (!stop_done.empty() && stop_done.front().cycle <= cycle) {
+    collector.done_status |= 1u << stop_done.front().sequencer;
+    raise_irq(1);
+    stop_done.pop_front();
+  }
+
+  for (Sequencer& s : sequencers) {
+    uint32_t bit = 1u << s.index;
+    bool running = s.state == SEQ_RUNNING || s.state == SEQ_WAITING || s.state == SEQ_BARRIER;
+    bool startable = (s.state == SEQ_IDLE || s.state == SEQ_DONE) && !s.soft_reset;
+    if ((stops & bit) && running) {
+      s.state = SEQ_DONE;
+      stop_done.push_back(StopDone{cycle + 2, s.index});
+      note("sequencer " + std::to_string(s.index) + " stopped");
+    }
+    if (!(starts & bit)) continue;
+    if (startable) {
+      start_sequencer(s);
+    } else {
+      note("sequencer " + std::to_string(s.index) + " misses a start pulse in state " + std::to_string(s.state));
+    }
+  }
+}
+
+// Clear a sequencer and flush its queues in every cycle of a held software
+// reset, and bring a released one to IDLE
+void Chip::Impl::step_soft_resets() {
+  for (Sequencer& s : sequencers) {
+    if (s.soft_reset && cycle >= s.flush_from) {
+      reset_sequencer(s);
+      s.state = SEQ_RESET;
+    } else if (!s.soft_reset && s.state == SEQ_RESET && cycle >= s.idle_from) {
+      s.state = SEQ_IDLE;
+    }
+  }
 }
 
 // Queues
@@ -522,7 +563,7 @@ void Chip::Impl::release_wait(Sequencer& s, uint64_t first, uint64_t last, uint3
   slot.filled = false;
   s.state = SEQ_RUNNING;
   s.issue_first = first + 1;
-  s.issue_last = last + kReleaseToInsert;
+  s.issue_last = last + 1;
   char text[32];
   std::snprintf(text, sizeof text, ": wait releases with 0x%x", value);
   note(where(s) + text);
@@ -985,6 +1026,9 @@ void Chip::Impl::execute(Sequencer& s) {
 }
 
 void Chip::Impl::step_sequencer(Sequencer& s) {
+  // Complete nothing once a software reset is in force
+  if (s.soft_reset) return;
+
   if (s.state == SEQ_WAITING) check_wait(s);
 
   // Finish a push held by a full queue once an entry has left

@@ -18,14 +18,11 @@
 namespace krk::model {
 
 // Instructions in memory order issue one per cycle and a taken JUMP, BRANCH
-// or DBNZ adds two. Where the specification leaves a delay open (start, wait
-// release, the push after a full queue) the model carries an earliest and a
-// latest issue cycle and reports any event whose on-time or late verdict
-// differs across them.
+// or DBNZ adds two. Where the specification leaves a delay open (the push
+// after a full queue) the model carries an earliest and a latest issue cycle
+// and reports any event whose on-time or late verdict differs across them.
 constexpr unsigned kIssueSlack = 3;
-constexpr unsigned kStartSlack = 6;
-// A masked start is exact, and the first instruction executes three cycles
-// after the start cycle
+// The first instruction executes three cycles after the start pulse
 constexpr unsigned kStartToExecute = 3;
 
 // Loads a result may see before it qualifies for nothing, and the cause of
@@ -343,7 +340,9 @@ struct Sequencer {
   unsigned pc = 0;
   unsigned start_pc = 0;
   bool late_fire = false;
-  bool soft_reset = false;
+  bool soft_reset = false;    // software reset in force
+  uint64_t flush_from = 0;    // first cycle of a held reset that clears the sequencer and its queues
+  uint64_t idle_from = 0;     // first cycle in IDLE after a release
   bool parity_inject = false;
   std::array<uint32_t, 16> regs{};
   std::array<uint32_t, 16> unknown{};  // register bits the model cannot fix
@@ -383,6 +382,12 @@ struct StartRequest {
   uint32_t mask = 0;
 };
 
+// SEQ_DONE_STATUS bit and SEQ_DONE cause of a STOP, set in a later cycle
+struct StopDone {
+  uint64_t cycle = 0;
+  unsigned sequencer = 0;
+};
+
 struct Capture;
 
 struct Chip::Impl {
@@ -409,6 +414,7 @@ struct Chip::Impl {
   std::deque<BusResult> bus_parity[kParityUnits];
   StartRequest start;
   uint64_t start_time = 0;
+  std::deque<StopDone> stop_done;
   Link link;
 
   std::vector<ExpectedTrigger> triggers;
@@ -432,6 +438,9 @@ struct Chip::Impl {
   void hard_reset();
   void host_write(uint32_t addr, uint32_t data, uint64_t cycle);
   void reset_sequencer(Sequencer& s);
+  void sequencer_control(Sequencer& s, bool soft_reset);
+  void step_soft_resets();
+  void start_and_stop(uint32_t starts, uint32_t stops);
 
   // timebase and readout
   void step_timebase(bool sync);
@@ -478,7 +487,7 @@ struct Chip::Impl {
   void take_head(Sequencer& s, std::vector<Event>::iterator position, uint64_t taken_last, bool loose);
   void report_late(Sequencer& s, Queue& queue, const Event& event, unsigned cause, uint32_t deadline);
   void cancel(Sequencer& s, unsigned id, bool acquire, bool trigger, bool from_host);
-  void start_sequencer(Sequencer& s, uint64_t slack);
+  void start_sequencer(Sequencer& s);
   void step_barriers();
   void leave_barrier(Sequencer& s, bool broken, uint64_t cursor, unsigned cursor_phase, uint64_t first,
                      uint64_t last);
