@@ -430,8 +430,7 @@ specification, and the test or run that covers it. A test name is the name
      - Every periodic event measures its next deadline from the cycle after
        it leaves its queue, dropped or fired, trigger or acquire, so a chain
        behind the timestamp ends. The model follows it.
-     - ``top_periodic_late``, ``top_periodic_late_acquire`` (known issue),
-       ``top_resets``
+     - ``top_periodic_late``, ``top_periodic_late_acquire``, ``top_resets``
    * - KI-17
      - The specification and the integrator guide gave different first
        samples for a window whose acquire was taken after its deadline, up to
@@ -440,7 +439,7 @@ specification, and the test or run that covers it. A test name is the name
      - The window opens on the first sample at the converter port in the
        cycle the acquire was taken or later, as the chip does. The model
        follows it.
-     - ``top_periodic_late_acquire`` (known issue)
+     - ``top_periodic_late_acquire``
    * - KI-18
      - A load that left a kept booking 2^31 + *x* cycles after the new
        timestamp let its deadline read as reached for *x* cycles only. Held
@@ -474,3 +473,43 @@ specification, and the test or run that covers it. A test name is the name
      - Hold repair may insert buffers up to 60 % of the cells
        (``syn/pnr_hold.tcl``). The clock and the port delays are unchanged.
      - ``make pnr``
+   * - KI-22
+     - A backward load retired the window waiting in a context's run slot and
+       kept a booking that was due before the load. When the previous result
+       of the context left within five cycles of the load, the booking had no
+       first weight word, and the assertion ``first_word_ready_at_open``
+       stopped the simulation. The window itself waited for its word.
+     - medium
+     - A window opens only once its first word is held. The word is read
+       again in the context's next first-word slot after the retirement and
+       is held by cycle *L* + 7, and a window that waits for it opens late
+       with the late flag. The specification gives the slots and the cycle.
+     - ``integrator`` (20 load offsets at four slot phases),
+       ``formal-integrator``
+   * - KI-23
+     - The reference model ran a sequencer's first instruction one to seven
+       cycles after its start and the instruction after a ``WAIT`` one to five
+       cycles after the release, and decided a push one cycle after its issue.
+       It took an acquire pushed after its deadline about 12 cycles before the
+       chip and accepted a late trigger over up to ten cycles.
+     - low
+     - The model starts exactly three cycles before the first instruction
+       executes, issues the instruction after a ``WAIT`` in the cycle after the
+       release and decides a push from the third cycle after its issue, with a
+       re-arm placed first. A late trigger or take is expected in exactly one
+       cycle when its issue is known.
+     - ``top_periodic_late``, ``top_periodic_late_acquire``, ``top_latency``
+   * - KI-24
+     - The cycles in which a sequencer's software reset closes its trigger
+       port and in which a released sequencer can take a start were not
+       specified. The model applied both in the third cycle after the
+       handshakes, so it expected a trigger in the fourth cycle to be dropped
+       and a ``START_TIME`` in the third or fourth cycle after the release to
+       start the sequencer, which the chip does not do.
+     - low
+     - The specification gives the cycle of every register write, the port
+       idle from *h* + 5, ``IDLE`` from *h* + 5 of the releasing write, and a
+       start pulse before then lost with its mask bit, so a ``START_MASK``
+       written after the releasing write's response is always taken. The
+       model follows it.
+     - ``top_start_release``, ``top_start_time_compare``

@@ -172,7 +172,7 @@ Weighted integration and discrimination
    * - A late acquire opens late with the late flag, on the first sample at
        the port in its take cycle or later
      - ``integrator``, ``integrator_random``, ``top_sync``,
-       ``top_periodic_late_acquire`` (known issue)
+       ``top_periodic_late_acquire`` (opening cycle and IQ checked)
      - ``open_late`` (RTL), ``result_late``
    * - A backward load retires held acquires with a flagged result and a
        record, a deadline exactly 2^31 away included, and a reached deadline
@@ -181,6 +181,11 @@ Weighted integration and discrimination
        ``top_retire_run_booking``
      - ``retired_run`` (RTL), ``retired_booking`` (RTL),
        ``retire_with_booking_kept`` (RTL), ``error_acquire_retired``
+   * - A window that takes the place of a retired run window reads its first
+       weight word again and opens only once it holds the word, late with the
+       late flag when it is due before then
+     - ``integrator`` (20 load offsets at the four slot phases)
+     - ``open_waits_for_word`` (RTL)
    * - Results leave in acquire order, one per cycle
      - ``integrator``, ``integrator_random``
      - ``held_result`` (RTL)
@@ -320,8 +325,13 @@ Timed event queues
        trigger or acquire
      - ``event_queue_trigger``, ``top_resets``, ``top_load_backward``,
        ``top_sync``, ``top_periodic_late``, ``top_periodic_late_acquire``
-       (known issue)
      - ``queue_rearm``, ``error_chain_end``
+   * - A late event pushed after its deadline leaves in its first cycle at the
+       head, so a late trigger or acquire reaches its port four cycles after
+       its issue, or five when a re-arm is placed first
+     - ``event_queue_trigger``, ``event_queue_acquire``,
+       ``top_periodic_late``, ``top_periodic_late_acquire``, ``top_latency``
+     - ``queue_late_fired``, ``queue_acquire_late``, ``trigger_fired_late``
    * - A push waits one cycle behind a re-arm
      - ``event_queue_trigger``
      - ``queue_push_meets_rearm``
@@ -359,6 +369,17 @@ Host interface and interrupt
        leaves the bit set
      - ``host``
      - ``clear_meets_cause`` (RTL)
+   * - A write is in force from *h* + 3, or *h* + 4 in the timebase and
+       sequencer windows, where *h* is the later of its AW and W handshakes.
+       ``START`` and a passed ``START_TIME`` start a sequencer in *h* + 3,
+       and ``irq_o`` follows ``IRQ_ENABLE`` and an ``IRQ_STATUS`` clear from
+       *h* + 3
+     - ``top_start_release``, ``top_start_time_compare``
+     - none
+   * - A masked start compares the timestamp with ``START_TIME`` as an
+       unsigned 64-bit value, exactly across a timestamp load
+     - ``top_start_time_compare``
+     - none
    * - The error collector stages one record per source and drops a record
        whose source still holds one
      - ``error_collector``, ``top_sync``, ``top_link_latency``
@@ -514,7 +535,12 @@ register access cover points count the first access the host can make.
        both ways; ports closed through the release; active reset after)
      - ``chip_reset_in_traffic``, ``chip_reset_access_after``
    * - Sequencer ``SOFT_RESET``
-     - ``top_resets``, ``top_seq_reset_release``
+     - ``top_resets``, ``top_seq_reset_release``, ``top_start_release``
+       (port idle from the fifth cycle after the setting write, with a
+       trigger one cycle before, on and after; a start pulse in the third or
+       fourth cycle after the releasing write lost with its mask bit
+       disarmed; ``START_MASK`` right behind the release and after its
+       response)
      - ``seq_reset_in_traffic``, ``seq_reset_access_after``
    * - Link transmitter, ``TX_CTRL`` bit 1
      - ``top_link_resets``, ``top_link_tx_reset_after`` (results in the last
