@@ -50,10 +50,25 @@ gls_unit_netlists = $(foreach unit,$(GLS_UNITS),$(GLS_DIR)/units/$(unit).v)
 gls_wrappers = $(wildcard $(GLS_UNITS:%=dv/gls/%_gls.sv))
 gls_unit_sources = $(foreach unit,$(GLS_UNITS),$(shell grep -lx 'module $(unit)' $(RTL_FILES)))
 
+# Verilate each unit netlist, and the kept modules of a chip netlist that come
+# once per sequencer or are large, as hierarchical blocks. A module used many
+# times is then verilated once, and the peak memory is that of the largest
+# block rather than of the whole model.
+gls_unit_tops = $(foreach unit,$(GLS_UNITS),$(if $(wildcard dv/gls/$(unit)_gls.sv),$(unit)_netlist,$(unit)))
+gls_hier_chip_drive := krk_event_queue krk_seq_alu krk_seq_control krk_seq_fetch krk_seq_regs krk_seq_timeline \
+  krk_wait_unit krk_parity_unit krk_record_path
+gls_hier_chip_full := krk_seq_alu krk_seq_control krk_seq_fetch krk_seq_regs krk_seq_timeline krk_wait_unit \
+  krk_parity_unit krk_record_path krk_discriminator krk_integrator krk_mixer krk_nco_channel \
+  krk_event_queue$$krk_qrs_top.u_control.g_seq[0].u_trigger_queue \
+  krk_event_queue$$krk_qrs_top.u_control.g_seq[0].g_acquire.u_acquire_queue
+GLS_HIER_BLOCKS ?= $(if $(filter chip,$(GLS_SCOPE)),$(gls_hier_chip_$(GLS_CHIP)),$(gls_unit_tops))
+gls_hier_config = $(if $(strip $(GLS_HIER_BLOCKS)),$(GLS_DIR)/hier.vlt)
+
 ifeq ($(GLS_SCOPE),chip)
-gls_sources = $(gls_chip_netlist) $(KRK_MACRO_MODELS) $(GLS_VERILATOR_CELLS)
+gls_sources = $(gls_hier_config) $(gls_chip_netlist) $(KRK_MACRO_MODELS) $(GLS_VERILATOR_CELLS)
 else
-gls_sources = +incdir+rtl/include $(filter-out $(gls_unit_sources),$(filter %.sv,$(shell cat rtl/krk_$(GLS_CHIP).f))) \
+gls_sources = $(gls_hier_config) +incdir+rtl/include \
+  $(filter-out $(gls_unit_sources),$(filter %.sv,$(shell cat rtl/krk_$(GLS_CHIP).f))) \
   $(gls_wrappers) $(gls_unit_netlists) $(KRK_MACRO_MODELS) $(GLS_VERILATOR_CELLS)
 endif
 
@@ -103,26 +118,39 @@ $(GLS_DIR)/sources.f: FORCE
 	@printf '%s\n' $(gls_sources) > $@.new
 	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
 
+# Name the hierarchical blocks in a configuration file that changes only with
+# the list
+$(GLS_DIR)/hier.vlt: FORCE
+	@mkdir -p $(@D)
+	@{ echo '`verilator_config'; $(foreach block,$(GLS_HIER_BLOCKS),echo 'hier_block -module "$(block)"';) } > $@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
 # Top-level test on the netlist in Verilator
 GLS_VFLAGS := --cc --assert $(VLT) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
   --no-timing --x-assign unique --x-initial unique -O2 --output-split 20000 --output-split-cfuncs 2000 \
-  -DKRK_ASAP7_MACROS
+  -DKRK_ASAP7_MACROS $(if $(gls_hier_config),--hierarchical)
 gls_model := $(GLS_DIR)/model/Vkrk_$(GLS_CHIP)
+gls_hier_libs := $(GLS_DIR)/model/hier_libs
 
 $(gls_model).mk: $(GLS_DIR)/sources.f $(filter-out +%,$(gls_sources)) $(KRK_SOURCES) dv/gls/gls.mk
 	@mkdir -p $(@D)
 	@echo "verilate $(gls_top) with $(if $(filter chip,$(GLS_SCOPE)),its chip netlist,netlists of $(GLS_UNITS))"
-	@ulimit -v $(GLS_MEMORY_KB) && /usr/bin/time -f 'verilation took %e s and %M KiB' \
+	@$(if $(gls_hier_config),echo "verilate $(GLS_HIER_BLOCKS) one at a time as hierarchical blocks")
+	@ulimit -v $(GLS_MEMORY_KB) && MAKEFLAGS= /usr/bin/time -f 'verilation took %e s and %M KiB' \
 	  $(VERILATOR) $(GLS_VFLAGS) --prefix Vkrk_$(GLS_CHIP) --top-module $(gls_top) -Mdir $(@D) \
 	  -f $(GLS_DIR)/sources.f > $(@D)/verilate.log 2>&1 || \
 	  { grep -E '^%Error|Killed|bad_alloc' $(@D)/verilate.log | head -n 10; \
 	    echo "FAIL gls: verilation failed (log in $(@D)/verilate.log)"; exit 1; }
 	@tail -n 1 $(@D)/verilate.log
 
+# Compile the libraries of the hierarchical blocks with the model and list
+# them for the link
 $(gls_model)__ALL.a: $(gls_model).mk
 	@echo "compile the gate-level model"
+	@sed -n 's|^  \(.*\.a\) \\$$|\1|p' $(gls_model)_hier.mk 2>/dev/null > $(gls_hier_libs) || true
 	+@/usr/bin/time -f 'model compile took %e s' $(call krk_model_make,$(@D),Vkrk_$(GLS_CHIP)) \
 	  OPT_FAST="$(TOP_TB_OPT_FAST)" OPT_SLOW="$(TOP_TB_OPT_SLOW)" Vkrk_$(GLS_CHIP)__ALL.a \
+	  $$(cat $(gls_hier_libs)) \
 	  verilated.o verilated_threads.o verilated_cov.o > $(@D)/build.log 2>&1 || \
 	  { grep -E 'error|Killed' $(@D)/build.log | head -n 10; \
 	    echo "FAIL gls: model compile failed (log in $(@D)/build.log)"; exit 1; }
@@ -144,7 +172,8 @@ gls_inputs_drive := $(TOP_TB_OBJ)/main_two.o $(TOP_TB_OBJECTS) $(TOP_TB_FULL_INP
 
 $(GLS_DIR)/krk_gls: $(gls_inputs_$(GLS_CHIP))
 	@echo "link $(@F) for the $(GLS_CHIP) chip"
-	@$(CXX) -o $@ $(filter %.o %.a,$^) $(TOP_TB_LDLIBS)
+	@$(CXX) -o $@ $(filter %.o %.a,$^) $$(sed 's|^|$(GLS_DIR)/model/|' $(gls_hier_libs)) \
+	  $(TOP_TB_LDLIBS)
 
 gls: gls-netlists
 	@$(MAKE) --no-print-directory $(GLS_DIR)/krk_gls
