@@ -132,8 +132,10 @@ GLS_VFLAGS := --cc --assert $(VLT) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYI
 gls_model := $(GLS_DIR)/model/Vkrk_$(GLS_CHIP)
 gls_hier_libs := $(GLS_DIR)/model/hier_libs
 
+# Empty the model folder first. Verilator skips a run whose file list matches
+# the one it left, and a verilation that was stopped leaves that list behind.
 $(gls_model).mk: $(GLS_DIR)/sources.f $(filter-out +%,$(gls_sources)) $(KRK_SOURCES) dv/gls/gls.mk
-	@mkdir -p $(@D)
+	@rm -rf $(@D) && mkdir -p $(@D)
 	@echo "verilate $(gls_top) with $(if $(filter chip,$(GLS_SCOPE)),its chip netlist,netlists of $(GLS_UNITS))"
 	@$(if $(gls_hier_config),echo "verilate $(GLS_HIER_BLOCKS) one at a time as hierarchical blocks")
 	@ulimit -v $(GLS_MEMORY_KB) && MAKEFLAGS= /usr/bin/time -f 'verilation took %e s and %M KiB' \
