@@ -134,16 +134,26 @@ gls_hier_libs := $(GLS_DIR)/model/hier_libs
 
 # Empty the model folder first. Verilator skips a run whose file list matches
 # the one it left, and a verilation that was stopped leaves that list behind.
+# With hierarchical blocks the first Verilator process is given a make that
+# does nothing, so that it ends before the blocks are verilated instead of
+# holding its memory while it waits for them.
 $(gls_model).mk: $(GLS_DIR)/sources.f $(filter-out +%,$(gls_sources)) $(KRK_SOURCES) dv/gls/gls.mk
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@echo "verilate $(gls_top) with $(if $(filter chip,$(GLS_SCOPE)),its chip netlist,netlists of $(GLS_UNITS))"
-	@$(if $(gls_hier_config),echo "verilate $(GLS_HIER_BLOCKS) one at a time as hierarchical blocks")
-	@ulimit -v $(GLS_MEMORY_KB) && MAKEFLAGS= /usr/bin/time -f 'verilation took %e s and %M KiB' \
+	@ulimit -v $(GLS_MEMORY_KB) && MAKE=true /usr/bin/time -f 'verilation took %e s and %M KiB' \
 	  $(VERILATOR) $(GLS_VFLAGS) --prefix Vkrk_$(GLS_CHIP) --top-module $(gls_top) -Mdir $(@D) \
 	  -f $(GLS_DIR)/sources.f > $(@D)/verilate.log 2>&1 || \
 	  { grep -E '^%Error|Killed|bad_alloc' $(@D)/verilate.log | head -n 10; \
 	    echo "FAIL gls: verilation failed (log in $(@D)/verilate.log)"; exit 1; }
 	@tail -n 1 $(@D)/verilate.log
+ifneq ($(gls_hier_config),)
+	@echo "verilate $(GLS_HIER_BLOCKS) and then the top one at a time (log in $(@D)/blocks.log)"
+	@ulimit -v $(GLS_MEMORY_KB) && MAKEFLAGS= /usr/bin/time -f 'block verilation took %e s and %M KiB' \
+	  make -C $(@D) -f Vkrk_$(GLS_CHIP)_hier.mk -j 1 hier_verilation > $(@D)/blocks.log 2>&1 || \
+	  { grep -E '^%Error|Killed|bad_alloc' $(@D)/blocks.log | head -n 10; \
+	    echo "FAIL gls: block verilation failed (log in $(@D)/blocks.log)"; exit 1; }
+	@tail -n 1 $(@D)/blocks.log
+endif
 
 # Compile the libraries of the hierarchical blocks with the model and list
 # them for the link
