@@ -679,7 +679,9 @@ The gate-level runs take the netlists of the stock flow, with the ASAP7 cell
 models of the platform (the ``*RVT*.v`` files and ``empty.v`` under
 ``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and the macro models in
 ``dv/models/``. The Verilator runs take the flops and latches from
-``dv/gls/krk_asap7_seq_cells.v`` instead (see Sequential cells in Verilator).
+``dv/gls/krk_asap7_seq_cells.v`` instead (see Sequential cells in Verilator),
+and they verilate the larger netlist modules as hierarchical blocks (see
+Hierarchical verilation).
 ``make gls`` runs one top-level test in Verilator with the C++ harness.
 ``make gls-x`` starts a chip netlist from X in Icarus and checks that every
 control output is known once reset ends, and ``make gls-x-units`` does the
@@ -744,6 +746,10 @@ pass rule of Tests.
      - none
      - extra plusargs of the Icarus runs, such as ``+reset_cycles=0`` for a
        run without reset, which must fail on a chip
+   * - ``GLS_HIER_BLOCKS``
+     - see Hierarchical verilation
+     - netlist modules that Verilator builds as hierarchical blocks, none
+       for a flat model
 
 A chip netlist is the one of ``make synth`` or ``make synth-drive`` in
 ``build/synth/``, or in the folder that you give as ``SYNTH_BUILD``. If it is
@@ -770,6 +776,45 @@ flattens into one vector per port with element 0 in the top bits. Each of them
 runs behind a wrapper of the same name in ``dv/gls/``, which packs and unpacks
 the arrays around the renamed netlist (``krk_router_netlist``). A unit with
 unpacked array ports and no wrapper will not verilate.
+
+Hierarchical verilation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator flattens a design before it orders the logic, so its memory grows
+with the number of cell instances, by about 15 kB each. ``make gls`` therefore
+passes ``--hierarchical`` and names the modules of ``GLS_HIER_BLOCKS`` as
+``hier_block`` in ``build/gls/CHIP-SCOPE/hier.vlt``. Verilator then builds
+each of these modules once, in a process of its own, however many instances
+it has, and the model of the chip calls the compiled blocks. The link adds
+the library of each block, which ``model/hier_libs`` lists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scope
+     - Hierarchical blocks
+   * - ``units``
+     - the top of each unit netlist (``krk_router_netlist``,
+       ``krk_link_rx_netlist``, ``krk_discriminator``, ``krk_timebase``)
+   * - ``chip``, drive-only
+     - ``krk_event_queue``, the five sequencer modules (``krk_seq_alu``,
+       ``krk_seq_control``, ``krk_seq_fetch``, ``krk_seq_regs``,
+       ``krk_seq_timeline``), ``krk_wait_unit``, ``krk_parity_unit`` and
+       ``krk_record_path``
+   * - ``chip``, full
+     - the same, with the two event queue modules under the names that the
+       merge step gives them, and ``krk_discriminator``,
+       ``krk_integrator``, ``krk_mixer`` and ``krk_nco_channel``
+
+The first Verilator process reads every source, writes the make file of the
+blocks and ends. ``make gls`` gives it a make command that does nothing,
+because Verilator would otherwise run that make file itself and hold its own
+memory until the last block is done. The make file then verilates the blocks
+one at a time and the model of the chip last, with the time and memory of the
+largest process in ``model/blocks.log``. Note that every block process reads
+every source before it keeps its own module, so on the drive-only chip
+netlist even the smallest block takes 1.7 GB. The list of the full chip was
+taken from a netlist of earlier RTL and has not been run (see Results).
 
 Sequential cells in Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -845,8 +890,10 @@ the run. Verilator has no X, so ``make gls`` starts from random state as
      - Contents
    * - ``build/gls/CHIP-SCOPE/sources.f``
      - sources of the Verilator build
-   * - ``build/gls/CHIP-SCOPE/model/verilate.log``, ``build.log``
-     - verilation and C++ compile of the gate-level model
+   * - ``build/gls/CHIP-SCOPE/model/verilate.log``, ``blocks.log``,
+       ``build.log``
+     - first verilation, verilation of the hierarchical blocks and the chip,
+       and C++ compile of the gate-level model
    * - ``build/gls/CHIP-SCOPE/test/run.log``
      - test output, which ends with its time and peak memory
    * - ``build/gls/CHIP-x/compile.log``, ``run.log``
@@ -863,12 +910,10 @@ The full chip netlist is too large for Icarus on this machine (see Results),
 so ``make gls-x-units`` runs the same check on unit netlists. The
 ``make gls-x`` run of the drive-only chip covers the sequencers, event queues,
 router, timebase, link receiver, host registers and DMA, because both chips
-use the same source of these units, although that run was made on earlier RTL
-(see Results). The units of ``GLS_X_UNITS`` are those that only the full chip
-has, the NCO and mixer bank being the largest. The link transmitter drives
-``link_tx_valid_o`` and
-``link_tx_sop_o`` of the chip, and each readout unit drives a handshake that
-reaches the router, the capture path or the host. Each unit is synthesized as
+use the same source of these units. The units of ``GLS_X_UNITS`` are those
+that only the full chip has, the NCO and mixer bank being the largest. The
+link transmitter drives ``link_tx_valid_o`` and ``link_tx_sop_o`` of the
+chip, and each readout unit drives a handshake that reaches the router, the capture path or the host. Each unit is synthesized as
 for ``make gls`` and compiled with ``dv/gls/krk_gls_x_unit_tb.sv``, which
 selects it with a define (``KRK_GLS_X_LINK_TX`` and so on). The testbench ties
 every input to zero, holds ``rst_ni`` low for 16 cycles from time zero and
@@ -903,16 +948,103 @@ Every unit runs even when an earlier one fails, and the target closes with
 Results
 ~~~~~~~
 
-The runs below were made on the current RTL with the netlists of the stock
-flow, on an 8-core machine with 24 GB that a chip synthesis, layout runs and
-other jobs kept at a load average near 40, so the wall times are long. The
-cell counts come from ``synth_stat.txt`` and include every instance of a kept
-module. Every Verilator run took its sequential cells from
-``dv/gls/krk_asap7_seq_cells.v`` unless the row says otherwise.
+The runs below were made on this release's RTL with the netlists of the
+stock flow, on an 8-core machine with 24 GB that three layout runs of up to
+9.7 GB each, a chip synthesis and other jobs kept at a load average near 15, so
+the wall times are long. The cell counts come from ``synth_stat.txt`` and
+include every instance of a kept module. Every Verilator run took its
+sequential cells from ``dv/gls/krk_asap7_seq_cells.v`` and built its
+hierarchical blocks as in Hierarchical verilation, and every gate-level model
+was compiled with ``TOP_TB_OPT_FAST=-O1`` on the command line, which compiles
+faster than the default ``-Os`` and still runs the test in seconds. Memory is
+the peak resident size, given for the unit runs both for the largest process
+and for the sum with the first process (see below).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Netlists
+     - Result
+     - Time and peak memory
+   * - ``make gls``
+     - router (198,245 cells), discriminator (14,839 cells, 16 instances)
+       and timebase (6,284 cells) in the RTL full chip
+     - ``active_reset`` passes, 5,208 cycles, 6 triggers matched
+     - verilation 343 s, 3.3 GB in the router block and 4.9 GB in all, C++
+       compile 1,083 s, test 7 s
+   * - ``make gls GLS_CHIP=drive``
+     - router, link receiver (7,576 cells) and timebase in the RTL drive-only
+       chip
+     - ``link_loss`` passes, 9,237 cycles, with 11 packets received and the
+       lost one flagged
+     - verilation 681 s, 3.3 GB in the router block and 4.3 GB in all, C++
+       compile 1,161 s, test 17 s
+   * - ``make gls-compare``
+     - discriminator beside its RTL, without hierarchical blocks
+     - passes, 20,000 cycles and 9,965 results with every output bit equal
+     - build 136 s and 0.44 GB, run 1 s
+   * - ``make gls GLS_CHIP=drive GLS_SCOPE=chip``
+     - the drive-only chip netlist of ``make synth-drive`` (1,001,060 cells,
+       41 MB of Verilog), at an 8 GB cap
+     - not finished. The first process and six of the nine blocks
+       (``krk_event_queue`` and the five sequencer modules) were verilated.
+       The kernel then stopped the ``krk_record_path`` block, which was
+       started with ``oom_score_adj`` 1000, when the layout runs left no
+       memory free. The other two blocks, the model of the chip, its
+       compile and the test were not reached
+     - first process 63 s and 4.4 GB, each block 24 s to 54 s and 1.7 GB,
+       7 min 25 s in all until the stop
+   * - ``make gls-x GLS_CHIP=drive``
+     - the same netlist in Icarus
+     - passes: every control output is known from the first reset cycle
+       and for the 200 cycles after reset. ``s_axil_rdata_o`` and
+       ``m_axi_wdata_o`` stay unknown, since no read or write was made
+     - Icarus compile 146 s and 10.0 GB, run 203 s and 4.1 GB
+
+The drive-only chip netlist was also tried twice with the first process
+waiting for the blocks. Both tries were stopped by hand to leave memory to the
+layout runs, when the first process held 4.3 GB, a block 1.7 GB more, and
+less than 1.3 GB was left free. No process came near the 8 GB cap, but the model of the chip
+was never reached, so whether the whole run fits is not known.
+
+In the two ``make gls`` runs of units the first Verilator process still
+waited for the blocks with its memory held (1.7 GB on the full chip and
+1.0 GB on the drive-only chip), so the sums are higher than the router block
+alone. The chip run above was made with the first process ending before the
+blocks, as ``make gls`` now does. The flat models took 6.5 GB on the full chip and
+3.7 GB on the drive-only chip on earlier RTL. A hierarchical
+verilation takes longer than a flat one, because every block process reads
+every netlist again.
+
+These runs of earlier RTL were not repeated:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Netlists
+     - Result
+     - Time and peak memory
+   * - ``make gls-compare GLS_COMPARE_MODELS=platform``
+     - discriminator with the platform's sequential cells
+     - fails as it must, 19,992 of 20,000 cycles differ and every result
+       leaves the netlist three cycles before the RTL
+     - build 21 min, run 2 s
+   * - ``make gls GLS_SCOPE=chip``, flat
+     - the full chip netlist of ``make synth`` (65 MB of Verilog)
+     - verilation fails: Verilator runs out of memory at the 10 GB cap
+       (``GLS_MEMORY_KB=10000000``) before it writes any C++
+     - 61 s and 9.9 GB until the failure
+   * - ``make gls-x GLS_CHIP=drive GLS_X_ARGS=+reset_cycles=0``
+     - the drive-only chip (965,335 cells), never reset
+     - fails as it must, with every control output unknown
+     - run 208 s and 3.9 GB
 
 The discriminator unit testbench (``tb_krk_discriminator``, seed 33) was also
-run by hand with the discriminator netlist in place of the RTL, which no make
-target does. It makes 30,368 checks on 9,104 results.
+run by hand on earlier RTL with the discriminator netlist in place
+of the RTL, which no make target does. It makes 30,368 checks on 9,104
+results.
 
 .. list-table::
    :header-rows: 1
@@ -931,77 +1063,19 @@ target does. It makes 30,368 checks on 9,104 results.
      - 0, with the state counts of the RTL (7,171, 824 and 1,109)
 
 Both flop types of the netlist are therefore simulated wrongly, each on its
-own. The Verilator runs of earlier releases used the platform cells, so their
-passes carry less weight than the runs below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Command
-     - Netlists
-     - Result
-     - Time and peak memory
-   * - ``make gls-compare``
-     - discriminator (14,839 cells) beside its RTL
-     - passes, 20,000 cycles and 9,965 results with every output bit equal
-     - build 5 min, run 2 s
-   * - ``make gls-compare GLS_COMPARE_MODELS=platform``
-     - the same with the platform's sequential cells
-     - fails as it must, 19,992 of 20,000 cycles differ and every result
-       leaves the netlist three cycles before the RTL
-     - build 21 min, run 2 s
-   * - ``make gls``
-     - router (206,939 cells), discriminator (14,839 cells, 16 instances)
-       and timebase (6,284 cells) in the RTL full chip, model compiled at
-       ``-O1``
-     - ``active_reset`` passes, 5,208 cycles, 6 triggers matched
-     - verilation 603 s and 6.5 GB, C++ compile 450 s, test 4.5 s
-   * - ``make gls GLS_UNITS=krk_discriminator``
-     - discriminator (14,839 cells, 16 instances) in the RTL full chip, with
-       an earlier form of the ``DFFASRHQNx1_ASAP7_75t_R`` model that differs
-       only when both of its pins are low, which the netlist never has
-     - ``active_reset`` passes, 5,208 cycles, 6 triggers matched
-     - verilation 297 s and 3.3 GB, C++ compile 603 s, test 1.9 s
-   * - ``make gls GLS_UNITS="krk_discriminator krk_timebase"``
-     - discriminator and timebase (6,284 cells) in the RTL full chip, model
-       compiled at ``-O1``
-     - ``active_reset`` passes, 5,208 cycles, 6 triggers matched
-     - verilation 212 s and 3.4 GB, C++ compile 318 s, test 5.3 s
-   * - ``make gls GLS_CHIP=drive``
-     - router, link receiver (7,574 cells) and timebase in the RTL drive-only
-       chip, model compiled at ``-O1``
-     - ``link_loss`` passes, 9,237 cycles, with 11 packets received and
-       the lost one flagged
-     - verilation 282 s and 3.7 GB, C++ compile 183 s, test 11 s
-   * - ``make gls GLS_CHIP=drive GLS_UNITS="krk_link_rx krk_timebase"``
-     - link receiver and timebase in the RTL drive-only chip
-     - ``link_loss`` passes, as above
-     - verilation 54 s and 0.54 GB, C++ compile 239 s, test 6.5 s
-   * - ``make gls GLS_SCOPE=chip``
-     - the full chip netlist of ``make synth`` (65 MB of Verilog, kept
-       hierarchy with merged modules)
-     - verilation fails: Verilator runs out of memory at the 10 GB cap
-       (``GLS_MEMORY_KB=10000000``) before it writes any C++
-     - 61 s and 9.9 GB until the failure
-   * - ``make gls-x GLS_CHIP=drive``
-     - the drive-only chip, 965,335 cells, from ``make synth-drive`` on the
-       RTL before the record path and link changes
-     - passes: every control output is known from the first reset cycle
-       and for the 200 cycles after reset. ``s_axil_rdata_o`` and
-       ``m_axi_wdata_o`` stay unknown, since no read or write was made
-     - Icarus compile 169 s and 9.7 GB, run 221 s and 3.9 GB
-   * - ``make gls-x GLS_CHIP=drive GLS_X_ARGS=+reset_cycles=0``
-     - the same, never reset
-     - fails as it must, with every control output unknown
-     - run 208 s and 3.9 GB
+own. The Verilator runs of earlier releases used the platform cells,
+so their passes carry less weight than the runs above.
 
 ``make gls-x-units`` gave the results below, each unit from X through 16
 reset cycles and 200 cycles after them. Every control output of every unit
-was known from the first reset cycle on. Run again with
-``GLS_X_ARGS=+reset_cycles=0``, the link transmitter, integrator, ingress,
-capture and discriminator fail as they must. The readout registers pass
-without a reset too, because each of their checked outputs takes a known
-value from the idle inputs at the first clock edge.
+was known from the first reset cycle on. The rows are of this release's RTL,
+in which an integrator window waits for its first weight word, except the NCO
+and mixer bank, whose row is of earlier RTL because its Icarus
+compile needs 7.3 GB. Run again with ``GLS_X_ARGS=+reset_cycles=0``, the link
+transmitter, integrator, ingress, capture and discriminator fail as they
+must. The readout registers pass without a reset too, because each of their
+checked outputs takes a known value from the idle inputs at the first clock
+edge.
 
 .. list-table::
    :header-rows: 1
@@ -1013,54 +1087,51 @@ value from the idle inputs at the first clock edge.
    * - ``krk_link_tx``
      - 9,173
      - passes
-     - 6 s and 0.12 GB, 6 s
+     - 2 s and 0.12 GB, 3 s
    * - ``krk_integrator``
-     - 37,520 and one ``fakeram_256x128``
+     - 37,483 and one ``fakeram_256x128``
      - passes
-     - 3 s and 0.39 GB, 3 s
+     - 9 s and 0.39 GB, 9 s
    * - ``krk_discriminator``
      - 14,839
      - passes
-     - 3 s and 0.18 GB, 2 s
+     - 2 s and 0.18 GB, 3 s
    * - ``krk_ingress``
      - 5,971
      - passes
-     - 4 s and 0.10 GB, 4 s
+     - 2 s and 0.10 GB, 2 s
    * - ``krk_capture``
      - 4,267 and two ``fakeram7_2048x39``
      - passes
-     - 2 s and 0.06 GB, 1 s
+     - 1 s and 0.06 GB, 1 s
    * - ``krk_readout_regs``
      - 31,177
      - passes
-     - 65 s and 0.49 GB, 34 s
+     - 12 s and 0.49 GB, 59 s
    * - ``krk_nco_mixer``
      - 801,141
-     - passes
+     - passes on earlier RTL
      - 105 s and 7.3 GB, 126 s and 3.1 GB
 
-The C++ of a gate-level model is large, so most of the time goes to its
-compile. The rows that say so set ``TOP_TB_OPT_FAST=-O1`` on the command line,
-which compiles faster than the default ``-Os`` and still runs the test in
-seconds. The test executables themselves take less than 40 MB.
+The following were not run on this release:
 
-The following were not run:
-
-- ``make gls GLS_SCOPE=chip`` on the drive-only chip. Verilator flattens the
-  kept modules and needs about 15 kB per cell instance (6.5 GB for the
-  450,000 cell instances of ``make gls``), so the 965,335 cells of the
-  drive-only chip would need about 14 GB and the three million cells of the
-  full chip about 45 GB. Hierarchical verilation, with the kept modules of the
-  netlist as hierarchical blocks, could bring both chips within reach and
-  was not tried.
-- ``make gls-x`` on the full chip (3,051,713 cells). Its Icarus compile ran
-  out of memory at the 12 GB cap after 63 s in an earlier release. Scaled from
-  the drive-only chip, which took 9.7 GB for a third of the cells, it needs
-  about 30 GB, more than the machine has. ``make gls-x-units`` covers the
-  units that only the full chip has instead.
+- ``make gls GLS_CHIP=drive GLS_SCOPE=chip`` to its end, for the lack of
+  memory described above. You can run it again on a quieter machine with
+  ``GLS_MEMORY_KB=8000000``.
+- ``make gls GLS_SCOPE=chip`` and ``make gls-x`` on the full chip. Only a
+  full chip netlist of earlier RTL was at hand, and a chip synthesis was not
+  part of this work. Its Icarus compile ran out of memory at the 12 GB cap
+  in an earlier release, and scaled from the drive-only chip, which took
+  10.0 GB for a third of the cells, it needs about 30 GB, more than the
+  machine has. In Verilator the first process alone would need about 7 GB
+  by the size of the netlist, as it needed 4.3 GB for the 41 MB of the
+  drive-only chip. ``make gls-x-units`` covers the units that only the full
+  chip has instead.
 - The readout as one netlist (``krk_readout``), which holds about two million
   cells by the difference of the two chips, for the same reason.
-- ``make gls-x GLS_CHIP=drive`` on this release's RTL.
+- ``make gls-x GLS_CHIP=drive GLS_X_ARGS=+reset_cycles=0`` on this release's
+  netlist, because its Icarus compile needs 10 GB and the layout runs left
+  less than that free.
 - Any chip at reduced sizes (see Chip sizes).
 
 Continuous integration
