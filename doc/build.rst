@@ -980,6 +980,12 @@ and for the sum with the first process (see below).
        lost one flagged
      - verilation 681 s, 3.3 GB in the router block and 4.3 GB in all, C++
        compile 1,161 s, test 17 s
+   * - ``make gls GLS_CHIP=drive GLS_UNITS="krk_link_rx krk_timebase"``
+     - link receiver and timebase in the RTL drive-only chip, with the first
+       process ending before the blocks
+     - ``link_loss`` passes, as above
+     - first process 3 s and 0.21 GB, blocks and chip 34 s and 0.37 GB, C++
+       compile 81 s, test 6 s
    * - ``make gls-compare``
      - discriminator beside its RTL, without hierarchical blocks
      - passes, 20,000 cycles and 9,965 results with every output bit equal
@@ -1011,8 +1017,9 @@ was never reached, so whether the whole run fits is not known.
 In the two ``make gls`` runs of units the first Verilator process still
 waited for the blocks with its memory held (1.7 GB on the full chip and
 1.0 GB on the drive-only chip), so the sums are higher than the router block
-alone. The chip run above was made with the first process ending before the
-blocks, as ``make gls`` now does. The flat models took 6.5 GB on the full chip and
+alone. The run of the link receiver and timebase and the chip run above were
+made with the first process ending before the blocks, as ``make gls`` now
+does. The flat models took 6.5 GB on the full chip and
 3.7 GB on the drive-only chip on earlier RTL. A hierarchical
 verilation takes longer than a flat one, because every block process reads
 every netlist again.
