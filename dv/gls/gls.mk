@@ -147,7 +147,7 @@ $(gls_model).mk: $(GLS_DIR)/sources.f $(filter-out +%,$(gls_sources)) $(KRK_SOUR
 	    echo "FAIL gls: verilation failed (log in $(@D)/verilate.log)"; exit 1; }
 	@tail -n 1 $(@D)/verilate.log
 ifneq ($(gls_hier_config),)
-	@echo "verilate $(GLS_HIER_BLOCKS) and then the top one at a time (log in $(@D)/blocks.log)"
+	@echo 'verilate $(GLS_HIER_BLOCKS) and then the top one at a time (log in $(@D)/blocks.log)'
 	@ulimit -v $(GLS_MEMORY_KB) && MAKEFLAGS= /usr/bin/time -f 'block verilation took %e s and %M KiB' \
 	  make -C $(@D) -f Vkrk_$(GLS_CHIP)_hier.mk -j 1 hier_verilation > $(@D)/blocks.log 2>&1 || \
 	  { grep -E '^%Error|Killed|bad_alloc' $(@D)/blocks.log | head -n 10; \
