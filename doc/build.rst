@@ -950,7 +950,7 @@ Results
 
 The runs below were made on this release's RTL with the netlists of the
 stock flow, on an 8-core machine with 24 GB that three layout runs of up to
-9.7 GB each, a chip synthesis and other jobs kept at a load average near 15, so
+11 GB each, a chip synthesis and other jobs kept at a load average near 15, so
 the wall times are long. The cell counts come from ``synth_stat.txt`` and
 include every instance of a kept module. Every Verilator run took its
 sequential cells from ``dv/gls/krk_asap7_seq_cells.v`` and built its
