@@ -137,11 +137,11 @@ These work and are tested at the top level:
 | Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,079,834 cells, 638,183.5 um² with macros, worst setup slack 553.5 ps between flops (timebase into the acquire queues), no failing endpoint | `make synth` |
 | Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 1,001,060 cells, 346,272.9 um² with macros, worst setup slack 585.4 ps between flops, no failing endpoint | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
-| Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (206,939 cells), the 16 discriminator (14,839 cells each) and the timebase netlists in the RTL full chip, with the project's flop and latch models in place of the platform's | `make gls` |
-| Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver and timebase netlists in the RTL drive-only chip beside an RTL full chip | `make gls GLS_CHIP=drive` |
+| Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (198,245 cells), the 16 discriminator (14,839 cells each) and the timebase (6,284 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's | `make gls` |
+| Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (7,576 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip | `make gls GLS_CHIP=drive` |
 | Discriminator netlist beside its RTL | every output bit equal | 20,000 cycles and 9,965 results, every bit equal | `make gls-compare` |
-| Drive-only chip netlist from X in Icarus, 965,335 cells (RTL before the record path and link changes) | every control output known after reset | known from the first reset cycle and for 200 cycles after it; Icarus took 9.7 GB to compile and 3.9 GB to run | `make gls-x GLS_CHIP=drive` |
-| Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator, discriminator, ingress, capture, readout registers and the NCO and mixer bank (801,141 cells): every control output known from the first reset cycle | `make gls-x-units` |
+| Drive-only chip netlist from X in Icarus, 1,001,060 cells | every control output known after reset | known from the first reset cycle and for 200 cycles after it; Icarus took 10.0 GB to compile and 4.1 GB to run | `make gls-x GLS_CHIP=drive` |
+| Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator (37,483 cells and its macro), discriminator, ingress, capture and readout registers: every control output known from the first reset cycle; the NCO and mixer bank (801,141 cells) passed on the RTL of the release before, which this release did not change | `make gls-x-units` |
 | Layout of every unit at 3.0 ns, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | see Layout below | `make pnr UNIT=...` |
 | Event queue proofs | | order, no double fire, no fire after cancel, no loss and a kept period proved by k-induction at depth 3 (4 entries, 12-bit time, both kinds); a resolution bound by BMC at depth 18; 198 s on two cores | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag for local, remote and parity requests, parity arms only from the bound owner, no fill from a missing source, proved by k-induction at depth 3 (2 channels, 2 sequencers, 1 parity unit, 2 slots); 32 s | `make formal-router` |
@@ -210,23 +210,22 @@ because layout has not passed on every unit.
   minutes and 3 hours 13 minutes. The router and the record path need their
   reduced sizes, set in `syn/pnr.mk`. The record path was started at four
   channels and did not finish, and the router was not started.
-- The gate-level test has run only with unit netlists inside the RTL chips. A
-  whole chip netlist does not fit in Verilator on this machine (the full chip
-  ran out of memory at 10 GB), and the full chip netlist has not run from X,
-  because Icarus needs about 30 GB for it. The units that only the full chip
-  has pass the X check one by one (`make gls-x-units`), and `make gls-x
-  GLS_CHIP=drive` was not rerun on this release's RTL. A chip at reduced sizes
-  needs a size-selecting define in the package, which does not exist.
+- The gate-level top-level test has run only with unit netlists inside the
+  RTL chips (router, discriminators, link receiver and timebase). The whole
+  drive-only chip netlist (1,001,060 cells) ran out of memory in its
+  hierarchical verilation while layout runs shared the machine, and the whole
+  full chip netlist was not run in Verilator. The drive-only chip netlist
+  passes the X check from X in Icarus (`make gls-x GLS_CHIP=drive`, 10.0 GB),
+  and the full chip netlist, which needs about 30 GB in Icarus, was not run.
+  The units that only the full chip has pass the X check one by one (`make
+  gls-x-units`), the NCO and mixer bank on the RTL of the release before. A
+  chip at reduced sizes needs a size-selecting define in the package, which
+  does not exist.
 - Verilator 5.052 simulates the sequential primitives of the ASAP7 cell models
   out of order (a value can pass two flops at one edge), so the Verilator
   gate-level runs use the flop and latch models of `dv/gls`, which follow the
   cells' Liberty functions. Gate-level passes of earlier releases were made
   with the platform models and carry less weight.
-- `top_periodic_late_acquire` fails: the reference model takes an acquire
-  pushed late in the cycle it is pushed, about 12 cycles before the chip's
-  queue and port take it, so it expects the late window to open 12 samples
-  early. The late and chain-end records and `AQ_LATE_COUNT` match the
-  specification.
 - A local result can still be lost, counted in `RECORD_DROP_COUNT` and
   reported in the next overflow record, when the AXI4 slave stays below the
   local result rate on average, or when refused and retired results sent
@@ -234,12 +233,6 @@ because layout has not passed on every unit.
   spare. No finite staging absorbs either.
 - The ten-record staging doubles the record path. A staging pool shared
   between channels would be much smaller and is not designed.
-- When a load retires a run slot and keeps its booking (a run deadline about
-  2^31 cycles ahead), the booking's first weight word is dropped. If the
-  previous result reaches the head of the order store within about five
-  cycles, the window could open before the word is read again, which the
-  assertion `first_word_ready_at_open` would stop in simulation. Found by
-  reading, and no test reaches it.
 - `make accuracy` was not rerun on this release's RTL, because it takes over
   two hours on the shared machine. This release changed no arithmetic of the
   readout path. `make soak` and `make soak-two` were rerun and give the
@@ -252,12 +245,22 @@ because layout has not passed on every unit.
   coverage counts only procedural lines.
 - A host register access reaches a unit at the earliest two cycles after a
   software reset bit clears, so the first-cycle register access of the reset
-  tests is the first the host can make. A `START_TIME` start in the first
-  cycle after a sequencer's reset is not tested, because the model applies
-  host writes at their response.
-- The scoreboard accepts a trigger fired late up to 6 cycles after the model's
-  cycle, and the link port check keeps a slack of 4 cycles around resets, so
-  only `top_periodic_late` and the link reset tests check those cycles exactly.
+  tests is the first the host can make. The reference model applies the writes
+  of the ingress, NCO, instruction memory, weight, readout shadow, capture and
+  DMA windows and `QUEUE_CANCEL` at their response, not at the cycle the
+  specification gives, and it does not delay a write that waits behind a read.
+- A start pulse that reaches a sequencer in the two cycles after its
+  `SOFT_RESET` bit clears is lost, and its `START_MASK` bit is cleared with no
+  record, as specified. Write `START_MASK` after the response of the releasing
+  write.
+- The model applies a program's `CANCEL` at its issue, while the sequencer
+  makes it wait for its push buffers, so the tests keep cancels away from the
+  cycle before a fire.
+- The model keeps a range of issue cycles for the push after a full queue and
+  for a barrier release, and the link port check keeps a slack of 4 cycles
+  around resets. The first instruction after a start is expected in exactly
+  one cycle, and a late trigger or acquire in exactly one cycle when its
+  issue is known.
 - The clock gates that doc/synthesis.rst (Area) measured for the error
   collector, the readout registers and the record path are not in the RTL.
 - CI on two cores takes 67 min 9 s, above the 60-minute aim (under the
