@@ -10,6 +10,9 @@ module krk_dma_engine_formal
     parameter int MaxOutstanding = 2,
     parameter int BurstWait = 2,
     parameter int DropW = 2,
+    parameter int SlaveWait = 1,
+    parameter int DeliveryBound = 18,
+    parameter bit PathDrops = 1,
     localparam int BufferCountW = $clog2(BufferDepth + 1),
     localparam int PageW = 12
 ) (
@@ -26,7 +29,8 @@ module krk_dma_engine_formal
     input logic                      awready_i,
     input logic                      wready_i,
     input logic                      bvalid_i,
-    input logic [               1:0] bresp_i
+    input logic [               1:0] bresp_i,
+    input logic                      watch_i
 );
 
   localparam int SerialW = 4;
@@ -47,6 +51,8 @@ module krk_dma_engine_formal
   localparam int QueuePtrW = $clog2(MaxOutstanding);
   localparam int TypeLsb = 124;
   localparam logic [CountW-1:0] CountMax = '1;
+  localparam int StallW = $clog2(SlaveWait + 1);
+  localparam int AgeW = $clog2(DeliveryBound + 2);
 
   typedef logic [RingIndexW-1:0] index_t;
 
@@ -135,6 +141,7 @@ module krk_dma_engine_formal
 
   // A beat read for W and not yet taken by the slave
   typedef struct packed {
+    logic watched;
     logic overflow;
     logic last;
     logic phase;
@@ -222,6 +229,7 @@ module krk_dma_engine_formal
   logic read_record;
   logic read_overflow;
   logic read_last;
+  logic read_watched;
   logic aw_take;
   logic w_take;
   logic response;
@@ -282,6 +290,7 @@ module krk_dma_engine_formal
 
     // Read a beat of the oldest burst
     if (read) begin
+      beat.watched = read_watched;
       beat.overflow = read_overflow;
       beat.last = read_last;
       beat.phase = burst_q[0].phase;
@@ -450,6 +459,51 @@ module krk_dma_engine_formal
   assume property (@(posedge clk_i) disable iff (!rst_n)
       !bvalid_i || (aw_done_q != '0 && w_done_q != '0));
 
+  // The slave keeps awready and wready low for at most SlaveWait cycles of a
+  // presented address or beat, and answers within SlaveWait cycles once a
+  // burst has its address and its last beat accepted
+  logic [StallW-1:0] aw_stall_q;
+  logic [StallW-1:0] w_stall_q;
+  logic [StallW-1:0] b_stall_q;
+  logic response_owed;
+
+  assign response_owed = aw_done_q != '0 && w_done_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_stall_q <= '0;
+      w_stall_q <= '0;
+      b_stall_q <= '0;
+    end else begin
+      aw_stall_q <= awvalid && !awready_i ? aw_stall_q + 1'b1 : '0;
+      w_stall_q <= wvalid && !wready_i ? w_stall_q + 1'b1 : '0;
+      b_stall_q <= response_owed && !bvalid_i ? b_stall_q + 1'b1 : '0;
+    end
+  end
+
+  // Without PathDrops the record path drops nothing, so only the ring's own
+  // drops lead an overflow record
+  path_quiet :
+  assume property (@(posedge clk_i) disable iff (!rst_n) PathDrops || path_drop_count_i == '0);
+
+  // The host holds a software reset until the clear at its end, and TAIL
+  // leaves reset at 0
+  soft_reset_held :
+  assume property (@(posedge clk_i) disable iff (!rst_n) !soft_reset_prev_q || reset_done_prev_q ||
+      soft_reset_i);
+  tail_from_reset :
+  assume property (@(posedge clk_i) started_q || tail_i == '0);
+
+  aw_accepted_in_time :
+  assume property (@(posedge clk_i) disable iff (!rst_n)
+      !(awvalid && aw_stall_q >= StallW'(SlaveWait)) || awready_i);
+  w_accepted_in_time :
+  assume property (@(posedge clk_i) disable iff (!rst_n)
+      !(wvalid && w_stall_q >= StallW'(SlaveWait)) || wready_i);
+  answered_in_time :
+  assume property (@(posedge clk_i) disable iff (!rst_n)
+      !(response_owed && b_stall_q >= StallW'(SlaveWait)) || bvalid_i);
+
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
@@ -539,6 +593,58 @@ module krk_dma_engine_formal
   assert property (@(posedge clk_i) disable iff (!rst_n)
       busy_prev_q || push_prev_q || enable_i || !busy);
 
+  // One record, picked by watch_i as it is pushed, is followed through the
+  // buffer and the beats in flight until its beat is accepted on W, it is
+  // dropped at the ring or a software reset clears the buffer. Its age counts
+  // the cycles since the push.
+  logic watch_q;
+  logic watch_d;
+  logic watch_buffered_q;
+  logic [SerialW-1:0] watch_serial_q;
+  logic [AgeW-1:0] watch_age_q;
+  logic watch_take;
+  logic watch_at_read;
+  logic watch_written;
+  logic watch_dropped;
+  logic watch_done;
+
+  assign watch_take = watch_i && push_valid_i && !reset_done && !watch_q;
+  assign watch_at_read = watch_q && watch_buffered_q && read_serial_q == watch_serial_q;
+  assign read_watched = read_record && watch_at_read;
+  assign watch_written = w_take && flight_head.watched;
+  assign watch_dropped = dut.drop && watch_at_read;
+  assign watch_done = watch_q && (watch_written || watch_dropped || reset_done);
+  assign watch_d = watch_take || (watch_q && !watch_done);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_q <= 1'b0;
+      watch_buffered_q <= 1'b0;
+      watch_serial_q <= '0;
+      watch_age_q <= '0;
+    end else begin
+      watch_q <= watch_d;
+      if (watch_take) begin
+        watch_buffered_q <= 1'b1;
+        watch_serial_q <= push_serial_q;
+        watch_age_q <= '0;
+      end else begin
+        if (read_watched || watch_done) begin
+          watch_buffered_q <= 1'b0;
+        end
+        if (watch_d && watch_age_q <= AgeW'(DeliveryBound)) begin
+          watch_age_q <= watch_age_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // A buffered record reaches the ring or is dropped or cleared within
+  // DeliveryBound cycles of its push
+  delivered_within_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !watch_q || watch_age_q <= AgeW'(DeliveryBound));
+
   // ---------------------------------------------------------------------------
   // Lemmas for induction
   // ---------------------------------------------------------------------------
@@ -547,8 +653,10 @@ module krk_dma_engine_formal
   logic [BufferPtrW-1:0] claimed;
   logic [FlightW-1:0] lasts_in_flight;
   logic buffer_matches;
+  logic buffer_serials_match;
   logic bursts_match;
   logic flight_matches;
+  logic flight_data_matches;
   logic responses_match;
   logic [RingIndexW+MaxOutstanding:0] response_records;
 
@@ -558,12 +666,13 @@ module krk_dma_engine_formal
   always_comb begin
     buffer_matches = held <= BufferPtrW'(BufferDepth) && claimed <= held &&
         SerialW'(push_serial_q - read_serial_q) == SerialW'(held);
+    buffer_serials_match = 1'b1;
     for (int i = 0; i < BufferDepth; i++) begin
       logic [RECORD_W-1:0] entry;
       entry = dut.u_buffer.g_flops.mem_q[BufferAddrW'(dut.read_ptr_q + BufferPtrW'(i))];
       if (BufferPtrW'(i) < held && (entry[SerialW-1:0] != read_serial_q + SerialW'(i) ||
                                     entry[TypeLsb+:3] == REC_OVERFLOW)) begin
-        buffer_matches = 1'b0;
+        buffer_serials_match = 1'b0;
       end
     end
 
@@ -607,6 +716,7 @@ module krk_dma_engine_formal
         dut.u_out_fifo.write_ptr_q == OutPtrW'(dut.u_out_fifo.read_ptr_q + dut.out_count) &&
         dut.out_count <= OutCountW'(OutDepth) &&
         (!dut.read_pending_q || dut.out_count < OutCountW'(OutDepth));
+    flight_data_matches = 1'b1;
     lasts_in_flight = '0;
     for (int i = 0; i < FlightDepth; i++) begin
       logic [DMA_DATA_W-1:0] data;
@@ -629,17 +739,20 @@ module krk_dma_engine_formal
         if (flight_q[i].last) begin
           lasts_in_flight = lasts_in_flight + 1'b1;
         end
-        if (last != flight_q[i].last || data[DMA_DATA_W-1] != flight_q[i].phase) begin
+        if (last != flight_q[i].last) begin
           flight_matches = 1'b0;
+        end
+        if (data[DMA_DATA_W-1] != flight_q[i].phase) begin
+          flight_data_matches = 1'b0;
         end
         if (flight_q[i].overflow) begin
           if (data[DMA_DATA_W-2:TypeLsb] != REC_OVERFLOW || data[123:64] != '0 ||
               data[63:32] != flight_q[i].path_count || data[31:0] != flight_q[i].count) begin
-            flight_matches = 1'b0;
+            flight_data_matches = 1'b0;
           end
         end else if (data[SerialW-1:0] != flight_q[i].serial ||
                      data[TypeLsb+:3] == REC_OVERFLOW) begin
-          flight_matches = 1'b0;
+          flight_data_matches = 1'b0;
         end
       end
     end
@@ -648,6 +761,24 @@ module krk_dma_engine_formal
     if (flight_count_q != '0 && !flight_q[flight_count_q-1'b1].last &&
         (burst_count_q == '0 || beat_q == '0)) begin
       flight_matches = 1'b0;
+    end
+
+    // Beats in flight come in whole bursts, apart from the first and the one
+    // being read, so no more than MaxBurst - 1 beats in a row lack wlast
+    begin
+      int run;
+      run = 0;
+      for (int i = 0; i < FlightDepth; i++) begin
+        if (FlightW'(i) < flight_count_q) begin
+          run = flight_q[i].last ? 0 : run + 1;
+          if (run >= MaxBurst) begin
+            flight_matches = 1'b0;
+          end
+        end
+      end
+      if (burst_count_q != '0 && run != int'(beat_q)) begin
+        flight_matches = 1'b0;
+      end
     end
 
     // Responses come back in start order with the lengths of their bursts
@@ -670,12 +801,41 @@ module krk_dma_engine_formal
     end
   end
 
+  // The watched record is either in the buffer or in flight, exactly once
+  logic watch_placed;
+
+  always_comb begin
+    int places;
+    places = 0;
+    if (watch_buffered_q) begin
+      places++;
+      if (SerialW'(watch_serial_q - read_serial_q) >= SerialW'(held)) begin
+        places = 2;
+      end
+    end
+    for (int i = 0; i < FlightDepth; i++) begin
+      if (FlightW'(i) < flight_count_q && flight_q[i].watched) begin
+        places++;
+        if (flight_q[i].overflow) begin
+          places = 2;
+        end
+      end
+    end
+    watch_placed = watch_q ? places == 1 : places == 0;
+  end
+
+  lemma_watch_placed :
+  assert property (@(posedge clk_i) disable iff (!rst_n) watch_placed);
   lemma_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_n) buffer_matches);
+  lemma_buffer_serials :
+  assert property (@(posedge clk_i) disable iff (!rst_n) buffer_serials_match);
   lemma_bursts :
   assert property (@(posedge clk_i) disable iff (!rst_n) bursts_match);
   lemma_flight :
   assert property (@(posedge clk_i) disable iff (!rst_n) flight_matches);
+  lemma_flight_data :
+  assert property (@(posedge clk_i) disable iff (!rst_n) flight_data_matches);
   lemma_responses :
   assert property (@(posedge clk_i) disable iff (!rst_n) responses_match);
 
@@ -717,6 +877,12 @@ module krk_dma_engine_formal
   cover property (@(posedge clk_i) disable iff (!rst_n)
       may_start && ring_count_q != '0 && path_count_q != '0 && ring_space != '0 && !enable_i &&
       setup_prev_q);
+  cover_watch_written :
+  cover property (@(posedge clk_i) disable iff (!rst_n) watch_written && watch_age_q > AgeW'(6));
+  cover_watch_dropped :
+  cover property (@(posedge clk_i) disable iff (!rst_n) watch_dropped);
+  cover_watch_cleared :
+  cover property (@(posedge clk_i) disable iff (!rst_n) watch_q && reset_done);
   cover_idle_after_soft_reset :
   cover property (@(posedge clk_i) disable iff (!rst_n) last_response_q && reset_done);
 

@@ -20,7 +20,8 @@ formal-record-path:
 	cd dv/formal/record_path && $(SBY) -f -j 2 --prefix $(abspath $(BUILD))/formal/record_path \
 	  record_path.sby
 
-# Proof of the DMA engine: every record is written once, in order, or counted
+# Proof of the DMA engine: every record is written once, in order, or counted,
+# and a buffered record leaves within a bound when the record path drops nothing
 FORMAL_TARGETS += formal-dma-engine
 
 .PHONY: formal-dma-engine
@@ -28,3 +29,12 @@ formal-dma-engine:
 	@mkdir -p $(BUILD)/formal
 	cd dv/formal/dma_engine && $(SBY) -f -j 2 --prefix $(abspath $(BUILD))/formal/dma_engine \
 	  dma_engine.sby
+
+# The same bound with record-path drops, which fails: overflow records that
+# take the last free ring index can hold buffered records back without limit.
+# It stays out of make formal until the specification bounds that wait.
+.PHONY: formal-dma-engine-drops
+formal-dma-engine-drops:
+	@mkdir -p $(BUILD)/formal
+	cd dv/formal/dma_engine && $(SBY) -f -j 2 --prefix $(abspath $(BUILD))/formal/dma_engine \
+	  dma_engine.sby deliver_path_drops
