@@ -770,12 +770,13 @@ proof small, and the lists below say which.
      - proved, covers reached
      - 31 s
    * - ``formal-dma-engine``
-     - ``krk_dma_engine``, buffer of 4 records, bursts of up to 2 records,
-       2 bursts outstanding, burst wait of 2 cycles, rings of 2 to 16 records
+     - ``krk_dma_engine``, buffer of 4 records (2 for the record bound),
+       bursts of up to 2 records, 2 bursts outstanding, burst wait of 2
+       cycles, rings of 2 to 16 records
      - smtbmc yices
-     - 4 (induction), 16 (cover)
-     - proved, covers reached
-     - 14 s
+     - 4 (induction), 20 (record bound, induction), 16 (cover)
+     - proved, record bound proved, covers reached
+     - 309 s
 
 The times are wall-clock times of one ``make formal`` on two cores
 (``taskset -c 6,7``) of the shared build machine, while other jobs kept its
@@ -783,9 +784,11 @@ load near 30. ``make formal`` took 4 min 28 s in all, of which 130 s were CPU
 time. A second run, while a chip model compiled on the same cores, took
 5 min 28 s and 173 s of CPU time, with 258 s for the event queue. The record
 path time is from a later run of ``make formal-record-path`` alone, after its
-staging grew to ten records, with the machine's load near 26. The DMA engine
-time is from a later run of ``make formal-dma-engine`` alone on the same two
-cores, with the load near 17.
+staging grew to ten records, with the machine's load near 26. The figures of
+``make formal`` as a whole predate the DMA record bound. The DMA engine time
+is that of its four tasks run one after another (``sby -j 1``) on six cores
+(``taskset -c 2-7``) with the load near 11, of which the record bound took
+263 s. ``make formal-dma-engine`` runs two of its tasks at a time.
 Note that yices does not close the integrator induction within ten
 minutes, so that task uses bitwuzla and stops, failing, after 150 seconds.
 
@@ -835,6 +838,17 @@ bound on those events and not a proof for all of them. It runs without loads
 and, for the acquire kind, with an integrator that is always ready. The unit
 testbench checks the same bound of 150 cycles with loads and a refusing
 integrator.
+
+The resolution bound was also tried by k-induction, in the same setting, and
+did not close. A plain induction of the trigger kind at depth 16 with yices
+was stopped after eight minutes at step 6 of 16. Lemmas that bound the
+lateness of a watched event plus twice the events sorted ahead of it, plus
+one for a pending chain end, fail the induction of the trigger kind at depth 4
+in 17 seconds. A late event that waits in the push stage is held there by the
+re-arms of periodic events that sort behind it, and that sum does not count
+them. Closing the induction needs an invariant that counts the re-arms still
+due while an event waits in the stage, which was not written, so the bound
+stays a bounded run.
 
 The harness assumes these guarantees of the specification:
 
@@ -1017,16 +1031,22 @@ the records pushed and not yet claimed by a burst or a drop.
    * - the engine is idle in the cycle after the response to its last
        outstanding burst, unless it started a burst in the response cycle
      - ``idle_after_last_response``
+   * - a record pushed into the buffer has its beat accepted on W, is dropped
+       at the ring or is cleared by a software reset within 18 cycles of its
+       push (record bound tasks only)
+     - ``delivered_within_bound``
 
-The lemmas (``lemma_buffer``, ``lemma_bursts``, ``lemma_flight``,
-``lemma_responses``, ``lemma_ring_state``, ``lemma_counts``,
-``lemma_ring_order`` and ``lemma_unanswered``) tie the shadow to the buffer
+The lemmas (``lemma_buffer``, ``lemma_buffer_serials``, ``lemma_bursts``,
+``lemma_flight``, ``lemma_flight_data``, ``lemma_responses``,
+``lemma_ring_state``, ``lemma_counts``, ``lemma_ring_order``,
+``lemma_unanswered`` and ``lemma_watch_placed``) tie the shadow to the buffer
 contents, the burst and output queues, the response lengths and the ring
-registers. The proof was also run on copies of the engine with one planted
-fault each. It failed for a ring set-up that clears the ring count, a burst
-start allowed in the set-up cycle, a buffer read at the claim pointer, path
-drops counted after an error response, an overflow burst that starts with
-enable clear and an empty buffer (``lone_overflow_waits_for_enable`` and
+registers. ``lemma_flight`` also keeps the beats in flight in whole bursts.
+The proof was also run on copies of the engine with one planted fault each.
+It failed for a ring set-up that clears the ring count, a burst start allowed
+in the set-up cycle, a buffer read at the claim pointer, path drops counted
+after an error response, an overflow burst that starts with enable clear and
+an empty buffer (``lone_overflow_waits_for_enable`` and
 ``idle_while_disabled``), and an overflow burst that waits for enable with
 records in the buffer (``overflow_starts``). The idle property is a bound of
 one cycle, and the induction proves it at every depth. It does not bound the
@@ -1053,6 +1073,47 @@ It also limits the proof in these ways:
   The other bits are free and not checked, and the DMA unit tests compare
   every bit.
 
+The record bound follows one record, which a free input picks as it is
+pushed, through the buffer and the beats in flight (``lemma_watch_placed``)
+until its beat is accepted on W, it is dropped at the ring or a software reset
+clears the buffer. Its age counts the cycles from the push. The task
+``deliver`` proves ``delivered_within_bound`` by k-induction at depth 20, and
+takes every other assertion of the harness as proven by ``prove``. The task
+``deliver_cover`` shows under the same assumptions that a record can take
+more than seven cycles, be dropped or be cleared. Both tasks run at a buffer
+of 2 records with the other sizes as above, and they leave out the assertions
+on record contents, so that Yosys removes the data path.
+
+These two tasks add four assumptions, which the other tasks leave out:
+
+* the slave holds ``awready`` and ``wready`` low for at most one cycle of a
+  presented address or beat, and answers within one cycle once a burst has
+  its address and its last beat accepted,
+* the record path drops nothing (``path_drop_count_i`` is 0),
+* the host holds a software reset until the clear at its end, because a
+  software reset cleared early stops bursts while it is set and adds to the
+  wait,
+* ``TAIL`` leaves reset at 0, as the register window gives it.
+
+The bound of 18 cycles is an estimate from these sizes. Ahead of a record on
+W there can be the four beats of two outstanding bursts, the record before it
+in the buffer and one overflow record, so seven beats with its own, of at most
+two cycles each. The read from the buffer adds two cycles and the burst wait
+two more. The estimate leaves out the cycles in which W waits for a burst to
+start, so the induction is what shows the bound. The induction also closes at
+17 cycles, so 18 is not tight.
+
+With record-path drops the bound does not hold. The task
+``deliver_path_drops`` (``make formal-dma-engine-drops``, which ``make
+formal`` does not run) fails in a bounded run at depth 24. While either
+overflow count is non-zero, every burst is led by an overflow record. When the
+ring has exactly one free index at each start, the burst holds the overflow
+record alone, and a host that frees one index in the cycle after each start
+keeps the ring from being full, so no record is dropped either. The buffered
+records then wait for as long as the record path keeps dropping. The
+specification allows this, because it bounds neither the number of overflow
+records in a row nor the wait of a buffered record.
+
 The unit carries the planning rules as concurrent assertions
 (``no_start_when_stopped``, ``overflow_leads``,
 ``lone_overflow_waits_for_enable``, ``burst_fits_ring``,
@@ -1064,5 +1125,7 @@ the scoreboards of the DMA unit testbench and the top-level ring check.
 Not proved
 ~~~~~~~~~~
 
-No proof shows that a record in the DMA buffer is written within a bound, or
-covers the DMA register window. The DMA tests check both.
+The record bound is proved only at a buffer of 2 records, for a slave that
+waits at most one cycle and a record path that drops nothing, and it does not
+hold with record-path drops. No proof covers the DMA register window, which
+the DMA tests check.
