@@ -1032,8 +1032,8 @@ the records pushed and not yet claimed by a burst or a drop.
        outstanding burst, unless it started a burst in the response cycle
      - ``idle_after_last_response``
    * - a record pushed into the buffer has its beat accepted on W, is dropped
-       at the ring or is cleared by a software reset within 18 cycles of its
-       push (record bound tasks only)
+       at the ring or is cleared by a software reset at most 18 cycles after
+       the cycle in which it enters the buffer (record bound tasks only)
      - ``delivered_within_bound``
 
 The lemmas (``lemma_buffer``, ``lemma_buffer_serials``, ``lemma_bursts``,
@@ -1073,16 +1073,17 @@ It also limits the proof in these ways:
   The other bits are free and not checked, and the DMA unit tests compare
   every bit.
 
-The record bound follows one record, which a free input picks as it is
-pushed, through the buffer and the beats in flight (``lemma_watch_placed``)
-until its beat is accepted on W, it is dropped at the ring or a software reset
-clears the buffer. Its age counts the cycles from the push. The task
-``deliver`` proves ``delivered_within_bound`` by k-induction at depth 20, and
-takes every other assertion of the harness as proven by ``prove``. The task
-``deliver_cover`` shows under the same assumptions that a record can take
-more than seven cycles, be dropped or be cleared. Both tasks run at a buffer
-of 2 records with the other sizes as above, and they leave out the assertions
-on record contents, so that Yosys removes the data path.
+The record bound follows one record, which a free input picks as it is pushed,
+through the buffer and the beats in flight (``lemma_watch_placed``) until its
+beat is accepted on W, it is dropped at the ring or a software reset clears
+the buffer. Its age is 0 in the cycle after the push, when the record is in
+the buffer, and counts up from there. The task ``deliver`` proves
+``delivered_within_bound`` by k-induction at depth 20, and takes every other
+assertion of the harness as proven by ``prove``. The task ``deliver_cover``
+shows under the same assumptions that a record can reach an age of 7 before
+its beat is accepted, and that it can be dropped or cleared. Both tasks run at
+a buffer of 2 records with the other sizes as above, and they leave out the
+assertions on record contents, so that Yosys removes the data path.
 
 These two tasks add four assumptions, which the other tasks leave out:
 

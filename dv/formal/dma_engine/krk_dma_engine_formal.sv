@@ -595,8 +595,8 @@ module krk_dma_engine_formal
 
   // One record, picked by watch_i as it is pushed, is followed through the
   // buffer and the beats in flight until its beat is accepted on W, it is
-  // dropped at the ring or a software reset clears the buffer. Its age counts
-  // the cycles since the push.
+  // dropped at the ring or a software reset clears the buffer. Its age is 0
+  // in the cycle after the push, when the record is in the buffer.
   logic watch_q;
   logic watch_d;
   logic watch_buffered_q;
@@ -639,8 +639,8 @@ module krk_dma_engine_formal
     end
   end
 
-  // A buffered record reaches the ring or is dropped or cleared within
-  // DeliveryBound cycles of its push
+  // A buffered record reaches the ring or is dropped or cleared by the time
+  // its age is DeliveryBound
   delivered_within_bound :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       !watch_q || watch_age_q <= AgeW'(DeliveryBound));
