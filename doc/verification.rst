@@ -774,9 +774,10 @@ proof small, and the lists below say which.
        bursts of up to 2 records, 2 bursts outstanding, burst wait of 2
        cycles, rings of 2 to 16 records
      - smtbmc yices
-     - 4 (induction), 20 (record bound, induction), 16 (cover)
+     - 4 (induction, at buffers of 4 and 2), 20 (record bound, induction),
+       16 (cover)
      - proved, record bound proved, covers reached
-     - 309 s
+     - 319 s
 
 The times are wall-clock times of one ``make formal`` on two cores
 (``taskset -c 6,7``) of the shared build machine, while other jobs kept its
@@ -786,9 +787,10 @@ time. A second run, while a chip model compiled on the same cores, took
 path time is from a later run of ``make formal-record-path`` alone, after its
 staging grew to ten records, with the machine's load near 26. The figures of
 ``make formal`` as a whole predate the DMA record bound. The DMA engine time
-is that of its four tasks run one after another (``sby -j 1``) on six cores
+is that of its five tasks run one after another (``sby -j 1``) on six cores
 (``taskset -c 2-7``) with the load near 11, of which the record bound took
-263 s. ``make formal-dma-engine`` runs two of its tasks at a time.
+263 s and the proof at a buffer of 2 records 10 s. ``make formal-dma-engine``
+runs two of its tasks at a time.
 Note that yices does not close the integrator induction within ten
 minutes, so that task uses bitwuzla and stops, failing, after 150 seconds.
 
@@ -1079,7 +1081,8 @@ beat is accepted on W, it is dropped at the ring or a software reset clears
 the buffer. Its age is 0 in the cycle after the push, when the record is in
 the buffer, and counts up from there. The task ``deliver`` proves
 ``delivered_within_bound`` by k-induction at depth 20, and takes every other
-assertion of the harness as proven by ``prove``. The task ``deliver_cover``
+assertion of the harness as proven. The task ``prove_small`` proves them at
+the same buffer of 2 records, without the assumptions below. The task ``deliver_cover``
 shows under the same assumptions that a record can reach an age of 7 before
 its beat is accepted, and that it can be dropped or cleared. Both tasks run at
 a buffer of 2 records with the other sizes as above, and they leave out the
