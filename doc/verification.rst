@@ -1082,11 +1082,12 @@ the buffer. Its age is 0 in the cycle after the push, when the record is in
 the buffer, and counts up from there. The task ``deliver`` proves
 ``delivered_within_bound`` by k-induction at depth 20, and takes every other
 assertion of the harness as proven. The task ``prove_small`` proves them at
-the same buffer of 2 records, without the assumptions below. The task ``deliver_cover``
-shows under the same assumptions that a record can reach an age of 7 before
-its beat is accepted, and that it can be dropped or cleared. Both tasks run at
-a buffer of 2 records with the other sizes as above, and they leave out the
-assertions on record contents, so that Yosys removes the data path.
+the same buffer of 2 records, without the assumptions below. The task
+``deliver_cover`` shows under the same assumptions that a record can reach an
+age of 7 before its beat is accepted, and that it can be dropped or cleared.
+Both tasks run at a buffer of 2 records with the other sizes as above, and
+they leave out the assertions on record contents, so that Yosys removes the
+data path.
 
 These two tasks add four assumptions, which the other tasks leave out:
 
