@@ -513,3 +513,16 @@ specification, and the test or run that covers it. A test name is the name
        written after the releasing write's response is always taken. The
        model follows it.
      - ``top_start_release``, ``top_start_time_compare``
+   * - KI-25
+     - While either overflow count stays above zero, every burst start finds
+       exactly one free ring index and the host frees one index in the cycle
+       after each start, every burst carries only its overflow record. The
+       buffered records are then neither written nor dropped for as long as
+       the record path keeps dropping, so the specification sets no bound on
+       their wait.
+     - low
+     - None yet. It needs a host that writes ``TAIL`` in exactly those
+       cycles and record path drops in every burst. A fix would let the
+       oldest buffered record go with an overflow record that would otherwise
+       go alone a second time.
+     - ``make formal-dma-engine-drops`` (fails, outside ``make formal``)

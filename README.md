@@ -147,7 +147,7 @@ These work and are tested at the top level:
 | Router proof | | no lost or duplicated tag for local, remote and parity requests, parity arms only from the bound owner, no fill from a missing source, proved by k-induction at depth 3 (2 channels, 2 sequencers, 1 parity unit, 2 slots); 32 s | `make formal-router` |
 | Integrator order store proof | | one result per acquire taken, in acquire order, refused and retired ones included, proved by k-induction at depth 2 (one channel, 8-entry store); 27 s | `make formal-integrator` |
 | Record path proof | | every staged result written once and in order per source, or counted as dropped, proved by k-induction at depth 4 (2 channels, ten staged records per channel, 8-record buffer); 31 s | `make formal-record-path` |
-| DMA engine proof | | every record written to the ring once and in order or counted, every overflow record carrying the counts of its start, a lone overflow record waiting for enable, and the engine idle in the cycle after its last response, proved by k-induction at depth 4 (4-record buffer, bursts of up to 2, 2 outstanding, rings of 2 to 16 records); 14 s | `make formal-dma-engine` |
+| DMA engine proof | | every record written to the ring once and in order or counted, every overflow record carrying the counts of its start, a lone overflow record waiting for enable, and the engine idle in the cycle after its last response, proved by k-induction at depth 4 (4-record buffer, bursts of up to 2, 2 outstanding, rings of 2 to 16 records); a buffered record written, dropped or cleared within 18 cycles, proved by k-induction at depth 20 (2-record buffer, slave wait of at most 1 cycle, no record path drops); 309 s for its tasks one after another on six cores | `make formal-dma-engine` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 65 rows, 32 of them in control logic. 64 are killed by their catching tests, and M027 survives its test and is proved equivalent by eqy. None is waived | `make mutants`, `make mutant-equiv ID=M027` |
 | Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | lines 99.9 % (2,142 of 2,143) and branches 98.8 % (1,403 of 1,419); lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 124 cover points hit | `make coverage`, see [doc/verification.rst](doc/verification.rst) |
 | CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | 8 cores, shared with five layout runs and a soak: 42 min 9 s, `6 passed, 0 failed` (test 98 passed and the one listed failure, mutants 65 passed); lint 50 s, test 14 min 53 s, coverage 3 s, elab 48 s, formal 1 min 5 s, mutants 24 min 27 s, so the half-hour aim was not met on the shared machine. 2 cores (`taskset -c 0,1`, `CI_JOBS=2`), this tree: 67 min 9 s, `6 passed, 0 failed`, lint 57 s, test 24 min 33 s, coverage 2 s, elab 59 s, formal 2 min 2 s, mutants 38 min 33 s, above the 60-minute aim and under two hours; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
@@ -237,9 +237,19 @@ because layout has not passed on every unit.
   two hours on the shared machine. This release changed no arithmetic of the
   readout path. `make soak` and `make soak-two` were rerun and give the
   figures above.
-- The event queue's resolution bound is proved only to depth 18 (BMC). The DMA
-  engine proof bounds the return to idle after the last response, not the time
-  a buffered record takes to reach the ring.
+- The event queue's resolution bound is proved only to depth 18 (BMC), which
+  covers events that fall due in the first five cycles. A k-induction did not
+  close, because an event waiting in the push stage can be held by the re-arms
+  of periodic events that sort behind it and no lemma counts them.
+- The DMA engine's record bound (a buffered record written, dropped or cleared
+  within 18 cycles of entering the buffer) is proved only at a 2-record
+  buffer, for a slave that waits at most one cycle and with no record path
+  drops. With record path drops there is no bound: when every burst start
+  finds one free ring index and the host frees one index in the cycle after
+  each start, every burst carries only its overflow record and the buffered
+  records wait as long as the record path keeps dropping. `make
+  formal-dma-engine-drops` fails on this case and `make formal` does not run
+  it.
 - Verilator 5.052 does not count the first arm of an `if` that ends in a
   `return` inside a function, so eight branches read as missed, and its line
   coverage counts only procedural lines.
