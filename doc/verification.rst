@@ -632,7 +632,7 @@ that were not hit.
 A line is a source line of ``rtl/`` that holds a statement of an ``always``
 block or a function, and it is covered when a statement on it ran. Verilator
 gives a continuous assignment no line point, so lines count the procedural
-code only (2,143 line points in 13,365 lines of ``rtl/``). The branches are
+code only (2,148 line points in 13,365 lines of ``rtl/``). The branches are
 both arms of every ``if``, including the implicit ``else``, both arms of every ``?:``,
 also in continuous assignments, and every ``case`` item, including
 ``default``. Lines and branches of every instance are joined, so a line counts
@@ -663,9 +663,8 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` in the ``.ci/run`` of
-this tree on a fresh clone, on the data of its ``make test``, in which all 99
-tests that ``make list-tests`` gives ran and wrote coverage data. 98 passed,
-and ``top_periodic_late_acquire`` failed as its known issue says. Three
+this tree on a fresh clone, on the data of its ``make test``, in which all 101
+tests that ``make list-tests`` gives ran, passed and wrote coverage data. Three
 exclusions were applied: the unreachable ``default`` of the weight memory's
 host state machine, whose case names all four states, and the one-level arms
 of the barrier's final stage, which only a two-sequencer barrier takes. The
@@ -692,14 +691,14 @@ of them.
      - 214 of 214, 100.0 %
      - 90 of 91, 98.9 %
    * - ``rtl/readout/``
-     - 774 of 774, 100.0 %
-     - 574 of 578, 99.3 %
+     - 779 of 779, 100.0 %
+     - 576 of 580, 99.3 %
    * - ``rtl/top/``
      - 14 of 14, 100.0 %
      - 16 of 16, 100.0 %
    * - Whole design
-     - 2,142 of 2,143, 99.9 %
-     - 1,403 of 1,419, 98.8 %
+     - 2,147 of 2,148, 99.9 %
+     - 1,405 of 1,421, 98.8 %
 
 Percentages are rounded down. ``krk_nco_mixer`` reaches all 14 of its lines
 and all 24 of its branches, through the ``nco_mixer`` test. The lowest module
@@ -727,7 +726,7 @@ other eight are real misses:
 * a booking retired in the cycle in which the run window of its context takes
   its last sample (``krk_integrator_context``).
 
-All 124 cover points were hit, and ``dv/coverage_known_misses.txt`` is empty.
+All 125 cover points were hit, and ``dv/coverage_known_misses.txt`` is empty.
 ``make coverage`` fails on any point that is not hit, so a point that a later
 change leaves unreached fails CI until a test reaches it or the list names it
 with its reason.

@@ -149,7 +149,7 @@ These work and are tested at the top level:
 | Record path proof | | every staged result written once and in order per source, or counted as dropped, proved by k-induction at depth 4 (2 channels, ten staged records per channel, 8-record buffer); 31 s | `make formal-record-path` |
 | DMA engine proof | | every record written to the ring once and in order or counted, every overflow record carrying the counts of its start, a lone overflow record waiting for enable, and the engine idle in the cycle after its last response, proved by k-induction at depth 4 (4-record buffer, bursts of up to 2, 2 outstanding, rings of 2 to 16 records); a buffered record written, dropped or cleared within 18 cycles, proved by k-induction at depth 20 (2-record buffer, slave wait of at most 1 cycle, no record path drops); 309 s for its tasks one after another on six cores | `make formal-dma-engine` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 65 rows, 32 of them in control logic. 64 are killed by their catching tests, and M027 survives its test and is proved equivalent by eqy. None is waived | `make mutants`, `make mutant-equiv ID=M027` |
-| Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | lines 99.9 % (2,142 of 2,143) and branches 98.8 % (1,403 of 1,419); lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 124 cover points hit | `make coverage`, see [doc/verification.rst](doc/verification.rst) |
+| Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | lines 99.9 % (2,147 of 2,148) and branches 98.8 % (1,405 of 1,421); lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 125 cover points hit | `make coverage`, see [doc/verification.rst](doc/verification.rst) |
 | CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | 8 cores, shared with five layout runs and a soak: 42 min 9 s, `6 passed, 0 failed` (test 98 passed and the one listed failure, mutants 65 passed); lint 50 s, test 14 min 53 s, coverage 3 s, elab 48 s, formal 1 min 5 s, mutants 24 min 27 s, so the half-hour aim was not met on the shared machine. 2 cores (`taskset -c 0,1`, `CI_JOBS=2`), this tree: 67 min 9 s, `6 passed, 0 failed`, lint 57 s, test 24 min 33 s, coverage 2 s, elab 59 s, formal 2 min 2 s, mutants 38 min 33 s, above the 60-minute aim and under two hours; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
 
 ## Layout
