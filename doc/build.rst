@@ -1125,12 +1125,11 @@ The following were not run on this release:
 - ``make gls GLS_CHIP=drive GLS_SCOPE=chip`` to its end, for the lack of
   memory described above. You can run it again on a quieter machine with
   ``GLS_MEMORY_KB=8000000``.
-- ``make gls GLS_SCOPE=chip`` and ``make gls-x`` on the full chip. Only a
-  full chip netlist of earlier RTL was at hand, and a chip synthesis was not
-  part of this work. Its Icarus compile ran out of memory at the 12 GB cap
-  in an earlier release, and scaled from the drive-only chip, which took
-  10.0 GB for a third of the cells, it needs about 30 GB, more than the
-  machine has. In Verilator the first process alone would need about 7 GB
+- ``make gls GLS_SCOPE=chip`` and ``make gls-x`` on the full chip netlist
+  of ``make synth`` (3,079,834 cells). Its Icarus compile ran out of memory
+  at the 12 GB cap in an earlier release, and scaled from the drive-only
+  chip, which took 10.0 GB for a third of the cells, it needs about 30 GB,
+  more than the machine has. In Verilator the first process alone would need about 7 GB
   by the size of the netlist, as it needed 4.3 GB for the 41 MB of the
   drive-only chip. ``make gls-x-units`` covers the units that only the full
   chip has instead.
