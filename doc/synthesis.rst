@@ -1220,8 +1220,11 @@ clock. The SDC has no timing exception apart from the false path from
 ``rst_ni``, whose reason it gives.
 
 Clock tree synthesis repairs hold with a margin of 15 ps
-(``HOLD_SLACK_MARGIN``) on every unit. Without it the routed timebase missed
-hold at BC by 2.5 ps. With it, the repair stopped on the tool's buffer limit
+(``HOLD_SLACK_MARGIN``) on every unit but the capture buffer. Without it the
+routed timebase missed hold at BC by 2.5 ps. In the capture buffer routing
+took 34 ps of hold from the data paths into the macros, whose clock pins end
+far from the flops, so that the paths repaired to 15 ps ended at -19.3 ps at
+BC, and the capture buffer is repaired with a margin of 50 ps. With it, the repair stopped on the tool's buffer limit
 (20 % of the cells) in the DMA engine, the global registers and the link
 receiver, whose many short paths from input ports and between flops all need
 delay against the clock tree's insertion delay and the 50 ps clock
