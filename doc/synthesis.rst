@@ -1362,6 +1362,46 @@ with the full chip's 70 sources.
      - 53.4
      - 0, 0
      - pass
+   * - ``UNIT=krk_router_regs``
+     - 5,477
+     - none
+     - 531.2
+     - 20.5 %
+     - 1,296.2
+     - 10.9
+     - 36.1
+     - 0, 0
+     - pass
+   * - ``UNIT=krk_event_queue``
+     - 26,530
+     - none
+     - 3,394.7
+     - 44.8 %
+     - 329.1
+     - 12.5
+     - 52.2
+     - 0, 0
+     - pass
+   * - ``UNIT=krk_link_rx``
+     - 10,149
+     - none
+     - 1,510.7
+     - 47.9 %
+     - 1,449.9
+     - 10.3
+     - 42.8
+     - 0, 0
+     - pass
+   * - ``UNIT=krk_capture``
+     - 9,291
+     - 2 ``fakeram7_2048x39``
+     - 7,632.7
+     - 21.1 %
+     - 1,523.0
+     - 21.7
+     - 70.6
+     - 0, 0
+     - pass
 
 The timebase, link register and parity unit rows were laid out on the RTL of
 the release before, which this release did not change. The other rows are of
@@ -1372,6 +1412,22 @@ front of its macro pins, proposed before, would not have helped, because the
 failing read address already comes straight from flops and the miss is the
 macros' late clock pin against their 50 ps hold time.
 
+The event queue passed on its third attempt. The first, without the hold
+margin, missed hold at BC by 0.6 ps, and the second was stopped by the
+machine's memory limit in detailed routing. The link receiver passed on its
+fourth attempt, after a stop on the hold buffer limit, a run that did not
+finish and a run stopped by the memory limit with one violation left. The
+capture buffer passed on its third attempt, with the 50 ps margin, after a
+floorplan that its macros did not fit and a run that ended at -19.3 ps of
+hold at BC.
+
+Detailed routing takes most of a unit's run time and memory. It took 3 to
+12 GB per unit on this machine, more for a larger die than for more cells
+(the capture buffer took 8.5 GB for 9,291 cells at 21 % utilization, the
+sequencer over 12 GB), so only two large units fit beside each other in
+24 GB. The runs shared the machine with each other, the chip synthesis, the
+simulations and a CI run, at a load average of 8 to 20.
+
 These units have no passing layout yet:
 
 .. list-table::
@@ -1380,48 +1436,36 @@ These units have no passing layout yet:
    * - Unit
      - Cells
      - State
-   * - ``krk_event_queue``
-     - 22,549 (layout)
-     - first attempt, without the hold margin: setup 324.5 ps at WC, hold -0.6 ps at BC and 37.9 ps at WC; second attempt, with the margin, stopped by the machine's memory limit in detailed routing after 3 h 13 min
-   * - ``krk_sequencer``
-     - 17,561 and 4 macros (synthesis)
-     - not laid out
-   * - ``krk_barrier``
-     - 19,346 (synthesis)
-     - started, and stopped to leave the machine to the smaller units
-   * - ``krk_wait_unit``
-     - 9,030 (synthesis)
-     - started, did not finish within this release's work
-   * - ``krk_router_regs``
-     - 3,721 (synthesis)
-     - first attempt stopped in pin placement (1,955 pins at 20 %); not run again at 15 %
-   * - ``krk_nco_channel``
-     - 29,824 (synthesis)
-     - started, and stopped to leave the machine to the smaller units
-   * - ``krk_mixer``
-     - 18,104 (synthesis)
-     - not laid out
-   * - ``krk_link_rx``
-     - 7,496 (synthesis)
-     - first attempt stopped in hold repair on the buffer limit; second attempt, with the raised limit, did not finish within this release's work
-   * - ``krk_host``
-     - 6,931 (synthesis)
-     - first attempt stopped in pin placement (4,391 pins at 40 %); second attempt at 7 % did not finish within this release's work
    * - ``krk_integrator``
      - 36,229 and 1 macro (synthesis)
-     - first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min
+     - first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB, because it could not finish within this release's work
+   * - ``krk_sequencer``
+     - 17,561 and 4 macros (synthesis)
+     - first attempt still in detailed routing at the end of this release's work, with 5,469 violations left by the first iteration, at 12.2 GB
+   * - ``krk_barrier``
+     - 19,346 (synthesis)
+     - first attempt stopped to leave the machine to the smaller units; second attempt stopped by the machine's memory limit in the first iteration of detailed routing, with 4,199 violations at 90 % and 6.3 GB
+   * - ``krk_wait_unit``
+     - 9,030 (synthesis)
+     - first attempt did not finish; second attempt stopped in the first iteration of detailed routing, with 14,159 violations at 50 %, to leave memory to the capture buffer and the sequencer
+   * - ``krk_mixer``
+     - 18,104 (synthesis)
+     - not laid out; its run was queued behind the wait unit and not started
+   * - ``krk_host``
+     - 6,931 (synthesis)
+     - first attempt stopped in pin placement (4,391 pins at 40 %); second attempt at 7 % did not finish; third attempt stopped in detailed routing at 6.4 GB to leave memory to the other runs
+   * - ``krk_nco_channel``
+     - 29,824 (synthesis)
+     - first attempt stopped to leave the machine to the smaller units; not run again
    * - ``krk_readout_regs``
      - 31,177 (synthesis)
      - not laid out
-   * - ``krk_capture``
-     - 4,077 and 2 macros (synthesis)
-     - first attempt stopped in floorplan, its macros taller than the core at 40 %; not run again at 20 %
    * - ``krk_error_collector``
      - 27,836 at 70 sources (synthesis)
      - first attempt stopped in pin placement (4,483 pins at 40 %); not run again at 30 %
    * - ``krk_record_path``
      - 92,903 at 16 channels (synthesis)
-     - started at 4 channels, did not finish within this release's work
+     - first attempt at 4 channels did not finish; not run again
    * - ``krk_router``
      - 333,455 at full size (synthesis)
      - not laid out at 2 sequencers and 1 parity unit

@@ -179,20 +179,20 @@ slack at BC or WC is negative at 3.0 ns. Each figure below was measured by
 | `krk_link_tx` | 11,966 | 949.3 | 11.8 | 33.3 | pass, every net routed, no violation | `make pnr UNIT=krk_link_tx` |
 | `krk_dma_engine` | 9,690 and 2 `fakeregfile_128x64` | 454.9 | 8.7 | 39.8 | pass, every net routed, no violation | `make pnr UNIT=krk_dma_engine` |
 | `krk_discriminator` | 18,706 | 759.1 | 12.9 | 53.4 | pass, every net routed, no violation | `make pnr UNIT=krk_discriminator` |
-| `krk_event_queue` | 22,549 (layout) | | | | first attempt, without the hold margin: setup 324.5 ps at WC, hold -0.6 ps at BC and 37.9 ps at WC; second attempt, with the margin, stopped by the machine's memory limit in detailed routing after 3 h 13 min | `make pnr UNIT=krk_event_queue` |
-| `krk_sequencer` | 17,561 and 4 macros (synthesis) | | | | not laid out | `make pnr UNIT=krk_sequencer` |
-| `krk_barrier` | 19,346 (synthesis) | | | | started, and stopped to leave the machine to the smaller units | `make pnr UNIT=krk_barrier` |
-| `krk_wait_unit` | 9,030 (synthesis) | | | | started, did not finish within this release's work | `make pnr UNIT=krk_wait_unit` |
-| `krk_router_regs` | 3,721 (synthesis) | | | | first attempt stopped in pin placement (1,955 pins at 20 %); not run again at 15 % | `make pnr UNIT=krk_router_regs` |
-| `krk_nco_channel` | 29,824 (synthesis) | | | | started, and stopped to leave the machine to the smaller units | `make pnr UNIT=krk_nco_channel` |
-| `krk_mixer` | 18,104 (synthesis) | | | | not laid out | `make pnr UNIT=krk_mixer` |
-| `krk_link_rx` | 7,496 (synthesis) | | | | first attempt stopped in hold repair on the buffer limit; second attempt, with the raised limit, did not finish within this release's work | `make pnr UNIT=krk_link_rx` |
-| `krk_host` | 6,931 (synthesis) | | | | first attempt stopped in pin placement (4,391 pins at 40 %); second attempt at 7 % did not finish within this release's work | `make pnr UNIT=krk_host` |
-| `krk_integrator` | 36,229 and 1 macro (synthesis) | | | | first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min | `make pnr UNIT=krk_integrator` |
+| `krk_router_regs` | 5,477 | 1,296.2 | 10.9 | 36.1 | pass, every net routed, no violation | `make pnr UNIT=krk_router_regs` |
+| `krk_event_queue` | 26,530 | 329.1 | 12.5 | 52.2 | pass, every net routed, no violation | `make pnr UNIT=krk_event_queue` |
+| `krk_link_rx` | 10,149 | 1,449.9 | 10.3 | 42.8 | pass, every net routed, no violation | `make pnr UNIT=krk_link_rx` |
+| `krk_capture` | 9,291 and 2 `fakeram7_2048x39` | 1,523.0 | 21.7 | 70.6 | pass, every net routed, no violation | `make pnr UNIT=krk_capture` |
+| `krk_integrator` | 36,229 and 1 macro (synthesis) | | | | first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB, because it could not finish within this release's work | `make pnr UNIT=krk_integrator` |
+| `krk_sequencer` | 17,561 and 4 macros (synthesis) | | | | first attempt still in detailed routing at the end of this release's work, with 5,469 violations left by the first iteration, at 12.2 GB | `make pnr UNIT=krk_sequencer` |
+| `krk_barrier` | 19,346 (synthesis) | | | | first attempt stopped to leave the machine to the smaller units; second attempt stopped by the machine's memory limit in the first iteration of detailed routing, with 4,199 violations at 90 % and 6.3 GB | `make pnr UNIT=krk_barrier` |
+| `krk_wait_unit` | 9,030 (synthesis) | | | | first attempt did not finish; second attempt stopped in the first iteration of detailed routing, with 14,159 violations at 50 %, to leave memory to the capture buffer and the sequencer | `make pnr UNIT=krk_wait_unit` |
+| `krk_mixer` | 18,104 (synthesis) | | | | not laid out; its run was queued behind the wait unit and not started | `make pnr UNIT=krk_mixer` |
+| `krk_host` | 6,931 (synthesis) | | | | first attempt stopped in pin placement (4,391 pins at 40 %); second attempt at 7 % did not finish; third attempt stopped in detailed routing at 6.4 GB to leave memory to the other runs | `make pnr UNIT=krk_host` |
+| `krk_nco_channel` | 29,824 (synthesis) | | | | first attempt stopped to leave the machine to the smaller units; not run again | `make pnr UNIT=krk_nco_channel` |
 | `krk_readout_regs` | 31,177 (synthesis) | | | | not laid out | `make pnr UNIT=krk_readout_regs` |
-| `krk_capture` | 4,077 and 2 macros (synthesis) | | | | first attempt stopped in floorplan, its macros taller than the core at 40 %; not run again at 20 % | `make pnr UNIT=krk_capture` |
 | `krk_error_collector` | 27,836 at 70 sources (synthesis) | | | | first attempt stopped in pin placement (4,483 pins at 40 %); not run again at 30 % | `make pnr UNIT=krk_error_collector` |
-| `krk_record_path` | 92,903 at 16 channels (synthesis) | | | | started at 4 channels, did not finish within this release's work | `make pnr UNIT=krk_record_path` |
+| `krk_record_path` | 92,903 at 16 channels (synthesis) | | | | first attempt at 4 channels did not finish; not run again | `make pnr UNIT=krk_record_path` |
 | `krk_router` | 333,455 at full size (synthesis) | | | | not laid out at 2 sequencers and 1 parity unit | `make pnr UNIT=krk_router` |
 
 ## Known issues
@@ -201,15 +201,15 @@ Each line is a feature not yet built, a target not yet met or run, or a
 weakness found by a test, a probe or by reading. Release 1.0 is not declared,
 because layout has not passed on every unit.
 
-- Layout has passed on 11 of the 26 entries of `PNR_UNITS`. The others
-  are listed in the Layout table with the state of their runs. The runs
-  shared an eight-core machine with the simulations, the chip synthesis and
-  each other, at a load average of 12 to 40, so a 4,629-cell unit took 87
-  minutes, and the integrator (36,229 cells) and the event queue (22,549) were
-  stopped by the machine's memory limit in detailed routing after 2 hours 34
-  minutes and 3 hours 13 minutes. The router and the record path need their
-  reduced sizes, set in `syn/pnr.mk`. The record path was started at four
-  channels and did not finish, and the router was not started.
+- Layout has passed on 15 of the 26 entries of `PNR_UNITS`. The
+  sequencer's first run was still in detailed routing when this release's
+  work ended, and eleven units have no passing layout.
+  Each is listed in the Layout table with the state of its runs. Detailed
+  routing needs 3 to 12 GB per unit on this machine of 24 GB, so only two
+  large units can run beside each other, and the event queue (26,530 cells)
+  took 2 hours 6 minutes. The integrator (36,229 cells) was stopped twice in
+  detailed routing, by the memory limit and then for time. The router and the
+  record path need their reduced sizes, set in `syn/pnr.mk`.
 - The gate-level top-level test has run only with unit netlists inside the
   RTL chips (router, discriminators, link receiver and timebase). The whole
   drive-only chip netlist (1,001,060 cells) ran out of memory in its
