@@ -1155,50 +1155,46 @@ the data that ``test`` left, so it adds seconds, not a second run of the
 suite.
 
 ``make ci`` prints the time of each target after it. The runs below used a
-fresh clone with an empty ``HOME``. The eight-core run is of this tree, with
-99 tests and 65 mutant rows, and closed with ``6 passed, 0 failed`` (``test``
-98 passed and ``top_periodic_late_acquire`` failed as its known issue says,
-``mutants`` 65 passed). Five layout runs and a soak shared the machine on six
-of its cores, at a load average of about 16, so its times are long. The
-two-core run (``taskset -c 0,1`` and ``CI_JOBS=2``) is of the tree at the start
-of this release's closure work, with 83 tests, 65 mutant rows and no DMA engine
-proof, while layout runs and the closure work kept the other six cores busy.
-It also closed with ``6 passed, 0 failed``. Its times per target are read from
-the times of the files that each target wrote, because ``make ci`` did not
-print them yet.
+fresh clone with an empty ``HOME``. The run of this tree, with 101 tests and
+65 mutant rows, used six jobs (``CI_JOBS=6``) on the eight-core machine while
+one or two layout runs took the other cores, and closed with ``6 passed, 0
+failed`` (``test`` 101 passed, ``mutants`` 65 passed, M027 proved equivalent).
+A run of the same tree before it, with three jobs beside three layout runs,
+passed ``lint``, ``test``, ``coverage``, ``elab`` and ``formal`` and then
+stopped in ``mutants`` when the disk filled, after 52 rows had been killed.
+It is not counted. The two-core run (``taskset -c 0,1`` and ``CI_JOBS=2``)
+is of the tree before this release's last tests and proofs, with 99 tests,
+beside the layout runs.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
-     - 8 cores, this tree
-     - 2 cores, 83 tests
+     - 6 jobs, this tree
+     - 2 cores, 99 tests
    * - ``lint``
-     - 50 s
-     - about 1 min
+     - 26 s
+     - 57 s
    * - ``test``
-     - 14 min 53 s
-     - about 21 min
+     - 8 min 39 s
+     - 24 min 33 s
    * - ``coverage``
      - 3 s
-     - under 5 s
+     - 2 s
    * - ``elab``
-     - 48 s
-     - about 1 min
+     - 46 s
+     - 59 s
    * - ``formal``
-     - 1 min 5 s
-     - about 2 min
+     - 4 min 12 s
+     - 2 min 2 s
    * - ``mutants``
-     - 24 min 27 s
-     - about 32 min
+     - 19 min 20 s
+     - 38 min 33 s
    * - Whole run, installs included
-     - 42 min 9 s
-     - 56 min 38 s
+     - 33 min 28 s
+     - 67 min 9 s
 
-Both are well under the two hours of a CI run. A two-core run of this tree,
-made later beside the layout runs, closed with ``6 passed, 0 failed`` in
-67 min 9 s: 57 s for ``lint``, 24 min 33 s for ``test`` (99 tests), 2 s for
-``coverage``, 59 s for ``elab``, 2 min 2 s for ``formal`` and 38 min 33 s for
-``mutants``. That is above the aim of an hour, and ``mutants`` is the target
-to make cheaper first, for example by running each mutant's catching test on
-a model built once per unit.
+Both are well under the two hours of a CI run, and neither meets the aim of
+half an hour. ``formal`` grew with the DMA engine's record bound, and
+``mutants`` is the target to make cheaper first, for example by running each
+mutant's catching test on a model built once per unit.

@@ -150,7 +150,7 @@ These work and are tested at the top level:
 | DMA engine proof | | every record written to the ring once and in order or counted, every overflow record carrying the counts of its start, a lone overflow record waiting for enable, and the engine idle in the cycle after its last response, proved by k-induction at depth 4 (4-record buffer, bursts of up to 2, 2 outstanding, rings of 2 to 16 records); a buffered record written, dropped or cleared within 18 cycles, proved by k-induction at depth 20 (2-record buffer, slave wait of at most 1 cycle, no record path drops); 309 s for its tasks one after another on six cores | `make formal-dma-engine` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 65 rows, 32 of them in control logic. 64 are killed by their catching tests, and M027 survives its test and is proved equivalent by eqy. None is waived | `make mutants`, `make mutant-equiv ID=M027` |
 | Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | lines 99.9 % (2,147 of 2,148) and branches 98.8 % (1,405 of 1,421); lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 125 cover points hit | `make coverage`, see [doc/verification.rst](doc/verification.rst) |
-| CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | 8 cores, shared with five layout runs and a soak: 42 min 9 s, `6 passed, 0 failed` (test 98 passed and the one listed failure, mutants 65 passed); lint 50 s, test 14 min 53 s, coverage 3 s, elab 48 s, formal 1 min 5 s, mutants 24 min 27 s, so the half-hour aim was not met on the shared machine. 2 cores (`taskset -c 0,1`, `CI_JOBS=2`), this tree: 67 min 9 s, `6 passed, 0 failed`, lint 57 s, test 24 min 33 s, coverage 2 s, elab 59 s, formal 2 min 2 s, mutants 38 min 33 s, above the 60-minute aim and under two hours; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
+| CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | 6 jobs (`CI_JOBS=6`) on 8 cores shared with one or two layout runs: 33 min 28 s, `6 passed, 0 failed` (test 101 passed, mutants 65 passed); lint 26 s, test 8 min 39 s, coverage 3 s, elab 46 s, formal 4 min 12 s, mutants 19 min 20 s. Two cores were not measured on this tree; the tree before this release's last tests and proofs took 67 min 9 s on two cores beside the layout runs; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
 
 ## Layout
 
@@ -273,6 +273,7 @@ because layout has not passed on every unit.
   issue is known.
 - The clock gates that doc/synthesis.rst (Area) measured for the error
   collector, the readout registers and the record path are not in the RTL.
-- CI on two cores takes 67 min 9 s, above the 60-minute aim (under the
-  90 minutes past which the slow targets would have to be made cheaper). It
-  was measured beside the layout runs on the other six cores.
+- CI took 33 min 28 s with 6 jobs beside a layout run, above its half-hour
+  aim, and it was not measured on two cores on this tree. The two-core run of
+  the tree before this release's last tests and proofs took 67 min 9 s.
+  `make mutants` takes most of it.
