@@ -1440,8 +1440,8 @@ These units have no passing layout yet:
      - 36,229 and 1 macro (synthesis)
      - first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB, because it could not finish within this release's work
    * - ``krk_sequencer``
-     - 17,561 and 4 macros (synthesis)
-     - first attempt still in detailed routing at the end of this release's work, with 5,469 violations left by the first iteration, at 12.2 GB
+     - 25,710 and 4 ``fakeram7_2048x39`` (layout)
+     - first attempt: every net routed and no violation, hold 9.6 ps at BC and 62.3 ps at WC, setup -11.0 ps at WC on the port path from ``time_i`` into the timeline's cursor, through 13 hold buffers (about 430 ps) that hold repair placed behind the input port; not run again
    * - ``krk_barrier``
      - 19,346 (synthesis)
      - first attempt stopped to leave the machine to the smaller units; second attempt stopped by the machine's memory limit in the first iteration of detailed routing, with 4,199 violations at 90 % and 6.3 GB

@@ -184,7 +184,7 @@ slack at BC or WC is negative at 3.0 ns. Each figure below was measured by
 | `krk_link_rx` | 10,149 | 1,449.9 | 10.3 | 42.8 | pass, every net routed, no violation | `make pnr UNIT=krk_link_rx` |
 | `krk_capture` | 9,291 and 2 `fakeram7_2048x39` | 1,523.0 | 21.7 | 70.6 | pass, every net routed, no violation | `make pnr UNIT=krk_capture` |
 | `krk_integrator` | 36,229 and 1 macro (synthesis) | | | | first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB, because it could not finish within this release's work | `make pnr UNIT=krk_integrator` |
-| `krk_sequencer` | 17,561 and 4 macros (synthesis) | | | | first attempt still in detailed routing at the end of this release's work, with 5,469 violations left by the first iteration, at 12.2 GB | `make pnr UNIT=krk_sequencer` |
+| `krk_sequencer` | 25,710 and 4 `fakeram7_2048x39` (layout) | | | | first attempt: every net routed and no violation, hold 9.6 ps at BC and 62.3 ps at WC, setup -11.0 ps at WC on the port path from `time_i` into the timeline's cursor, through 13 hold buffers (about 430 ps) that hold repair placed behind the input port; not run again | `make pnr UNIT=krk_sequencer` |
 | `krk_barrier` | 19,346 (synthesis) | | | | first attempt stopped to leave the machine to the smaller units; second attempt stopped by the machine's memory limit in the first iteration of detailed routing, with 4,199 violations at 90 % and 6.3 GB | `make pnr UNIT=krk_barrier` |
 | `krk_wait_unit` | 9,030 (synthesis) | | | | first attempt did not finish; second attempt stopped in the first iteration of detailed routing, with 14,159 violations at 50 %, to leave memory to the capture buffer and the sequencer | `make pnr UNIT=krk_wait_unit` |
 | `krk_mixer` | 18,104 (synthesis) | | | | not laid out; its run was queued behind the wait unit and not started | `make pnr UNIT=krk_mixer` |
@@ -201,9 +201,10 @@ Each line is a feature not yet built, a target not yet met or run, or a
 weakness found by a test, a probe or by reading. Release 1.0 is not declared,
 because layout has not passed on every unit.
 
-- Layout has passed on 15 of the 26 entries of `PNR_UNITS`. The
-  sequencer's first run was still in detailed routing when this release's
-  work ended, and eleven units have no passing layout.
+- Layout has passed on 15 of the 26 entries of `PNR_UNITS`, and eleven
+  units have no passing layout. The sequencer's first run routed every net
+  but missed setup at WC by 11.0 ps on a port path, behind the hold buffers
+  placed after its timestamp input.
   Each is listed in the Layout table with the state of its runs. Detailed
   routing needs 3 to 12 GB per unit on this machine of 24 GB, so only two
   large units can run beside each other, and the event queue (26,530 cells)
