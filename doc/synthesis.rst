@@ -1402,6 +1402,16 @@ with the full chip's 70 sources.
      - 70.6
      - 0, 0
      - pass
+   * - ``UNIT=krk_host``
+     - 11,874
+     - none
+     - 1,241.2
+     - 10.3 %
+     - 785.4
+     - 9.4
+     - 66.9
+     - 0, 0
+     - pass
 
 The timebase, link register and parity unit rows were laid out on the RTL of
 the release before, which this release did not change. The other rows are of
@@ -1419,7 +1429,9 @@ fourth attempt, after a stop on the hold buffer limit, a run that did not
 finish and a run stopped by the memory limit with one violation left. The
 capture buffer passed on its third attempt, with the 50 ps margin, after a
 floorplan that its macros did not fit and a run that ended at -19.3 ps of
-hold at BC.
+hold at BC. The host passed on its fourth attempt at 7 %
+utilization, after a pin placement at 40 % that its 4,391 pins did not fit, a
+run that did not finish and a run stopped to leave memory to the others.
 
 Detailed routing takes most of a unit's run time and memory. It took 3 to
 12 GB per unit on this machine, more for a larger die than for more cells
@@ -1451,9 +1463,6 @@ These units have no passing layout yet:
    * - ``krk_mixer``
      - 18,104 (synthesis)
      - not laid out; its run was queued behind the wait unit and not started
-   * - ``krk_host``
-     - 6,931 (synthesis)
-     - first attempt stopped in pin placement (4,391 pins at 40 %); second attempt at 7 % did not finish; third attempt stopped in detailed routing at 6.4 GB to leave memory to the other runs
    * - ``krk_nco_channel``
      - 29,824 (synthesis)
      - first attempt stopped to leave the machine to the smaller units; not run again

@@ -183,12 +183,12 @@ slack at BC or WC is negative at 3.0 ns. Each figure below was measured by
 | `krk_event_queue` | 26,530 | 329.1 | 12.5 | 52.2 | pass, every net routed, no violation | `make pnr UNIT=krk_event_queue` |
 | `krk_link_rx` | 10,149 | 1,449.9 | 10.3 | 42.8 | pass, every net routed, no violation | `make pnr UNIT=krk_link_rx` |
 | `krk_capture` | 9,291 and 2 `fakeram7_2048x39` | 1,523.0 | 21.7 | 70.6 | pass, every net routed, no violation | `make pnr UNIT=krk_capture` |
+| `krk_host` | 11,874 | 785.4 | 9.4 | 66.9 | pass, every net routed, no violation | `make pnr UNIT=krk_host` |
 | `krk_integrator` | 36,229 and 1 macro (synthesis) | | | | first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB, because it could not finish within this release's work | `make pnr UNIT=krk_integrator` |
 | `krk_sequencer` | 25,710 and 4 `fakeram7_2048x39` (layout) | | | | first attempt: every net routed and no violation, hold 9.6 ps at BC and 62.3 ps at WC, setup -11.0 ps at WC on the port path from `time_i` into the timeline's cursor, through 13 hold buffers (about 430 ps) that hold repair placed behind the input port; not run again | `make pnr UNIT=krk_sequencer` |
 | `krk_barrier` | 19,346 (synthesis) | | | | first attempt stopped to leave the machine to the smaller units; second attempt stopped by the machine's memory limit in the first iteration of detailed routing, with 4,199 violations at 90 % and 6.3 GB | `make pnr UNIT=krk_barrier` |
 | `krk_wait_unit` | 9,030 (synthesis) | | | | first attempt did not finish; second attempt stopped in the first iteration of detailed routing, with 14,159 violations at 50 %, to leave memory to the capture buffer and the sequencer | `make pnr UNIT=krk_wait_unit` |
 | `krk_mixer` | 18,104 (synthesis) | | | | not laid out; its run was queued behind the wait unit and not started | `make pnr UNIT=krk_mixer` |
-| `krk_host` | 6,931 (synthesis) | | | | first attempt stopped in pin placement (4,391 pins at 40 %); second attempt at 7 % did not finish; third attempt stopped in detailed routing at 6.4 GB to leave memory to the other runs | `make pnr UNIT=krk_host` |
 | `krk_nco_channel` | 29,824 (synthesis) | | | | first attempt stopped to leave the machine to the smaller units; not run again | `make pnr UNIT=krk_nco_channel` |
 | `krk_readout_regs` | 31,177 (synthesis) | | | | not laid out | `make pnr UNIT=krk_readout_regs` |
 | `krk_error_collector` | 27,836 at 70 sources (synthesis) | | | | first attempt stopped in pin placement (4,483 pins at 40 %); not run again at 30 % | `make pnr UNIT=krk_error_collector` |
@@ -201,8 +201,8 @@ Each line is a feature not yet built, a target not yet met or run, or a
 weakness found by a test, a probe or by reading. Release 1.0 is not declared,
 because layout has not passed on every unit.
 
-- Layout has passed on 15 of the 26 entries of `PNR_UNITS`, and eleven
-  units have no passing layout. The sequencer's first run routed every net
+- Layout has passed on 16 of the 26 entries of `PNR_UNITS`, and ten units
+  have no passing layout. The sequencer's first run routed every net
   but missed setup at WC by 11.0 ps on a port path, behind the hold buffers
   placed after its timestamp input.
   Each is listed in the Layout table with the state of its runs. Detailed
