@@ -220,9 +220,8 @@ because layout has not passed on every unit.
   and the full chip netlist, which needs about 30 GB in Icarus, was not run.
   The units that only the full chip has pass the X check one by one (`make
   gls-x-units`), the NCO and mixer bank in an earlier run on its unchanged
-  RTL. A
-  chip at reduced sizes needs a size-selecting define in the package, which
-  does not exist.
+  RTL. A chip at reduced sizes needs a size-selecting define in the package,
+  which does not exist.
 - Verilator 5.052 simulates the sequential primitives of the ASAP7 cell models
   out of order (a value can pass two flops at one edge), so the Verilator
   gate-level runs use the flop and latch models of `dv/gls`, which follow the
