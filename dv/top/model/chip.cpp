@@ -329,8 +329,8 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
   }
 
   // Sequencer windows
-  if (addr >= KRK_WIN_SEQUENCER && addr < KRK_WIN_SEQUENCER + 16 * KRK_SEQUENCER_STRIDE) {
-    Sequencer& s = sequencers[(addr - KRK_WIN_SEQUENCER) / KRK_SEQUENCER_STRIDE];
+  if (auto index = sequencer_window(addr)) {
+    Sequencer& s = sequencers[*index];
     switch (offset) {
       case KRK_SQ_CTRL: sequencer_control(s, data & KRK_SQ_CTRL_SOFT_RESET); break;
       case KRK_SQ_START_PC: s.start_pc = data & 0xfff; break;
@@ -348,9 +348,8 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
         break;
       default:
         if (offset >= KRK_SQ_REG(0) && offset <= KRK_SQ_REG(15)) {
-          bool running = s.state == SEQ_RUNNING || s.state == SEQ_WAITING || s.state == SEQ_BARRIER;
           bool held = s.soft_reset || s.state == SEQ_RESET;
-          if (!running && !held) set_reg(s, (offset - KRK_SQ_REG(0)) / 4, data);
+          if (!is_running(s) && !held) set_reg(s, (offset - KRK_SQ_REG(0)) / 4, data);
         }
         break;
     }

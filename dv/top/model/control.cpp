@@ -52,9 +52,8 @@ void Chip::Impl::start_and_stop(uint32_t starts, uint32_t stops) {
 
   for (Sequencer& s : sequencers) {
     uint32_t bit = 1u << s.index;
-    bool running = s.state == SEQ_RUNNING || s.state == SEQ_WAITING || s.state == SEQ_BARRIER;
     bool startable = (s.state == SEQ_IDLE || s.state == SEQ_DONE) && !s.soft_reset;
-    if ((stops & bit) && running) {
+    if ((stops & bit) && is_running(s)) {
       s.state = SEQ_DONE;
       stop_done.push_back(StopDone{cycle + 2, s.index});
       note("sequencer " + std::to_string(s.index) + " stopped");
@@ -194,28 +193,42 @@ std::vector<Event>::iterator Chip::Impl::head_of(Queue& queue) {
                       [&](const Event& event) { return event.ready <= cycle; });
 }
 
+// The late acquire that left its queue and waits at the port, if any
+std::vector<Event>::iterator Chip::Impl::port_waiting(Queue& queue) {
+  if (queue.port_order == 0) return queue.entries.end();
+  return std::find_if(queue.entries.begin(), queue.entries.end(),
+                      [&](const Event& event) { return event.order == queue.port_order; });
+}
+
+// Takes an event off its queue in this cycle, known to reach its port by
+// port_last, and re-arms it from there if it is periodic
+void Chip::Impl::leave_queue(Sequencer& s, Queue& queue, std::vector<Event>::iterator position, uint64_t port_last) {
+  Event event = *position;
+  queue.entries.erase(position);
+  queue.last_leave = cycle;
+  queue.last_leave_late = port_last;
+  queue.head_leave = 0;
+  queue.port_order = 0;
+  queue.last_pop_ended = rearm(s, queue, event, cycle + 2, port_last + 2, now32(),
+                               static_cast<uint32_t>(timebase.at(port_last)));
+}
+
 // Pops the head of the trigger queue as late: dropped, or fired at the port
 // in this cycle with LATE_FIRE set
 void Chip::Impl::leave_late(Sequencer& s, Queue& queue, std::vector<Event>::iterator position) {
   Event head = *position;
-  queue.entries.erase(position);
   if (!head.late) report_late(s, queue, head, CAUSE_LATE, head.deadline);
 
   // A head found late at the head carries the uncertainty of its deadline
   uint64_t slack = head.late ? 0 : head.slack;
   uint64_t port_last = push_port_last(queue, head) + slack;
-  queue.last_leave = cycle;
-  queue.last_leave_late = port_last;
-  queue.head_leave = 0;
   if (s.late_fire || head.late) expect_trigger(s, head, true, cycle - std::min<uint64_t>(slack, cycle), port_last);
-  queue.last_pop_ended = rearm(s, queue, head, cycle + 2, port_last + 2, now32(),
-                               static_cast<uint32_t>(timebase.at(port_last)));
+  leave_queue(s, queue, position, port_last);
 }
 
 // Takes the head of the acquire queue at its port in this cycle, known to
 // the range up to taken_last
 void Chip::Impl::take_head(Sequencer& s, std::vector<Event>::iterator position, uint64_t taken_last, bool loose) {
-  Queue& aq = s.acquire;
   Event head = *position;
   AcquireEvent acquire;
   acquire.channel = s.index;
@@ -230,13 +243,7 @@ void Chip::Impl::take_head(Sequencer& s, std::vector<Event>::iterator position, 
   take_acquire(s.index, acquire);
 
   // A take from the port keeps the model's own cycle for what follows it
-  uint64_t measured = loose ? cycle : taken_last;
-  aq.entries.erase(position);
-  aq.last_leave = cycle;
-  aq.last_leave_late = measured;
-  aq.head_leave = 0;
-  aq.port_order = 0;
-  aq.last_pop_ended = rearm(s, aq, head, cycle + 2, measured + 2, now32(), static_cast<uint32_t>(timebase.at(measured)));
+  leave_queue(s, s.acquire, position, loose ? cycle : taken_last);
 }
 
 // The model steps at port cycles, so the queue decision of cycle c - 1 is
@@ -261,12 +268,8 @@ void Chip::Impl::step_queues(Sequencer& s) {
     if (tq.head_leave != 0) {
       if (cycle >= tq.head_leave) leave_late(s, tq, position);
     } else if (cycle >= tq.head_first && !head.late && ahead == 0) {
-      Event fired = head;
-      tq.entries.erase(position);
-      tq.last_leave = cycle;
-      tq.last_leave_late = cycle;
-      expect_trigger(s, fired, false, cycle - std::min<uint64_t>(fired.slack, cycle), cycle);
-      tq.last_pop_ended = rearm(s, tq, fired, cycle + 2, cycle + 2, now, now);
+      expect_trigger(s, head, false, cycle - std::min<uint64_t>(head.slack, cycle), cycle);
+      leave_queue(s, tq, position, cycle);
     } else if (cycle >= tq.head_first && (head.late || ahead < 0)) {
       bool record_in_way = tq.last_pop_ended && tq.last_leave + 1 == cycle;
       if (cycle == tq.head_first && !record_in_way) {
@@ -286,8 +289,7 @@ void Chip::Impl::step_queues(Sequencer& s) {
   // A late acquire that waits at the port is taken once the store has room.
   // The model knows the cycle in which a result frees the store only to a
   // range.
-  auto waiting = std::find_if(aq.entries.begin(), aq.entries.end(),
-                              [&](const Event& event) { return event.order == aq.port_order; });
+  auto waiting = port_waiting(aq);
   if (waiting != aq.entries.end()) {
     if (!acquire_store_full(s.index)) take_head(s, waiting, cycle + kTakeSlack, true);
     return;
@@ -328,13 +330,7 @@ void Chip::Impl::step_queues(Sequencer& s) {
   }
   uint64_t port_last = push_port_last(aq, head);
   if (head.late && !s.late_fire) {
-    Event dropped = head;
-    aq.entries.erase(head_position);
-    aq.last_leave = cycle;
-    aq.last_leave_late = port_last;
-    aq.head_leave = 0;
-    aq.last_pop_ended = rearm(s, aq, dropped, cycle + 2, port_last + 2, now,
-                              static_cast<uint32_t>(timebase.at(port_last)));
+    leave_queue(s, aq, head_position, port_last);
     return;
   }
   if (store_full) {

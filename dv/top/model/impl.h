@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "chip.h"
+#include "krk_regs.h"
 #include "link.h"
 
 namespace krk::model {
@@ -377,6 +378,17 @@ struct Sequencer {
   bool stalled_on_acquire = false;
 };
 
+// Whether a sequencer executes a program, waiting or not
+inline bool is_running(const Sequencer& s) {
+  return s.state == SEQ_RUNNING || s.state == SEQ_WAITING || s.state == SEQ_BARRIER;
+}
+
+// Index of the sequencer whose register window holds addr
+inline std::optional<unsigned> sequencer_window(uint32_t addr) {
+  if (addr < KRK_WIN_SEQUENCER || addr >= KRK_WIN_SEQUENCER + kSequencers * KRK_SEQUENCER_STRIDE) return std::nullopt;
+  return (addr - KRK_WIN_SEQUENCER) / KRK_SEQUENCER_STRIDE;
+}
+
 struct StartRequest {
   bool armed = false;
   uint32_t mask = 0;
@@ -483,6 +495,8 @@ struct Chip::Impl {
   uint64_t push_port_last(const Queue& queue, const Event& head) const;
   void expect_trigger(const Sequencer& s, const Event& event, bool late, uint64_t first, uint64_t last);
   std::vector<Event>::iterator head_of(Queue& queue);
+  std::vector<Event>::iterator port_waiting(Queue& queue);
+  void leave_queue(Sequencer& s, Queue& queue, std::vector<Event>::iterator position, uint64_t port_last);
   void leave_late(Sequencer& s, Queue& queue, std::vector<Event>::iterator position);
   void take_head(Sequencer& s, std::vector<Event>::iterator position, uint64_t taken_last, bool loose);
   void report_late(Sequencer& s, Queue& queue, const Event& event, unsigned cause, uint32_t deadline);

@@ -238,9 +238,8 @@ void Chip::Impl::retire_held(unsigned channel) {
   if (!full) return;
   Sequencer& s = sequencers[channel];
   Queue& aq = s.acquire;
-  auto waiting = std::find_if(aq.entries.begin(), aq.entries.end(),
-                              [&](const Event& event) { return event.order == aq.port_order; });
-  if (aq.port_order == 0 || waiting == aq.entries.end() || !acquire_store_full(channel)) return;
+  auto waiting = port_waiting(aq);
+  if (waiting == aq.entries.end() || !acquire_store_full(channel)) return;
   Event head = *waiting;
   std::string name = "channel " + std::to_string(channel) + " acquire serial " + std::to_string(head.serial);
   if (!far_ahead(head.deadline, loaded)) return;
@@ -274,11 +273,7 @@ void Chip::Impl::retire_held(unsigned channel) {
   c.held.push_back(window);
   raise_error(SOURCE_INTEGRATOR + channel, kCauseRetired, (uint64_t{head.serial} << 32) | head.deadline);
   note(name + " held at its queue's port is retired by the load");
-  aq.entries.erase(waiting);
-  aq.last_leave = cycle;
-  aq.last_leave_late = cycle;
-  aq.port_order = 0;
-  aq.last_pop_ended = rearm(s, aq, head, cycle + 2, cycle + 2, now32(), now32());
+  leave_queue(s, aq, waiting, cycle);
 }
 
 // A window opens only once the previous window of its context has taken its

@@ -36,7 +36,7 @@ bool Chip::performed_at_unit(uint32_t addr) {
   if (addr & 3) return false;
   uint32_t window = addr & 0xfff000u;
   if (window == KRK_WIN_GLOBAL || window == KRK_WIN_TIMEBASE || window == KRK_WIN_ROUTER) return true;
-  if (addr < KRK_WIN_SEQUENCER || addr >= KRK_WIN_SEQUENCER + kSequencers * KRK_SEQUENCER_STRIDE) return false;
+  if (!sequencer_window(addr)) return false;
 
   // QUEUE_CANCEL stays at the response, because its cycle at the queues
   // depends on the program's own CANCEL traffic
@@ -54,7 +54,7 @@ void Chip::host_write_accepted(uint32_t addr, uint32_t data, uint8_t strobe, uin
 
   // Split a sequencer CTRL write into its pulses and its levels. A START in
   // a write that sets SOFT_RESET is lost.
-  bool sequencer = addr >= KRK_WIN_SEQUENCER && addr < KRK_WIN_SEQUENCER + kSequencers * KRK_SEQUENCER_STRIDE;
+  bool sequencer = sequencer_window(addr).has_value();
   if (sequencer && (addr & 0xfffu) == KRK_SQ_CTRL) {
     uint32_t pulses = data & (KRK_SQ_CTRL_START | KRK_SQ_CTRL_STOP);
     if (data & KRK_SQ_CTRL_SOFT_RESET) pulses &= ~KRK_SQ_CTRL_START;
@@ -112,7 +112,7 @@ void Chip::perform_writes(uint64_t cycle) {
     PendingWrite write = pending_writes_.front();
     pending_writes_.pop_front();
     if (write.kind == WriteKind::LateFire) {
-      impl_->sequencers[(write.addr - KRK_WIN_SEQUENCER) / KRK_SEQUENCER_STRIDE].late_fire = write.data != 0;
+      impl_->sequencers[*sequencer_window(write.addr)].late_fire = write.data != 0;
       continue;
     }
     impl_->host_write(write.addr, write.data, cycle);
@@ -123,7 +123,7 @@ void Chip::perform_writes(uint64_t cycle) {
 void Chip::take_pulses(uint64_t cycle, uint32_t& starts, uint32_t& stops) {
   while (!pending_pulses_.empty() && pending_pulses_.front().cycle <= cycle) {
     const PendingWrite& pulse = pending_pulses_.front();
-    uint32_t bit = 1u << ((pulse.addr - KRK_WIN_SEQUENCER) / KRK_SEQUENCER_STRIDE);
+    uint32_t bit = 1u << *sequencer_window(pulse.addr);
     if (pulse.data & KRK_SQ_CTRL_START) starts |= bit;
     if (pulse.data & KRK_SQ_CTRL_STOP) stops |= bit;
     pending_pulses_.pop_front();
