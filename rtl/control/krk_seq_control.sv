@@ -51,7 +51,7 @@ module krk_seq_control
     input  logic                                  trigger_empty_i,
     input  logic                                  acquire_ready_i,
     input  logic                                  acquire_empty_i,
-    output logic                                  retire_o,
+    output logic                                  timeline_retire_o,
     output logic                                  timeline_start_o,
     output logic                                  push_trigger_o,
     output logic                                  push_acquire_o,
@@ -340,7 +340,10 @@ module krk_seq_control
   end
 
   // Timeline updates and pushes
-  assign retire_o = retire;
+  // The cursor and frame instructions wait on nothing and check no event, so
+  // the timeline takes their retire without the event check, whose 64-bit
+  // compare with the timestamp input would otherwise end in the cursor
+  assign timeline_retire_o = x_active && !x_q.fault && !(op == OP_ADVANCE_R && advance_fault_i);
   assign push_trigger_o = retire && op == OP_PLAY && play_push;
   assign push_acquire_o = retire && op == OP_ACQUIRE;
   assign barrier_release_o = retire && op == OP_BARRIER && !barrier_broken;
@@ -515,9 +518,18 @@ module krk_seq_control
     end
   end
 
+  // The instructions whose retire the timeline takes
+`ifndef SYNTHESIS
+  logic timeline_op;
+
+  assign timeline_op = op inside {OP_ADVANCE, OP_ADVANCE_R, OP_CURSOR_SYNC, OP_FRAME_ADD,
+                                  OP_FRAME_ADD_R};
+`endif
+
   // Execute invariants
   `KRK_ASSERT(execute_only_running, x_valid_q |-> running, clk_i, rst_ni)
   `KRK_ASSERT(retire_or_fault, !(retire && fault_now), clk_i, rst_ni)
+  `KRK_ASSERT(timeline_retire_exact, timeline_op |-> timeline_retire_o == retire, clk_i, rst_ni)
   `KRK_ASSERT(pop_into_free_stage, pop_o |-> !x_valid_q || retire, clk_i, rst_ni)
   `KRK_ASSERT(one_wait_or_barrier, !(wait_active_q && barrier_active_q), clk_i, rst_ni)
   `KRK_ASSERT(barrier_waits_when_active, barrier_req_q.waiting |-> barrier_req_q.active, clk_i,

@@ -177,7 +177,7 @@ module krk_sequencer
   logic trigger_empty;
   logic acquire_ready;
   logic acquire_empty;
-  logic retire;
+  logic timeline_retire;
   logic timeline_start;
   logic push_trigger;
   logic push_acquire;
@@ -229,7 +229,7 @@ module krk_sequencer
       .trigger_empty_i     (trigger_empty),
       .acquire_ready_i     (acquire_ready),
       .acquire_empty_i     (acquire_empty),
-      .retire_o            (retire),
+      .timeline_retire_o   (timeline_retire),
       .timeline_start_o    (timeline_start),
       .push_trigger_o      (push_trigger),
       .push_acquire_o      (push_acquire),
@@ -292,7 +292,7 @@ module krk_sequencer
       .word_i           (execute_word),
       .sync_target_i    (sync_target),
       .source_a_i       (source_a),
-      .retire_i         (retire),
+      .retire_i         (timeline_retire),
       .barrier_release_i(barrier_release),
       .barrier_cursor_i (barrier_cursor),
       .push_trigger_i   (push_trigger),
