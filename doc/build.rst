@@ -608,12 +608,12 @@ table before you run it.
 Results
 ~~~~~~~
 
-The table holds 65 rows, 32 of them in control logic, over the timebase,
+The table holds 66 rows, 33 of them in control logic, over the timebase,
 sequencer (fetch, control, timeline, ALU, registers and barrier), event queue,
 router (wait, parity and core), ingress, NCO and mixer bank, integrator,
 discriminator, readout registers, capture buffer, link (transmitter,
 receiver, registers and CRC) and host (registers, error collector, record path
-and DMA). The identifiers run from M001 to M066, and M036 is not in the table.
+and DMA). The identifiers run from M001 to M067, and M036 is not in the table.
 Rows M039 to M054 were drawn with this command:
 
 .. code-block:: text
@@ -628,13 +628,17 @@ changes to their files had landed, with this command:
 
    make mutants-draw MUTANT_MODULES="krk_capture krk_record_path krk_link_tx krk_dma_engine krk_error_collector krk_readout_regs"
 
+Row M067 was written by hand for the retire that the sequencer's timeline
+takes for its cursor and frame instructions, which leaves out the check of
+an ADVANCE_R phase.
+
 .. list-table::
    :header-rows: 1
 
    * - Verdict
      - Rows
    * - ``KILLED``
-     - 64
+     - 65
    * - ``EQUIVALENT``
      - 1 (M027, the reset value of a sync flag that is cleared whenever a
        window is booked)
@@ -649,7 +653,10 @@ The counts of rows M001 to M054 come from one run of ``make mutants
 MUTANT_JOBS=3`` over the table as it was then, the eqy proof of M027
 included, with the benches of the unchanged tree already built. Rows M055 to
 M066 were run on their own with ``scripts/mutants.py run --jobs 3 --only
-M055 ... M066``, which took 18 min 36 s, and all twelve were killed. The
+M055 ... M066``, which took 18 min 36 s, and all twelve were killed. Row
+M067 was run on its own with ``scripts/mutants.py run --jobs 1 --only
+M067``, and its test failed after 93 s on the assertion
+``timeline_retire_exact``. The
 machine was shared with other builds at a load average of 15 to 25 on 8 cores,
 so every job had well under one core. The earlier run in the table was made
 before objects were copied from the unchanged bench, and M027 was proved apart
