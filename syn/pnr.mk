@@ -28,6 +28,11 @@ pnr_settings.krk_global_regs := CORE_UTILIZATION=20
 # of hold at BC, so the hold repair gets a 50 ps margin there.
 pnr_settings.krk_capture := CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=50
 
+# The wait unit's request crossbar and the barrier's group compares left
+# 15,969 and about 4,200 router violations after the first iteration at 40 %
+pnr_settings.krk_wait_unit := CORE_UTILIZATION=25
+pnr_settings.krk_barrier := CORE_UTILIZATION=30
+
 # The error collector of the full chip has 70 sources and a two-deep queue,
 # and its 4,483 pins need a core at 30 % utilization
 pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES 70 DEPTH 2" CORE_UTILIZATION=30
