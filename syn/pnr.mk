@@ -28,8 +28,9 @@ pnr_settings.krk_global_regs := CORE_UTILIZATION=20
 # of hold at BC, so the hold repair gets a 50 ps margin there.
 pnr_settings.krk_capture := CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=50
 
-# The wait unit's request crossbar and the barrier's group compares left
-# 15,969 and about 4,200 router violations after the first iteration at 40 %
+# The wait unit's 36-source result select and the barrier's cursor compares
+# left 15,969 and about 4,200 router violations after the first iteration at
+# 40 % utilization
 pnr_settings.krk_wait_unit := CORE_UTILIZATION=25
 pnr_settings.krk_barrier := CORE_UTILIZATION=30
 
