@@ -85,45 +85,67 @@ SLVERR when it refuses the access.
    * - Target
      - Window
      - Builds
+     - *L*
    * - global registers
      - 0x000000, 4 KB
      - both
+     - 1
    * - timebase
      - 0x001000, 4 KB
      - both
+     - 2
    * - ingress *f*
      - 0x002000 + 0x100 *f*
      - full
+     - 2
    * - NCO
      - 0x003000, 0x20 per channel
      - full
+     - 2
    * - readout
      - 0x004000, 0x80 per channel
      - full
+     - 1
    * - router
      - 0x005000, 4 KB
      - both
+     - 1
    * - feedback link
      - 0x006000, 4 KB
      - both, transmit registers read zero in the drive-only build
+     - 1
    * - result DMA
      - 0x007000, 4 KB
      - both
+     - 1
    * - capture control
      - 0x008000, 4 KB
      - full
+     - 1
    * - sequencer *s*
      - 0x010000 + 0x1000 *s*
      - both
+     - 2, and 4 or more for ``QUEUE_CANCEL``
    * - instruction memory *s*
      - 0x100000 + 0x8000 *s*
      - both
+     - 2 for a write or a refusal, 3 for a read
    * - weights
      - 0x200000, 0x1000 per channel
      - full
+     - 5 or more, see below
    * - capture buffer
      - 0x300000, 32 KB
      - full
+     - 1 for a write or a refusal, 2 for a read
+
+The last column is the acknowledge delay *L* of the Transfers table. A
+``QUEUE_CANCEL`` that selects a queue is answered one cycle later for every
+cycle in which a ``CANCEL`` of the program holds that queue's cancel port. A
+weight access is a read of the memory word of four weights, merged and
+written back for a write, and each memory access waits for a cycle that the
+integrator of the channel leaves free. With the memory otherwise idle a read
+is answered with *L* from 5 to 7 and a write with *L* from 7 to 10.
 
 Start at a time
 ---------------

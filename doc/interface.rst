@@ -1255,7 +1255,9 @@ address being written returns the new value. Responses:
    * - address not a multiple of 4, or a write with ``wstrb`` other than 0xF,
        in any window
      - SLVERR
-   * - access refused by the unit (in software reset, capture running)
+   * - access refused by the unit: instruction memory of a sequencer in
+       software reset, capture buffer read while a capture runs, is armed or
+       is in software reset, refused DMA ring set-up or ``TAIL`` write
      - SLVERR
    * - window or offset not mapped, or a unit absent from the build
      - DECERR
@@ -1266,9 +1268,12 @@ synchronizer's release.
 
 Instruction words are written as two 32-bit halves: the low half at offset 0 of
 the word is held, and the high half at offset 4 writes the whole 64-bit word
-with its parity. A host access to the instruction memory of a running sequencer
-takes one of its fetch cycles. Weights are written one complex weight per
-access, imaginary part in bits 31:16 and real part in 15:0.
+with its parity. Each sequencer holds one low half, whatever its address, so
+you write the two halves of one instruction in turn, low half first. A read
+returns the addressed half of the stored word. A host access to the
+instruction memory of a running sequencer takes one of its fetch cycles.
+Weights are written one complex weight per access, imaginary part in bits
+31:16 and real part in 15:0.
 
 Interrupt
 ~~~~~~~~~
@@ -1366,6 +1371,10 @@ bits act when written with 1 and read as zero.
 Global
 ~~~~~~
 
+Every global register resets to zero. ``IRQ_STATUS`` and ``IRQ_ENABLE`` use
+bits 9:0, one per cause. ``SEQ_DONE_STATUS``, ``SEQ_HALT_STATUS`` and
+``START_MASK`` use bits 15:0, one per sequencer.
+
 .. list-table::
    :header-rows: 1
 
@@ -1408,7 +1417,7 @@ Global
      - writing arms a start of every sequencer in the mask, in place of the
        armed set, for the first cycle whose timestamp is at or after
        ``START_TIME``; all start in that cycle (see the host interface guide,
-       Start at a time)
+       Start at a time); reads as zero
    * - 0x030
      - ``SEQ_DONE_STATUS``
      - W1C
@@ -1429,10 +1438,13 @@ Global
      - ``LAST_ERROR0`` to ``3``
      - RO
      - latest error record, word 0 is bits 31:0; reading word 0 holds the other
-       three words for a consistent read
+       three words for a consistent read, and words 1 to 3 always read the
+       copy held by the last read of word 0 (zero before the first one)
 
 Timebase
 ~~~~~~~~
+
+Every timebase register resets to zero except ``SYNC_WIDTH``.
 
 .. list-table::
    :header-rows: 1
@@ -1444,7 +1456,9 @@ Timebase
    * - 0x000, 0x004
      - ``TIME_LO``, ``TIME_HI``
      - RO
-     - timestamp; reading ``TIME_LO`` holds ``TIME_HI`` for a consistent read
+     - timestamp; reading ``TIME_LO`` holds ``TIME_HI`` for a consistent read,
+       and ``TIME_HI`` always reads the copy held by the last read of
+       ``TIME_LO``
    * - 0x008, 0x00C
      - ``LOAD_VALUE_LO``, ``_HI``
      - RW
@@ -1454,21 +1468,25 @@ Timebase
      - RW
      - bit 0 ``LOAD_NOW`` (pulse: the timestamp shows ``LOAD_VALUE`` in
        the fourth cycle after the later of the AW and W handshakes), bit 1
-       ``SYNC_ARM`` (clears on alignment), bit 2 ``REALIGN``
+       ``SYNC_ARM`` (clears on alignment), bit 2 ``REALIGN``; every write
+       sets bits 1 and 2, so a ``LOAD_NOW`` write must repeat them to keep an
+       arm or the realignment
    * - 0x014
      - ``SYNC_WIDTH``
      - RW
-     - 1 to 255 cycles, reset 4; zero acts as 1; write it only while
+     - bits 7:0, 1 to 255 cycles, reset 4; zero acts as 1; write it only while
        ``sync_i`` is low, because a pulse in progress is measured against the
        old and the new width
    * - 0x018
      - ``SYNC_PERIOD``
      - RW
-     - expected cycles between syncs, 0 disables the check
+     - bits 31:0, expected cycles between syncs, 0 disables the check
    * - 0x01C
      - ``STATUS``
      - RO/W1C
-     - bit 0 ``ALIGNED``, bit 1 ``ALARM`` (W1C), bit 2 ``ARMED``
+     - bit 0 ``ALIGNED`` (set by the first alignment, cleared only by
+       ``rst_ni``), bit 1 ``ALARM`` (W1C), bit 2 ``ARMED`` (a copy of
+       ``SYNC_ARM``)
    * - 0x020
      - ``EPOCH``
      - RO
@@ -1511,7 +1529,8 @@ Ingress (per feedline)
    * - 0x004
      - ``DC_VALUE``
      - RW
-     - DC estimate, 16 fraction bits, sign-extended; a write replaces it
+     - DC estimate, bits 27:0 signed with 16 fraction bits, read
+       sign-extended to 32 bits; a write of bits 27:0 replaces it
    * - 0x008
      - ``FROZEN_RUN``
      - RW
@@ -1535,10 +1554,12 @@ Ingress (per feedline)
    * - 0x020
      - ``FROZEN_LANES``
      - RO
-     - bits 5:0, lanes frozen now
+     - bits 5:0, lanes frozen at the last valid cycle
 
 NCO (per channel)
 ~~~~~~~~~~~~~~~~~
+
+Every NCO register resets to zero.
 
 .. list-table::
    :header-rows: 1
@@ -1563,7 +1584,8 @@ NCO (per channel)
 Readout (per channel)
 ~~~~~~~~~~~~~~~~~~~~~
 
-The first eight registers are the shadow discriminator set.
+The first eight registers are the shadow discriminator set and read back the
+shadow values, not the active ones.
 
 .. list-table::
    :header-rows: 1
@@ -1575,7 +1597,7 @@ The first eight registers are the shadow discriminator set.
    * - 0x000
      - ``SHIFT``
      - RW
-     - bits 5:0, 0 to 47
+     - bits 5:0, 0 to 47; larger values give zero IQ
    * - 0x004 to 0x010
      - ``M00``, ``M01``, ``M10``, ``M11``
      - RW
@@ -1599,11 +1621,14 @@ The first eight registers are the shadow discriminator set.
    * - 0x028
      - ``REFUSED_COUNT``
      - counter
-     - refused and retired acquires
+     - refused acquires, counted as they are taken, and retired acquires,
+       counted as their results leave the integrator (one per error record
+       of cause 0x60 or 0x61)
    * - 0x02C
      - ``RESULT_COUNT``
      - counter
-     - results delivered
+     - results that left the discriminator, refused and retired results
+       included
 
 Router
 ~~~~~~
@@ -1628,7 +1653,8 @@ Router
      - RO
      - kept result of local channel *c* as a result record, word *w*; reading
        word 0 of a channel holds its words 1 to 3 until word 0 of another
-       channel is read; record type 0 when none is kept
+       channel is read, and words 1 to 3 of any other channel read its kept
+       result as it is; record type 0 when none is kept
 
 Feedback link
 ~~~~~~~~~~~~~
@@ -1650,7 +1676,7 @@ Every register resets to zero. In the drive-only build the transmit registers
    * - 0x004
      - ``TX_EXPORT_MASK``
      - RW
-     - local channels whose results are sent
+     - bits 15:0, local channels whose results are sent
    * - 0x008
      - ``TX_PACKET_COUNT``
      - counter
@@ -1658,7 +1684,7 @@ Every register resets to zero. In the drive-only build the transmit registers
    * - 0x00C
      - ``TX_SEQUENCE``
      - RO
-     - sequence number of the next header
+     - bits 15:0, sequence number of the next header
    * - 0x010
      - ``TX_DROP_COUNT``
      - counter
@@ -1787,11 +1813,13 @@ Capture
      - bit 0 start (pulse), bit 1 arm a start on the next window of the
        trigger channel (pulse), bit 2 source is a channel's complex mixer
        output (else a raw feedline), bit 3 software reset (level), bits 11:8
-       source channel or feedline, bits 15:12 trigger channel
+       source channel or feedline, bits 15:12 trigger channel; bits 0 and 1
+       read as zero, and a write with both set starts and does not arm;
+       reset 0
    * - 0x004
      - ``STATUS``
      - RO
-     - bit 0 busy, bit 1 done, bit 2 armed
+     - bit 0 busy, bit 1 done, bit 2 armed or waiting for the start point
    * - 0x008, 0x00C
      - ``START_TIME_LO``, ``_HI``
      - RO
@@ -1816,20 +1844,23 @@ Sequencer (per sequencer)
      - RW
      - bit 0 ``START`` (pulse), bit 1 ``STOP`` (pulse), bit 2
        ``SOFT_RESET`` (level, see Resets), bit 3 ``LATE_FIRE`` (level, reset
-       0 = drop late events); bits 0 and 1 read as zero
+       0 = drop late events); bits 0 and 1 read as zero; every write sets
+       bits 2 and 3, so a ``START`` or ``STOP`` write must repeat
+       ``LATE_FIRE``
    * - 0x004
      - ``STATUS``
      - RO
      - bits 2:0 state (0 idle, 1 running, 2 waiting, 3 at barrier, 4 done, 5
-       halted, 6 in reset), bits 15:8 halt cause
+       halted, 6 in reset), bits 15:8 halt cause (the error cause 0x01 to 0x06
+       of the halt, zero after a start and in reset)
    * - 0x008
      - ``PC``
      - RO
-     - program counter
+     - program counter, bits 11:0
    * - 0x00C
      - ``START_PC``
      - RW
-     - first instruction
+     - first instruction, bits 11:0, reset 0
    * - 0x010, 0x014
      - ``CURSOR_LO``, ``_HI``
      - RO
@@ -1837,19 +1868,21 @@ Sequencer (per sequencer)
    * - 0x018
      - ``CURSOR_PHASE``
      - RO
-     - cursor phase
+     - cursor phase, bits 2:0
    * - 0x01C
      - ``PARITY_INJECT``
      - RW
-     - bit 0: host instruction writes store parity bit 0 inverted
+     - bit 0: host instruction writes store parity bit 0 inverted; reset 0
    * - 0x020 + 4f
      - ``FRAME(f)``
      - RO
-     - frame phase *f*
+     - frame phase *f*, bits 15:0
    * - 0x040 + 4r
      - ``REG(r)``
      - RW
-     - register *r*; writes take effect only when the sequencer is not running
+     - register *r*; a write takes effect only while ``STATUS`` reads idle,
+       done or halted and is ignored in every other state; ``REG(0)`` reads
+       zero
    * - 0x080
      - ``TQ_STATUS``
      - RO
@@ -1858,7 +1891,8 @@ Sequencer (per sequencer)
    * - 0x084
      - ``TQ_NEXT_DEADLINE``
      - RO
-     - trigger queue head deadline cycle, low 32 bits
+     - trigger queue head deadline cycle, low 32 bits; zero, like the head
+       phase, while the queue is empty
    * - 0x088
      - ``TQ_LATE_COUNT``
      - counter
@@ -1870,12 +1904,15 @@ Sequencer (per sequencer)
    * - 0x090 to 0x09C
      - ``AQ_*``
      - as above
-     - the same four for the acquire queue
+     - the same four for the acquire queue, whose head deadline is the window
+       deadline *D* (the event leaves ``ACQ_LEAD`` cycles earlier); all four
+       read zero in the drive-only build
    * - 0x0A0
      - ``QUEUE_CANCEL``
      - pulse
      - bits 7:0 identifier, bit 8 trigger queue, bit 9 acquire queue; the write
-       is answered once the cancel has reached every selected queue
+       is answered once the cancel has reached every selected queue, and a
+       write with bits 8 and 9 clear does nothing
    * - 0x0A4
      - ``QUEUE_FLUSH``
      - pulse
@@ -2512,8 +2549,9 @@ a start instead: the first acquire that the integrator of the trigger channel
 takes afterwards, refused or not, sets the start point to its deadline cycle
 *D*, and the capture starts with port cycle *D*, or with the first port cycle
 whose timestamp has passed *D* when that cycle is already gone. A start while a
-capture runs restarts it from entry 0. Arming stops a running capture and
-clears done.
+capture runs restarts it from entry 0, and a start also cancels an arm and a
+start point that is waited for. Arming stops a running capture and clears
+done.
 
 While a capture runs, is armed or waits for its start point, the data window
 answers reads with SLVERR. Writes to the data window are ignored and answered
