@@ -225,7 +225,10 @@ Interrupt causes are set in the cycle after the events arrive, dropped or not:
 
 A dropped record raises ``RECORD_DROP``. ``SEQ_DONE`` and ``SEQ_HALT`` are also
 raised by the done and halt pulses of the sequencers, which set
-``SEQ_DONE_STATUS`` and ``SEQ_HALT_STATUS``.
+``SEQ_DONE_STATUS`` and ``SEQ_HALT_STATUS``. The timebase also raises
+``SYNC_ALARM`` on its own, in the cycle in which its event reaches the
+collector, so ``IRQ_STATUS`` shows an alarm or a missing sync one cycle before
+the collector would set it.
 
 Record path and result DMA
 --------------------------

@@ -1605,7 +1605,7 @@ shadow values, not the active ones.
    * - 0x014, 0x018
      - ``THRESHOLD0``, ``THRESHOLD1``
      - RW
-     - signed 32-bit
+     - signed 32-bit, ``T0`` and ``T1`` of Discrimination
    * - 0x01C
      - ``MARGIN``
      - RW
