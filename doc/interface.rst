@@ -1469,8 +1469,8 @@ Every timebase register resets to zero except ``SYNC_WIDTH``.
      - bit 0 ``LOAD_NOW`` (pulse: the timestamp shows ``LOAD_VALUE`` in
        the fourth cycle after the later of the AW and W handshakes), bit 1
        ``SYNC_ARM`` (clears on alignment), bit 2 ``REALIGN``; every write
-       sets bits 1 and 2, so a ``LOAD_NOW`` write must repeat them to keep an
-       arm or the realignment
+       also writes bits 1 and 2, so a ``LOAD_NOW`` write must repeat them to
+       keep an arm or the realignment
    * - 0x014
      - ``SYNC_WIDTH``
      - RW
@@ -1844,8 +1844,8 @@ Sequencer (per sequencer)
      - RW
      - bit 0 ``START`` (pulse), bit 1 ``STOP`` (pulse), bit 2
        ``SOFT_RESET`` (level, see Resets), bit 3 ``LATE_FIRE`` (level, reset
-       0 = drop late events); bits 0 and 1 read as zero; every write sets
-       bits 2 and 3, so a ``START`` or ``STOP`` write must repeat
+       0 = drop late events); bits 0 and 1 read as zero; every write also
+       writes bits 2 and 3, so a ``START`` or ``STOP`` write must repeat
        ``LATE_FIRE``
    * - 0x004
      - ``STATUS``

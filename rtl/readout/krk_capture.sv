@@ -226,6 +226,7 @@ module krk_capture
       done_q <= 1'b0;
       index_q <= '0;
       count_q <= '0;
+      start_time_q <= '0;
       rsp_q <= '0;
     end else begin
       if (ctrl_write) begin
@@ -241,6 +242,9 @@ module krk_capture
       done_q <= done_d;
       index_q <= index_d;
       count_q <= count_d;
+      if (start_now) begin
+        start_time_q <= source_time_q;
+      end
       rsp_q <= rsp_d;
     end
   end
@@ -248,9 +252,6 @@ module krk_capture
   always_ff @(posedge clk_i) begin
     if (armed_q && acquire_taken) begin
       deadline_q <= acq_event_i[trigger_q].deadline;
-    end
-    if (start_now) begin
-      start_time_q <= source_time_q;
     end
   end
 
