@@ -131,6 +131,7 @@ module krk_event_queue
   logic out_of_reset_q;
   trigger_t trigger_q;
   trigger_t trigger_d;
+  event_id_t trigger_id_q;
   acq_event_t acq_q;
   acq_event_t acq_d;
   error_event_t error_q;
@@ -159,6 +160,7 @@ module krk_event_queue
   logic cancel_hit_stage;
   logic cancel_hit_rearm;
   logic cancel_hit_out;
+  logic cancel_hit_port;
   logic cancel_found;
 
   assign now_next   = time_next_i[TIME_W-1:0];
@@ -202,7 +204,9 @@ module krk_event_queue
   assign cancel_hit_stage = cancel_valid && stage_q.valid && stage_q.id == cancel_i.id;
   assign cancel_hit_rearm = cancel_valid && rearm_q.valid && rearm_q.id == cancel_i.id;
   assign cancel_hit_out = cancel_valid && acq_q.valid && acq_q.id == cancel_i.id;
-  assign cancel_found = |cancel_hit || cancel_hit_stage || cancel_hit_rearm || cancel_hit_out;
+  assign cancel_hit_port = cancel_valid && trigger_q.valid && trigger_id_q == cancel_i.id;
+  assign cancel_found = |cancel_hit || cancel_hit_stage || cancel_hit_rearm || cancel_hit_out
+      || cancel_hit_port;
 
   // ---------------------------------------------------------------------------
   // Fire decision for the port cycle that follows
@@ -606,6 +610,7 @@ module krk_event_queue
       head_late_q <= 1'b0;
       out_of_reset_q <= 1'b0;
       trigger_q <= '0;
+      trigger_id_q <= '0;
       acq_q <= '0;
       error_q <= '0;
       late_count_q <= '0;
@@ -620,6 +625,9 @@ module krk_event_queue
       head_late_q <= head_late_d;
       out_of_reset_q <= 1'b1;
       trigger_q <= trigger_d;
+      if (trigger_d.valid) begin
+        trigger_id_q <= head.id;
+      end
       acq_q <= acq_d;
       error_q <= error_d;
       late_count_q <= late_count_d;

@@ -455,6 +455,25 @@ module tb_krk_event_queue;
       expect_value($sformatf("cancel misses at offset %0d", offset),
                    int'(model.miss_count) - start_miss, 0);
     end
+
+    // A one-shot event on the port in the cancel cycle has fired and counts
+    // as found. A cancel after that finds nothing.
+    for (int offset = -2; offset <= 2; offset++) begin
+      int unsigned deadline = 32'(ts_now) + 20;
+      int start_miss = int'(model.miss_count);
+      int start_on_time;
+      push(8'h34, deadline, 4, 0);
+      start_on_time = on_time_fires;
+      while (32'(ts_now) != deadline - Lead + offset) advance();
+      in.cancel_valid = 1'b1;
+      in.cancel_id = 8'h34;
+      advance();
+      run(20);
+      expect_value($sformatf("one-shot fires from a cancel at offset %0d", offset),
+                   on_time_fires - start_on_time, offset < 0 ? 0 : 1);
+      expect_value($sformatf("one-shot cancel misses at offset %0d", offset),
+                   int'(model.miss_count) - start_miss, offset > 0 ? 1 : 0);
+    end
   endtask
 
   task automatic test_flush_and_reset();
