@@ -168,6 +168,10 @@ $(eval $(call krk_top_test,capture_reset_release,capture_reset_release,full,64))
 $(eval $(call krk_top_test,start_release,start_release,full,67))
 $(eval $(call krk_top_test,start_time_compare,start_time_compare,full,68))
 
+# Every readable register against its reset value, after three chip resets
+$(eval $(call krk_top_test,register_reset,register_reset,full,69))
+$(eval $(call krk_top_test,register_reset_drive,register_reset,drive,70))
+
 # Load retirement, load count and booking
 $(eval $(call krk_top_test,load_backward,load_backward,full,41))
 $(eval $(call krk_top_test,epoch_loads,epoch_loads,full,42))
