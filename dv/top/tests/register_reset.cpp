@@ -5,6 +5,7 @@
 #include <vector>
 
 #include "../ring.h"
+#include "../ring_traffic.h"
 #include "common.h"
 
 namespace krk::tests {
@@ -12,6 +13,7 @@ namespace {
 
 constexpr uint32_t kSyncPeriod = 2000;
 constexpr unsigned kSyncWidth = 6;
+constexpr unsigned kPeerPackets = 3;
 
 // Sequencers of the traffic: 0 and 2 reach HALT, 1 halts on a fault, 3 ends
 // with events still queued, 4 waits and 5 is held in its software reset
@@ -306,7 +308,11 @@ void count_moved(Harness& tb, const ResetTable& table, const std::string& what) 
     uint32_t observed = tb.read(entry.addr);
     auto& [moved, total] = by_window[entry.window];
     ++total;
-    if (observed != entry.value) ++moved;
+    if (observed != entry.value) {
+      ++moved;
+    } else {
+      tb.info("%s: %s still reads its reset value 0x%08x", what.c_str(), entry.label().c_str(), observed);
+    }
   }
   for (const auto& [window, counts] : by_window) {
     tb.progress("%s: %s window, %u of %u registers away from their reset values", what.c_str(), window.c_str(),
@@ -381,9 +387,11 @@ as::Program traffic_program(unsigned sequencer, bool full) {
       break;
     case kLate:
       // The cursor is still the start cycle, so this event is late, and both
-      // cancels find nothing
+      // cancels find nothing. The acquire is refused for its length.
       load_values(p, sequencer);
-      p << as::play(kWaveMark, 0x0222) << as::cancel(7, full, true) << as::advance(100) << as::halt();
+      p << as::play(kWaveMark, 0x0222) << as::cancel(7, full, true);
+      if (full) p << as::acquire(3, 16, 0, 200);
+      p << as::advance(400) << as::halt();
       break;
     case kQueued:
       // Events far ahead, still queued when the chip is reset
@@ -424,6 +432,39 @@ void run_traffic(Harness& tb) {
   tb.sync.pulse(tb.cycle() + 10, 2);
   tb.tick(40);
   tb.progress("aligned, one late sync and one glitch");
+
+  // Converter faults on feedline 0 while no window is open
+  if (full) {
+    uint64_t now = tb.cycle();
+    tb.converter.add_overrange(0, 0x01, now + 10, 2);
+    tb.converter.add_saturation(0, now + 20, 2);
+    tb.converter.add_valid_gap(0, now + 30, 2);
+    tb.tick(60);
+  }
+
+  // Good link packets from a peer, then one whose trailer does not hold its
+  // CRC. Its words are fixed, so the trailer is wrong for every seed.
+  {
+    LinkPeer peer(tb, ring);
+    peer.set_gap(20);
+    peer.send(0x00ff, kPeerPackets);
+    tb.wait_until([&] { return peer.idle(); }, 4000, "the peer's packets");
+    tb.tick(20);
+  }
+  const std::vector<uint64_t> bad_packet = {(uint64_t{kPeerPackets} << 48) | (uint64_t{1} << 40),
+                                            uint64_t{0x21400000} << 32, 0x5a5a};
+  size_t next_word = 0;
+  tb.link_source = [&](LinkSignals& link, uint64_t) {
+    if (next_word >= bad_packet.size()) return;
+    link.rx_valid = true;
+    link.rx_sop = next_word == 0;
+    link.rx_data = bad_packet[next_word++];
+  };
+  tb.tick(40);
+  tb.link_source = nullptr;
+  tb.expect_read(KRK_WIN_LINK + KRK_LK_RX_PACKET_COUNT, kPeerPackets, 0xffffffff, "RX_PACKET_COUNT of the peer");
+  tb.expect_read(KRK_WIN_LINK + KRK_LK_RX_CRC_ERROR_COUNT, 1, 0xffffffff, "RX_CRC_ERROR_COUNT of the bad packet");
+  tb.progress("%u link packets received and one dropped for its CRC", kPeerPackets);
 
   // Link transmit of channel 0 and converter faults on feedline 1, whose
   // frozen lane lasts through the reset
