@@ -64,6 +64,14 @@ void Chip::Impl::capture_write(uint32_t offset, uint32_t data) {
     k.start_ts = now_ts();
   }
   if (data & KRK_CAP_CTRL_ON_WINDOW) {
+    // The model places an acquire take only to a few cycles, so an arm right
+    // after one may or may not see it
+    for (const Window& window : channels[k.trigger].held) {
+      if (window.acquire.taken_cycle + kTakeSlack + 1 >= cycle) {
+        fail("capture armed next to an acquire take on channel " + std::to_string(k.trigger) +
+             ", so whether it starts the capture is not fixed");
+      }
+    }
     k.armed = true;
     k.waiting = k.busy = k.done = false;
   }

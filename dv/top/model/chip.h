@@ -194,12 +194,15 @@ class Chip {
   // that performed_at_unit() names are left to host_write_accepted().
   void host_write(uint32_t addr, uint32_t data, uint8_t strobe, uint64_t cycle);
   // The same write in the cycle h of the later of its AW and W handshakes.
-  // The global and router registers are in force from h + 3, the timebase
-  // and sequencer registers from h + 4, START and STOP act in h + 3, and
-  // LOAD_NOW, FROZEN_RUN, COMMIT and the link controls have cycles of their
-  // own.
+  // The global, router, readout and capture registers are in force from
+  // h + 3, the timebase, ingress, NCO and sequencer registers from h + 4,
+  // START and STOP act in h + 3, QUEUE_CANCEL reaches the queues in h + 4,
+  // and LOAD_NOW, FROZEN_RUN, COMMIT and the link controls have cycles of
+  // their own.
   void host_write_accepted(uint32_t addr, uint32_t data, uint8_t strobe, uint64_t cycle);
-  static bool performed_at_unit(uint32_t addr);
+  bool performed_at_unit(uint32_t addr) const;
+  // Cycles from h to the model step that performs the write
+  uint64_t in_force_after(uint32_t addr) const;
   // Port cycle from which the last accepted FROZEN_RUN write of a feedline
   // applies
   std::optional<uint64_t> frozen_run_cycle(unsigned feedline) const;

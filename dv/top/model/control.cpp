@@ -222,7 +222,11 @@ void Chip::Impl::leave_late(Sequencer& s, Queue& queue, std::vector<Event>::iter
   // A head found late at the head carries the uncertainty of its deadline
   uint64_t slack = head.late ? 0 : head.slack;
   uint64_t port_last = push_port_last(queue, head) + slack;
-  if (s.late_fire || head.late) expect_trigger(s, head, true, cycle - std::min<uint64_t>(slack, cycle), port_last);
+  if (s.late_fire || head.late) {
+    uint64_t port_first = cycle - std::min<uint64_t>(slack, cycle);
+    expect_trigger(s, head, true, port_first, port_last);
+    note_fired(queue, head.id, port_first, port_last);
+  }
   leave_queue(s, queue, position, port_last);
 }
 
@@ -241,6 +245,7 @@ void Chip::Impl::take_head(Sequencer& s, std::vector<Event>::iterator position, 
   acquire.taken_last = taken_last;
   acquire.take_loose = loose;
   take_acquire(s.index, acquire);
+  note_fired(s.acquire, head.id, cycle, taken_last);
 
   // A take from the port keeps the model's own cycle for what follows it
   leave_queue(s, s.acquire, position, loose ? cycle : taken_last);
@@ -268,7 +273,9 @@ void Chip::Impl::step_queues(Sequencer& s) {
     if (tq.head_leave != 0) {
       if (cycle >= tq.head_leave) leave_late(s, tq, position);
     } else if (cycle >= tq.head_first && !head.late && ahead == 0) {
-      expect_trigger(s, head, false, cycle - std::min<uint64_t>(head.slack, cycle), cycle);
+      uint64_t port_first = cycle - std::min<uint64_t>(head.slack, cycle);
+      expect_trigger(s, head, false, port_first, cycle);
+      note_fired(tq, head.id, port_first, cycle);
       leave_queue(s, tq, position, cycle);
     } else if (cycle >= tq.head_first && (head.late || ahead < 0)) {
       bool record_in_way = tq.last_pop_ended && tq.last_leave + 1 == cycle;
@@ -340,14 +347,43 @@ void Chip::Impl::step_queues(Sequencer& s) {
   take_head(s, head_position, port_last, false);
 }
 
+void Chip::Impl::note_fired(Queue& queue, unsigned id, uint64_t first, uint64_t last) {
+  queue.fired = true;
+  queue.fired_id = id;
+  queue.fired_first = first;
+  queue.fired_last = last;
+}
+
+// A program CANCEL removes what the model holds at its issue. A host
+// QUEUE_CANCEL is stepped in the cycle after the one in which it reaches the
+// queues, so it keeps the events taken in that cycle (placed two cycles on)
+// and counts as found on an event that reached its port in that cycle.
 void Chip::Impl::cancel(Sequencer& s, unsigned id, bool acquire, bool trigger, bool from_host) {
-  (void)from_host;
+  uint64_t at_queue = cycle - 1;
+  if (from_host && s.program_cancel && *s.program_cancel + kCancelSpread >= at_queue) {
+    fail(where(s) + ": QUEUE_CANCEL meets a program CANCEL issued in cycle " + std::to_string(*s.program_cancel) +
+         ", so its cycle at the queues is not fixed");
+  }
   auto remove = [&](Queue& queue) {
+    auto selected = [&](const Event& event) {
+      if (event.id != id) return false;
+      if (!from_host) return true;
+      if (event.ready <= cycle + 1 && event.ready_last > cycle + 1) {
+        fail(where(s) + ": QUEUE_CANCEL meets the push of id " + std::to_string(id) + ", which is known to a range");
+      }
+      return event.ready <= cycle + 1;
+    };
     size_t before = queue.entries.size();
-    queue.entries.erase(std::remove_if(queue.entries.begin(), queue.entries.end(),
-                                       [&](const Event& event) { return event.id == id; }),
-                        queue.entries.end());
-    if (queue.entries.size() == before) queue.cancel_miss = saturating_increment(queue.cancel_miss);
+    queue.entries.erase(std::remove_if(queue.entries.begin(), queue.entries.end(), selected), queue.entries.end());
+    bool found = queue.entries.size() != before;
+    if (from_host && queue.fired && queue.fired_id == id && queue.fired_first <= at_queue &&
+        queue.fired_last >= at_queue) {
+      if (queue.fired_first != queue.fired_last) {
+        fail(where(s) + ": QUEUE_CANCEL meets a fire of id " + std::to_string(id) + " known to a range");
+      }
+      found = true;
+    }
+    if (!found) queue.cancel_miss = saturating_increment(queue.cancel_miss);
   };
   if (trigger) remove(s.trigger);
   if (acquire && full) remove(s.acquire);
@@ -930,6 +966,7 @@ void Chip::Impl::execute(Sequencer& s) {
     }
     case OP_CANCEL: {
       unsigned id = static_cast<unsigned>(bits(word, 57, 50));
+      s.program_cancel = issue_last;
       cancel(s, id, bits(word, 49, 49), bits(word, 48, 48), false);
       break;
     }

@@ -26,6 +26,10 @@ constexpr unsigned kIssueSlack = 3;
 // The first instruction executes three cycles after the start pulse
 constexpr unsigned kStartToExecute = 3;
 
+// Cycles after the issue of a program CANCEL in which it may still take the
+// cancel port, since its wait for the push buffers is not modelled
+constexpr unsigned kCancelSpread = 8;
+
 // Loads a result may see before it qualifies for nothing, and the cause of
 // an acquire retired by a load
 constexpr unsigned kLoadLimit = 4;
@@ -332,6 +336,11 @@ struct Queue {
   uint64_t head_first = 0;
   uint64_t head_leave = 0;
   uint64_t port_order = 0;  // late acquire that left and waits at the port
+  // Last event that reached its port, with the range of that port cycle
+  bool fired = false;
+  unsigned fired_id = 0;
+  uint64_t fired_first = 0;
+  uint64_t fired_last = 0;
 };
 
 struct Sequencer {
@@ -353,6 +362,7 @@ struct Sequencer {
   uint64_t cursor_slack = 0;
   uint64_t issue_first = 0;  // earliest cycle of the next issue
   uint64_t issue_last = 0;   // latest cycle of the next issue
+  std::optional<uint64_t> program_cancel;  // latest issue of a CANCEL
   Queue trigger;
   Queue acquire;
   std::array<RequestSlot, kSlots> slots{};
@@ -501,6 +511,7 @@ struct Chip::Impl {
   void take_head(Sequencer& s, std::vector<Event>::iterator position, uint64_t taken_last, bool loose);
   void report_late(Sequencer& s, Queue& queue, const Event& event, unsigned cause, uint32_t deadline);
   void cancel(Sequencer& s, unsigned id, bool acquire, bool trigger, bool from_host);
+  void note_fired(Queue& queue, unsigned id, uint64_t first, uint64_t last);
   void start_sequencer(Sequencer& s);
   void step_barriers();
   void leave_barrier(Sequencer& s, bool broken, uint64_t cursor, unsigned cursor_phase, uint64_t first,

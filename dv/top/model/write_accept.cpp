@@ -10,12 +10,19 @@ namespace krk::model {
 
 namespace {
 
-// A write reaches its unit in h + 2. The global and router registers perform
-// it there, and the timebase and sequencer windows register it once more and
-// perform it in h + 3, so their pulses act in h + 3.
+// A write reaches its unit in h + 2. The global, router, readout and capture
+// registers perform it there, and the timebase, ingress, NCO and sequencer
+// windows register it once more and perform it in h + 3, so their pulses act
+// in h + 3. A model step puts a write in force before it moves the port
+// cycle, so a clear that acts in cycle c is stepped in c + 1 and wins over
+// the increments of c. The ingress and the NCO apply a value in force from
+// cycle c from the sample of port cycle c on, as FROZEN_RUN does.
 constexpr uint64_t kGlobalInForce = 3;
 constexpr uint64_t kWindowInForce = 4;
 constexpr uint64_t kPulseActs = 3;
+// QUEUE_CANCEL reaches its queues in h + 4, and the queue step of cycle c
+// makes the queue decision of cycle c - 1
+constexpr uint64_t kQueueCancelStep = 5;
 // The queue step of cycle c makes the queue decision of cycle c - 1, so a
 // LATE_FIRE in force from h + 4 reaches the queue steps from h + 5
 constexpr uint64_t kLateFireStep = 5;
@@ -32,15 +39,20 @@ constexpr unsigned kFeedlines = 2;
 
 }  // namespace
 
-bool Chip::performed_at_unit(uint32_t addr) {
+bool Chip::performed_at_unit(uint32_t addr) const {
   if (addr & 3) return false;
   uint32_t window = addr & 0xfff000u;
   if (window == KRK_WIN_GLOBAL || window == KRK_WIN_TIMEBASE || window == KRK_WIN_ROUTER) return true;
-  if (!sequencer_window(addr)) return false;
+  if (sequencer_window(addr)) return true;
+  if (!impl_->full) return false;
+  return window == KRK_WIN_INGRESS || window == KRK_WIN_NCO || window == KRK_WIN_READOUT || window == KRK_WIN_CAPTURE;
+}
 
-  // QUEUE_CANCEL stays at the response, because its cycle at the queues
-  // depends on the program's own CANCEL traffic
-  return (addr & 0xfffu) != KRK_SQ_QUEUE_CANCEL;
+uint64_t Chip::in_force_after(uint32_t addr) const {
+  uint32_t window = addr & 0xfff000u;
+  if (sequencer_window(addr)) return (addr & 0xfffu) == KRK_SQ_QUEUE_CANCEL ? kQueueCancelStep : kWindowInForce;
+  bool registered = window == KRK_WIN_TIMEBASE || window == KRK_WIN_INGRESS || window == KRK_WIN_NCO;
+  return registered ? kWindowInForce : kGlobalInForce;
 }
 
 void Chip::queue_write(std::deque<PendingWrite>& queue, const PendingWrite& write) {
@@ -68,9 +80,7 @@ void Chip::host_write_accepted(uint32_t addr, uint32_t data, uint8_t strobe, uin
 
   // Queue a register write for the first cycle it is in force
   if (performed_at_unit(addr)) {
-    bool window = sequencer || (addr & 0xfff000u) == KRK_WIN_TIMEBASE;
-    uint64_t in_force = cycle + (window ? kWindowInForce : kGlobalInForce);
-    queue_write(pending_writes_, PendingWrite{in_force, addr, data, WriteKind::Register});
+    queue_write(pending_writes_, PendingWrite{cycle + in_force_after(addr), addr, data, WriteKind::Register});
   }
 
   // Queue a FROZEN_RUN write for its first cycle
