@@ -123,10 +123,13 @@ $(eval $(call krk_top_test,parity_owner,parity_owner,full,20))
 $(eval $(call krk_top_test,resets,resets,full,21))
 $(eval $(call krk_top_test,overlap,overlap,full,22))
 $(eval $(call krk_top_test,ingress,ingress,full,23))
+$(eval $(call krk_top_test,ingress_clear_cycle,ingress_clear_cycle,full,25))
 $(eval $(call krk_top_test,random_reset,random_reset,full,24))
 $(eval $(call krk_top_test,capture_raw,capture_raw,full,41))
 $(eval $(call krk_top_test,capture_mixer,capture_mixer,full,42))
 $(eval $(call krk_top_test,capture_rules,capture_rules,full,43))
+$(eval $(call krk_top_test,capture_dc_write,capture_dc_write,full,44))
+$(eval $(call krk_top_test,capture_phase_load,capture_phase_load,full,45))
 $(eval $(call krk_top_test,drive_only,drive_only,drive,31))
 $(eval $(call krk_top_test,host_drive,host,drive,32))
 $(eval $(call krk_top_test,halts_drive,halts,drive,33))
@@ -182,6 +185,7 @@ $(eval $(call krk_top_test,commit_result,commit_result,full,47))
 # Periodic chains that meet late
 $(eval $(call krk_top_test,periodic_late,periodic_late,full,65))
 $(eval $(call krk_top_test,periodic_late_acquire,periodic_late_acquire,full,66))
+$(eval $(call krk_top_test,queue_cancel,queue_cancel,full,69))
 
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it

@@ -636,6 +636,111 @@ KRK_TEST(capture_rules, true) {
             "rst_ni in mid-capture");
 }
 
+namespace {
+
+// Writes the register so that its handshake falls in cycle h, which the
+// AXI4-Lite master reaches a fixed latency after the issue when it does not
+// stall
+void write_accepted_in(Harness& tb, uint32_t addr, uint32_t data, uint64_t h, uint64_t latency, const char* what) {
+  if (tb.cycle() + latency > h) {
+    tb.fail("%s: write for cycle %llu issued too late", what, static_cast<unsigned long long>(h));
+    return;
+  }
+  tb.tick(h - latency - tb.cycle());
+  tb.write(addr, data);
+  tb.check(tb.last_write_accept() == h, "%s: write accepted in cycle %llu, planned for %llu", what,
+           static_cast<unsigned long long>(tb.last_write_accept()), static_cast<unsigned long long>(h));
+}
+
+// Mixer capture of a channel whose NCO stands still at phase zero, so that a
+// DC level on its feedline shows in I at about 6 x 64 per code. Either a
+// DC_VALUE write removes a DC of its own in mid-capture, or a PHASE written
+// just in time for a sync load turns I over at the load.
+void write_cycles(Harness& tb, bool dc_case) {
+  constexpr unsigned kChannel = 5;
+  constexpr unsigned kFeedline = kChannel & 1;
+  constexpr int kDc = 300;
+  constexpr int64_t kStep = 6 * kDc * 32;
+  constexpr uint32_t kTurned = 0x80000000u;
+  constexpr unsigned kSyncWidth = 4;
+  constexpr uint64_t kInForce = 4;
+  const char* what = dc_case ? "DC_VALUE" : "PHASE";
+  tb.set_watchdog(200000);
+  tb.axil.set_stall(0.0);
+
+  setup_readout(tb, kChannel);
+  tb.write(krk_nco_reg(kChannel, KRK_NCO_FREQ), 0);
+  tb.write(krk_nco_reg(kChannel, KRK_NCO_PHASE), 0);
+  if (!dc_case) tb.converter.set_offset(kFeedline, kDc);
+  align(tb);
+  uint64_t issued = tb.cycle();
+  tb.write(KRK_WIN_GLOBAL + KRK_SCRATCH, 0x5a5a0002);
+  uint64_t latency = tb.last_write_accept() - issued;
+  tb.progress("writes are accepted %llu cycles after their issue", static_cast<unsigned long long>(latency));
+
+  // Capture the channel from a register start. Entry 0 can hold a port
+  // cycle from before the start write, so the source is set well ahead.
+  uint32_t control = source_mixer(kChannel, 0);
+  tb.write(capture_reg(KRK_CAP_CTRL), control);
+  tb.tick(100);
+  tb.write(capture_reg(KRK_CAP_CTRL), control | KRK_CAP_CTRL_START);
+  uint64_t start_cycle = tb.cycle_of_ts(read_start_time(tb));
+
+  // DC_VALUE is in force from the sample of h + 4, and a sync load that
+  // shows in c_L takes a PHASE written in c_L - 4
+  uint64_t edge = start_cycle + 800;
+  if (dc_case) {
+    write_accepted_in(tb, krk_ingress_reg(kFeedline, KRK_IN_DC_VALUE), static_cast<uint32_t>(kDc) << 16,
+                      edge - kInForce, latency, what);
+  } else {
+    uint64_t value = tb.model.ts_at(edge) - kSyncWidth - 1;
+    tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_LO, static_cast<uint32_t>(value));
+    tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_HI, static_cast<uint32_t>(value >> 32));
+    tb.write(KRK_WIN_TIMEBASE + KRK_TB_SYNC_WIDTH, kSyncWidth);
+    tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_SYNC_ARM);
+    tb.sync.pulse(edge - kSyncWidth - 1, kSyncWidth + 1);
+    write_accepted_in(tb, krk_nco_reg(kChannel, KRK_NCO_PHASE), kTurned, edge - kInForce, latency, what);
+    tb.tick(4);
+    tb.check(tb.model.last_load_cycle() == edge, "the model loads in cycle %llu, planned for %llu",
+             static_cast<unsigned long long>(tb.model.last_load_cycle()), static_cast<unsigned long long>(edge));
+  }
+  tb.progress("%s accepted in cycle %llu for the edge in %llu, capture from %llu", what,
+              static_cast<unsigned long long>(edge - kInForce), static_cast<unsigned long long>(edge),
+              static_cast<unsigned long long>(start_cycle));
+
+  std::vector<Poll> polls = watch_capture(tb, 4000, what);
+  check_polls(tb, polls, start_cycle, what);
+  MixerEntries expected = model_entries(tb, start_cycle);
+  Buffer buffer = read_buffer(tb, 1, what);
+  check_mixer(tb, buffer, expected, what);
+
+  // The edge from the entries alone: the DC step, or the turn of I
+  auto i_of = [&](uint64_t cycle) { return sign22(buffer[cycle - start_cycle][0] & 0x3fffff); };
+  int64_t into_edge = i_of(edge) - i_of(edge - 1);
+  int64_t before_edge = i_of(edge - 1) - i_of(edge - 2);
+  if (dc_case) {
+    tb.check(-into_edge > kStep && std::llabs(before_edge) < kStep,
+             "%s: I falls by %lld into cycle %llu and by %lld into the cycle before, expected the step at h + 4", what,
+             static_cast<long long>(-into_edge), static_cast<unsigned long long>(edge),
+             static_cast<long long>(-before_edge));
+  } else {
+    tb.check(i_of(edge - 1) > kStep && i_of(edge) < -kStep && i_of(edge - 2) > kStep,
+             "%s: I is %lld, %lld and %lld in the two cycles before the load and at it, expected the turn at c_L", what,
+             static_cast<long long>(i_of(edge - 2)), static_cast<long long>(i_of(edge - 1)),
+             static_cast<long long>(i_of(edge)));
+  }
+  tb.progress("%s: I moves from %lld to %lld into cycle %llu", what, static_cast<long long>(i_of(edge - 1)),
+              static_cast<long long>(i_of(edge)), static_cast<unsigned long long>(edge));
+}
+
+}  // namespace
+
+// DC_VALUE in force from the sample of h + 4
+KRK_TEST(capture_dc_write, true) { write_cycles(tb, true); }
+
+// An NCO PHASE in force in the cycle in which a load shows
+KRK_TEST(capture_phase_load, true) { write_cycles(tb, false); }
+
 // Both capture windows are absent from the drive-only chip
 KRK_TEST(capture_drive, false) {
   tb.set_watchdog(20000);

@@ -94,4 +94,44 @@ KRK_TEST(ingress, true) {
   check_irq(tb);
 }
 
+// Counter clears against increments in the cycles next to h + 3
+KRK_TEST(ingress_clear_cycle, true) {
+  constexpr unsigned kFeedline = 1;
+  constexpr uint64_t kBurst = 24;
+  constexpr uint64_t kClearActs = 3;
+  tb.set_watchdog(20000);
+  tb.axil.set_stall(0.0);
+  uint32_t counter = krk_ingress_reg(kFeedline, KRK_IN_OVERRANGE_COUNT);
+  uint64_t issued = tb.cycle();
+  tb.write(counter, 0);
+  uint64_t latency = tb.last_write_accept() - issued;
+  tb.progress("writes are accepted %llu cycles after their issue", static_cast<unsigned long long>(latency));
+
+  // A clear that acts in c wipes the increment of c and keeps those after it
+  const struct {
+    const char* name;
+    uint64_t acts;
+    uint32_t expected;
+  } cases[] = {{"clear in the middle of a burst", 12, 11}, {"clear on the first overranged cycle", 0, kBurst - 1}};
+  for (const auto& c : cases) {
+    uint64_t burst = tb.cycle() + 200;
+    tb.converter.add_overrange(kFeedline, 0x01, burst, kBurst);
+    uint64_t h = burst + c.acts - kClearActs;
+    tb.tick(h - latency - tb.cycle());
+    tb.write(counter, 0x1234);
+    tb.check(tb.last_write_accept() == h, "%s: write accepted in cycle %llu, planned for %llu", c.name,
+             static_cast<unsigned long long>(tb.last_write_accept()), static_cast<unsigned long long>(h));
+    tb.tick(kBurst + 20);
+    uint32_t value = tb.read(counter);
+    uint32_t model = tb.model.ingress_counter(kFeedline, KRK_IN_OVERRANGE_COUNT);
+    tb.check(value == c.expected && value == model, "%s: OVERRANGE_COUNT %u, model %u, expected %u", c.name, value,
+             model, c.expected);
+    tb.progress("%s: overrange in cycles %llu to %llu, clear accepted in %llu, count %u", c.name,
+                static_cast<unsigned long long>(burst), static_cast<unsigned long long>(burst + kBurst - 1),
+                static_cast<unsigned long long>(h), value);
+    tb.write(counter, 0);
+  }
+  check_errors(tb, "ingress_clear_cycle");
+}
+
 }  // namespace krk::tests
