@@ -126,9 +126,13 @@ MixerEntries model_entries(Harness& tb, uint64_t start_cycle) {
   return entries;
 }
 
-// Every entry against the model's mixer output of its port cycle
-void check_mixer(Harness& tb, const Buffer& buffer, const MixerEntries& entries, const std::string& what) {
+// Every entry against the model's mixer output of its port cycle. Entries
+// from open_first up to open_last may have none, after an NCO write that
+// takes effect cleanly only at the next load.
+void check_mixer(Harness& tb, const Buffer& buffer, const MixerEntries& entries, const std::string& what,
+                 unsigned open_first = 0, unsigned open_last = 0) {
   unsigned wrong = 0;
+  unsigned open = 0;
   unsigned tainted = 0;
   unsigned invalid = 0;
   int64_t worst = 0;
@@ -136,6 +140,10 @@ void check_mixer(Harness& tb, const Buffer& buffer, const MixerEntries& entries,
   int64_t peak = 0;
   for (unsigned n = 0; n < kEntries; ++n) {
     const std::optional<model::CaptureEntry>& expected = entries[n];
+    if ((!expected || !expected->mixer_known) && n >= open_first && n < open_last) {
+      ++open;
+      continue;
+    }
     if (!expected || !expected->mixer_known) {
       tb.fail("%s: the model has no mixer output for entry %u", what.c_str(), n);
       return;
@@ -163,7 +171,7 @@ void check_mixer(Harness& tb, const Buffer& buffer, const MixerEntries& entries,
   tb.check(wrong == 0, "%s: %u of %u entries differ from the model", what.c_str(), wrong, kEntries);
   tb.progress("%s: %u entries checked against the model, %u differ, %u tainted, %u invalid, IQ up to %lld, "
               "error up to %lld within tolerances up to %lld",
-              what.c_str(), kEntries, wrong, tainted, invalid, static_cast<long long>(peak),
+              what.c_str(), kEntries - open, wrong, tainted, invalid, static_cast<long long>(peak),
               static_cast<long long>(worst), static_cast<long long>(widest));
 }
 
@@ -652,17 +660,30 @@ void write_accepted_in(Harness& tb, uint32_t addr, uint32_t data, uint64_t h, ui
            static_cast<unsigned long long>(tb.last_write_accept()), static_cast<unsigned long long>(h));
 }
 
-// Mixer capture of a channel whose NCO stands still at phase zero, so that a
-// DC level on its feedline shows in I at about 6 x 64 per code. Either a
-// DC_VALUE write removes a DC of its own in mid-capture, or a PHASE written
-// just in time for a sync load turns I over at the load.
+// Loads the timestamp through SYNC_ARM so that the load shows in cycle edge,
+// with no jump
+void sync_load_in(Harness& tb, uint64_t edge) {
+  constexpr unsigned kSyncWidth = 4;
+  uint64_t value = tb.model.ts_at(edge) - kSyncWidth - 1;
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_LO, static_cast<uint32_t>(value));
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_HI, static_cast<uint32_t>(value >> 32));
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_SYNC_WIDTH, kSyncWidth);
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_SYNC_ARM);
+  tb.sync.pulse(edge - kSyncWidth - 1, kSyncWidth + 1);
+}
+
+// Mixer capture of a channel whose NCO stands still, so that a DC level on
+// its feedline shows in I at about 6 x 64 per code, with the sign of the
+// cosine of the phase. Either a DC_VALUE write removes a DC of its own in
+// mid-capture, or PHASE writes meet three sync loads: one written in
+// c_L - 4 and taken, one written in c_L - 3 and not taken, and a load with
+// no write that takes the second one.
 void write_cycles(Harness& tb, bool dc_case) {
   constexpr unsigned kChannel = 5;
   constexpr unsigned kFeedline = kChannel & 1;
   constexpr int kDc = 300;
   constexpr int64_t kStep = 6 * kDc * 32;
   constexpr uint32_t kTurned = 0x80000000u;
-  constexpr unsigned kSyncWidth = 4;
   constexpr uint64_t kInForce = 4;
   const char* what = dc_case ? "DC_VALUE" : "PHASE";
   tb.set_watchdog(200000);
@@ -686,51 +707,57 @@ void write_cycles(Harness& tb, bool dc_case) {
   tb.write(capture_reg(KRK_CAP_CTRL), control | KRK_CAP_CTRL_START);
   uint64_t start_cycle = tb.cycle_of_ts(read_start_time(tb));
 
-  // DC_VALUE is in force from the sample of h + 4, and a sync load that
-  // shows in c_L takes a PHASE written in c_L - 4
-  uint64_t edge = start_cycle + 800;
+  // DC_VALUE is in force from the sample of h + 4, and a load that shows in
+  // c_L takes a PHASE written in c_L - 4 but not one written in c_L - 3
+  const uint64_t edges[3] = {start_cycle + 600, start_cycle + 1100, start_cycle + 1600};
   if (dc_case) {
     write_accepted_in(tb, krk_ingress_reg(kFeedline, KRK_IN_DC_VALUE), static_cast<uint32_t>(kDc) << 16,
-                      edge - kInForce, latency, what);
+                      edges[0] - kInForce, latency, what);
   } else {
-    uint64_t value = tb.model.ts_at(edge) - kSyncWidth - 1;
-    tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_LO, static_cast<uint32_t>(value));
-    tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_HI, static_cast<uint32_t>(value >> 32));
-    tb.write(KRK_WIN_TIMEBASE + KRK_TB_SYNC_WIDTH, kSyncWidth);
-    tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_SYNC_ARM);
-    tb.sync.pulse(edge - kSyncWidth - 1, kSyncWidth + 1);
-    write_accepted_in(tb, krk_nco_reg(kChannel, KRK_NCO_PHASE), kTurned, edge - kInForce, latency, what);
-    tb.tick(4);
-    tb.check(tb.model.last_load_cycle() == edge, "the model loads in cycle %llu, planned for %llu",
-             static_cast<unsigned long long>(tb.model.last_load_cycle()), static_cast<unsigned long long>(edge));
+    const uint32_t phases[2] = {kTurned, 0};
+    for (unsigned n = 0; n < 3; ++n) {
+      sync_load_in(tb, edges[n]);
+      if (n < 2) write_accepted_in(tb, krk_nco_reg(kChannel, KRK_NCO_PHASE), phases[n], edges[n] - kInForce + n,
+                                   latency, what);
+      if (tb.cycle() <= edges[n]) tb.tick(edges[n] + 1 - tb.cycle());
+      tb.check(tb.model.last_load_cycle() == edges[n], "the model loads in cycle %llu, planned for %llu",
+               static_cast<unsigned long long>(tb.model.last_load_cycle()),
+               static_cast<unsigned long long>(edges[n]));
+    }
   }
-  tb.progress("%s accepted in cycle %llu for the edge in %llu, capture from %llu", what,
-              static_cast<unsigned long long>(edge - kInForce), static_cast<unsigned long long>(edge),
+  tb.progress("%s edges from cycle %llu, capture from %llu", what, static_cast<unsigned long long>(edges[0]),
               static_cast<unsigned long long>(start_cycle));
 
   std::vector<Poll> polls = watch_capture(tb, 4000, what);
   check_polls(tb, polls, start_cycle, what);
   MixerEntries expected = model_entries(tb, start_cycle);
   Buffer buffer = read_buffer(tb, 1, what);
-  check_mixer(tb, buffer, expected, what);
+  unsigned open_first = static_cast<unsigned>(edges[1] - start_cycle) + 1;
+  unsigned open_last = static_cast<unsigned>(edges[2] - start_cycle);
+  check_mixer(tb, buffer, expected, what, dc_case ? 0 : open_first, dc_case ? 0 : open_last);
 
-  // The edge from the entries alone: the DC step, or the turn of I
+  // The edges from the entries alone: the DC step, or the sign of I
   auto i_of = [&](uint64_t cycle) { return sign22(buffer[cycle - start_cycle][0] & 0x3fffff); };
-  int64_t into_edge = i_of(edge) - i_of(edge - 1);
-  int64_t before_edge = i_of(edge - 1) - i_of(edge - 2);
   if (dc_case) {
+    int64_t into_edge = i_of(edges[0]) - i_of(edges[0] - 1);
+    int64_t before_edge = i_of(edges[0] - 1) - i_of(edges[0] - 2);
     tb.check(-into_edge > kStep && std::llabs(before_edge) < kStep,
              "%s: I falls by %lld into cycle %llu and by %lld into the cycle before, expected the step at h + 4", what,
-             static_cast<long long>(-into_edge), static_cast<unsigned long long>(edge),
+             static_cast<long long>(-into_edge), static_cast<unsigned long long>(edges[0]),
              static_cast<long long>(-before_edge));
   } else {
-    tb.check(i_of(edge - 1) > kStep && i_of(edge) < -kStep && i_of(edge - 2) > kStep,
-             "%s: I is %lld, %lld and %lld in the two cycles before the load and at it, expected the turn at c_L", what,
-             static_cast<long long>(i_of(edge - 2)), static_cast<long long>(i_of(edge - 1)),
-             static_cast<long long>(i_of(edge)));
+    tb.check(i_of(edges[0] - 1) > kStep && i_of(edges[0]) < -kStep,
+             "%s: I is %lld before the first load and %lld at it, expected the turn at c_L", what,
+             static_cast<long long>(i_of(edges[0] - 1)), static_cast<long long>(i_of(edges[0])));
+    tb.check(i_of(edges[1]) < -kStep, "%s: I is %lld at the second load, expected the phase kept", what,
+             static_cast<long long>(i_of(edges[1])));
+    tb.check(i_of(edges[2]) > kStep, "%s: I is %lld at the third load, expected the phase written before it", what,
+             static_cast<long long>(i_of(edges[2])));
   }
-  tb.progress("%s: I moves from %lld to %lld into cycle %llu", what, static_cast<long long>(i_of(edge - 1)),
-              static_cast<long long>(i_of(edge)), static_cast<unsigned long long>(edge));
+  for (unsigned n = 0; n < (dc_case ? 1 : 3); ++n) {
+    tb.progress("%s: I moves from %lld to %lld into cycle %llu", what, static_cast<long long>(i_of(edges[n] - 1)),
+                static_cast<long long>(i_of(edges[n])), static_cast<unsigned long long>(edges[n]));
+  }
 }
 
 }  // namespace
