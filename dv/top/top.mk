@@ -186,6 +186,7 @@ $(eval $(call krk_top_test,commit_result,commit_result,full,47))
 $(eval $(call krk_top_test,periodic_late,periodic_late,full,65))
 $(eval $(call krk_top_test,periodic_late_acquire,periodic_late_acquire,full,66))
 $(eval $(call krk_top_test,queue_cancel,queue_cancel,full,69))
+$(eval $(call krk_top_test,queue_cancel_acquire,queue_cancel_acquire,full,70))
 
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it

@@ -38,13 +38,13 @@ unsigned wave_of(unsigned id) { return 0x100 + id; }
 
 // Ticks to the cycle that puts the write's handshake in cycle h, writes and
 // checks that it was accepted there
-void cancel_accepted_in(Harness& tb, uint64_t h, uint64_t latency, unsigned id) {
+void cancel_accepted_in(Harness& tb, uint64_t h, uint64_t latency, unsigned id, uint32_t queues) {
   if (tb.cycle() + latency > h) {
     tb.fail("QUEUE_CANCEL of id %u for cycle %llu issued too late", id, static_cast<unsigned long long>(h));
     return;
   }
   tb.tick(h - latency - tb.cycle());
-  tb.write(krk_seq_reg(kSequencer, KRK_SQ_QUEUE_CANCEL), id | KRK_SQ_QUEUE_CANCEL_TRIGGER);
+  tb.write(krk_seq_reg(kSequencer, KRK_SQ_QUEUE_CANCEL), id | queues);
   tb.check(tb.last_write_accept() == h, "QUEUE_CANCEL of id %u accepted in cycle %llu, planned for %llu", id,
            static_cast<unsigned long long>(tb.last_write_accept()), static_cast<unsigned long long>(h));
 }
@@ -86,7 +86,7 @@ KRK_TEST(queue_cancel, false) {
   for (const Case& c : kCases) {
     due[case_index] = tb.cycle_of_ts(start_ts + kLead + kSpacing * case_index + kOffset);
     uint64_t q = due[case_index] - c.shift;
-    cancel_accepted_in(tb, q - kReachesQueue, latency, c.id);
+    cancel_accepted_in(tb, q - kReachesQueue, latency, c.id, KRK_SQ_QUEUE_CANCEL_TRIGGER);
     tb.tick(10);
     misses += c.found ? 0 : 1;
     uint32_t miss_count = tb.read(krk_seq_reg(kSequencer, KRK_SQ_TQ_CANCEL_MISS));
@@ -123,6 +123,71 @@ KRK_TEST(queue_cancel, false) {
   tb.expect_read(krk_seq_reg(kSequencer, KRK_SQ_TQ_STATUS), 0, 0x1f, "TQ_STATUS occupancy");
   check_sequencer(tb, kSequencer, "queue_cancel");
   check_errors(tb, "queue_cancel");
+  check_irq(tb);
+}
+
+// The same cases on the acquire queue, where an acquire reaches its port
+// when the integrator takes it, ACQ_LEAD cycles before its window opens
+KRK_TEST(queue_cancel_acquire, true) {
+  constexpr unsigned kAcquirePeriod = 200;
+  tb.set_watchdog(40000);
+  tb.axil.set_stall(0.0);
+  setup_readout(tb, kSequencer);
+  align(tb);
+
+  uint64_t issued = tb.cycle();
+  tb.write(KRK_WIN_GLOBAL + KRK_SCRATCH, 0x5a5a0003);
+  uint64_t latency = tb.last_write_accept() - issued;
+  tb.progress("writes are accepted %llu cycles after their issue", static_cast<unsigned long long>(latency));
+
+  as::Program p;
+  p << as::li(2, kAcquirePeriod) << as::advance(kLead);
+  unsigned serial = 1;
+  for (const Case& c : kCases) {
+    as::Acquire window;
+    window.serial = serial++;
+    window.length = kWindowLength;
+    window.id = c.id;
+    window.period_reg = c.periodic ? 2 : 0;
+    window.offset = kOffset;
+    p << as::acquire(window) << as::advance(kSpacing);
+  }
+  p << as::halt();
+  tb.load_program(kSequencer, p.words());
+  uint64_t start_ts = start(tb, 1u << kSequencer);
+
+  unsigned case_index = 0;
+  unsigned misses = 0;
+  unsigned opened = 0;
+  for (const Case& c : kCases) {
+    uint64_t taken = tb.cycle_of_ts(start_ts + kLead + kSpacing * case_index + kOffset) - model::kAcqLead;
+    uint64_t q = taken - c.shift;
+    cancel_accepted_in(tb, q - kReachesQueue, latency, c.id, KRK_SQ_QUEUE_CANCEL_ACQUIRE);
+    tb.tick(10);
+    misses += c.found ? 0 : 1;
+    opened += c.fires;
+    uint32_t miss_count = tb.read(krk_seq_reg(kSequencer, KRK_SQ_AQ_CANCEL_MISS));
+    tb.check(miss_count == misses, "%s: AQ_CANCEL_MISS %u after the cancel of id %u, expected %u", c.name, miss_count,
+             c.id, misses);
+    misses = miss_count;
+    tb.progress("%s: acquire id %u taken in cycle %llu, cancel accepted in %llu and at the queue in %llu, %u misses",
+                c.name, c.id, static_cast<unsigned long long>(taken),
+                static_cast<unsigned long long>(tb.last_write_accept()), static_cast<unsigned long long>(q),
+                miss_count);
+    ++case_index;
+  }
+  wait_stopped(tb, 1u << kSequencer, 4000);
+  tb.tick(kAcquirePeriod + kWindowLength + 100);
+  settle(tb);
+
+  // One result per acquire that reached its port, and none after a cancel
+  uint32_t results = tb.read(krk_readout_reg(kSequencer, KRK_RO_RESULT_COUNT));
+  tb.check(results == opened, "RESULT_COUNT %u, expected %u windows", results, opened);
+  tb.progress("%u windows opened, %u expected", results, opened);
+  tb.expect_read(krk_seq_reg(kSequencer, KRK_SQ_AQ_STATUS), 0, 0x1f, "AQ_STATUS occupancy");
+  check_result_count(tb, kSequencer);
+  check_sequencer(tb, kSequencer, "queue_cancel_acquire");
+  check_errors(tb, "queue_cancel_acquire");
   check_irq(tb);
 }
 
