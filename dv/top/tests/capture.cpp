@@ -707,8 +707,9 @@ void write_cycles(Harness& tb, bool dc_case) {
   tb.write(capture_reg(KRK_CAP_CTRL), control | KRK_CAP_CTRL_START);
   uint64_t start_cycle = tb.cycle_of_ts(read_start_time(tb));
 
-  // DC_VALUE is in force from the sample of h + 4, and a load that shows in
-  // c_L takes a PHASE written in c_L - 4 but not one written in c_L - 3
+  // Write DC_VALUE to be in force from the sample of the edge, or PHASE for
+  // three loads. A load that shows in c_L takes a PHASE written in c_L - 4
+  // but not one written in c_L - 3.
   const uint64_t edges[3] = {start_cycle + 600, start_cycle + 1100, start_cycle + 1600};
   if (dc_case) {
     write_accepted_in(tb, krk_ingress_reg(kFeedline, KRK_IN_DC_VALUE), static_cast<uint32_t>(kDc) << 16,
@@ -736,7 +737,7 @@ void write_cycles(Harness& tb, bool dc_case) {
   unsigned open_last = static_cast<unsigned>(edges[2] - start_cycle);
   check_mixer(tb, buffer, expected, what, dc_case ? 0 : open_first, dc_case ? 0 : open_last);
 
-  // The edges from the entries alone: the DC step, or the sign of I
+  // Check the edges from the entries alone: the DC step, or the sign of I
   auto i_of = [&](uint64_t cycle) { return sign22(buffer[cycle - start_cycle][0] & 0x3fffff); };
   if (dc_case) {
     int64_t into_edge = i_of(edges[0]) - i_of(edges[0] - 1);

@@ -107,7 +107,8 @@ KRK_TEST(ingress_clear_cycle, true) {
   uint64_t latency = tb.last_write_accept() - issued;
   tb.progress("writes are accepted %llu cycles after their issue", static_cast<unsigned long long>(latency));
 
-  // A clear that acts in c wipes the increment of c and keeps those after it
+  // Clear in mid-burst and on the first overranged cycle. A clear that acts
+  // in c wipes the increment of c and keeps those after it.
   const struct {
     const char* name;
     uint64_t acts;

@@ -103,7 +103,7 @@ KRK_TEST(queue_cancel, false) {
   tb.tick(3 * kPeriod);
   settle(tb);
 
-  // Fires of each identifier, counted at the port
+  // Count the fires of each identifier at the port
   case_index = 0;
   for (const Case& c : kCases) {
     unsigned fires = 0;
@@ -180,7 +180,7 @@ KRK_TEST(queue_cancel_acquire, true) {
   tb.tick(kAcquirePeriod + kWindowLength + 100);
   settle(tb);
 
-  // One result per acquire that reached its port, and none after a cancel
+  // Expect one result per acquire that reached its port, and none after a cancel
   uint32_t results = tb.read(krk_readout_reg(kSequencer, KRK_RO_RESULT_COUNT));
   tb.check(results == opened, "RESULT_COUNT %u, expected %u windows", results, opened);
   tb.progress("%u windows opened, %u expected", results, opened);
