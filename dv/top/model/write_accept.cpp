@@ -15,11 +15,15 @@ namespace {
 // windows register it once more and perform it in h + 3, so their pulses act
 // in h + 3. A model step puts a write in force before it moves the port
 // cycle, so a clear that acts in cycle c is stepped in c + 1 and wins over
-// the increments of c. The ingress and the NCO apply a value in force from
-// cycle c from the sample of port cycle c on, as FROZEN_RUN does.
+// the increments of c. The NCO applies a value in force from cycle c from
+// the sample of port cycle c on. The ingress subtracts and updates the DC
+// estimate and counts errors one cycle after the port cycle of their samples,
+// so its DC_CTRL, DC_VALUE and counter writes act on the samples of port
+// cycle h + 3 on, one cycle before FROZEN_RUN.
 constexpr uint64_t kGlobalInForce = 3;
 constexpr uint64_t kWindowInForce = 4;
 constexpr uint64_t kPulseActs = 3;
+constexpr uint64_t kIngressInForce = 3;
 // QUEUE_CANCEL reaches its queues in h + 4, and the queue step of cycle c
 // makes the queue decision of cycle c - 1
 constexpr uint64_t kQueueCancelStep = 5;
@@ -51,7 +55,8 @@ bool Chip::performed_at_unit(uint32_t addr) const {
 uint64_t Chip::in_force_after(uint32_t addr) const {
   uint32_t window = addr & 0xfff000u;
   if (sequencer_window(addr)) return (addr & 0xfffu) == KRK_SQ_QUEUE_CANCEL ? kQueueCancelStep : kWindowInForce;
-  bool registered = window == KRK_WIN_TIMEBASE || window == KRK_WIN_INGRESS || window == KRK_WIN_NCO;
+  if (window == KRK_WIN_INGRESS) return kIngressInForce;
+  bool registered = window == KRK_WIN_TIMEBASE || window == KRK_WIN_NCO;
   return registered ? kWindowInForce : kGlobalInForce;
 }
 

@@ -685,6 +685,7 @@ void write_cycles(Harness& tb, bool dc_case) {
   constexpr int64_t kStep = 6 * kDc * 32;
   constexpr uint32_t kTurned = 0x80000000u;
   constexpr uint64_t kInForce = 4;
+  constexpr uint64_t kDcApplies = 3;
   const char* what = dc_case ? "DC_VALUE" : "PHASE";
   tb.set_watchdog(200000);
   tb.axil.set_stall(0.0);
@@ -707,13 +708,13 @@ void write_cycles(Harness& tb, bool dc_case) {
   tb.write(capture_reg(KRK_CAP_CTRL), control | KRK_CAP_CTRL_START);
   uint64_t start_cycle = tb.cycle_of_ts(read_start_time(tb));
 
-  // Write DC_VALUE to be in force from the sample of the edge, or PHASE for
+  // Write DC_VALUE to apply from the sample of the edge, or PHASE for
   // three loads. A load that shows in c_L takes a PHASE written in c_L - 4
   // but not one written in c_L - 3.
   const uint64_t edges[3] = {start_cycle + 600, start_cycle + 1100, start_cycle + 1600};
   if (dc_case) {
     write_accepted_in(tb, krk_ingress_reg(kFeedline, KRK_IN_DC_VALUE), static_cast<uint32_t>(kDc) << 16,
-                      edges[0] - kInForce, latency, what);
+                      edges[0] - kDcApplies, latency, what);
   } else {
     const uint32_t phases[2] = {kTurned, 0};
     for (unsigned n = 0; n < 3; ++n) {
@@ -743,7 +744,7 @@ void write_cycles(Harness& tb, bool dc_case) {
     int64_t into_edge = i_of(edges[0]) - i_of(edges[0] - 1);
     int64_t before_edge = i_of(edges[0] - 1) - i_of(edges[0] - 2);
     tb.check(-into_edge > kStep && std::llabs(before_edge) < kStep,
-             "%s: I falls by %lld into cycle %llu and by %lld into the cycle before, expected the step at h + 4", what,
+             "%s: I falls by %lld into cycle %llu and by %lld into the cycle before, expected the step at h + 3", what,
              static_cast<long long>(-into_edge), static_cast<unsigned long long>(edges[0]),
              static_cast<long long>(-before_edge));
   } else {
@@ -763,7 +764,7 @@ void write_cycles(Harness& tb, bool dc_case) {
 
 }  // namespace
 
-// DC_VALUE in force from the sample of h + 4
+// DC_VALUE applied from the sample of port cycle h + 3
 KRK_TEST(capture_dc_write, true) { write_cycles(tb, true); }
 
 // An NCO PHASE in force in the cycle in which a load shows

@@ -94,11 +94,11 @@ KRK_TEST(ingress, true) {
   check_irq(tb);
 }
 
-// Counter clears against increments in the cycles next to h + 3
+// Counter clears against the increments of the samples next to h + 2
 KRK_TEST(ingress_clear_cycle, true) {
   constexpr unsigned kFeedline = 1;
   constexpr uint64_t kBurst = 24;
-  constexpr uint64_t kClearActs = 3;
+  constexpr uint64_t kClearMeets = 2;
   tb.set_watchdog(20000);
   tb.axil.set_stall(0.0);
   uint32_t counter = krk_ingress_reg(kFeedline, KRK_IN_OVERRANGE_COUNT);
@@ -107,17 +107,18 @@ KRK_TEST(ingress_clear_cycle, true) {
   uint64_t latency = tb.last_write_accept() - issued;
   tb.progress("writes are accepted %llu cycles after their issue", static_cast<unsigned long long>(latency));
 
-  // Clear in mid-burst and on the first overranged cycle. A clear that acts
-  // in c wipes the increment of c and keeps those after it.
+  // Clear in mid-burst and on the first overranged sample. A clear
+  // performed in h + 3 wipes the increment of the sample of port cycle h + 2,
+  // which the ingress counts in h + 3, and keeps those after it.
   const struct {
     const char* name;
-    uint64_t acts;
+    uint64_t lost;
     uint32_t expected;
-  } cases[] = {{"clear in the middle of a burst", 12, 11}, {"clear on the first overranged cycle", 0, kBurst - 1}};
+  } cases[] = {{"clear in the middle of a burst", 11, 12}, {"clear on the first overranged sample", 0, kBurst - 1}};
   for (const auto& c : cases) {
     uint64_t burst = tb.cycle() + 200;
     tb.converter.add_overrange(kFeedline, 0x01, burst, kBurst);
-    uint64_t h = burst + c.acts - kClearActs;
+    uint64_t h = burst + c.lost - kClearMeets;
     tb.tick(h - latency - tb.cycle());
     tb.write(counter, 0x1234);
     tb.check(tb.last_write_accept() == h, "%s: write accepted in cycle %llu, planned for %llu", c.name,
