@@ -126,9 +126,13 @@ MixerEntries model_entries(Harness& tb, uint64_t start_cycle) {
   return entries;
 }
 
-// Every entry against the model's mixer output of its port cycle
-void check_mixer(Harness& tb, const Buffer& buffer, const MixerEntries& entries, const std::string& what) {
+// Every entry against the model's mixer output of its port cycle. Entries
+// from open_first up to open_last may have none, after an NCO write that
+// takes effect cleanly only at the next load.
+void check_mixer(Harness& tb, const Buffer& buffer, const MixerEntries& entries, const std::string& what,
+                 unsigned open_first = 0, unsigned open_last = 0) {
   unsigned wrong = 0;
+  unsigned open = 0;
   unsigned tainted = 0;
   unsigned invalid = 0;
   int64_t worst = 0;
@@ -136,6 +140,10 @@ void check_mixer(Harness& tb, const Buffer& buffer, const MixerEntries& entries,
   int64_t peak = 0;
   for (unsigned n = 0; n < kEntries; ++n) {
     const std::optional<model::CaptureEntry>& expected = entries[n];
+    if ((!expected || !expected->mixer_known) && n >= open_first && n < open_last) {
+      ++open;
+      continue;
+    }
     if (!expected || !expected->mixer_known) {
       tb.fail("%s: the model has no mixer output for entry %u", what.c_str(), n);
       return;
@@ -163,7 +171,7 @@ void check_mixer(Harness& tb, const Buffer& buffer, const MixerEntries& entries,
   tb.check(wrong == 0, "%s: %u of %u entries differ from the model", what.c_str(), wrong, kEntries);
   tb.progress("%s: %u entries checked against the model, %u differ, %u tainted, %u invalid, IQ up to %lld, "
               "error up to %lld within tolerances up to %lld",
-              what.c_str(), kEntries, wrong, tainted, invalid, static_cast<long long>(peak),
+              what.c_str(), kEntries - open, wrong, tainted, invalid, static_cast<long long>(peak),
               static_cast<long long>(worst), static_cast<long long>(widest));
 }
 
@@ -635,6 +643,132 @@ KRK_TEST(capture_rules, true) {
   check_cut(tb, after_reset, {reset_start, 1}, {armed_start, 0}, count_at_reset, reset_cycle - reset_start + 1,
             "rst_ni in mid-capture");
 }
+
+namespace {
+
+// Writes the register so that its handshake falls in cycle h, which the
+// AXI4-Lite master reaches a fixed latency after the issue when it does not
+// stall
+void write_accepted_in(Harness& tb, uint32_t addr, uint32_t data, uint64_t h, uint64_t latency, const char* what) {
+  if (tb.cycle() + latency > h) {
+    tb.fail("%s: write for cycle %llu issued too late", what, static_cast<unsigned long long>(h));
+    return;
+  }
+  tb.tick(h - latency - tb.cycle());
+  tb.write(addr, data);
+  tb.check(tb.last_write_accept() == h, "%s: write accepted in cycle %llu, planned for %llu", what,
+           static_cast<unsigned long long>(tb.last_write_accept()), static_cast<unsigned long long>(h));
+}
+
+// Loads the timestamp through SYNC_ARM so that the load shows in cycle edge,
+// with no jump
+void sync_load_in(Harness& tb, uint64_t edge) {
+  constexpr unsigned kSyncWidth = 4;
+  uint64_t value = tb.model.ts_at(edge) - kSyncWidth - 1;
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_LO, static_cast<uint32_t>(value));
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_HI, static_cast<uint32_t>(value >> 32));
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_SYNC_WIDTH, kSyncWidth);
+  tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_SYNC_ARM);
+  tb.sync.pulse(edge - kSyncWidth - 1, kSyncWidth + 1);
+}
+
+// Mixer capture of a channel whose NCO stands still, so that a DC level on
+// its feedline shows in I at about 6 x 64 per code, with the sign of the
+// cosine of the phase. Either a DC_VALUE write removes a DC of its own in
+// mid-capture, or PHASE writes meet three sync loads: one written in
+// c_L - 4 and taken, one written in c_L - 3 and not taken, and a load with
+// no write that takes the second one.
+void write_cycles(Harness& tb, bool dc_case) {
+  constexpr unsigned kChannel = 5;
+  constexpr unsigned kFeedline = kChannel & 1;
+  constexpr int kDc = 300;
+  constexpr int64_t kStep = 6 * kDc * 32;
+  constexpr uint32_t kTurned = 0x80000000u;
+  constexpr uint64_t kInForce = 4;
+  constexpr uint64_t kDcApplies = 3;
+  const char* what = dc_case ? "DC_VALUE" : "PHASE";
+  tb.set_watchdog(200000);
+  tb.axil.set_stall(0.0);
+
+  setup_readout(tb, kChannel);
+  tb.write(krk_nco_reg(kChannel, KRK_NCO_FREQ), 0);
+  tb.write(krk_nco_reg(kChannel, KRK_NCO_PHASE), 0);
+  if (!dc_case) tb.converter.set_offset(kFeedline, kDc);
+  align(tb);
+  uint64_t issued = tb.cycle();
+  tb.write(KRK_WIN_GLOBAL + KRK_SCRATCH, 0x5a5a0002);
+  uint64_t latency = tb.last_write_accept() - issued;
+  tb.progress("writes are accepted %llu cycles after their issue", static_cast<unsigned long long>(latency));
+
+  // Capture the channel from a register start. Entry 0 can hold a port
+  // cycle from before the start write, so the source is set well ahead.
+  uint32_t control = source_mixer(kChannel, 0);
+  tb.write(capture_reg(KRK_CAP_CTRL), control);
+  tb.tick(100);
+  tb.write(capture_reg(KRK_CAP_CTRL), control | KRK_CAP_CTRL_START);
+  uint64_t start_cycle = tb.cycle_of_ts(read_start_time(tb));
+
+  // Write DC_VALUE to apply from the sample of the edge, or PHASE for
+  // three loads. A load that shows in c_L takes a PHASE written in c_L - 4
+  // but not one written in c_L - 3.
+  const uint64_t edges[3] = {start_cycle + 600, start_cycle + 1100, start_cycle + 1600};
+  if (dc_case) {
+    write_accepted_in(tb, krk_ingress_reg(kFeedline, KRK_IN_DC_VALUE), static_cast<uint32_t>(kDc) << 16,
+                      edges[0] - kDcApplies, latency, what);
+  } else {
+    const uint32_t phases[2] = {kTurned, 0};
+    for (unsigned n = 0; n < 3; ++n) {
+      sync_load_in(tb, edges[n]);
+      if (n < 2) write_accepted_in(tb, krk_nco_reg(kChannel, KRK_NCO_PHASE), phases[n], edges[n] - kInForce + n,
+                                   latency, what);
+      if (tb.cycle() <= edges[n]) tb.tick(edges[n] + 1 - tb.cycle());
+      tb.check(tb.model.last_load_cycle() == edges[n], "the model loads in cycle %llu, planned for %llu",
+               static_cast<unsigned long long>(tb.model.last_load_cycle()),
+               static_cast<unsigned long long>(edges[n]));
+    }
+  }
+  tb.progress("%s edges from cycle %llu, capture from %llu", what, static_cast<unsigned long long>(edges[0]),
+              static_cast<unsigned long long>(start_cycle));
+
+  std::vector<Poll> polls = watch_capture(tb, 4000, what);
+  check_polls(tb, polls, start_cycle, what);
+  MixerEntries expected = model_entries(tb, start_cycle);
+  Buffer buffer = read_buffer(tb, 1, what);
+  unsigned open_first = static_cast<unsigned>(edges[1] - start_cycle) + 1;
+  unsigned open_last = static_cast<unsigned>(edges[2] - start_cycle);
+  check_mixer(tb, buffer, expected, what, dc_case ? 0 : open_first, dc_case ? 0 : open_last);
+
+  // Check the edges from the entries alone: the DC step, or the sign of I
+  auto i_of = [&](uint64_t cycle) { return sign22(buffer[cycle - start_cycle][0] & 0x3fffff); };
+  if (dc_case) {
+    int64_t into_edge = i_of(edges[0]) - i_of(edges[0] - 1);
+    int64_t before_edge = i_of(edges[0] - 1) - i_of(edges[0] - 2);
+    tb.check(-into_edge > kStep && std::llabs(before_edge) < kStep,
+             "%s: I falls by %lld into cycle %llu and by %lld into the cycle before, expected the step at h + 3", what,
+             static_cast<long long>(-into_edge), static_cast<unsigned long long>(edges[0]),
+             static_cast<long long>(-before_edge));
+  } else {
+    tb.check(i_of(edges[0] - 1) > kStep && i_of(edges[0]) < -kStep,
+             "%s: I is %lld before the first load and %lld at it, expected the turn at c_L", what,
+             static_cast<long long>(i_of(edges[0] - 1)), static_cast<long long>(i_of(edges[0])));
+    tb.check(i_of(edges[1]) < -kStep, "%s: I is %lld at the second load, expected the phase kept", what,
+             static_cast<long long>(i_of(edges[1])));
+    tb.check(i_of(edges[2]) > kStep, "%s: I is %lld at the third load, expected the phase written before it", what,
+             static_cast<long long>(i_of(edges[2])));
+  }
+  for (unsigned n = 0; n < (dc_case ? 1 : 3); ++n) {
+    tb.progress("%s: I moves from %lld to %lld into cycle %llu", what, static_cast<long long>(i_of(edges[n] - 1)),
+                static_cast<long long>(i_of(edges[n])), static_cast<unsigned long long>(edges[n]));
+  }
+}
+
+}  // namespace
+
+// DC_VALUE applied from the sample of port cycle h + 3
+KRK_TEST(capture_dc_write, true) { write_cycles(tb, true); }
+
+// An NCO PHASE in force in the cycle in which a load shows
+KRK_TEST(capture_phase_load, true) { write_cycles(tb, false); }
 
 // Both capture windows are absent from the drive-only chip
 KRK_TEST(capture_drive, false) {
