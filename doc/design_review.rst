@@ -526,3 +526,31 @@ specification, and the test or run that covers it. A test name is the name
        oldest buffered record go with an overflow record that would otherwise
        go alone a second time.
      - ``make formal-dma-engine-drops`` (fails, outside ``make formal``)
+   * - KI-26
+     - The capture ``START_TIME`` register had no reset, so ``START_TIME_LO``
+       and ``_HI`` read a random value before the first capture and kept
+       their value through ``rst_ni``.
+     - low
+     - The register resets to zero with the other capture registers.
+     - ``top_register_reset``
+   * - KI-27
+     - A cancel that met a one-shot trigger on the port in its own cycle
+       counted a miss in ``TQ_CANCEL_MISS``, because the trigger queue kept
+       no identifier of the event on its port. The event fired once either
+       way.
+     - low
+     - The trigger queue keeps the identifier of the trigger it fires and
+       compares the cancel with it, as the acquire queue does with the
+       acquire on its port.
+     - ``top_queue_cancel``, ``event_queue_trigger``
+   * - KI-28
+     - The reference model applied the ingress, NCO, readout and capture
+       writes and ``QUEUE_CANCEL`` at their AXI4-Lite response, so no test
+       could tell a write one cycle early or late.
+     - low
+     - The model performs them at the cycles of the host interface guide and
+       the ingress register timing, and new tests place a write in the cycle
+       next to its effect.
+     - ``top_queue_cancel``, ``top_queue_cancel_acquire``,
+       ``top_ingress_clear_cycle``, ``top_capture_dc_write``,
+       ``top_capture_phase_load``

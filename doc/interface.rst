@@ -1952,6 +1952,13 @@ Resets
 reset and produces no valid output until the control state lets it. Memory
 contents are not cleared.
 
+After ``rst_ni`` every register reads zero except where its table gives
+another reset value (``ID``, ``VERSION``, ``BUILD``, ``SYNC_WIDTH``, the
+``SHIFT`` field of ``DC_CTRL``, ``RING_SIZE``, and ``M00`` and ``M11`` of the
+discriminator sets). Every sequencer is idle with its program counter,
+registers, cursor and frames at zero, every queue is empty, and no result is
+kept.
+
 Each software reset is a level in a control register and clears exactly its
 unit while it is held:
 

@@ -128,8 +128,20 @@ Ingress, NCO and mixer
        ``DC_VALUE`` write wins over the update
      - ``ingress``, ``top_capture_mixer``
      - ``ingress_dc_write_meets_update``
+   * - A ``DC_VALUE`` write accepted in *h* applies from the sample of port
+       cycle *h* + 3
+     - ``top_capture_dc_write``
+     - none
    * - The error counters saturate, and a clear wins over an increment
      - ``ingress``
+     - none
+   * - A counter clear accepted in *h* wipes the increment of the sample of
+       port cycle *h* + 2 and keeps those after it
+     - ``top_ingress_clear_cycle``
+     - none
+   * - A load takes a ``PHASE`` written in *h* when it shows in *h* + 4, and
+       not when it shows in *h* + 3
+     - ``top_capture_phase_load``
      - none
    * - Lane phases, sine and cosine within one LSB, mixing and rounding,
        restarted at every load
@@ -341,6 +353,15 @@ Timed event queues
        ``top_load_backward``, ``top_result_timeout``
      - ``queue_cancel_miss``, ``queue_cancel_meets_fire``,
        ``queue_acquire_cancelled``
+   * - A cancel of a one-shot event on the port, or of an acquire taken, in
+       its cycle counts as found, and a cancel one cycle later is a miss
+     - ``event_queue_trigger``, ``event_queue_acquire``
+     - none
+   * - A ``QUEUE_CANCEL`` reaches the queues in *h* + 4. An event on the port
+       or taken in that cycle fires once, counts as found and does not re-arm,
+       and an event due in the next cycle is removed
+     - ``top_queue_cancel``, ``top_queue_cancel_acquire``
+     - none
    * - A flush overrides a cancel in the same cycle
      - ``event_queue_trigger``
      - ``queue_flush_meets_cancel``
@@ -532,7 +553,11 @@ register access cover points count the first access the host can make.
      - ``top_resets``, ``top_dma_reset_response``, ``top_capture_rules``,
        ``top_chip_reset_traffic`` (reset in a cycle with a trigger, a burst
        with part of its data sent, a half-taken AXI4-Lite write and link words
-       both ways; ports closed through the release; active reset after)
+       both ways; ports closed through the release; active reset after),
+       ``top_register_reset``, ``top_register_reset_drive`` (every readable
+       register against its reset value after the reset from random flop
+       values, after a ring set-up and after traffic that leaves registers of
+       every window away from their reset values)
      - ``chip_reset_in_traffic``, ``chip_reset_access_after``
    * - Sequencer ``SOFT_RESET``
      - ``top_resets``, ``top_seq_reset_release``, ``top_start_release``

@@ -256,17 +256,19 @@ because layout has not passed on every unit.
   coverage counts only procedural lines.
 - A host register access reaches a unit at the earliest two cycles after a
   software reset bit clears, so the first-cycle register access of the reset
-  tests is the first the host can make. The reference model applies the writes
-  of the ingress, NCO, instruction memory, weight, readout shadow, capture and
-  DMA windows and `QUEUE_CANCEL` at their response, not at the cycle the
-  specification gives, and it does not delay a write that waits behind a read.
+  tests is the first the host can make. The reference model performs the
+  ingress, NCO, readout and capture writes and `QUEUE_CANCEL` at the cycles
+  that the specification gives, but it applies the instruction memory, weight
+  and DMA writes at their response, and it does not delay a write that waits
+  behind a read. No test that the model times overlaps a write with a read.
 - A start pulse that reaches a sequencer in the two cycles after its
   `SOFT_RESET` bit clears is lost, and its `START_MASK` bit is cleared with no
   record, as specified. Write `START_MASK` after the response of the releasing
   write.
 - The model applies a program's `CANCEL` at its issue, while the sequencer
   makes it wait for its push buffers, so the tests keep cancels away from the
-  cycle before a fire.
+  cycle before a fire. It leaves open the outcome of a `QUEUE_CANCEL` that reaches the
+  queues within eight cycles of a program `CANCEL` of the same sequencer.
 - The model keeps a range of issue cycles for the push after a full queue and
   for a barrier release, and the link port check keeps a slack of 4 cycles
   around resets. The first instruction after a start is expected in exactly
