@@ -267,8 +267,9 @@ because layout has not passed on every unit.
   write.
 - The model applies a program's `CANCEL` at its issue, while the sequencer
   makes it wait for its push buffers, so the tests keep cancels away from the
-  cycle before a fire. It leaves open the outcome of a `QUEUE_CANCEL` that reaches the
-  queues within eight cycles of a program `CANCEL` of the same sequencer.
+  cycle before a fire. The model fails a test, as undecided, when a `QUEUE_CANCEL` reaches
+  the queues within eight cycles of a program `CANCEL` of the same sequencer
+  or meets a push or fire that the model knows only to a range of cycles.
 - The model keeps a range of issue cycles for the push after a full queue and
   for a barrier release, and the link port check keeps a slack of 4 cycles
   around resets. The first instruction after a start is expected in exactly
