@@ -646,20 +646,6 @@ KRK_TEST(capture_rules, true) {
 
 namespace {
 
-// Writes the register so that its handshake falls in cycle h, which the
-// AXI4-Lite master reaches a fixed latency after the issue when it does not
-// stall
-void write_accepted_in(Harness& tb, uint32_t addr, uint32_t data, uint64_t h, uint64_t latency, const char* what) {
-  if (tb.cycle() + latency > h) {
-    tb.fail("%s: write for cycle %llu issued too late", what, static_cast<unsigned long long>(h));
-    return;
-  }
-  tb.tick(h - latency - tb.cycle());
-  tb.write(addr, data);
-  tb.check(tb.last_write_accept() == h, "%s: write accepted in cycle %llu, planned for %llu", what,
-           static_cast<unsigned long long>(tb.last_write_accept()), static_cast<unsigned long long>(h));
-}
-
 // Loads the timestamp through SYNC_ARM so that the load shows in cycle edge,
 // with no jump
 void sync_load_in(Harness& tb, uint64_t edge) {

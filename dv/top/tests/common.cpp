@@ -85,6 +85,18 @@ void wait_stopped(Harness& tb, uint32_t mask, uint64_t max_cycles) {
 
 void settle(Harness& tb, uint64_t cycles) { tb.tick(cycles); }
 
+void write_accepted_in(Harness& tb, uint32_t addr, uint32_t data, uint64_t h, uint64_t latency,
+                       const std::string& what) {
+  if (tb.cycle() + latency > h) {
+    tb.fail("%s: write for cycle %llu issued too late", what.c_str(), static_cast<unsigned long long>(h));
+    return;
+  }
+  tb.tick(h - latency - tb.cycle());
+  tb.write(addr, data);
+  tb.check(tb.last_write_accept() == h, "%s: write accepted in cycle %llu, planned for %llu", what.c_str(),
+           static_cast<unsigned long long>(tb.last_write_accept()), static_cast<unsigned long long>(h));
+}
+
 uint64_t sync_load_at(Harness& tb, uint64_t value, uint64_t shows_ts) {
   constexpr unsigned kSyncWidth = 4;
   uint64_t shows = tb.cycle_of_ts(shows_ts);

@@ -44,6 +44,12 @@ void wait_stopped(Harness& tb, uint32_t mask, uint64_t max_cycles);
 // Runs on until every predicted trigger has come due
 void settle(Harness& tb, uint64_t cycles = 200);
 
+// Ticks to the cycle that puts a write's handshake in cycle h, given the
+// cycles from issue to handshake of an unstalled master, writes and checks
+// that it was accepted there
+void write_accepted_in(Harness& tb, uint32_t addr, uint32_t data, uint64_t h, uint64_t latency,
+                       const std::string& what);
+
 // Load the timestamp through SYNC_ARM, whose cycle the specification fixes at
 // the port, so that the cycle of timestamp shows_ts reads value instead.
 // Returns that cycle.

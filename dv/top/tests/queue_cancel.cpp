@@ -36,19 +36,6 @@ const Case kCases[] = {
 
 unsigned wave_of(unsigned id) { return 0x100 + id; }
 
-// Ticks to the cycle that puts the write's handshake in cycle h, writes and
-// checks that it was accepted there
-void cancel_accepted_in(Harness& tb, uint64_t h, uint64_t latency, unsigned id, uint32_t queues) {
-  if (tb.cycle() + latency > h) {
-    tb.fail("QUEUE_CANCEL of id %u for cycle %llu issued too late", id, static_cast<unsigned long long>(h));
-    return;
-  }
-  tb.tick(h - latency - tb.cycle());
-  tb.write(krk_seq_reg(kSequencer, KRK_SQ_QUEUE_CANCEL), id | queues);
-  tb.check(tb.last_write_accept() == h, "QUEUE_CANCEL of id %u accepted in cycle %llu, planned for %llu", id,
-           static_cast<unsigned long long>(tb.last_write_accept()), static_cast<unsigned long long>(h));
-}
-
 }  // namespace
 
 KRK_TEST(queue_cancel, false) {
@@ -86,7 +73,8 @@ KRK_TEST(queue_cancel, false) {
   for (const Case& c : kCases) {
     due[case_index] = tb.cycle_of_ts(start_ts + kLead + kSpacing * case_index + kOffset);
     uint64_t q = due[case_index] - c.shift;
-    cancel_accepted_in(tb, q - kReachesQueue, latency, c.id, KRK_SQ_QUEUE_CANCEL_TRIGGER);
+    write_accepted_in(tb, krk_seq_reg(kSequencer, KRK_SQ_QUEUE_CANCEL), c.id | KRK_SQ_QUEUE_CANCEL_TRIGGER,
+                      q - kReachesQueue, latency, "QUEUE_CANCEL of id " + std::to_string(c.id));
     tb.tick(10);
     misses += c.found ? 0 : 1;
     uint32_t miss_count = tb.read(krk_seq_reg(kSequencer, KRK_SQ_TQ_CANCEL_MISS));
@@ -162,7 +150,8 @@ KRK_TEST(queue_cancel_acquire, true) {
   for (const Case& c : kCases) {
     uint64_t taken = tb.cycle_of_ts(start_ts + kLead + kSpacing * case_index + kOffset) - model::kAcqLead;
     uint64_t q = taken - c.shift;
-    cancel_accepted_in(tb, q - kReachesQueue, latency, c.id, KRK_SQ_QUEUE_CANCEL_ACQUIRE);
+    write_accepted_in(tb, krk_seq_reg(kSequencer, KRK_SQ_QUEUE_CANCEL), c.id | KRK_SQ_QUEUE_CANCEL_ACQUIRE,
+                      q - kReachesQueue, latency, "QUEUE_CANCEL of id " + std::to_string(c.id));
     tb.tick(10);
     misses += c.found ? 0 : 1;
     opened += c.fires;
