@@ -60,10 +60,14 @@ slave performs it only after the write is complete.
 The timebase, ingress, NCO and sequencer windows and the instruction memory
 windows register the request once more before they decode it. They perform a
 write in *h* + 3, so a written value is in force from *h* + 4, and a pulse
-bit, a clear and a write of 1 to clear act in *h* + 3. An instruction memory access takes the
-memory port in *h* + 3. A ``QUEUE_CANCEL`` reaches its queues in *h* + 4, and
-one cycle later for every cycle in which a ``CANCEL`` of the program takes the
-cancel port.
+bit, a clear and a write of 1 to clear act in *h* + 3. An instruction memory
+access takes the memory port in *h* + 3. The ingress handles the samples of
+a port cycle in two stages, so the DSP front end guide (Register timing)
+gives the port cycle that a write meets: ``FROZEN_RUN`` applies from the
+samples of port cycle *h* + 4, ``DC_CTRL`` and ``DC_VALUE`` from those of
+*h* + 3, and a counter clear wipes the increment of the samples of *h* + 2.
+A ``QUEUE_CANCEL`` reaches its queues in *h* + 4, and one cycle later for
+every cycle in which a ``CANCEL`` of the program takes the cancel port.
 
 What ``START``, ``STOP`` and ``SOFT_RESET`` do from these cycles on is given in
 the interface specification, in Sequencer (per sequencer) and Resets.
