@@ -7,8 +7,7 @@
 // queue's own assertions and those of the port checker. With LOADS set the
 // timestamp may also jump by up to eight cycles either way, as a load does.
 // The timestamp stays below a horizon, so keys never wrap around, and the
-// lemmas below make every property inductive except the resolution bound,
-// which gets a bounded run.
+// lemmas below make every property inductive.
 module krk_event_queue_formal
   import krk_pkg::*;
   import krk_event_queue_pkg::*;
@@ -19,6 +18,7 @@ module krk_event_queue_formal
     parameter bit LOADS = 1,
     parameter int LOSS_BOUND = 24,
     parameter int READY_GAP = 3,
+    parameter int WAIT_BUDGET = LOSS_BOUND - 1,
     localparam int CountWidth = $clog2(DEPTH + 1)
 ) (
     input logic      clk_i,
@@ -606,6 +606,243 @@ module krk_event_queue_formal
     `KRK_ASSERT(lemma_head_late_due, head_late_due, clk_i, rst_ni)
     `KRK_ASSERT(lemma_checker_time, !port_checker.time_known_q || port_checker.now_q == now_q, clk_i,
                 rst_ni)
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lemmas for the resolution bound
+  // ---------------------------------------------------------------------------
+
+  // Every held event carries a wait budget: its lateness plus the cycles that
+  // can still pass before it leaves the array must stay below the bound. They
+  // hold without loads and with a ready integrator, the setting of the bound.
+  if (!LOADS && (!ACQUIRE || READY_GAP == 0)) begin : gen_wait
+    localparam int Watched = 2;
+    localparam int Items = DEPTH + 2;
+    localparam int StageItem = DEPTH;
+    localparam int RearmItem = DEPTH + 1;
+    localparam int SimItems = DEPTH + 1;
+    localparam int RunSteps = ACQUIRE ? 12 : 8;
+    localparam int KeyLead = PeriodMax;
+    localparam int KeyLag = 16;
+
+    // Offsets from the timestamp, exact while the keys stay near it
+    typedef logic signed [7:0] span_t;
+
+    logic [Items-1:0] item_valid;
+    time_t item_fire[Items];
+    phase_t item_phase[Items];
+    logic item_periodic[Items];
+    span_t item_lateness[Items];
+    span_t item_cost[Items];
+    logic [Items-1:0] item_kept;
+    logic [Items-1:0] item_near;
+    logic [Watched-1:0] overdue_kept;
+    logic head_stalled;
+    logic rearm_go_kept;
+    span_t free_slots;
+    span_t stage_cost;
+
+    function automatic logic key_lt(time_t fire_a, phase_t phase_a, time_t fire_b, phase_t phase_b);
+      return fire_a < fire_b || (fire_a == fire_b && phase_a < phase_b);
+    endfunction
+
+    // Collect the array, the push stage and a re-arm that goes on
+    always_comb begin
+      for (int i = 0; i < DEPTH; i++) begin
+        item_valid[i] = dut.entry_q[i].valid;
+        item_fire[i] = dut.key_q[dut.entry_q[i].slot].fire;
+        item_phase[i] = dut.key_q[dut.entry_q[i].slot].phase;
+        item_periodic[i] = dut.slot_q[dut.entry_q[i].slot].periodic;
+      end
+      item_valid[StageItem] = dut.stage_q.valid;
+      item_fire[StageItem] = dut.stage_q.fire;
+      item_phase[StageItem] = dut.stage_q.phase;
+      item_periodic[StageItem] = dut.stage_q.data.periodic;
+      item_valid[RearmItem] = dut.rearm_q.valid && dut.rearm_q.go;
+      item_fire[RearmItem] = dut.rearm_q.fire;
+      item_phase[RearmItem] = dut.rearm_q.phase;
+      item_periodic[RearmItem] = 1'b1;
+    end
+
+    assign head_stalled = dut.entry_q[0].valid && item_fire[0] <= now_q &&
+        (dut.record_busy || !dut.head_late_q);
+    assign free_slots = span_t'(DEPTH) - span_t'(occupancy);
+
+    // Follow the periodic events that hold the staged push back. Each of
+    // them leaves as soon as it is due, which makes the wait no shorter. A
+    // one-shot event is left out, because a cancel can take it away.
+    always_comb begin
+      span_t fire[SimItems];
+      phase_t phase[SimItems];
+      span_t period[SimItems];
+      logic [4:0] order[SimItems];
+      logic [3:0] ready_at[SimItems];
+      logic live[SimItems];
+      logic blocked;
+      logic busy;
+      logic done;
+      span_t run;
+      span_t stage_fire;
+      span_t rest;
+      span_t tail_stall;
+
+      stage_fire = span_t'(item_fire[StageItem] - now_q);
+      for (int i = 0; i < DEPTH; i++) begin
+        live[i] = item_valid[i] && item_periodic[i];
+        fire[i] = span_t'(item_fire[i] - now_q);
+        phase[i] = item_phase[i];
+        period[i] = span_t'(dut.slot_q[dut.entry_q[i].slot].period);
+        order[i] = 5'(i);
+        ready_at[i] = '0;
+      end
+      live[DEPTH] = item_valid[RearmItem];
+      fire[DEPTH] = span_t'(item_fire[RearmItem] - now_q);
+      phase[DEPTH] = item_phase[RearmItem];
+      period[DEPTH] = span_t'(dut.rearm_q.period);
+      order[DEPTH] = 5'(DEPTH);
+      ready_at[DEPTH] = 4'd1;
+      blocked = dut.rearm_q.valid;
+      busy = dut.record_busy || !dut.head_late_q;
+      done = 1'b0;
+      run = '0;
+      tail_stall = '0;
+
+      for (int t = 0; t < RunSteps; t++) begin
+        logic found;
+        logic [2:0] head;
+        span_t head_fire;
+        phase_t head_phase;
+        logic [4:0] head_order;
+        span_t head_period;
+        logic due;
+        logic goes;
+        logic behind;
+
+        // Find the head among the events in the array
+        found = 1'b0;
+        head = '0;
+        head_fire = '0;
+        head_phase = '0;
+        head_order = '0;
+        head_period = '0;
+        for (int i = 0; i < SimItems; i++) begin
+          if (live[i] && ready_at[i] <= 4'(t) &&
+              (!found || fire[i] < head_fire || (fire[i] == head_fire && phase[i] < head_phase) ||
+               (fire[i] == head_fire && phase[i] == head_phase && order[i] < head_order))) begin
+            found = 1'b1;
+            head = 3'(i);
+            head_fire = fire[i];
+            head_phase = phase[i];
+            head_order = order[i];
+            head_period = period[i];
+          end
+        end
+        due = found && head_fire <= span_t'(t + 1) && !(head_fire <= span_t'(t) && busy);
+        goes = head_fire + head_period + span_t'(Lead - 2) >= span_t'(t + 1);
+        behind = head_fire > stage_fire ||
+            (head_fire == stage_fire && head_phase > item_phase[StageItem]);
+
+        // A chain end in the cycle the push goes in stalls it once
+        if (!blocked && !done) begin
+          done = 1'b1;
+          if (due && !goes && behind) tail_stall = span_t'(1);
+        end
+
+        // Pop the head while the stage waits, and place its re-arm
+        if (!done) begin
+          run = run + span_t'(1);
+          blocked = due;
+          busy = due && !goes;
+          for (int i = 0; i < SimItems; i++) begin
+            if (due && head == 3'(i)) begin
+              if (goes) begin
+                fire[i] = head_fire + head_period;
+                order[i] = 5'(SimItems + t);
+                ready_at[i] = 4'(t + 2);
+              end else begin
+                live[i] = 1'b0;
+              end
+            end
+          end
+        end
+      end
+
+      // Count the events still ahead when the push goes in
+      rest = '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        if (item_valid[i] && !item_periodic[i] &&
+            !key_lt(item_fire[StageItem], item_phase[StageItem], item_fire[i], item_phase[i])) begin
+          rest = rest + span_t'(1);
+        end
+      end
+      for (int i = 0; i < SimItems; i++) begin
+        if (live[i] && (fire[i] < stage_fire ||
+                        (fire[i] == stage_fire && phase[i] <= item_phase[StageItem]))) begin
+          rest = rest + span_t'(2);
+        end
+      end
+
+      // A run past the last step fails the lemma
+      stage_cost = run + span_t'(1) + rest + tail_stall + (done ? span_t'(0) : span_t'(RunSteps));
+    end
+
+    // Bound the cycles until each held event leaves the array. An event
+    // ahead costs one cycle, and a periodic one a second for its chain end or
+    // its re-arm.
+    always_comb begin
+      for (int x = 0; x < Items; x++) begin
+        span_t cost;
+        cost = x == StageItem ? stage_cost : span_t'(head_stalled);
+        item_lateness[x] = span_t'(now_q - item_fire[x]);
+
+        // Add the array entries ahead
+        if (x != StageItem) begin
+          for (int i = 0; i < DEPTH; i++) begin
+            if (item_valid[i] && (x < DEPTH ? i < x :
+                                  !key_lt(item_fire[x], item_phase[x], item_fire[i], item_phase[i]))) begin
+              cost = cost + span_t'(1) + span_t'(item_periodic[i]);
+            end
+          end
+        end
+
+        // Add the staged push and the re-arm when they sort ahead
+        if (x != StageItem && item_valid[StageItem] &&
+            key_lt(item_fire[StageItem], item_phase[StageItem], item_fire[x], item_phase[x])) begin
+          cost = cost + span_t'(1) + span_t'(item_periodic[StageItem]);
+        end
+        if (x < DEPTH && item_valid[RearmItem] &&
+            key_lt(item_fire[RearmItem], item_phase[RearmItem], item_fire[x], item_phase[x])) begin
+          cost = cost + span_t'(2);
+        end
+        if (x == RearmItem) cost = cost + span_t'(1);
+
+        // Add pushes that can still sort ahead
+        if (item_lateness[x] <= span_t'(1)) cost = cost + span_t'(2) * free_slots;
+
+        item_cost[x] = cost;
+        item_kept[x] = !item_valid[x] || item_lateness[x] + cost <= span_t'(WAIT_BUDGET);
+        item_near[x] = !item_valid[x] || (item_fire[x] <= time_t'(now_q + time_t'(KeyLead)) &&
+                                          time_t'(item_fire[x] + time_t'(KeyLag)) >= now_q);
+      end
+    end
+
+    // Count the overdue cycles of a watched event from its key
+    always_comb begin
+      for (int w = 0; w < Watched; w++) begin
+        int lateness;
+        lateness = int'(now_q) - int'(port_checker.fire_at_q[w]);
+        overdue_kept[w] = !port_checker.outstanding_q[w] ||
+            int'(port_checker.overdue_q[w]) <= (lateness > 0 ? lateness : 0);
+      end
+    end
+
+    assign rearm_go_kept = !dut.rearm_q.valid ||
+        dut.rearm_q.go == (time_t'(dut.rearm_q.fire + time_t'(Lead - 2)) >= now_q);
+
+    `KRK_ASSERT(lemma_wait_within_budget, &item_kept, clk_i, rst_ni)
+    `KRK_ASSERT(lemma_wait_keys_near, &item_near, clk_i, rst_ni)
+    `KRK_ASSERT(lemma_wait_overdue_from_key, &overdue_kept, clk_i, rst_ni)
+    `KRK_ASSERT(lemma_wait_rearm_go, rearm_go_kept, clk_i, rst_ni)
   end
 
   // ---------------------------------------------------------------------------
