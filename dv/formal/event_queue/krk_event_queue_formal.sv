@@ -7,7 +7,8 @@
 // queue's own assertions and those of the port checker. With LOADS set the
 // timestamp may also jump by up to eight cycles either way, as a load does.
 // The timestamp stays below a horizon, so keys never wrap around, and the
-// lemmas below make every property inductive.
+// lemmas below make every property inductive except the resolution bound of
+// the acquire kind, which gets a bounded run.
 module krk_event_queue_formal
   import krk_pkg::*;
   import krk_event_queue_pkg::*;
@@ -18,7 +19,6 @@ module krk_event_queue_formal
     parameter bit LOADS = 1,
     parameter int LOSS_BOUND = 24,
     parameter int READY_GAP = 3,
-    parameter int WAIT_BUDGET = LOSS_BOUND - 1,
     localparam int CountWidth = $clog2(DEPTH + 1)
 ) (
     input logic      clk_i,
@@ -614,9 +614,11 @@ module krk_event_queue_formal
 
   // Every held event carries a wait budget: its lateness plus the cycles that
   // can still pass before it leaves the array must stay below the bound. They
-  // hold without loads and with a ready integrator, the setting of the bound.
+  // are written for the setting of the bound, without loads and with a ready
+  // integrator, and close the induction for the trigger kind only.
   if (!LOADS && (!ACQUIRE || READY_GAP == 0)) begin : gen_wait
     localparam int Watched = 2;
+    localparam int Budget = LOSS_BOUND - 1;
     localparam int Items = DEPTH + 2;
     localparam int StageItem = DEPTH;
     localparam int RearmItem = DEPTH + 1;
@@ -820,7 +822,7 @@ module krk_event_queue_formal
         if (item_lateness[x] <= span_t'(1)) cost = cost + span_t'(2) * free_slots;
 
         item_cost[x] = cost;
-        item_kept[x] = !item_valid[x] || item_lateness[x] + cost <= span_t'(WAIT_BUDGET);
+        item_kept[x] = !item_valid[x] || item_lateness[x] + cost <= span_t'(Budget);
         item_near[x] = !item_valid[x] || (item_fire[x] <= time_t'(now_q + time_t'(KeyLead)) &&
                                           time_t'(item_fire[x] + time_t'(KeyLag)) >= now_q);
       end

@@ -9,8 +9,9 @@ EVENT_QUEUE_FILES := $(KRK_COMMON_FILES) rtl/control/krk_event_queue_pkg.sv \
 $(eval $(call krk_sv_test,event_queue_trigger,tb_krk_event_queue,$(EVENT_QUEUE_FILES),21,-GACQUIRE=0))
 $(eval $(call krk_sv_test,event_queue_acquire,tb_krk_event_queue,$(EVENT_QUEUE_FILES),22,-GACQUIRE=1))
 
-# Proofs: k-induction of the queue properties, a bounded run of the
-# resolution bound and a reachability run, all in one SymbiYosys file
+# Proofs: k-induction of the queue properties and of the trigger kind's
+# resolution bound, a bounded run of the acquire kind's resolution bound and a
+# reachability run, all in one SymbiYosys file
 SBY ?= sby
 FORMAL_TARGETS += formal-event-queue
 
