@@ -158,6 +158,6 @@ with timestamp jumps and resets. The port checker of the proofs is bound into
 the queue in this testbench.
 
 ``make formal-event-queue`` proves the ordering, double-fire, cancel, loss and
-period properties by k-induction and runs the resolution bound to a fixed
-depth. Verification (Formal proofs) lists the properties, the assumptions and
+period properties and the resolution bound of the trigger kind by k-induction,
+and runs the resolution bound of the acquire kind to a fixed depth. Verification (Formal proofs) lists the properties, the assumptions and
 the depths.

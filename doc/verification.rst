@@ -796,9 +796,11 @@ proof small, and the lists below say which.
    * - ``formal-event-queue``
      - ``krk_event_queue``, both kinds, 4 entries, 12-bit time
      - smtbmc bitwuzla (induction), yices (bound, cover)
-     - 3 (induction), 18 (bound), 16 (cover)
-     - proved, bounded run passed, covers reached
-     - 198 s
+     - 3 (induction), 4 (trigger resolution bound, induction), 18 (acquire
+       resolution bound), 16 (cover)
+     - proved, trigger bound proved, acquire bounded run passed, covers
+       reached
+     - 288 s
    * - ``formal-router``
      - ``krk_router``, 2 channels, 2 sequencers, 1 parity unit, 2 request
        slots
@@ -840,7 +842,9 @@ staging grew to ten records, with the machine's load near 26. The figures of
 is that of its five tasks run one after another (``sby -j 1``) on six cores
 (``taskset -c 2-7``) with the load near 11, of which the record bound took
 263 s and the proof at a buffer of 2 records 10 s. ``make formal-dma-engine``
-runs two of its tasks at a time.
+runs two of its tasks at a time. The event queue time is that of one ``make
+formal-event-queue`` (two tasks at a time) beside three layout runs, of which
+the induction of the trigger resolution bound took 4 min 7 s.
 Note that yices does not close the integrator induction within ten
 minutes, so that task uses bitwuzla, and a run that has not closed the
 induction after 150 seconds stops and fails.
@@ -881,27 +885,50 @@ period.
        ``rearm_one_period_on``
      - induction
    * - an event is resolved within 12 cycles of its deadline
-     - ``resolved_within_bound``
-     - bounded
+     - ``resolved_within_bound``, ``lemma_wait_within_budget``,
+       ``lemma_wait_keys_near``, ``lemma_wait_overdue_from_key``,
+       ``lemma_wait_rearm_go``
+     - induction (trigger kind), bounded (acquire kind)
 
 The induction runs on both kinds with timestamp loads of up to eight cycles
-either way. The bounded run takes the other properties as proven. Its depth of
-18 cycles covers events that fall due in the first five cycles, so it is a
-bound on those events and not a proof for all of them. It runs without loads
-and, for the acquire kind, with an integrator that is always ready. The unit
-testbench checks the same bound of 150 cycles with loads and a refusing
-integrator.
+either way. The resolution bound runs without loads and, for the acquire kind,
+with an integrator that is always ready, and it takes the other properties as
+proven. The unit testbench checks the same bound of 150 cycles with loads and
+a refusing integrator.
 
-The resolution bound was also tried by k-induction, in the same setting, and
-did not close. A plain induction of the trigger kind at depth 16 with yices
-was stopped after eight minutes at step 6 of 16. Lemmas that bound the
-lateness of a watched event plus twice the events sorted ahead of it, plus
-one for a pending chain end, fail the induction of the trigger kind at depth 4
-in 17 seconds. A late event that waits in the push stage is held there by the
-re-arms of periodic events that sort behind it, and that sum does not count
-them. Closing the induction needs an invariant that counts the re-arms still
-due while an event waits in the stage, which was not written, so the bound
-stays a bounded run.
+For the trigger kind the bound is proved by k-induction at depth 4. The
+harness gives every held event a wait budget: its lateness (the timestamp
+minus its key) plus a limit on the cycles before it leaves the array must not
+exceed 11 (``lemma_wait_within_budget``). A watched event's overdue count
+never exceeds its lateness (``lemma_wait_overdue_from_key``), so it is
+resolved within 12 cycles.
+
+An entry in the array counts one cycle for each entry ahead of it, and a
+second for each periodic entry ahead, for its chain end or its re-arm. It
+counts one more while a late head waits for its lateness flag or for a
+chain-end record. While an event is at most one cycle late, every free place
+adds two cycles, because a push can still sort ahead of it. A staged push
+counts the cycles in which re-arms hold it in the stage. The harness finds
+them by following the periodic events in the array and a pending re-arm for
+up to eight cycles, each leaving as soon as it is due and coming back one
+period later. One-shot events are left out of this run, because a cancel can
+remove one and let the run go on, and each one ahead of the push counts one
+cycle. The budget is computed on 8-bit offsets from the timestamp, which are
+exact because every key stays within 16 cycles behind and 10 cycles ahead of
+it (``lemma_wait_keys_near``). ``lemma_wait_rearm_go`` ties the chain-end
+decision of a pending re-arm to its key.
+
+For the acquire kind the bound is a bounded run to depth 18, which covers
+events that fall due in the first five cycles, so it is a bound on those
+events and not a proof for all of them. The same lemmas do not close its
+induction. An acquire that leaves late is placed again with a release time
+that can already be past, because its chain goes on while its deadline is
+ahead, so three periodic acquires can hold a staged push for longer. With the
+run followed for 12 cycles, the induction fails at depth 4 with a budget of
+11 or 9 cycles, and at depth 5 with a budget of 10 cycles (8 minutes). Each
+counterexample to the induction starts with periodic acquires 5 to 10 cycles
+late that hold a push one or two cycles late for seven to nine cycles.
+Whether such a start can be reached from reset was not decided.
 
 The harness assumes these guarantees of the specification:
 

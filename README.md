@@ -143,7 +143,7 @@ These work and are tested at the top level:
 | Drive-only chip netlist from X in Icarus, 1,001,060 cells | every control output known after reset | known from the first reset cycle and for 200 cycles after it; Icarus took 10.0 GB to compile and 4.1 GB to run | `make gls-x GLS_CHIP=drive` |
 | Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator (37,483 cells and its macro), discriminator, ingress, capture and readout registers: every control output known from the first reset cycle; the NCO and mixer bank (801,141 cells) passed in an earlier run, and its RTL has not changed since | `make gls-x-units` |
 | Layout of every unit at 3.0 ns, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | see Layout below | `make pnr UNIT=...` |
-| Event queue proofs | | order, no double fire, no fire after cancel, no loss and a kept period proved by k-induction at depth 3 (4 entries, 12-bit time, both kinds); a resolution bound by BMC at depth 18; 198 s on two cores | `make formal-event-queue` |
+| Event queue proofs | | order, no double fire, no fire after cancel, no loss and a kept period proved by k-induction at depth 3 (4 entries, 12-bit time, both kinds); the resolution bound proved by k-induction at depth 4 for the trigger kind and by BMC at depth 18 for the acquire kind; 288 s beside three layout runs | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag for local, remote and parity requests, parity arms only from the bound owner, no fill from a missing source, proved by k-induction at depth 3 (2 channels, 2 sequencers, 1 parity unit, 2 slots); 32 s | `make formal-router` |
 | Integrator order store proof | | one result per acquire taken, in acquire order, refused and retired ones included, proved by k-induction at depth 2 (one channel, 8-entry store); 27 s | `make formal-integrator` |
 | Record path proof | | every staged result written once and in order per source, or counted as dropped, proved by k-induction at depth 4 (2 channels, ten staged records per channel, 8-record buffer); 31 s | `make formal-record-path` |
@@ -238,10 +238,12 @@ because layout has not passed on every unit.
   two hours on the shared machine. This release changed no arithmetic of the
   readout path. `make soak` and `make soak-two` were rerun and give the
   figures above.
-- The event queue's resolution bound is proved only to depth 18 (BMC), which
-  covers events that fall due in the first five cycles. A k-induction did not
-  close, because an event waiting in the push stage can be held by the re-arms
-  of periodic events that sort behind it and no lemma counts them.
+- The acquire queue's resolution bound is proved only to depth 18 (BMC),
+  which covers events that fall due in the first five cycles. The trigger
+  queue's bound is proved by k-induction. For the acquire kind the induction
+  does not close, because a periodic acquire that leaves late can be placed
+  again already late, and the harness's wait budget does not bound how long
+  such re-arms hold a staged push.
 - The DMA engine's record bound (a buffered record written, dropped or cleared
   within 18 cycles of entering the buffer) is proved only at a 2-record
   buffer, for a slave that waits at most one cycle and with no record path
