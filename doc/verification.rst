@@ -844,7 +844,7 @@ is that of its five tasks run one after another (``sby -j 1``) on six cores
 263 s and the proof at a buffer of 2 records 10 s. ``make formal-dma-engine``
 runs two of its tasks at a time. The event queue time is that of one ``make
 formal-event-queue`` (two tasks at a time) beside three layout runs, of which
-the induction of the trigger resolution bound took 4 min 7 s.
+the induction of the trigger resolution bound took 4 min 48 s.
 Note that yices does not close the integrator induction within ten
 minutes, so that task uses bitwuzla, and a run that has not closed the
 induction after 150 seconds stops and fails.
