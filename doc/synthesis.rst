@@ -594,8 +594,8 @@ Chips
 
 Both chips were synthesized by their targets from this release's RTL, with
 every module kept and the copies merged, and timed by the same targets' timing
-step at the default settings. The runs shared a machine of 8 cores with three
-layout runs and the simulations, at a load average of 13 to 20.
+step at the default settings. The runs shared a machine of 8 cores with two
+or three layout runs and a CI run on two cores.
 
 .. list-table::
    :header-rows: 1
@@ -607,29 +607,29 @@ layout runs and the simulations, at a load average of 13 to 20.
      - Worst flop-to-flop slack (ps)
      - Synthesis and timing wall time
    * - Full, ``make synth``
-     - 3,079,834
-     - 638,183.5
-     - 553.5
-     - 553.5
-     - 1,404 s and 417 s
+     - 3,067,695
+     - 636,782.6
+     - 498.8
+     - 498.8
+     - 1,164 s and 264 s
    * - Drive-only, ``make synth-drive``
-     - 1,001,060
-     - 346,272.9
-     - 585.4
-     - 585.4
-     - 727 s and 247 s
+     - 980,969
+     - 344,350.5
+     - 708.0
+     - 708.0
+     - 632 s and 158 s
 
 Neither chip has a failing endpoint. The full chip holds 66
 ``fakeram7_2048x39``, 16 ``fakeram_256x128`` and 3 ``fakeregfile_128x64``, and
 the drive-only chip 64 ``fakeram7_2048x39`` and 3 ``fakeregfile_128x64``. The
 full chip timed 12 modules alone, the drive-only chip 5.
 
-The worst path of the full chip runs from the timebase's sync width register
-into the ``time_next_i`` port of every acquire queue, and its worst port path
-from the converter samples (``adc_sample_i``) into the ingress of each feedline
-(608.0 ps, with the 750 ps input budget). The worst path of the drive-only chip
-runs from the operand index of a sequencer's control through the ALU, the
-timeline and the control into the retire input of its timeline. Of the modules that the full
+The worst path of both chips runs from the operand index of a sequencer's
+control through the register read of its ALU, the period and lookahead checks
+of its timeline and the fault decision of its control into its fetch buffer.
+The worst port path of the full chip runs from the converter samples
+(``adc_sample_i``) into the ingress of each feedline (608.0 ps, with the
+750 ps input budget). Of the modules that the full
 chip timed alone, the ingress has the least slack inside (1,191.2 ps), followed
 by the integrator context (1,274.0 ps).
 

@@ -134,8 +134,8 @@ These work and are tested at the top level:
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | on this release's RTL, over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the error records collected equal the model's count | `make soak` |
 | Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | on this release's RTL, over 994,395 cycles and 27,730 packets (27 lost, 25 corrupted), with 166 early or late syncs and 438 glitches, 32,941 local and 32,883 remote results and 1,552 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted | `make soak-two` |
-| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,079,834 cells, 638,183.5 um² with macros, worst setup slack 553.5 ps between flops (timebase into the acquire queues), no failing endpoint | `make synth` |
-| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 1,001,060 cells, 346,272.9 um² with macros, worst setup slack 585.4 ps between flops, no failing endpoint | `make synth-drive` |
+| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,067,695 cells, 636,782.6 um² with macros, worst setup slack 498.8 ps between flops (a sequencer's operand index through its ALU and timeline into its fetch buffer), no failing endpoint | `make synth` |
+| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 980,969 cells, 344,350.5 um² with macros, worst setup slack 708.0 ps between flops, no failing endpoint | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (198,245 cells), the 16 discriminator (14,839 cells each) and the timebase (6,284 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's | `make gls` |
 | Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (7,576 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip | `make gls GLS_CHIP=drive` |
