@@ -660,7 +660,9 @@ M067``, and its test failed after 93 s on the assertion
 machine was shared with other builds at a load average of 15 to 25 on 8 cores,
 so every job had well under one core. The earlier run in the table was made
 before objects were copied from the unchanged bench, and M027 was proved apart
-from it by ``make mutant-equiv ID=M027`` in 3 min 56 s.
+from it by ``make mutant-equiv ID=M027`` in 3 min 56 s. The ``make mutants`` of the CI run of
+this tree ran all 66 rows on two jobs in 35 min 15 s, with the verdicts of
+the table.
 
 .. list-table::
    :header-rows: 1
@@ -1162,46 +1164,49 @@ the data that ``test`` left, so it adds seconds, not a second run of the
 suite.
 
 ``make ci`` prints the time of each target after it. The runs below used a
-fresh clone with an empty ``HOME``. The run of this tree, with 101 tests and
-65 mutant rows, used six jobs (``CI_JOBS=6``) on the eight-core machine while
-one or two layout runs took the other cores, and closed with ``6 passed, 0
-failed`` (``test`` 101 passed, ``mutants`` 65 passed, M027 proved equivalent).
-A run of the same tree before it, with three jobs beside three layout runs,
-passed ``lint``, ``test``, ``coverage``, ``elab`` and ``formal`` and then
-stopped in ``mutants`` when the disk filled, after 52 rows had been killed.
-It is not counted. The two-core run (``taskset -c 0,1`` and ``CI_JOBS=2``)
-is of the tree before this release's last tests and proofs, with 99 tests,
-beside the layout runs.
+fresh clone with an empty ``HOME``. The run of this tree, with 108 tests and
+66 mutant rows, ran on two cores (``taskset -c 6,7``, so ``.ci/run`` took two
+jobs from ``nproc``) while two or three layout runs and a chip synthesis took
+the other cores, and closed with ``6 passed, 0 failed`` (``test`` 108 passed,
+``mutants`` 66 passed, M027 proved equivalent). The six-job run is of the
+tree before this release's last tests and proofs, with 101 tests and 65
+mutant rows, on the eight-core machine while one or two layout runs took the
+other cores. A run of that tree before it, with three jobs beside three
+layout runs, passed ``lint``, ``test``, ``coverage``, ``elab`` and
+``formal`` and then stopped in ``mutants`` when the disk filled, after 52
+rows had been killed. It is not counted.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
-     - 6 jobs, this tree
-     - 2 cores, 99 tests
+     - 2 cores, this tree
+     - 6 jobs, 101 tests
    * - ``lint``
+     - 61 s
      - 26 s
-     - 57 s
    * - ``test``
+     - 25 min 34 s
      - 8 min 39 s
-     - 24 min 33 s
    * - ``coverage``
-     - 3 s
      - 2 s
+     - 3 s
    * - ``elab``
+     - 54 s
      - 46 s
-     - 59 s
    * - ``formal``
+     - 6 min 20 s
      - 4 min 12 s
-     - 2 min 2 s
    * - ``mutants``
+     - 35 min 15 s
      - 19 min 20 s
-     - 38 min 33 s
    * - Whole run, installs included
+     - 69 min 9 s
      - 33 min 28 s
-     - 67 min 9 s
 
 Both are well under the two hours of a CI run, and neither meets the aim of
-half an hour. ``formal`` grew with the DMA engine's record bound, and
-``mutants`` is the target to make cheaper first, for example by running each
-mutant's catching test on a model built once per unit.
+half an hour on eight cores, which was not measured on this tree.
+``formal`` grew with the DMA engine's record bound and the trigger queue's
+resolution bound, and ``mutants`` is the target to make cheaper first, for
+example by running each mutant's catching test on a model built once per
+unit.

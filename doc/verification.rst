@@ -688,7 +688,7 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` in the ``.ci/run`` of
-this tree on a fresh clone, on the data of its ``make test``, in which all 101
+this tree on a fresh clone, on the data of its ``make test``, in which all 108
 tests that ``make list-tests`` gives ran, passed and wrote coverage data. Three
 exclusions were applied: the unreachable ``default`` of the weight memory's
 host state machine, whose case names all four states, and the one-level arms
@@ -707,8 +707,8 @@ of them.
      - 37 of 37, 100.0 %
      - 26 of 26, 100.0 %
    * - ``rtl/control/``
-     - 817 of 818, 99.8 %
-     - 427 of 434, 98.3 %
+     - 818 of 818, 100.0 %
+     - 430 of 436, 98.6 %
    * - ``rtl/host/``
      - 286 of 286, 100.0 %
      - 270 of 274, 98.5 %
@@ -722,15 +722,15 @@ of them.
      - 14 of 14, 100.0 %
      - 16 of 16, 100.0 %
    * - Whole design
-     - 2,147 of 2,148, 99.9 %
-     - 1,405 of 1,421, 98.8 %
+     - 2,148 of 2,148, 100.0 %
+     - 1,408 of 1,423, 98.9 %
 
 Percentages are rounded down. ``krk_nco_mixer`` reaches all 14 of its lines
 and all 24 of its branches, through the ``nco_mixer`` test. The lowest module
 is ``krk_discriminator``, with all 100 of its lines and 14 of its 16 branches
 (87.5 %).
 
-Eight of the 16 missed branches, both of the discriminator's among them, are
+Eight of the 15 missed branches, both of the discriminator's among them, are
 the first arm of an ``if`` that ends in a ``return`` inside a function
 (``near`` and ``count_load`` in the discriminator, ``count_load`` in the parity
 unit and the router, ``key_le`` in the event queue, ``count_up`` in the
@@ -739,13 +739,11 @@ when it runs. In a small module whose ``count_load`` takes the arm 15 times,
 its point stays at 0, while the same function written with a local variable
 and one ``return`` counts 15. These eight therefore say nothing about the
 tests, and they would be measured if the functions were written that way. The
-other eight are real misses:
+other seven are real misses:
 
 * saturation of the counters of the DMA engine and of the DMA, global and link
   registers, which needs 2^32 events, and of the ingress run length, which
   needs 65,535 equal codes on one lane (five branches),
-* the ``AQ_NEXT_DEADLINE`` read of the sequencer registers, which no test
-  makes (also the one missed line),
 * the failing arm of the event queue's sort check, which only an assertion
   reads and a correct queue never takes,
 * a booking retired in the cycle in which the run window of its context takes
