@@ -957,10 +957,13 @@ Every unit runs even when an earlier one fails, and the target closes with
 Results
 ~~~~~~~
 
-The runs below were made on this release's RTL with the netlists of the
-stock flow, on an 8-core machine with 24 GB that three layout runs of up to
-11 GB each, a chip synthesis and other jobs kept at a load average near 15, so
-the wall times are long. The cell counts come from ``synth_stat.txt`` and
+The runs below were made on the RTL before this release's last three
+changes (the timeline's own retire, the trigger queue's port identifier and
+the reset of the capture start time), with the netlists of the stock flow,
+on an 8-core machine with 24 GB that three layout runs of up to 11 GB each, a
+chip synthesis and other jobs kept at a load average near 15, so the wall
+times are long. ``make gls`` was started again on the present RTL and stopped
+in its verilation, when two layout runs left no memory free. The cell counts come from ``synth_stat.txt`` and
 include every instance of a kept module. Every Verilator run took its
 sequential cells from ``dv/gls/krk_asap7_seq_cells.v`` and built its
 hierarchical blocks as in Hierarchical verilation, and every gate-level model
@@ -1117,9 +1120,9 @@ edge.
      - passes
      - 2 s and 0.10 GB, 2 s
    * - ``krk_capture``
-     - 4,267 and two ``fakeram7_2048x39``
-     - passes
-     - 1 s and 0.06 GB, 1 s
+     - 4,142 and two ``fakeram7_2048x39``
+     - passes, on the RTL in which ``START_TIME`` resets
+     - 1 s and 0.07 GB, 1 s
    * - ``krk_readout_regs``
      - 31,177
      - passes
@@ -1135,7 +1138,7 @@ The following were not run on this release:
   memory described above. You can run it again on a quieter machine with
   ``GLS_MEMORY_KB=8000000``.
 - ``make gls GLS_SCOPE=chip`` and ``make gls-x`` on the full chip netlist
-  of ``make synth`` (3,079,834 cells). Its Icarus compile ran out of memory
+  of ``make synth`` (3,067,695 cells). Its Icarus compile ran out of memory
   at the 12 GB cap in an earlier release, and scaled from the drive-only
   chip, which took 10.0 GB for a third of the cells, it needs about 30 GB,
   more than the machine has. In Verilator the first process alone would need about 7 GB
@@ -1147,6 +1150,8 @@ The following were not run on this release:
 - ``make gls-x GLS_CHIP=drive GLS_X_ARGS=+reset_cycles=0`` on this release's
   netlist, because its Icarus compile needs 10 GB and the layout runs left
   less than that free.
+- ``make gls-x GLS_CHIP=drive`` and ``make gls`` on the present RTL and its
+  drive-only netlist (980,969 cells), for the same reason.
 - Any chip at reduced sizes (see Chip sizes).
 
 Continuous integration

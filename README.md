@@ -120,6 +120,13 @@ These work and are tested at the top level:
 
 ## Measured results
 
+Three RTL changes came last in this release: the sequencer's timeline takes
+the retire of its own instructions without the event check, the trigger
+queue keeps the identifier of the trigger on its port, and the capture start
+time resets. The figures measured before them say so. The tests, coverage,
+proofs, mutants, chip synthesis and the layouts of the changed units were
+run after them.
+
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Last sample to conditional trigger, one and sixteen channels | at most 32 cycles | a predicated `PLAY` at L + 26 and a `BRANCH` then `PLAY` at L + 29 fire on time; measured path 22 cycles, 10 cycles of margin | `make test-top_latency` |
@@ -132,13 +139,13 @@ These work and are tested at the top level:
 | Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | largest error 0.891 LSB, rms 0.299 LSB, mean below 0.001 LSB; all 200,000 results taken from the host ring while the AXI4-Lite master stalls at random; on the RTL before this release's closure changes | `make accuracy` |
 | State agreement, 200,000 shots | at least 99.99 % | 100.0000 % (200,000 of 200,000), no miss; on the RTL before this release's closure changes | `make accuracy` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
-| Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | on this release's RTL, over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the error records collected equal the model's count | `make soak` |
-| Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | on this release's RTL, over 994,395 cycles and 27,730 packets (27 lost, 25 corrupted), with 166 early or late syncs and 438 glitches, 32,941 local and 32,883 remote results and 1,552 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted | `make soak-two` |
+| Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | on the RTL before this release's last three changes, over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the error records collected equal the model's count | `make soak` |
+| Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | on the RTL before this release's last three changes, over 994,395 cycles and 27,730 packets (27 lost, 25 corrupted), with 166 early or late syncs and 438 glitches, 32,941 local and 32,883 remote results and 1,552 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted | `make soak-two` |
 | Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,067,695 cells, 636,782.6 um² with macros, worst setup slack 498.8 ps between flops (a sequencer's operand index through its ALU and timeline into its fetch buffer), no failing endpoint | `make synth` |
 | Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 980,969 cells, 344,350.5 um² with macros, worst setup slack 708.0 ps between flops, no failing endpoint | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
-| Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (198,245 cells), the 16 discriminator (14,839 cells each) and the timebase (6,284 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's | `make gls` |
-| Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (7,576 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip | `make gls GLS_CHIP=drive` |
+| Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (198,245 cells), the 16 discriminator (14,839 cells each) and the timebase (6,284 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's, on the RTL before this release's last three changes (a rerun on the present RTL was stopped for memory) | `make gls` |
+| Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (7,576 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip, on the RTL before this release's last three changes | `make gls GLS_CHIP=drive` |
 | Discriminator netlist beside its RTL | every output bit equal | 20,000 cycles and 9,965 results, every bit equal | `make gls-compare` |
 | Drive-only chip netlist from X in Icarus | every control output known after reset | on the netlist of the RTL before this release's sequencer retire and trigger port changes (1,001,060 cells): known from the first reset cycle and for 200 cycles after it; Icarus took 10.0 GB to compile and 4.1 GB to run. Not run on the present netlist (980,969 cells), for lack of memory beside the layout runs | `make gls-x GLS_CHIP=drive` |
 | Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator (37,483 cells and its macro), discriminator, ingress, capture and readout registers: every control output known from the first reset cycle, the capture buffer again on its present RTL (`make gls-x-unit-krk_capture`); the NCO and mixer bank (801,141 cells) passed in an earlier run, and its RTL has not changed since | `make gls-x-units` |
@@ -236,8 +243,10 @@ because layout has not passed on every unit.
   between channels would be much smaller and is not designed.
 - `make accuracy` was not rerun on this release's RTL, because it takes over
   two hours on the shared machine. This release changed no arithmetic of the
-  readout path. `make soak` and `make soak-two` were rerun and give the
-  figures above.
+  readout path. `make soak` and `make soak-two` give figures of the RTL
+  before the release's last three changes, and `make gls`, `make gls GLS_CHIP=drive`
+  and `make gls-x GLS_CHIP=drive` were not run again after them, for lack of
+  memory beside the layout runs.
 - The acquire queue's resolution bound is proved only to depth 18 (BMC),
   which covers events that fall due in the first five cycles. The trigger
   queue's bound is proved by k-induction. For the acquire kind the induction
