@@ -124,8 +124,9 @@ Three RTL changes came last in this release: the sequencer's timeline takes
 the retire of its own instructions without the event check, the trigger
 queue keeps the identifier of the trigger on its port, and the capture start
 time resets. The figures measured before them say so. The tests, coverage,
-proofs, mutants, chip synthesis and the layouts of the changed units were
-run after them.
+proofs, mutants and chip synthesis were run after them, and so were the
+layouts of the sequencer and the capture buffer, but not that of the event
+queue.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
