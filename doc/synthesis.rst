@@ -1372,16 +1372,6 @@ with the full chip's 70 sources.
      - 36.1
      - 0, 0
      - pass
-   * - ``UNIT=krk_event_queue``
-     - 26,530
-     - none
-     - 3,394.7
-     - 44.8 %
-     - 329.1
-     - 12.5
-     - 52.2
-     - 0, 0
-     - pass
    * - ``UNIT=krk_link_rx``
      - 10,149
      - none
@@ -1393,13 +1383,13 @@ with the full chip's 70 sources.
      - 0, 0
      - pass
    * - ``UNIT=krk_capture``
-     - 9,291
+     - 9,481
      - 2 ``fakeram7_2048x39``
-     - 7,632.7
-     - 21.1 %
-     - 1,523.0
-     - 21.7
-     - 70.6
+     - 7,644.2
+     - 21.2 %
+     - 1,502.2
+     - 12.7
+     - 87.2
      - 0, 0
      - pass
    * - ``UNIT=krk_host``
@@ -1412,6 +1402,26 @@ with the full chip's 70 sources.
      - 66.9
      - 0, 0
      - pass
+   * - ``UNIT=krk_mixer``
+     - 18,220
+     - none
+     - 2,237.9
+     - 40.6 %
+     - 1,025.8
+     - 14.9
+     - 48.8
+     - 0, 0
+     - pass
+   * - ``UNIT=krk_readout_regs``
+     - 45,357
+     - none
+     - 5,859.1
+     - 50.7 %
+     - 1,133.5
+     - 6.0
+     - 65.9
+     - 0, 0
+     - pass
 
 The timebase, link register and parity unit rows were laid out on the RTL of
 the release before, which this release did not change. The other rows are of
@@ -1422,9 +1432,14 @@ front of its macro pins, proposed before, would not have helped, because the
 failing read address already comes straight from flops and the miss is the
 macros' late clock pin against their 50 ps hold time.
 
-The event queue passed on its third attempt. The first, without the hold
-margin, missed hold at BC by 0.6 ps, and the second was stopped by the
-machine's memory limit in detailed routing. The link receiver passed on its
+The mixer and the readout registers passed on their first attempts. The
+readout registers, 31,177 cells in synthesis, came out of layout with 45,357,
+and their detailed routing took 2 h 8 min at up to 13.6 GB. The capture
+buffer passed again, at its first attempt, on the RTL in which its start time
+resets. The event queue passed on its third attempt, on the RTL before the
+trigger queue kept the identifier of the trigger on its port. The first,
+without the hold margin, missed hold at BC by 0.6 ps, and the second was
+stopped by the machine's memory limit in detailed routing. The link receiver passed on its
 fourth attempt, after a stop on the hold buffer limit, a run that did not
 finish and a run stopped by the memory limit with one violation left. The
 capture buffer passed on its third attempt, with the 50 ps margin, after a
@@ -1434,11 +1449,18 @@ utilization, after a pin placement at 40 % that its 4,391 pins did not fit, a
 run that did not finish and a run stopped to leave memory to the others.
 
 Detailed routing takes most of a unit's run time and memory. It took 3 to
-12 GB per unit on this machine, more for a larger die than for more cells
+14 GB per unit on this machine, more for a larger die than for more cells
 (the capture buffer took 8.5 GB for 9,291 cells at 21 % utilization, the
 sequencer over 12 GB), so only two large units fit beside each other in
 24 GB. The runs shared the machine with each other, the chip synthesis, the
-simulations and a CI run, at a load average of 8 to 20.
+simulations and a CI run, at a load average of 4 to 20. A detail route that
+started with less than 9 GB free was held until 13 GB were free, and the wall
+time of such a run includes the wait.
+
+The error collector's second run, at 30 % utilization, stopped in clock tree
+synthesis. Hold repair inserted 17,804 buffers, its limit, and the worst hold
+slack at BC stayed at -132.5 ps on ``staged_q[217]`` from the first buffer to
+the last, so no buffer on that path was placed. The cause was not found.
 
 These units have no passing layout yet:
 
@@ -1448,33 +1470,30 @@ These units have no passing layout yet:
    * - Unit
      - Cells
      - State
+   * - ``krk_event_queue``
+     - 26,530 (layout, RTL before the trigger port identifier)
+     - passed on the RTL before the trigger queue kept the identifier of the trigger on its port (third attempt: setup 329.1 ps at WC, hold 12.5 ps at BC and 52.2 ps at WC, every net routed, no violation); not laid out again on the present RTL, which adds an 8-bit register and a compare
    * - ``krk_integrator``
      - 36,229 and 1 macro (synthesis)
-     - first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB, because it could not finish within this release's work
+     - first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB; not run again
    * - ``krk_sequencer``
      - 25,710 and 4 ``fakeram7_2048x39`` (layout)
-     - first attempt: every net routed and no violation, hold 9.6 ps at BC and 62.3 ps at WC, setup -11.0 ps at WC on the port path from ``time_i`` into the timeline's cursor, through 13 hold buffers (about 430 ps) that hold repair placed behind the input port; not run again
+     - first attempt: every net routed and no violation, hold 9.6 ps at BC and 62.3 ps at WC, setup -11.0 ps at WC on the port path from ``time_i`` through the event lookahead check into the timeline's cursor, behind 13 hold buffers; the RTL now gives the cursor a retire without that check; second attempt in detailed routing when this release closed
    * - ``krk_barrier``
      - 19,346 (synthesis)
-     - first attempt stopped to leave the machine to the smaller units; second attempt stopped by the machine's memory limit in the first iteration of detailed routing, with 4,199 violations at 90 % and 6.3 GB
+     - first attempt stopped to leave the machine to the smaller units; second attempt stopped by the machine's memory limit in the first iteration of detailed routing, with 4,199 violations at 90 % and 6.3 GB; a run at 30 % utilization is set in ``syn/pnr.mk`` and was not started
    * - ``krk_wait_unit``
      - 9,030 (synthesis)
-     - first attempt did not finish; second attempt stopped in the first iteration of detailed routing, with 14,159 violations at 50 %, to leave memory to the capture buffer and the sequencer
-   * - ``krk_mixer``
-     - 18,104 (synthesis)
-     - not laid out; its run was queued behind the wait unit and not started
+     - first attempt did not finish; second attempt stopped in the first iteration of detailed routing, with 14,159 violations at 50 %; a run at 25 % utilization is set in ``syn/pnr.mk`` and was not started
    * - ``krk_nco_channel``
      - 29,824 (synthesis)
      - first attempt stopped to leave the machine to the smaller units; not run again
-   * - ``krk_readout_regs``
-     - 31,177 (synthesis)
-     - not laid out
    * - ``krk_error_collector``
      - 27,836 at 70 sources (synthesis)
-     - first attempt stopped in pin placement (4,483 pins at 40 %); not run again at 30 %
+     - first attempt stopped in pin placement (4,483 pins at 40 %); second attempt, at 30 %, stopped in clock tree synthesis when hold repair reached its buffer limit (17,804 buffers) with -132.5 ps left at BC on ``staged_q[217]``, which no buffer moved
    * - ``krk_record_path``
      - 92,903 at 16 channels (synthesis)
-     - first attempt at 4 channels did not finish; not run again
+     - first attempt at 4 channels did not finish; second attempt at 4 channels in detailed routing when this release closed
    * - ``krk_router``
      - 333,455 at full size (synthesis)
      - not laid out at 2 sequencers and 1 parity unit
