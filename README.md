@@ -217,8 +217,8 @@ because layout has not passed on every unit.
   passed on the RTL before its trigger port identifier and was not laid out
   again. The error collector stopped in clock tree synthesis, where hold
   repair reached its buffer limit with -132.5 ps left at BC on one staged
-  flop. The integrator, the barrier and the wait unit were each stopped twice
-  in detailed routing, by the memory limit or for time, the record path has
+  flop. The integrator, the barrier and the wait unit were each stopped twice,
+  by the memory limit or for time, the record path has
   not finished a run, and the NCO channel and the reduced router have no
   complete run. Each is listed in the Layout table with the state of its runs.
   Detailed routing needs 3 to 14 GB per unit on this machine of 24 GB, so only
