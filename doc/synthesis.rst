@@ -1422,6 +1422,16 @@ with the full chip's 70 sources.
      - 65.9
      - 0, 0
      - pass
+   * - ``UNIT=krk_record_path``
+     - 36,771 at 4 channels
+     - none
+     - 4,653.9
+     - 50.6 %
+     - 1,180.7
+     - 11.8
+     - 65.7
+     - 0, 0
+     - pass
 
 The timebase, link register and parity unit rows were laid out on the RTL of
 the release before, which this release did not change. The other rows are of
@@ -1432,7 +1442,10 @@ front of its macro pins, proposed before, would not have helped, because the
 failing read address already comes straight from flops and the miss is the
 macros' late clock pin against their 50 ps hold time.
 
-The mixer and the readout registers passed on their first attempts. The
+The mixer and the readout registers passed on their first attempts, and the
+record path, at four channels, on its second (its first did not finish). Its
+run took 3 h 16 min, of which about 1 h 34 min it was held in global
+routing to leave memory to the others. The
 readout registers, 31,177 cells in synthesis, came out of layout with 45,357,
 and their detailed routing took 2 h 8 min at up to 13.6 GB. The capture
 buffer passed again, at its first attempt, on the RTL in which its start time
@@ -1457,6 +1470,13 @@ simulations and a CI run, at a load average of 4 to 20. A detail route that
 started with less than 9 GB free was held until 13 GB were free, and the wall
 time of such a run includes the wait.
 
+The sequencer's second run, with the cursor's own retire, met setup at WC
+with 54.0 ps, where the first had missed it by 11.0 ps on the path from
+``time_i`` through the event lookahead check. It missed hold at BC by
+17.1 ps on the paths from the host write data register into the instruction
+memory macros, the case that the 50 ps hold margin closed in the capture
+buffer. That margin is set for it in ``syn/pnr.mk`` and was not run.
+
 The error collector's second run, at 30 % utilization, stopped in clock tree
 synthesis. Hold repair inserted 17,804 buffers, its limit, and the worst hold
 slack at BC stayed at -132.5 ps on ``staged_q[217]`` from the first buffer to
@@ -1477,8 +1497,8 @@ These units have no passing layout yet:
      - 36,229 and 1 macro (synthesis)
      - first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB; not run again
    * - ``krk_sequencer``
-     - 25,710 and 4 ``fakeram7_2048x39`` (layout)
-     - first attempt: every net routed and no violation, hold 9.6 ps at BC and 62.3 ps at WC, setup -11.0 ps at WC on the port path from ``time_i`` through the event lookahead check into the timeline's cursor, behind 13 hold buffers; the RTL now gives the cursor a retire without that check; second attempt in detailed routing when this release closed
+     - 24,534 and 4 ``fakeram7_2048x39`` (layout)
+     - first attempt: every net routed and no violation, hold 9.6 ps at BC and 62.3 ps at WC, but setup -11.0 ps at WC on the port path from ``time_i`` through the event lookahead check into the timeline's cursor, behind 13 hold buffers; second attempt, with the cursor's own retire: every net routed and no violation, setup 54.0 ps at WC and hold 32.5 ps at WC, but hold -17.1 ps at BC on the paths from the host write data register into the instruction memory macros; a 50 ps hold margin, as for the capture buffer, is set in ``syn/pnr.mk`` and was not run
    * - ``krk_barrier``
      - 19,346 (synthesis)
      - first attempt stopped to leave the machine to the smaller units; second attempt stopped by the machine's memory limit in the first iteration of detailed routing, with 4,199 violations at 90 % and 6.3 GB; a run at 30 % utilization is set in ``syn/pnr.mk`` and was not started
@@ -1491,9 +1511,6 @@ These units have no passing layout yet:
    * - ``krk_error_collector``
      - 27,836 at 70 sources (synthesis)
      - first attempt stopped in pin placement (4,483 pins at 40 %); second attempt, at 30 %, stopped in clock tree synthesis when hold repair reached its buffer limit (17,804 buffers) with -132.5 ps left at BC on ``staged_q[217]``, which no buffer moved
-   * - ``krk_record_path``
-     - 92,903 at 16 channels (synthesis)
-     - first attempt at 4 channels did not finish; second attempt at 4 channels in detailed routing when this release closed
    * - ``krk_router``
      - 333,455 at full size (synthesis)
      - not laid out at 2 sequencers and 1 parity unit

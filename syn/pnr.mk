@@ -28,6 +28,12 @@ pnr_settings.krk_global_regs := CORE_UTILIZATION=20
 # of hold at BC, so the hold repair gets a 50 ps margin there.
 pnr_settings.krk_capture := CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=50
 
+# The sequencer's second run missed hold at BC by 17.1 ps on the paths from
+# the host write data register into its instruction memory macros, as the
+# capture buffer did into its macros, so it gets the same margin (not yet run
+# with it).
+pnr_settings.krk_sequencer := HOLD_SLACK_MARGIN=50
+
 # The wait unit's 36-source result select and the barrier's cursor compares
 # left 15,969 and about 4,200 router violations after the first iteration at
 # 40 % utilization

@@ -193,14 +193,14 @@ slack at BC or WC is negative at 3.0 ns. Each figure below was measured by
 | `krk_host` | 11,874 | 785.4 | 9.4 | 66.9 | pass, every net routed, no violation | `make pnr UNIT=krk_host` |
 | `krk_mixer` | 18,220 | 1,025.8 | 14.9 | 48.8 | pass, every net routed, no violation | `make pnr UNIT=krk_mixer` |
 | `krk_readout_regs` | 45,357 | 1,133.5 | 6.0 | 65.9 | pass, every net routed, no violation | `make pnr UNIT=krk_readout_regs` |
+| `krk_record_path` | 36,771 at 4 channels | 1,180.7 | 11.8 | 65.7 | pass, every net routed, no violation | `make pnr UNIT=krk_record_path` |
 | `krk_event_queue` | 26,530 (layout, RTL before the trigger port identifier) | | | | passed on the RTL before the trigger queue kept the identifier of the trigger on its port (third attempt: setup 329.1 ps at WC, hold 12.5 ps at BC and 52.2 ps at WC, every net routed, no violation); not laid out again on the present RTL, which adds an 8-bit register and a compare | `make pnr UNIT=krk_event_queue` |
 | `krk_integrator` | 36,229 and 1 macro (synthesis) | | | | first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB; not run again | `make pnr UNIT=krk_integrator` |
-| `krk_sequencer` | 25,710 and 4 `fakeram7_2048x39` (layout) | | | | first attempt: every net routed and no violation, hold 9.6 ps at BC and 62.3 ps at WC, setup -11.0 ps at WC on the port path from `time_i` through the event lookahead check into the timeline's cursor, behind 13 hold buffers; the RTL now gives the cursor a retire without that check; second attempt in detailed routing when this release closed | `make pnr UNIT=krk_sequencer` |
+| `krk_sequencer` | 24,534 and 4 `fakeram7_2048x39` (layout) | | | | first attempt: every net routed and no violation, hold 9.6 ps at BC and 62.3 ps at WC, but setup -11.0 ps at WC on the port path from `time_i` through the event lookahead check into the timeline's cursor, behind 13 hold buffers; second attempt, with the cursor's own retire: every net routed and no violation, setup 54.0 ps at WC and hold 32.5 ps at WC, but hold -17.1 ps at BC on the paths from the host write data register into the instruction memory macros; a 50 ps hold margin, as for the capture buffer, is set in `syn/pnr.mk` and was not run | `make pnr UNIT=krk_sequencer` |
 | `krk_barrier` | 19,346 (synthesis) | | | | first attempt stopped to leave the machine to the smaller units; second attempt stopped by the machine's memory limit in the first iteration of detailed routing, with 4,199 violations at 90 % and 6.3 GB; a run at 30 % utilization is set in `syn/pnr.mk` and was not started | `make pnr UNIT=krk_barrier` |
 | `krk_wait_unit` | 9,030 (synthesis) | | | | first attempt did not finish; second attempt stopped in the first iteration of detailed routing, with 14,159 violations at 50 %; a run at 25 % utilization is set in `syn/pnr.mk` and was not started | `make pnr UNIT=krk_wait_unit` |
 | `krk_nco_channel` | 29,824 (synthesis) | | | | first attempt stopped to leave the machine to the smaller units; not run again | `make pnr UNIT=krk_nco_channel` |
 | `krk_error_collector` | 27,836 at 70 sources (synthesis) | | | | first attempt stopped in pin placement (4,483 pins at 40 %); second attempt, at 30 %, stopped in clock tree synthesis when hold repair reached its buffer limit (17,804 buffers) with -132.5 ps left at BC on `staged_q[217]`, which no buffer moved | `make pnr UNIT=krk_error_collector` |
-| `krk_record_path` | 92,903 at 16 channels (synthesis) | | | | first attempt at 4 channels did not finish; second attempt at 4 channels in detailed routing when this release closed | `make pnr UNIT=krk_record_path` |
 | `krk_router` | 333,455 at full size (synthesis) | | | | not laid out at 2 sequencers and 1 parity unit | `make pnr UNIT=krk_router` |
 
 ## Known issues
@@ -209,21 +209,23 @@ Each line is a feature not yet built, a target not yet met or run, or a
 weakness found by a test, a probe or by reading. Release 1.0 is not declared,
 because layout has not passed on every unit.
 
-- Layout has passed on 17 of the 26 entries of `PNR_UNITS` on their present
-  RTL, and nine have no passing layout on it. The sequencer's first run missed
-  setup at WC by 11.0 ps on the path from its timestamp port through the event
-  lookahead check into its cursor, and its second run, with the cursor's own
-  retire, was in detailed routing when this release closed. The event queue
-  passed on the RTL before its trigger port identifier and was not laid out
-  again. The error collector stopped in clock tree synthesis, where hold
-  repair reached its buffer limit with -132.5 ps left at BC on one staged
+- Layout has passed on 18 of the 26 entries of `PNR_UNITS` on their present
+  RTL, and eight have no passing layout on it. The sequencer missed in both of
+  its runs: the first missed setup at WC by 11.0 ps on the path from its
+  timestamp port through the event lookahead check into its cursor, and the
+  second, with the cursor's own retire, met setup with 54.0 ps but missed hold
+  at BC by 17.1 ps on the paths from the host write data register into its
+  instruction memory macros. The 50 ps hold margin that closed the same case
+  in the capture buffer is set for it in `syn/pnr.mk` and was not run. The
+  event queue passed on the RTL before its trigger port identifier and was not
+  laid out again. The error collector stopped in clock tree synthesis, where
+  hold repair reached its buffer limit with -132.5 ps left at BC on one staged
   flop. The integrator, the barrier and the wait unit were each stopped twice,
-  by the memory limit or for time, the record path has
-  not finished a run, and the NCO channel and the reduced router have no
-  complete run. Each is listed in the Layout table with the state of its runs.
-  Detailed routing needs 3 to 14 GB per unit on this machine of 24 GB, so only
-  two large units can run beside each other, and it took about two hours for
-  the readout registers.
+  by the memory limit or for time, and the NCO channel and the reduced router
+  have no complete run. Each is listed in the Layout table with the state of
+  its runs. Detailed routing needs 3 to 14 GB per unit on this machine of 24
+  GB, so only two large units can run beside each other, and it took about two
+  hours for the readout registers.
 - The gate-level top-level test has run only with unit netlists inside the
   RTL chips (router, discriminators, link receiver and timebase). The whole
   drive-only chip netlist (1,001,060 cells) ran out of memory in its
