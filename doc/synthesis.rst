@@ -1443,23 +1443,23 @@ failing read address already comes straight from flops and the miss is the
 macros' late clock pin against their 50 ps hold time.
 
 The mixer and the readout registers passed on their first attempts, and the
-record path, at four channels, on its second (its first did not finish). Its
-run took 3 h 16 min, of which about 1 h 34 min it was held in global
-routing to leave memory to the others. The
-readout registers, 31,177 cells in synthesis, came out of layout with 45,357,
-and their detailed routing took 2 h 8 min at up to 13.6 GB. The capture
-buffer passed again, at its first attempt, on the RTL in which its start time
-resets. The event queue passed on its third attempt, on the RTL before the
-trigger queue kept the identifier of the trigger on its port. The first,
-without the hold margin, missed hold at BC by 0.6 ps, and the second was
-stopped by the machine's memory limit in detailed routing. The link receiver passed on its
+record path, at four channels, on its second (its first did not finish). The
+record path's run took 3 h 16 min, of which about 1 h 34 min it was held in
+global routing to leave memory to the others. The readout registers, 31,177
+cells in synthesis, came out of layout with 45,357, and their detailed routing
+took 2 h 8 min at up to 13.6 GB. The capture buffer first passed on its third
+attempt, with the 50 ps margin, after a floorplan that its macros did not fit
+and a run that ended at -19.3 ps of hold at BC, and it passed again at the
+first run on the RTL in which its start time resets, which gives its row. The
+event queue passed on its third attempt, on the RTL before the trigger queue
+kept the identifier of the trigger on its port. The first, without the hold
+margin, missed hold at BC by 0.6 ps, and the second was stopped by the
+machine's memory limit in detailed routing. The link receiver passed on its
 fourth attempt, after a stop on the hold buffer limit, a run that did not
-finish and a run stopped by the memory limit with one violation left. The
-capture buffer passed on its third attempt, with the 50 ps margin, after a
-floorplan that its macros did not fit and a run that ended at -19.3 ps of
-hold at BC. The host passed on its fourth attempt at 7 %
-utilization, after a pin placement at 40 % that its 4,391 pins did not fit, a
-run that did not finish and a run stopped to leave memory to the others.
+finish and a run stopped by the memory limit with one violation left. The host
+passed on its fourth attempt at 7 % utilization, after a pin placement at 40 %
+that its 4,391 pins did not fit, a run that did not finish and a run stopped
+to leave memory to the others.
 
 Detailed routing takes most of a unit's run time and memory. It took 3 to
 14 GB per unit on this machine, more for a larger die than for more cells
