@@ -681,10 +681,7 @@ void write_cycles(Harness& tb, bool dc_case) {
   tb.write(krk_nco_reg(kChannel, KRK_NCO_PHASE), 0);
   if (!dc_case) tb.converter.set_offset(kFeedline, kDc);
   align(tb);
-  uint64_t issued = tb.cycle();
-  tb.write(KRK_WIN_GLOBAL + KRK_SCRATCH, 0x5a5a0002);
-  uint64_t latency = tb.last_write_accept() - issued;
-  tb.progress("writes are accepted %llu cycles after their issue", static_cast<unsigned long long>(latency));
+  uint64_t latency = write_latency(tb, KRK_WIN_GLOBAL + KRK_SCRATCH, 0x5a5a0002);
 
   // Capture the channel from a register start. Entry 0 can hold a port
   // cycle from before the start write, so the source is set well ahead.

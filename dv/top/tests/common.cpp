@@ -85,6 +85,14 @@ void wait_stopped(Harness& tb, uint32_t mask, uint64_t max_cycles) {
 
 void settle(Harness& tb, uint64_t cycles) { tb.tick(cycles); }
 
+uint64_t write_latency(Harness& tb, uint32_t addr, uint32_t data) {
+  uint64_t issued = tb.cycle();
+  tb.write(addr, data);
+  uint64_t latency = tb.last_write_accept() - issued;
+  tb.progress("writes are accepted %llu cycles after their issue", static_cast<unsigned long long>(latency));
+  return latency;
+}
+
 void write_accepted_in(Harness& tb, uint32_t addr, uint32_t data, uint64_t h, uint64_t latency,
                        const std::string& what) {
   if (tb.cycle() + latency > h) {

@@ -44,6 +44,10 @@ void wait_stopped(Harness& tb, uint32_t mask, uint64_t max_cycles);
 // Runs on until every predicted trigger has come due
 void settle(Harness& tb, uint64_t cycles = 200);
 
+// Writes a register from an unstalled master and returns the cycles from
+// the issue to the handshake, which write_accepted_in needs
+uint64_t write_latency(Harness& tb, uint32_t addr, uint32_t data);
+
 // Ticks to the cycle that puts a write's handshake in cycle h, given the
 // cycles from issue to handshake of an unstalled master, writes and checks
 // that it was accepted there

@@ -102,10 +102,7 @@ KRK_TEST(ingress_clear_cycle, true) {
   tb.set_watchdog(20000);
   tb.axil.set_stall(0.0);
   uint32_t counter = krk_ingress_reg(kFeedline, KRK_IN_OVERRANGE_COUNT);
-  uint64_t issued = tb.cycle();
-  tb.write(counter, 0);
-  uint64_t latency = tb.last_write_accept() - issued;
-  tb.progress("writes are accepted %llu cycles after their issue", static_cast<unsigned long long>(latency));
+  uint64_t latency = write_latency(tb, counter, 0);
 
   // Clear in mid-burst and on the first overranged sample. A clear
   // performed in h + 3 wipes the increment of the sample of port cycle h + 2,

@@ -44,10 +44,7 @@ KRK_TEST(queue_cancel, false) {
   align(tb);
 
   // Measure the cycles from issue to the handshake of a write
-  uint64_t issued = tb.cycle();
-  tb.write(KRK_WIN_GLOBAL + KRK_SCRATCH, 0x5a5a0001);
-  uint64_t latency = tb.last_write_accept() - issued;
-  tb.progress("writes are accepted %llu cycles after their issue", static_cast<unsigned long long>(latency));
+  uint64_t latency = write_latency(tb, KRK_WIN_GLOBAL + KRK_SCRATCH, 0x5a5a0001);
 
   // Push every case at the start, one spacing apart
   as::Program p;
@@ -123,10 +120,7 @@ KRK_TEST(queue_cancel_acquire, true) {
   setup_readout(tb, kSequencer);
   align(tb);
 
-  uint64_t issued = tb.cycle();
-  tb.write(KRK_WIN_GLOBAL + KRK_SCRATCH, 0x5a5a0003);
-  uint64_t latency = tb.last_write_accept() - issued;
-  tb.progress("writes are accepted %llu cycles after their issue", static_cast<unsigned long long>(latency));
+  uint64_t latency = write_latency(tb, KRK_WIN_GLOBAL + KRK_SCRATCH, 0x5a5a0003);
 
   as::Program p;
   p << as::li(2, kAcquirePeriod) << as::advance(kLead);
