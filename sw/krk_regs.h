@@ -39,6 +39,7 @@
 #define KRK_ID 0x000u
 #define KRK_ID_VALUE 0x4b524b31u
 #define KRK_VERSION 0x004u
+#define KRK_VERSION_VALUE 0x00010000u
 #define KRK_BUILD 0x008u
 #define KRK_BUILD_FULL 0x1u
 #define KRK_SCRATCH 0x00cu
@@ -67,6 +68,7 @@
 #define KRK_IRQ_DMA_ERROR (1u << 7)
 #define KRK_IRQ_LINK (1u << 8)
 #define KRK_IRQ_RECORD_DROP (1u << 9)
+#define KRK_IRQ_ALL 0x3ffu
 
 /* Timebase */
 #define KRK_TB_TIME_LO 0x000u
@@ -78,12 +80,15 @@
 #define KRK_TB_CTRL_SYNC_ARM (1u << 1)
 #define KRK_TB_CTRL_REALIGN (1u << 2)
 #define KRK_TB_SYNC_WIDTH 0x014u
+#define KRK_TB_SYNC_WIDTH_MASK 0xffu
+#define KRK_TB_SYNC_WIDTH_RESET 4u
 #define KRK_TB_SYNC_PERIOD 0x018u
 #define KRK_TB_STATUS 0x01cu
 #define KRK_TB_STATUS_ALIGNED (1u << 0)
 #define KRK_TB_STATUS_ALARM (1u << 1)
 #define KRK_TB_STATUS_ARMED (1u << 2)
 #define KRK_TB_EPOCH 0x020u
+#define KRK_TB_EPOCH_MASK 0x3u
 #define KRK_TB_GLITCH_COUNT 0x024u
 #define KRK_TB_ALARM_COUNT 0x028u
 #define KRK_TB_MISSING_COUNT 0x02cu
@@ -95,13 +100,19 @@
 #define KRK_IN_DC_CTRL 0x000u
 #define KRK_IN_DC_CTRL_RUN (1u << 0)
 #define KRK_IN_DC_CTRL_SHIFT_LSB 8u
+#define KRK_IN_DC_CTRL_SHIFT_MASK (0x1fu << 8)
+#define KRK_IN_DC_CTRL_SHIFT_RESET 10u
 #define KRK_IN_DC_VALUE 0x004u
+#define KRK_IN_DC_VALUE_MASK 0x0fffffffu
+#define KRK_IN_DC_VALUE_FRACTION 16u
 #define KRK_IN_FROZEN_RUN 0x008u
+#define KRK_IN_FROZEN_RUN_MASK 0xffffu
 #define KRK_IN_OVERRANGE_COUNT 0x010u
 #define KRK_IN_FULLSCALE_COUNT 0x014u
 #define KRK_IN_FROZEN_COUNT 0x018u
 #define KRK_IN_INVALID_COUNT 0x01cu
 #define KRK_IN_FROZEN_LANES 0x020u
+#define KRK_IN_FROZEN_LANES_MASK 0x3fu
 
 /* NCO, per channel at KRK_WIN_NCO + c * KRK_NCO_STRIDE */
 #define KRK_NCO_FREQ 0x000u
@@ -111,21 +122,31 @@
 
 /* Integrator and discriminator, per channel at KRK_WIN_READOUT + c * KRK_READOUT_STRIDE */
 #define KRK_RO_SHIFT 0x000u
+#define KRK_RO_SHIFT_MASK 0x3fu
 #define KRK_RO_M00 0x004u
 #define KRK_RO_M01 0x008u
 #define KRK_RO_M10 0x00cu
 #define KRK_RO_M11 0x010u
+#define KRK_RO_M_MASK 0xffffu
+#define KRK_RO_M_ONE 0x4000u
 #define KRK_RO_THRESHOLD0 0x014u
 #define KRK_RO_THRESHOLD1 0x018u
 #define KRK_RO_MARGIN 0x01cu
+#define KRK_RO_MARGIN_MASK 0x7fffffffu
 #define KRK_RO_COMMIT 0x020u
+#define KRK_RO_COMMIT_ACTIVATE (1u << 0)
 #define KRK_RO_STATUS 0x024u
+#define KRK_RO_STATUS_BUSY_A (1u << 0)
+#define KRK_RO_STATUS_BUSY_B (1u << 1)
+#define KRK_RO_STATUS_HELD_LSB 4u
+#define KRK_RO_STATUS_HELD_MASK (0xfu << 4)
 #define KRK_RO_REFUSED_COUNT 0x028u
 #define KRK_RO_RESULT_COUNT 0x02cu
 
 /* Router */
 #define KRK_RT_PARITY_OWNER(u) (0x000u + 4u * (u))
 #define KRK_RT_PARITY_OWNER_ENABLE (1u << 4)
+#define KRK_RT_PARITY_OWNER_SEQUENCER_MASK 0xfu
 #define KRK_RT_REMOTE_RECORD_ENABLE 0x020u
 #define KRK_RT_LAST_RESULT(c, w) (0x100u + 16u * (c) + 4u * (w))
 
@@ -136,6 +157,7 @@
 #define KRK_LK_TX_EXPORT_MASK 0x004u
 #define KRK_LK_TX_PACKET_COUNT 0x008u
 #define KRK_LK_TX_SEQUENCE 0x00cu
+#define KRK_LK_TX_SEQUENCE_MASK 0xffffu
 #define KRK_LK_TX_DROP_COUNT 0x010u
 #define KRK_LK_RX_CTRL 0x020u
 #define KRK_LK_RX_CTRL_ENABLE (1u << 0)
@@ -146,6 +168,7 @@
 #define KRK_LK_RX_GAP_COUNT 0x030u
 #define KRK_LK_RX_SEQUENCE 0x034u
 #define KRK_LK_RX_SEQUENCE_EXPECTED (1u << 16)
+#define KRK_LK_RX_SEQUENCE_NUMBER_MASK 0xffffu
 
 /* Result DMA and notification */
 #define KRK_DMA_CTRL 0x000u
@@ -157,13 +180,17 @@
 #define KRK_DMA_STATUS_ARMED (1u << 2)
 #define KRK_DMA_RING_BASE_LO 0x008u
 #define KRK_DMA_RING_BASE_HI 0x00cu
+#define KRK_DMA_RING_BASE_LO_MASK 0xfffff000u
 #define KRK_DMA_RING_SIZE 0x010u
+#define KRK_DMA_RING_SIZE_MIN 16u
+#define KRK_DMA_RING_SIZE_MAX (1u << 20)
 #define KRK_DMA_HEAD 0x014u
 #define KRK_DMA_TAIL 0x018u
 #define KRK_DMA_DROP_COUNT 0x01cu
 #define KRK_DMA_COALESCE_COUNT 0x020u
 #define KRK_DMA_COALESCE_TIMER 0x024u
 #define KRK_DMA_NOTIFY_ARM 0x028u
+#define KRK_DMA_NOTIFY_ARM_ENABLE (1u << 0)
 #define KRK_DMA_PENDING 0x02cu
 #define KRK_DMA_RECORD_DROP_COUNT 0x030u
 
@@ -174,7 +201,9 @@
 #define KRK_CAP_CTRL_SOURCE_CHANNEL (1u << 2)
 #define KRK_CAP_CTRL_SOFT_RESET (1u << 3)
 #define KRK_CAP_CTRL_SELECT_LSB 8u
+#define KRK_CAP_CTRL_SELECT_MASK (0xfu << 8)
 #define KRK_CAP_CTRL_TRIGGER_LSB 12u
+#define KRK_CAP_CTRL_TRIGGER_MASK (0xfu << 12)
 #define KRK_CAP_STATUS 0x004u
 #define KRK_CAP_STATUS_BUSY (1u << 0)
 #define KRK_CAP_STATUS_DONE (1u << 1)
@@ -182,7 +211,18 @@
 #define KRK_CAP_START_TIME_LO 0x008u
 #define KRK_CAP_START_TIME_HI 0x00cu
 #define KRK_CAP_COUNT 0x010u
+#define KRK_CAP_COUNT_MASK 0xfffu
 #define KRK_CAP_ENTRIES 2048u
+
+/* Capture entry bits, counted across words 0 to 2 of an entry */
+#define KRK_CAP_RAW_SAMPLE_BITS 12u
+#define KRK_CAP_RAW_SAMPLE_LSB(k) (12u * (k))
+#define KRK_CAP_RAW_OVERRANGE_LSB(k) (72u + (k))
+#define KRK_CAP_MIX_BITS 22u
+#define KRK_CAP_MIX_I_LSB 0u
+#define KRK_CAP_MIX_Q_LSB 22u
+#define KRK_CAP_MIX_TAINT_LSB 44u
+#define KRK_CAP_MIX_VALID_LSB 45u
 
 /* Sequencer, per sequencer at KRK_WIN_SEQUENCER + s * KRK_SEQUENCER_STRIDE */
 #define KRK_SQ_CTRL 0x000u
@@ -193,13 +233,18 @@
 #define KRK_SQ_STATUS 0x004u
 #define KRK_SQ_STATUS_STATE_MASK 0x7u
 #define KRK_SQ_STATUS_CAUSE_LSB 8u
+#define KRK_SQ_STATUS_CAUSE_MASK (0xffu << 8)
 #define KRK_SQ_PC 0x008u
+#define KRK_SQ_PC_MASK 0xfffu
 #define KRK_SQ_START_PC 0x00cu
 #define KRK_SQ_CURSOR_LO 0x010u
 #define KRK_SQ_CURSOR_HI 0x014u
 #define KRK_SQ_CURSOR_PHASE 0x018u
+#define KRK_SQ_CURSOR_PHASE_MASK 0x7u
 #define KRK_SQ_PARITY_INJECT 0x01cu
+#define KRK_SQ_PARITY_INJECT_ENABLE (1u << 0)
 #define KRK_SQ_FRAME(f) (0x020u + 4u * (f))
+#define KRK_SQ_FRAME_MASK 0xffffu
 #define KRK_SQ_REG(r) (0x040u + 4u * (r))
 #define KRK_SQ_TQ_STATUS 0x080u
 #define KRK_SQ_TQ_NEXT_DEADLINE 0x084u
@@ -210,11 +255,18 @@
 #define KRK_SQ_AQ_LATE_COUNT 0x098u
 #define KRK_SQ_AQ_CANCEL_MISS 0x09cu
 #define KRK_SQ_QUEUE_CANCEL 0x0a0u
+#define KRK_SQ_QUEUE_CANCEL_ID_MASK 0xffu
 #define KRK_SQ_QUEUE_CANCEL_TRIGGER (1u << 8)
 #define KRK_SQ_QUEUE_CANCEL_ACQUIRE (1u << 9)
 #define KRK_SQ_QUEUE_FLUSH 0x0a4u
 #define KRK_SQ_QUEUE_FLUSH_TRIGGER (1u << 0)
 #define KRK_SQ_QUEUE_FLUSH_ACQUIRE (1u << 1)
+
+/* Fields of KRK_SQ_TQ_STATUS and KRK_SQ_AQ_STATUS */
+#define KRK_SQ_QUEUE_STATUS_COUNT_MASK 0x1fu
+#define KRK_SQ_QUEUE_STATUS_HEAD_VALID (1u << 8)
+#define KRK_SQ_QUEUE_STATUS_HEAD_PHASE_LSB 16u
+#define KRK_SQ_QUEUE_STATUS_HEAD_PHASE_MASK (0x7u << 16)
 
 /* Sequencer states */
 #define KRK_SEQ_IDLE 0u
@@ -229,10 +281,171 @@
 #define KRK_IMEM_ADDR(s, n) (KRK_WIN_IMEM + (s) * KRK_IMEM_STRIDE + 8u * (n))
 #define KRK_WEIGHT_ADDR(c, n) (KRK_WIN_WEIGHTS + (c) * KRK_WEIGHTS_STRIDE + 4u * (n))
 #define KRK_CAPTURE_ADDR(n, w) (KRK_WIN_CAPTURE_DATA + 16u * (n) + 4u * (w))
+#define KRK_IMEM_HIGH_HALF 4u
+#define KRK_WEIGHT_REAL_MASK 0xffffu
+#define KRK_WEIGHT_IMAG_LSB 16u
+#define KRK_WEIGHT_IMAG_MASK (0xffffu << 16)
+
+/* Result flags, bits 113:104 of a result record and 11:2 of the WAIT word */
+#define KRK_FLAG_ERASURE (1u << 0)
+#define KRK_FLAG_TAINT (1u << 1)
+#define KRK_FLAG_INVALID (1u << 2)
+#define KRK_FLAG_SYNC (1u << 3)
+#define KRK_FLAG_LATE (1u << 4)
+#define KRK_FLAG_REFUSED (1u << 5)
+#define KRK_FLAG_CLIP (1u << 6)
+#define KRK_FLAG_REMOTE (1u << 7)
+#define KRK_FLAG_TIMEOUT (1u << 8)
+#define KRK_FLAG_LINK_GAP (1u << 9)
+#define KRK_FLAGS_MASK 0x3ffu
+
+/* WAIT destination word */
+#define KRK_WAIT_STATE_MASK 0x3u
+#define KRK_WAIT_FLAGS_LSB 2u
+#define KRK_WAIT_FLAGS_MASK (0x3ffu << 2)
+
+/* Records, 16 bytes on the ring, word w at byte 4 * w, word 0 holding bits 31:0 */
+#define KRK_RECORD_BYTES 16u
+#define KRK_RECORD_WORDS 4u
+
+#define KRK_REC_NONE 0u
+#define KRK_REC_RESULT 1u
+#define KRK_REC_REMOTE 2u
+#define KRK_REC_ERROR 4u
+#define KRK_REC_OVERFLOW 5u
+
+/* Fields of every record, in word 3 */
+#define KRK_REC_HEAD_WORD 3u
+#define KRK_REC_PHASE (1u << 31)
+#define KRK_REC_TYPE_LSB 28u
+#define KRK_REC_TYPE_MASK (0x7u << 28)
+
+/* Result record, local or remote */
+#define KRK_RES_TAG_WORD 3u
+#define KRK_RES_TAG_LSB 20u
+#define KRK_RES_TAG_MASK (0xffu << 20)
+#define KRK_RES_CHANNEL_LSB 24u
+#define KRK_RES_CHANNEL_MASK (0xfu << 24)
+#define KRK_RES_SERIAL_LSB 20u
+#define KRK_RES_SERIAL_MASK (0xfu << 20)
+#define KRK_RES_STATE_WORD 3u
+#define KRK_RES_STATE_LSB 18u
+#define KRK_RES_STATE_MASK (0x3u << 18)
+#define KRK_RES_FLAGS_WORD 3u
+#define KRK_RES_FLAGS_LSB 8u
+#define KRK_RES_FLAGS_MASK (0x3ffu << 8)
+#define KRK_RES_EPOCH_WORD 3u
+#define KRK_RES_EPOCH_LSB 6u
+#define KRK_RES_EPOCH_MASK (0x3u << 6)
+#define KRK_RES_IQ_BITS 24u
+#define KRK_RES_I_WORD 2u
+#define KRK_RES_I_LSB 0u
+#define KRK_RES_I_MASK 0xffffffu
+#define KRK_RES_Q_WORD 1u
+#define KRK_RES_Q_LSB 8u
+#define KRK_RES_Q_MASK (0xffffffu << 8)
+#define KRK_RES_OPEN_TIME_BITS 40u
+#define KRK_RES_OPEN_TIME_LO_WORD 0u
+#define KRK_RES_OPEN_TIME_HI_WORD 1u
+#define KRK_RES_OPEN_TIME_HI_MASK 0xffu
+
+/* Error record */
+#define KRK_ERR_SOURCE_WORD 3u
+#define KRK_ERR_SOURCE_LSB 20u
+#define KRK_ERR_SOURCE_MASK (0xffu << 20)
+#define KRK_ERR_CAUSE_WORD 3u
+#define KRK_ERR_CAUSE_LSB 12u
+#define KRK_ERR_CAUSE_MASK (0xffu << 12)
+#define KRK_ERR_DETAIL_BITS 44u
+#define KRK_ERR_DETAIL_LO_WORD 2u
+#define KRK_ERR_DETAIL_HI_WORD 3u
+#define KRK_ERR_DETAIL_HI_MASK 0xfffu
+#define KRK_ERR_TIME_LO_WORD 0u
+#define KRK_ERR_TIME_HI_WORD 1u
+
+/* Overflow record */
+#define KRK_OVF_RING_DROPS_WORD 0u
+#define KRK_OVF_PATH_DROPS_WORD 1u
+
+/* Error sources, a unit base plus the instance index */
+#define KRK_SRC_SEQUENCER 0x00u
+#define KRK_SRC_TRIGGER_QUEUE 0x10u
+#define KRK_SRC_ACQUIRE_QUEUE 0x20u
+#define KRK_SRC_INGRESS 0x30u
+#define KRK_SRC_TIMEBASE 0x40u
+#define KRK_SRC_BARRIER 0x50u
+#define KRK_SRC_LINK_RX 0x60u
+#define KRK_SRC_LINK_TX 0x70u
+#define KRK_SRC_INTEGRATOR 0x90u
+#define KRK_SRC_BASE_MASK 0xf0u
+#define KRK_SRC_INDEX_MASK 0x0fu
+
+/* Error causes */
+#define KRK_CAUSE_ILLEGAL_INSTRUCTION 0x01u
+#define KRK_CAUSE_IMEM_PARITY 0x02u
+#define KRK_CAUSE_PC_RANGE 0x03u
+#define KRK_CAUSE_TIMELINE 0x04u
+#define KRK_CAUSE_NOT_OWNER 0x05u
+#define KRK_CAUSE_ACQUIRE_ILLEGAL 0x06u
+#define KRK_CAUSE_LATE_EVENT 0x10u
+#define KRK_CAUSE_CHAIN_END 0x11u
+#define KRK_CAUSE_FROZEN_LANE 0x20u
+#define KRK_CAUSE_SYNC_ALARM 0x30u
+#define KRK_CAUSE_SYNC_MISSING 0x31u
+#define KRK_CAUSE_BARRIER_BROKEN 0x40u
+#define KRK_CAUSE_BARRIER_TIMEOUT 0x41u
+#define KRK_CAUSE_LINK_CRC 0x50u
+#define KRK_CAUSE_LINK_FRAMING 0x51u
+#define KRK_CAUSE_LINK_GAP 0x52u
+#define KRK_CAUSE_LINK_TX_DROP 0x53u
+#define KRK_CAUSE_ACQUIRE_REFUSED 0x60u
+#define KRK_CAUSE_ACQUIRE_RETIRED 0x61u
+
+/* Detail fields, as bits of the 44-bit detail that krk_error_detail returns */
+#define KRK_DET_OPCODE_LSB 12u
+#define KRK_DET_OPCODE_MASK (0x3full << 12)
+#define KRK_DET_PC_MASK 0xfffull
+#define KRK_DET_EVENT_ID_LSB 32u
+#define KRK_DET_EVENT_ID_MASK (0xffull << 32)
+#define KRK_DET_DEADLINE_MASK 0xffffffffull
+#define KRK_DET_LANE_LSB 12u
+#define KRK_DET_LANE_MASK (0x7ull << 12)
+#define KRK_DET_CODE_MASK 0xfffull
+#define KRK_DET_TIME_MASK 0xfffffffffffull
+#define KRK_DET_BARRIER_MEMBERS_MASK 0xffffull
+#define KRK_DET_SEQUENCE_MASK 0xffffull
+#define KRK_DET_WORD_COUNT_MASK 0xffffull
+#define KRK_DET_GAP_DROPS_LSB 32u
+#define KRK_DET_GAP_DROPS_MASK (0xffull << 32)
+#define KRK_DET_GAP_EXPECTED_LSB 16u
+#define KRK_DET_GAP_EXPECTED_MASK (0xffffull << 16)
+#define KRK_DET_GAP_RECEIVED_MASK 0xffffull
+#define KRK_DET_DROP_CHANNELS_MASK 0xffffull
+#define KRK_DET_SERIAL_LSB 32u
+#define KRK_DET_SERIAL_MASK (0xfull << 32)
 
 static inline uint32_t krk_ingress_reg(uint32_t f, uint32_t off) { return KRK_WIN_INGRESS + f * KRK_INGRESS_STRIDE + off; }
 static inline uint32_t krk_nco_reg(uint32_t c, uint32_t off) { return KRK_WIN_NCO + c * KRK_NCO_STRIDE + off; }
 static inline uint32_t krk_readout_reg(uint32_t c, uint32_t off) { return KRK_WIN_READOUT + c * KRK_READOUT_STRIDE + off; }
 static inline uint32_t krk_seq_reg(uint32_t s, uint32_t off) { return KRK_WIN_SEQUENCER + s * KRK_SEQUENCER_STRIDE + off; }
+
+static inline uint32_t krk_record_type(const uint32_t words[4]) { return (words[KRK_REC_HEAD_WORD] & KRK_REC_TYPE_MASK) >> KRK_REC_TYPE_LSB; }
+static inline uint64_t krk_result_open_time(const uint32_t words[4]) {
+  return ((uint64_t)(words[KRK_RES_OPEN_TIME_HI_WORD] & KRK_RES_OPEN_TIME_HI_MASK) << 32) | words[KRK_RES_OPEN_TIME_LO_WORD];
+}
+/* Shift the field to the top and divide to sign-extend it, because a right
+   shift of a negative value is implementation-defined in C */
+static inline int32_t krk_result_i(const uint32_t words[4]) {
+  return (int32_t)((words[KRK_RES_I_WORD] & KRK_RES_I_MASK) << 8) / 256;
+}
+static inline int32_t krk_result_q(const uint32_t words[4]) {
+  return (int32_t)(words[KRK_RES_Q_WORD] & KRK_RES_Q_MASK) / 256;
+}
+static inline uint64_t krk_error_detail(const uint32_t words[4]) {
+  return ((uint64_t)(words[KRK_ERR_DETAIL_HI_WORD] & KRK_ERR_DETAIL_HI_MASK) << 32) | words[KRK_ERR_DETAIL_LO_WORD];
+}
+static inline uint64_t krk_error_time(const uint32_t words[4]) {
+  return ((uint64_t)words[KRK_ERR_TIME_HI_WORD] << 32) | words[KRK_ERR_TIME_LO_WORD];
+}
 
 #endif

@@ -8,7 +8,7 @@
 
 TOP_TB_DIR := $(BUILD)/top-tb
 TOP_TB_OBJ := $(TOP_TB_DIR)/obj
-TOP_TB_RUNNERS := dv/top/main.cpp dv/top/dut_full.cpp dv/top/dut_drive.cpp
+TOP_TB_RUNNERS := dv/top/main.cpp dv/top/dut_full.cpp dv/top/dut_drive.cpp dv/top/regs_header.cpp
 TOP_TB_SOURCES := $(filter-out $(TOP_TB_RUNNERS), \
   $(sort $(wildcard dv/top/*.cpp dv/top/model/*.cpp dv/top/tests/*.cpp)))
 TOP_TB_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_TB_OBJ)/%.o,$(TOP_TB_SOURCES))
@@ -80,7 +80,7 @@ KRK_TEST_PREPARE += $(TOP_TB_OBJECTS) $(TOP_TB_OBJ)/main_full.o $(TOP_TB_OBJ)/ma
   $(TOP_TB_OBJ)/main_two.o
 
 -include $(TOP_TB_OBJECTS:.o=.d) $(TOP_TB_OBJ)/main_full.d $(TOP_TB_OBJ)/main_drive.d $(TOP_TB_OBJ)/main_two.d \
-  $(TOP_TB_OBJ)/dut_full.d $(TOP_TB_OBJ)/dut_drive.d
+  $(TOP_TB_OBJ)/dut_full.d $(TOP_TB_OBJ)/dut_drive.d $(TOP_TB_OBJ)/regs_header.d
 
 TOP_TB_FULL_INPUTS := $(TOP_TB_OBJ)/dut_full.o $(TOP_TB_DIR)/full/Vkrk_full__ALL.a
 TOP_TB_DRIVE_INPUTS := $(TOP_TB_OBJ)/dut_drive.o $(TOP_TB_DIR)/drive/Vkrk_drive__ALL.a
@@ -101,6 +101,16 @@ $(TOP_TB_DIR)/krk_top_two: $(TOP_TB_OBJ)/main_two.o $(TOP_TB_OBJECTS) $(TOP_TB_F
 # The models first, because their verilation is the longest path
 top-tb: $(TOP_TB_DIR)/full/Vkrk_full__ALL.a $(TOP_TB_DIR)/drive/Vkrk_drive__ALL.a $(TOP_TB_DIR)/krk_top_full \
   $(TOP_TB_DIR)/krk_top_drive $(TOP_TB_DIR)/krk_top_two
+
+# The register header: a C compile, and its constants and record fields
+# against the testbench, which needs no verilated model
+$(TOP_TB_DIR)/regs_header: $(TOP_TB_OBJ)/regs_header.o $(TOP_TB_OBJ)/records.o
+	@echo "link $(@F)"
+	@$(CXX) -o $@ $^
+
+$(eval $(call krk_cmd_test,regs_header,$(TOP_TB_DIR)/regs_header sw/krk_regs.h,bash -c \
+  '$(CC) -std=c99 -Wall -Wextra -Werror -pedantic -fsyntax-only -x c sw/krk_regs.h && \
+  echo "C compile of sw/krk_regs.h passed" && exec $(TOP_TB_DIR)/regs_header'))
 
 # A top-level test: make name (top_ is prepended), test, executable (full,
 # drive or two) and seed
