@@ -90,7 +90,7 @@ int failures = 0;
 
 void check(const char* name, uint64_t got, uint64_t expected) {
   if (got == expected) return;
-  std::printf("FAIL %s: the testbench decodes 0x%llx, the header encodes 0x%llx\n", name,
+  std::printf("FAIL %s: 0x%llx, expected 0x%llx\n", name,
               static_cast<unsigned long long>(got), static_cast<unsigned long long>(expected));
   ++failures;
 }
@@ -110,18 +110,20 @@ void check_result() {
   put(words, KRK_RES_OPEN_TIME_HI_WORD, KRK_RES_OPEN_TIME_HI_MASK, 0xc5);
 
   ResultRecord record = decode_result(words);
-  check("record type", record.type, krk_record_type(words));
+  check("record type", record.type, KRK_REC_REMOTE);
+  check("record type accessor", krk_record_type(words), KRK_REC_REMOTE);
   check("result channel", record.channel, 0xa);
   check("result serial", record.serial, 0x5);
-  check("result tag", record.tag(), (words[KRK_RES_TAG_WORD] & KRK_RES_TAG_MASK) >> KRK_RES_TAG_LSB);
-  check("result state", record.state, (words[KRK_RES_STATE_WORD] & KRK_RES_STATE_MASK) >> KRK_RES_STATE_LSB);
-  check("result flags", record.flags, (words[KRK_RES_FLAGS_WORD] & KRK_RES_FLAGS_MASK) >> KRK_RES_FLAGS_LSB);
-  check("result epoch", record.epoch, (words[KRK_RES_EPOCH_WORD] & KRK_RES_EPOCH_MASK) >> KRK_RES_EPOCH_LSB);
-  check("result I", static_cast<uint32_t>(record.i), static_cast<uint32_t>(krk_result_i(words)));
-  check("result Q", static_cast<uint32_t>(record.q), static_cast<uint32_t>(krk_result_q(words)));
-  check("result I value", static_cast<uint32_t>(record.i), static_cast<uint32_t>(-0x7fffff));
-  check("result open time", record.open_time, krk_result_open_time(words));
-  check("result open time value", record.open_time, 0xc589abcdefull);
+  check("result tag", (words[KRK_RES_TAG_WORD] & KRK_RES_TAG_MASK) >> KRK_RES_TAG_LSB, record.tag());
+  check("result state", record.state, 2);
+  check("result flags", record.flags, KRK_FLAG_ERASURE | KRK_FLAG_REMOTE | KRK_FLAG_LINK_GAP);
+  check("result epoch", record.epoch, 3);
+  check("result I", static_cast<uint32_t>(record.i), static_cast<uint32_t>(-0x7fffff));
+  check("result Q", static_cast<uint32_t>(record.q), 0x7ffffe);
+  check("result I accessor", static_cast<uint32_t>(krk_result_i(words)), static_cast<uint32_t>(record.i));
+  check("result Q accessor", static_cast<uint32_t>(krk_result_q(words)), static_cast<uint32_t>(record.q));
+  check("result open time", record.open_time, 0xc589abcdefull);
+  check("result open time accessor", krk_result_open_time(words), record.open_time);
   check("ring phase clear", words[KRK_REC_HEAD_WORD] & KRK_REC_PHASE, 0);
 }
 
@@ -139,14 +141,15 @@ void check_error() {
 
   ErrorRecord record = decode_error(words);
   check("error type", record.type, KRK_REC_ERROR);
-  check("error source", record.source, (words[KRK_ERR_SOURCE_WORD] & KRK_ERR_SOURCE_MASK) >> KRK_ERR_SOURCE_LSB);
+  check("error source", record.source, KRK_SRC_ACQUIRE_QUEUE | 7);
   check("error source index", record.source & KRK_SRC_INDEX_MASK, 7);
   check("error source base", record.source & KRK_SRC_BASE_MASK, KRK_SRC_ACQUIRE_QUEUE);
-  check("error cause", record.cause, (words[KRK_ERR_CAUSE_WORD] & KRK_ERR_CAUSE_MASK) >> KRK_ERR_CAUSE_LSB);
-  check("error detail", record.detail, krk_error_detail(words));
-  check("error detail value", record.detail, 0xa5c13579bdfull);
+  check("error cause", record.cause, KRK_CAUSE_CHAIN_END);
+  check("error detail", record.detail, 0xa5c13579bdfull);
+  check("error detail accessor", krk_error_detail(words), record.detail);
   check("error detail width", KRK_DET_TIME_MASK, (1ull << KRK_ERR_DETAIL_BITS) - 1);
-  check("error time", record.timestamp, krk_error_time(words));
+  check("error time", record.timestamp, 0xfedcba9801234567ull);
+  check("error time accessor", krk_error_time(words), record.timestamp);
   check("ring phase set", words[KRK_REC_HEAD_WORD] >> 31, 1);
 }
 
