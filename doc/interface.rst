@@ -13,9 +13,10 @@ samples per feedline in every cycle, so a point on the timeline is a cycle numbe
 and a sample phase from 0 to 5.
 
 This document specifies what you see at the ports and in the registers. The
-register header ``sw/krk_regs.h`` carries the same map for software, and the
-shared package ``rtl/pkg/krk_pkg.sv`` carries every width, record layout and
-instruction encoding named here.
+register header ``sw/krk_regs.h`` carries the same register map, record
+layouts, result flags and error codes for software, and the shared package
+``rtl/pkg/krk_pkg.sv`` carries every width, record layout and instruction
+encoding named here.
 
 Builds
 ------
@@ -698,6 +699,10 @@ written as one 16-byte beat, little-endian.
    * - 39:0
      - low 40 bits of the opening timestamp
 
+A local result record never has the remote, timeout or link_gap flag. A remote
+result record has the remote flag and the six flags of its link entry, zero I
+and Q, and the opening time that the receiver rebuilt (see Receiver).
+
 Error record
 ~~~~~~~~~~~~
 
@@ -804,15 +809,21 @@ Error record
      - 0x61
      - as above
 
+Source codes 0x80 to 0x8F and 0xA0 to 0xFF are not used, and no unit raises
+them. The result DMA in particular writes no error record. An AXI4 error
+response sets its ``STATUS`` error bit and raises the ``DMA_ERROR`` cause
+instead (see Error response), because the DMA that would carry the record has
+stopped.
+
 Error records pass through a collector on their way to the record path. The
 host reads the latest one in ``LAST_ERROR0`` to ``LAST_ERROR3`` and counts them
 in ``ERROR_COUNT``, whether or not the result DMA is enabled. The collector
-stages one record per source and moves one staged record per cycle into an
+stages one record per source and moves one staged record per cycle into a
 two-entry buffer, oldest first. The buffer hands one record per cycle to the
-record path and is never held back by it. Every source
-can raise a record in the same cycle without loss. A record is dropped, counted
-in ``ERROR_DROP_COUNT`` and raises the ``RECORD_DROP`` cause when its source
-still holds an earlier record that has not moved into the buffer yet.
+record path and is never held back by it. Every source can raise a record in
+the same cycle without loss. A record is dropped, counted in
+``ERROR_DROP_COUNT`` and raises the ``RECORD_DROP`` cause when its source still
+holds an earlier record that has not moved into the buffer yet.
 
 Result router
 ~~~~~~~~~~~~~
@@ -1269,7 +1280,9 @@ synchronizer's release.
 Instruction words are written as two 32-bit halves: the low half at offset 0 of
 the word is held, and the high half at offset 4 writes the whole 64-bit word
 with its parity. Each sequencer holds one low half, whatever its address, so
-you write the two halves of one instruction in turn, low half first. A read
+you write the two halves of one instruction in turn, low half first. The held
+low half is not reset, so after ``rst_ni`` a high half written before any low
+half stores an undefined low half with matching parity. A read
 returns the addressed half of the stored word. A host access to the
 instruction memory of a running sequencer takes one of its fetch cycles.
 Weights are written one complex weight per access, imaginary part in bits

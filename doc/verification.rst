@@ -386,6 +386,13 @@ Host interface and interrupt
    * - Instruction words in two halves, and weights, read back
      - ``top_host``
      - none
+   * - The register header compiles as C99, its sizes, flags, record types,
+       error sources and causes and sequencer states equal the testbench's,
+       and a result and an error record built with its word and mask defines
+       decode to the same fields in the testbench. Its register field masks
+       and detail fields are not checked.
+     - ``regs_header``
+     - none
    * - ``irq_o`` follows status and enable, and a cause that meets a clear
        leaves the bit set
      - ``host``
