@@ -401,6 +401,28 @@
 #define KRK_CAUSE_ACQUIRE_REFUSED 0x60u
 #define KRK_CAUSE_ACQUIRE_RETIRED 0x61u
 
+/* Opcodes, bits 63:58 of an instruction and the opcode detail of a halt */
+#define KRK_OPCODE_LSB 58u
+#define KRK_OP_NOP 0x00u
+#define KRK_OP_HALT 0x01u
+#define KRK_OP_JUMP 0x02u
+#define KRK_OP_BRANCH 0x03u
+#define KRK_OP_DBNZ 0x04u
+#define KRK_OP_ALU 0x08u
+#define KRK_OP_ALUI 0x09u
+#define KRK_OP_ADVANCE 0x10u
+#define KRK_OP_ADVANCE_R 0x11u
+#define KRK_OP_CURSOR_SYNC 0x12u
+#define KRK_OP_PLAY 0x18u
+#define KRK_OP_ACQUIRE 0x19u
+#define KRK_OP_CANCEL 0x1au
+#define KRK_OP_FRAME_ADD 0x20u
+#define KRK_OP_FRAME_ADD_R 0x21u
+#define KRK_OP_ARM 0x28u
+#define KRK_OP_ARM_PARITY 0x29u
+#define KRK_OP_WAIT 0x2au
+#define KRK_OP_BARRIER 0x30u
+
 /* Detail fields, as bits of the 44-bit detail that krk_error_detail returns */
 #define KRK_DET_OPCODE_LSB 12u
 #define KRK_DET_OPCODE_MASK (0x3full << 12)

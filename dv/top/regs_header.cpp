@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <cstdio>
 
+#include "asm.h"
 #include "krk_regs.h"
 #include "model/impl.h"
 #include "model/link.h"
@@ -69,6 +70,28 @@ static_assert(KRK_CAUSE_LINK_GAP == kCauseLinkGap);
 static_assert(KRK_CAUSE_LINK_TX_DROP == kCauseLinkDrop);
 static_assert(KRK_CAUSE_ACQUIRE_REFUSED == CAUSE_REFUSED);
 static_assert(KRK_CAUSE_ACQUIRE_RETIRED == kCauseRetired);
+
+// Opcodes
+static_assert(KRK_OP_NOP == assembler::OP_NOP);
+static_assert(KRK_OP_HALT == assembler::OP_HALT);
+static_assert(KRK_OP_JUMP == assembler::OP_JUMP);
+static_assert(KRK_OP_BRANCH == assembler::OP_BRANCH);
+static_assert(KRK_OP_DBNZ == assembler::OP_DBNZ);
+static_assert(KRK_OP_ALU == assembler::OP_ALU);
+static_assert(KRK_OP_ALUI == assembler::OP_ALUI);
+static_assert(KRK_OP_ADVANCE == assembler::OP_ADVANCE);
+static_assert(KRK_OP_ADVANCE_R == assembler::OP_ADVANCE_R);
+static_assert(KRK_OP_CURSOR_SYNC == assembler::OP_CURSOR_SYNC);
+static_assert(KRK_OP_PLAY == assembler::OP_PLAY);
+static_assert(KRK_OP_ACQUIRE == assembler::OP_ACQUIRE);
+static_assert(KRK_OP_CANCEL == assembler::OP_CANCEL);
+static_assert(KRK_OP_FRAME_ADD == assembler::OP_FRAME_ADD);
+static_assert(KRK_OP_FRAME_ADD_R == assembler::OP_FRAME_ADD_R);
+static_assert(KRK_OP_ARM == assembler::OP_ARM);
+static_assert(KRK_OP_ARM_PARITY == assembler::OP_ARM_PARITY);
+static_assert(KRK_OP_WAIT == assembler::OP_WAIT);
+static_assert(KRK_OP_BARRIER == assembler::OP_BARRIER);
+static_assert(assembler::opcode(KRK_OP_BARRIER) == uint64_t{KRK_OP_BARRIER} << KRK_OPCODE_LSB);
 
 // Sequencer states and interrupt causes
 static_assert(KRK_SEQ_IDLE == SEQ_IDLE);
