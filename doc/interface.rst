@@ -809,11 +809,10 @@ Error record
      - 0x61
      - as above
 
-Source codes 0x80 to 0x8F and 0xA0 to 0xFF are not used, and no unit raises
-them. The result DMA in particular writes no error record. An AXI4 error
-response sets its ``STATUS`` error bit and raises the ``DMA_ERROR`` cause
-instead (see Error response), because the DMA that would carry the record has
-stopped.
+No unit raises a source from 0x80 to 0x8F, or from 0xA0 up. In particular the
+result DMA writes no error record. An AXI4 error response sets its ``STATUS``
+error bit and raises the ``DMA_ERROR`` cause instead (see Error response),
+because the DMA that would carry the record has stopped.
 
 Error records pass through a collector on their way to the record path. The
 host reads the latest one in ``LAST_ERROR0`` to ``LAST_ERROR3`` and counts them
