@@ -24,7 +24,8 @@ measurement within 32 cycles of its last sample.
 
 The specification is [doc/interface.rst](doc/interface.rst). It gives the ports,
 the register map, the instruction set, the record formats and every rule the
-tests check. The register header for software is [sw/krk_regs.h](sw/krk_regs.h).
+tests check. The register header for software is [sw/krk_regs.h](sw/krk_regs.h),
+with the register map, the record layouts, the result flags and the error codes.
 The design review and the test that covers each finding are in
 [doc/design_review.rst](doc/design_review.rst).
 
