@@ -387,7 +387,8 @@ Host interface and interrupt
      - ``top_host``
      - none
    * - The register header compiles as C99, its sizes, flags, record types,
-       error sources and causes and sequencer states equal the testbench's,
+       error sources and causes, opcodes and sequencer states equal the
+       testbench's,
        and a result and an error record built with its word and mask defines
        decode to the same fields in the testbench. Its register field masks
        and detail fields are not checked.
