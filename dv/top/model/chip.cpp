@@ -263,6 +263,7 @@ void Chip::Impl::sequencer_control(Sequencer& s, bool soft_reset) {
 
 void Chip::Impl::hard_reset() {
   collector = Collector{};
+  word_origin.reset();
   Timebase fresh;
   timebase = fresh;
   for (auto& i : ingress) i = Ingress{};
@@ -489,6 +490,8 @@ void Chip::reset(uint64_t cycle) {
   impl_->in_reset = true;
   impl_->hard_reset();
 }
+
+void Chip::set_first_word_origin(uint64_t cycle) { impl_->word_origin = cycle; }
 
 void Chip::host_write(uint32_t addr, uint32_t data, uint8_t strobe, uint64_t cycle) {
   if (strobe != 0xF || performed_at_unit(addr)) return;

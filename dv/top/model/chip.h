@@ -207,6 +207,11 @@ class Chip {
   // applies
   std::optional<uint64_t> frozen_run_cycle(unsigned feedline) const;
 
+  // Cycle 0 of the integrator's first-word slots, the cycle before the
+  // timestamp first reads 1 after reset, which the testbench measures. A reset
+  // forgets it.
+  void set_first_word_origin(uint64_t cycle);
+
   // Advances the model by one port cycle with that cycle's inputs
   void step(uint64_t cycle, const PortInputs& inputs);
 

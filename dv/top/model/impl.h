@@ -215,6 +215,13 @@ struct Window {
   bool left = false;              // result predicted, context still busy
   uint64_t leave_first = 0;
   uint64_t leave_last = 0;
+  // State before the opening sample, kept so that a retirement in the
+  // integrator's cycle of that sample can undo the opening
+  std::shared_ptr<Window> before_open;
+  // Integrator cycles from which the first weight word of a window that took
+  // the place of a retired run window is held, earliest and latest
+  std::optional<uint64_t> word_from;
+  uint64_t word_from_last = 0;
 };
 
 // A parameter set committed for the results that enter the discriminator
@@ -240,6 +247,12 @@ struct Channel {
   std::deque<Leaving> leaving;
   std::deque<Window> held;  // acquire order, until the result leaves
   std::optional<std::pair<uint64_t, TimedSample>> last_sample;  // mixed in this or an earlier cycle
+  // Samples of the last port cycles, which the integrator sees up to six
+  // cycles after the model mixed them
+  std::deque<std::pair<uint64_t, TimedSample>> recent_samples;
+  // Cycle in which a run window of each context was retired with no window
+  // behind it, for an acquire taken in that cycle
+  std::array<std::optional<uint64_t>, 2> word_retire_cycle{};
   uint64_t last_leave = 0;
   uint64_t last_leave_late = 0;
   uint32_t refused_count = 0;
@@ -426,6 +439,8 @@ struct Chip::Impl {
   std::array<Ingress, 2> ingress{};
   std::array<Nco, kChannels> nco{};
   std::array<Channel, kChannels> channels{};
+  // Cycle 0 of the first-word slots, when the testbench has measured it
+  std::optional<uint64_t> word_origin;
   std::array<Sequencer, kSequencers> sequencers{};
   std::array<ParityUnit, kParityUnits> parity{};
   std::array<std::optional<BusResult>, kChannels> kept{};
@@ -473,10 +488,13 @@ struct Chip::Impl {
   void integrate(Channel& c, Window& window, uint64_t sample_cycle, const TimedSample& sample);
   bool acquire_store_full(unsigned channel) const;
   bool waits_to_open(const Channel& c, const Window& window, uint64_t sample_cycle) const;
+  bool waits_for_previous(const Channel& c, const Window& window, uint64_t sample_cycle) const;
   void emit_results(unsigned channel);
   void finish_result(unsigned channel, Window& window, uint64_t leave_first, uint64_t leave_last);
   int choose_context(const Channel& c, const AcquireEvent& acquire, bool count_leaving, bool late_ended) const;
   void retire_held(unsigned channel);
+  void advance_window(Channel& c, Window& window, uint64_t sample_cycle, const TimedSample& sample);
+  void need_first_word(Window& window, uint64_t retire_cycle);
   void count_loads(BusResult& result) const;
 
   // capture buffer

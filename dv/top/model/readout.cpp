@@ -174,6 +174,7 @@ void Chip::Impl::take_acquire(unsigned channel, const AcquireEvent& acquire) {
     // sample of this cycle, so integrate it here. When the take is known
     // only to a range, so are the opening sample and the sums.
     Window& placed = c.held.back();
+    if (c.word_retire_cycle[chosen] == cycle) need_first_word(placed, cycle);
     if (c.last_sample && c.last_sample->first == cycle) {
       integrate(c, placed, cycle, c.last_sample->second);
       if (placed.opened && (acquire.take_loose || acquire.taken_last > cycle)) {
@@ -195,12 +196,62 @@ static bool far_ahead(uint32_t deadline, uint32_t loaded) {
   return ahead > static_cast<int32_t>(kAcqLead) || ahead == INT32_MIN;
 }
 
+// The word of a window that takes the place of a retired run window is read
+// in the next first-word slot of its context after the retiring cycle and is
+// held from the second cycle after the read
+void Chip::Impl::need_first_word(Window& window, uint64_t retire_cycle) {
+  if (window.context < 0) return;
+  unsigned slot = 2 + static_cast<unsigned>(window.context);
+  if (word_origin) {
+    uint64_t read = retire_cycle + 1;
+    while (((read - *word_origin) & 3) != slot) ++read;
+    window.word_from = read + 2;
+    window.word_from_last = read + 2;
+  } else {
+    window.word_from = retire_cycle + 3;
+    window.word_from_last = retire_cycle + 6;
+  }
+  note("channel " + std::to_string(window.acquire.channel) + " acquire serial " +
+       std::to_string(window.acquire.serial) + " reads its first weight word again, held from cycle " +
+       std::to_string(*window.word_from) + (word_origin ? "" : " at the earliest"));
+}
+
 // In the cycle after a load, acquires whose window has not opened and whose
 // deadline lies far ahead of the new timestamp are retired
 void Chip::Impl::retire_held(unsigned channel) {
   Channel& c = channels[channel];
   uint32_t loaded = static_cast<uint32_t>(timebase.at(timebase.last_load_cycle));
-  for (Window& window : c.held) {
+  uint64_t first_seen = cycle - kSampleDelay;
+
+  // The integrator sees a sample six cycles after the port. A window that
+  // the model opened on a sample that reaches the integrator in this cycle
+  // or later had not opened there, so undo the opening and replay it.
+  std::vector<std::pair<size_t, uint64_t>> replay;
+  for (size_t n = 0; n < c.held.size(); ++n) {
+    Window& window = c.held[n];
+    if (window.refused || window.done || !window.opened || window.open_cycle < first_seen) continue;
+    if (window.open_uncertain || !window.before_open) {
+      fail("channel " + std::to_string(channel) + " acquire serial " + std::to_string(window.acquire.serial) +
+           " opens next to a load on a sample the model does not fix, so whether it is retired is not fixed");
+      continue;
+    }
+    uint64_t opened_on = window.open_cycle;
+    Window saved = *window.before_open;
+    window = saved;
+    replay.emplace_back(n, opened_on);
+  }
+
+  // The run window of each context is its oldest that has samples to take
+  std::array<std::optional<size_t>, 2> run;
+  for (size_t n = 0; n < c.held.size(); ++n) {
+    const Window& window = c.held[n];
+    if (window.refused || window.done || window.context < 0) continue;
+    if (!run[window.context]) run[window.context] = n;
+  }
+
+  std::array<bool, 2> retired_in{};
+  for (size_t n = 0; n < c.held.size(); ++n) {
+    Window& window = c.held[n];
     if (window.refused || window.done) continue;
     const AcquireEvent& acquire = window.acquire;
     std::string name = "channel " + std::to_string(channel) + " acquire serial " + std::to_string(acquire.serial);
@@ -208,16 +259,25 @@ void Chip::Impl::retire_held(unsigned channel) {
     if (!far_ahead(acquire.deadline, loaded)) continue;
     int32_t ahead = serial_difference(acquire.deadline, loaded);
 
-    // The integrator sees a sample six cycles after the port, so a window
-    // that opened just before the load may not have opened there yet
+    // A window whose opening sample the model places only to a range may
+    // have opened after the load
     if (window.opened) {
-      if (window.open_cycle + kSampleDelay + kTakeSlack >= cycle) {
+      if (window.open_uncertain && window.open_cycle + kSampleDelay + kTakeSlack >= cycle) {
         fail(name + " opens next to a load, so whether it is retired is not fixed");
       }
       continue;
     }
     if (ahead == static_cast<int32_t>(kAcqLead) + 1) {
       fail(name + " lies ACQ_LEAD + 1 cycles after the load, so whether it is retired is not fixed");
+    }
+    if (window.context >= 0) retired_in[window.context] = true;
+    if (window.context >= 0 && run[window.context] == n) {
+      // Mark the window behind a retired run window, which has no first word
+      for (size_t m = n + 1; m < c.held.size(); ++m) {
+        if (c.held[m].context != window.context || c.held[m].refused) continue;
+        if (!far_ahead(c.held[m].acquire.deadline, loaded)) need_first_word(c.held[m], cycle);
+        break;
+      }
     }
 
     window.retired = true;
@@ -231,6 +291,46 @@ void Chip::Impl::retire_held(unsigned channel) {
     window.ready_cycle_last = cycle + 12;
     raise_error(SOURCE_INTEGRATOR + channel, kCauseRetired, (uint64_t{acquire.serial} << 32) | acquire.deadline);
     note(name + " is retired by the load");
+  }
+
+  // A run window retired with nothing behind it leaves the word to an
+  // acquire taken in this cycle
+  for (int context = 0; context < 2; ++context) {
+    if (!run[context] || !c.held[*run[context]].retired) continue;
+    bool behind = false;
+    for (size_t m = *run[context] + 1; m < c.held.size(); ++m) {
+      behind |= c.held[m].context == context && !c.held[m].refused;
+    }
+    if (!behind) c.word_retire_cycle[context] = cycle;
+  }
+
+  // A word read due in this cycle moves to the next slot of its context
+  // when a window of that context is retired here
+  for (Window& window : c.held) {
+    if (!window.word_from || window.context < 0 || !retired_in[window.context] || window.opened) continue;
+    if (*window.word_from == cycle + 2 && window.word_from_last == cycle + 2) {
+      window.word_from = cycle + 6;
+      window.word_from_last = cycle + 6;
+    } else if (*window.word_from <= cycle + 2 && window.word_from_last >= cycle + 2) {
+      window.word_from_last += 4;
+    }
+  }
+
+  // Replay the samples that reach the integrator from this cycle on for the
+  // undone windows and for those that now wait for their word
+  for (size_t n = 0; n < c.held.size(); ++n) {
+    const Window& window = c.held[n];
+    if (window.word_from && !window.opened && !window.refused &&
+        std::none_of(replay.begin(), replay.end(), [n](const auto& entry) { return entry.first == n; })) {
+      replay.emplace_back(n, first_seen);
+    }
+  }
+  std::sort(replay.begin(), replay.end());
+  for (const auto& [sample_cycle, sample] : c.recent_samples) {
+    if (sample_cycle >= cycle) break;
+    for (const auto& [n, from] : replay) {
+      if (sample_cycle >= from) advance_window(c, c.held[n], sample_cycle, sample);
+    }
   }
 
   // An acquire held at its queue's port by a full order store is retired
@@ -280,6 +380,22 @@ void Chip::Impl::retire_held(unsigned channel) {
 // last sample and that window's result is the next to leave, which the
 // integrator tests when the sample reaches it
 bool Chip::Impl::waits_to_open(const Channel& c, const Window& window, uint64_t sample_cycle) const {
+  if (waits_for_previous(c, window, sample_cycle)) return true;
+  if (!window.word_from) return false;
+
+  // A window that took the place of a retired run window also waits for its
+  // first weight word
+  uint64_t seen = sample_cycle + kSampleDelay;
+  if (seen < *window.word_from) return true;
+  if (seen < window.word_from_last) {
+    fail("channel " + std::to_string(window.acquire.channel) + " acquire serial " +
+         std::to_string(window.acquire.serial) +
+         " waits for its first weight word in a slot whose phase is not measured, so its opening is not fixed");
+  }
+  return false;
+}
+
+bool Chip::Impl::waits_for_previous(const Channel& c, const Window& window, uint64_t sample_cycle) const {
   const Window* previous = nullptr;
   const Window* ahead = nullptr;
   const Window* entry_before = nullptr;
@@ -312,6 +428,8 @@ void Chip::Impl::integrate(Channel& c, Window& window, uint64_t sample_cycle, co
     if (!window.due && !reached(static_cast<uint32_t>(sample.ts), acquire.deadline)) return;
     window.due = true;
     if (waits_to_open(c, window, sample_cycle)) return;
+    window.before_open.reset();
+    window.before_open = std::make_shared<Window>(window);
     window.opened = true;
     window.open_cycle = sample_cycle;
     window.open_ts = sample.ts;
@@ -339,6 +457,34 @@ void Chip::Impl::integrate(Channel& c, Window& window, uint64_t sample_cycle, co
     window.last_cycle = sample_cycle;
     window.ready_cycle = sample_cycle + kIntegratorOut;
     window.ready_cycle_last = sample_cycle + kIntegratorOut;
+  }
+}
+
+// One sample of a port cycle for one window
+void Chip::Impl::advance_window(Channel& c, Window& window, uint64_t sample_cycle, const TimedSample& sample) {
+  if (window.refused || window.done || sample_cycle < window.acquire.taken_cycle) return;
+
+  // A load from the cycle the acquire was taken to the last sample flags
+  // the window; the integrated samples stay known when the count runs on.
+  // A window that has not opened yet takes only samples mixed after the
+  // load, whose phases restart exactly, so its sums stay known.
+  if (timebase.loads_between(sample_cycle - 1, sample_cycle) > 0) {
+    bool jump = timebase.at(sample_cycle) != timebase.at(sample_cycle - 1) + 1;
+    if (jump && window.opened) window.iq_known = false;
+    if (sample_cycle > window.acquire.taken_cycle + 1) {
+      window.flags |= FLAG_SYNC;
+    } else {
+      window.flags_uncertain |= FLAG_SYNC;
+    }
+  }
+  integrate(c, window, sample_cycle, sample);
+
+  // A window that opens on D within its take range may open later
+  const AcquireEvent& acquire = window.acquire;
+  if (window.opened && window.open_cycle == sample_cycle && !acquire.take_loose && sample_cycle <= acquire.taken_last) {
+    window.open_uncertain = true;
+    window.iq_known = false;
+    window.open_spread = timebase.at(acquire.taken_last) - window.open_ts;
   }
 }
 
@@ -557,6 +703,7 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
     Channel& c = channels[channel];
     if (c.held.empty() && sequencers[channel].acquire.entries.empty()) {
       c.last_sample.reset();
+      c.recent_samples.clear();
       continue;
     }
 
@@ -585,34 +732,11 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
       sample.value.variance = 1.0 / 6.0 + power / (3.0 * 512.0 * 512.0);
     }
     c.last_sample.emplace(cycle, sample);
+    c.recent_samples.emplace_back(cycle, sample);
+    while (c.recent_samples.size() > kSampleDelay + 1) c.recent_samples.pop_front();
 
     if (timebase.load_total > 0 && cycle == timebase.last_load_cycle + 1) retire_held(channel);
-    for (Window& window : c.held) {
-      if (window.refused || window.done) continue;
-
-      // A load from the cycle the acquire was taken to the last sample flags
-      // the window; the integrated samples stay known when the count runs on.
-      // A window that has not opened yet takes only samples mixed after the
-      // load, whose phases restart exactly, so its sums stay known.
-      if (timebase.loaded_this_cycle) {
-        bool jump = timebase.at(cycle) != timebase.at(cycle - 1) + 1;
-        if (jump && window.opened) window.iq_known = false;
-        if (cycle > window.acquire.taken_cycle + 1) {
-          window.flags |= FLAG_SYNC;
-        } else {
-          window.flags_uncertain |= FLAG_SYNC;
-        }
-      }
-      integrate(c, window, cycle, sample);
-
-      // A window that opens on D within its take range may open later
-      const AcquireEvent& acquire = window.acquire;
-      if (window.opened && window.open_cycle == cycle && !acquire.take_loose && cycle <= acquire.taken_last) {
-        window.open_uncertain = true;
-        window.iq_known = false;
-        window.open_spread = timebase.at(acquire.taken_last) - window.open_ts;
-      }
-    }
+    for (Window& window : c.held) advance_window(c, window, cycle, sample);
     emit_results(channel);
   }
 }
