@@ -184,6 +184,7 @@ $(eval $(call krk_top_test,parity_load,parity_load,full,45))
 $(eval $(call krk_top_test,open_wait,open_wait,full,45))
 $(eval $(call krk_top_test,retire_booking,retire_booking,full,46))
 $(eval $(call krk_top_test,retire_run_booking,retire_run_booking,full,48))
+$(eval $(call krk_top_test,booking_first_word,booking_first_word,full,49))
 $(eval $(call krk_top_test,commit_result,commit_result,full,47))
 
 # Periodic chains that meet late
