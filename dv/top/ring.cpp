@@ -348,6 +348,14 @@ unsigned RingReader::poll(bool return_tail) {
   return found;
 }
 
+uint64_t RingReader::return_tail(uint64_t records) {
+  if (!configured_ || tail_ >= read_) return 0;
+  uint64_t returned = std::min(records, read_ - tail_);
+  tail_ += returned;
+  tb_.write(dma(KRK_DMA_TAIL), static_cast<uint32_t>(tail_ % setup_.size));
+  return returned;
+}
+
 void RingReader::sleep_until(uint64_t end) {
   while (asleep_ && tb_.cycle() < end) {
     if (tb_.irq()) {

@@ -63,6 +63,9 @@ class RingReader {
   void drain(uint64_t quiet_cycles, uint64_t max_cycles);
   // Reads every record that shows and returns TAIL, without sleeping
   unsigned poll(bool return_tail = true);
+  // Returns TAIL up to records past the last return, never past the
+  // records read, and gives the number returned
+  uint64_t return_tail(uint64_t records);
   // Stops reading: a stopped host neither polls nor wakes
   void set_reading(bool on) {
     reading_ = on;

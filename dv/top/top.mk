@@ -162,6 +162,7 @@ $(eval $(call krk_top_test,link_rx_header_after,link_rx_header_after,two,60))
 $(eval $(call krk_top_test,record_paced,record_paced,full,53))
 $(eval $(call krk_top_test,record_stall,record_stall,full,54))
 $(eval $(call krk_top_test,dma_setup_overflow,dma_setup_overflow,full,55))
+$(eval $(call krk_top_test,dma_drop_turns,dma_drop_turns,full,56))
 
 # Resets under traffic, each followed at once by an access
 $(eval $(call krk_top_test,chip_reset_traffic,chip_reset_traffic,full,61))
