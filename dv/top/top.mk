@@ -172,6 +172,7 @@ $(eval $(call krk_top_test,link_rx_header_after,link_rx_header_after,two,60))
 $(eval $(call krk_top_test,record_paced,record_paced,full,53))
 $(eval $(call krk_top_test,record_stall,record_stall,full,54))
 $(eval $(call krk_top_test,dma_setup_overflow,dma_setup_overflow,full,55))
+$(eval $(call krk_top_test,dma_drop_turns,dma_drop_turns,full,56))
 
 # Resets under traffic, each followed at once by an access
 $(eval $(call krk_top_test,chip_reset_traffic,chip_reset_traffic,full,61))
@@ -194,6 +195,7 @@ $(eval $(call krk_top_test,parity_load,parity_load,full,45))
 $(eval $(call krk_top_test,open_wait,open_wait,full,45))
 $(eval $(call krk_top_test,retire_booking,retire_booking,full,46))
 $(eval $(call krk_top_test,retire_run_booking,retire_run_booking,full,48))
+$(eval $(call krk_top_test,booking_first_word,booking_first_word,full,49))
 $(eval $(call krk_top_test,commit_result,commit_result,full,47))
 
 # Periodic chains that meet late
