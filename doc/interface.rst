@@ -2414,7 +2414,10 @@ entered the buffer and the start of the previous burst. A burst cannot start
 while four bursts are outstanding, while the address of the previous burst has
 not been accepted, while the ring has no space, after an error response or in
 software reset, and these cycles add to the wait. A burst led by an overflow
-record starts without the wait, as Full ring and overflow record describes.
+record and the burst of buffered records that follows an overflow record
+written alone start without the wait, as Full ring and overflow record
+describes. A burst cannot start in the cycle after another burst starts,
+because the address of that burst is presented then.
 
 The address of a burst is presented from the cycle after it starts, and its
 data beats follow in order on W, either before or after the address is
@@ -2448,15 +2451,42 @@ start and the ring has space, without waiting for records. Its first beat is
 the overflow record. The records that entered the buffer before that cycle
 follow it, as many as the burst can hold with the overflow record in its first
 place and the same ends as any other burst. Both counts restart at 0 when that
-burst starts. A record path drop that ``RECORD_DROP_COUNT`` counts at the end
-of cycle *x* is in the overflow record of the first burst that starts after
-cycle *x*. A drop counted
-in the cycle in which a burst with an overflow record starts therefore goes
-into the next overflow record. A burst starts in the cycle before its address
-is first presented on AW. Drops on the ring and in the record path after an
-error response are in neither count, and a software reset clears both. A ring
-set-up keeps both counts, so the drops counted before it are reported in the
-overflow record that leads the first burst into the new ring.
+burst starts.
+
+A burst with room for one record only, because one ring index is free or the
+next index is a multiple of 16, carries the overflow record alone, also when
+records wait in the buffer. The burst after any burst that carried an
+overflow record alone gives the buffered records their turn. If records that entered the buffer before its start cycle are
+waiting (in the buffer, in no started burst and not dropped), it carries no
+overflow record, even with a count pending. It starts as soon as a burst can
+start and the ring has space, without waiting for records, and holds the
+waiting records from the oldest on, as many as it can with the same ends as
+any other burst. The counts go on growing and are written in the overflow
+record of the burst after it. If no record is waiting at its start, the next
+burst follows the rules above. A ring set-up or a software reset between the
+two bursts cancels the turn, so the drops counted before a set-up still lead
+the first burst into the new ring. While the ring frees one index at a time
+and the record path keeps dropping, overflow records and bursts of buffered
+records therefore alternate on the ring.
+
+The oldest waiting record is in the first or the second burst that starts
+after it becomes the oldest, unless it is dropped on a full ring before. When
+the slave accepts every address in the cycle it is presented, fewer than four
+bursts are outstanding and the ring has space in every cycle, that burst
+starts at most 10 cycles after the record becomes the oldest waiting record
+(8 cycles of wait before the first burst, and a second burst two cycles after
+an overflow record written alone).
+
+A record path drop that ``RECORD_DROP_COUNT`` counts at the end of cycle *x* is
+in the overflow record of the first burst with an overflow record that starts
+after cycle *x*. A drop counted in the cycle in which a burst with an overflow
+record starts therefore goes into the next overflow record, and so does a drop
+counted while a burst of buffered records takes its turn. A burst starts in
+the cycle before its address is first presented on AW. Drops on the ring and in
+the record path after an error response are in neither count, and a software
+reset clears both. A ring set-up keeps both counts, so the drops counted before
+it are reported in the overflow record that leads the first burst into the new
+ring.
 
 An overflow record with no record behind it in the buffer waits for ``CTRL``
 enable. A ring set-up is made with enable clear, and its first write gives
