@@ -2455,19 +2455,21 @@ burst starts.
 
 A burst with room for one record only, because one ring index is free or the
 next index is a multiple of 16, carries the overflow record alone, also when
-records wait in the buffer. The burst after any burst that carried an
-overflow record alone gives the buffered records their turn. If records that entered the buffer before its start cycle are
-waiting (in the buffer, in no started burst and not dropped), it carries no
-overflow record, even with a count pending. It starts as soon as a burst can
-start and the ring has space, without waiting for records, and holds the
-waiting records from the oldest on, as many as it can with the same ends as
-any other burst. The counts go on growing and are written in the overflow
-record of the burst after it. If no record is waiting at its start, the next
-burst follows the rules above. A ring set-up or a software reset between the
-two bursts cancels the turn, so the drops counted before a set-up still lead
-the first burst into the new ring. While the ring frees one index at a time
-and the record path keeps dropping, overflow records and bursts of buffered
-records therefore alternate on the ring.
+records wait in the buffer. The burst after any burst that carried an overflow
+record alone gives the buffered records their turn. If records that entered the
+buffer before its start cycle are waiting (in the buffer, in no started burst
+and not dropped), it carries no overflow record, even with a count pending. It
+starts as soon as a burst can start and the ring has space, without waiting for
+records, and holds the waiting records from the oldest on, as many as it can
+with the same ends as any other burst. The counts go on growing and are written
+in the overflow record of the burst after it. If no record is waiting at its
+start, the next burst follows the rules above. A record dropped on a full ring,
+a ring set-up or a software reset between the two bursts cancels the turn. The
+overflow record is then again the first record written once the ring frees
+space, and the drops counted before a set-up still lead the first burst into
+the new ring. While every burst has room for one record only, the ring never
+fills and the record path keeps dropping, overflow records and bursts of
+buffered records therefore alternate on the ring.
 
 The oldest waiting record is in the first or the second burst that starts
 after it becomes the oldest, unless it is dropped on a full ring before. When

@@ -120,6 +120,8 @@ module krk_dma_engine
   logic [CountW-1:0] path_drops_d;
   logic [WaitW-1:0] wait_q;
   logic [WaitW-1:0] wait_d;
+  logic overflow_alone_q;
+  logic overflow_alone_d;
 
   // Address channel
   logic aw_valid_q;
@@ -165,11 +167,14 @@ module krk_dma_engine
   assign burst_length = available_limit < burst_limit ? available_limit : burst_limit;
 
   // Decide this cycle's burst or drop. An overflow record leads a burst at
-  // once, followed by the records already in the buffer.
+  // once, followed by the records already in the buffer. After an overflow
+  // record written alone, the next burst goes to the buffered records, also
+  // at once, so that a ring freed one index at a time cannot hold them back.
   logic reader_idle;
   logic may_start;
   logic overflow_pending;
   logic buffer_waiting;
+  logic records_turn;
   logic start_overflow;
   logic start_records;
   logic start;
@@ -186,15 +191,17 @@ module krk_dma_engine
       outstanding_q < OutstandingW'(MaxOutstanding);
   assign overflow_pending = overflow_q != '0 || path_drops_q != '0;
   assign buffer_waiting = available != '0;
+  assign records_turn = overflow_alone_q && buffer_waiting;
 
   // Hold an overflow record with an empty buffer behind it until enable is
   // set. A ring set-up is written with enable clear and its first write gives
   // the ring space, so the burst would otherwise start between the set-up
   // writes and lock out the later ones with busy.
-  assign start_overflow = may_start && overflow_pending && ring_space != '0 &&
+  assign start_overflow = may_start && overflow_pending && !records_turn && ring_space != '0 &&
       (enable_i || buffer_waiting);
-  assign start_records = may_start && !overflow_pending && buffer_waiting &&
-      burst_limit != '0 && (available_limit >= burst_limit || wait_q == WaitW'(BurstWait));
+  assign start_records = may_start && (!overflow_pending || records_turn) && buffer_waiting &&
+      burst_limit != '0 &&
+      (records_turn || available_limit >= burst_limit || wait_q == WaitW'(BurstWait));
   assign start = start_overflow || start_records;
   assign follow_length = available_limit < burst_limit - 1'b1 ? available_limit :
       burst_limit - 1'b1;
@@ -272,6 +279,7 @@ module krk_dma_engine
     overflow_d = overflow_q;
     path_drops_d = path_drops_q;
     wait_d = wait_q;
+    overflow_alone_d = overflow_alone_q;
     aw_valid_d = aw_valid_q && !m_axi_awready_i;
     aw_addr_d = aw_addr_q;
     aw_len_d = aw_len_q;
@@ -298,6 +306,7 @@ module krk_dma_engine
         phase_d = !phase_q;
       end
       claim_ptr_d = claim_ptr_q + BufferPtrW'(claim_length);
+      overflow_alone_d = start_overflow && claim_length == '0;
       if (start_overflow) begin
         overflow_d   = '0;
         path_drops_d = '0;
@@ -310,10 +319,13 @@ module krk_dma_engine
       path_drops_d = saturating_add(path_drops_d, CountW'(path_drop_count_i));
     end
 
-    // Drop a record on a full ring or after an error
+    // Drop a record on a full ring or after an error. A drop also ends the
+    // turn of the buffered records, so the overflow record is again the first
+    // record written once the ring frees space.
     if (drop) begin
       claim_ptr_d = claim_ptr_q + 1'b1;
-      read_ptr_d  = read_ptr_q + 1'b1;
+      read_ptr_d = read_ptr_q + 1'b1;
+      overflow_alone_d = 1'b0;
       if (!error_q && overflow_q != '1) begin
         overflow_d = overflow_q + 1'b1;
       end
@@ -336,8 +348,9 @@ module krk_dma_engine
     // Set a new ring up, keeping the overflow counts for its first burst
     if (setup_i) begin
       issue_d = '0;
-      head_d  = '0;
+      head_d = '0;
       phase_d = 1'b1;
+      overflow_alone_d = 1'b0;
     end
 
     // Clear everything once the outstanding bursts are complete
@@ -352,6 +365,7 @@ module krk_dma_engine
       overflow_d = '0;
       path_drops_d = '0;
       wait_d = '0;
+      overflow_alone_d = 1'b0;
     end
   end
 
@@ -367,6 +381,7 @@ module krk_dma_engine
       overflow_q <= '0;
       path_drops_q <= '0;
       wait_q <= '0;
+      overflow_alone_q <= 1'b0;
       aw_valid_q <= 1'b0;
       aw_addr_q <= '0;
       aw_len_q <= '0;
@@ -386,6 +401,7 @@ module krk_dma_engine
       overflow_q <= overflow_d;
       path_drops_q <= path_drops_d;
       wait_q <= wait_d;
+      overflow_alone_q <= overflow_alone_d;
       aw_valid_q <= aw_valid_d;
       aw_addr_q <= aw_addr_d;
       aw_len_q <= aw_len_d;
@@ -530,7 +546,12 @@ module krk_dma_engine
 
   // Burst planning, also proved in the DMA engine harness
   `KRK_ASSERT(no_start_when_stopped, start |-> !setup_i && !soft_reset_i && !error_q, clk_i, rst_ni)
-  `KRK_ASSERT(overflow_leads, start |-> start_overflow == overflow_pending, clk_i, rst_ni)
+  `KRK_ASSERT(overflow_leads, start |-> start_overflow == (overflow_pending && !records_turn),
+              clk_i, rst_ni)
+  `KRK_ASSERT(records_take_turn,
+              start && overflow_alone_q && buffer_waiting |-> claim_length != '0, clk_i, rst_ni)
+  `KRK_ASSERT(turn_taken_at_once, may_start && records_turn && ring_space != '0 |-> start_records,
+              clk_i, rst_ni)
   `KRK_ASSERT(lone_overflow_waits_for_enable, start && !enable_i |-> available != '0, clk_i, rst_ni)
   `KRK_ASSERT(
       burst_fits_ring,
@@ -562,6 +583,8 @@ module krk_dma_engine
   `KRK_COVER(four_outstanding, outstanding_q == OutstandingW'(MaxOutstanding), clk_i, rst_ni)
   `KRK_COVER(overflow_written, start_overflow, clk_i, rst_ni)
   `KRK_COVER(overflow_with_records, start_overflow && claim_length != '0, clk_i, rst_ni)
+  `KRK_COVER(turn_with_overflow_pending, start_records && records_turn && overflow_pending, clk_i,
+             rst_ni)
   `KRK_COVER(path_drops_reported, start_overflow && path_drops_q != '0, clk_i, rst_ni)
   `KRK_COVER(setup_keeps_counts, setup_i && overflow_q != '0 && path_drops_q != '0, clk_i, rst_ni)
   `KRK_COVER(overflow_waits_for_enable,

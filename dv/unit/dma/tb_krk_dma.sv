@@ -564,6 +564,12 @@ module tb_krk_dma;
   longint last_path_overflow_count;
   int overflow_records;
 
+  // An overflow record at an index of 15 modulo 16 was written alone
+  bit turn_check_on;
+  bit alone_before;
+  int turns_taken;
+  int turns_missed;
+
   // Check one ring record against the sent records
   task automatic check_record(logic [DMA_DATA_W-1:0] record);
     longint id;
@@ -574,6 +580,16 @@ module tb_krk_dma;
                      host_phase));
     end
     rtype = record[126:124];
+
+    // Follow the turns of the buffered records
+    if (turn_check_on && alone_before) begin
+      if (rtype == 3'd5) begin
+        turns_missed++;
+      end else begin
+        turns_taken++;
+      end
+    end
+    alone_before = rtype == 3'd5 && host_tail % 16 == 15;
     if (rtype == 3'd5) begin
       if (record[123:64] != '0 || record[63:0] == '0) begin
         fail($sformatf("overflow record %h", record));
@@ -687,6 +703,10 @@ module tb_krk_dma;
     overflow_sum = 0;
     path_overflow_sum = 0;
     overflow_records = 0;
+    turn_check_on = 1'b0;
+    alone_before = 1'b0;
+    turns_taken = 0;
+    turns_missed = 0;
     credit_sum = '{default: 0};
     local_arrivals = '{default: 0};
     sent_enabled = 0;
@@ -1190,6 +1210,45 @@ module tb_krk_dma;
              overflow_records, path_overflow_sum);
   endtask
 
+  // The record path drops all the time, so every burst is led by an overflow
+  // record, and a burst that starts at an index of 15 modulo 16 holds the
+  // overflow record alone. The next burst must carry the buffered records.
+  task automatic test_buffered_turn();
+    logic [31:0] drops;
+    logic [31:0] record_drops;
+    $display("dma: buffered records take their turn after an overflow record alone");
+    hard_reset();
+    b_delay_min = 1;
+    b_delay_max = 3;
+    setup_ring(64'h0000_0000_00A0_0000, 256);
+    enable_dma();
+    remote_enable = '1;
+    consumer_on = 1'b1;
+    turn_check_on = 1'b1;
+    local_phase = cycle + 3;
+    local_mode = 1;
+    remote_mode = 1;
+    error_mode = 1;
+    repeat (4000) @(negedge clk);
+    drain();
+    turn_check_on = 1'b0;
+    check_accounting("buffered turn", 1'b0);
+    reg_read(RegDropCount, drops);
+    reg_read(RegRecordDropCount, record_drops);
+    $display("buffered turn: %0d overflow records alone followed by records, %0d by another",
+             turns_taken, turns_missed);
+    expect_equal("buffered turn: ring drops", longint'(drops), 0);
+    if (record_drops == 0) begin
+      fail("buffered turn: no record dropped in the record path");
+    end
+    if (turns_taken == 0) begin
+      fail("buffered turn: no overflow record alone before a burst of records");
+    end
+    expect_equal("buffered turn: overflow records right after one alone", turns_missed, 0);
+    expect_equal("buffered turn: record path drops in overflow records", path_overflow_sum,
+                 longint'(record_drops));
+  endtask
+
   // Wait until STATUS busy reads 0
   task automatic wait_not_busy(string what);
     logic [31:0] status;
@@ -1507,6 +1566,9 @@ module tb_krk_dma;
     end
     if (scenario == "all" || scenario == "directed" || scenario == "stall") begin
       test_slave_stall();
+    end
+    if (scenario == "all" || scenario == "directed" || scenario == "turn") begin
+      test_buffered_turn();
     end
     if (scenario == "all" || scenario == "directed" || scenario == "notify") begin
       test_notify();
