@@ -545,11 +545,6 @@ module krk_dma_engine_formal
       (BurstW + 1)'(MaxBurst) && SpanW'((issue_q - tail_i) & ring_mask_i) +
       SpanW'(dut.start_length) <= SpanW'(ring_mask_i) && !setup_i && !soft_reset_i && !error_q));
 
-  // An overflow record leads the burst exactly when a count is pending
-  overflow_leads :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-      !start || dut.start_overflow == (ring_count_q != '0 || path_count_q != '0));
-
   // Every drop reaches DROP_COUNT in the next cycle
   drop_reported :
   assert property (@(posedge clk_i) disable iff (!rst_n) drop == drop_prev_q);
@@ -574,6 +569,35 @@ module krk_dma_engine_formal
   assign may_start = !setup_i && !soft_reset_i && !error_q && !awvalid &&
       response_count_q < QueueW'(MaxOutstanding);
 
+  // The burst after one that carried an overflow record alone goes to the
+  // waiting records, unless a set-up, a software reset or a drop comes between
+  logic alone_q;
+  logic records_turn;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      alone_q <= 1'b0;
+    end else if (setup_i || reset_done || dut.drop) begin
+      alone_q <= 1'b0;
+    end else if (start) begin
+      alone_q <= dut.start_overflow && dut.start_length == BurstW'(1);
+    end
+  end
+
+  assign records_turn = alone_q && unclaimed != '0;
+
+  // An overflow record leads the burst exactly when a count is pending and
+  // the waiting records do not have their turn
+  overflow_leads :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !start || dut.start_overflow == ((ring_count_q != '0 || path_count_q != '0) && !records_turn));
+
+  // The turn of the waiting records starts as soon as a burst can start and
+  // the ring has space, and the burst carries waiting records only
+  records_take_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !(may_start && records_turn && ring_space != '0) || (start && !dut.start_overflow));
+
   // With enable clear, a burst starts only with a record in the buffer behind
   // its first beat
   lone_overflow_waits_for_enable :
@@ -581,11 +605,12 @@ module krk_dma_engine_formal
       !start || enable_i || unclaimed != '0);
 
   // A pending overflow record starts as soon as a burst can start and the ring
-  // has space, once enable is set or a record waits behind it
+  // has space, once enable is set or a record waits behind it, unless the
+  // waiting records have their turn
   overflow_starts :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      !(may_start && (ring_count_q != '0 || path_count_q != '0) && ring_space != '0 &&
-      (enable_i || unclaimed != '0)) || (start && dut.start_overflow));
+      !(may_start && (ring_count_q != '0 || path_count_q != '0) && !records_turn &&
+      ring_space != '0 && (enable_i || unclaimed != '0)) || (start && dut.start_overflow));
 
   // With enable clear, an idle engine that takes no record stays idle, so
   // every write of a ring set-up finds STATUS busy clear
@@ -845,7 +870,8 @@ module krk_dma_engine_formal
   lemma_ring_state :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       dut.issue_q == issue_q && dut.phase_q == phase_q && dut.head_q == head_q &&
-      dut.error_q == error_q && dut.wait_q <= WaitW'(BurstWait));
+      dut.error_q == error_q && dut.wait_q <= WaitW'(BurstWait) &&
+      dut.overflow_alone_q == alone_q);
   lemma_counts :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       dut.overflow_q == ring_count_q && dut.path_drops_q == path_count_q);
@@ -868,6 +894,9 @@ module krk_dma_engine_formal
   cover property (@(posedge clk_i) disable iff (!rst_n)
       w_take && flight_head.overflow && flight_head.count != '0 && flight_head.path_count != '0 &&
       issue_q == index_t'(1) && phase_q);
+  cover_turn_with_overflow_pending :
+  cover property (@(posedge clk_i) disable iff (!rst_n)
+      start && records_turn && (ring_count_q != '0 || path_count_q != '0));
   cover_second_lap :
   cover property (@(posedge clk_i) disable iff (!rst_n) start && !phase_q);
   cover_two_outstanding :

@@ -30,9 +30,9 @@ formal-dma-engine:
 	cd dv/formal/dma_engine && $(SBY) -f -j 2 --prefix $(abspath $(BUILD))/formal/dma_engine \
 	  dma_engine.sby
 
-# The same bound with record-path drops, which fails: overflow records that
-# take the last free ring index can hold buffered records back without limit.
-# It stays out of make formal until the specification bounds that wait.
+# The same bound while the record path drops records
+FORMAL_TARGETS += formal-dma-engine-drops
+
 .PHONY: formal-dma-engine-drops
 formal-dma-engine-drops:
 	@mkdir -p $(BUILD)/formal
