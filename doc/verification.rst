@@ -828,6 +828,13 @@ proof small, and the lists below say which.
        16 (cover)
      - proved, record bound proved, covers reached
      - 319 s
+   * - ``formal-dma-engine-drops``
+     - ``krk_dma_engine``, buffer of 2 records, the other sizes as above,
+       record path drops in any cycle
+     - smtbmc yices
+     - 26 (record bound, induction)
+     - record bound of 24 cycles proved
+     - 1,362 s
 
 The times are wall-clock times of one ``make formal`` on two cores
 (``taskset -c 6,7``) of the shared build machine, while other jobs kept its
@@ -840,7 +847,10 @@ staging grew to ten records, with the machine's load near 26. The figures of
 is that of its five tasks run one after another (``sby -j 1``) on six cores
 (``taskset -c 2-7``) with the load near 11, of which the record bound took
 263 s and the proof at a buffer of 2 records 10 s. ``make formal-dma-engine``
-runs two of its tasks at a time. The event queue time is that of one ``make
+runs two of its tasks at a time. The time of ``formal-dma-engine-drops`` is
+from sby run directly on the same task script and sources, not through make,
+beside two layout runs with the machine's load near 25, and 638 s of it were
+CPU time. The event queue time is that of one ``make
 formal-event-queue`` (two tasks at a time) beside three layout runs, of which
 the induction of the trigger resolution bound took 4 min 48 s.
 Note that yices does not close the integrator induction within ten
@@ -1098,8 +1108,14 @@ the records pushed and not yet claimed by a burst or a drop.
        set-up write meets ``STATUS`` busy
      - ``lone_overflow_waits_for_enable``, ``idle_while_disabled``
    * - a pending overflow record starts as soon as a burst can start and the
-       ring has space, once enable is set or a record waits in the buffer
+       ring has space, once enable is set or a record waits in the buffer,
+       unless the waiting records have their turn
      - ``overflow_starts``
+   * - after a burst that held an overflow record alone, with no drop, set-up
+       or software-reset clear since, a burst starts as soon as a burst can
+       start and the ring has space if a record waits, and it carries no
+       overflow record
+     - ``records_take_turn``, ``overflow_leads``
    * - every drop reaches ``DROP_COUNT`` in the next cycle
      - ``drop_reported``
    * - ``HEAD`` moves by the length of each OKAY burst and stops at an error
@@ -1183,20 +1199,24 @@ two more. The estimate leaves out the cycles in which W waits for a burst to
 start, so the induction is what shows the bound. The induction also closes at
 17 cycles, so 18 is not tight.
 
-With record-path drops the bound does not hold. The task
-``deliver_path_drops`` (``make formal-dma-engine-drops``, which ``make
-formal`` does not run) fails in a bounded run at depth 24. While either
-overflow count is non-zero, every burst is led by an overflow record. When the
-ring has exactly one free index at each start, the burst holds the overflow
-record alone, and a host that frees one index in the cycle after each start
-keeps the ring from being full, so no record is dropped either. The buffered
-records then wait for as long as the record path keeps dropping. The
-specification allows this, because it bounds neither the number of overflow
-records in a row nor the wait of a buffered record.
+The task ``deliver_path_drops`` (``make formal-dma-engine-drops``) proves the
+same property with the record path free to drop in every cycle, at a bound of
+24 cycles, by k-induction at depth 26. It has the same sizes and
+assumptions as ``deliver`` apart from the record path drops. Without the turn
+of the buffered records the bound does not hold. While either overflow count is
+non-zero every burst is then led by an overflow record, and when the ring has
+exactly one free index at each start and the host frees one index in the cycle
+after each start, every burst holds the overflow record alone and the buffered
+records wait for as long as the record path keeps dropping.
+``records_take_turn`` rules this out, because the burst after an overflow
+record written alone carries the oldest waiting record. At these sizes a record
+can have the record before it, two overflow records written alone and the beats
+of two outstanding bursts ahead of it. Whether 24 cycles is tight was not
+measured.
 
 The unit carries the planning rules as concurrent assertions
-(``no_start_when_stopped``, ``overflow_leads``,
-``lone_overflow_waits_for_enable``, ``burst_fits_ring``,
+(``no_start_when_stopped``, ``overflow_leads``, ``records_take_turn``,
+``turn_taken_at_once``, ``lone_overflow_waits_for_enable``, ``burst_fits_ring``,
 ``burst_within_boundary``, ``drop_reported``, ``idle_after_last_response``,
 ``record_read_written`` and ``setup_when_quiet``), which every test that
 contains the engine checks. Record order and loss are checked in simulation by
@@ -1205,7 +1225,6 @@ the scoreboards of the DMA unit testbench and the top-level ring check.
 Not proved
 ~~~~~~~~~~
 
-The record bound is proved only at a buffer of 2 records, for a slave that
-waits at most one cycle and a record path that drops nothing, and it does not
-hold with record-path drops. No proof covers the DMA register window, which
-the DMA tests check.
+The record bound is proved only at a buffer of 2 records and for a slave that
+waits at most one cycle. No proof covers the DMA register window, which the
+DMA tests check.

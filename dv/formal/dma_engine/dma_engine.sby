@@ -32,7 +32,7 @@ deliver_path_drops: read_slang -D FORMAL -D SYNTHESIS -I include krk_pkg.sv krk_
 small: chformal -remove c:record_in_order c:overflow_record_counts c:aw_at_issue_position c:lemma_buffer_serials c:lemma_flight_data
 small: chformal -assert2assume c:* c:delivered_within_bound c:lemma_watch_placed %u %d
 prep -top krk_dma_engine_formal
-deliver_cover: chformal -remove c:cover_overflow_after_setup c:cover_overflow_held
+deliver_cover: chformal -remove c:cover_overflow_after_setup c:cover_overflow_held c:cover_turn_with_overflow_pending
 small: flatten
 small: splitcells
 small: opt_clean

@@ -155,7 +155,7 @@ queue.
 | Router proof | | no lost or duplicated tag for local, remote and parity requests, parity arms only from the bound owner, no fill from a missing source, proved by k-induction at depth 3 (2 channels, 2 sequencers, 1 parity unit, 2 slots); 32 s | `make formal-router` |
 | Integrator order store proof | | one result per acquire taken, in acquire order, refused and retired ones included, proved by k-induction at depth 2 (one channel, 8-entry store); 27 s | `make formal-integrator` |
 | Record path proof | | every staged result written once and in order per source, or counted as dropped, proved by k-induction at depth 4 (2 channels, ten staged records per channel, 8-record buffer); 31 s | `make formal-record-path` |
-| DMA engine proof | | every record written to the ring once and in order or counted, every overflow record carrying the counts of its start, a lone overflow record waiting for enable, and the engine idle in the cycle after its last response, proved by k-induction at depth 4 (4-record buffer, bursts of up to 2, 2 outstanding, rings of 2 to 16 records); a buffered record written, dropped or cleared within 18 cycles, proved by k-induction at depth 20 (2-record buffer, slave wait of at most 1 cycle, no record path drops); 309 s for its tasks one after another on six cores | `make formal-dma-engine` |
+| DMA engine proof | | every record written to the ring once and in order or counted, every overflow record carrying the counts of its start, a lone overflow record waiting for enable, and the engine idle in the cycle after its last response, proved by k-induction at depth 4 (4-record buffer, bursts of up to 2, 2 outstanding, rings of 2 to 16 records); a buffered record written, dropped or cleared within 18 cycles, proved by k-induction at depth 20 (2-record buffer, slave wait of at most 1 cycle, no record path drops); 309 s for its tasks one after another on six cores; with record path drops, within 24 cycles, proved by k-induction at depth 26 (same sizes), 1,362 s | `make formal-dma-engine`, `make formal-dma-engine-drops` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 66 rows, 33 of them in control logic. 65 are killed by their catching tests, and M027 survives its test and is proved equivalent by eqy. None is waived | `make mutants`, `make mutant-equiv ID=M027` |
 | Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | lines 100.0 % (2,148 of 2,148) and branches 98.9 % (1,408 of 1,423); lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 125 cover points hit | `make coverage`, see [doc/verification.rst](doc/verification.rst) |
 | CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | two cores (`taskset -c 6,7`, 2 jobs) beside two or three layout runs: 69 min 9 s, `6 passed, 0 failed` (test 108 passed, mutants 66 passed); lint 61 s, test 25 min 34 s, coverage 2 s, elab 54 s, formal 6 min 20 s, mutants 35 min 15 s. Eight cores were not measured on this tree; the tree before this release's last tests took 33 min 28 s with 6 jobs; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
@@ -262,14 +262,9 @@ because layout has not passed on every unit.
   again already late, and the harness's wait budget does not bound how long
   such re-arms hold a staged push.
 - The DMA engine's record bound (a buffered record written, dropped or cleared
-  within 18 cycles of entering the buffer) is proved only at a 2-record
-  buffer, for a slave that waits at most one cycle and with no record path
-  drops. With record path drops there is no bound: when every burst start
-  finds one free ring index and the host frees one index in the cycle after
-  each start, every burst carries only its overflow record and the buffered
-  records wait as long as the record path keeps dropping. `make
-  formal-dma-engine-drops` fails on this case and `make formal` does not run
-  it.
+  within 18 cycles of entering the buffer, or 24 cycles while the record path
+  drops) is proved only at a 2-record buffer and for a slave that waits at
+  most one cycle.
 - Verilator 5.052 does not count the first arm of an `if` that ends in a
   `return` inside a function, so eight branches read as missed, and its line
   coverage counts only procedural lines.
