@@ -521,11 +521,14 @@ specification, and the test or run that covers it. A test name is the name
        the record path keeps dropping, so the specification sets no bound on
        their wait.
      - low
-     - None yet. It needs a host that writes ``TAIL`` in exactly those
-       cycles and record path drops in every burst. A fix would let the
-       oldest buffered record go with an overflow record that would otherwise
-       go alone a second time.
-     - ``make formal-dma-engine-drops`` (fails, outside ``make formal``)
+     - Fixed. The burst after an overflow record written alone carries the
+       records that wait in the buffer and no overflow record, and the counts
+       go into the overflow record of the burst after it (Full ring and
+       overflow record). A drop on a full ring, a ring set-up or a software
+       reset ends that turn.
+     - ``make formal-dma-engine-drops`` (k-induction, in ``make formal``),
+       ``dma_directed`` (``test_buffered_turn``), ``top_dma_drop_turns``
+       (listed as a known failure)
    * - KI-26
      - The capture ``START_TIME`` register had no reset, so ``START_TIME_LO``
        and ``_HI`` read a random value before the first capture and kept
