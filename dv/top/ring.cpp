@@ -356,6 +356,12 @@ uint64_t RingReader::return_tail(uint64_t records) {
   return returned;
 }
 
+std::optional<size_t> RingReader::issue_tail(uint64_t records) {
+  if (!configured_ || tail_ >= read_) return std::nullopt;
+  tail_ += std::min(records, read_ - tail_);
+  return tb_.axil.issue_write(dma(KRK_DMA_TAIL), static_cast<uint32_t>(tail_ % setup_.size));
+}
+
 void RingReader::sleep_until(uint64_t end) {
   while (asleep_ && tb_.cycle() < end) {
     if (tb_.irq()) {

@@ -7,6 +7,7 @@
 #include <deque>
 #include <functional>
 #include <memory>
+#include <optional>
 #include <string>
 #include <utility>
 #include <vector>
@@ -66,6 +67,11 @@ class RingReader {
   // Returns TAIL up to records past the last return, never past the
   // records read, and gives the number returned
   uint64_t return_tail(uint64_t records);
+  // Queues the same TAIL write without waiting for its response and gives
+  // the index of the AXI4-Lite operation, or nothing when no record is read
+  std::optional<size_t> issue_tail(uint64_t records);
+  // Records returned with the last TAIL write
+  uint64_t returned() const { return tail_; }
   // Stops reading: a stopped host neither polls nor wakes
   void set_reading(bool on) {
     reading_ = on;
