@@ -198,6 +198,12 @@ Weighted integration and discrimination
        late flag when it is due before then
      - ``integrator`` (20 load offsets at the four slot phases)
      - ``open_waits_for_word`` (RTL)
+   * - At the top, a booked window behind a retired run window opens on its
+       own first weight word, late and with the sync flag, and gives the IQ
+       of the model, after a forward load and a backward load placed on the
+       first-word slots measured from a raw capture
+     - ``top_booking_first_word``
+     - ``open_waits_for_word`` (RTL)
    * - Results leave in acquire order, one per cycle
      - ``integrator``, ``integrator_random``
      - ``held_result`` (RTL)
@@ -478,6 +484,20 @@ Record path, result DMA and capture
        waits for ``CTRL`` enable
      - ``dma_directed``, ``top_dma_setup_overflow``
      - ``setup_keeps_counts`` (RTL), ``overflow_waits_for_enable`` (RTL)
+   * - With record path drops pending and every burst start finding one free
+       ring index, overflow records written alone and bursts of buffered
+       records alternate, and the oldest waiting local record is in the first
+       or second burst after it becomes the oldest. The host frees one index
+       in force in the cycle after each burst start, and the slave holds each
+       address until then, so no ring-full drop comes between two bursts. At
+       least 150 turns with 20 local records in them must be reached, every
+       record is on the ring or counted, and both overflow totals match
+       ``DROP_COUNT`` and ``RECORD_DROP_COUNT``. The 10-cycle bound applies
+       only where the slave accepts every address at once, which the held
+       address rules out in this run, so the test prints the longest wait in
+       cycles and does not check it.
+     - ``top_dma_drop_turns``
+     - none
    * - An error response stops the DMA until its software reset
      - ``top_dma_error``, ``dma_directed``
      - ``dma_error_response``
