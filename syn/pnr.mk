@@ -40,6 +40,13 @@ pnr_settings.krk_sequencer := HOLD_SLACK_MARGIN=50
 pnr_settings.krk_wait_unit := CORE_UTILIZATION=25
 pnr_settings.krk_barrier := CORE_UTILIZATION=30
 
+# The integrator left 5,612 router violations after the first iteration.
+# Global routing finds no overflow there, but placement packs its cells at the
+# 0.60 target density into two thirds of the core and leaves the rest empty.
+# Spread them at a lower density on the same die rather than enlarge the die,
+# because the router's memory grows with die area and its first run ran out.
+pnr_settings.krk_integrator := PLACE_DENSITY=0.45
+
 # The error collector of the full chip has 70 sources and a two-deep queue,
 # and its 4,483 pins need a core at 30 % utilization
 pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES 70 DEPTH 2" CORE_UTILIZATION=30
