@@ -1482,28 +1482,41 @@ synthesis. Hold repair inserted 17,804 buffers, its limit, and the worst hold
 slack at BC stayed at -132.5 ps on ``staged_q[217]`` from the first buffer to
 the last, so no buffer on that path was placed. The cause was not found.
 
-The integrator's second run left 5,612 violations after the first iteration
-of detailed routing. To find the congestion, its flow was run again at the
-same settings as far as global routing (the ORFS ``grt`` target, with the
-arguments that ``make pnr UNIT=krk_integrator`` passes). Global routing ended
-with no overflow on any layer after one extra iteration, at 29.5 % of the
-derated M2 resource and 24.8 % of M3, and wrote no congestion report. The
-congestion does not sit in one block of logic. Read from the placed design,
-the standard cells (4,492 um² of movable area, 37.8 % of the free core) fill
-the left two thirds of the core at about the 0.60 target density and leave the
-right third empty. Of the 5 um squares beside the macro and its halo, the
-median holds 53 % cell area and 30 % hold less than 10 %. The eight 22 x 16
-multipliers of the two contexts, about half of the cells, take the middle of
-the die. The six 128-bit weight word registers of the contexts lie in a column
-along the macro's data pins, and the order store and the port logic take the
-lower left corner. The routing guides of all three regions ask for about as
-many M2 and M3 tracks as an average gcell holds. Clock tree synthesis added
-4,875 hold buffers to the 35,690 cells of placement, in the same regions.
+The integrator's second run left 5,612 violations after the first iteration of
+detailed routing. To find the congestion, its flow was run again at the same
+settings as far as global routing (the ORFS ``grt`` target, with the arguments
+that ``make pnr UNIT=krk_integrator`` passes). Global routing ended with no
+overflow on any layer after one extra iteration, at 29.5 % of the derated M2
+resource and 24.8 % of M3, and wrote no congestion report. The congestion does
+not sit in one block of logic. Global placement reported 4,492 um² of movable
+cells, 37.8 % of the free core. Read from the design after global routing, the
+cells fill the left two thirds of the core at about the 0.60 target density
+and leave the right third empty. Of the 5 um squares of the core outside the
+macro and its halo, the median holds 53 % cell area and 30 % hold less than 10 %. The eight
+22 x 16 multipliers of the two contexts, about half of the cells, take the
+middle of the die. The six 128-bit weight word registers of the contexts lie
+in a column along the macro's data pins, and the order store and the port
+logic take the lower left corner. The routing guides of all three regions ask
+for about as many M2 and M3 tracks as an average gcell holds. Clock tree
+synthesis added 4,875 hold buffers to the 35,690 cells of placement, in the
+same regions.
 
 The integrator is therefore placed at a target density of 0.45 on the same
 die (``pnr_settings`` in ``syn/pnr.mk``). A lower utilization would also
 spread the cells, but it enlarges the die, and the router's memory grows with
 die area, which stopped the first run. No RTL was changed.
+
+At 0.45 the flow was run again as far as global routing, and detailed routing
+was not run. The cells now cover the core apart from the macro. The median
+5 um square holds 43 % cell area, 9 % of the squares hold less than 10 %, and
+the fullest holds 65 % (84 % at 0.60). Global routing found no overflow
+without an extra iteration. Its wires grew from 215,074 um to 232,339 um, so
+that M2 rose to 34.0 % and M3 to 28.4 %, but the busiest 10 um square of the
+routing guides now asks for 96 % of the M2 and M3 tracks of an average gcell,
+against 119 % at 0.60. The longer wires cost setup slack. At WC after global
+routing the worst path, from ``acq_i`` through the booking into the fetch
+address of a context, fell from 364.3 ps to 62.7 ps. Hold repair after global
+routing added 388 buffers, against 39 at 0.60.
 
 These units have no passing layout yet:
 
@@ -1518,7 +1531,7 @@ These units have no passing layout yet:
      - passed on the RTL before the trigger queue kept the identifier of the trigger on its port (third attempt: setup 329.1 ps at WC, hold 12.5 ps at BC and 52.2 ps at WC, every net routed, no violation); not laid out again on the present RTL, which adds an 8-bit register and a compare
    * - ``krk_integrator``
      - 36,229 and 1 macro (synthesis)
-     - first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core; a run at a target density of 0.45 is set in ``syn/pnr.mk``
+     - first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core; at a target density of 0.45, set in ``syn/pnr.mk``, global routing left no overflow and 62.7 ps of setup slack at WC; detailed routing not run
    * - ``krk_sequencer``
      - 24,534 and 4 ``fakeram7_2048x39`` (layout)
      - first attempt: every net routed and no violation, hold 9.6 ps at BC and 62.3 ps at WC, but setup -11.0 ps at WC on the port path from ``time_i`` through the event lookahead check into the timeline's cursor, behind 13 hold buffers; second attempt, with the cursor's own retire: every net routed and no violation, setup 54.0 ps at WC and hold 32.5 ps at WC, but hold -17.1 ps at BC on the paths from the host write data register into the instruction memory macros; a 50 ps hold margin, as for the capture buffer, is set in ``syn/pnr.mk`` and was not run
