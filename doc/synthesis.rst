@@ -1478,9 +1478,69 @@ memory macros, the case that the 50 ps hold margin closed in the capture
 buffer. That margin is set for it in ``syn/pnr.mk`` and was not run.
 
 The error collector's second run, at 30 % utilization, stopped in clock tree
-synthesis. Hold repair inserted 17,804 buffers, its limit, and the worst hold
-slack at BC stayed at -132.5 ps on ``staged_q[217]`` from the first buffer to
-the last, so no buffer on that path was placed. The cause was not found.
+synthesis when hold repair reached its limit of 17,804 buffers (60 % of
+29,669 instances). The run was repeated up to the flow's ``cts`` stage with the
+arguments of ``make pnr UNIT=krk_error_collector`` and stopped at the same
+count with -132.5 ps on ``staged_q[217]``. That figure is the slack at WC,
+because the repair reports the worse corner. At the stop the worst hold slack
+was -76.7 ps at BC and -132.5 ps at WC, on 4,238 and 4,174 endpoints.
+
+The path was read with OpenSTA on the design as it stood after clock tree
+synthesis and before repair (``report_checks -path_delay min -format
+full_clock_expanded``):
+
+.. list-table:: Hold path to ``staged_q[217]`` after clock tree synthesis, before repair
+   :header-rows: 1
+
+   * - Figure
+     - BC
+     - WC
+   * - Data arrival at the D pin (ps)
+     - 174.1
+     - 202.2
+   * - Launch clock latency (ps)
+     - 0.0
+     - 0.0
+   * - Capture clock latency (ps)
+     - 226.8
+     - 340.4
+   * - Library hold time (ps)
+     - 9.8
+     - 22.4
+   * - Hold slack (ps)
+     - -112.4
+     - -210.6
+
+The startpoint is the input port ``event_i[192]``, bit 9 of the detail field
+of source 3. It drives only its port buffer, and the path reaches the flop
+through one AO21, the multiplexer that holds the staged bit. Of the 174.1 ps of
+arrival at BC, 150 ps is the minimum input delay. The launch clock has no
+latency, because an input delay is counted from the ideal clock edge, while
+the capture clock passes the root buffer and five levels of a tree for 5,174
+flops. With the 50 ps clock uncertainty and the 15 ps margin the path needs
+127.4 ps more delay at BC and 225.6 ps at WC, so WC sets the repair.
+Setup through the same D pin has 1,273.0 ps at WC and did not limit it.
+
+The cause is the number of such paths, not a fault in the logic. The
+collector loads every staged bit from its port in the cycle of arrival, as
+specified. Of the 4,877 endpoints with negative hold slack at BC, 4,862 start
+at an input port, and so do all 4,840 at WC. The platform's don't-use list
+drops every ``xp`` cell and with them the hold buffers ``HB1xp67`` to
+``HB4xp67``, so the repair had only ``BUFx2``, about 25 ps each at WC. The
+repair visits the endpoints in order of slack. ``staged_q[217]``, the first,
+received one buffer behind each driver of its path (the port, the port buffer
+and the AO21) and went from -210.6 ps to -132.5 ps. The other endpoints used
+the rest of the limit before the first pass ended, so the repair never
+returned to it. Run on the same design with the limit at 100 %, the first pass took
+18,552 buffers and the repair stopped at 29,676 buffers with -67.4 ps left at
+WC, so a higher limit alone does not close hold.
+
+``syn/pnr.mk`` therefore gives the error collector a don't-use list that
+keeps the hold buffers and still drops every other ``xp`` cell. On the same
+placement the repair then closed hold with 16,913 buffers, all but one of
+them ``HB4xp67``, and after clock tree synthesis the worst hold slack was
+8.6 ps at BC and 38.4 ps at WC, with 574.0 ps of setup at WC. The design then
+holds 46,582 instances. It has not been routed.
 
 These units have no passing layout yet:
 
@@ -1510,7 +1570,7 @@ These units have no passing layout yet:
      - first attempt stopped to leave the machine to the smaller units; not run again
    * - ``krk_error_collector``
      - 27,836 at 70 sources (synthesis)
-     - first attempt stopped in pin placement (4,483 pins at 40 %); second attempt, at 30 %, stopped in clock tree synthesis when hold repair reached its buffer limit (17,804 buffers) with -132.5 ps left at BC on ``staged_q[217]``, which no buffer moved
+     - first attempt stopped in pin placement (4,483 pins at 40 %); second attempt, at 30 %, stopped in clock tree synthesis when hold repair reached its buffer limit (17,804 ``BUFx2``) with -132.5 ps left at WC on ``staged_q[217]``; with the hold buffers allowed, hold after clock tree synthesis is 8.6 ps at BC and 38.4 ps at WC, not yet routed
    * - ``krk_router``
      - 333,455 at full size (synthesis)
      - not laid out at 2 sequencers and 1 parity unit

@@ -41,8 +41,12 @@ pnr_settings.krk_wait_unit := CORE_UTILIZATION=25
 pnr_settings.krk_barrier := CORE_UTILIZATION=30
 
 # The error collector of the full chip has 70 sources and a two-deep queue,
-# and its 4,483 pins need a core at 30 % utilization
-pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES 70 DEPTH 2" CORE_UTILIZATION=30
+# and its 4,483 pins need a core at 30 % utilization. About 4,860 of its flops
+# load straight from input ports and need more hold delay than BUFx2 cells
+# within the buffer limit can give, so its don't-use list keeps the platform's
+# hold buffers (HB*xp67) and drops every other xp cell as the stock list does.
+pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES 70 DEPTH 2" CORE_UTILIZATION=30 \
+  DONT_USE_CELLS="*x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*"
 
 # The record path (92,903 cells) and the router (333,455 cells) are past the
 # 40,000 cells of one layout run, so they are laid out at reduced sizes: the
