@@ -1531,9 +1531,12 @@ repair visits the endpoints in order of slack. ``staged_q[217]``, the first,
 received one buffer behind each driver of its path (the port, the port buffer
 and the AO21) and went from -210.6 ps to -132.5 ps. The other endpoints used
 the rest of the limit before the first pass ended, so the repair never
-returned to it. Run on the same design with the limit at 100 %, the first pass took
-18,552 buffers and the repair stopped at 29,676 buffers with -67.4 ps left at
-WC, so a higher limit alone does not close hold.
+returned to it. Run on the same design with the limit at 100 %, the first
+pass took 18,552 buffers and the repair stopped at 29,676 buffers with
+-67.4 ps left at WC, so a higher limit alone does not close hold. Clock trees
+built from clusters of 10 and of 40 flops (``CTS_CLUSTER_SIZE``) moved the
+worst slack before repair by 8 ps and 3 ps, and both runs stopped at the
+limit as well.
 
 ``syn/pnr.mk`` therefore gives the error collector a don't-use list that
 keeps the hold buffers and still drops every other ``xp`` cell. On the same
