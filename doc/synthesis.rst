@@ -1540,10 +1540,12 @@ limit as well.
 
 ``syn/pnr.mk`` therefore gives the error collector a don't-use list that
 keeps the hold buffers and still drops every other ``xp`` cell. On the same
-placement the repair then closed hold with 16,913 buffers, all but one of
-them ``HB4xp67``, and after clock tree synthesis the worst hold slack was
-8.6 ps at BC and 38.4 ps at WC, with 574.0 ps of setup at WC. The design then
-holds 46,582 instances. It has not been routed.
+placement the repair then closed hold with 16,913 buffers, nearly all
+``HB4xp67``. Run from synthesis up to the ``cts`` stage with that list,
+synthesis used 1,683 hold buffer cells, the port buffers became ``HB3xp67``,
+and the repair closed hold with 7,805 buffers. After clock tree synthesis the
+worst hold slack was 12.7 ps at BC and 20.0 ps at WC, with 552.4 ps of setup
+at WC, in 44,101 instances. The unit has not been routed with the list.
 
 These units have no passing layout yet:
 
@@ -1573,7 +1575,7 @@ These units have no passing layout yet:
      - first attempt stopped to leave the machine to the smaller units; not run again
    * - ``krk_error_collector``
      - 27,836 at 70 sources (synthesis)
-     - first attempt stopped in pin placement (4,483 pins at 40 %); second attempt, at 30 %, stopped in clock tree synthesis when hold repair reached its buffer limit (17,804 ``BUFx2``) with -132.5 ps left at WC on ``staged_q[217]``; with the hold buffers allowed, hold after clock tree synthesis is 8.6 ps at BC and 38.4 ps at WC, not yet routed
+     - first attempt stopped in pin placement (4,483 pins at 40 %); second attempt, at 30 %, stopped in clock tree synthesis when hold repair reached its buffer limit (17,804 ``BUFx2``) with -132.5 ps left at WC on ``staged_q[217]``; with the hold buffers allowed, hold after clock tree synthesis is 12.7 ps at BC and 20.0 ps at WC (44,101 instances), not yet routed
    * - ``krk_router``
      - 333,455 at full size (synthesis)
      - not laid out at 2 sequencers and 1 parity unit
