@@ -1432,10 +1432,21 @@ with the full chip's 70 sources.
      - 65.7
      - 0, 0
      - pass
+   * - ``UNIT=krk_event_queue``
+     - 26,635
+     - none
+     - 3,413.1
+     - 44.8 %
+     - 422.5
+     - 12.3
+     - 62.0
+     - 0, 0
+     - pass
 
 The timebase, link register and parity unit rows were laid out on the RTL of
-the release before, which this release did not change. The other rows are of
-this release's RTL. The DMA engine missed hold at BC by 15.1 ps when it was
+the release before, which this release did not change. The DMA engine row
+is of the RTL before the turn of buffered records behind an overflow record
+(see below). The other rows are of this release's RTL. The DMA engine missed hold at BC by 15.1 ps when it was
 repaired without a margin. With the margin and the raised buffer limit it
 passes, and its hold buffers take it from 6,338 to 9,690 cells. A register in
 front of its macro pins, proposed before, would not have helped, because the
@@ -1451,10 +1462,12 @@ took 2 h 8 min at up to 13.6 GB. The capture buffer first passed on its third
 attempt, with the 50 ps margin, after a floorplan that its macros did not fit
 and a run that ended at -19.3 ps of hold at BC, and it passed again at the
 first run on the RTL in which its start time resets, which gives its row. The
-event queue passed on its third attempt, on the RTL before the trigger queue
-kept the identifier of the trigger on its port. The first, without the hold
-margin, missed hold at BC by 0.6 ps, and the second was stopped by the
-machine's memory limit in detailed routing. The link receiver passed on its
+event queue passed on its fourth attempt, the first on the RTL in which the
+trigger queue keeps the identifier of the trigger on its port, in 1 h 41 min
+beside the sequencer's run. Of its earlier attempts, on the RTL before that
+change, the first, without the hold margin, missed hold at BC by 0.6 ps, the
+second was stopped by the machine's memory limit in detailed routing and the
+third passed. The link receiver passed on its
 fourth attempt, after a stop on the hold buffer limit, a run that did not
 finish and a run stopped by the memory limit with one violation left. The host
 passed on its fourth attempt at 7 % utilization, after a pin placement at 40 %
@@ -1591,9 +1604,6 @@ These units have no passing layout yet:
    * - Unit
      - Cells
      - State
-   * - ``krk_event_queue``
-     - 26,530 (layout, RTL before the trigger port identifier)
-     - passed on the RTL before the trigger queue kept the identifier of the trigger on its port (third attempt: setup 329.1 ps at WC, hold 12.5 ps at BC and 52.2 ps at WC, every net routed, no violation); not laid out again on the present RTL, which adds an 8-bit register and a compare
    * - ``krk_integrator``
      - 36,229 and 1 macro (synthesis)
      - first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core; at a target density of 0.45, set in ``syn/pnr.mk``, global routing left no overflow and 62.7 ps of setup slack at WC; detailed routing not run

@@ -195,7 +195,7 @@ slack at BC or WC is negative at 3.0 ns. Each figure below was measured by
 | `krk_mixer` | 18,220 | 1,025.8 | 14.9 | 48.8 | pass, every net routed, no violation | `make pnr UNIT=krk_mixer` |
 | `krk_readout_regs` | 45,357 | 1,133.5 | 6.0 | 65.9 | pass, every net routed, no violation | `make pnr UNIT=krk_readout_regs` |
 | `krk_record_path` | 36,771 at 4 channels | 1,180.7 | 11.8 | 65.7 | pass, every net routed, no violation | `make pnr UNIT=krk_record_path` |
-| `krk_event_queue` | 26,530 (layout, RTL before the trigger port identifier) | | | | passed on the RTL before the trigger queue kept the identifier of the trigger on its port (third attempt: setup 329.1 ps at WC, hold 12.5 ps at BC and 52.2 ps at WC, every net routed, no violation); not laid out again on the present RTL, which adds an 8-bit register and a compare | `make pnr UNIT=krk_event_queue` |
+| `krk_event_queue` | 26,635 | 422.5 | 12.3 | 62.0 | pass, every net routed, no violation | `make pnr UNIT=krk_event_queue` |
 | `krk_integrator` | 36,229 and 1 macro (synthesis) | | | | first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB; not run again | `make pnr UNIT=krk_integrator` |
 | `krk_sequencer` | 24,534 and 4 `fakeram7_2048x39` (layout) | | | | first attempt: every net routed and no violation, hold 9.6 ps at BC and 62.3 ps at WC, but setup -11.0 ps at WC on the port path from `time_i` through the event lookahead check into the timeline's cursor, behind 13 hold buffers; second attempt, with the cursor's own retire: every net routed and no violation, setup 54.0 ps at WC and hold 32.5 ps at WC, but hold -17.1 ps at BC on the paths from the host write data register into the instruction memory macros; a 50 ps hold margin, as for the capture buffer, is set in `syn/pnr.mk` and was not run | `make pnr UNIT=krk_sequencer` |
 | `krk_barrier` | 19,346 (synthesis) | | | | first attempt stopped to leave the machine to the smaller units; second attempt stopped by the machine's memory limit in the first iteration of detailed routing, with 4,199 violations at 90 % and 6.3 GB; a run at 30 % utilization is set in `syn/pnr.mk` and was not started | `make pnr UNIT=krk_barrier` |
