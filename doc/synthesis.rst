@@ -1488,7 +1488,17 @@ with 54.0 ps, where the first had missed it by 11.0 ps on the path from
 ``time_i`` through the event lookahead check. It missed hold at BC by
 17.1 ps on the paths from the host write data register into the instruction
 memory macros, the case that the 50 ps hold margin closed in the capture
-buffer. That margin is set for it in ``syn/pnr.mk`` and was not run.
+buffer. Its third run, with that margin, met hold at both corners (10.5 ps at
+BC and 126.0 ps at WC) and missed setup at WC by 31.8 ps. The failing path
+starts at the sequencer's ``index_i`` port and reaches the timeline's cursor.
+Hold repair placed 22 buffers, about 635 ps, behind that port, because its
+minimum input delay of 150 ps arrives before the capture clock, which has about
+300 ps of insertion delay, and the 50 ps margin asks for more. In the chips
+``index_i`` is a constant of each sequencer instance, so the path does not
+exist there, but the unit run times it as a port with the budget of every
+other port. A fourth run, with the index as a static input that hold repair
+leaves alone (a false path with its reason in the SDC of the unit run, or the
+index back as a parameter), was not made in this release.
 
 The error collector's second run, at 30 % utilization, stopped in clock tree
 synthesis when hold repair reached its limit of 17,804 buffers (60 % of
@@ -1608,8 +1618,8 @@ These units have no passing layout yet:
      - 36,229 and 1 macro (synthesis)
      - first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core; at a target density of 0.45, set in ``syn/pnr.mk``, global routing left no overflow and 62.7 ps of setup slack at WC; detailed routing not run
    * - ``krk_sequencer``
-     - 24,534 and 4 ``fakeram7_2048x39`` (layout)
-     - first attempt: every net routed and no violation, hold 9.6 ps at BC and 62.3 ps at WC, but setup -11.0 ps at WC on the port path from ``time_i`` through the event lookahead check into the timeline's cursor, behind 13 hold buffers; second attempt, with the cursor's own retire: every net routed and no violation, setup 54.0 ps at WC and hold 32.5 ps at WC, but hold -17.1 ps at BC on the paths from the host write data register into the instruction memory macros; a 50 ps hold margin, as for the capture buffer, is set in ``syn/pnr.mk`` and was not run
+     - 30,507 and 4 ``fakeram7_2048x39`` (layout, third attempt)
+     - first attempt: setup -11.0 ps at WC on the port path from ``time_i`` into the timeline's cursor; second attempt, with the cursor's own retire: setup 54.0 ps and hold 32.5 ps at WC, but hold -17.1 ps at BC into the instruction memory macros; third attempt, with the 50 ps hold margin: hold 10.5 ps at BC and 126.0 ps at WC, but setup -31.8 ps at WC from the ``index_i`` port, behind 22 hold buffers, into the timeline's cursor; every net routed and no violation in all three
    * - ``krk_barrier``
      - 19,346 (synthesis)
      - first attempt stopped to leave the machine to the smaller units; second attempt stopped by the machine's memory limit in the first iteration of detailed routing, with 4,199 violations at 90 % and 6.3 GB; a run at 30 % utilization is set in ``syn/pnr.mk`` and was not started

@@ -197,7 +197,7 @@ slack at BC or WC is negative at 3.0 ns. Each figure below was measured by
 | `krk_record_path` | 36,771 at 4 channels | 1,180.7 | 11.8 | 65.7 | pass, every net routed, no violation | `make pnr UNIT=krk_record_path` |
 | `krk_event_queue` | 26,635 | 422.5 | 12.3 | 62.0 | pass, every net routed, no violation | `make pnr UNIT=krk_event_queue` |
 | `krk_integrator` | 36,229 and 1 macro (synthesis) | | | | first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB; not run again | `make pnr UNIT=krk_integrator` |
-| `krk_sequencer` | 24,534 and 4 `fakeram7_2048x39` (layout) | | | | first attempt: every net routed and no violation, hold 9.6 ps at BC and 62.3 ps at WC, but setup -11.0 ps at WC on the port path from `time_i` through the event lookahead check into the timeline's cursor, behind 13 hold buffers; second attempt, with the cursor's own retire: every net routed and no violation, setup 54.0 ps at WC and hold 32.5 ps at WC, but hold -17.1 ps at BC on the paths from the host write data register into the instruction memory macros; a 50 ps hold margin, as for the capture buffer, is set in `syn/pnr.mk` and was not run | `make pnr UNIT=krk_sequencer` |
+| `krk_sequencer` | 30,507 and 4 `fakeram7_2048x39` (layout, third attempt) | -31.8 | 10.5 | 126.0 | miss after three attempts: every net routed, no violation; the third, with the 50 ps hold margin, met hold but missed setup at WC on the path from the `index_i` port, behind 22 hold buffers, into the timeline's cursor. `index_i` is a constant of each instance in the chips. The second met setup with 54.0 ps and missed hold at BC by 17.1 ps | `make pnr UNIT=krk_sequencer` |
 | `krk_barrier` | 19,346 (synthesis) | | | | first attempt stopped to leave the machine to the smaller units; second attempt stopped by the machine's memory limit in the first iteration of detailed routing, with 4,199 violations at 90 % and 6.3 GB; a run at 30 % utilization is set in `syn/pnr.mk` and was not started | `make pnr UNIT=krk_barrier` |
 | `krk_wait_unit` | 9,030 (synthesis) | | | | first attempt did not finish; second attempt stopped in the first iteration of detailed routing, with 14,159 violations at 50 %; a run at 25 % utilization is set in `syn/pnr.mk` and was not started | `make pnr UNIT=krk_wait_unit` |
 | `krk_nco_channel` | 29,824 (synthesis) | | | | first attempt stopped to leave the machine to the smaller units; not run again | `make pnr UNIT=krk_nco_channel` |
