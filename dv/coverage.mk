@@ -17,6 +17,10 @@ KRK_COVER_UNITS_full := $(KRK_COVER_UNITS) integrator link_tx capture ingress di
 KRK_COVER_POINTS_drive := dv/cover/krk_cover_release.sv $(call krk_cover_points,$(KRK_COVER_UNITS))
 KRK_COVER_POINTS_full := dv/cover/krk_cover_release.sv $(call krk_cover_points,$(KRK_COVER_UNITS_full))
 
+# Tests that run no RTL, such as the register header check, write no data
+KRK_NO_RTL_TESTS ?=
+KRK_RTL_TESTS = $(filter-out $(KRK_NO_RTL_TESTS),$(KRK_TESTS))
+
 # Where a test writes its coverage data: test name
 krk_coverage_file = $(BUILD)/tests/$(1)/coverage.dat
 krk_coverage_plusarg = +verilator+coverage+file+$(call krk_coverage_file,$(1))
@@ -26,7 +30,7 @@ krk_coverage_plusarg = +verilator+coverage+file+$(call krk_coverage_file,$(1))
 # Run only the tests whose data is missing, then merge and report
 coverage:
 	@missing=""; \
-	for test in $(KRK_TESTS); do \
+	for test in $(KRK_RTL_TESTS); do \
 	  [[ -f $(BUILD)/tests/$$test/coverage.dat ]] || missing="$$missing test-$$test"; \
 	done; \
 	if [[ -n $$missing ]]; then \
@@ -35,4 +39,4 @@ coverage:
 	fi
 	@$(PYTHON) scripts/coverage.py --build $(BUILD) --out $(KRK_COVERAGE_DIR) \
 	  --exclusions $(KRK_COVERAGE_EXCLUSIONS) --known-misses $(KRK_COVERAGE_KNOWN_MISSES) \
-	  $(addprefix --cover-points ,$(sort $(wildcard dv/cover/*.sv))) $(KRK_TESTS)
+	  $(addprefix --cover-points ,$(sort $(wildcard dv/cover/*.sv))) $(KRK_RTL_TESTS)

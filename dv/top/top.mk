@@ -108,6 +108,7 @@ $(TOP_TB_DIR)/regs_header: $(TOP_TB_OBJ)/regs_header.o $(TOP_TB_OBJ)/records.o
 	@echo "link $(@F)"
 	@$(CXX) -o $@ $^
 
+KRK_NO_RTL_TESTS += regs_header
 $(eval $(call krk_cmd_test,regs_header,$(TOP_TB_DIR)/regs_header sw/krk_regs.h,bash -c \
   '$(CC) -std=c99 -Wall -Wextra -Werror -pedantic -fsyntax-only -x c sw/krk_regs.h && \
   echo "C compile of sw/krk_regs.h passed" && exec $(TOP_TB_DIR)/regs_header'))
