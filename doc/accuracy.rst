@@ -143,12 +143,16 @@ testbench first.
      - as above
 
 You can change the shot count of ``make accuracy`` with ``ACCURACY_SHOTS`` and
-the seed of every run with ``SEED``. The driver itself also takes the window
-length, the period and the gain, so you can run other cases by hand:
+the seed of every run with ``SEED``. One testbench process takes over two hours
+for the 200,000 shots on a busy machine, so ``ACCURACY_PARTS`` can split the
+rounds over several processes that run side by side (see Several processes).
+The driver itself also takes the window length, the period and the gain, so
+you can run other cases by hand:
 
 .. code-block:: sh
 
    make accuracy
+   make accuracy ACCURACY_PARTS=3
    make accuracy ACCURACY_SHOTS=20000 SEED=5
    make test-accuracy_long
    python3 dv/py/accuracy.py --tb build/top-tb/krk_top_full --dir build/short \
@@ -202,6 +206,24 @@ from the float point to the nearest boundary of the region of its state. For
 state 0 that is the line *u* = ``THRESHOLD0``, and for states 1 and 2 the nearer
 of the two lines.
 
+Several processes
+-----------------
+
+With ``ACCURACY_PARTS`` above 1 the driver generates the same calibration and
+the same trace as for one process, then cuts the rounds into that many parts,
+each starting at a multiple of 16 rounds so that the serials stay in step.
+Each part gets its own folder (``part0`` and on) with its slice of the trace
+and a plan for its rounds. The slice starts 2,048 cycles before the part's
+first window, as the whole trace does, and every phase offset in the plan is
+advanced by the samples that the part skips. Every NCO phase word in a window
+is then the one that the single process uses, so each window sees the same
+samples at the same phases. Every part runs the testbench with the same seed
+and its own checks. The driver then moves each record to its round and
+opening time in the whole run and applies the checks of the table above to
+all the shots at once, so the figures and the printed misses cover the whole
+run. The run fails if any part exits with an error or stops early. The
+``--coverage`` option takes one process only.
+
 Output
 ------
 
@@ -231,3 +253,6 @@ failures. The files of a run are in ``build/accuracy``, or in
        six of feedline 1 per cycle
    * - ``hardware.txt``
      - every result record as read, and the final counters
+   * - ``partN/plan.txt``, ``partN/samples.bin``, ``partN/hardware.txt``
+     - the same for part *N* of a run with ``ACCURACY_PARTS`` above 1, in
+       the part's own rounds and trace cycles

@@ -2,10 +2,12 @@
 # Readout accuracy run against the float model
 
 import argparse
+import dataclasses
 import math
 import os
 import subprocess
 import sys
+import threading
 
 import numpy as np
 
@@ -76,7 +78,7 @@ def read_hardware(path):
     return results, counts, summary
 
 
-def run_testbench(arguments, directory, seed):
+def testbench_command(arguments, directory, seed):
     command = [
         arguments.tb,
         "+test=accuracy",
@@ -87,12 +89,59 @@ def run_testbench(arguments, directory, seed):
     ]
     if arguments.coverage:
         command.append(f"+verilator+coverage+file+{arguments.coverage}")
-    log("accuracy: running " + " ".join(command))
-    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    for line in process.stdout:
-        sys.stdout.write(line)
-        sys.stdout.flush()
-    return process.wait()
+    return command
+
+
+def run_testbenches(commands):
+    """Run the testbenches side by side and return their exit statuses."""
+    processes = []
+    for command in commands:
+        log("accuracy: running " + " ".join(command))
+        processes.append(subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True))
+
+    # Echo every line, with its part when there are several
+    def echo(part, process):
+        prefix = f"part {part}: " if len(processes) > 1 else ""
+        for line in process.stdout:
+            sys.stdout.write(prefix + line)
+            sys.stdout.flush()
+
+    readers = [threading.Thread(target=echo, args=(part, process)) for part, process in enumerate(processes)]
+    for reader in readers:
+        reader.start()
+    for reader in readers:
+        reader.join()
+    return [process.wait() for process in processes]
+
+
+def part_starts(rounds, parts):
+    """First round of every part, each a multiple of 16 so that serials stay in step."""
+    starts = sorted({16 * round(rounds * part / parts / 16) for part in range(parts)})
+    return [start for start in starts if start < rounds] or [0]
+
+
+def write_part(directory, setup, trace, dc_values, weights, params, first_round, last_round):
+    """Trace and plan of rounds [first_round, last_round), shifted to start at trace cycle 0.
+
+    Each phase offset is advanced by the samples that the part skips, so every
+    NCO phase word, and with it every window's integer IQ, equals that of the
+    run in one process.
+    """
+    schedule = setup.schedule
+    offset = first_round * schedule.period
+    part_schedule = dataclasses.replace(schedule, rounds=last_round - first_round)
+    channels = [
+        dataclasses.replace(channel, phase=(channel.phase + channel.frequency * offset * traces.LANES) % traces.TURN)
+        for channel in setup.channels
+    ]
+    part_setup = dataclasses.replace(setup, channels=channels, schedule=part_schedule)
+    os.makedirs(directory, exist_ok=True)
+    with open(os.path.join(directory, "samples.bin"), "wb") as stream:
+        stream.write(np.ascontiguousarray(trace[offset:offset + part_schedule.cycles]).astype("<i2").tobytes())
+    write_plan(os.path.join(directory, "plan.txt"), part_setup, dc_values, weights, params)
+    hardware_path = os.path.join(directory, "hardware.txt")
+    if os.path.exists(hardware_path):
+        os.remove(hardware_path)
 
 
 def compare(setup, trace, dc_values, weights, params, results, shots):
@@ -227,7 +276,10 @@ def main():
     parser.add_argument("--length", type=int, default=256, help="window length in cycles")
     parser.add_argument("--gain", type=float, default=1.0, help="scale of every tone and of the noise")
     parser.add_argument("--coverage", help="coverage data file that the testbench writes")
+    parser.add_argument("--parts", type=int, default=1, help="testbench processes that share the rounds")
     arguments = parser.parse_args()
+    if arguments.parts < 1 or (arguments.parts > 1 and arguments.coverage):
+        parser.error("--parts must be at least 1, and 1 with --coverage")
     os.makedirs(arguments.dir, exist_ok=True)
     directory = os.path.abspath(arguments.dir)
     channels = traces.default_channels(gain=arguments.gain)
@@ -273,21 +325,42 @@ def main():
     if full_scale:
         log(f"FAIL accuracy: the trace holds {full_scale} full-scale codes, which would taint results")
         return 1
-    write_plan(os.path.join(directory, "plan.txt"), setup, dc_values, weights, params)
-    hardware_path = os.path.join(directory, "hardware.txt")
-    if os.path.exists(hardware_path):
-        os.remove(hardware_path)
 
-    status = run_testbench(arguments, directory, arguments.seed)
-    if not os.path.exists(hardware_path):
-        log(f"FAIL accuracy: the testbench wrote no results (exit status {status})")
-        return 1
-    results, counts, summary = read_hardware(hardware_path)
+    # One testbench per part of the rounds, or one for the whole run
+    starts = part_starts(rounds, arguments.parts)
+    ends = starts[1:] + [rounds]
+    if len(starts) == 1:
+        part_directories = [directory]
+        write_plan(os.path.join(directory, "plan.txt"), setup, dc_values, weights, params)
+        hardware_path = os.path.join(directory, "hardware.txt")
+        if os.path.exists(hardware_path):
+            os.remove(hardware_path)
+    else:
+        part_directories = [os.path.join(directory, f"part{part}") for part in range(len(starts))]
+        for part, (first_round, last_round) in enumerate(zip(starts, ends)):
+            log(f"accuracy: part {part} holds rounds {first_round} to {last_round - 1}")
+            write_part(part_directories[part], setup, trace, dc_values, weights, params, first_round, last_round)
+    statuses = run_testbenches(
+        [testbench_command(arguments, part_directory, arguments.seed) for part_directory in part_directories]
+    )
+
+    # Merge the parts onto the rounds and window openings of the whole run
+    results = {}
     failures = []
-    if status != 0:
-        failures.append(f"testbench exit status {status}")
-    if not summary.get("end"):
-        failures.append("the testbench stopped before the end of the run")
+    for part, (part_directory, status, first_round) in enumerate(zip(part_directories, statuses, starts)):
+        name = f"part {part} " if len(starts) > 1 else ""
+        hardware_path = os.path.join(part_directory, "hardware.txt")
+        if not os.path.exists(hardware_path):
+            log(f"FAIL accuracy: the testbench {name}wrote no results (exit status {status})")
+            return 1
+        part_results, counts, summary = read_hardware(hardware_path)
+        if status != 0:
+            failures.append(f"testbench {name}exit status {status}")
+        if not summary.get("end"):
+            failures.append(f"the testbench {name}stopped before the end of the run")
+        for (round_index, channel), record in part_results.items():
+            record["open"] += first_round * setup.schedule.period
+            results[(round_index + first_round, channel)] = record
 
     log("accuracy: float model")
     failures += compare(setup, trace, dc_values, weights, params, results, shots)

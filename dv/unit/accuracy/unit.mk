@@ -4,6 +4,7 @@ ACCURACY_TB := $(BUILD)/top-tb/krk_top_full
 ACCURACY_DRIVER := $(PYTHON) dv/py/accuracy.py --seed $(or $(SEED),31) --tb $(ACCURACY_TB)
 ACCURACY_DEPENDENCIES := $(ACCURACY_TB) $(sort $(wildcard dv/py/*.py))
 ACCURACY_SHOTS ?= 200000
+ACCURACY_PARTS ?= 1
 
 # The top-level testbench rule comes from dv/top/top.mk, read after this file
 $(eval $(call krk_cmd_test,accuracy,$(ACCURACY_DEPENDENCIES),$(ACCURACY_DRIVER) --shots 2048 \
@@ -18,7 +19,8 @@ $(eval $(call krk_cmd_test,accuracy_long,$(ACCURACY_DEPENDENCIES),$(ACCURACY_DRI
   --length 1024 --period 1088 --dir $(BUILD)/tests/accuracy_long/run \
   --coverage $(call krk_coverage_file,accuracy_long)))
 
-# Run the full shot count and print every figure
+# Run the full shot count and print every figure. ACCURACY_PARTS splits the
+# rounds over that many testbench processes, with the same trace and checks.
 .PHONY: accuracy
 accuracy: $(ACCURACY_DEPENDENCIES)
-	@$(ACCURACY_DRIVER) --shots $(ACCURACY_SHOTS) --dir $(BUILD)/accuracy
+	@$(ACCURACY_DRIVER) --shots $(ACCURACY_SHOTS) --parts $(ACCURACY_PARTS) --dir $(BUILD)/accuracy
