@@ -1014,11 +1014,14 @@ and for the sum with the first process (see below).
      - first process 63 s and 4.4 GB, each block 24 s to 54 s and 1.7 GB,
        7 min 25 s in all until the stop
    * - ``make gls-x GLS_CHIP=drive``
-     - the same netlist in Icarus
+     - the drive-only chip netlist (980,969 cells) of the RTL after these
+       three changes and before the DMA engine's change that gives buffered
+       records a turn behind an overflow record
      - passes: every control output is known from the first reset cycle
        and for the 200 cycles after reset. ``s_axil_rdata_o`` and
        ``m_axi_wdata_o`` stay unknown, since no read or write was made
-     - Icarus compile 146 s and 10.0 GB, run 203 s and 4.1 GB
+     - synthesis without the timing step 2,376 s, Icarus compile 244 s and
+       9.9 GB, run 210 s and 4.0 GB
 
 The drive-only chip netlist was also tried twice with the first process
 waiting for the blocks. Both tries were stopped by hand to leave memory to the
@@ -1150,8 +1153,6 @@ The following were not run on this release:
 - ``make gls-x GLS_CHIP=drive GLS_X_ARGS=+reset_cycles=0`` on this release's
   netlist, because its Icarus compile needs 10 GB and the layout runs left
   less than that free.
-- ``make gls-x GLS_CHIP=drive`` and ``make gls`` on the present RTL and its
-  drive-only netlist (980,969 cells), for the same reason.
 - Any chip at reduced sizes (see Chip sizes).
 
 Continuous integration

@@ -138,8 +138,8 @@ queue.
 | Local results at the peak rate with four refused acquires behind a window on every channel, a backward load retiring held acquires, random AXI4 stalls and a link peer | no local result lost while the ring has space | all 1,728 local results on the ring in window order per channel; the records dropped are error records only | `make test-top_record_paced` |
 | AXI4 slave stalled for 10,000 cycles under full traffic | every loss reaches the ring | overflow records on the ring count the drops on the full ring and in the record path, and with the register counts add up to the results the model produced | `make test-top_record_stall` |
 | NCO SFDR over 65,536 samples | at least 85 dBc | lowest 95.5 dBc over twelve frequency words (sine at fs/6) | `make sfdr` |
-| Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | largest error 0.891 LSB, rms 0.299 LSB, mean below 0.001 LSB; all 200,000 results taken from the host ring while the AXI4-Lite master stalls at random; on the RTL before this release's closure changes | `make accuracy` |
-| State agreement, 200,000 shots | at least 99.99 % | 100.0000 % (200,000 of 200,000), no miss; on the RTL before this release's closure changes | `make accuracy` |
+| Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | largest error 0.891 LSB, rms 0.299 LSB, mean +0.000 LSB in I and -0.001 LSB in Q. All 200,000 results were taken from the host ring while the AXI4-Lite master stalled at random, in three testbench processes side by side (44 min 35 s), on the RTL before the DMA engine's turn for buffered records behind an overflow record | `make accuracy ACCURACY_PARTS=3` |
+| State agreement, 200,000 shots | at least 99.99 % | 100.0000 % (200,000 of 200,000), no miss, and the erasure flag differs on 2 shots, each inside the tolerance of the float band edge. Same run as above | `make accuracy ACCURACY_PARTS=3` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | on the RTL before this release's last three changes, over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the error records collected equal the model's count | `make soak` |
 | Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | on the RTL before this release's last three changes, over 994,395 cycles and 27,730 packets (27 lost, 25 corrupted), with 166 early or late syncs and 438 glitches, 32,941 local and 32,883 remote results and 1,552 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted | `make soak-two` |
@@ -149,7 +149,7 @@ queue.
 | Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (198,245 cells), the 16 discriminator (14,839 cells each) and the timebase (6,284 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's, on the RTL before this release's last three changes (a rerun on the present RTL was stopped for memory) | `make gls` |
 | Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (7,576 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip, on the RTL before this release's last three changes | `make gls GLS_CHIP=drive` |
 | Discriminator netlist beside its RTL | every output bit equal | 20,000 cycles and 9,965 results, every bit equal | `make gls-compare` |
-| Drive-only chip netlist from X in Icarus | every control output known after reset | on the netlist of the RTL before this release's sequencer retire and trigger port changes (1,001,060 cells): known from the first reset cycle and for 200 cycles after it; Icarus took 10.0 GB to compile and 4.1 GB to run. Not run on the present netlist (980,969 cells), for lack of memory beside the layout runs | `make gls-x GLS_CHIP=drive` |
+| Drive-only chip netlist from X in Icarus | every control output known after reset | on the netlist (980,969 cells) of the RTL before the DMA engine's turn for buffered records behind an overflow record: known from the first reset cycle and for 200 cycles after it. Icarus took 9.9 GB to compile and 4.0 GB to run | `make gls-x GLS_CHIP=drive` |
 | Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator (37,483 cells and its macro), discriminator, ingress, capture and readout registers: every control output known from the first reset cycle, the capture buffer again on its present RTL (`make gls-x-unit-krk_capture`); the NCO and mixer bank (801,141 cells) passed in an earlier run, and its RTL has not changed since | `make gls-x-units` |
 | Layout of every unit at 3.0 ns, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | see Layout below | `make pnr UNIT=...` |
 | Event queue proofs | | order, no double fire, no fire after cancel, no loss and a kept period proved by k-induction at depth 3 (4 entries, 12-bit time, both kinds); the resolution bound proved by k-induction at depth 4 for the trigger kind and by BMC at depth 18 for the acquire kind; 288 s beside three layout runs | `make formal-event-queue` |
