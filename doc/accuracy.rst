@@ -143,9 +143,10 @@ testbench first.
      - as above
 
 You can change the shot count of ``make accuracy`` with ``ACCURACY_SHOTS`` and
-the seed of every run with ``SEED``. One testbench process takes over two hours
-for the 200,000 shots on a busy machine, so ``ACCURACY_PARTS`` can split the
-rounds over several processes that run side by side (see Several processes).
+the seed of every run with ``SEED``. One testbench process took over two hours
+for the 200,000 shots on the busy shared machine, so ``ACCURACY_PARTS`` can
+split the rounds over several processes that run side by side (see Several
+processes).
 The driver itself also takes the window length, the period and the gain, so
 you can run other cases by hand:
 
@@ -260,12 +261,12 @@ failures. The files of a run are in ``build/accuracy``, or in
 Results
 -------
 
-``make accuracy ACCURACY_PARTS=3`` passed on the RTL before the DMA engine's
-turn for buffered records behind an overflow record, which changed no
-arithmetic of the readout path. The three parts held 4,160, 4,176 and 4,164
+``make accuracy ACCURACY_PARTS=3`` passed on the RTL with the DMA engine's
+turn for buffered records behind an overflow record, and before it with the
+same figures and cycle counts. The three parts held 4,160, 4,176 and 4,164
 rounds and took 1,664,916, 1,671,094 and 1,668,321 cycles, with no
-disagreement with the transaction-level model. The run took 44 min 35 s on
-the shared machine of 8 cores.
+disagreement with the transaction-level model. On the shared machine of 8
+cores the run took 12 min 29 s, and 44 min 35 s when the machine was busier.
 
 .. list-table::
    :header-rows: 1

@@ -962,8 +962,11 @@ changes (the timeline's own retire, the trigger queue's port identifier and
 the reset of the capture start time), with the netlists of the stock flow,
 on an 8-core machine with 24 GB that three layout runs of up to 11 GB each, a
 chip synthesis and other jobs kept at a load average near 15, so the wall
-times are long. ``make gls`` was started again on the present RTL and stopped
-in its verilation, when two layout runs left no memory free. The cell counts come from ``synth_stat.txt`` and
+times are long. ``make gls`` was started again on later RTL and stopped
+in its verilation, when two layout runs left no memory free, and neither
+``make gls`` run was started after the DMA engine's turn for buffered records,
+for the same reason. ``make gls-x GLS_CHIP=drive`` ran again after the three
+changes, as its row says. The cell counts come from ``synth_stat.txt`` and
 include every instance of a kept module. Every Verilator run took its
 sequential cells from ``dv/gls/krk_asap7_seq_cells.v`` and built its
 hierarchical blocks as in Hierarchical verilation, and every gate-level model

@@ -138,7 +138,7 @@ queue.
 | Local results at the peak rate with four refused acquires behind a window on every channel, a backward load retiring held acquires, random AXI4 stalls and a link peer | no local result lost while the ring has space | all 1,728 local results on the ring in window order per channel; the records dropped are error records only | `make test-top_record_paced` |
 | AXI4 slave stalled for 10,000 cycles under full traffic | every loss reaches the ring | overflow records on the ring count the drops on the full ring and in the record path, and with the register counts add up to the results the model produced | `make test-top_record_stall` |
 | NCO SFDR over 65,536 samples | at least 85 dBc | lowest 95.5 dBc over twelve frequency words (sine at fs/6) | `make sfdr` |
-| Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | largest error 0.891 LSB, rms 0.299 LSB, mean +0.000 LSB in I and -0.001 LSB in Q. All 200,000 results were taken from the host ring while the AXI4-Lite master stalled at random, in three testbench processes side by side (44 min 35 s), on the RTL before the DMA engine's turn for buffered records behind an overflow record | `make accuracy ACCURACY_PARTS=3` |
+| Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | largest error 0.891 LSB, rms 0.299 LSB, mean +0.000 LSB in I and -0.001 LSB in Q. All 200,000 results were taken from the host ring while the AXI4-Lite master stalled at random, in three testbench processes side by side (12 min 29 s). Run on the RTL with the DMA engine's turn for buffered records behind an overflow record, and with the same figures on the RTL before it | `make accuracy ACCURACY_PARTS=3` |
 | State agreement, 200,000 shots | at least 99.99 % | 100.0000 % (200,000 of 200,000), no miss, and the erasure flag differs on 2 shots, each inside the tolerance of the float band edge. Same run as above | `make accuracy ACCURACY_PARTS=3` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the 827 error records collected equal the model's count. Run on the RTL with the DMA engine's turn for buffered records behind an overflow record, and with the same figures on the RTL before it | `make soak` |
@@ -146,8 +146,8 @@ queue.
 | Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,067,695 cells, 636,782.6 um² with macros, worst setup slack 498.8 ps between flops (a sequencer's operand index through its ALU and timeline into its fetch buffer), no failing endpoint | `make synth` |
 | Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 980,969 cells, 344,350.5 um² with macros, worst setup slack 708.0 ps between flops, no failing endpoint | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
-| Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (198,245 cells), the 16 discriminator (14,839 cells each) and the timebase (6,284 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's, on the RTL before this release's last three changes (a rerun on the present RTL was stopped for memory) | `make gls` |
-| Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (7,576 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip, on the RTL before this release's last three changes | `make gls GLS_CHIP=drive` |
+| Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (198,245 cells), the 16 discriminator (14,839 cells each) and the timebase (6,284 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's, on the RTL before this release's last three changes. A rerun on later RTL was stopped for memory, and no rerun was started after the DMA engine's turn for buffered records, for the same reason | `make gls` |
+| Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (7,576 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip, on the RTL before this release's last three changes, and not run again since for lack of memory | `make gls GLS_CHIP=drive` |
 | Discriminator netlist beside its RTL | every output bit equal | 20,000 cycles and 9,965 results, every bit equal | `make gls-compare` |
 | Drive-only chip netlist from X in Icarus | every control output known after reset | on the netlist (980,969 cells) of the RTL before the DMA engine's turn for buffered records behind an overflow record: known from the first reset cycle and for 200 cycles after it. Icarus took 9.9 GB to compile and 4.0 GB to run | `make gls-x GLS_CHIP=drive` |
 | Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator (37,483 cells and its macro), discriminator, ingress, capture and readout registers: every control output known from the first reset cycle, the capture buffer again on its present RTL (`make gls-x-unit-krk_capture`); the NCO and mixer bank (801,141 cells) passed in an earlier run, and its RTL has not changed since | `make gls-x-units` |
@@ -250,12 +250,16 @@ because layout has not passed on every unit.
   spare. No finite staging absorbs either.
 - The ten-record staging doubles the record path. A staging pool shared
   between channels would be much smaller and is not designed.
-- `make accuracy` was not rerun on this release's RTL, because it takes over
-  two hours on the shared machine. This release changed no arithmetic of the
-  readout path. `make soak` and `make soak-two` give figures of the RTL
-  before the release's last three changes, and `make gls`, `make gls GLS_CHIP=drive`
-  and `make gls-x GLS_CHIP=drive` were not run again after them, for lack of
-  memory beside the layout runs.
+- `make gls` and `make gls GLS_CHIP=drive` give figures of the RTL before
+  the release's last three changes. They were not run again after them,
+  because the layout runs left at most 5 GB free once the other long runs
+  were done, less than the 3.3 GB of the router block's verilation with
+  3 GB to spare. `make gls-x GLS_CHIP=drive` ran on the netlist of the
+  RTL before the DMA engine's turn for buffered records behind an overflow
+  record, and not on a netlist with it.
+- Neither soak fills a ring, so both write no overflow record and do not reach
+  the DMA engine's turn for buffered records behind one. Their figures are the
+  same with and without that change.
 - The acquire queue's resolution bound is proved only to depth 18 (BMC),
   which covers events that fall due in the first five cycles. The trigger
   queue's bound is proved by k-induction. For the acquire kind the induction
