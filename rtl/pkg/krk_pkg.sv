@@ -250,7 +250,6 @@ package krk_pkg;
     SRC_BARRIER = 8'h50,
     SRC_LINK_RX = 8'h60,
     SRC_LINK_TX = 8'h70,
-    SRC_DMA = 8'h80,
     SRC_INTEGRATOR = 8'h90
   } error_source_e;
 
