@@ -1343,13 +1343,13 @@ with the full chip's 70 sources.
      - 0, 0
      - pass
    * - ``UNIT=krk_dma_engine``
-     - 9,690
+     - 9,672
      - 2 ``fakeregfile_128x64``
-     - 1,728.6
-     - 46.6 %
-     - 454.9
-     - 8.7
-     - 39.8
+     - 1,729.7
+     - 46.8 %
+     - 360.3
+     - 11.6
+     - 36.7
      - 0, 0
      - pass
    * - ``UNIT=krk_discriminator``
@@ -1444,9 +1444,11 @@ with the full chip's 70 sources.
      - pass
 
 The timebase, link register and parity unit rows were laid out on the RTL of
-the release before, which this release did not change. The DMA engine row
-is of the RTL before the turn of buffered records behind an overflow record
-(see below). The other rows are of this release's RTL. The DMA engine missed hold at BC by 15.1 ps when it was
+the release before, which this release did not change. The other rows are of
+this release's RTL. The DMA engine was laid out again, in 12 min 37 s, on the
+RTL with the turn of buffered records behind an overflow record, which gives
+its row. On the RTL before it, it passed with 9,690 cells and 454.9 ps of
+setup at WC. The DMA engine missed hold at BC by 15.1 ps when it was
 repaired without a margin. With the margin and the raised buffer limit it
 passes, and its hold buffers take it from 6,338 to 9,690 cells. A register in
 front of its macro pins, proposed before, would not have helped, because the
