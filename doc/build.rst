@@ -963,9 +963,9 @@ the reset of the capture start time), with the netlists of the stock flow,
 on an 8-core machine with 24 GB that three layout runs of up to 11 GB each, a
 chip synthesis and other jobs kept at a load average near 15, so the wall
 times are long. ``make gls`` was started again on later RTL and stopped
-in its verilation, when two layout runs left no memory free. ``make gls`` and
-``make gls-x GLS_CHIP=drive`` ran again after the three changes, as their rows
-say. The cell counts come from ``synth_stat.txt`` and
+in its verilation, when two layout runs left no memory free. Both ``make gls``
+runs and ``make gls-x GLS_CHIP=drive`` ran again after the three changes, as
+their rows say. The cell counts come from ``synth_stat.txt`` and
 include every instance of a kept module. Every Verilator run took its
 sequential cells from ``dv/gls/krk_asap7_seq_cells.v`` and built its
 hierarchical blocks as in Hierarchical verilation, and every gate-level model
@@ -991,11 +991,12 @@ and for the sum with the first process (see below).
        already synthesized
    * - ``make gls GLS_CHIP=drive``
      - router, link receiver (7,576 cells) and timebase in the RTL drive-only
-       chip
-     - ``link_loss`` passes, 9,237 cycles, with 11 packets received and the
+       chip, on the RTL with the DMA engine's turn for buffered records
+       behind an overflow record
+     - ``link_loss`` passes, 9,236 cycles, with 11 packets received and the
        lost one flagged
-     - verilation 681 s, 3.3 GB in the router block and 4.3 GB in all, C++
-       compile 1,161 s, test 17 s
+     - first process 10 s and 1.1 GB, blocks and chip 200 s and 3.2 GB,
+       C++ compile 240 s, test 5 s, 483 s in all
    * - ``make gls GLS_CHIP=drive GLS_UNITS="krk_link_rx krk_timebase"``
      - link receiver and timebase in the RTL drive-only chip, with the first
        process ending before the blocks
@@ -1033,10 +1034,8 @@ layout runs, when the first process held 4.3 GB, a block 1.7 GB more, and
 less than 1.3 GB was left free. No process came near the 8 GB cap, but the model of the chip
 was never reached, so whether the whole run fits is not known.
 
-In the ``make gls GLS_CHIP=drive`` run of units the first Verilator process
-still waited for the blocks with its memory held (1.0 GB), so the sum is
-higher than the router block alone. The other Verilator runs above were made
-with the first process ending before the blocks, as ``make gls`` now does. The flat models took 6.5 GB on the full chip and
+Every Verilator run above was made with the first process ending before the
+blocks, as ``make gls`` now does. The flat models took 6.5 GB on the full chip and
 3.7 GB on the drive-only chip on earlier RTL. A hierarchical
 verilation takes longer than a flat one, because every block process reads
 every netlist again.

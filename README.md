@@ -147,7 +147,7 @@ queue.
 | Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 980,969 cells, 344,350.5 um² with macros, worst setup slack 708.0 ps between flops, no failing endpoint | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (198,245 cells), the 16 discriminator (14,839 cells each) and the timebase (6,284 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's, on the RTL with the DMA engine's turn for buffered records behind an overflow record, 5,208 cycles and 6 triggers matched | `make gls` |
-| Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (7,576 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip, on the RTL before this release's last three changes, and not run again since for lack of memory | `make gls GLS_CHIP=drive` |
+| Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (7,576 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip, on the RTL with the DMA engine's turn for buffered records behind an overflow record, 9,236 cycles with 11 packets received and the lost one flagged | `make gls GLS_CHIP=drive` |
 | Discriminator netlist beside its RTL | every output bit equal | 20,000 cycles and 9,965 results, every bit equal | `make gls-compare` |
 | Drive-only chip netlist from X in Icarus | every control output known after reset | on the netlist (980,969 cells) of the RTL before the DMA engine's turn for buffered records behind an overflow record: known from the first reset cycle and for 200 cycles after it. Icarus took 9.9 GB to compile and 4.0 GB to run | `make gls-x GLS_CHIP=drive` |
 | Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator (37,483 cells and its macro), discriminator, ingress, capture and readout registers: every control output known from the first reset cycle, the capture buffer again on its present RTL (`make gls-x-unit-krk_capture`); the NCO and mixer bank (801,141 cells) passed in an earlier run, and its RTL has not changed since | `make gls-x-units` |
@@ -250,10 +250,9 @@ because layout has not passed on every unit.
   spare. No finite staging absorbs either.
 - The ten-record staging doubles the record path. A staging pool shared
   between channels would be much smaller and is not designed.
-- `make gls GLS_CHIP=drive` gives figures of the RTL before the release's
-  last three changes. `make gls-x GLS_CHIP=drive` ran on the netlist of the
-  RTL before the DMA engine's turn for buffered records behind an overflow
-  record, and not on a netlist with it.
+- `make gls-x GLS_CHIP=drive` ran on the netlist of the RTL before the DMA
+  engine's turn for buffered records behind an overflow record, and not on a
+  netlist with it.
 - Neither soak fills a ring, so both write no overflow record and do not reach
   the DMA engine's turn for buffered records behind one. Their figures are the
   same with and without that change.
