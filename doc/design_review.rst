@@ -528,7 +528,6 @@ specification, and the test or run that covers it. A test name is the name
        reset ends that turn.
      - ``make formal-dma-engine-drops`` (k-induction, in ``make formal``),
        ``dma_directed`` (``test_buffered_turn``), ``top_dma_drop_turns``
-       (listed as a known failure)
    * - KI-26
      - The capture ``START_TIME`` register had no reset, so ``START_TIME_LO``
        and ``_HI`` read a random value before the first capture and kept

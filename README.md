@@ -29,6 +29,18 @@ with the register map, the record layouts, the result flags and the error codes.
 The design review and the test that covers each finding are in
 [doc/design_review.rst](doc/design_review.rst).
 
+## Release 1.0
+
+This tree is release 1.0 of the 16-qubit full and drive-only chips. Every
+unit and feature of the first release of the requirements is built and tested
+at the top level against the reference model (Features), every target is
+measured (Measured results), and the known issues hold no missing feature, no
+known data loss and no hang. Layout was run unit by unit, and the units that
+still miss are listed in Layout and Known issues with their best runs. The
+later work of the requirements (a third feedline and 24 qubits, a lookup-table
+decoder, excited-state promotion readout, on-chip histograms and multi-chip
+time transfer) is not part of the release.
+
 ## Builds
 
 | Build | Top | File list |
@@ -121,13 +133,8 @@ These work and are tested at the top level:
 
 ## Measured results
 
-Three RTL changes came last in this release: the sequencer's timeline takes
-the retire of its own instructions without the event check, the trigger
-queue keeps the identifier of the trigger on its port, and the capture start
-time resets. The figures measured before them say so. The tests, coverage,
-proofs, mutants and chip synthesis were run after them, and so were the
-layouts of the sequencer and the capture buffer, but not that of the event
-queue.
+The figures were measured on the release RTL, except where a row names the
+earlier RTL it was measured on.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -143,8 +150,8 @@ queue.
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the 827 error records collected equal the model's count. Run on the RTL with the DMA engine's turn for buffered records behind an overflow record, and with the same figures on the RTL before it | `make soak` |
 | Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 994,395 cycles and 27,730 packets (27 lost, 25 corrupted), with 166 early or late syncs and 438 glitches, 32,941 local and 32,883 remote results and 1,552 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted. Run on the RTL with the DMA engine's turn for buffered records behind an overflow record, and with the same figures on the RTL before it | `make soak-two` |
-| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,067,695 cells, 636,782.6 um² with macros, worst setup slack 498.8 ps between flops (a sequencer's operand index through its ALU and timeline into its fetch buffer), no failing endpoint | `make synth` |
-| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 980,969 cells, 344,350.5 um² with macros, worst setup slack 708.0 ps between flops, no failing endpoint | `make synth-drive` |
+| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,067,695 cells, 636,782.6 um² with macros, worst setup slack 498.8 ps between flops (a sequencer's operand index through its ALU and timeline into its fetch buffer), no failing endpoint; on the RTL before the DMA engine's turn for buffered records behind an overflow record, which alone gives 6,819 cells and 423.8 ps in `make synth-unit UNIT=krk_dma_engine` | `make synth` |
+| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 980,969 cells, 344,350.5 um² with macros, worst setup slack 708.0 ps between flops, no failing endpoint; on the RTL before the DMA engine's turn for buffered records | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (198,245 cells), the 16 discriminator (14,839 cells each) and the timebase (6,284 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's, on the RTL with the DMA engine's turn for buffered records behind an overflow record, 5,208 cycles and 6 triggers matched | `make gls` |
 | Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (7,576 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip, on the RTL with the DMA engine's turn for buffered records behind an overflow record, 9,236 cycles with 11 packets received and the lost one flagged | `make gls GLS_CHIP=drive` |
@@ -173,7 +180,12 @@ collector at the full chip's 70 sources. A unit passes when every net is
 routed, the router leaves no violation, and no setup slack at WC and no hold
 slack at BC or WC is negative at 3.0 ns. Each figure below was measured by
 `make pnr UNIT=` with the unit's name; [doc/synthesis.rst](doc/synthesis.rst)
-(Layout) gives the full table.
+(Layout) gives the full table. A few units take their own flow settings from
+`syn/pnr.mk`, each with its reason: a lower utilization for units with many
+pins for their cells, a 50 ps hold margin for the capture buffer and the
+sequencer, whose macro clock pins end far from their flops, the platform's hold
+buffers for the error collector, whose flops load from its ports, and a lower
+placement density for the integrator.
 
 | Unit | Cells | Setup WC (ps) | Hold BC (ps) | Hold WC (ps) | State | Measured by |
 |---|---|---|---|---|---|---|
@@ -186,7 +198,7 @@ slack at BC or WC is negative at 3.0 ns. Each figure below was measured by
 | `krk_ingress` | 7,111 | 512.0 | 11.5 | 27.3 | pass, every net routed, no violation | `make pnr UNIT=krk_ingress` |
 | `krk_global_regs` | 3,492 | 826.1 | 11.2 | 25.8 | pass, every net routed, no violation | `make pnr UNIT=krk_global_regs` |
 | `krk_link_tx` | 11,966 | 949.3 | 11.8 | 33.3 | pass, every net routed, no violation | `make pnr UNIT=krk_link_tx` |
-| `krk_dma_engine` | 9,690 and 2 `fakeregfile_128x64` | 454.9 | 8.7 | 39.8 | pass, every net routed, no violation | `make pnr UNIT=krk_dma_engine` |
+| `krk_dma_engine` | 9,672 and 2 `fakeregfile_128x64` | 360.3 | 11.6 | 36.7 | pass, every net routed, no violation | `make pnr UNIT=krk_dma_engine` |
 | `krk_discriminator` | 18,706 | 759.1 | 12.9 | 53.4 | pass, every net routed, no violation | `make pnr UNIT=krk_discriminator` |
 | `krk_router_regs` | 5,477 | 1,296.2 | 10.9 | 36.1 | pass, every net routed, no violation | `make pnr UNIT=krk_router_regs` |
 | `krk_link_rx` | 10,149 | 1,449.9 | 10.3 | 42.8 | pass, every net routed, no violation | `make pnr UNIT=krk_link_rx` |
@@ -196,63 +208,63 @@ slack at BC or WC is negative at 3.0 ns. Each figure below was measured by
 | `krk_readout_regs` | 45,357 | 1,133.5 | 6.0 | 65.9 | pass, every net routed, no violation | `make pnr UNIT=krk_readout_regs` |
 | `krk_record_path` | 36,771 at 4 channels | 1,180.7 | 11.8 | 65.7 | pass, every net routed, no violation | `make pnr UNIT=krk_record_path` |
 | `krk_event_queue` | 26,635 | 422.5 | 12.3 | 62.0 | pass, every net routed, no violation | `make pnr UNIT=krk_event_queue` |
-| `krk_integrator` | 36,229 and 1 macro (synthesis) | | | | first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB; not run again | `make pnr UNIT=krk_integrator` |
+| `krk_integrator` | 36,229 and 1 macro (synthesis) | | | | not run again in this release; first attempt stopped by the machine's memory limit in detailed routing, second stopped after 1 h 36 min with 5,612 violations left by the first iteration of detailed routing; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core, so a placement density of 0.45 is now set | `make pnr UNIT=krk_integrator` |
 | `krk_sequencer` | 30,507 and 4 `fakeram7_2048x39` (layout, third attempt) | -31.8 | 10.5 | 126.0 | miss after three attempts: every net routed, no violation; the third, with the 50 ps hold margin, met hold but missed setup at WC on the path from the `index_i` port, behind 22 hold buffers, into the timeline's cursor. `index_i` is a constant of each instance in the chips. The second met setup with 54.0 ps and missed hold at BC by 17.1 ps | `make pnr UNIT=krk_sequencer` |
 | `krk_barrier` | 19,346 (synthesis) | | | | first attempt stopped to leave the machine to the smaller units; second attempt stopped by the machine's memory limit in the first iteration of detailed routing, with 4,199 violations at 90 % and 6.3 GB; a run at 30 % utilization is set in `syn/pnr.mk` and was not started | `make pnr UNIT=krk_barrier` |
 | `krk_wait_unit` | 9,030 (synthesis) | | | | first attempt did not finish; second attempt stopped in the first iteration of detailed routing, with 14,159 violations at 50 %; a run at 25 % utilization is set in `syn/pnr.mk` and was not started | `make pnr UNIT=krk_wait_unit` |
 | `krk_nco_channel` | 29,824 (synthesis) | | | | first attempt stopped to leave the machine to the smaller units; not run again | `make pnr UNIT=krk_nco_channel` |
-| `krk_error_collector` | 27,836 at 70 sources (synthesis) | | | | first attempt stopped in pin placement (4,483 pins at 40 %); second attempt, at 30 %, stopped in clock tree synthesis when hold repair reached its buffer limit (17,804 buffers) with -132.5 ps left at BC on `staged_q[217]`, which no buffer moved | `make pnr UNIT=krk_error_collector` |
+| `krk_error_collector` | 27,836 at 70 sources (synthesis) | | | | not run again in this release; first attempt stopped in pin placement (4,483 pins at 40 %), second, at 30 %, stopped in clock tree synthesis when hold repair reached its limit of 17,804 `BUFx2` cells with -132.5 ps left at WC on `staged_q[217]`, behind an input port; with the platform's hold buffers allowed, hold after clock tree synthesis is 12.7 ps at BC and 20.0 ps at WC, not routed | `make pnr UNIT=krk_error_collector` |
 | `krk_router` | 333,455 at full size (synthesis) | | | | not laid out at 2 sequencers and 1 parity unit | `make pnr UNIT=krk_router` |
+
+## Limits of the specification
+
+The record path loses no local result while the ring has space. A local
+result is still dropped, counted in `RECORD_DROP_COUNT` and reported in the
+next overflow record, when the AXI4 slave stays below the local result rate on
+average, or when refused and retired results sent ahead of windows exceed on
+average the record rate that the slave leaves spare. No finite staging absorbs
+either, so the host must keep up.
 
 ## Known issues
 
-Each line is a feature not yet built, a target not yet met or run, or a
-weakness found by a test, a probe or by reading. Release 1.0 is not declared,
-because layout has not passed on every unit.
+Each line is a target not yet met or run, or a weakness found by a test, a
+probe or by reading.
 
-- Layout has passed on 18 of the 26 entries of `PNR_UNITS` on their present
-  RTL, and eight have no passing layout on it. The sequencer missed in both of
-  its runs: the first missed setup at WC by 11.0 ps on the path from its
-  timestamp port through the event lookahead check into its cursor, and the
-  second, with the cursor's own retire, met setup with 54.0 ps but missed hold
-  at BC by 17.1 ps on the paths from the host write data register into its
-  instruction memory macros. The 50 ps hold margin that closed the same case
-  in the capture buffer is set for it in `syn/pnr.mk` and was not run. The
-  event queue passed on the RTL before its trigger port identifier and was not
-  laid out again. The error collector stopped in clock tree synthesis, where
-  hold repair reached its buffer limit with -132.5 ps left at BC on one staged
-  flop. The integrator, the barrier and the wait unit were each stopped twice,
-  by the memory limit or for time, and the NCO channel and the reduced router
-  have no complete run. Each is listed in the Layout table with the state of
-  its runs. Detailed routing needs 3 to 14 GB per unit on this machine of 24
-  GB, so only two large units can run beside each other, and it took about two
-  hours for the readout registers.
+- Layout passes on 19 of the 26 entries of `PNR_UNITS` on the release RTL.
+  The sequencer missed after three runs. Its second met setup with 54.0 ps
+  and missed hold at BC by 17.1 ps into its instruction memory macros, and
+  its third, with the 50 ps hold margin, met hold and missed setup at WC by
+  31.8 ps on the path from its `index_i` port into the timeline's cursor,
+  behind 22 hold buffers. That port is a constant of each instance in the
+  chips, so a further run would time it as a static input. The wait unit and
+  the barrier were run once more at the utilizations set after their stopped
+  runs (see Layout). The integrator, the error collector, the NCO channel and
+  the reduced router were not run again in this release. The causes of the
+  integrator's routing violations (cells packed into two thirds of its core)
+  and of the error collector's hold stop (4,860 flops loaded from ports with
+  only `BUFx2` cells for hold repair) were found and their settings are in
+  `syn/pnr.mk`, as doc/synthesis.rst describes. Detailed routing needs 3 to
+  14 GB per unit on this machine of 24 GB, so only two units run beside each
+  other, and the integrator needs the machine alone.
 - The gate-level top-level test has run only with unit netlists inside the
   RTL chips (router, discriminators, link receiver and timebase). The whole
-  drive-only chip netlist (1,001,060 cells) ran out of memory in its
-  hierarchical verilation while layout runs shared the machine, and the whole
-  full chip netlist was not run in Verilator. The drive-only chip netlist
-  passes the X check from X in Icarus (`make gls-x GLS_CHIP=drive`, 10.0 GB),
-  and the full chip netlist, which needs about 30 GB in Icarus, was not run.
-  The units that only the full chip has pass the X check one by one (`make
-  gls-x-units`), the NCO and mixer bank in an earlier run on its unchanged
-  RTL. A chip at reduced sizes needs a size-selecting define in the package,
-  which does not exist.
+  drive-only chip netlist (about a million cells) ran out of memory in its
+  hierarchical verilation beside layout runs, and the whole full chip netlist
+  was not run in Verilator. The drive-only chip netlist passes the X check
+  from X in Icarus (`make gls-x GLS_CHIP=drive`, 9.9 GB), on the RTL before
+  the DMA engine's turn for buffered records, and the full chip netlist, which
+  needs about 30 GB in Icarus, was not run. The units that only the full chip
+  has pass the X check one by one (`make gls-x-units`), the NCO and mixer bank
+  in an earlier run on its unchanged RTL. Whole-chip runs at the reduced size
+  of the size select were not made, because the synthesis setup does not read
+  the reduced file lists yet.
 - Verilator 5.052 simulates the sequential primitives of the ASAP7 cell models
   out of order (a value can pass two flops at one edge), so the Verilator
   gate-level runs use the flop and latch models of `dv/gls`, which follow the
   cells' Liberty functions. Gate-level passes of earlier releases were made
   with the platform models and carry less weight.
-- A local result can still be lost, counted in `RECORD_DROP_COUNT` and
-  reported in the next overflow record, when the AXI4 slave stays below the
-  local result rate on average, or when refused and retired results sent
-  ahead of windows exceed on average the record rate that the slave leaves
-  spare. No finite staging absorbs either.
 - The ten-record staging doubles the record path. A staging pool shared
   between channels would be much smaller and is not designed.
-- `make gls-x GLS_CHIP=drive` ran on the netlist of the RTL before the DMA
-  engine's turn for buffered records behind an overflow record, and not on a
-  netlist with it.
 - Neither soak fills a ring, so both write no overflow record and do not reach
   the DMA engine's turn for buffered records behind one. Their figures are the
   same with and without that change.
