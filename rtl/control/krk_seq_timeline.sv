@@ -44,7 +44,7 @@ module krk_seq_timeline
 
   localparam logic [DATA_W-1:0] PeriodLimit = DATA_W'(1) << PERIOD_W;
   localparam logic [DATA_W-1:0] PlayPeriodMin = DATA_W'(2);
-  localparam logic [DATA_W-1:0] AcquirePeriodMin = DATA_W'(WINDOW_MIN);
+  localparam logic [DATA_W-1:0] AcquirePeriodMin = DATA_W'(ACQUIRE_PERIOD_MIN);
 
   opcode_e op;
   instr_u instr;

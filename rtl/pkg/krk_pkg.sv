@@ -1,11 +1,17 @@
 // Karakul-QRS shared definitions
 
+// Size select: 16 qubits unless the build defines KRK_QUBITS as 24 or 4
+`ifndef KRK_QUBITS
+`define KRK_QUBITS 16
+`endif
+
 package krk_pkg;
 
   // Sizes
-  localparam int N_FEEDLINES = 2;
-  localparam int N_CHANNELS = 16;
-  localparam int N_SEQUENCERS = 16;
+  localparam int N_QUBITS = `KRK_QUBITS;
+  localparam int N_FEEDLINES = N_QUBITS > 16 ? 3 : 2;
+  localparam int N_CHANNELS = N_QUBITS;
+  localparam int N_SEQUENCERS = N_QUBITS;
   localparam int N_PARITY = 4;
   localparam int N_LANES = 6;
   localparam int N_REQ_SLOTS = 4;
@@ -14,9 +20,19 @@ package krk_pkg;
   localparam int QUEUE_DEPTH = 16;
   localparam int ACQ_ORDER_DEPTH = 8;
 
+  // Released record, link and instruction format. Its fields stay this wide at
+  // every size, so a reduced chip leaves the indices and mask bits of absent
+  // units unused. A size past FORMAT_UNITS needs the format with 5-bit indices.
+  localparam int FORMAT_INDEX_W = 4;
+  localparam int FORMAT_MASK_W = 16;
+  localparam int FORMAT_UNITS = 2 ** FORMAT_INDEX_W;
+
+  // Result bus: local, remote and parity slots
+  localparam int N_BUS_SLOTS = 2 * N_CHANNELS + N_PARITY;
+
   localparam int FEEDLINE_W = $clog2(N_FEEDLINES);
-  localparam int CHANNEL_W = 4;
-  localparam int SEQ_W = 4;
+  localparam int CHANNEL_W = FORMAT_INDEX_W;
+  localparam int SEQ_W = FORMAT_INDEX_W;
   localparam int PARITY_W = $clog2(N_PARITY);
   localparam int SLOT_W = $clog2(N_REQ_SLOTS);
   localparam int FRAME_SEL_W = $clog2(N_FRAMES);
@@ -50,7 +66,11 @@ package krk_pkg;
   localparam int COEF_W = 16;
   localparam int COEF_FRAC = 14;
   localparam int PROJ_W = 32;
-  localparam int WINDOW_MIN = 48;
+  // Shortest window, which also keeps the local record rate at two thirds of
+  // a record per cycle when the channel count grows past 16
+  localparam int WINDOW_MIN_FLOOR = 48;
+  localparam int WINDOW_MIN = 3 * N_CHANNELS > WINDOW_MIN_FLOOR ? 3 * N_CHANNELS : WINDOW_MIN_FLOOR;
+  localparam int ACQUIRE_PERIOD_MIN = WINDOW_MIN;
   localparam int WINDOW_MAX = 1024;
   localparam int LENGTH_W = 11;
   localparam int BASE_W = 8;
@@ -572,7 +592,7 @@ package krk_pkg;
     opcode_e op;
     logic [SLOT_W-1:0] slot;
     source_kind_e kind;
-    logic [3:0] index;
+    logic [CHANNEL_W-1:0] index;
     logic [SERIAL_W-1:0] serial;
     logic [45:32] unused;
     logic [31:0] offset;
@@ -583,8 +603,8 @@ package krk_pkg;
     logic [PARITY_W-1:0] unit;
     logic [SLOT_W-1:0] slot;
     logic [53:48] unused;
-    logic [N_CHANNELS-1:0] local_mask;
-    logic [N_CHANNELS-1:0] remote_mask;
+    logic [FORMAT_MASK_W-1:0] local_mask;
+    logic [FORMAT_MASK_W-1:0] remote_mask;
     logic [15:0] offset;
   } instr_arm_parity_t;
 
@@ -599,7 +619,7 @@ package krk_pkg;
 
   typedef struct packed {
     opcode_e op;
-    logic [N_SEQUENCERS-1:0] mask;
+    logic [FORMAT_MASK_W-1:0] mask;
     logic [3:0] rd;
     logic [37:32] unused;
     logic [31:0] timeout;
