@@ -11,10 +11,13 @@ YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 PYTHON ?= python3
 
-# Builds and their top modules
-BUILDS := full drive
+# Builds and their top modules. The _q4 builds are the reduced size of four
+# qubits, whose file lists define KRK_QUBITS and include the default lists.
+BUILDS := full drive full_q4 drive_q4
 top_full := krk_qrs_top
 top_drive := krk_qrs_drive_top
+top_full_q4 := krk_qrs_top
+top_drive_q4 := krk_qrs_drive_top
 
 VLT := scripts/verilator.vlt
 LINT_FLAGS := --lint-only --quiet -Wall --assert $(VLT)

@@ -14,7 +14,7 @@ module krk_barrier
 );
 
   localparam int NumSeq = N_SEQUENCERS;
-  localparam int IndexW = SEQ_W;
+  localparam int IndexW = SEQ_SEL_W;
   localparam int KeyW = TS_W + PHASE_W;
   localparam int Levels = $clog2(NumSeq);
 

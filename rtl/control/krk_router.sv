@@ -240,8 +240,8 @@ module krk_router
     logic armed;
 
     assign bound = parity_enable[u] && 32'(parity_owner[u]) < NumSequencers;
-    assign owner_arm = bound ? parity_arm_i[parity_owner[u]] : '0;
-    assign owner_reset = bound && soft_reset_i[parity_owner[u]];
+    assign owner_arm = bound ? parity_arm_i[SEQ_SEL_W'(parity_owner[u])] : '0;
+    assign owner_reset = bound && soft_reset_i[SEQ_SEL_W'(parity_owner[u])];
     assign cancel = owner_reset;
     assign parity_arm_accept[u] = owner_arm.valid && 32'(owner_arm.unit) == u && !owner_reset;
 

@@ -43,8 +43,8 @@ module krk_router_regs
   assign last_word = offset[3:2];
   assign last_hit = offset[1:0] == 2'b00
       && offset[OffsetW-1:8] == LastResultOffset[OffsetW-1:8]
-      && 32'(offset[7:4]) < NumChannels;
-  assign last_channel = last_hit ? offset[7:4] : '0;
+      && 32'(offset[4+:CHANNEL_W]) < NumChannels;
+  assign last_channel = last_hit ? offset[4+:CHANNEL_W] : '0;
 
   // Form the record of a last result
   function automatic result_record_t to_record(result_t result);
@@ -71,7 +71,7 @@ module krk_router_regs
   logic [WordsPerRecord-1:0][REG_DATA_W-1:0] live_words;
   logic [WordsPerRecord-1:0][REG_DATA_W-1:0] snapshot_words;
 
-  assign live_record = to_record(last_local_i[last_channel]);
+  assign live_record = to_record(last_local_i[CHANNEL_SEL_W'(last_channel)]);
   assign live_words  = live_record;
 
   // Registers

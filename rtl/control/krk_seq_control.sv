@@ -383,8 +383,8 @@ module krk_seq_control
           arm_d.index = CHANNEL_W'(instr.arm_parity.unit);
           parity_arm_d.valid = 1'b1;
           parity_arm_d.unit = instr.arm_parity.unit;
-          parity_arm_d.local_mask = instr.arm_parity.local_mask;
-          parity_arm_d.remote_mask = instr.arm_parity.remote_mask;
+          parity_arm_d.local_mask = N_CHANNELS'(instr.arm_parity.local_mask);
+          parity_arm_d.remote_mask = N_CHANNELS'(instr.arm_parity.remote_mask);
         end
         OP_ACQUIRE: begin
           arm_d.valid  = instr.acquire.arm_enable;
@@ -437,7 +437,7 @@ module krk_seq_control
     barrier_req_d.cursor = cursor_i.cycle;
     barrier_req_d.cursor_phase = cursor_i.phase;
     if (!barrier_active_q) begin
-      barrier_req_d.mask = instr.barrier.mask | self_mask;
+      barrier_req_d.mask = N_SEQUENCERS'(instr.barrier.mask) | self_mask;
       barrier_req_d.timeout_at = now_i + instr.barrier.timeout;
     end
   end

@@ -211,12 +211,19 @@ module krk_seq_fetch
     field_illegal = 1'b0;
     unique case (op)
       OP_NOP, OP_HALT, OP_JUMP, OP_DBNZ, OP_ADVANCE_R, OP_CURSOR_SYNC, OP_PLAY, OP_ACQUIRE,
-          OP_CANCEL, OP_FRAME_ADD, OP_FRAME_ADD_R, OP_ARM_PARITY, OP_WAIT, OP_BARRIER: begin
+          OP_CANCEL, OP_FRAME_ADD, OP_FRAME_ADD_R, OP_WAIT: begin
       end
       OP_BRANCH: field_illegal = instr.branch.cond[3];
       OP_ALU, OP_ALUI: field_illegal = instr.alu.func[3];
       OP_ADVANCE: field_illegal = 32'(instr.advance.phase) >= PHASES_PER_CYCLE;
-      OP_ARM: field_illegal = instr.arm.kind == source_kind_e'(2'd3);
+      // Naming a channel or sequencer that this size lacks is illegal
+      OP_ARM:
+      field_illegal = instr.arm.kind == source_kind_e'(2'd3) ||
+          instr.arm.kind != SRC_KIND_PARITY && ABSENT_CHANNELS[instr.arm.index];
+      OP_ARM_PARITY:
+      field_illegal = ((instr.arm_parity.local_mask | instr.arm_parity.remote_mask) &
+                       ABSENT_CHANNELS) != '0;
+      OP_BARRIER: field_illegal = (instr.barrier.mask & ABSENT_SEQUENCERS) != '0;
       default: op_legal = 1'b0;
     endcase
   end

@@ -103,7 +103,7 @@ module krk_wait_unit
     assign testing = arm_hit ? !arm_hidden : armed_q && !status_q.filled;
 
     // Select with a one-hot AND-OR tree, which maps to about 40 % fewer cells
-    // than an indexed multiplexer over 36 results
+    // than an indexed multiplexer over every kept result
     always_comb begin
       candidate = '0;
       for (int b = 0; b < NumBus; b++) begin

@@ -29,12 +29,13 @@ module krk_link_rx
 );
 
   localparam int NumChannels = N_CHANNELS;
+  localparam int SlotW = $clog2(NumChannels);
   localparam int WordsW = $clog2(LINK_MAX_RESULTS / 2 + 1);
   localparam int WordCountW = $clog2(LINK_MAX_RESULTS / 2 + 3);
   localparam logic [LINK_CRC_W-1:0] CrcInit = 16'hFFFF;
 
   // Entries address their slot by channel field
-  `KRK_ASSERT_INIT(channel_field_fits, NumChannels == 2 ** CHANNEL_W)
+  `KRK_ASSERT_INIT(channel_field_fits, NumChannels <= 2 ** CHANNEL_W)
 
   typedef enum logic [1:0] {
     RxIdle,
@@ -105,6 +106,10 @@ module krk_link_rx
   link_entry_t first;
   link_entry_t second;
   logic second_valid;
+  logic [SlotW-1:0] first_slot;
+  logic [SlotW-1:0] second_slot;
+  logic first_present;
+  logic second_present;
   logic header_ok;
   logic sequence_gap;
   logic [LINK_SEQ_W-1:0] gap_expect;
@@ -134,6 +139,18 @@ module krk_link_rx
   assign first = port_data_q[LINK_W-1:LINK_ENTRY_W];
   assign second = port_data_q[LINK_ENTRY_W-1:0];
   assign second_valid = !(words_left_q == WordsW'(1) && count_q[0]);
+  assign first_slot = SlotW'(first.channel);
+  assign second_slot = SlotW'(second.channel);
+
+  // Spoil the packet on an entry for a channel this size lacks, as on a
+  // duplicate, so its results end as flagged timeouts and an error record
+  if (NumChannels < 2 ** CHANNEL_W) begin : g_absent_channels
+    assign first_present  = first.channel < CHANNEL_W'(NumChannels);
+    assign second_present = second.channel < CHANNEL_W'(NumChannels);
+  end else begin : g_all_channels
+    assign first_present  = 1'b1;
+    assign second_present = 1'b1;
+  end
   assign header_ok = header.count != '0 && 32'(header.count) <= LINK_MAX_RESULTS;
   assign crc_trailer = port_data_q[LINK_CRC_W-1:0];
   assign crc_start = port_sop_q ? CrcInit : crc_q;
@@ -206,17 +223,17 @@ module krk_link_rx
           if (words_left_q != '0) begin
             // Result word, first entry in the upper half
             words_left_d = words_left_q - 1'b1;
-            if (slot_valid_q[first.channel]) begin
+            if (slot_valid_q[first_slot] || !first_present) begin
               duplicate_d = 1'b1;
             end
-            slot_valid_d[first.channel] = 1'b1;
-            slot_d[first.channel] = first;
+            slot_valid_d[first_slot] = 1'b1;
+            slot_d[first_slot] = first;
             if (second_valid) begin
-              if (slot_valid_d[second.channel]) begin
+              if (slot_valid_d[second_slot] || !second_present) begin
                 duplicate_d = 1'b1;
               end
-              slot_valid_d[second.channel] = 1'b1;
-              slot_d[second.channel] = second;
+              slot_valid_d[second_slot] = 1'b1;
+              slot_d[second_slot] = second;
             end
           end else begin
             // Trailer

@@ -33,6 +33,14 @@ package krk_pkg;
   localparam int FEEDLINE_W = $clog2(N_FEEDLINES);
   localparam int CHANNEL_W = FORMAT_INDEX_W;
   localparam int SEQ_W = FORMAT_INDEX_W;
+  localparam int CHANNEL_SEL_W = $clog2(N_CHANNELS);
+  localparam int SEQ_SEL_W = $clog2(N_SEQUENCERS);
+
+  // Format mask bits of the units a reduced size lacks
+  localparam logic [FORMAT_MASK_W-1:0] ABSENT_CHANNELS =
+      FORMAT_MASK_W'(~((64'(1) << N_CHANNELS) - 1));
+  localparam logic [FORMAT_MASK_W-1:0] ABSENT_SEQUENCERS =
+      FORMAT_MASK_W'(~((64'(1) << N_SEQUENCERS) - 1));
   localparam int PARITY_W = $clog2(N_PARITY);
   localparam int SLOT_W = $clog2(N_REQ_SLOTS);
   localparam int FRAME_SEL_W = $clog2(N_FRAMES);

@@ -92,8 +92,9 @@ module krk_capture
   adc_word_t raw;
   cplx_sample_t mixed;
 
+  // Capture an absent channel as invalid samples
   assign raw   = adc_i[source_q[FEEDLINE_W-1:0]];
-  assign mixed = sample_i[source_q];
+  assign mixed = ABSENT_CHANNELS[source_q] ? '0 : sample_i[CHANNEL_SEL_W'(source_q)];
 
   always_comb begin
     raw_word = '0;
@@ -118,7 +119,8 @@ module krk_capture
   logic window_reached;
   logic start_now;
 
-  assign acquire_taken = acq_event_i[trigger_q].valid && acq_ready_i[trigger_q];
+  assign acquire_taken = !ABSENT_CHANNELS[trigger_q] &&
+      acq_event_i[CHANNEL_SEL_W'(trigger_q)].valid && acq_ready_i[CHANNEL_SEL_W'(trigger_q)];
   assign window_reached = pending_q && time_reached(source_time_q[DEADLINE_W-1:0], deadline_q);
   assign start_now = !soft_reset_q && (start_cmd_q || window_reached);
 

@@ -91,6 +91,16 @@ module krk_qrs_top
   reg_req_t capture_data_req;
   reg_rsp_t capture_data_rsp;
 
+  // Check the sizes this build supports
+  if (N_QUBITS != 4 && N_QUBITS != 16 && N_QUBITS != 24) begin : g_size_unknown
+    $fatal(1, "KRK_QUBITS is %0d, but the sizes built are 4, 16 and 24 qubits", N_QUBITS);
+  end
+  if (N_CHANNELS > FORMAT_UNITS || N_SEQUENCERS > FORMAT_MASK_W) begin : g_size_needs_format
+    $fatal(1, "%0d qubits need the format with 5-bit channel and sequencer indices", N_QUBITS);
+  end
+  `KRK_ASSERT_INIT(feedlines_supported, N_FEEDLINES == 2 || N_FEEDLINES == 3)
+  `KRK_ASSERT_INIT(window_min_supported, WINDOW_MIN >= 48 && WINDOW_MIN >= 3 * N_CHANNELS)
+
   // Release the reset synchronously
   krk_reset_sync u_reset_sync (
       .clk_i (clk_i),
