@@ -18,7 +18,7 @@ Make targets
    * - Target
      - What it does
    * - ``make lint``
-     - Verilator ``--lint-only -Wall`` and slang on both builds, then a Verible
+     - Verilator ``--lint-only -Wall`` and slang on the four builds, then a Verible
        format check of every file under ``rtl/``
    * - ``make test``
      - Builds and runs every unit and top-level test, then prints one line per

@@ -79,6 +79,76 @@ Sizes
      - 8
      - cycles by which an acquire leaves its queue ahead of its window
 
+Size select
+~~~~~~~~~~~
+
+The define ``KRK_QUBITS`` selects the size of the package. It is 16 unless the
+build defines it, and the ``_q4`` file lists define it as 4 for gate-level runs
+of a whole chip netlist and for quick tests. The port widths above and below
+follow the size. The logic of a channel or a sequencer, ``N_PARITY``,
+``N_REQ_SLOTS`` and the queue depths do not change with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``KRK_QUBITS``
+     - ``N_FEEDLINES``
+     - ``N_CHANNELS``, ``N_SEQUENCERS``
+     - Result bus slots
+     - Shortest window
+     - File lists
+   * - 16 (default)
+     - 2
+     - 16
+     - 36
+     - 48 cycles
+     - ``rtl/krk_full.f``, ``rtl/krk_drive.f``
+   * - 4
+     - 2
+     - 4
+     - 12
+     - 48 cycles
+     - ``rtl/krk_full_q4.f``, ``rtl/krk_drive_q4.f``
+   * - 24
+     - 3
+     - 24
+     - 52
+     - 72 cycles
+     - none
+
+The result bus has 2 x ``N_CHANNELS`` + ``N_PARITY`` slots. The shortest window
+is the larger of 48 and 3 x ``N_CHANNELS`` cycles, and the shortest period of a
+periodic ``ACQUIRE`` equals it. The error collector takes 3 x ``N_SEQUENCERS`` +
+``N_CHANNELS`` + ``N_FEEDLINES`` + 4 sources in the full chip (70 at sixteen
+qubits) and 2 x ``N_SEQUENCERS`` + 3 in the drive-only chip.
+
+The record, link and instruction formats keep 4-bit channel and sequencer
+indices and 16-bit masks at every size, so they cannot name channel 16. The
+24-qubit size needs the format with 5-bit indices, and until that format is in
+place both tops stop elaboration with the message "24 qubits need the format
+with 5-bit channel and sequencer indices". Any other value than 4, 16 and 24
+stops elaboration as well.
+
+At four qubits the format fields name units that the chip does not have. They
+behave as follows:
+
+- Mask bits of absent sequencers or channels in ``START_MASK``,
+  ``SEQ_DONE_STATUS``, ``SEQ_HALT_STATUS``, ``TX_EXPORT_MASK`` and
+  ``REMOTE_RECORD_ENABLE`` read as zero and ignore writes.
+- The register windows of absent channels and sequencers (NCO, readout,
+  weights, sequencer and instruction memory) and their last-result records in
+  the router window answer DECERR, as the windows of absent units do in the
+  drive-only chip.
+- An ``ARM`` of a local or remote channel that is absent, an ``ARM_PARITY``
+  whose masks set the bit of an absent channel and a ``BARRIER`` whose mask sets
+  the bit of an absent sequencer are illegal instructions.
+- A parity owner register that names an absent sequencer binds the unit to no
+  sequencer, so every ``ARM_PARITY`` of it halts with the not-owner cause.
+- A link packet with an entry for an absent channel is dropped whole as a
+  framing error, as a packet with two entries for one channel is.
+- A capture whose ``CTRL`` source is an absent channel writes entries with the
+  valid bit clear, and an arm whose trigger channel is absent never starts.
+
 Ports
 -----
 

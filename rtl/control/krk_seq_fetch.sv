@@ -201,6 +201,7 @@ module krk_seq_fetch
   instr_u instr;
   logic op_legal;
   logic field_illegal;
+  logic names_absent;
   seq_decoded_t decoded;
 
   assign instr = head_entry.word;
@@ -211,20 +212,25 @@ module krk_seq_fetch
     field_illegal = 1'b0;
     unique case (op)
       OP_NOP, OP_HALT, OP_JUMP, OP_DBNZ, OP_ADVANCE_R, OP_CURSOR_SYNC, OP_PLAY, OP_ACQUIRE,
-          OP_CANCEL, OP_FRAME_ADD, OP_FRAME_ADD_R, OP_WAIT: begin
+          OP_CANCEL, OP_FRAME_ADD, OP_FRAME_ADD_R, OP_ARM_PARITY, OP_WAIT, OP_BARRIER: begin
       end
       OP_BRANCH: field_illegal = instr.branch.cond[3];
       OP_ALU, OP_ALUI: field_illegal = instr.alu.func[3];
       OP_ADVANCE: field_illegal = 32'(instr.advance.phase) >= PHASES_PER_CYCLE;
-      // Naming a channel or sequencer that this size lacks is illegal
-      OP_ARM:
-      field_illegal = instr.arm.kind == source_kind_e'(2'd3) ||
-          instr.arm.kind != SRC_KIND_PARITY && ABSENT_CHANNELS[instr.arm.index];
-      OP_ARM_PARITY:
-      field_illegal = ((instr.arm_parity.local_mask | instr.arm_parity.remote_mask) &
-                       ABSENT_CHANNELS) != '0;
-      OP_BARRIER: field_illegal = (instr.barrier.mask & ABSENT_SEQUENCERS) != '0;
+      OP_ARM: field_illegal = instr.arm.kind == source_kind_e'(2'd3);
       default: op_legal = 1'b0;
+    endcase
+  end
+
+  // Refuse a channel or sequencer that this size lacks
+  always_comb begin
+    unique case (op)
+      OP_ARM: names_absent = instr.arm.kind != SRC_KIND_PARITY && ABSENT_CHANNELS[instr.arm.index];
+      OP_ARM_PARITY:
+      names_absent = ((instr.arm_parity.local_mask | instr.arm_parity.remote_mask) &
+                      ABSENT_CHANNELS) != '0;
+      OP_BARRIER: names_absent = (instr.barrier.mask & ABSENT_SEQUENCERS) != '0;
+      default: names_absent = 1'b0;
     endcase
   end
 
@@ -240,7 +246,7 @@ module krk_seq_fetch
     end else if (head_entry.range_error) begin
       decoded.fault = 1'b1;
       decoded.cause = ERR_PC_RANGE;
-    end else if (!op_legal || field_illegal) begin
+    end else if (!op_legal || field_illegal || names_absent) begin
       decoded.fault = 1'b1;
       decoded.cause = ERR_ILLEGAL_OPCODE;
     end else if (op == OP_ACQUIRE && !FULL_BUILD) begin

@@ -30,12 +30,21 @@ The design review and the test that covers each finding are in
 
 ## Builds
 
-| Build | Top | File list |
-|---|---|---|
-| Full chip | `krk_qrs_top` | `rtl/krk_full.f` |
-| Drive-only chip | `krk_qrs_drive_top` | `rtl/krk_drive.f` |
+| Build | Top | Qubits | File list |
+|---|---|---|---|
+| Full chip | `krk_qrs_top` | 16 | `rtl/krk_full.f` |
+| Drive-only chip | `krk_qrs_drive_top` | 16 | `rtl/krk_drive.f` |
+| Full chip, reduced | `krk_qrs_top` | 4 | `rtl/krk_full_q4.f` |
+| Drive-only chip, reduced | `krk_qrs_drive_top` | 4 | `rtl/krk_drive_q4.f` |
 
-Both builds come from one source tree. The drive-only chip has the sixteen
+The define `KRK_QUBITS` sets the size (16 by default). The reduced builds have
+two feedlines, four channels and four sequencers, for gate-level runs and quick
+tests, and `make lint` and `make elab` cover them. The 24-qubit size stops at
+elaboration, because it needs the format with 5-bit channel and sequencer
+indices. The sizes and the behaviour of absent units are given in
+[doc/interface.rst](doc/interface.rst).
+
+All builds come from one source tree. The drive-only chip has the sixteen
 sequencers, their trigger queues, the router, the link receiver, the record
 path with the result DMA and the host interface, and no readout path, link
 transmitter or capture buffer.
@@ -43,10 +52,10 @@ transmitter or capture buffer.
 ## Running
 
 ```
-make lint      # Verilator -Wall and slang on both builds, Verible format check
+make lint      # Verilator -Wall and slang on the four builds, Verible format check
 make test      # unit and top-level tests, closing with "N passed, N failed"
 make coverage  # line, branch and cover-point coverage of rtl/ from the data make test left
-make elab      # Yosys read_slang of both builds: no latch, loop, undriven or multiply driven net
+make elab      # Yosys read_slang of the four builds: no latch, loop, undriven or multiply driven net
 make mutants   # the deliberate one-line faults of dv/mutants.tsv against their catching tests
 make formal    # SymbiYosys proofs of the event queue, router, integrator, record path and DMA engine
 make accuracy  # 200,000 readout shots against the float64 model
