@@ -565,6 +565,59 @@ module tb_krk_integrator;
     end
   endtask
 
+  // Windows of exactly WINDOW_MIN cycles back to back: one chain whose
+  // windows take the contexts in turn, then one chain per context, each
+  // window booked behind the one before it in its own context
+  task automatic scenario_minimum_windows();
+    localparam int Windows = 12;
+    bit [SERIAL_W-1:0] serial;
+    int first;
+    int booked;
+    int used[2];
+    $display("scenario: back-to-back windows of the minimum length, %0d cycles", WINDOW_MIN);
+
+    // Contexts in turn
+    first = result_log.size();
+    booked = model.booked_context.size();
+    for (int k = 0; k < Windows; k++) begin
+      acquire(40 + k * WINDOW_MIN, WINDOW_MIN, $urandom_range(0, (WEIGHT_DEPTH - WINDOW_MIN) / 4), 0,
+              serial);
+    end
+    wait_quiet();
+    check(result_log.size() - first == Windows, "one result per window of the single chain");
+    for (int k = 0; k < Windows && booked + k < model.booked_context.size(); k++) begin
+      check(model.booked_context[booked+k] == k % 2, $sformatf(
+            "single chain window %0d in context %0d", k, model.booked_context[booked+k]));
+    end
+    for (int r = first; r < result_log.size(); r++) begin
+      check(result_log[r].window.flags[5:0] == '0, $sformatf(
+            "single chain window %0d flags %b", r - first, result_log[r].window.flags));
+    end
+
+    // One chain per context, half a window apart
+    first = result_log.size();
+    booked = model.booked_context.size();
+    for (int k = 0; k < Windows; k++) begin
+      acquire(40 + k * WINDOW_MIN, WINDOW_MIN, $urandom_range(0, (WEIGHT_DEPTH - WINDOW_MIN) / 4), 0,
+              serial);
+      acquire(40 + k * WINDOW_MIN + WINDOW_MIN / 2, WINDOW_MIN,
+              $urandom_range(0, (WEIGHT_DEPTH - WINDOW_MIN) / 4), 0, serial);
+    end
+    wait_quiet();
+    check(result_log.size() - first == 2 * Windows, "one result per window of the two chains");
+    used = '{0, 0};
+    for (int b = booked; b < model.booked_context.size(); b++) begin
+      if (model.booked_context[b] >= 0) used[model.booked_context[b]]++;
+    end
+    check(used[0] == Windows && used[1] == Windows, $sformatf(
+          "two chains: %0d windows in context A and %0d in B, expected %0d each", used[0], used[1],
+          Windows));
+    for (int r = first; r < result_log.size(); r++) begin
+      check(result_log[r].window.flags[5:0] == '0, $sformatf(
+            "two chains window %0d flags %b", r - first, result_log[r].window.flags));
+    end
+  endtask
+
   // A short window ends first and waits for the long one; then book around it
   task automatic scenario_held_result();
     bit [SERIAL_W-1:0] s[4];
@@ -1206,6 +1259,7 @@ module tb_krk_integrator;
     if (mode == "booking") begin
       scenario_booking_sweep();
     end
+    if (mode == "minimum") scenario_minimum_windows();
     if (mode == "all") begin
       scenario_booking();
       scenario_overlap();
@@ -1235,12 +1289,12 @@ module tb_krk_integrator;
       scenario_full_scale();
       scenario_wrap();
     end
-    if (mode != "booking") scenario_random(random_windows);
+    if (mode != "booking" && mode != "minimum") scenario_random(random_windows);
 
     check(model.failures == 0, "model consistency");
     check(windows_seen > 0, "windows integrated");
     check(busy_seen[3] > 0, "both contexts busy at once");
-    if (mode != "booking") begin
+    if (mode != "booking" && mode != "minimum") begin
       for (int f = 0; f < 7; f++) check(flag_seen[f] > 0, $sformatf("result flag %0d seen", f));
       for (int s = 0; s < 3; s++) check(state_seen[s] > 0, $sformatf("state %0d seen", s));
     end

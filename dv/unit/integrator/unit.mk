@@ -16,6 +16,13 @@ $(eval $(call krk_sv_test,integrator_booking,tb_krk_integrator,$(INTEGRATOR_TB),
 $(eval $(call krk_sv_test,integrator_random,tb_krk_integrator,$(INTEGRATOR_TB),32,\
   $(INTEGRATOR_TB_FLAGS),+mode=random +windows=6000))
 
+# Back-to-back windows of the minimum length at each size built. The reduced
+# size has a bench of its own, because KRK_QUBITS sets the package.
+$(eval $(call krk_sv_test,integrator_min_windows,tb_krk_integrator,$(INTEGRATOR_TB),34,\
+  $(INTEGRATOR_TB_FLAGS),+mode=minimum))
+$(eval $(call krk_sv_test,integrator_min_windows_reduced,tb_krk_integrator,$(INTEGRATOR_TB),34,\
+  $(INTEGRATOR_TB_FLAGS) +define+KRK_QUBITS=4,+mode=minimum))
+
 # Proof of the order store: one result per acquire taken, in acquire order
 SBY ?= sby
 FORMAL_TARGETS += formal-integrator
