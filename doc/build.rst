@@ -380,6 +380,32 @@ the tests of an executable with ``--list``.
      - a full chip and a drive-only chip
      - ``KRK_TWO_CHIP_TEST(name)``
 
+The define ``KRK_QUBITS`` selects the size of a build, and ``dv/top/top.mk``
+passes the same value to Verilator and to the C++ compile, because the harness
+and the reference model take every count and mask from ``dv/top/sizes.h``. The
+widths of the released formats (4-bit channel and sequencer indices, 16-bit
+masks) are named constants of their own there and do not change with the size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Folder
+     - Executables
+     - Tests
+   * - 16 qubits (default)
+     - ``build/top-tb``
+     - all three
+     - every ``top_*`` test
+   * - 4 qubits (reduced)
+     - ``build/top-tb-reduced``
+     - ``krk_top_full``
+     - ``top_*_reduced``
+
+``make top-tb-reduced`` builds the reduced full chip. The 24-qubit chip does
+not build yet, because its indices do not fit the released formats, and
+``dv/top/sizes.h`` stops the compile with that reason.
+
 ``make top-tb`` builds all three. The generated evaluation code is compiled
 with ``TOP_TB_OPT_FAST`` (``-Os``) and the constructor and initialization code
 with ``TOP_TB_OPT_SLOW`` (``-O0``), and you can override either on the command

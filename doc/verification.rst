@@ -30,15 +30,17 @@ Testbenches
      - ``barrier``, ``common_*``, ``discriminator``, ``dma_directed``,
        ``dma_random``, ``event_queue_trigger``, ``event_queue_acquire``,
        ``host``, ``error_collector``, ``integrator``, ``integrator_booking``,
-       ``integrator_random``, ``link``, ``router_random``, ``sequencer_full``,
-       ``sequencer_drive``, ``timebase``
+       ``integrator_random``, ``integrator_min_windows``,
+       ``integrator_min_windows_reduced``, ``link``, ``router_random``,
+       ``sequencer_full``, ``sequencer_drive``, ``timebase``
      - a model class in the testbench, and for the event queue and the router
        the checkers that the proofs also use
    * - Unit, C++
      - ``ingress``, ``nco_mixer``, ``nco_sfdr``
      - bit-exact C++ models, and a NumPy FFT for the SFDR
    * - Top level, one chip
-     - every ``top_*`` test on ``krk_top_full`` or ``krk_top_drive``
+     - every ``top_*`` test on ``krk_top_full`` or ``krk_top_drive``, and the
+       ``top_*_reduced`` tests on the full chip at 4 qubits
      - the reference model and the scoreboard
    * - Top level, two chips
      - ``top_two_chip_sync`` and every ``top_link_*`` and ``top_soak_two``

@@ -9,6 +9,8 @@
 #include <utility>
 #include <vector>
 
+#include "sizes.h"
+
 namespace krk::assembler {
 
 enum Opcode : unsigned {
@@ -130,7 +132,7 @@ inline uint64_t play_if(unsigned reg, unsigned state, unsigned wave, unsigned am
 
 struct Acquire {
   unsigned serial = 0;
-  unsigned length = 48;
+  unsigned length = kWindowMin;
   unsigned base = 0;  // in weights, a multiple of four
   unsigned id = 0;
   unsigned period_reg = 0;

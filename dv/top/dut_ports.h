@@ -8,8 +8,6 @@
 
 namespace krk {
 
-constexpr unsigned kTriggerPorts = 16;
-
 // Full is false for the drive-only top, which has no converter inputs and no
 // link transmitter
 template <typename Top, bool Full>
@@ -52,12 +50,12 @@ class TopPorts : public DutPorts {
 
     // Converters
     if constexpr (Full) {
-      for (unsigned f = 0; f < 2; ++f) {
+      for (unsigned f = 0; f < kFeedlines; ++f) {
         const AdcCycle& adc = pins.adc[f];
         set_bits(dut.adc_valid_i, f, 1, adc.valid);
-        set_bits(dut.adc_overrange_i, f * 6, 6, adc.overrange);
-        for (unsigned k = 0; k < 6; ++k) {
-          set_bits(dut.adc_sample_i, (f * 6 + k) * 12, 12, static_cast<uint16_t>(adc.sample[k]) & 0xFFF);
+        set_bits(dut.adc_overrange_i, f * kLanes, kLanes, adc.overrange);
+        for (unsigned k = 0; k < kLanes; ++k) {
+          set_bits(dut.adc_sample_i, (f * kLanes + k) * 12, 12, static_cast<uint16_t>(adc.sample[k]) & 0xFFF);
         }
       }
     }

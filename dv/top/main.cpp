@@ -71,8 +71,8 @@ int main(int argc, char** argv) {
     return 2;
   }
 
-  std::printf("%s: seed %llu, %s build\n", options.test.c_str(), static_cast<unsigned long long>(options.seed),
-              bench_name());
+  std::printf("%s: seed %llu, %s build, %u qubits\n", options.test.c_str(),
+              static_cast<unsigned long long>(options.seed), bench_name(), krk::kQubits);
   krk::Bench bench(options, argc, argv);
 #if KRK_BENCH == 1
   krk::Harness& harness = bench.add_chip(krk::make_drive_ports(bench.context(), "drive"));

@@ -193,13 +193,13 @@ void Converter::add_saturation(unsigned feedline, uint64_t start, uint64_t lengt
 
 void Converter::clear_impairments() { impairments_.clear(); }
 
-void Converter::generate(uint64_t cycle, std::array<AdcCycle, 2>& out) {
+void Converter::generate(uint64_t cycle, std::array<AdcCycle, kFeedlines>& out) {
   std::normal_distribution<double> gauss(0.0, 1.0);
-  std::array<std::array<double, 6>, 2> value{};
+  std::array<std::array<double, kLanes>, kFeedlines> value{};
 
   // Offset and noise
-  for (unsigned f = 0; f < 2; ++f) {
-    for (unsigned k = 0; k < 6; ++k) value[f][k] = offset_[f] + (noise_ > 0 ? noise_ * gauss(rng_) : 0.0);
+  for (unsigned f = 0; f < kFeedlines; ++f) {
+    for (unsigned k = 0; k < kLanes; ++k) value[f][k] = offset_[f] + (noise_ > 0 ? noise_ * gauss(rng_) : 0.0);
   }
 
   // Readout responses, coherent with the reference cycle
@@ -212,7 +212,7 @@ void Converter::generate(uint64_t cycle, std::array<AdcCycle, 2>& out) {
       if (sample < injection.first_sample || sample >= injection.end_sample) continue;
       uint32_t phase = static_cast<uint32_t>(tone.frequency * (sample - reference_cycle_ * 6));
       double angle = kTwoPi * phase / 4294967296.0 + tone.phase[injection.state];
-      value[tone.feedline & 1][k] += tone.amplitude[injection.state] * std::cos(angle);
+      value[tone.feedline % kFeedlines][k] += tone.amplitude[injection.state] * std::cos(angle);
     }
   }
   injections_.erase(std::remove_if(injections_.begin(), injections_.end(),
@@ -220,7 +220,7 @@ void Converter::generate(uint64_t cycle, std::array<AdcCycle, 2>& out) {
                     injections_.end());
 
   // Quantize
-  for (unsigned f = 0; f < 2; ++f) {
+  for (unsigned f = 0; f < kFeedlines; ++f) {
     AdcCycle& adc = out[f];
     adc = AdcCycle{};
     for (unsigned k = 0; k < 6; ++k) {
@@ -232,7 +232,7 @@ void Converter::generate(uint64_t cycle, std::array<AdcCycle, 2>& out) {
   // Impairments
   for (const Impairment& impairment : impairments_) {
     if (cycle < impairment.start || cycle >= impairment.end) continue;
-    AdcCycle& adc = out[impairment.feedline & 1];
+    AdcCycle& adc = out[impairment.feedline % kFeedlines];
     switch (impairment.kind) {
       case Impairment::Gap:
         adc.valid = false;
@@ -257,7 +257,7 @@ void Converter::generate(uint64_t cycle, std::array<AdcCycle, 2>& out) {
 
   // Caller's source replaces everything
   if (source_) {
-    for (unsigned f = 0; f < 2; ++f) source_(cycle, f, out[f]);
+    for (unsigned f = 0; f < kFeedlines; ++f) source_(cycle, f, out[f]);
   }
 
   if (recording_) {
@@ -313,7 +313,7 @@ size_t WaveGen::count(unsigned port) const {
 
 void QubitModel::on_trigger(const Trigger& trigger) {
   unsigned qubit = trigger.port;
-  if (qubit >= 16 || !enabled_[qubit]) return;
+  if (qubit >= kChannels || !enabled_[qubit]) return;
   const QubitConfig& config = config_[qubit];
 
   if (trigger.wave == config.readout_wave) {

@@ -14,6 +14,7 @@
 
 #include "model/link.h"
 #include "records.h"
+#include "sizes.h"
 
 namespace krk {
 
@@ -151,11 +152,11 @@ class Converter {
   }
 
   // Samples of a cycle, called once per cycle in order
-  void generate(uint64_t cycle, std::array<AdcCycle, 2>& out);
+  void generate(uint64_t cycle, std::array<AdcCycle, kFeedlines>& out);
 
   // Driven cycles, kept while recording is on
   void set_recording(bool on) { recording_ = on; }
-  const std::deque<std::array<AdcCycle, 2>>& history() const { return history_; }
+  const std::deque<std::array<AdcCycle, kFeedlines>>& history() const { return history_; }
   uint64_t history_first_cycle() const { return history_first_; }
 
  private:
@@ -174,8 +175,8 @@ class Converter {
     uint64_t end;
   };
 
-  std::array<ChannelTone, 16> tones_{};
-  std::array<double, 2> offset_{};
+  std::array<ChannelTone, kChannels> tones_{};
+  std::array<double, kFeedlines> offset_{};
   std::vector<Injection> injections_;
   std::vector<Impairment> impairments_;
   std::function<void(uint64_t, unsigned, AdcCycle&)> source_;
@@ -183,7 +184,7 @@ class Converter {
   uint64_t reference_cycle_ = 0;
   std::mt19937_64 rng_{2};
   bool recording_ = false;
-  std::deque<std::array<AdcCycle, 2>> history_;
+  std::deque<std::array<AdcCycle, kFeedlines>> history_;
   uint64_t history_first_ = 0;
 };
 
@@ -260,9 +261,9 @@ class QubitModel {
   void on_trigger(const Trigger& trigger);
 
  private:
-  std::array<QubitConfig, 16> config_{};
-  std::array<unsigned, 16> state_{};
-  std::array<bool, 16> enabled_{};
+  std::array<QubitConfig, kChannels> config_{};
+  std::array<unsigned, kChannels> state_{};
+  std::array<bool, kChannels> enabled_{};
   std::vector<Readout> readouts_;
   Converter* converter_ = nullptr;
   std::mt19937_64 rng_{3};

@@ -63,7 +63,7 @@ struct PinInputs {
   AxiSignals axi;
   LinkSignals link;
   bool sync = false;
-  std::array<AdcCycle, 2> adc{};
+  std::array<AdcCycle, kFeedlines> adc{};
 };
 
 struct PinOutputs {

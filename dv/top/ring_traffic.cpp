@@ -10,7 +10,7 @@ namespace krk {
 namespace as = assembler;
 
 void setup_record_channels(Harness& tb, uint32_t mask, unsigned weights) {
-  for (unsigned channel = 0; channel < 16; ++channel) {
+  for (unsigned channel = 0; channel < kChannels; ++channel) {
     if (!((mask >> channel) & 1)) continue;
     tests::setup_readout(tb, channel, 120.0, weights);
     QubitConfig qubit = tb.qubits.config(channel);
@@ -41,7 +41,7 @@ as::Program window_program(Harness& tb, const WindowPlan& plan) {
 }
 
 uint64_t start_windows(Harness& tb, uint32_t mask, const WindowPlan& plan) {
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     if ((mask >> s) & 1) tb.load_program(s, window_program(tb, plan).words());
   }
   if (!tb.aligned()) tests::align(tb);
@@ -82,7 +82,7 @@ void LinkPeer::build() {
   std::vector<uint32_t> entries;
   in_flight_.clear();
   uint64_t now = tb_.ts();
-  for (unsigned channel = 0; channel < 16; ++channel) {
+  for (unsigned channel = 0; channel < kChannels; ++channel) {
     if (!((mask_ >> channel) & 1)) continue;
     model::Result result;
     result.channel = channel;
@@ -135,7 +135,7 @@ void LinkPeer::drive(LinkSignals& link, uint64_t cycle) {
 void run_until_stopped(Harness& tb, RingReader& ring, uint32_t mask, uint64_t max_cycles) {
   uint64_t limit = tb.cycle() + max_cycles;
   auto running = [&] {
-    for (unsigned s = 0; s < 16; ++s) {
+    for (unsigned s = 0; s < kSequencers; ++s) {
       if (!((mask >> s) & 1)) continue;
       model::SequencerView view = tb.model.sequencer(s);
       bool active = view.state == KRK_SEQ_RUNNING || view.state == KRK_SEQ_WAITING || view.state == KRK_SEQ_BARRIER;

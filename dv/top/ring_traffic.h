@@ -14,10 +14,10 @@ namespace krk {
 // Windows of one channel: pairs of windows, the second of each pair opening
 // half a window after the first, so that both contexts stay busy
 struct WindowPlan {
-  unsigned length = 48;
+  unsigned length = kWindowMin;
   unsigned pairs = 16;
   // Cycles between pairs; a pair every length cycles is the highest rate
-  unsigned step = 48;
+  unsigned step = kWindowMin;
   // Adds up to this many cycles to each step at random
   unsigned jitter = 0;
   // Runs of the pairs, in a loop

@@ -19,7 +19,7 @@ bool same_payload(const model::ExpectedTrigger& expected, const Trigger& observe
 
 void Scoreboard::expect(const std::vector<model::ExpectedTrigger>& triggers) {
   for (const auto& trigger : triggers) {
-    auto& queue = pending_[trigger.port & 15];
+    auto& queue = pending_[trigger.port % kTriggerPorts];
     auto position = queue.end();
     while (position != queue.begin() && std::prev(position)->first > trigger.first) --position;
     queue.insert(position, trigger);
@@ -27,7 +27,7 @@ void Scoreboard::expect(const std::vector<model::ExpectedTrigger>& triggers) {
 }
 
 void Scoreboard::observe(const Trigger& trigger) {
-  auto& queue = pending_[trigger.port & 15];
+  auto& queue = pending_[trigger.port % kTriggerPorts];
   for (auto entry = queue.begin(); entry != queue.end(); ++entry) {
     if (entry->first > trigger.cycle) break;
     if (trigger.cycle <= entry->last && same_payload(*entry, trigger)) {

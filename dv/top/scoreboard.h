@@ -35,7 +35,7 @@ class Scoreboard {
   size_t pending() const;
 
  private:
-  std::array<std::deque<model::ExpectedTrigger>, 16> pending_;
+  std::array<std::deque<model::ExpectedTrigger>, kTriggerPorts> pending_;
   uint64_t matched_ = 0;
   uint64_t matched_late_ = 0;
   bool verbose_ = false;

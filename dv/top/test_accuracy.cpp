@@ -19,8 +19,8 @@ namespace {
 
 namespace as = assembler;
 
-constexpr unsigned kLanes = 6;
-constexpr unsigned kFeedlines = 2;
+// Serials a 4-bit ACQUIRE field names, used in turn
+constexpr unsigned kSerials = 16;
 constexpr uint64_t kAlignValue = 1000000;
 constexpr uint64_t kOpenMask = (uint64_t{1} << 40) - 1;
 // Cursor advance before the first ACQUIRE, so that every acquire is pushed
@@ -44,7 +44,7 @@ struct Plan {
   uint64_t cycles = 0;
   std::array<int32_t, kFeedlines> dc_value{};
   unsigned frozen_run = 0;
-  std::array<ChannelPlan, 16> channels;
+  std::array<ChannelPlan, kChannels> channels;
 };
 
 bool read_plan(const std::string& path, Plan& plan, std::string& error) {
@@ -77,10 +77,10 @@ bool read_plan(const std::string& path, Plan& plan, std::string& error) {
       fields >> feedline;
       if (feedline < kFeedlines) fields >> plan.dc_value[feedline];
     } else if (key == "channel") {
-      unsigned index = 16;
+      unsigned index = kChannels;
       int m00 = 0, m01 = 0, m10 = 0, m11 = 0;
       fields >> index;
-      if (index >= 16) {
+      if (index >= kChannels) {
         error = "channel index out of range: " + line;
         return false;
       }
@@ -93,9 +93,9 @@ bool read_plan(const std::string& path, Plan& plan, std::string& error) {
       channel.m11 = static_cast<int16_t>(m11);
       plan.channels[index].used = true;
     } else if (key == "weights") {
-      unsigned index = 16;
+      unsigned index = kChannels;
       fields >> index;
-      if (index >= 16) {
+      if (index >= kChannels) {
         error = "weight channel out of range: " + line;
         return false;
       }
@@ -116,7 +116,7 @@ bool read_plan(const std::string& path, Plan& plan, std::string& error) {
     error = "plan lacks rounds, period, length, background or cycles";
     return false;
   }
-  for (unsigned c = 0; c < 16; ++c) {
+  for (unsigned c = 0; c < kChannels; ++c) {
     const ChannelPlan& channel = plan.channels[c];
     if (channel.used && channel.weights.size() != plan.length) {
       error = "channel " + std::to_string(c) + " has " + std::to_string(channel.weights.size()) + " weights";
@@ -144,13 +144,13 @@ bool read_samples(const std::string& path, uint64_t cycles, std::vector<int16_t>
 // One ACQUIRE every period cycles, serials 0 to 15 in turn
 as::Program acquire_program(const Plan& plan) {
   as::Program p;
-  unsigned groups = plan.rounds / 16;
-  unsigned rest = plan.rounds % 16;
+  unsigned groups = plan.rounds / kSerials;
+  unsigned rest = plan.rounds % kSerials;
   p << as::advance(kStartAdvance);
   if (groups > 0) {
     p << as::li(1, groups);
     p.label("group");
-    for (unsigned serial = 0; serial < 16; ++serial) {
+    for (unsigned serial = 0; serial < kSerials; ++serial) {
       p << as::acquire(serial, plan.length, 0, 0) << as::advance(plan.period);
     }
     p.emit(as::dbnz(1, 0), "group");
@@ -186,7 +186,7 @@ KRK_TEST(accuracy, true) {
     return;
   }
   uint32_t mask = 0;
-  for (unsigned c = 0; c < 16; ++c) mask |= plan.channels[c].used ? 1u << c : 0;
+  for (unsigned c = 0; c < kChannels; ++c) mask |= plan.channels[c].used ? 1u << c : 0;
   tb.progress("%u rounds on channels 0x%04x, windows of %u cycles every %u", plan.rounds, mask, plan.length,
               plan.period);
   size_t weights = 0;
@@ -226,7 +226,7 @@ KRK_TEST(accuracy, true) {
     tb.write(krk_ingress_reg(f, KRK_IN_DC_VALUE), static_cast<uint32_t>(plan.dc_value[f]));
     tb.write(krk_ingress_reg(f, KRK_IN_FROZEN_RUN), plan.frozen_run);
   }
-  for (unsigned c = 0; c < 16; ++c) {
+  for (unsigned c = 0; c < kChannels; ++c) {
     if (!plan.channels[c].used) continue;
     tb.setup_channel(c, plan.channels[c].setup);
     tb.write_weights(c, 0, plan.channels[c].weights);
@@ -235,7 +235,7 @@ KRK_TEST(accuracy, true) {
 
   // Programs, then the load that starts every NCO at its phase offset
   as::Program program = acquire_program(plan);
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     if (!((mask >> s) & 1)) continue;
     tb.load_program(s, program.words());
     tb.write(krk_seq_reg(s, KRK_SQ_START_PC), 0);
@@ -270,7 +270,7 @@ KRK_TEST(accuracy, true) {
   uint64_t model_mismatches = 0;
   for (unsigned round = 0; round < plan.rounds; ++round) {
     uint64_t open = origin_ts + plan.first + uint64_t{round} * plan.period;
-    for (unsigned c = 0; c < 16; ++c) {
+    for (unsigned c = 0; c < kChannels; ++c) {
       if (!((mask >> c) & 1)) continue;
       auto taken = on_ring.find({c, open & kOpenMask});
       if (taken == on_ring.end()) {
@@ -282,8 +282,8 @@ KRK_TEST(accuracy, true) {
       std::fprintf(output, "result %u %u %u %u %u %u 0x%03x %u %lld %d %d\n", round, c, record.type, record.channel,
                    record.serial, record.state, record.flags, record.epoch,
                    static_cast<long long>((record.open_time - origin_ts) & kOpenMask), record.i, record.q);
-      tb.check(record.serial == round % 16, "round %u: channel %u record is %s, expected serial %u", round, c,
-               record.str().c_str(), round % 16);
+      tb.check(record.serial == round % kSerials, "round %u: channel %u record is %s, expected serial %u", round, c,
+               record.str().c_str(), round % kSerials);
 
       // Cross-check against the transaction-level model as well
       auto found = predicted.find({c, open & kOpenMask});
@@ -306,7 +306,7 @@ KRK_TEST(accuracy, true) {
   ring->on_record(nullptr);
 
   // Every window yielded one result, and nothing else went wrong
-  for (unsigned c = 0; c < 16; ++c) {
+  for (unsigned c = 0; c < kChannels; ++c) {
     if (!((mask >> c) & 1)) continue;
     uint32_t results = tb.result_count(c);
     uint32_t refused = tb.read(krk_readout_reg(c, KRK_RO_REFUSED_COUNT));

@@ -5,13 +5,25 @@
 # and linked three times: the full chip (krk_top_full), the drive-only chip
 # (krk_top_drive) and both chips joined by the link (krk_top_two). The test
 # is chosen with +test=NAME.
+#
+# KRK_QUBITS selects the size, and the same value goes to Verilator and to
+# the C++ compile, because the reference model and the harness take their
+# sizes from it. The reduced size (4 qubits) has a full chip, harness objects
+# and runner of its own under $(BUILD)/top-tb-reduced, which only the tests
+# registered at that size use. The 24-qubit chip does not build until the
+# formats carry 5-bit indices, and dv/top/sizes.h rejects it.
 
+TOP_TB_QUBITS := 16
 TOP_TB_DIR := $(BUILD)/top-tb
 TOP_TB_OBJ := $(TOP_TB_DIR)/obj
+TOP_REDUCED_QUBITS := 4
+TOP_REDUCED_DIR := $(BUILD)/top-tb-reduced
+TOP_REDUCED_OBJ := $(TOP_REDUCED_DIR)/obj
 TOP_TB_RUNNERS := dv/top/main.cpp dv/top/dut_full.cpp dv/top/dut_drive.cpp
 TOP_TB_SOURCES := $(filter-out $(TOP_TB_RUNNERS), \
   $(sort $(wildcard dv/top/*.cpp dv/top/model/*.cpp dv/top/tests/*.cpp)))
 TOP_TB_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_TB_OBJ)/%.o,$(TOP_TB_SOURCES))
+TOP_REDUCED_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_REDUCED_OBJ)/%.o,$(TOP_TB_SOURCES))
 
 TOP_TB_VFLAGS := --cc --assert -Wall $(VLT) --x-assign unique --x-initial unique -O2 \
   --output-split 20000 --output-split-cfuncs 2000 $(KRK_COVERAGE_FLAGS)
@@ -25,51 +37,59 @@ TOP_TB_CXXFLAGS := -std=c++17 -O1 -MMD -MP -Idv/top -Isw -I$(VERILATOR_ROOT_DIR)
   -I$(VERILATOR_ROOT_DIR)/include/vltstd -DVERILATOR=1 -DVM_COVERAGE=1 -DVM_SC=0 -DVM_TIMING=0 \
   -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -DVM_TRACE_SAIF=0 -DVM_VPI=0 -faligned-new \
   -Wno-unused-parameter
+krk_top_size_flags = -DKRK_QUBITS=$(1)
 TOP_TB_RUNTIME := $(TOP_TB_DIR)/full/verilated.o $(TOP_TB_DIR)/full/verilated_threads.o \
   $(TOP_TB_DIR)/full/verilated_cov.o
 TOP_TB_LDLIBS := -pthread -latomic
 
-# Verilate one top and build its model library: build, top module
+# Verilate one top and build its model library: build, top module, folder,
+# qubits
 define krk_top_model
-$(TOP_TB_DIR)/$(1)/Vkrk_$(1).mk: $(KRK_SOURCES) $(VLT) dv/top/top.mk dv/coverage.mk dv/coverage.vlt $(KRK_COVER_POINTS_$(1))
-	@mkdir -p $(TOP_TB_DIR)/$(1)
-	@echo "verilate $(2) for the top-level testbench"
-	@$(VERILATOR) $(TOP_TB_VFLAGS) --prefix Vkrk_$(1) --top-module $(2) -Mdir $(TOP_TB_DIR)/$(1) \
-	  -f rtl/krk_$(1).f $(KRK_COVER_POINTS_$(1)) > $(TOP_TB_DIR)/$(1)/verilate.log 2>&1 || \
-	  { grep -E '^%(Error|Warning)' $(TOP_TB_DIR)/$(1)/verilate.log | head -n 10; \
-	    echo "FAIL top-level testbench, $(1) build (log in $(TOP_TB_DIR)/$(1)/verilate.log)"; exit 1; }
+$(3)/$(1)/Vkrk_$(1).mk: $(KRK_SOURCES) $(VLT) dv/top/top.mk dv/coverage.mk dv/coverage.vlt $(KRK_COVER_POINTS_$(1))
+	@mkdir -p $(3)/$(1)
+	@echo "verilate $(2) at $(4) qubits for the top-level testbench"
+	@$(VERILATOR) $(TOP_TB_VFLAGS) +define+KRK_QUBITS=$(4) --prefix Vkrk_$(1) --top-module $(2) -Mdir $(3)/$(1) \
+	  -f rtl/krk_$(1).f $(KRK_COVER_POINTS_$(1)) > $(3)/$(1)/verilate.log 2>&1 || \
+	  { grep -E '^%(Error|Warning)' $(3)/$(1)/verilate.log | head -n 10; \
+	    echo "FAIL top-level testbench, $(1) build at $(4) qubits (log in $(3)/$(1)/verilate.log)"; exit 1; }
 
-$(TOP_TB_DIR)/$(1)/Vkrk_$(1)__ALL.a: $(TOP_TB_DIR)/$(1)/Vkrk_$(1).mk
-	@echo "compile the $(1) model"
-	+@$(call krk_model_make,$(TOP_TB_DIR)/$(1),Vkrk_$(1)) OPT_FAST="$(TOP_TB_OPT_FAST)" \
+$(3)/$(1)/Vkrk_$(1)__ALL.a: $(3)/$(1)/Vkrk_$(1).mk
+	@echo "compile the $(1) model at $(4) qubits"
+	+@$(call krk_model_make,$(3)/$(1),Vkrk_$(1)) OPT_FAST="$(TOP_TB_OPT_FAST)" \
 	  OPT_SLOW="$(TOP_TB_OPT_SLOW)" Vkrk_$(1)__ALL.a $(if $(filter full,$(1)),verilated.o verilated_threads.o verilated_cov.o) \
-	  > $(TOP_TB_DIR)/$(1)/build.log 2>&1 || \
-	  { grep -E 'error' $(TOP_TB_DIR)/$(1)/build.log | head -n 10; \
-	    echo "FAIL top-level testbench, $(1) model (log in $(TOP_TB_DIR)/$(1)/build.log)"; exit 1; }
+	  > $(3)/$(1)/build.log 2>&1 || \
+	  { grep -E 'error' $(3)/$(1)/build.log | head -n 10; \
+	    echo "FAIL top-level testbench, $(1) model at $(4) qubits (log in $(3)/$(1)/build.log)"; exit 1; }
 
-$(TOP_TB_OBJ)/dut_$(1).o: dv/top/dut_$(1).cpp $(TOP_TB_DIR)/$(1)/Vkrk_$(1).mk
+$(3)/obj/dut_$(1).o: dv/top/dut_$(1).cpp $(3)/$(1)/Vkrk_$(1).mk
 	@mkdir -p $$(@D)
-	@$(CXX) $(TOP_TB_CXXFLAGS) -I$(TOP_TB_DIR)/$(1) -c -o $$@ $$<
+	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(4)) -I$(3)/$(1) -c -o $$@ $$<
 
-KRK_TEST_PREPARE += $(TOP_TB_DIR)/$(1)/Vkrk_$(1).mk
-KRK_TEST_FIRST += $(TOP_TB_DIR)/$(1)/Vkrk_$(1)__ALL.a
+KRK_TEST_PREPARE += $(3)/$(1)/Vkrk_$(1).mk
+KRK_TEST_FIRST += $(3)/$(1)/Vkrk_$(1)__ALL.a
 endef
 
-$(eval $(call krk_top_model,full,krk_qrs_top))
-$(eval $(call krk_top_model,drive,krk_qrs_drive_top))
+$(eval $(call krk_top_model,full,krk_qrs_top,$(TOP_TB_DIR),$(TOP_TB_QUBITS)))
+$(eval $(call krk_top_model,drive,krk_qrs_drive_top,$(TOP_TB_DIR),$(TOP_TB_QUBITS)))
+$(eval $(call krk_top_model,full,krk_qrs_top,$(TOP_REDUCED_DIR),$(TOP_REDUCED_QUBITS)))
 
 $(TOP_TB_RUNTIME): $(TOP_TB_DIR)/full/Vkrk_full__ALL.a
 
 $(TOP_TB_OBJ)/%.o: dv/top/%.cpp
 	@mkdir -p $(@D)
 	@echo "compile $<"
-	@$(CXX) $(TOP_TB_CXXFLAGS) -c -o $@ $<
+	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(TOP_TB_QUBITS)) -c -o $@ $<
+
+$(TOP_REDUCED_OBJ)/%.o: dv/top/%.cpp
+	@mkdir -p $(@D)
+	@echo "compile $< at $(TOP_REDUCED_QUBITS) qubits"
+	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(TOP_REDUCED_QUBITS)) -c -o $@ $<
 
 # One runner per executable: name, bench number
 define krk_top_runner
 $(TOP_TB_OBJ)/main_$(1).o: dv/top/main.cpp
 	@mkdir -p $$(@D)
-	@$(CXX) $(TOP_TB_CXXFLAGS) -DKRK_BENCH=$(2) -c -o $$@ $$<
+	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(TOP_TB_QUBITS)) -DKRK_BENCH=$(2) -c -o $$@ $$<
 endef
 
 $(eval $(call krk_top_runner,full,0))
@@ -81,6 +101,23 @@ KRK_TEST_PREPARE += $(TOP_TB_OBJECTS) $(TOP_TB_OBJ)/main_full.o $(TOP_TB_OBJ)/ma
 
 -include $(TOP_TB_OBJECTS:.o=.d) $(TOP_TB_OBJ)/main_full.d $(TOP_TB_OBJ)/main_drive.d $(TOP_TB_OBJ)/main_two.d \
   $(TOP_TB_OBJ)/dut_full.d $(TOP_TB_OBJ)/dut_drive.d
+
+# Runner of the reduced size, which has the full chip alone
+$(TOP_REDUCED_OBJ)/main_full.o: dv/top/main.cpp
+	@mkdir -p $(@D)
+	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(TOP_REDUCED_QUBITS)) -DKRK_BENCH=0 -c -o $@ $<
+
+TOP_REDUCED_RUNTIME := $(TOP_TB_RUNTIME:$(TOP_TB_DIR)/%=$(TOP_REDUCED_DIR)/%)
+$(TOP_REDUCED_RUNTIME): $(TOP_REDUCED_DIR)/full/Vkrk_full__ALL.a
+
+$(TOP_REDUCED_DIR)/krk_top_full: $(TOP_REDUCED_OBJ)/main_full.o $(TOP_REDUCED_OBJECTS) $(TOP_REDUCED_OBJ)/dut_full.o \
+    $(TOP_REDUCED_DIR)/full/Vkrk_full__ALL.a $(TOP_REDUCED_RUNTIME)
+	@echo "link $(@F) at $(TOP_REDUCED_QUBITS) qubits"
+	@$(CXX) -o $@ $^ $(TOP_TB_LDLIBS)
+
+KRK_TEST_PREPARE += $(TOP_REDUCED_OBJECTS) $(TOP_REDUCED_OBJ)/main_full.o
+
+-include $(TOP_REDUCED_OBJECTS:.o=.d) $(TOP_REDUCED_OBJ)/main_full.d $(TOP_REDUCED_OBJ)/dut_full.d
 
 TOP_TB_FULL_INPUTS := $(TOP_TB_OBJ)/dut_full.o $(TOP_TB_DIR)/full/Vkrk_full__ALL.a
 TOP_TB_DRIVE_INPUTS := $(TOP_TB_OBJ)/dut_drive.o $(TOP_TB_DIR)/drive/Vkrk_drive__ALL.a
@@ -102,12 +139,22 @@ $(TOP_TB_DIR)/krk_top_two: $(TOP_TB_OBJ)/main_two.o $(TOP_TB_OBJECTS) $(TOP_TB_F
 top-tb: $(TOP_TB_DIR)/full/Vkrk_full__ALL.a $(TOP_TB_DIR)/drive/Vkrk_drive__ALL.a $(TOP_TB_DIR)/krk_top_full \
   $(TOP_TB_DIR)/krk_top_drive $(TOP_TB_DIR)/krk_top_two
 
+top-tb-reduced: $(TOP_REDUCED_DIR)/full/Vkrk_full__ALL.a $(TOP_REDUCED_DIR)/krk_top_full
+
 # A top-level test: make name (top_ is prepended), test, executable (full,
 # drive or two) and seed
 define krk_top_test
 $(call krk_cmd_test,top_$(1),$(TOP_TB_DIR)/krk_top_$(3),$(TOP_TB_DIR)/krk_top_$(3) +test=$(2) \
   +seed=$(or $(SEED),$(4)) +verilator+seed+$(or $(SEED),$(4)) +verilator+rand+reset+2 \
   $(call krk_coverage_plusarg,top_$(1)))
+endef
+
+# A test of the full chip at the reduced size: make name (top_ is prepended
+# and _reduced appended), test and seed
+define krk_top_reduced_test
+$(call krk_cmd_test,top_$(1)_reduced,$(TOP_REDUCED_DIR)/krk_top_full,$(TOP_REDUCED_DIR)/krk_top_full \
+  +test=$(2) +seed=$(or $(SEED),$(3)) +verilator+seed+$(or $(SEED),$(3)) +verilator+rand+reset+2 \
+  $(call krk_coverage_plusarg,top_$(1)_reduced))
 endef
 
 $(eval $(call krk_top_test,host,host,full,11))
@@ -191,6 +238,10 @@ $(eval $(call krk_top_test,periodic_late,periodic_late,full,65))
 $(eval $(call krk_top_test,periodic_late_acquire,periodic_late_acquire,full,66))
 $(eval $(call krk_top_test,queue_cancel,queue_cancel,full,69))
 $(eval $(call krk_top_test,queue_cancel_acquire,queue_cancel_acquire,full,70))
+
+# Back-to-back windows of the minimum length, at every size built
+$(eval $(call krk_top_test,min_windows,min_windows,full,71))
+$(eval $(call krk_top_reduced_test,min_windows,min_windows,71))
 
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it

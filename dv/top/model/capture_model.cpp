@@ -45,8 +45,8 @@ void Chip::Impl::reset_capture() {
 void Chip::Impl::capture_write(uint32_t offset, uint32_t data) {
   Capture& k = *capture;
   if (offset != KRK_CAP_CTRL) return;
-  k.select = (data >> KRK_CAP_CTRL_SELECT_LSB) & 15;
-  k.trigger = (data >> KRK_CAP_CTRL_TRIGGER_LSB) & 15;
+  k.select = (data >> KRK_CAP_CTRL_SELECT_LSB) & kFormatIndexMask;
+  k.trigger = (data >> KRK_CAP_CTRL_TRIGGER_LSB) & kFormatIndexMask;
   k.soft_reset = data & KRK_CAP_CTRL_SOFT_RESET;
 
   // Software reset wins over a start or an arm in the same write
@@ -66,7 +66,7 @@ void Chip::Impl::capture_write(uint32_t offset, uint32_t data) {
   if (data & KRK_CAP_CTRL_ON_WINDOW) {
     // The model places an acquire take only to a few cycles, so an arm right
     // after one may or may not see it
-    for (const Window& window : channels[k.trigger].held) {
+    for (const Window& window : channels[k.trigger % kChannels].held) {
       if (window.acquire.taken_cycle + kTakeSlack + 1 >= cycle) {
         fail("capture armed next to an acquire take on channel " + std::to_string(k.trigger) +
              ", so whether it starts the capture is not fixed");
@@ -82,7 +82,7 @@ void Chip::Impl::capture_sample(const PortInputs& inputs) {
   CaptureEntry entry;
 
   // Raw feedline
-  const AdcCycle& raw = inputs.adc[k.select & 1];
+  const AdcCycle& raw = inputs.adc[k.select % kFeedlines];
   if (raw.valid) {
     for (unsigned lane = 0; lane < 6; ++lane) {
       set_field(entry.raw, 12 * lane, 12, static_cast<uint16_t>(raw.sample[lane]) & 0xfff);
@@ -91,8 +91,8 @@ void Chip::Impl::capture_sample(const PortInputs& inputs) {
   }
 
   // Mixer output from the ingress state before this cycle's update
-  const Nco& n = nco[k.select];
-  unsigned feedline = n.feedline & 1;
+  const Nco& n = nco[k.select % kChannels];
+  unsigned feedline = n.feedline % kFeedlines;
   const AdcCycle& adc = inputs.adc[feedline];
   const Ingress& g = ingress[feedline];
   entry.valid = adc.valid;

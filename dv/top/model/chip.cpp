@@ -269,7 +269,7 @@ void Chip::Impl::hard_reset() {
   for (auto& n : nco) n = Nco{};
   for (auto& c : channels) {
     // Memory contents survive a reset
-    std::array<Weight, 1024> weights = c.weights;
+    std::array<Weight, kWeightDepth> weights = c.weights;
     c = Channel{};
     c.weights = weights;
   }
@@ -304,7 +304,7 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
   uint32_t offset = addr & 0xfffu;
 
   // Instruction memory
-  if (addr >= KRK_WIN_IMEM && addr < KRK_WIN_IMEM + 16 * KRK_IMEM_STRIDE) {
+  if (addr >= KRK_WIN_IMEM && addr < KRK_WIN_IMEM + kSequencers * KRK_IMEM_STRIDE) {
     Sequencer& s = sequencers[(addr - KRK_WIN_IMEM) / KRK_IMEM_STRIDE];
     unsigned index = ((addr - KRK_WIN_IMEM) % KRK_IMEM_STRIDE) / 8;
     if (addr & 4) {
@@ -319,7 +319,7 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
   }
 
   // Weight memory
-  if (addr >= KRK_WIN_WEIGHTS && addr < KRK_WIN_WEIGHTS + 16 * KRK_WEIGHTS_STRIDE) {
+  if (addr >= KRK_WIN_WEIGHTS && addr < KRK_WIN_WEIGHTS + kChannels * KRK_WEIGHTS_STRIDE) {
     Channel& c = channels[(addr - KRK_WIN_WEIGHTS) / KRK_WEIGHTS_STRIDE];
     unsigned index = ((addr - KRK_WIN_WEIGHTS) % KRK_WEIGHTS_STRIDE) / 4;
     c.weights[index].i = static_cast<int16_t>(data & 0xffff);
@@ -371,7 +371,7 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
         case KRK_START_TIME_HI: start_time = (start_time & 0xffffffff) | (uint64_t{data} << 32); break;
         case KRK_START_MASK:
           start.armed = true;
-          start.mask = data & 0xffff;
+          start.mask = data & kSequencerMask;
           break;
         case KRK_SEQ_DONE_STATUS: collector.done_status &= ~data; break;
         case KRK_SEQ_HALT_STATUS: collector.halt_status &= ~data; break;
@@ -402,7 +402,7 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
       break;
     }
     case KRK_WIN_INGRESS: {
-      if (offset >= 2 * KRK_INGRESS_STRIDE) break;
+      if (offset >= kFeedlines * KRK_INGRESS_STRIDE) break;
       Ingress& g = ingress[offset / KRK_INGRESS_STRIDE];
       switch (offset % KRK_INGRESS_STRIDE) {
         case KRK_IN_DC_CTRL:
@@ -421,7 +421,8 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
       break;
     }
     case KRK_WIN_NCO: {
-      Nco& n = nco[(offset / KRK_NCO_STRIDE) & 15];
+      if (offset >= kChannels * KRK_NCO_STRIDE) break;
+      Nco& n = nco[offset / KRK_NCO_STRIDE];
       switch (offset % KRK_NCO_STRIDE) {
         // A new frequency or offset takes effect cleanly only at the next load
         case KRK_NCO_FREQ:
@@ -438,7 +439,8 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
       break;
     }
     case KRK_WIN_READOUT: {
-      Channel& c = channels[(offset / KRK_READOUT_STRIDE) & 15];
+      if (offset >= kChannels * KRK_READOUT_STRIDE) break;
+      Channel& c = channels[offset / KRK_READOUT_STRIDE];
       DiscParams& p = c.shadow;
       switch (offset % KRK_READOUT_STRIDE) {
         case KRK_RO_SHIFT: p.shift = data & 0x3f; break;
@@ -462,7 +464,7 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
       if (offset < 4 * kParityUnits) {
         ParityUnit& unit = parity[offset / 4];
         unit.bound = data & KRK_RT_PARITY_OWNER_ENABLE;
-        unit.owner = data & 15;
+        unit.owner = data & kFormatIndexMask;
       }
       break;
     default:

@@ -12,18 +12,18 @@
 
 #include "../models.h"
 #include "../records.h"
+#include "../sizes.h"
 #include "link.h"
 
 namespace krk::model {
 
-constexpr unsigned kChannels = 16;
-constexpr unsigned kSequencers = 16;
 constexpr unsigned kParityUnits = 4;
 constexpr unsigned kSlots = 4;
 constexpr unsigned kQueueDepth = 16;
 constexpr unsigned kAcqOrderDepth = 8;
 constexpr unsigned kAcqLead = 8;
 constexpr unsigned kImemWords = 4096;
+constexpr unsigned kWeightDepth = 1024;
 
 // Fixed latencies from the last sample of a window at the port
 constexpr unsigned kIntegratorOut = 9;
@@ -93,7 +93,7 @@ struct RecordEntry {
 
 struct PortInputs {
   bool reset = false;
-  std::array<AdcCycle, 2> adc{};
+  std::array<AdcCycle, kFeedlines> adc{};
   bool sync = false;
   bool link_valid = false;
   bool link_sop = false;

@@ -473,9 +473,9 @@ void Chip::Impl::arm_slot(Sequencer& s, unsigned index, unsigned kind, unsigned 
 
   // The kept result of the source is tested at arming
   const std::optional<BusResult>* kept_result = nullptr;
-  if (kind == assembler::LOCAL) kept_result = &kept[source & 15];
+  if (kind == assembler::LOCAL && source < kChannels) kept_result = &kept[source];
   if (kind == assembler::PARITY) kept_result = &kept_parity[source & 3];
-  if (kind == assembler::REMOTE) kept_result = &kept_remote[source & 15];
+  if (kind == assembler::REMOTE && source < kChannels) kept_result = &kept_remote[source];
   if (kept_result && kept_result->has_value() && qualifies(slot, **kept_result)) {
     slot.filled = true;
     slot.result = **kept_result;
@@ -490,6 +490,11 @@ void Chip::Impl::deliver(unsigned kind, unsigned index, const BusResult& result)
   } else if (kind == assembler::PARITY) {
     kept_parity[index] = result;
   } else if (kind == assembler::REMOTE) {
+    // The specification gives no remote slot to a channel the build lacks
+    if (index >= kChannels) {
+      fail("remote result of channel " + std::to_string(index) + ", which this size has no slot for");
+      return;
+    }
     kept_remote[index] = result;
   }
 
@@ -686,8 +691,8 @@ void Chip::Impl::step_barriers() {
     bool timeout = v.timeout;
 
     if (broken || (timeout && !v.all_here)) {
-      raise_error(SOURCE_BARRIER + s.index, broken ? CAUSE_BARRIER_BROKEN : CAUSE_BARRIER_TIMEOUT, members & 0xffff,
-                  0);
+      raise_error(SOURCE_BARRIER + s.index, broken ? CAUSE_BARRIER_BROKEN : CAUSE_BARRIER_TIMEOUT,
+                  members & kFormatMask, 0);
       raise_irq(6);
       for (unsigned m = 0; m < kSequencers; ++m) {
         Sequencer& other = sequencers[m];
@@ -936,7 +941,7 @@ void Chip::Impl::execute(Sequencer& s) {
         return;
       }
       uint32_t period = reg(s, static_cast<unsigned>(bits(word, 26, 23)));
-      if (period != 0 && (period < 48 || period >= (1u << 24))) {
+      if (period != 0 && (period < kAcquirePeriodMin || period >= (1u << 24))) {
         halt(s, CAUSE_TIMELINE, op);
         return;
       }

@@ -233,7 +233,7 @@ struct Leaving {
 };
 
 struct Channel {
-  std::array<Weight, 1024> weights{};
+  std::array<Weight, kWeightDepth> weights{};
   DiscParams shadow;
   DiscParams active;
   std::deque<Commit> commits;
@@ -423,7 +423,7 @@ struct Chip::Impl {
 
   Collector collector;
   Timebase timebase;
-  std::array<Ingress, 2> ingress{};
+  std::array<Ingress, kFeedlines> ingress{};
   std::array<Nco, kChannels> nco{};
   std::array<Channel, kChannels> channels{};
   std::array<Sequencer, kSequencers> sequencers{};

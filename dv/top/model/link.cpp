@@ -25,13 +25,13 @@ uint16_t link_crc(const std::vector<uint64_t>& words) {
 }
 
 uint32_t LinkEntry::encode() const {
-  return (uint32_t{channel & 15} << 28) | (uint32_t{serial & 15} << 24) | (uint32_t{state & 3} << 22) |
+  return (uint32_t{channel & kFormatIndexMask} << 28) | (uint32_t{serial & 15} << 24) | (uint32_t{state & 3} << 22) |
          (uint32_t{flags & 0x3f} << 16) | (open_low & 0xffff);
 }
 
 LinkEntry LinkEntry::decode(uint32_t word) {
   LinkEntry entry;
-  entry.channel = (word >> 28) & 15;
+  entry.channel = (word >> 28) & kFormatIndexMask;
   entry.serial = (word >> 24) & 15;
   entry.state = (word >> 22) & 3;
   entry.flags = (word >> 16) & 0x3f;
@@ -371,7 +371,7 @@ void Chip::Impl::link_host_write(uint32_t offset, uint32_t data) {
       break;
     }
     case KRK_LK_TX_EXPORT_MASK:
-      if (full) link.export_mask = data & 0xffff;
+      if (full) link.export_mask = data & kChannelMask;
       break;
     case KRK_LK_TX_DROP_COUNT:
       if (full) link.counters.tx_drops = 0;

@@ -9,6 +9,8 @@
 #include <string>
 #include <vector>
 
+#include "../sizes.h"
+
 namespace krk::model {
 
 constexpr unsigned kLinkMaxResults = 16;
@@ -121,8 +123,8 @@ struct Link {
   bool tx_enable = false;
   bool tx_soft_reset = false;
   uint32_t export_mask = 0;
-  std::array<uint32_t, 16> seen_count{};
-  std::array<std::deque<LinkExport>, 16> tx_queue;
+  std::array<uint32_t, kChannels> seen_count{};
+  std::array<std::deque<LinkExport>, kChannels> tx_queue;
   bool tx_busy = false;
   uint64_t tx_trailer = 0;
   bool tx_exact = true;
@@ -140,7 +142,7 @@ struct Link {
   LinkCounters counters;
   std::deque<RemoteRelease> pending;
   std::vector<RemoteRelease> released;
-  std::array<std::optional<RemoteRelease>, 16> kept_release{};
+  std::array<std::optional<RemoteRelease>, kFormatUnits> kept_release{};
 };
 
 }  // namespace krk::model

@@ -76,7 +76,8 @@ bool Chip::Impl::acquire_store_full(unsigned channel) const {
 // the sample delay and the take slack still holds the run slot.
 int Chip::Impl::choose_context(const Channel& c, const AcquireEvent& acquire, bool count_leaving,
                                bool late_ended) const {
-  bool length_ok = acquire.length >= 48 && acquire.length <= 1024 && acquire.base + acquire.length <= 1024;
+  bool length_ok =
+      acquire.length >= kWindowMin && acquire.length <= kWindowMax && acquire.base + acquire.length <= kWeightDepth;
   if (!length_ok) return -1;
   std::array<std::vector<size_t>, 2> windows;
   for (size_t n = 0; n < c.held.size(); ++n) {
@@ -492,10 +493,10 @@ void Chip::Impl::emit_results(unsigned channel) {
 
 void Chip::Impl::step_readout(const PortInputs& inputs) {
   // Ingress
-  std::array<std::array<int64_t, 6>, 2> y{};
-  std::array<std::array<bool, 6>, 2> taint{};
-  std::array<bool, 2> valid{};
-  for (unsigned f = 0; f < 2; ++f) {
+  std::array<std::array<int64_t, kLanes>, kFeedlines> y{};
+  std::array<std::array<bool, kLanes>, kFeedlines> taint{};
+  std::array<bool, kFeedlines> valid{};
+  for (unsigned f = 0; f < kFeedlines; ++f) {
     Ingress& g = ingress[f];
     const AdcCycle& adc = inputs.adc[f];
     valid[f] = adc.valid;
@@ -564,7 +565,7 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
     sample.ts = now_ts();
     sample.epoch = timebase.epoch;
     const Nco& n = nco[channel];
-    unsigned f = n.feedline & 1;
+    unsigned f = n.feedline % kFeedlines;
     sample.value.valid = valid[f];
     sample.value.phase_known = n.known;
     if (sample.value.valid) {

@@ -39,7 +39,6 @@ constexpr uint64_t kFrozenRunApplies = 4;
 // they get COMMIT, so a result that enters the discriminator from the next
 // cycle on takes the new set
 constexpr uint64_t kCommitApplies = 3;
-constexpr unsigned kFeedlines = 2;
 
 }  // namespace
 

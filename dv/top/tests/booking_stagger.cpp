@@ -47,7 +47,7 @@ KRK_TEST(booking_stagger, true) {
   // bookings are checked
   uint64_t last_end = 0;
   size_t total = 0;
-  for (unsigned channel = 0; channel < 16; ++channel) {
+  for (unsigned channel = 0; channel < kChannels; ++channel) {
     std::vector<Window> windows = schedule(channel, 200);
     as::Program p;
     uint64_t cursor = 0;
@@ -76,7 +76,7 @@ KRK_TEST(booking_stagger, true) {
   last_end += start_ts;
   tb.progress("%zu windows on sixteen channels, the last ending at %llu", total,
               static_cast<unsigned long long>(last_end));
-  tb.start_at(0xffff, start_ts);
+  tb.start_at(kSequencerMask, start_ts);
   tb.run_until_ts(start_ts + 1);
   while (static_cast<int64_t>(tb.ts() - (last_end + 100)) < 0) {
     tb.tick(5000);
@@ -87,7 +87,7 @@ KRK_TEST(booking_stagger, true) {
 
   // None refused, in the model or in the design, and every result arrived
   uint64_t results = 0;
-  for (unsigned channel = 0; channel < 16; ++channel) {
+  for (unsigned channel = 0; channel < kChannels; ++channel) {
     tb.check(tb.model.refused_count(channel) == 0, "model refuses %u windows of channel %u",
              tb.model.refused_count(channel), channel);
     check_result_count(tb, channel);

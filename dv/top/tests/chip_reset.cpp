@@ -89,21 +89,21 @@ unsigned check_closed(Harness& tb, uint64_t cycle, bool chip_held, bool bready_m
 
 KRK_TEST(chip_reset_traffic, true) {
   tb.set_watchdog(400000);
-  setup_record_channels(tb, 0xffff, 48);
+  setup_record_channels(tb, kChannelMask, kWindowMin);
   align(tb);
 
   // Link traffic both ways: every result is exported, and a peer sends
   // packets of sixteen results back to back
-  tb.write(KRK_WIN_LINK + KRK_LK_TX_EXPORT_MASK, 0xffff);
+  tb.write(KRK_WIN_LINK + KRK_LK_TX_EXPORT_MASK, kChannelMask);
   tb.write(KRK_WIN_LINK + KRK_LK_TX_CTRL, KRK_LK_TX_CTRL_ENABLE);
   auto peer = std::make_unique<LinkPeer>(tb, *tb.default_ring());
   peer->set_gap(0);
-  peer->send(0xffff, 1000);
+  peer->send(kChannelMask, 1000);
 
-  for (unsigned s = 0; s < 16; ++s) tb.load_program(s, traffic_program(s, 6).words());
+  for (unsigned s = 0; s < kSequencers; ++s) tb.load_program(s, traffic_program(s, 6).words());
   tb.dma_memory.set_stall(0.2, 0.4);
   tb.dma_memory.set_response_delay(4, 24);
-  uint64_t start_ts = start(tb, 0xffff, 200);
+  uint64_t start_ts = start(tb, kSequencerMask, 200);
   tb.run_until_ts(start_ts + 400);
   tb.progress("traffic on every port");
 

@@ -14,7 +14,7 @@ uint32_t channel_frequency(unsigned channel) {
 
 void setup_readout(Harness& tb, unsigned channel, double amplitude, unsigned weights) {
   ChannelTone tone;
-  tone.feedline = channel & 1;
+  tone.feedline = channel % kFeedlines;
   tone.frequency = channel_frequency(channel);
   tone.amplitude = {amplitude, amplitude, amplitude};
   tone.phase = {0.0, 2.0 * M_PI / 3.0, -2.0 * M_PI / 3.0};
@@ -32,7 +32,7 @@ void setup_readout(Harness& tb, unsigned channel, double amplitude, unsigned wei
   // origin with flat weights of 8192 over 128 cycles and a shift of 21
   double scale = 96.0 * amplitude * weights / 128.0;
   ChannelSetup setup;
-  setup.feedline = channel & 1;
+  setup.feedline = channel % kFeedlines;
   setup.frequency = tone.frequency;
   setup.phase = 0;
   setup.shift = 21;
@@ -61,7 +61,7 @@ uint64_t start(Harness& tb, uint32_t mask, uint64_t lead) {
 
 void wait_stopped(Harness& tb, uint32_t mask, uint64_t max_cycles) {
   auto model_stopped = [&] {
-    for (unsigned s = 0; s < 16; ++s) {
+    for (unsigned s = 0; s < kSequencers; ++s) {
       unsigned state = tb.model.sequencer(s).state;
       if (((mask >> s) & 1) && (state == KRK_SEQ_RUNNING || state == KRK_SEQ_WAITING || state == KRK_SEQ_BARRIER)) {
         return false;
@@ -73,7 +73,7 @@ void wait_stopped(Harness& tb, uint32_t mask, uint64_t max_cycles) {
   if (tb.options().loopback) return;
   tb.wait_until(
       [&] {
-        for (unsigned s = 0; s < 16; ++s) {
+        for (unsigned s = 0; s < kSequencers; ++s) {
           if (!((mask >> s) & 1)) continue;
           unsigned state = tb.sequencer_state(s);
           if (state == KRK_SEQ_RUNNING || state == KRK_SEQ_WAITING || state == KRK_SEQ_BARRIER) return false;
@@ -227,10 +227,10 @@ void check_irq(Harness& tb) {
   uint32_t loose = tb.model.irq_uncertain();
   tb.check(((status ^ tb.model.irq_status()) & ~loose) == 0, "IRQ_STATUS 0x%03x, expected 0x%03x (bits 0x%03x free)",
            status, tb.model.irq_status(), loose);
-  uint32_t done = tb.read(KRK_WIN_GLOBAL + KRK_SEQ_DONE_STATUS) & 0xffff;
+  uint32_t done = tb.read(KRK_WIN_GLOBAL + KRK_SEQ_DONE_STATUS) & kFormatMask;
   tb.check(done == tb.model.seq_done_status(), "SEQ_DONE_STATUS 0x%04x, expected 0x%04x", done,
            tb.model.seq_done_status());
-  uint32_t halted = tb.read(KRK_WIN_GLOBAL + KRK_SEQ_HALT_STATUS) & 0xffff;
+  uint32_t halted = tb.read(KRK_WIN_GLOBAL + KRK_SEQ_HALT_STATUS) & kFormatMask;
   tb.check(halted == tb.model.seq_halt_status(), "SEQ_HALT_STATUS 0x%04x, expected 0x%04x", halted,
            tb.model.seq_halt_status());
   bool level = (tb.model.irq_status() & tb.model.irq_enable()) != 0;

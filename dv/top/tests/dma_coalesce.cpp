@@ -11,7 +11,7 @@ namespace {
 // Pairs of records from channel 0, far apart
 void sparse_windows(Harness& tb, unsigned pairs, unsigned step) {
   WindowPlan plan;
-  plan.length = 48;
+  plan.length = kWindowMin;
   plan.step = step;
   plan.pairs = pairs;
   tb.load_program(0, window_program(tb, plan).words());
@@ -23,7 +23,7 @@ void sparse_windows(Harness& tb, unsigned pairs, unsigned step) {
 KRK_TEST(dma_coalesce, true) {
   tb.set_watchdog(600000);
   RingReader ring(tb);
-  setup_record_channels(tb, 0x0001, 48);
+  setup_record_channels(tb, 0x0001, kWindowMin);
   align(tb);
   tb.dma_memory.set_stall(0.1, 0.1);
   tb.dma_memory.set_response_delay(2, 8);

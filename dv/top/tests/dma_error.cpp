@@ -23,7 +23,7 @@ void error_case(Harness& tb, RingReader& ring, Resp resp, unsigned burst_offset)
   memory.inject_error(errored, resp);
 
   WindowPlan plan;
-  plan.length = 48;
+  plan.length = kWindowMin;
   plan.step = 60;
   plan.pairs = 8;
   plan.repeats = 3;
@@ -85,8 +85,8 @@ void error_case(Harness& tb, RingReader& ring, Resp resp, unsigned burst_offset)
   run_until_stopped(tb, ring, 0x000f, 40000);
   ring.drain(600, 20000);
   model::RecordModel::Counts counts = ring.check(what + ", after the software reset", rules);
-  tb.check(counts.local_matched == 4ull * 16 * plan.repeats, "%s: %llu results after the reset, expected %llu",
-           what.c_str(), static_cast<unsigned long long>(counts.local_matched), 4ull * 16 * plan.repeats);
+  tb.check(counts.local_matched == 4ull * kChannels * plan.repeats, "%s: %llu results after the reset, expected %llu",
+           what.c_str(), static_cast<unsigned long long>(counts.local_matched), 4ull * kChannels * plan.repeats);
   ring.check_registers(what + ", after the software reset");
 }
 
@@ -95,7 +95,7 @@ void error_case(Harness& tb, RingReader& ring, Resp resp, unsigned burst_offset)
 KRK_TEST(dma_error, true) {
   tb.set_watchdog(600000);
   RingReader ring(tb);
-  setup_record_channels(tb, 0x000f, 48);
+  setup_record_channels(tb, 0x000f, kWindowMin);
   align(tb);
   tb.dma_memory.set_stall(0.2, 0.2);
   tb.dma_memory.set_response_delay(10, 30);

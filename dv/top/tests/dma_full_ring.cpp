@@ -9,7 +9,7 @@ namespace krk::tests {
 KRK_TEST(dma_full_ring, true) {
   tb.set_watchdog(600000);
   RingReader ring(tb);
-  setup_record_channels(tb, 0xffff, 48);
+  setup_record_channels(tb, kChannelMask, kWindowMin);
   align(tb);
   tb.dma_memory.set_stall(0.1, 0.1);
   tb.dma_memory.set_response_delay(4, 16);
@@ -23,13 +23,13 @@ KRK_TEST(dma_full_ring, true) {
   tb.progress("host stopped, ring of %u records", setup.size);
   ring.set_reading(false);
   WindowPlan plan;
-  plan.length = 48;
-  plan.step = 48;
+  plan.length = kWindowMin;
+  plan.step = kWindowMin;
   plan.pairs = 8;
   plan.repeats = 2;
-  for (unsigned s = 0; s < 16; ++s) tb.load_program(s, window_program(tb, plan).words());
-  start(tb, 0xffff, 200);
-  run_until_stopped(tb, ring, 0xffff, 40000);
+  for (unsigned s = 0; s < kSequencers; ++s) tb.load_program(s, window_program(tb, plan).words());
+  start(tb, kSequencerMask, 200);
+  run_until_stopped(tb, ring, kSequencerMask, 40000);
   tb.tick(600);
   tb.check(ring.visible_count() == setup.size - 1, "%llu records written to a ring of %u with the host stopped",
            static_cast<unsigned long long>(ring.visible_count()), setup.size);
@@ -93,9 +93,9 @@ KRK_TEST(dma_full_ring, true) {
   tb.check(ring.visible_count() > written, "no record written after the DMA was enabled again");
   rules.ring_may_fill = false;
   counts = ring.check("disabled DMA", rules);
-  tb.check(counts.local_excused > 0 && counts.local_excused < 4ull * 16 * plan.repeats,
+  tb.check(counts.local_excused > 0 && counts.local_excused < 4ull * kChannels * plan.repeats,
            "disabled DMA: %llu of %llu results dropped", static_cast<unsigned long long>(counts.local_excused),
-           4ull * 16 * plan.repeats);
+           4ull * kChannels * plan.repeats);
   tb.expect_read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT, 0, 0xffffffff, "disabled DMA: DROP_COUNT");
   tb.expect_read(KRK_WIN_DMA + KRK_DMA_RECORD_DROP_COUNT, 0, 0xffffffff, "disabled DMA: RECORD_DROP_COUNT");
   ring.check_registers("after the disabled stretch");

@@ -69,12 +69,12 @@ void traffic_outstanding(Harness& tb, RingReader& ring, unsigned repeats) {
   memory.set_stall(0.1, 0.1);
   memory.set_response_delay(4, 16);
   WindowPlan plan;
-  plan.length = 48;
-  plan.step = 48;
+  plan.length = kWindowMin;
+  plan.step = kWindowMin;
   plan.pairs = 8;
   plan.repeats = repeats;
-  for (unsigned s = 0; s < 16; ++s) tb.load_program(s, window_program(tb, plan).words());
-  start(tb, 0xffff, 200);
+  for (unsigned s = 0; s < kSequencers; ++s) tb.load_program(s, window_program(tb, plan).words());
+  start(tb, kSequencerMask, 200);
   ring.run(600);
   memory.set_response_delay(30, 50);
   ring.run(60);
@@ -114,7 +114,7 @@ KRK_TEST(dma_reset_response, true) {
   setup.size = 512;
   setup.coalesce_count = 16;
   setup.coalesce_timer = 100;
-  setup_record_channels(tb, 0xffff, 48);
+  setup_record_channels(tb, kChannelMask, kWindowMin);
   align(tb);
 
   // Chip reset with responses outstanding, and the slave still presenting
@@ -169,7 +169,7 @@ KRK_TEST(dma_reset_response, true) {
   // A new ring after the reset: the first record goes to index 0 on the
   // first lap, and the traffic reaches the ring in full
   RingReader ring(tb);
-  setup_record_channels(tb, 0xffff, 48);
+  setup_record_channels(tb, kChannelMask, kWindowMin);
   align(tb);
   size_t first_burst = memory.burst_log().size();
   ring.setup(setup);
@@ -214,7 +214,7 @@ KRK_TEST(dma_reset_response, true) {
   tb.check(tb.axil.operation(released).resp == Resp::Okay && tb.axil.operation(head_read).data == 0,
            "release: CTRL write %s, HEAD %u", resp_name(tb.axil.operation(released).resp),
            tb.axil.operation(head_read).data);
-  run_until_stopped(tb, ring, 0xffff, 60000);
+  run_until_stopped(tb, ring, kSequencerMask, 60000);
   ring.drain(600, 40000);
   tb.check(memory.burst_log().size() > resumed_burst && memory.burst_log()[resumed_burst].addr == setup.base,
            "first burst after the software reset not at index 0 of the ring");

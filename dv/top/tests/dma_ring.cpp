@@ -34,7 +34,7 @@ void count_splits(Harness& tb, const RingSetup& setup, size_t first_burst, const
 KRK_TEST(dma_ring, true) {
   tb.set_watchdog(800000);
   RingReader ring(tb);
-  setup_record_channels(tb, 0xffff, 48);
+  setup_record_channels(tb, kChannelMask, kWindowMin);
   align(tb);
 
   // A ring of 512 records spans two 4 KB pages; four and a half laps
@@ -49,20 +49,21 @@ KRK_TEST(dma_ring, true) {
   ring.setup(setup);
   size_t first_burst = tb.dma_memory.burst_log().size();
   WindowPlan plan;
-  plan.length = 48;
-  plan.step = 48;
+  plan.length = kWindowMin;
+  plan.step = kWindowMin;
   plan.pairs = 8;
   plan.repeats = 9;
-  for (unsigned s = 0; s < 16; ++s) tb.load_program(s, window_program(tb, plan).words());
-  start(tb, 0xffff, 200);
-  run_until_stopped(tb, ring, 0xffff, 60000);
+  for (unsigned s = 0; s < kSequencers; ++s) tb.load_program(s, window_program(tb, plan).words());
+  start(tb, kSequencerMask, 200);
+  run_until_stopped(tb, ring, kSequencerMask, 60000);
   ring.drain(600, 40000);
   model::RecordModel::Rules rules;
   model::RecordModel::Counts counts = ring.check("wrap", rules);
   tb.check(ring.read_count() > 4 * setup.size, "wrap: %llu records read, fewer than four laps",
            static_cast<unsigned long long>(ring.read_count()));
-  tb.check(counts.local_matched == 16ull * 16 * plan.repeats, "wrap: %llu results matched, expected %llu",
-           static_cast<unsigned long long>(counts.local_matched), 16ull * 16 * plan.repeats);
+  uint64_t windows = uint64_t{kChannels} * 2 * plan.pairs * plan.repeats;
+  tb.check(counts.local_matched == windows, "wrap: %llu results matched, expected %llu",
+           static_cast<unsigned long long>(counts.local_matched), static_cast<unsigned long long>(windows));
   count_splits(tb, setup, first_burst, "wrap");
   ring.check_registers("wrap");
 
@@ -77,8 +78,9 @@ KRK_TEST(dma_ring, true) {
   run_until_stopped(tb, ring, 0x000f, 60000);
   ring.drain(600, 40000);
   counts = ring.check("slow responses", rules);
-  tb.check(counts.local_matched == 4ull * 16 * plan.repeats, "slow responses: %llu results matched, expected %llu",
-           static_cast<unsigned long long>(counts.local_matched), 4ull * 16 * plan.repeats);
+  uint64_t slow_windows = 4ull * kChannels * plan.repeats;
+  tb.check(counts.local_matched == slow_windows, "slow responses: %llu results matched, expected %llu",
+           static_cast<unsigned long long>(counts.local_matched), static_cast<unsigned long long>(slow_windows));
   tb.progress("slow responses: at most %u bursts outstanding", tb.dma_memory.max_outstanding());
   tb.check(tb.dma_memory.max_outstanding() == 4, "slow responses: at most %u bursts outstanding, expected 4",
            tb.dma_memory.max_outstanding());

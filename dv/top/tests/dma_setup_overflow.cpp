@@ -19,9 +19,9 @@ constexpr uint32_t kLocalChannels = 0x0003;
 KRK_TEST(dma_setup_overflow, true) {
   tb.set_watchdog(200000);
   RingReader ring(tb);
-  setup_record_channels(tb, kLocalChannels, 48);
+  setup_record_channels(tb, kLocalChannels, kWindowMin);
   align(tb);
-  tb.write(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, 0xffff);
+  tb.write(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, kChannelMask);
   tb.dma_memory.set_stall(0.1, 0.1);
   tb.dma_memory.set_response_delay(4, 16);
 
@@ -31,13 +31,13 @@ KRK_TEST(dma_setup_overflow, true) {
   first.size = 16;
   ring.watch(first);
   std::unique_ptr<LinkPeer> peer(new LinkPeer(tb, ring));
-  peer->set_recorded(0xffff);
+  peer->set_recorded(kChannelMask);
 
   // Send packets of sixteen results back to back. They outrun the one record
   // per cycle that the buffer takes, so remote results are dropped in the
   // record path while the full ring drops the buffer's records.
   tb.progress("%u packets of sixteen remote results into a ring of %u records", kFillPackets, first.size);
-  peer->send(0xffff, kFillPackets);
+  peer->send(kChannelMask, kFillPackets);
   tb.wait_until([&] { return peer->idle(); }, 20000, "the peer to send its packets");
   tb.tick(100);
 
@@ -105,11 +105,11 @@ KRK_TEST(dma_setup_overflow, true) {
   tb.progress("windows on channels 0x%04x and %u spaced packets", kLocalChannels, kLaterPackets);
   WindowPlan plan;
   plan.pairs = 4;
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     if ((kLocalChannels >> s) & 1) tb.load_program(s, window_program(tb, plan).words());
   }
   peer->set_gap(300);
-  peer->send(0xffff, kLaterPackets);
+  peer->send(kChannelMask, kLaterPackets);
   start(tb, kLocalChannels, 200);
   run_until_stopped(tb, ring, kLocalChannels, 20000);
   tb.wait_until([&] { return peer->idle(); }, 20000, "the peer to send its packets");

@@ -9,7 +9,7 @@ namespace krk::tests {
 KRK_TEST(dma_soft_reset, true) {
   tb.set_watchdog(600000);
   RingReader ring(tb);
-  setup_record_channels(tb, 0xffff, 48);
+  setup_record_channels(tb, kChannelMask, kWindowMin);
   align(tb);
   AxiMemory& memory = tb.dma_memory;
   memory.set_stall(0.1, 0.1);
@@ -21,12 +21,12 @@ KRK_TEST(dma_soft_reset, true) {
   ring.setup(setup);
 
   WindowPlan plan;
-  plan.length = 48;
-  plan.step = 48;
+  plan.length = kWindowMin;
+  plan.step = kWindowMin;
   plan.pairs = 8;
   plan.repeats = 8;
-  for (unsigned s = 0; s < 16; ++s) tb.load_program(s, window_program(tb, plan).words());
-  start(tb, 0xffff, 200);
+  for (unsigned s = 0; s < kSequencers; ++s) tb.load_program(s, window_program(tb, plan).words());
+  start(tb, kSequencerMask, 200);
 
   // Assert the reset while a burst has part of its data, with slow
   // responses so that several are outstanding
@@ -82,11 +82,12 @@ KRK_TEST(dma_soft_reset, true) {
               static_cast<unsigned long long>(head.done_cycle));
 
   // The rest of the traffic reaches the ring
-  run_until_stopped(tb, ring, 0xffff, 60000);
+  run_until_stopped(tb, ring, kSequencerMask, 60000);
   ring.drain(600, 40000);
   model::RecordModel::Rules rules;
   model::RecordModel::Counts counts = ring.check("software reset", rules);
-  tb.check(counts.local_excused < 16ull * 16 * plan.repeats, "software reset: every result was excused");
+  tb.check(counts.local_excused < uint64_t{kChannels} * 2 * plan.pairs * plan.repeats,
+           "software reset: every result was excused");
   ring.check_registers("after the software reset");
 }
 

@@ -33,7 +33,7 @@ as::Program round_program(unsigned state) {
 
 // Runs the rounds on the sequencers of mask and checks every mark trigger
 void run(Harness& tb, uint32_t mask, const std::string& what) {
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     if (!((mask >> s) & 1)) continue;
     unsigned state = (tb.rng()() >> 3) & 1;
     tb.qubits.set_state(s, state);
@@ -50,7 +50,7 @@ void run(Harness& tb, uint32_t mask, const std::string& what) {
   // Last sample of each round, then the mark it must fire
   const unsigned after_last[] = {26, 32, 29};
   unsigned worst = 0;
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     if (!((mask >> s) & 1)) continue;
     std::vector<Trigger> marks;
     for (size_t n = first_trigger; n < tb.wavegen.triggers().size(); ++n) {
@@ -82,7 +82,7 @@ void run(Harness& tb, uint32_t mask, const std::string& what) {
               "margin %d cycles against 32",
               what.c_str(), worst, 32 - static_cast<int>(worst));
 
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     if ((mask >> s) & 1) check_sequencer(tb, s, what);
   }
 }
@@ -91,13 +91,13 @@ void run(Harness& tb, uint32_t mask, const std::string& what) {
 
 KRK_TEST(latency, true) {
   tb.set_watchdog(120000);
-  for (unsigned channel = 0; channel < 16; ++channel) setup_readout(tb, channel, 120.0);
+  for (unsigned channel = 0; channel < kChannels; ++channel) setup_readout(tb, channel, 120.0);
   align(tb);
 
   run(tb, 0x0001, "one channel");
-  run(tb, 0xffff, "sixteen channels");
+  run(tb, kSequencerMask, "sixteen channels");
 
-  for (unsigned channel = 0; channel < 16; ++channel) {
+  for (unsigned channel = 0; channel < kChannels; ++channel) {
     check_last_result(tb, channel, "latency");
     check_result_count(tb, channel);
   }

@@ -40,7 +40,7 @@ enum class Outcome { Remote, Timeout, TimeoutGap };
 // One window on every channel, all ending in the same cycle
 std::vector<Window> all_channels(unsigned serial, unsigned play = 0) {
   std::vector<Window> windows;
-  for (unsigned channel = 0; channel < 16; ++channel) windows.push_back(Window{channel, play, 0, serial});
+  for (unsigned channel = 0; channel < kChannels; ++channel) windows.push_back(Window{channel, play, 0, serial});
   return windows;
 }
 
@@ -63,20 +63,20 @@ class Plan {
   // Loads both chips, aligns them and starts every sequencer
   void start() {
     Harness& drive = full_.peer();
-    for (unsigned channel = 0; channel < 16; ++channel) {
+    for (unsigned channel = 0; channel < kChannels; ++channel) {
       setup_readout(full_, channel, 120.0);
       states_[channel] = (full_.rng()() >> 9) & 1;
       full_.qubits.set_state(channel, states_[channel]);
     }
     align_both(full_);
-    enable_link(full_, 0xffff);
-    for (unsigned s = 0; s < 16; ++s) {
+    enable_link(full_, kChannelMask);
+    for (unsigned s = 0; s < kSequencers; ++s) {
       full_.load_program(s, readout_program(s).words());
       full_.write(krk_seq_reg(s, KRK_SQ_START_PC), 0);
       drive.load_program(s, wait_program(s).words());
       drive.write(krk_seq_reg(s, KRK_SQ_START_PC), 0);
     }
-    start_ts_ = start_both(full_, 0xffff, 0xffff);
+    start_ts_ = start_both(full_, kSequencerMask, kSequencerMask);
   }
 
   // Port cycle of a window's last sample and of its arrival at the
@@ -97,7 +97,7 @@ class Plan {
   void finish(const std::string& what) {
     Harness& drive = full_.peer();
     full_.run_until_ts(start_ts_ + end_);
-    wait_both_stopped(full_, 0xffff, 0xffff, 4000);
+    wait_both_stopped(full_, kSequencerMask, kSequencerMask, 4000);
     settle(full_, 200);
     for (const auto& [key, rd] : registers_) {
       const Window& w = rounds_[key.first].windows[key.second];
@@ -109,7 +109,7 @@ class Plan {
       drive.check(word == expected, "%s: round %u channel %u serial %u: wait result 0x%x, expected 0x%x", what.c_str(),
                   key.first, w.channel, w.serial, word, expected);
     }
-    for (unsigned s = 0; s < 16; ++s) check_drive_sequencer(drive, s, what);
+    for (unsigned s = 0; s < kSequencers; ++s) check_drive_sequencer(drive, s, what);
     check_receiver(drive, what);
     check_transmitter(full_, what);
     check_errors(drive, "drive-only chip");
@@ -218,7 +218,7 @@ class Plan {
   std::vector<uint64_t> starts_;
   uint64_t end_ = 0;
   uint64_t start_ts_ = 0;
-  std::array<unsigned, 16> states_{};
+  std::array<unsigned, kChannels> states_{};
   std::map<std::pair<unsigned, unsigned>, Outcome> outcomes_;
   std::map<std::pair<unsigned, unsigned>, unsigned> registers_;
 };

@@ -40,8 +40,8 @@ as::Program remote_program(unsigned channel, unsigned windows, unsigned state) {
 // Runs one round on the channels of mask and returns the worst latency
 unsigned run(Harness& full, uint32_t mask, unsigned windows, const std::string& what) {
   Harness& drive = full.peer();
-  std::vector<unsigned> states(16);
-  for (unsigned s = 0; s < 16; ++s) {
+  std::vector<unsigned> states(kSequencers);
+  for (unsigned s = 0; s < kSequencers; ++s) {
     if (!((mask >> s) & 1)) continue;
     states[s] = (full.rng()() >> 5) & 1;
     full.qubits.set_state(s, states[s]);
@@ -60,7 +60,7 @@ unsigned run(Harness& full, uint32_t mask, unsigned windows, const std::string& 
   // Last sample of each window, then its mark on the drive-only chip
   uint64_t last_sample = full.cycle_of_ts(start_ts + 100 + kWindowOffset + kWindowLength - 1);
   unsigned worst = 0;
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     if (!((mask >> s) & 1)) continue;
     std::vector<Trigger> marks;
     for (size_t n = first_trigger; n < drive.wavegen.triggers().size(); ++n) {
@@ -87,7 +87,7 @@ unsigned run(Harness& full, uint32_t mask, unsigned windows, const std::string& 
                 what.c_str(), packets, worst, kLinkTarget, static_cast<int>(kLinkTarget) - static_cast<int>(worst));
   full.check(worst <= kLinkTarget, "%s: link path latency %u cycles exceeds the target of %u", what.c_str(), worst,
              kLinkTarget);
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     if ((mask >> s) & 1) check_drive_sequencer(drive, s, what);
   }
   return worst;
@@ -113,8 +113,8 @@ as::Program on_time_program(unsigned channel, unsigned state, bool branch) {
 
 void run_on_time(Harness& full, bool branch, const std::string& what) {
   Harness& drive = full.peer();
-  std::vector<unsigned> states(16);
-  for (unsigned s = 0; s < 16; ++s) {
+  std::vector<unsigned> states(kSequencers);
+  for (unsigned s = 0; s < kSequencers; ++s) {
     states[s] = (full.rng()() >> 5) & 1;
     full.qubits.set_state(s, states[s]);
     full.load_program(s, readout_program(1).words());
@@ -124,8 +124,8 @@ void run_on_time(Harness& full, bool branch, const std::string& what) {
     set_late_fire(drive, s, true);
   }
   size_t first_trigger = drive.wavegen.triggers().size();
-  uint64_t start_ts = start_both(full, 0xffff, 0xffff);
-  wait_both_stopped(full, 0xffff, 0xffff, 4000);
+  uint64_t start_ts = start_both(full, kSequencerMask, kSequencerMask);
+  wait_both_stopped(full, kSequencerMask, kSequencerMask, 4000);
   settle(full, 100);
 
   uint64_t last_sample = full.cycle_of_ts(start_ts + 100 + kWindowOffset + kWindowLength - 1);
@@ -148,13 +148,13 @@ void run_on_time(Harness& full, bool branch, const std::string& what) {
 KRK_TWO_CHIP_TEST(link_latency) {
   Harness& full = tb;
   tb.set_watchdog(150000);
-  for (unsigned channel = 0; channel < 16; ++channel) setup_readout(full, channel, 120.0);
+  for (unsigned channel = 0; channel < kChannels; ++channel) setup_readout(full, channel, 120.0);
   align_both(full);
-  enable_link(full, 0xffff);
+  enable_link(full, kChannelMask);
 
   run(full, 0x0001, 1, "one result");
-  run(full, 0xffff, 1, "sixteen results");
-  run(full, 0xffff, 2, "thirty-two results");
+  run(full, kSequencerMask, 1, "sixteen results");
+  run(full, kSequencerMask, 2, "thirty-two results");
   run_on_time(full, false, "sixteen results, predicated PLAY");
   run_on_time(full, true, "sixteen results, BRANCH and PLAY");
 

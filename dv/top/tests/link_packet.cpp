@@ -41,8 +41,8 @@ as::Program remote_program(unsigned sequencer, unsigned first) {
 
 void run(Harness& full, unsigned first, const std::string& what) {
   Harness& drive = full.peer();
-  std::vector<unsigned> states(16);
-  for (unsigned s = 0; s < 16; ++s) {
+  std::vector<unsigned> states(kSequencers);
+  for (unsigned s = 0; s < kSequencers; ++s) {
     states[s] = (full.rng()() >> 7) & 1;
     full.qubits.set_state(s, states[s]);
     full.load_program(s, readout_program(s, first).words());
@@ -51,8 +51,8 @@ void run(Harness& full, unsigned first, const std::string& what) {
     drive.write(krk_seq_reg(s, KRK_SQ_START_PC), 0);
   }
   size_t first_packet = full.link.sent().size();
-  start_both(full, 0xffff, 0xffff);
-  wait_both_stopped(full, 0xffff, 0xffff, 4000);
+  start_both(full, kSequencerMask, kSequencerMask);
+  wait_both_stopped(full, kSequencerMask, kSequencerMask, 4000);
   settle(full, 100);
 
   // Both results of channel 0 arrived, each in its own packet
@@ -69,12 +69,12 @@ void run(Harness& full, unsigned first, const std::string& what) {
     full.check(word == remote_word(states[0]), "%s: result %u of channel 0 gave 0x%x, expected 0x%x", what.c_str(), rd,
                word, remote_word(states[0]));
   }
-  for (unsigned s = 1; s < 16; ++s) {
+  for (unsigned s = 1; s < kSequencers; ++s) {
     uint32_t word = read_reg(drive, s, 1);
     full.check(word == remote_word(states[s]), "%s: channel %u gave 0x%x, expected 0x%x", what.c_str(), s, word,
                remote_word(states[s]));
   }
-  for (unsigned s = 0; s < 16; ++s) check_drive_sequencer(drive, s, what);
+  for (unsigned s = 0; s < kSequencers; ++s) check_drive_sequencer(drive, s, what);
   full.progress("%s: %zu packets, both results of channel 0 reached the remote sequencer", what.c_str(),
                 full.link.sent().size() - first_packet);
 }
@@ -84,9 +84,9 @@ void run(Harness& full, unsigned first, const std::string& what) {
 KRK_TWO_CHIP_TEST(link_packet) {
   Harness& full = tb;
   tb.set_watchdog(100000);
-  for (unsigned channel = 0; channel < 16; ++channel) setup_readout(full, channel, 120.0);
+  for (unsigned channel = 0; channel < kChannels; ++channel) setup_readout(full, channel, 120.0);
   align_both(full);
-  enable_link(full, 0xffff);
+  enable_link(full, kChannelMask);
 
   // Channel 0's windows end with the others and two cycles later, then
   // both while the packet of the others is being sent

@@ -44,11 +44,11 @@ KRK_TWO_CHIP_TEST(link_resets) {
   Harness& drive = tb.peer();
   tb.set_watchdog(120000);
   const uint32_t mask = 0xffff;
-  for (unsigned channel = 0; channel < 16; ++channel) setup_readout(full, channel, 120.0);
+  for (unsigned channel = 0; channel < kChannels; ++channel) setup_readout(full, channel, 120.0);
   align_both(full);
   enable_link(full, mask);
 
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     full.load_program(s, readout_program().words());
     full.write(krk_seq_reg(s, KRK_SQ_START_PC), 0);
     drive.load_program(s, wait_program(s).words());
@@ -107,7 +107,7 @@ KRK_TWO_CHIP_TEST(link_resets) {
 
   // Rounds whose results were lost time out with the default; the others
   // carry their remote result
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     for (unsigned round = 0; round < kRounds; ++round) {
       uint32_t word = read_reg(drive, s, round + 1);
       uint32_t flags = word >> 2;

@@ -124,7 +124,7 @@ KRK_TWO_CHIP_TEST(link_tx_drop) {
     ring.run(25);
     drive_ring.run(25);
     bool stopped = true;
-    for (unsigned s = 0; s < 16; ++s) {
+    for (unsigned s = 0; s < kSequencers; ++s) {
       unsigned state = ((full_mask >> s) & 1) ? full.model.sequencer(s).state : 0;
       unsigned remote = ((drive_mask >> s) & 1) ? drive.model.sequencer(s).state : 0;
       stopped &= state != KRK_SEQ_RUNNING && state != KRK_SEQ_WAITING;
@@ -277,7 +277,7 @@ KRK_TWO_CHIP_TEST(link_tx_drop) {
   // The rest against the models
   check_transmitter(full, "transmitter drop");
   check_receiver(drive, "transmitter drop");
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     if ((drive_mask >> s) & 1) check_drive_sequencer(drive, s, "transmitter drop");
   }
   for (const DropChannel& drop : kDropChannels) check_result_count(full, drop.channel);

@@ -12,7 +12,7 @@ namespace {
 // the model
 void run_windows(Harness& tb, RingReader& ring, const std::string& what, unsigned pairs) {
   uint64_t windows = 0;
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     WindowPlan plan;
     plan.length = 48 + 2 * static_cast<unsigned>(tb.rng()() % 25);
     plan.pairs = pairs;
@@ -22,8 +22,8 @@ void run_windows(Harness& tb, RingReader& ring, const std::string& what, unsigne
     windows += 2 * pairs;
   }
   tb.progress("%s: %llu windows on sixteen channels", what.c_str(), static_cast<unsigned long long>(windows));
-  start(tb, 0xffff, 200);
-  run_until_stopped(tb, ring, 0xffff, 60000);
+  start(tb, kSequencerMask, 200);
+  run_until_stopped(tb, ring, kSequencerMask, 60000);
   ring.drain(600, 40000);
 
   model::RecordModel::Rules rules;
@@ -40,7 +40,7 @@ void run_windows(Harness& tb, RingReader& ring, const std::string& what, unsigne
 KRK_TEST(record_order, true) {
   tb.set_watchdog(600000);
   RingReader ring(tb);
-  setup_record_channels(tb, 0xffff, 96);
+  setup_record_channels(tb, kChannelMask, 96);
   align(tb);
 
   // Random ready and response delays, data after its address
@@ -60,7 +60,7 @@ KRK_TEST(record_order, true) {
   tb.dma_memory.set_response_delay(20, 60);
   run_windows(tb, ring, "leading data and late responses", 12);
 
-  for (unsigned channel = 0; channel < 16; ++channel) check_result_count(tb, channel);
+  for (unsigned channel = 0; channel < kChannels; ++channel) check_result_count(tb, channel);
   tb.progress("host woke %llu times for %llu records", static_cast<unsigned long long>(ring.wakes()),
               static_cast<unsigned long long>(ring.read_count()));
 }

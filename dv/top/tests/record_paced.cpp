@@ -10,7 +10,7 @@ namespace krk::tests {
 
 namespace {
 
-constexpr unsigned kShortest = 48;
+constexpr unsigned kShortest = kWindowMin;
 constexpr unsigned kBurst = 4;
 constexpr uint64_t kJumpBack = 1000000;
 // Channels whose newest acquire the backward load retires
@@ -50,7 +50,7 @@ void check_ring(Harness& tb, RingReader& ring, const std::string& what, uint64_t
 KRK_TEST(record_paced, true) {
   tb.set_watchdog(900000);
   RingReader ring(tb);
-  setup_record_channels(tb, 0xffff, kShortest);
+  setup_record_channels(tb, kChannelMask, kShortest);
   align(tb);
   tb.write(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, 0x00ff);
 
@@ -77,13 +77,13 @@ KRK_TEST(record_paced, true) {
   plan.pairs = 16;
   plan.repeats = 3;
   plan.refused_burst = kBurst;
-  uint64_t windows = 16ull * plan.repeats * (2 * plan.pairs + kBurst);
+  uint64_t windows = uint64_t{kChannels} * plan.repeats * (2 * plan.pairs + kBurst);
   tb.progress("sixteen channels at the peak rate, bursts of %u refused acquires, %llu results", kBurst,
               static_cast<unsigned long long>(windows));
-  for (unsigned s = 0; s < 16; ++s) tb.load_program(s, window_program(tb, plan).words());
+  for (unsigned s = 0; s < kSequencers; ++s) tb.load_program(s, window_program(tb, plan).words());
   peer->send(0x00ff, plan.repeats * plan.pairs * plan.length / 305 + 2);
-  start(tb, 0xffff, 200);
-  run_until_stopped(tb, ring, 0xffff, 60000);
+  start(tb, kSequencerMask, 200);
+  run_until_stopped(tb, ring, kSequencerMask, 60000);
   ring.drain(600, 60000);
   peer.reset();
   check_ring(tb, ring, "refused bursts", windows);
@@ -92,7 +92,7 @@ KRK_TEST(record_paced, true) {
   // a backward load retires it
   tb.progress("backward load with acquires held on channels 0x%04x", kRetiring);
   unsigned retiring = static_cast<unsigned>(__builtin_popcount(kRetiring));
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     if (!((kRetiring >> s) & 1)) continue;
     as::Program p;
     p << as::advance(100) << as::play(kWaveReadout, 0x4000) << as::acquire(1, kShortest, 0, kWindowOffset)
@@ -106,7 +106,7 @@ KRK_TEST(record_paced, true) {
   run_until_stopped(tb, ring, kRetiring, 20000);
   ring.drain(600, 20000);
   check_ring(tb, ring, "retired by the load", 3ull * retiring);
-  for (unsigned channel = 0; channel < 16; ++channel) check_result_count(tb, channel);
+  for (unsigned channel = 0; channel < kChannels; ++channel) check_result_count(tb, channel);
 }
 
 }  // namespace krk::tests

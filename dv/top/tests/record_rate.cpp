@@ -10,7 +10,7 @@ namespace krk::tests {
 
 namespace {
 
-constexpr unsigned kShortest = 48;
+constexpr unsigned kShortest = kWindowMin;
 
 struct RateRun {
   uint64_t windows = 0;
@@ -25,12 +25,12 @@ RateRun run_rate(Harness& tb, RingReader& ring, unsigned repeats, bool refused, 
   plan.repeats = repeats;
   plan.refused_window = refused;
   RateRun run;
-  run.windows = 16ull * repeats * (2 * plan.pairs + (refused ? 1 : 0));
-  run.refused = refused ? 16ull * repeats : 0;
-  for (unsigned s = 0; s < 16; ++s) tb.load_program(s, window_program(tb, plan).words());
-  if (peer) peer->send(0xffff, repeats * plan.pairs * plan.length / 10 + 20);
-  start(tb, 0xffff, 200);
-  run_until_stopped(tb, ring, 0xffff, 60000);
+  run.windows = uint64_t{kChannels} * repeats * (2 * plan.pairs + (refused ? 1 : 0));
+  run.refused = refused ? uint64_t{kChannels} * repeats : 0;
+  for (unsigned s = 0; s < kSequencers; ++s) tb.load_program(s, window_program(tb, plan).words());
+  if (peer) peer->send(kChannelMask, repeats * plan.pairs * plan.length / 10 + 20);
+  start(tb, kSequencerMask, 200);
+  run_until_stopped(tb, ring, kSequencerMask, 60000);
   ring.drain(600, 60000);
   return run;
 }
@@ -57,9 +57,9 @@ uint32_t check_drops(Harness& tb, const model::RecordModel::Counts& counts, cons
 KRK_TEST(record_rate, true) {
   tb.set_watchdog(800000);
   RingReader ring(tb);
-  setup_record_channels(tb, 0xffff, kShortest);
+  setup_record_channels(tb, kChannelMask, kShortest);
   align(tb);
-  tb.write(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, 0xffff);
+  tb.write(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, kChannelMask);
 
   // One beat per cycle with late responses, a peer sending sixteen remote
   // results every ten cycles: no local result may be lost
@@ -72,7 +72,7 @@ KRK_TEST(record_rate, true) {
   setup.coalesce_timer = 64;
   ring.setup(setup);
   std::unique_ptr<LinkPeer> peer(new LinkPeer(tb, ring));
-  peer->set_recorded(0xffff);
+  peer->set_recorded(kChannelMask);
   RateRun fast = run_rate(tb, ring, 6, false, peer.get());
   tb.expect_read(KRK_WIN_LINK + KRK_LK_RX_PACKET_COUNT, static_cast<uint32_t>(peer->packets_sent()), 0xffffffff,
                  "one beat per cycle: RX_PACKET_COUNT");
@@ -112,7 +112,7 @@ KRK_TEST(record_rate, true) {
 KRK_TEST(record_refused, true) {
   tb.set_watchdog(400000);
   RingReader ring(tb);
-  setup_record_channels(tb, 0xffff, 48);
+  setup_record_channels(tb, kChannelMask, kWindowMin);
   align(tb);
   tb.dma_memory.set_stall(0.0, 0.0);
   tb.dma_memory.set_response_delay(8, 24);
@@ -125,14 +125,14 @@ KRK_TEST(record_refused, true) {
   // Whatever is lost must be counted
   tb.progress("sixteen channels at the highest rate, a refused window on each once per run");
   WindowPlan plan;
-  plan.length = 48;
-  plan.step = 48;
+  plan.length = kWindowMin;
+  plan.step = kWindowMin;
   plan.pairs = 8;
   plan.repeats = 4;
   plan.refused_window = true;
-  for (unsigned s = 0; s < 16; ++s) tb.load_program(s, window_program(tb, plan).words());
-  start(tb, 0xffff, 200);
-  run_until_stopped(tb, ring, 0xffff, 60000);
+  for (unsigned s = 0; s < kSequencers; ++s) tb.load_program(s, window_program(tb, plan).words());
+  start(tb, kSequencerMask, 200);
+  run_until_stopped(tb, ring, kSequencerMask, 60000);
   ring.drain(600, 40000);
 
   model::RecordModel::Rules rules;

@@ -11,7 +11,7 @@ constexpr uint64_t kStallCycles = 10000;
 KRK_TEST(record_stall, true) {
   tb.set_watchdog(900000);
   RingReader ring(tb);
-  setup_record_channels(tb, 0xffff, 48);
+  setup_record_channels(tb, kChannelMask, kWindowMin);
   align(tb);
   tb.dma_memory.set_stall(0.1, 0.1);
   tb.dma_memory.set_response_delay(4, 24);
@@ -24,15 +24,15 @@ KRK_TEST(record_stall, true) {
   // Sixteen channels at the peak rate with a refused window per run, for
   // longer than the stall
   WindowPlan plan;
-  plan.length = 48;
-  plan.step = 48;
+  plan.length = kWindowMin;
+  plan.step = kWindowMin;
   plan.pairs = 16;
   plan.repeats = 16;
   plan.refused_window = true;
-  uint64_t windows = 16ull * plan.repeats * (2 * plan.pairs + 1);
-  for (unsigned s = 0; s < 16; ++s) tb.load_program(s, window_program(tb, plan).words());
+  uint64_t windows = uint64_t{kChannels} * plan.repeats * (2 * plan.pairs + 1);
+  for (unsigned s = 0; s < kSequencers; ++s) tb.load_program(s, window_program(tb, plan).words());
   tb.progress("sixteen channels at the peak rate, %llu results", static_cast<unsigned long long>(windows));
-  start(tb, 0xffff, 200);
+  start(tb, kSequencerMask, 200);
   ring.run(1500);
 
   // Neither AWREADY nor WREADY for the length of the stall
@@ -41,7 +41,7 @@ KRK_TEST(record_stall, true) {
   ring.run(kStallCycles);
   tb.dma_memory.set_stall(0.1, 0.1);
   tb.progress("slave accepts again");
-  run_until_stopped(tb, ring, 0xffff, 60000);
+  run_until_stopped(tb, ring, kSequencerMask, 60000);
   ring.drain(600, 60000);
 
   // The overflow records and the counters account for every record the

@@ -52,7 +52,7 @@ KRK_TEST(resets, true) {
   tb.set_reset(false);
   access_after_reset(tb, "hardware reset");
 
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     tb.expect_read(krk_seq_reg(s, KRK_SQ_STATUS), KRK_SEQ_IDLE, 0xffff, "STATUS after reset");
     tb.expect_read(krk_seq_reg(s, KRK_SQ_TQ_STATUS), 0, 0x1ff, "TQ_STATUS after reset");
   }

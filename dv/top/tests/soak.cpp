@@ -125,18 +125,18 @@ void run_soak(Harness& tb, const SoakConfig& config) {
   tb.set_watchdog(budget + 200000);
 
   // Readout on every channel, frozen-lane detection on both feedlines
-  for (unsigned channel = 0; channel < 16; ++channel) {
+  for (unsigned channel = 0; channel < kChannels; ++channel) {
     setup_readout(tb, channel, kAmplitude);
     tb.qubits.set_state(channel, tb.rng()() & 1);
   }
   for (unsigned f = 0; f < 2; ++f) tb.write(krk_ingress_reg(f, KRK_IN_FROZEN_RUN), config.feedline.frozen_run);
 
   // Programs, and broken instructions in a few sequencers
-  std::vector<unsigned> order(16);
-  for (unsigned s = 0; s < 16; ++s) order[s] = s;
+  std::vector<unsigned> order(kSequencers);
+  for (unsigned s = 0; s < kSequencers; ++s) order[s] = s;
   std::shuffle(order.begin(), order.end(), tb.rng());
   uint32_t broken_mask = 0;
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     as::Program program = loop_program(s, config.rounds);
     tb.load_program(s, program.words());
     uint32_t trap_round = kNoTrap;
@@ -172,13 +172,13 @@ void run_soak(Harness& tb, const SoakConfig& config) {
   tb.progress("converter faults: %u saturation bursts, %u frozen lanes, %u invalid gaps, %u overrange runs",
               drawn.saturation, drawn.frozen, drawn.gap, drawn.overrange);
   ResultAudit audit(tb, faults);
-  start(tb, 0xffff, 300);
+  start(tb, kSequencerMask, 300);
 
   // Run until every sequencer has stopped, excite qubits now and then so
   // that the loops have work, and keep sync pulses coming
   SyncStorm sync(tb, config.glitch_rate, kSyncWidth, kMaxSyncOffset);
   auto running = [&] {
-    for (unsigned s = 0; s < 16; ++s) {
+    for (unsigned s = 0; s < kSequencers; ++s) {
       unsigned state = tb.model.sequencer(s).state;
       if (state == KRK_SEQ_RUNNING || state == KRK_SEQ_WAITING) return true;
     }
@@ -189,7 +189,7 @@ void run_soak(Harness& tb, const SoakConfig& config) {
   std::vector<ErrorSample> error_samples;
   while (running()) {
     if (tb.cycle() >= deadline) {
-      for (unsigned s = 0; s < 16; ++s) {
+      for (unsigned s = 0; s < kSequencers; ++s) {
         unsigned state = tb.model.sequencer(s).state;
         if (state == KRK_SEQ_RUNNING || state == KRK_SEQ_WAITING) {
           tb.fail("watchdog: sequencer %u still in state %u after the budget of %llu cycles", s, state,
@@ -216,13 +216,13 @@ void run_soak(Harness& tb, const SoakConfig& config) {
   // read makes the design and the model differ by one.
   tb.converter.clear_impairments();
   tb.write(KRK_WIN_TIMEBASE + KRK_TB_SYNC_PERIOD, 0);
-  wait_stopped(tb, 0xffff, 2000);
+  wait_stopped(tb, kSequencerMask, 2000);
   settle(tb, 300);
-  uint32_t halted = tb.read(KRK_WIN_GLOBAL + KRK_SEQ_HALT_STATUS) & 0xffff;
+  uint32_t halted = tb.read(KRK_WIN_GLOBAL + KRK_SEQ_HALT_STATUS) & kFormatMask;
   tb.check(halted == broken_mask, "SEQ_HALT_STATUS 0x%04x, expected the broken sequencers 0x%04x", halted,
            broken_mask);
-  for (unsigned s = 0; s < 16; ++s) check_sequencer_known(tb, s, "soak");
-  for (unsigned channel = 0; channel < 16; ++channel) {
+  for (unsigned s = 0; s < kSequencers; ++s) check_sequencer_known(tb, s, "soak");
+  for (unsigned channel = 0; channel < kChannels; ++channel) {
     check_result_count(tb, channel);
     check_last_result(tb, channel, "soak");
   }
@@ -244,7 +244,7 @@ void run_soak(Harness& tb, const SoakConfig& config) {
   uint64_t flagged = 0;
   uint64_t clean = 0;
   uint64_t timeouts = 0;
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     model::SequencerView view = tb.model.sequencer(s);
     flagged += view.regs[kFlagged];
     clean += view.regs[kClean];

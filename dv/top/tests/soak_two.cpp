@@ -115,13 +115,13 @@ as::Program round_program(const Harness& chip, unsigned sequencer, unsigned roun
 // Loads the round program on every sequencer of a chip and breaks a few
 // of them in a drawn round; returns the mask of the broken ones
 uint32_t load_programs(Harness& chip, const SoakTwoConfig& config) {
-  std::vector<unsigned> order(16);
-  for (unsigned s = 0; s < 16; ++s) order[s] = s;
+  std::vector<unsigned> order(kSequencers);
+  for (unsigned s = 0; s < kSequencers; ++s) order[s] = s;
   std::shuffle(order.begin(), order.end(), chip.rng());
   uint32_t broken_mask = 0;
   for (unsigned n = 0; n < config.broken_per_chip; ++n) broken_mask |= 1u << order[n];
 
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     as::Program program = round_program(chip, s, config.rounds);
     chip.load_program(s, program.words());
     uint32_t trap_round = kNoTrap;
@@ -193,7 +193,7 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
   full.set_watchdog(budget + 200000);
 
   // Readout on every channel, frozen-lane detection on both feedlines
-  for (unsigned c = 0; c < 16; ++c) {
+  for (unsigned c = 0; c < kChannels; ++c) {
     setup_readout(full, c, kAmplitude);
     full.qubits.set_state(c, full.rng()() & 1);
   }
@@ -210,7 +210,7 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
     chip->write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_REALIGN);
   }
   align_both(full, kAlignValue, kSyncWidth);
-  enable_link(full, 0xffff);
+  enable_link(full, kChannelMask);
 
   // Link faults at the requirement's rate, and one of each kind pinned
   // early so that a short run meets them
@@ -234,7 +234,7 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
   ring_setup.size = 1024;
   full_ring.setup(ring_setup);
   drive_ring.setup(ring_setup);
-  drive.write(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, 0xffff);
+  drive.write(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, kChannelMask);
   size_t releases = drive.model.remote_releases().size();
   auto expect_remote = [&] {
     const std::vector<model::RemoteRelease>& released = drive.model.remote_releases();
@@ -255,12 +255,12 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
   };
 
   ResultAudit audit(full, faults);
-  start_both(full, 0xffff, 0xffff, 300);
+  start_both(full, kSequencerMask, kSequencerMask, 300);
 
   // Run until every sequencer of both chips has stopped, exciting qubits now
   // and then so that the loops have work, with sync pulses coming
   SyncStorm storm(full, config.glitch_rate, kSyncWidth);
-  std::array<std::vector<Round>, 16> rounds;
+  std::array<std::vector<Round>, kChannels> rounds;
   uint64_t unflagged = 0;
   uint64_t hangs = 0;
   auto active = [](const Harness& chip, unsigned s) {
@@ -269,7 +269,7 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
   };
   auto running = [&] {
     for (Harness* chip : chips) {
-      for (unsigned s = 0; s < 16; ++s) {
+      for (unsigned s = 0; s < kSequencers; ++s) {
         if (active(*chip, s)) return true;
       }
     }
@@ -280,7 +280,7 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
   while (running()) {
     if (full.cycle() >= deadline) {
       for (Harness* chip : chips) {
-        for (unsigned s = 0; s < 16; ++s) {
+        for (unsigned s = 0; s < kSequencers; ++s) {
           if (!active(*chip, s)) continue;
           ++hangs;
           chip->fail("watchdog: sequencer %u still in state %u after the budget of %llu cycles", s,
@@ -311,7 +311,7 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
   // rings are read makes the design and the model differ by one.
   full.converter.clear_impairments();
   for (Harness* chip : chips) chip->write(KRK_WIN_TIMEBASE + KRK_TB_SYNC_PERIOD, 0);
-  wait_both_stopped(full, 0xffff, 0xffff, 2000);
+  wait_both_stopped(full, kSequencerMask, kSequencerMask, 2000);
   settle(full, 400);
   expect_remote();
   full_ring.drain(600, 20000);
@@ -339,10 +339,10 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
   }
   for (unsigned k = 0; k < 2; ++k) {
     Harness& chip = *chips[k];
-    uint32_t halted = chip.read(KRK_WIN_GLOBAL + KRK_SEQ_HALT_STATUS) & 0xffff;
+    uint32_t halted = chip.read(KRK_WIN_GLOBAL + KRK_SEQ_HALT_STATUS) & kFormatMask;
     chip.check(halted == broken[k], "SEQ_HALT_STATUS 0x%04x, expected the broken sequencers 0x%04x", halted,
                broken[k]);
-    for (unsigned s = 0; s < 16; ++s) {
+    for (unsigned s = 0; s < kSequencers; ++s) {
       check_sequencer_known(chip, s, chip.name());
       if (!((broken[k] >> s) & 1)) continue;
       uint32_t status = chip.read(krk_seq_reg(s, KRK_SQ_STATUS));
@@ -356,7 +356,7 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
                  offset, value, chip.model.timebase_counter(offset));
     }
   }
-  for (unsigned c = 0; c < 16; ++c) {
+  for (unsigned c = 0; c < kChannels; ++c) {
     check_result_count(full, c);
     check_last_result(full, c, "soak");
   }
@@ -376,7 +376,7 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
   }
 
   // Where each local result went on the link
-  std::array<std::vector<Crossing>, 16> crossings;
+  std::array<std::vector<Crossing>, kChannels> crossings;
   std::array<unsigned, 7> packet_faults{};
   for (const ChannelPacket& packet : channel.packets()) {
     ++packet_faults[packet.fault.kind];
@@ -392,7 +392,7 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
   uint64_t decided = 0;
   uint64_t flagged_decisions = 0;
   uint64_t lost_results = 0;
-  for (unsigned s = 0; s < 16; ++s) {
+  for (unsigned s = 0; s < kSequencers; ++s) {
     std::vector<Trigger> local = decisions(full, s);
     for (size_t n = 0; n < local.size(); ++n) {
       ++decided;
@@ -437,7 +437,7 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
   uint64_t gaps = 0;
   uint64_t clean = 0;
   for (unsigned k = 0; k < 2; ++k) {
-    for (unsigned s = 0; s < 16; ++s) {
+    for (unsigned s = 0; s < kSequencers; ++s) {
       model::SequencerView view = chips[k]->model.sequencer(s);
       timeouts[k] += view.regs[kTimeouts];
       gaps += view.regs[kGaps];

@@ -108,7 +108,7 @@ uint32_t capture_reg(uint32_t offset) { return KRK_WIN_CAPTURE + offset; }
 KRK_TEST(dma_reset_record_after, true) {
   tb.set_watchdog(300000);
   tb.axil.set_stall(0.0);
-  setup_record_channels(tb, 0xffff, 48);
+  setup_record_channels(tb, kChannelMask, kWindowMin);
   align(tb);
   RingReader ring(tb);
   RingSetup setup;
@@ -118,9 +118,9 @@ KRK_TEST(dma_reset_record_after, true) {
   memory.set_stall(0.2, 0.3);
   memory.set_response_delay(20, 40);
 
-  for (unsigned s = 0; s < 16; ++s) tb.load_program(s, staggered_program(s).words());
+  for (unsigned s = 0; s < kSequencers; ++s) tb.load_program(s, staggered_program(s).words());
   ResultLog log(tb);
-  uint64_t start_ts = start(tb, 0xffff, 200);
+  uint64_t start_ts = start(tb, kSequencerMask, 200);
   auto round_arrival = [&](unsigned round) {
     uint64_t last_sample = start_ts + 100 + kWindowOffset + uint64_t{kRoundCycles} * round + 47;
     return tb.cycle_of_ts(last_sample) + kRecordIn;
@@ -157,7 +157,7 @@ KRK_TEST(dma_reset_record_after, true) {
            release.access.data);
 
   // Let the last round reach the ring
-  wait_stopped(tb, 0xffff, 4 * kRounds * kRoundCycles);
+  wait_stopped(tb, kSequencerMask, 4 * kRounds * kRoundCycles);
   tb.wait_until([&] { return memory.idle(); }, 4000, "the last bursts");
   tb.tick(600);
   ring.poll(false);
