@@ -66,7 +66,8 @@ void Chip::Impl::capture_write(uint32_t offset, uint32_t data) {
   if (data & KRK_CAP_CTRL_ON_WINDOW) {
     // The model places an acquire take only to a few cycles, so an arm right
     // after one may or may not see it
-    for (const Window& window : channels[k.trigger % kChannels].held) {
+    for (const Window& window : channels[k.trigger < kChannels ? k.trigger : 0].held) {
+      if (k.trigger >= kChannels) break;
       if (window.acquire.taken_cycle + kTakeSlack + 1 >= cycle) {
         fail("capture armed next to an acquire take on channel " + std::to_string(k.trigger) +
              ", so whether it starts the capture is not fixed");
@@ -90,14 +91,16 @@ void Chip::Impl::capture_sample(const PortInputs& inputs) {
     }
   }
 
-  // Mixer output from the ingress state before this cycle's update
-  const Nco& n = nco[k.select % kChannels];
+  // Mixer output from the ingress state before this cycle's update. A
+  // channel that the size lacks gives entries with the valid bit clear.
+  bool present = k.select < kChannels;
+  const Nco& n = nco[present ? k.select : 0];
   unsigned feedline = n.feedline % kFeedlines;
   const AdcCycle& adc = inputs.adc[feedline];
   const Ingress& g = ingress[feedline];
-  entry.valid = adc.valid;
-  entry.mixer_known = n.known && timebase.known;
-  if (adc.valid) {
+  entry.valid = present && adc.valid;
+  entry.mixer_known = !present || (n.known && timebase.known);
+  if (entry.valid) {
     int64_t correction = shift_right(g.dc + (int64_t{1} << 15), 16);
     uint32_t base =
         n.phase_latched + static_cast<uint32_t>(6ull * n.frequency_latched * (cycle - timebase.last_load_cycle));
@@ -143,13 +146,14 @@ void Chip::Impl::capture_sample(const PortInputs& inputs) {
 }
 
 size_t Chip::Impl::capture_trigger_held() const {
-  if (!full) return 0;
+  if (!full || capture->trigger >= kChannels) return 0;
   return channels[capture->trigger].held.size();
 }
 
 void Chip::Impl::capture_acquires(size_t held_before) {
   Capture& k = *capture;
-  if (!full || !k.armed || k.soft_reset) return;
+  // An arm on a channel that the size lacks never starts
+  if (!full || !k.armed || k.soft_reset || k.trigger >= kChannels) return;
   const Channel& c = channels[k.trigger];
   if (c.held.size() <= held_before) return;
 

@@ -986,20 +986,30 @@ void Chip::Impl::execute(Sequencer& s) {
       break;
     case OP_ARM: {
       unsigned kind = static_cast<unsigned>(bits(word, 55, 54));
-      if (kind == 3) {
+      // A source channel that the size lacks is illegal as well
+      unsigned source = static_cast<unsigned>(bits(word, 53, 50));
+      bool absent = (kind == LOCAL || kind == REMOTE) && source >= kChannels;
+      if (kind == 3 || absent) {
         halt(s, CAUSE_ILLEGAL, op);
         return;
       }
       uint32_t not_before = static_cast<uint32_t>(s.cursor) + static_cast<uint32_t>(bits(word, 31, 0));
-      arm_slot(s, static_cast<unsigned>(bits(word, 57, 56)), kind, static_cast<unsigned>(bits(word, 53, 50)),
-               static_cast<unsigned>(bits(word, 49, 46)), not_before);
+      arm_slot(s, static_cast<unsigned>(bits(word, 57, 56)), kind, source, static_cast<unsigned>(bits(word, 49, 46)),
+               not_before);
       break;
     }
     case OP_ARM_PARITY: {
       unsigned u = static_cast<unsigned>(bits(word, 57, 56));
       ParityUnit& unit = parity[u];
-      if (!unit.bound || unit.owner != s.index) {
+      uint32_t absent_bits = static_cast<uint32_t>(bits(word, 47, 16)) & ~((kChannelMask << 16) | kChannelMask);
+      bool owner = unit.bound && unit.owner == s.index;
+      if (!owner && absent_bits != 0) fail(where(s) + ": ARM_PARITY both not owned and naming an absent channel");
+      if (!owner) {
         halt(s, CAUSE_NOT_OWNER, op);
+        return;
+      }
+      if (absent_bits != 0) {
+        halt(s, CAUSE_ILLEGAL, op);
         return;
       }
       int16_t offset = static_cast<int16_t>(bits(word, 15, 0));
@@ -1044,6 +1054,10 @@ void Chip::Impl::execute(Sequencer& s) {
       check_wait(s);
       return;
     case OP_BARRIER:
+      if (bits(word, 57, 42) & ~kSequencerMask) {
+        halt(s, CAUSE_ILLEGAL, op);
+        return;
+      }
       s.state = SEQ_BARRIER;
       s.barrier_mask = static_cast<uint32_t>(bits(word, 57, 42));
       s.barrier_rd = static_cast<unsigned>(bits(word, 41, 38));

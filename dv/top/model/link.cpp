@@ -196,7 +196,8 @@ void Chip::Impl::link_packet_end() {
     return;
   }
 
-  // A good CRC with two entries of one channel is a framing error
+  // A good CRC with two entries of one channel, or an entry of a channel that
+  // the size lacks, is a framing error
   unsigned count = (words[0] >> 40) & 0xff;
   std::vector<LinkEntry> entries;
   uint32_t channels_seen = 0;
@@ -204,13 +205,13 @@ void Chip::Impl::link_packet_end() {
   for (unsigned n = 0; n < count; ++n) {
     uint64_t pair = words[1 + n / 2];
     LinkEntry entry = LinkEntry::decode(static_cast<uint32_t>(n % 2 == 0 ? pair >> 32 : pair));
-    repeated |= (channels_seen >> entry.channel) & 1;
+    repeated |= ((channels_seen >> entry.channel) & 1) || entry.channel >= kChannels;
     channels_seen |= 1u << entry.channel;
     entries.push_back(entry);
   }
   if (repeated) {
     link_framing_error(static_cast<unsigned>(words.size()));
-    note("link: two entries of one channel in packet " + std::to_string(sequence));
+    note("link: two entries of one channel, or an absent one, in packet " + std::to_string(sequence));
     return;
   }
 

@@ -69,7 +69,11 @@ RecordModel::Counts RecordModel::match(const Rules& rules, const MayDrop& may_dr
   for (const auto& words : observed_) {
     unsigned type = record_type(words);
     uint32_t raw[4] = {words[0], words[1], words[2], words[3]};
-    if (type == RECORD_RESULT) {
+    if ((type == RECORD_RESULT || type == RECORD_REMOTE) && decode_result(raw).channel >= kChannels) {
+      ++counts.unexpected;
+      fail("ring record of absent channel " + std::to_string(decode_result(raw).channel) + ": " +
+           decode_result(raw).str());
+    } else if (type == RECORD_RESULT) {
       ResultRecord record = decode_result(raw);
       local[record.channel].push_back(record);
     } else if (type == RECORD_REMOTE) {

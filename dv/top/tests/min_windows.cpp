@@ -70,7 +70,7 @@ KRK_TEST(min_windows, true) {
   tb.progress("%u channels, minimum window %u cycles", kChannels, kWindowMin);
   check_absent_windows(tb);
 
-  // Channels, and a memory that takes one beat per cycle
+  // Set up the channels, and a memory that takes one beat per cycle
   RingReader ring(tb);
   setup_record_channels(tb, kChannelMask, kWindowMin);
   align(tb);
@@ -82,13 +82,13 @@ KRK_TEST(min_windows, true) {
   setup.coalesce_timer = 64;
   ring.setup(setup);
 
-  // Contexts in turn on every channel
+  // Run one chain per channel, its windows taking the contexts in turn
   tb.progress("one chain of back-to-back minimum windows per channel");
   for (unsigned s = 0; s < kSequencers; ++s) tb.load_program(s, chain_program().words());
   run_and_match(tb, ring, uint64_t{kChannels} * kChainWindows * kChainRuns, "single chain");
 
-  // Each context back to back with itself, through its booking register,
-  // the second chain half a window behind the first
+  // Run one chain per context, each window booked behind the one before it
+  // in its context, the second chain half a window behind the first
   tb.progress("two chains of back-to-back minimum windows per channel, one per context");
   WindowPlan plan;
   plan.length = kWindowMin;

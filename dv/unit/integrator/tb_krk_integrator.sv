@@ -576,7 +576,7 @@ module tb_krk_integrator;
     int used[2];
     $display("scenario: back-to-back windows of the minimum length, %0d cycles", WINDOW_MIN);
 
-    // Contexts in turn
+    // Take the contexts in turn
     first = result_log.size();
     booked = model.booked_context.size();
     for (int k = 0; k < Windows; k++) begin
@@ -594,7 +594,7 @@ module tb_krk_integrator;
             "single chain window %0d flags %b", r - first, result_log[r].window.flags));
     end
 
-    // One chain per context, half a window apart
+    // Run one chain per context, half a window apart
     first = result_log.size();
     booked = model.booked_context.size();
     for (int k = 0; k < Windows; k++) begin
