@@ -145,7 +145,7 @@ void Chip::take_pulses(uint64_t cycle, uint32_t& starts, uint32_t& stops) {
 }
 
 std::optional<uint64_t> Chip::frozen_run_cycle(unsigned feedline) const {
-  return impl_->ingress[feedline & 1].last_run_write;
+  return impl_->ingress[feedline % kFeedlines].last_run_write;
 }
 
 // Put the FROZEN_RUN writes due by this cycle in force before its samples
