@@ -473,9 +473,9 @@ void Chip::Impl::arm_slot(Sequencer& s, unsigned index, unsigned kind, unsigned 
 
   // The kept result of the source is tested at arming
   const std::optional<BusResult>* kept_result = nullptr;
-  if (kind == assembler::LOCAL) kept_result = &kept[source & 15];
+  if (kind == assembler::LOCAL && source < kChannels) kept_result = &kept[source];
   if (kind == assembler::PARITY) kept_result = &kept_parity[source & 3];
-  if (kind == assembler::REMOTE) kept_result = &kept_remote[source & 15];
+  if (kind == assembler::REMOTE && source < kChannels) kept_result = &kept_remote[source];
   if (kept_result && kept_result->has_value() && qualifies(slot, **kept_result)) {
     slot.filled = true;
     slot.result = **kept_result;
@@ -490,6 +490,11 @@ void Chip::Impl::deliver(unsigned kind, unsigned index, const BusResult& result)
   } else if (kind == assembler::PARITY) {
     kept_parity[index] = result;
   } else if (kind == assembler::REMOTE) {
+    // The specification gives no remote slot to a channel the build lacks
+    if (index >= kChannels) {
+      fail("remote result of channel " + std::to_string(index) + ", which this size has no slot for");
+      return;
+    }
     kept_remote[index] = result;
   }
 
@@ -686,8 +691,8 @@ void Chip::Impl::step_barriers() {
     bool timeout = v.timeout;
 
     if (broken || (timeout && !v.all_here)) {
-      raise_error(SOURCE_BARRIER + s.index, broken ? CAUSE_BARRIER_BROKEN : CAUSE_BARRIER_TIMEOUT, members & 0xffff,
-                  0);
+      raise_error(SOURCE_BARRIER + s.index, broken ? CAUSE_BARRIER_BROKEN : CAUSE_BARRIER_TIMEOUT,
+                  members & kFormatMask, 0);
       raise_irq(6);
       for (unsigned m = 0; m < kSequencers; ++m) {
         Sequencer& other = sequencers[m];
@@ -936,7 +941,7 @@ void Chip::Impl::execute(Sequencer& s) {
         return;
       }
       uint32_t period = reg(s, static_cast<unsigned>(bits(word, 26, 23)));
-      if (period != 0 && (period < 48 || period >= (1u << 24))) {
+      if (period != 0 && (period < kAcquirePeriodMin || period >= (1u << 24))) {
         halt(s, CAUSE_TIMELINE, op);
         return;
       }
@@ -981,20 +986,30 @@ void Chip::Impl::execute(Sequencer& s) {
       break;
     case OP_ARM: {
       unsigned kind = static_cast<unsigned>(bits(word, 55, 54));
-      if (kind == 3) {
+      // A source channel that the size lacks is illegal as well
+      unsigned source = static_cast<unsigned>(bits(word, 53, 50));
+      bool absent = (kind == LOCAL || kind == REMOTE) && source >= kChannels;
+      if (kind == 3 || absent) {
         halt(s, CAUSE_ILLEGAL, op);
         return;
       }
       uint32_t not_before = static_cast<uint32_t>(s.cursor) + static_cast<uint32_t>(bits(word, 31, 0));
-      arm_slot(s, static_cast<unsigned>(bits(word, 57, 56)), kind, static_cast<unsigned>(bits(word, 53, 50)),
-               static_cast<unsigned>(bits(word, 49, 46)), not_before);
+      arm_slot(s, static_cast<unsigned>(bits(word, 57, 56)), kind, source, static_cast<unsigned>(bits(word, 49, 46)),
+               not_before);
       break;
     }
     case OP_ARM_PARITY: {
       unsigned u = static_cast<unsigned>(bits(word, 57, 56));
       ParityUnit& unit = parity[u];
-      if (!unit.bound || unit.owner != s.index) {
+      uint32_t absent_bits = static_cast<uint32_t>(bits(word, 47, 16)) & ~((kChannelMask << 16) | kChannelMask);
+      bool owner = unit.bound && unit.owner == s.index;
+      if (!owner && absent_bits != 0) fail(where(s) + ": ARM_PARITY both not owned and naming an absent channel");
+      if (!owner) {
         halt(s, CAUSE_NOT_OWNER, op);
+        return;
+      }
+      if (absent_bits != 0) {
+        halt(s, CAUSE_ILLEGAL, op);
         return;
       }
       int16_t offset = static_cast<int16_t>(bits(word, 15, 0));
@@ -1039,6 +1054,10 @@ void Chip::Impl::execute(Sequencer& s) {
       check_wait(s);
       return;
     case OP_BARRIER:
+      if (bits(word, 57, 42) & ~kSequencerMask) {
+        halt(s, CAUSE_ILLEGAL, op);
+        return;
+      }
       s.state = SEQ_BARRIER;
       s.barrier_mask = static_cast<uint32_t>(bits(word, 57, 42));
       s.barrier_rd = static_cast<unsigned>(bits(word, 41, 38));
