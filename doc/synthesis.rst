@@ -1432,10 +1432,21 @@ with the full chip's 70 sources.
      - 65.7
      - 0, 0
      - pass
+   * - ``UNIT=krk_event_queue``
+     - 26,635
+     - none
+     - 3,413.1
+     - 44.8 %
+     - 422.5
+     - 12.3
+     - 62.0
+     - 0, 0
+     - pass
 
 The timebase, link register and parity unit rows were laid out on the RTL of
-the release before, which this release did not change. The other rows are of
-this release's RTL. The DMA engine missed hold at BC by 15.1 ps when it was
+the release before, which this release did not change. The DMA engine row
+is of the RTL before the turn of buffered records behind an overflow record
+(see below). The other rows are of this release's RTL. The DMA engine missed hold at BC by 15.1 ps when it was
 repaired without a margin. With the margin and the raised buffer limit it
 passes, and its hold buffers take it from 6,338 to 9,690 cells. A register in
 front of its macro pins, proposed before, would not have helped, because the
@@ -1451,10 +1462,12 @@ took 2 h 8 min at up to 13.6 GB. The capture buffer first passed on its third
 attempt, with the 50 ps margin, after a floorplan that its macros did not fit
 and a run that ended at -19.3 ps of hold at BC, and it passed again at the
 first run on the RTL in which its start time resets, which gives its row. The
-event queue passed on its third attempt, on the RTL before the trigger queue
-kept the identifier of the trigger on its port. The first, without the hold
-margin, missed hold at BC by 0.6 ps, and the second was stopped by the
-machine's memory limit in detailed routing. The link receiver passed on its
+event queue passed on its fourth attempt, the first on the RTL in which the
+trigger queue keeps the identifier of the trigger on its port, in 1 h 41 min
+beside the sequencer's run. Of its earlier attempts, on the RTL before that
+change, the first, without the hold margin, missed hold at BC by 0.6 ps, the
+second was stopped by the machine's memory limit in detailed routing and the
+third passed. The link receiver passed on its
 fourth attempt, after a stop on the hold buffer limit, a run that did not
 finish and a run stopped by the memory limit with one violation left. The host
 passed on its fourth attempt at 7 % utilization, after a pin placement at 40 %
@@ -1475,7 +1488,17 @@ with 54.0 ps, where the first had missed it by 11.0 ps on the path from
 ``time_i`` through the event lookahead check. It missed hold at BC by
 17.1 ps on the paths from the host write data register into the instruction
 memory macros, the case that the 50 ps hold margin closed in the capture
-buffer. That margin is set for it in ``syn/pnr.mk`` and was not run.
+buffer. Its third run, with that margin, met hold at both corners (10.5 ps at
+BC and 126.0 ps at WC) and missed setup at WC by 31.8 ps. The failing path
+starts at the sequencer's ``index_i`` port and reaches the timeline's cursor.
+Hold repair placed 22 buffers, about 635 ps, behind that port, because its
+minimum input delay of 150 ps arrives before the capture clock, which has about
+300 ps of insertion delay, and the 50 ps margin asks for more. In the chips
+``index_i`` is a constant of each sequencer instance, so the path does not
+exist there, but the unit run times it as a port with the budget of every
+other port. A fourth run, with the index as a static input that hold repair
+leaves alone (a false path with its reason in the SDC of the unit run, or the
+index back as a parameter), was not made in this release.
 
 The error collector's second run, at 30 % utilization, stopped in clock tree
 synthesis when hold repair reached its limit of 17,804 buffers (60 % of
@@ -1591,15 +1614,12 @@ These units have no passing layout yet:
    * - Unit
      - Cells
      - State
-   * - ``krk_event_queue``
-     - 26,530 (layout, RTL before the trigger port identifier)
-     - passed on the RTL before the trigger queue kept the identifier of the trigger on its port (third attempt: setup 329.1 ps at WC, hold 12.5 ps at BC and 52.2 ps at WC, every net routed, no violation); not laid out again on the present RTL, which adds an 8-bit register and a compare
    * - ``krk_integrator``
      - 36,229 and 1 macro (synthesis)
      - first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core; at a target density of 0.45, set in ``syn/pnr.mk``, global routing left no overflow and 62.7 ps of setup slack at WC; detailed routing not run
    * - ``krk_sequencer``
-     - 24,534 and 4 ``fakeram7_2048x39`` (layout)
-     - first attempt: every net routed and no violation, hold 9.6 ps at BC and 62.3 ps at WC, but setup -11.0 ps at WC on the port path from ``time_i`` through the event lookahead check into the timeline's cursor, behind 13 hold buffers; second attempt, with the cursor's own retire: every net routed and no violation, setup 54.0 ps at WC and hold 32.5 ps at WC, but hold -17.1 ps at BC on the paths from the host write data register into the instruction memory macros; a 50 ps hold margin, as for the capture buffer, is set in ``syn/pnr.mk`` and was not run
+     - 30,507 and 4 ``fakeram7_2048x39`` (layout, third attempt)
+     - first attempt: setup -11.0 ps at WC on the port path from ``time_i`` into the timeline's cursor; second attempt, with the cursor's own retire: setup 54.0 ps and hold 32.5 ps at WC, but hold -17.1 ps at BC into the instruction memory macros; third attempt, with the 50 ps hold margin: hold 10.5 ps at BC and 126.0 ps at WC, but setup -31.8 ps at WC from the ``index_i`` port, behind 22 hold buffers, into the timeline's cursor; every net routed and no violation in all three
    * - ``krk_barrier``
      - 19,346 (synthesis)
      - first attempt stopped to leave the machine to the smaller units; second attempt stopped by the machine's memory limit in the first iteration of detailed routing, with 4,199 violations at 90 % and 6.3 GB; a run at 30 % utilization is set in ``syn/pnr.mk`` and was not started
