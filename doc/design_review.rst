@@ -557,3 +557,34 @@ specification, and the test or run that covers it. A test name is the name
      - ``top_queue_cancel``, ``top_queue_cancel_acquire``,
        ``top_ingress_clear_cycle``, ``top_capture_dc_write``,
        ``top_capture_phase_load``
+
+The 24-qubit chip
+-----------------
+
+The plan for the 24-qubit chip was reviewed once in the same way. The rows
+below are those whose fix has landed. The size select of the package gives
+the minimum window, and the tests of its row run at every size built (16 and
+4 qubits). The other findings of that review (the record rate with one
+flooding channel, a packet of another format version, a short window inside a
+long one and two results of a channel in one packet) need the 24-qubit format
+and chip and are not in this table yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR24-1
+     - A minimum window of 3 x ``N_CHANNELS`` cycles would fall to 12 cycles
+       at a reduced size of four channels (6 at two), where one context cannot
+       be fed two weight words in time.
+     - high
+     - The minimum window is the larger of 48 and 3 x ``N_CHANNELS`` cycles
+       (``WINDOW_MIN`` in the package), and the minimum period of a periodic
+       acquire follows it. Each top checks the minimum at elaboration.
+     - ``integrator_min_windows``, ``integrator_min_windows_reduced``,
+       ``top_min_windows``, ``top_min_windows_reduced``, ``make elab``
