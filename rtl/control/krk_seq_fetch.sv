@@ -201,6 +201,7 @@ module krk_seq_fetch
   instr_u instr;
   logic op_legal;
   logic field_illegal;
+  logic names_absent;
   seq_decoded_t decoded;
 
   assign instr = head_entry.word;
@@ -221,6 +222,18 @@ module krk_seq_fetch
     endcase
   end
 
+  // Refuse a channel or sequencer that this size lacks
+  always_comb begin
+    unique case (op)
+      OP_ARM: names_absent = instr.arm.kind != SRC_KIND_PARITY && ABSENT_CHANNELS[instr.arm.index];
+      OP_ARM_PARITY:
+      names_absent = ((instr.arm_parity.local_mask | instr.arm_parity.remote_mask) &
+                      ABSENT_CHANNELS) != '0;
+      OP_BARRIER: names_absent = (instr.barrier.mask & ABSENT_SEQUENCERS) != '0;
+      default: names_absent = 1'b0;
+    endcase
+  end
+
   // Pick the register operands for execute
   always_comb begin
     decoded = '0;
@@ -233,7 +246,7 @@ module krk_seq_fetch
     end else if (head_entry.range_error) begin
       decoded.fault = 1'b1;
       decoded.cause = ERR_PC_RANGE;
-    end else if (!op_legal || field_illegal) begin
+    end else if (!op_legal || field_illegal || names_absent) begin
       decoded.fault = 1'b1;
       decoded.cause = ERR_ILLEGAL_OPCODE;
     end else if (op == OP_ACQUIRE && !FULL_BUILD) begin

@@ -25,13 +25,13 @@ uint16_t link_crc(const std::vector<uint64_t>& words) {
 }
 
 uint32_t LinkEntry::encode() const {
-  return (uint32_t{channel & 15} << 28) | (uint32_t{serial & 15} << 24) | (uint32_t{state & 3} << 22) |
+  return (uint32_t{channel & kFormatIndexMask} << 28) | (uint32_t{serial & 15} << 24) | (uint32_t{state & 3} << 22) |
          (uint32_t{flags & 0x3f} << 16) | (open_low & 0xffff);
 }
 
 LinkEntry LinkEntry::decode(uint32_t word) {
   LinkEntry entry;
-  entry.channel = (word >> 28) & 15;
+  entry.channel = (word >> 28) & kFormatIndexMask;
   entry.serial = (word >> 24) & 15;
   entry.state = (word >> 22) & 3;
   entry.flags = (word >> 16) & 0x3f;
@@ -196,7 +196,8 @@ void Chip::Impl::link_packet_end() {
     return;
   }
 
-  // A good CRC with two entries of one channel is a framing error
+  // A good CRC with two entries of one channel, or an entry of a channel that
+  // the size lacks, is a framing error
   unsigned count = (words[0] >> 40) & 0xff;
   std::vector<LinkEntry> entries;
   uint32_t channels_seen = 0;
@@ -204,13 +205,13 @@ void Chip::Impl::link_packet_end() {
   for (unsigned n = 0; n < count; ++n) {
     uint64_t pair = words[1 + n / 2];
     LinkEntry entry = LinkEntry::decode(static_cast<uint32_t>(n % 2 == 0 ? pair >> 32 : pair));
-    repeated |= (channels_seen >> entry.channel) & 1;
+    repeated |= ((channels_seen >> entry.channel) & 1) || entry.channel >= kChannels;
     channels_seen |= 1u << entry.channel;
     entries.push_back(entry);
   }
   if (repeated) {
     link_framing_error(static_cast<unsigned>(words.size()));
-    note("link: two entries of one channel in packet " + std::to_string(sequence));
+    note("link: two entries of one channel, or an absent one, in packet " + std::to_string(sequence));
     return;
   }
 
@@ -371,7 +372,7 @@ void Chip::Impl::link_host_write(uint32_t offset, uint32_t data) {
       break;
     }
     case KRK_LK_TX_EXPORT_MASK:
-      if (full) link.export_mask = data & 0xffff;
+      if (full) link.export_mask = data & kChannelMask;
       break;
     case KRK_LK_TX_DROP_COUNT:
       if (full) link.counters.tx_drops = 0;

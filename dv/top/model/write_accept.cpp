@@ -39,7 +39,6 @@ constexpr uint64_t kFrozenRunApplies = 4;
 // they get COMMIT, so a result that enters the discriminator from the next
 // cycle on takes the new set
 constexpr uint64_t kCommitApplies = 3;
-constexpr unsigned kFeedlines = 2;
 
 }  // namespace
 
@@ -146,7 +145,7 @@ void Chip::take_pulses(uint64_t cycle, uint32_t& starts, uint32_t& stops) {
 }
 
 std::optional<uint64_t> Chip::frozen_run_cycle(unsigned feedline) const {
-  return impl_->ingress[feedline & 1].last_run_write;
+  return impl_->ingress[feedline % kFeedlines].last_run_write;
 }
 
 // Put the FROZEN_RUN writes due by this cycle in force before its samples
