@@ -57,6 +57,13 @@ elaboration, because it needs the format with 5-bit channel and sequencer
 indices. The sizes and the behaviour of absent units are given in
 [doc/interface.rst](doc/interface.rst).
 
+The size select came after release 1.0. At 16 qubits it changes no function,
+and the whole suite, coverage, formal and mutants were run on it, but the
+synthesis, layout, gate-level, accuracy and soak figures below were measured
+on the release RTL before it. Its RTL changes at 16 qubits are casts of masks
+and indices to the unit counts and decode terms for absent units that are
+constant there.
+
 All builds come from one source tree. The drive-only chip has the sixteen
 sequencers, their trigger queues, the router, the link receiver, the record
 path with the result DMA and the host interface, and no readout path, link
