@@ -1442,6 +1442,16 @@ with the full chip's 70 sources.
      - 62.0
      - 0, 0
      - pass
+   * - ``UNIT=krk_wait_unit``
+     - 10,708
+     - none
+     - 1,186.9
+     - 28.1 %
+     - 505.4
+     - 13.4
+     - 35.4
+     - 0, 0
+     - pass
 
 The timebase, link register and parity unit rows were laid out on the RTL of
 the release before, which this release did not change. The other rows are of
@@ -1625,9 +1635,6 @@ These units have no passing layout yet:
    * - ``krk_barrier``
      - 19,346 (synthesis)
      - first attempt stopped to leave the machine to the smaller units; second attempt stopped by the machine's memory limit in the first iteration of detailed routing, with 4,199 violations at 90 % and 6.3 GB; a run at 30 % utilization is set in ``syn/pnr.mk`` and was not started
-   * - ``krk_wait_unit``
-     - 9,030 (synthesis)
-     - first attempt did not finish; second attempt stopped in the first iteration of detailed routing, with 14,159 violations at 50 %; a run at 25 % utilization is set in ``syn/pnr.mk`` and was not started
    * - ``krk_nco_channel``
      - 29,824 (synthesis)
      - first attempt stopped to leave the machine to the smaller units; not run again
