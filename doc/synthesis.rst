@@ -1474,6 +1474,10 @@ took 2 h 8 min at up to 13.6 GB. The capture buffer first passed on its third
 attempt, with the 50 ps margin, after a floorplan that its macros did not fit
 and a run that ended at -19.3 ps of hold at BC, and it passed again at the
 first run on the RTL in which its start time resets, which gives its row. The
+wait unit passed on its third attempt, at 25 % utilization, in 1 h 5 min,
+after a first attempt that did not finish and a second stopped in detailed
+routing with 14,159 violations. Its first detailed routing iteration again
+left about 6,600 violations, which the later iterations cleared. The
 event queue passed on its fourth attempt, the first on the RTL in which the
 trigger queue keeps the identifier of the trigger on its port, in 1 h 41 min
 beside the sequencer's run. Of its earlier attempts, on the RTL before that
