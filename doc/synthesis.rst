@@ -1474,7 +1474,7 @@ took 2 h 8 min at up to 13.6 GB. The capture buffer first passed on its third
 attempt, with the 50 ps margin, after a floorplan that its macros did not fit
 and a run that ended at -19.3 ps of hold at BC, and it passed again at the
 first run on the RTL in which its start time resets, which gives its row. The
-wait unit passed on its third attempt, at 25 % utilization, in 1 h 5 min,
+wait unit passed on its third attempt, at 25 % utilization, in 59 min,
 after a first attempt that did not finish and a second stopped in detailed
 routing with 14,159 violations. Its first detailed routing iteration again
 left about 6,600 violations, which the later iterations cleared. The
