@@ -1197,49 +1197,47 @@ the data that ``test`` left, so it adds seconds, not a second run of the
 suite.
 
 ``make ci`` prints the time of each target after it. The runs below used a
-fresh clone with an empty ``HOME``. The run of this tree, with 108 tests and
-66 mutant rows, ran on two cores (``taskset -c 6,7``, so ``.ci/run`` took two
-jobs from ``nproc``) while two or three layout runs and a chip synthesis took
-the other cores, and closed with ``6 passed, 0 failed`` (``test`` 108 passed,
-``mutants`` 66 passed, M027 proved equivalent). The six-job run is of the
-tree before this release's last tests and proofs, with 101 tests and 65
-mutant rows, on the eight-core machine while one or two layout runs took the
-other cores. A run of that tree before it, with three jobs beside three
-layout runs, passed ``lint``, ``test``, ``coverage``, ``elab`` and
-``formal`` and then stopped in ``mutants`` when the disk filled, after 52
-rows had been killed. It is not counted.
+fresh clone with an empty ``HOME``. The eight-job run is of this tree, with
+115 tests and 66 mutant rows, on the eight-core machine while two layout runs
+took three cores each, and closed with ``6 passed, 0 failed`` (``test`` 115
+passed, ``mutants`` 65 killed and M027 proved equivalent). The two-core run
+(``taskset -c 6,7``, so ``.ci/run`` took two jobs from ``nproc``) is of the
+tree before this release's last tests, proofs and the size select, with 108
+tests, while two or three layout runs took the other cores. Two cores were not
+measured on this tree.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
-     - 2 cores, this tree
-     - 6 jobs, 101 tests
+     - 8 jobs, this tree
+     - 2 cores, 108 tests
    * - ``lint``
+     - 40 s
      - 61 s
-     - 26 s
    * - ``test``
+     - 8 min 36 s
      - 25 min 34 s
-     - 8 min 39 s
    * - ``coverage``
-     - 2 s
      - 3 s
+     - 2 s
    * - ``elab``
+     - 33 s
      - 54 s
-     - 46 s
    * - ``formal``
+     - 4 min 37 s
      - 6 min 20 s
-     - 4 min 12 s
    * - ``mutants``
+     - 13 min 30 s
      - 35 min 15 s
-     - 19 min 20 s
    * - Whole run, installs included
+     - 28 min 2 s
      - 69 min 9 s
-     - 33 min 28 s
 
-Both are well under the two hours of a CI run, and neither meets the aim of
-half an hour on eight cores, which was not measured on this tree.
-``formal`` grew with the DMA engine's record bound and the trigger queue's
-resolution bound, and ``mutants`` is the target to make cheaper first, for
-example by running each mutant's catching test on a model built once per
-unit.
+The eight-job run meets the aim of half an hour on eight cores, and the
+two-core run is well under the two hours of a CI run.
+The DMA engine's bound with record path drops joined ``formal`` after the
+two-core run. In the eight-job run it was the longest proof, 4 min 36 s of
+wall time and 6 min 13 s of process time. ``mutants`` is the target to make
+cheaper first, for example by running each mutant's catching test on a model
+built once per unit.

@@ -864,7 +864,7 @@ proof small, and the lists below say which.
      - smtbmc yices
      - 26 (record bound, induction)
      - record bound of 24 cycles proved
-     - 1,362 s
+     - 276 s
 
 The times are wall-clock times of one ``make formal`` on two cores
 (``taskset -c 6,7``) of the shared build machine, while other jobs kept its
@@ -878,9 +878,9 @@ is that of its five tasks run one after another (``sby -j 1``) on six cores
 (``taskset -c 2-7``) with the load near 11, of which the record bound took
 263 s and the proof at a buffer of 2 records 10 s. ``make formal-dma-engine``
 runs two of its tasks at a time. The time of ``formal-dma-engine-drops`` is
-from sby run directly on the same task script and sources, not through make,
-beside two layout runs with the machine's load near 25, and 638 s of it were
-CPU time. The event queue time is that of one ``make
+that of its task in the ``make formal`` of an eight-job ``.ci/run`` beside two
+layout runs, with 373 s of process time. A first run of the same task script
+through sby alone, beside two layout runs at a load near 25, took 1,362 s. The event queue time is that of one ``make
 formal-event-queue`` (two tasks at a time) beside three layout runs, of which
 the induction of the trigger resolution bound took 4 min 48 s.
 Note that yices does not close the integrator induction within ten

@@ -179,10 +179,10 @@ earlier RTL it was measured on.
 | Router proof | | no lost or duplicated tag for local, remote and parity requests, parity arms only from the bound owner, no fill from a missing source, proved by k-induction at depth 3 (2 channels, 2 sequencers, 1 parity unit, 2 slots); 32 s | `make formal-router` |
 | Integrator order store proof | | one result per acquire taken, in acquire order, refused and retired ones included, proved by k-induction at depth 2 (one channel, 8-entry store); 27 s | `make formal-integrator` |
 | Record path proof | | every staged result written once and in order per source, or counted as dropped, proved by k-induction at depth 4 (2 channels, ten staged records per channel, 8-record buffer); 31 s | `make formal-record-path` |
-| DMA engine proof | | every record written to the ring once and in order or counted, every overflow record carrying the counts of its start, a lone overflow record waiting for enable, and the engine idle in the cycle after its last response, proved by k-induction at depth 4 (4-record buffer, bursts of up to 2, 2 outstanding, rings of 2 to 16 records); a buffered record written, dropped or cleared within 18 cycles, proved by k-induction at depth 20 (2-record buffer, slave wait of at most 1 cycle, no record path drops); 309 s for its tasks one after another on six cores; with record path drops, within 24 cycles, proved by k-induction at depth 26 (same sizes), 1,362 s | `make formal-dma-engine`, `make formal-dma-engine-drops` |
+| DMA engine proof | | every record written to the ring once and in order or counted, every overflow record carrying the counts of its start, a lone overflow record waiting for enable, and the engine idle in the cycle after its last response, proved by k-induction at depth 4 (4-record buffer, bursts of up to 2, 2 outstanding, rings of 2 to 16 records); a buffered record written, dropped or cleared within 18 cycles, proved by k-induction at depth 20 (2-record buffer, slave wait of at most 1 cycle, no record path drops); 309 s for its tasks one after another on six cores; with record path drops, within 24 cycles, proved by k-induction at depth 26 (same sizes), 276 s in the `make formal` of the eight-job CI run | `make formal-dma-engine`, `make formal-dma-engine-drops` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 66 rows, 33 of them in control logic. 65 are killed by their catching tests, and M027 survives its test and is proved equivalent by eqy. None is waived | `make mutants`, `make mutant-equiv ID=M027` |
-| Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | lines 100.0 % (2,148 of 2,148) and branches 98.9 % (1,408 of 1,423); lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 125 cover points hit | `make coverage`, see [doc/verification.rst](doc/verification.rst) |
-| CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | two cores (`taskset -c 6,7`, 2 jobs) beside two or three layout runs: 69 min 9 s, `6 passed, 0 failed` (test 108 passed, mutants 66 passed); lint 61 s, test 25 min 34 s, coverage 2 s, elab 54 s, formal 6 min 20 s, mutants 35 min 15 s. Eight cores were not measured on this tree; the tree before this release's last tests took 33 min 28 s with 6 jobs; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
+| Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | lines 100.0 % (2,157 of 2,157) and branches 98.9 % (1,414 of 1,429); lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 126 cover points hit | `make coverage`, see [doc/verification.rst](doc/verification.rst) |
+| CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | eight jobs on the eight-core machine beside two layout runs: 28 min 2 s, `6 passed, 0 failed` (test 115 passed, mutants 65 killed and M027 proved equivalent); lint 40 s, test 8 min 36 s, coverage 3 s, elab 33 s, formal 4 min 37 s, mutants 13 min 30 s. Two cores took 69 min 9 s on the tree before this release's last tests, proofs and size select, and were not measured on this tree; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
 
 ## Layout
 
@@ -319,7 +319,6 @@ probe or by reading.
   issue is known.
 - The clock gates that doc/synthesis.rst (Area) measured for the error
   collector, the readout registers and the record path are not in the RTL.
-- CI took 69 min 9 s on two cores, well under two hours, but it was not
-  measured on eight cores on this tree. The tree before this release's last
-  tests took 33 min 28 s with 6 jobs beside a layout run, above the half-hour
-  aim. `make mutants` takes most of it.
+- CI was not measured on two cores on this tree. It took 69 min 9 s there on
+  the tree before this release's last tests, proofs and size select, and
+  `make mutants` takes most of it.
