@@ -11,7 +11,6 @@ namespace {
 constexpr unsigned kChannel = 5;
 constexpr unsigned kWeights = 1024;
 constexpr uint32_t kRetiredWord = FLAG_ERASURE | FLAG_REFUSED | FLAG_SYNC;
-constexpr unsigned kCauseRetired = 0x61;
 constexpr uint64_t kHalfRange = uint64_t{1} << 31;
 constexpr uint64_t kResultAfterLast = 9;
 constexpr uint64_t kSampleDelay = 6;
@@ -168,30 +167,14 @@ KRK_TEST(booking_first_word, true) {
   tb.check(sync_load_at(tb, loaded, shows_ts) == load_cycle, "the load did not show in cycle %llu",
            static_cast<unsigned long long>(load_cycle));
   tb.tick(4);
-  unsigned retired = 0;
-  for (const model::ExpectedError& record : tb.model.take_errors()) {
-    bool ours = record.source == SOURCE_INTEGRATOR + kChannel && record.cause == kCauseRetired;
-    tb.check(ours && record.detail == ((uint64_t{kRun.serial} << 32) | static_cast<uint32_t>(run_deadline)),
-             "model raised %s after the load", record.str().c_str());
-    retired += ours;
-  }
-  tb.check(retired == 1, "model retired %u acquires, the plan retires R alone", retired);
+  check_retired_alone(tb, kChannel, kRun.serial, static_cast<uint32_t>(run_deadline), "R");
 
   wait_stopped(tb, 1u << kChannel, 3000);
   settle(tb, 400);
 
   // Check the model's results against the plan
-  std::vector<model::Result> own;
-  for (const model::Result& result : tb.model.take_results()) {
-    if (result.channel == kChannel) own.push_back(result);
-  }
-  const Planned planned[] = {kFirst, kLong, kEnded, kRun, kBooked};
-  tb.check(own.size() == 5, "model made %zu results, expected 5", own.size());
-  for (size_t n = 0; n < own.size() && n < 5; ++n) {
-    tb.check(own[n].serial == planned[n].serial, "result %zu has serial %u, expected %u", n, own[n].serial,
-             planned[n].serial);
-    tb.info("%s", own[n].str().c_str());
-  }
+  std::vector<model::Result> own =
+      take_channel_results(tb, kChannel, {kFirst.serial, kLong.serial, kEnded.serial, kRun.serial, kBooked.serial});
   if (own.size() == 5) {
     const uint64_t open_mask = (uint64_t{1} << 40) - 1;
     const model::Result& dropped = own[3];

@@ -200,6 +200,32 @@ void check_result_count(Harness& tb, unsigned channel) {
            tb.model.refused_count(channel));
 }
 
+void check_retired_alone(Harness& tb, unsigned channel, unsigned serial, uint32_t deadline, const std::string& name) {
+  constexpr unsigned kCauseRetired = 0x61;
+  unsigned retired = 0;
+  for (const model::ExpectedError& record : tb.model.take_errors()) {
+    bool ours = record.source == SOURCE_INTEGRATOR + channel && record.cause == kCauseRetired;
+    tb.check(ours && record.detail == ((uint64_t{serial} << 32) | deadline), "model raised %s after the load",
+             record.str().c_str());
+    retired += ours;
+  }
+  tb.check(retired == 1, "model retired %u acquires, the plan retires %s alone", retired, name.c_str());
+}
+
+std::vector<model::Result> take_channel_results(Harness& tb, unsigned channel,
+                                                const std::vector<unsigned>& serials) {
+  std::vector<model::Result> own;
+  for (const model::Result& result : tb.model.take_results()) {
+    if (result.channel == channel) own.push_back(result);
+  }
+  tb.check(own.size() == serials.size(), "model made %zu results, expected %zu", own.size(), serials.size());
+  for (size_t n = 0; n < own.size() && n < serials.size(); ++n) {
+    tb.check(own[n].serial == serials[n], "result %zu has serial %u, expected %u", n, own[n].serial, serials[n]);
+    tb.info("%s", own[n].str().c_str());
+  }
+  return own;
+}
+
 void check_errors(Harness& tb, const std::string& what) {
   uint32_t count = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_COUNT);
   uint32_t dropped = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);

@@ -66,6 +66,14 @@ void check_result_count(Harness& tb, unsigned channel);
 void check_errors(Harness& tb, const std::string& what);
 void check_irq(Harness& tb);
 
+// Check that the model retired exactly one acquire of a channel, of the given
+// serial and deadline, since its errors were last taken
+void check_retired_alone(Harness& tb, unsigned channel, unsigned serial, uint32_t deadline, const std::string& name);
+
+// Take the model's results of one channel and check their serials in order
+std::vector<model::Result> take_channel_results(Harness& tb, unsigned channel,
+                                                const std::vector<unsigned>& serials);
+
 // Reads REG(r) of a sequencer
 uint32_t read_reg(Harness& tb, unsigned sequencer, unsigned r);
 

@@ -8,7 +8,6 @@ namespace {
 constexpr unsigned kChannel = 8;
 constexpr unsigned kWeights = 256;
 constexpr uint32_t kRetiredWord = FLAG_ERASURE | FLAG_REFUSED | FLAG_SYNC;
-constexpr unsigned kCauseRetired = 0x61;
 
 // Deadlines after the booking Y of context A, on the timeline before the load.
 // A runs a window that ends at Y and B a newer one that ends three cycles
@@ -69,30 +68,16 @@ KRK_TEST(retire_booking, true) {
   // Load backward while both windows integrate and both bookings wait
   uint64_t load_cycle = sync_load_at(tb, kept + kLoadValue, kept + kLoadShows);
   tb.tick(4);
-  unsigned retired = 0;
-  for (const model::ExpectedError& record : tb.model.take_errors()) {
-    bool ours = record.source == SOURCE_INTEGRATOR + kChannel && record.cause == kCauseRetired;
-    tb.check(ours && record.detail == ((uint64_t{kRetired.serial} << 32) | static_cast<uint32_t>(kept +
-                                                                                                    kRetired.offset)),
-             "model raised %s after the load", record.str().c_str());
-    retired += ours;
-  }
-  tb.check(retired == 1, "model retired %u acquires, the plan retires X alone", retired);
+  check_retired_alone(tb, kChannel, kRetired.serial, static_cast<uint32_t>(kept + kRetired.offset), "X");
 
   wait_stopped(tb, 1u << kChannel, 3000);
   settle(tb, 200);
 
   // Check the model's results against the plan
-  std::vector<model::Result> own;
-  for (const model::Result& result : tb.model.take_results()) {
-    if (result.channel == kChannel) own.push_back(result);
-  }
-  const unsigned serials[] = {kRunA.serial, kRunB.serial, kKept.serial, kRetired.serial};
-  tb.check(own.size() == 4, "model made %zu results, expected 4", own.size());
-  for (size_t n = 0; n < own.size() && n < 4; ++n) {
-    tb.check(own[n].serial == serials[n], "result %zu has serial %u, expected %u", n, own[n].serial, serials[n]);
+  std::vector<model::Result> own =
+      take_channel_results(tb, kChannel, {kRunA.serial, kRunB.serial, kKept.serial, kRetired.serial});
+  for (size_t n = 0; n < own.size(); ++n) {
     tb.check((own[n].flags & FLAG_SYNC) != 0, "result %zu lacks the sync flag", n);
-    tb.info("%s", own[n].str().c_str());
   }
   if (own.size() == 4) {
     const model::Result& booked = own[2];

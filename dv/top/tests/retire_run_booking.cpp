@@ -8,7 +8,6 @@ namespace {
 constexpr unsigned kChannel = 5;
 constexpr unsigned kWeights = 1024;
 constexpr uint32_t kRetiredWord = FLAG_ERASURE | FLAG_REFUSED | FLAG_SYNC;
-constexpr unsigned kCauseRetired = 0x61;
 constexpr uint64_t kHalfRange = uint64_t{1} << 31;
 constexpr uint64_t kResultAfterLast = 9;
 constexpr uint64_t kSampleDelay = 6;
@@ -92,30 +91,15 @@ KRK_TEST(retire_run_booking, true) {
            "R lies 0x%08x and K 0x%08x cycles after the new timestamp",
            static_cast<uint32_t>(run_deadline - loaded), static_cast<uint32_t>(booked_deadline - loaded));
   tb.tick(4);
-  unsigned retired = 0;
-  for (const model::ExpectedError& record : tb.model.take_errors()) {
-    bool ours = record.source == SOURCE_INTEGRATOR + kChannel && record.cause == kCauseRetired;
-    tb.check(ours && record.detail == ((uint64_t{kRun.serial} << 32) | static_cast<uint32_t>(run_deadline)),
-             "model raised %s after the load", record.str().c_str());
-    retired += ours;
-  }
-  tb.check(retired == 1, "model retired %u acquires, the plan retires R alone", retired);
+  check_retired_alone(tb, kChannel, kRun.serial, static_cast<uint32_t>(run_deadline), "R");
 
   wait_stopped(tb, 1u << kChannel, 3000);
   settle(tb, 400);
 
   // Check the model's results against the plan
-  std::vector<model::Result> own;
-  for (const model::Result& result : tb.model.take_results()) {
-    if (result.channel == kChannel) own.push_back(result);
-  }
   const Planned planned[] = {kFirst, kLong, kEnded, kRun, kBooked};
-  tb.check(own.size() == 5, "model made %zu results, expected 5", own.size());
-  for (size_t n = 0; n < own.size() && n < 5; ++n) {
-    tb.check(own[n].serial == planned[n].serial, "result %zu has serial %u, expected %u", n, own[n].serial,
-             planned[n].serial);
-    tb.info("%s", own[n].str().c_str());
-  }
+  std::vector<model::Result> own =
+      take_channel_results(tb, kChannel, {kFirst.serial, kLong.serial, kEnded.serial, kRun.serial, kBooked.serial});
   if (own.size() == 5) {
     const uint64_t open_mask = (uint64_t{1} << 40) - 1;
     for (size_t n : {size_t{0}, size_t{2}}) {
