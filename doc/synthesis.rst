@@ -1452,6 +1452,16 @@ with the full chip's 70 sources.
      - 35.4
      - 0, 0
      - pass
+   * - ``UNIT=krk_barrier``
+     - 25,194
+     - none
+     - 2,855.7
+     - 36.1 %
+     - 1,116.2
+     - 8.4
+     - 52.6
+     - 0, 0
+     - pass
 
 The timebase, link register and parity unit rows were laid out on the RTL of
 the release before, which this release did not change. The other rows are of
@@ -1477,7 +1487,10 @@ first run on the RTL in which its start time resets, which gives its row. The
 wait unit passed on its third attempt, at 25 % utilization, in 59 min,
 after a first attempt that did not finish and a second stopped in detailed
 routing with 14,159 violations. Its first detailed routing iteration again
-left about 6,600 violations, which the later iterations cleared. The
+left about 6,600 violations, which the later iterations cleared. The barrier
+passed on its third attempt, at 30 % utilization, in 45 min, after a first
+attempt stopped for the smaller units and a second stopped by the memory limit
+with 4,199 violations at 40 %. The
 event queue passed on its fourth attempt, the first on the RTL in which the
 trigger queue keeps the identifier of the trigger on its port, in 1 h 41 min
 beside the sequencer's run. Of its earlier attempts, on the RTL before that
@@ -1636,9 +1649,6 @@ These units have no passing layout yet:
    * - ``krk_sequencer``
      - 30,507 and 4 ``fakeram7_2048x39`` (layout, third attempt)
      - first attempt: setup -11.0 ps at WC on the port path from ``time_i`` into the timeline's cursor; second attempt, with the cursor's own retire: setup 54.0 ps and hold 32.5 ps at WC, but hold -17.1 ps at BC into the instruction memory macros; third attempt, with the 50 ps hold margin: hold 10.5 ps at BC and 126.0 ps at WC, but setup -31.8 ps at WC from the ``index_i`` port, behind 22 hold buffers, into the timeline's cursor; every net routed and no violation in all three
-   * - ``krk_barrier``
-     - 19,346 (synthesis)
-     - first attempt stopped to leave the machine to the smaller units; second attempt stopped by the machine's memory limit in the first iteration of detailed routing, with 4,199 violations at 90 % and 6.3 GB; a run at 30 % utilization is set in ``syn/pnr.mk`` and was not started
    * - ``krk_nco_channel``
      - 29,824 (synthesis)
      - first attempt stopped to leave the machine to the smaller units; not run again
