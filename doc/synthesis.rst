@@ -1485,12 +1485,12 @@ attempt, with the 50 ps margin, after a floorplan that its macros did not fit
 and a run that ended at -19.3 ps of hold at BC, and it passed again at the
 first run on the RTL in which its start time resets, which gives its row. The
 wait unit passed on its third attempt, at 25 % utilization, in 59 min,
-after a first attempt that did not finish and a second stopped in detailed
-routing with 14,159 violations. Its first detailed routing iteration again
+after a first attempt that did not finish and a second, at 40 % utilization,
+stopped in detailed routing with 14,159 violations. Its first detailed routing iteration again
 left about 6,600 violations, which the later iterations cleared. The barrier
 passed on its third attempt, at 30 % utilization, in 45 min, after a first
-attempt stopped for the smaller units and a second stopped by the memory limit
-with 4,199 violations at 40 %. The
+attempt stopped for the smaller units and a second, at 40 % utilization,
+stopped by the memory limit in detailed routing with 4,199 violations. The
 event queue passed on its fourth attempt, the first on the RTL in which the
 trigger queue keeps the identifier of the trigger on its port, in 1 h 41 min
 beside the sequencer's run. Of its earlier attempts, on the RTL before that
