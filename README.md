@@ -140,8 +140,10 @@ These work and are tested at the top level:
   per channel, enabled remote results and error records into a 128-record
   buffer, AXI4 INCR bursts of up to 16 beats with up to four outstanding,
   ring-phase bits, an overflow record that counts the drops on a full ring and
-  in the record path and survives a ring set-up, and a coalesced notification
-  armed by the host.
+  in the record path and survives a ring set-up, a turn for the buffered
+  records after an overflow record written alone, so that a ring freed one
+  index at a time cannot hold them back, and a coalesced notification armed by
+  the host.
 - Capture buffer of 2,048 entries for a raw feedline or one channel's mixer
   output, started by a register write or by the next acquire of a channel.
 - Host interface with the AXI4-Lite slave, the register bus, the global
