@@ -295,6 +295,12 @@ probe or by reading.
   within 18 cycles of entering the buffer, or 24 cycles while the record path
   drops) is proved only at a 2-record buffer and for a slave that waits at
   most one cycle.
+- The specification's bound of 10 cycles on the oldest buffered record, under
+  a slave that accepts every address at once and a ring with space, is worked
+  out by hand and not checked at the top. `top_dma_drop_turns` checks the
+  bound in bursts with the ring freed one index at a time. A second scenario
+  written for the cycle bound kept four bursts outstanding most of the time,
+  never met the slave conditions and was not landed.
 - Verilator 5.052 does not count the first arm of an `if` that ends in a
   `return` inside a function, so eight branches read as missed, and its line
   coverage counts only procedural lines.
