@@ -1462,6 +1462,16 @@ with the full chip's 70 sources.
      - 52.6
      - 0, 0
      - pass
+   * - ``UNIT=krk_nco_channel``
+     - 29,744
+     - none
+     - 3,477.0
+     - 40.5 %
+     - 862.1
+     - 11.2
+     - 51.1
+     - 0, 0
+     - pass
 
 The timebase, link register and parity unit rows were laid out on the RTL of
 the release before, which this release did not change. The other rows are of
@@ -1491,6 +1501,8 @@ left about 6,600 violations, which the later iterations cleared. The barrier
 passed on its third attempt, at 30 % utilization, in 45 min, after a first
 attempt stopped for the smaller units and a second, at 40 % utilization,
 stopped by the memory limit in detailed routing with 4,199 violations. The
+NCO channel passed on its first complete run, in 33 min, after a first
+attempt stopped for the smaller units. The
 event queue passed on its fourth attempt, the first on the RTL in which the
 trigger queue keeps the identifier of the trigger on its port, in 1 h 41 min
 beside the sequencer's run. Of its earlier attempts, on the RTL before that
@@ -1645,19 +1657,16 @@ These units have no passing layout yet:
      - State
    * - ``krk_integrator``
      - 36,229 and 1 macro (synthesis)
-     - first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core; at a target density of 0.45, set in ``syn/pnr.mk``, global routing left no overflow and 62.7 ps of setup slack at WC; detailed routing not run
+     - not run again in this release, because it needs the machine alone; first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core; at a target density of 0.45, set in ``syn/pnr.mk``, global routing left no overflow and 62.7 ps of setup slack at WC; detailed routing not run
    * - ``krk_sequencer``
      - 30,507 and 4 ``fakeram7_2048x39`` (layout, third attempt)
      - first attempt: setup -11.0 ps at WC on the port path from ``time_i`` into the timeline's cursor; second attempt, with the cursor's own retire: setup 54.0 ps and hold 32.5 ps at WC, but hold -17.1 ps at BC into the instruction memory macros; third attempt, with the 50 ps hold margin: hold 10.5 ps at BC and 126.0 ps at WC, but setup -31.8 ps at WC from the ``index_i`` port, behind 22 hold buffers, into the timeline's cursor; every net routed and no violation in all three
-   * - ``krk_nco_channel``
-     - 29,824 (synthesis)
-     - first attempt stopped to leave the machine to the smaller units; not run again
    * - ``krk_error_collector``
      - 27,836 at 70 sources (synthesis)
      - first attempt stopped in pin placement (4,483 pins at 40 %); second attempt, at 30 %, stopped in clock tree synthesis when hold repair reached its buffer limit (17,804 ``BUFx2``) with -132.5 ps left at WC on ``staged_q[217]``; with the hold buffers allowed, hold after clock tree synthesis is 12.7 ps at BC and 20.0 ps at WC (44,101 instances), not yet routed
    * - ``krk_router``
      - 333,455 at full size (synthesis)
-     - not laid out at 2 sequencers and 1 parity unit
+     - not laid out at 2 sequencers and 1 parity unit, for the machine's time in this release
 
 The layout runs shared the machine with the simulations, the chip synthesis
 and each other, at a load average of 12 to 40 on eight cores, so the sine unit

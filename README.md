@@ -228,11 +228,11 @@ placement density for the integrator.
 | `krk_event_queue` | 26,635 | 422.5 | 12.3 | 62.0 | pass, every net routed, no violation | `make pnr UNIT=krk_event_queue` |
 | `krk_wait_unit` | 10,708 | 505.4 | 13.4 | 35.4 | pass, every net routed, no violation, third attempt at 25 % utilization | `make pnr UNIT=krk_wait_unit` |
 | `krk_barrier` | 25,194 | 1,116.2 | 8.4 | 52.6 | pass, every net routed, no violation, third attempt at 30 % utilization | `make pnr UNIT=krk_barrier` |
+| `krk_nco_channel` | 29,744 | 862.1 | 11.2 | 51.1 | pass, every net routed, no violation, first complete run | `make pnr UNIT=krk_nco_channel` |
 | `krk_integrator` | 36,229 and 1 macro (synthesis) | | | | not run again in this release; first attempt stopped by the machine's memory limit in detailed routing, second stopped after 1 h 36 min with 5,612 violations left by the first iteration of detailed routing; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core, so a placement density of 0.45 is now set | `make pnr UNIT=krk_integrator` |
 | `krk_sequencer` | 30,507 and 4 `fakeram7_2048x39` (layout, third attempt) | -31.8 | 10.5 | 126.0 | miss after three attempts: every net routed, no violation; the third, with the 50 ps hold margin, met hold but missed setup at WC on the path from the `index_i` port, behind 22 hold buffers, into the timeline's cursor. `index_i` is a constant of each instance in the chips. The second met setup with 54.0 ps and missed hold at BC by 17.1 ps | `make pnr UNIT=krk_sequencer` |
-| `krk_nco_channel` | 29,824 (synthesis) | | | | first attempt stopped to leave the machine to the smaller units; not run again | `make pnr UNIT=krk_nco_channel` |
 | `krk_error_collector` | 27,836 at 70 sources (synthesis) | | | | not run again in this release; first attempt stopped in pin placement (4,483 pins at 40 %), second, at 30 %, stopped in clock tree synthesis when hold repair reached its limit of 17,804 `BUFx2` cells with -132.5 ps left at WC on `staged_q[217]`, behind an input port; with the platform's hold buffers allowed, hold after clock tree synthesis is 12.7 ps at BC and 20.0 ps at WC, not routed | `make pnr UNIT=krk_error_collector` |
-| `krk_router` | 333,455 at full size (synthesis) | | | | not laid out at 2 sequencers and 1 parity unit | `make pnr UNIT=krk_router` |
+| `krk_router` | 333,455 at full size (synthesis) | | | | not laid out at 2 sequencers and 1 parity unit, for the machine's time in this release | `make pnr UNIT=krk_router` |
 
 ## Limits of the specification
 
@@ -248,19 +248,21 @@ either, so the host must keep up.
 Each line is a target not yet met or run, or a weakness found by a test, a
 probe or by reading.
 
-- Layout passes on 21 of the 26 entries of `PNR_UNITS` on the release RTL.
+- Layout passes on 22 of the 26 entries of `PNR_UNITS` on the release RTL.
   The sequencer missed after three runs. Its second met setup with 54.0 ps
   and missed hold at BC by 17.1 ps into its instruction memory macros, and
   its third, with the 50 ps hold margin, met hold and missed setup at WC by
   31.8 ps on the path from its `index_i` port into the timeline's cursor,
   behind 22 hold buffers. That port is a constant of each instance in the
   chips, so a further run would time it as a static input. The wait unit
-  passed at 25 % utilization and the barrier at 30 %. The integrator, the error collector, the NCO channel and
-  the reduced router were not run again in this release. The causes of the
-  integrator's routing violations (cells packed into two thirds of its core)
-  and of the error collector's hold stop (4,860 flops loaded from ports with
-  only `BUFx2` cells for hold repair) were found and their settings are in
-  `syn/pnr.mk`, as doc/synthesis.rst describes. Detailed routing needs 3 to
+  passed at 25 % utilization, the barrier at 30 % and the NCO channel on its
+  first complete run. The integrator and the reduced router were not run
+  again in this release. The error collector's third run, with the platform's hold buffers, was stopped
+  in detailed routing at the end of this release's work. The causes of the integrator's routing
+  violations (cells packed into two thirds of its core) and of the error
+  collector's hold stop (4,860 flops loaded from ports with only `BUFx2` cells
+  for hold repair) were found and their settings are in `syn/pnr.mk`, as
+  doc/synthesis.rst describes. Detailed routing needs 3 to
   14 GB per unit on this machine of 24 GB, so only two units run beside each
   other, and the integrator needs the machine alone.
 - The gate-level top-level test has run only with unit netlists inside the
