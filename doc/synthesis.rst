@@ -1609,7 +1609,13 @@ placement the repair then closed hold with 16,913 buffers, nearly all
 synthesis used 1,683 hold buffer cells, the port buffers became ``HB3xp67``,
 and the repair closed hold with 7,805 buffers. After clock tree synthesis the
 worst hold slack was 12.7 ps at BC and 20.0 ps at WC, with 552.4 ps of setup
-at WC, in 44,101 instances. The unit has not been routed with the list.
+at WC, in 44,101 instances. The third layout run, ``make pnr
+UNIT=krk_error_collector`` with the list, closed hold at clock tree synthesis
+with 7,805 hold buffers and no setup violation. The first iteration of
+detailed routing then left 14,281 violations at 13 GB on the die of 30 %
+utilization, whose cells now include the hold buffers, and the run was stopped
+in the second iteration at the end of this release's work. A larger die would
+give the router room, at the cost of its memory, which grows with die area.
 
 The integrator's second run left 5,612 violations after the first iteration of
 detailed routing. To find the congestion, its flow was run again at the same
@@ -1663,7 +1669,7 @@ These units have no passing layout yet:
      - first attempt: setup -11.0 ps at WC on the port path from ``time_i`` into the timeline's cursor; second attempt, with the cursor's own retire: setup 54.0 ps and hold 32.5 ps at WC, but hold -17.1 ps at BC into the instruction memory macros; third attempt, with the 50 ps hold margin: hold 10.5 ps at BC and 126.0 ps at WC, but setup -31.8 ps at WC from the ``index_i`` port, behind 22 hold buffers, into the timeline's cursor; every net routed and no violation in all three
    * - ``krk_error_collector``
      - 27,836 at 70 sources (synthesis)
-     - first attempt stopped in pin placement (4,483 pins at 40 %); second attempt, at 30 %, stopped in clock tree synthesis when hold repair reached its buffer limit (17,804 ``BUFx2``) with -132.5 ps left at WC on ``staged_q[217]``; with the hold buffers allowed, hold after clock tree synthesis is 12.7 ps at BC and 20.0 ps at WC (44,101 instances), not yet routed
+     - first attempt stopped in pin placement (4,483 pins at 40 %); second attempt, at 30 %, stopped in clock tree synthesis when hold repair reached its buffer limit (17,804 ``BUFx2``) with -132.5 ps left at WC on ``staged_q[217]``; third attempt, with the hold buffers allowed, closed hold at clock tree synthesis with 7,805 hold buffers and no setup violation, but the first iteration of detailed routing left 14,281 violations at 13 GB, and the run was stopped in the second iteration at the end of this release's work
    * - ``krk_router``
      - 333,455 at full size (synthesis)
      - not laid out at 2 sequencers and 1 parity unit, for the machine's time in this release

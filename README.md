@@ -231,7 +231,7 @@ placement density for the integrator.
 | `krk_nco_channel` | 29,744 | 862.1 | 11.2 | 51.1 | pass, every net routed, no violation, first complete run | `make pnr UNIT=krk_nco_channel` |
 | `krk_integrator` | 36,229 and 1 macro (synthesis) | | | | not run again in this release; first attempt stopped by the machine's memory limit in detailed routing, second stopped after 1 h 36 min with 5,612 violations left by the first iteration of detailed routing; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core, so a placement density of 0.45 is now set | `make pnr UNIT=krk_integrator` |
 | `krk_sequencer` | 30,507 and 4 `fakeram7_2048x39` (layout, third attempt) | -31.8 | 10.5 | 126.0 | miss after three attempts: every net routed, no violation; the third, with the 50 ps hold margin, met hold but missed setup at WC on the path from the `index_i` port, behind 22 hold buffers, into the timeline's cursor. `index_i` is a constant of each instance in the chips. The second met setup with 54.0 ps and missed hold at BC by 17.1 ps | `make pnr UNIT=krk_sequencer` |
-| `krk_error_collector` | 27,836 at 70 sources (synthesis) | | | | not run again in this release; first attempt stopped in pin placement (4,483 pins at 40 %), second, at 30 %, stopped in clock tree synthesis when hold repair reached its limit of 17,804 `BUFx2` cells with -132.5 ps left at WC on `staged_q[217]`, behind an input port; with the platform's hold buffers allowed, hold after clock tree synthesis is 12.7 ps at BC and 20.0 ps at WC, not routed | `make pnr UNIT=krk_error_collector` |
+| `krk_error_collector` | 27,836 at 70 sources (synthesis) | | | | miss after three attempts; first stopped in pin placement (4,483 pins at 40 %), second, at 30 %, stopped in clock tree synthesis when hold repair reached its limit of 17,804 `BUFx2` cells with -132.5 ps left at WC on `staged_q[217]`, behind an input port; third, with the platform's hold buffers allowed, closed hold at clock tree synthesis with 7,805 hold buffers and no setup violation, but the first iteration of detailed routing left 14,281 violations at 13 GB, and the run was stopped in the second | `make pnr UNIT=krk_error_collector` |
 | `krk_router` | 333,455 at full size (synthesis) | | | | not laid out at 2 sequencers and 1 parity unit, for the machine's time in this release | `make pnr UNIT=krk_router` |
 
 ## Limits of the specification
@@ -257,8 +257,10 @@ probe or by reading.
   chips, so a further run would time it as a static input. The wait unit
   passed at 25 % utilization, the barrier at 30 % and the NCO channel on its
   first complete run. The integrator and the reduced router were not run
-  again in this release. The error collector's third run, with the platform's hold buffers, was stopped
-  in detailed routing at the end of this release's work. The causes of the integrator's routing
+  again in this release. The error collector's third run, with the platform's hold buffers, closed
+  hold at clock tree synthesis, but the first iteration of detailed routing
+  left 14,281 violations at 13 GB, and the run was stopped in the second
+  iteration at the end of this release's work. The causes of the integrator's routing
   violations (cells packed into two thirds of its core) and of the error
   collector's hold stop (4,860 flops loaded from ports with only `BUFx2` cells
   for hold repair) were found and their settings are in `syn/pnr.mk`, as
