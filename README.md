@@ -248,24 +248,24 @@ either, so the host must keep up.
 Each line is a target not yet met or run, or a weakness found by a test, a
 probe or by reading.
 
-- Layout passes on 22 of the 26 entries of `PNR_UNITS` on the release RTL.
-  The sequencer missed after three runs. Its second met setup with 54.0 ps
-  and missed hold at BC by 17.1 ps into its instruction memory macros, and
-  its third, with the 50 ps hold margin, met hold and missed setup at WC by
-  31.8 ps on the path from its `index_i` port into the timeline's cursor,
-  behind 22 hold buffers. That port is a constant of each instance in the
-  chips, so a further run would time it as a static input. The wait unit
-  passed at 25 % utilization, the barrier at 30 % and the NCO channel on its
-  first complete run. The integrator and the reduced router were not run
-  again in this release. The error collector's third run, with the platform's hold buffers, closed
-  hold at clock tree synthesis, but the first iteration of detailed routing
-  left 14,281 violations at 13 GB, and the run was stopped in the second
-  iteration at the end of this release's work. The causes of the integrator's routing
-  violations (cells packed into two thirds of its core) and of the error
-  collector's hold stop (4,860 flops loaded from ports with only `BUFx2` cells
-  for hold repair) were found and their settings are in `syn/pnr.mk`, as
-  doc/synthesis.rst describes. Detailed routing needs 3 to
-  14 GB per unit on this machine of 24 GB, so only two units run beside each
+- Layout passes on 22 of the 26 entries of `PNR_UNITS` on the release RTL. The
+  sequencer missed after three runs. Its second met setup with 54.0 ps and
+  missed hold at BC by 17.1 ps into its instruction memory macros, and its
+  third, with the 50 ps hold margin, met hold and missed setup at WC by 31.8
+  ps on the path from its `index_i` port into the timeline's cursor, behind 22
+  hold buffers. That port is a constant of each instance in the chips, so a
+  further run would time it as a static input. The wait unit passed at 25 %
+  utilization, the barrier at 30 % and the NCO channel on its first complete
+  run. The integrator and the reduced router were not run again in this
+  release. The error collector's third run, with the platform's hold buffers,
+  closed hold at clock tree synthesis, but the first iteration of detailed
+  routing left 14,281 violations at 13 GB, and the run was stopped in the
+  second iteration at the end of this release's work. The causes of the
+  integrator's routing violations (cells packed into two thirds of its core)
+  and of the error collector's hold stop (4,860 flops loaded from ports with
+  only `BUFx2` cells for hold repair) were found and their settings are in
+  `syn/pnr.mk`, as doc/synthesis.rst describes. Detailed routing needs 3 to 14
+  GB per unit on this machine of 24 GB, so only two units run beside each
   other, and the integrator needs the machine alone.
 - The gate-level top-level test has run only with unit netlists inside the
   RTL chips (router, discriminators, link receiver and timebase). The whole
