@@ -460,4 +460,17 @@ void RingReader::check_registers(const std::string& what, bool error_expected) {
   tb_.check(status == expected, "%s: STATUS 0x%x, expected 0x%x", what.c_str(), status, expected);
 }
 
+void RingReader::check_losses_counted(const model::RecordModel::Counts& counts, uint32_t ring_drops,
+                                      uint32_t path_drops, uint32_t collector_drops) {
+  uint64_t missing = counts.local_missing + counts.remote_missing + counts.error_missing;
+  uint64_t counted = counts.overflow_total + counts.overflow_path_total + collector_drops;
+  tb_.check(counts.overflow_total == ring_drops, "overflow records count %llu dropped at the ring, DROP_COUNT %u",
+            static_cast<unsigned long long>(counts.overflow_total), ring_drops);
+  tb_.check(counts.overflow_path_total == path_drops,
+            "overflow records count %llu dropped in the record path, RECORD_DROP_COUNT %u",
+            static_cast<unsigned long long>(counts.overflow_path_total), path_drops);
+  tb_.check(missing == counted, "%llu records missing, the overflow records and ERROR_DROP_COUNT hold %llu",
+            static_cast<unsigned long long>(missing), static_cast<unsigned long long>(counted));
+}
+
 }  // namespace krk

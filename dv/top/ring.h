@@ -93,6 +93,11 @@ class RingReader {
 
   // Matches the ring so far against the model and checks the drop counters
   model::RecordModel::Counts check(const std::string& what, const model::RecordModel::Rules& rules);
+  // Every missing record is counted: the overflow records against DROP_COUNT
+  // and RECORD_DROP_COUNT, and the records missing against those counts and
+  // ERROR_DROP_COUNT
+  void check_losses_counted(const model::RecordModel::Counts& counts, uint32_t ring_drops, uint32_t path_drops,
+                            uint32_t collector_drops);
   // HEAD, TAIL, PENDING and STATUS at a quiet point
   void check_registers(const std::string& what, bool error_expected = false);
 

@@ -423,21 +423,12 @@ KRK_TEST(dma_drop_turns, true) {
   uint32_t ring_drops = tb.read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT);
   uint32_t path_drops = tb.read(KRK_WIN_DMA + KRK_DMA_RECORD_DROP_COUNT);
   uint32_t collector_drops = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);
-  uint64_t missing = counts.local_missing + counts.remote_missing + counts.error_missing;
   tb.progress("%s; DROP_COUNT %u, RECORD_DROP_COUNT %u, ERROR_DROP_COUNT %u", counts.str().c_str(), ring_drops,
               path_drops, collector_drops);
   tb.check(counts.unexpected == 0, "%llu records on the ring that the model did not make",
            static_cast<unsigned long long>(counts.unexpected));
   tb.check(path_drops > 0, "the flood dropped nothing in the record path");
-  tb.check(counts.overflow_total == ring_drops, "overflow records count %llu dropped at the ring, DROP_COUNT %u",
-           static_cast<unsigned long long>(counts.overflow_total), ring_drops);
-  tb.check(counts.overflow_path_total == path_drops,
-           "overflow records count %llu dropped in the record path, RECORD_DROP_COUNT %u",
-           static_cast<unsigned long long>(counts.overflow_path_total), path_drops);
-  tb.check(missing == counts.overflow_total + counts.overflow_path_total + collector_drops,
-           "%llu records missing, the overflow records and ERROR_DROP_COUNT hold %llu",
-           static_cast<unsigned long long>(missing),
-           static_cast<unsigned long long>(counts.overflow_total + counts.overflow_path_total + collector_drops));
+  ring.check_losses_counted(counts, ring_drops, path_drops, collector_drops);
   ring.check_registers("after the flood");
 }
 

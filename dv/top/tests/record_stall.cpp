@@ -67,15 +67,7 @@ KRK_TEST(record_stall, true) {
            static_cast<unsigned long long>(counts.local_missing), static_cast<unsigned long long>(windows));
   tb.check(path_drops > 0, "the stall dropped nothing in the record path");
   tb.check(counts.overflow_records > 0, "no overflow record after the stall");
-  tb.check(counts.overflow_total == ring_drops, "overflow records count %llu dropped at the ring, DROP_COUNT %u",
-           static_cast<unsigned long long>(counts.overflow_total), ring_drops);
-  tb.check(counts.overflow_path_total == path_drops,
-           "overflow records count %llu dropped in the record path, RECORD_DROP_COUNT %u",
-           static_cast<unsigned long long>(counts.overflow_path_total), path_drops);
-  tb.check(missing == counts.overflow_total + counts.overflow_path_total + collector_drops,
-           "%llu records missing, the overflow records and ERROR_DROP_COUNT hold %llu",
-           static_cast<unsigned long long>(missing),
-           static_cast<unsigned long long>(counts.overflow_total + counts.overflow_path_total + collector_drops));
+  ring.check_losses_counted(counts, ring_drops, path_drops, collector_drops);
   ring.check_registers("stalled slave");
 }
 
