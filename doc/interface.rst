@@ -120,33 +120,36 @@ follow the size. The logic of a channel or a sequencer, ``N_PARITY``,
 The result bus has 2 x ``N_CHANNELS`` + ``N_PARITY`` slots. The shortest window
 is the larger of 48 and 3 x ``N_CHANNELS`` cycles, and the shortest period of a
 periodic ``ACQUIRE`` equals it. The error collector takes 3 x ``N_SEQUENCERS`` +
-``N_CHANNELS`` + ``N_FEEDLINES`` + 4 sources in the full chip (70 at sixteen
-qubits) and 2 x ``N_SEQUENCERS`` + 3 in the drive-only chip.
+``N_CHANNELS`` + ``N_FEEDLINES`` + 5 sources in the full chip (71 at sixteen
+qubits) and 2 x ``N_SEQUENCERS`` + 4 in the drive-only chip.
 
-The record, link and instruction formats keep 4-bit channel and sequencer
-indices and 16-bit masks at every size, so they cannot name channel 16. The
-24-qubit size needs the format with 5-bit indices, and until that format is in
-place both tops stop elaboration with the message "24 qubits need the format
-with 5-bit channel and sequencer indices". Any other value than 4, 16 and 24
-stops elaboration as well.
+One format serves every size. A channel or sequencer index is 5 bits wherever
+it appears (tags, records, link entries, instruction fields and registers), and
+a mask of channels or sequencers is 32 bits, so the format has room for 32
+qubits. The format version is 2. It is given in ``VERSION`` and in every link
+header, and the released format of 4-bit indices was version 1. Both tops stop
+elaboration at 24 qubits with the message "24 qubits need three feedlines, and
+the readout takes two", and at any other value than 4, 16 and 24.
 
-At four qubits the format fields name units that the chip does not have. They
-behave as follows:
+A chip of fewer than 32 qubits has indices and mask bits that name units it
+does not have. They behave as follows:
 
 - Mask bits of absent sequencers or channels in ``START_MASK``,
   ``SEQ_DONE_STATUS``, ``SEQ_HALT_STATUS``, ``TX_EXPORT_MASK`` and
   ``REMOTE_RECORD_ENABLE`` read as zero and ignore writes.
-- The register windows of absent channels and sequencers (NCO, readout,
-  weights, sequencer and instruction memory) and their last-result records in
-  the router window answer DECERR, as the windows of absent units do in the
-  drive-only chip.
+- The register windows of absent channels and sequencers below 32 (NCO,
+  readout, weights, sequencer and instruction memory) and their last-result
+  records in the router window read as zero and ignore writes, with an OKAY
+  response. The windows of the units that the drive-only chip lacks answer
+  DECERR, as before.
 - An ``ARM`` of a local or remote channel that is absent, an ``ARM_PARITY``
-  whose masks set the bit of an absent channel and a ``BARRIER`` whose mask sets
-  the bit of an absent sequencer are illegal instructions.
+  whose mask registers set the bit of an absent channel and a ``BARRIER`` whose
+  mask register sets the bit of an absent sequencer are illegal instructions.
 - A parity owner register that names an absent sequencer binds the unit to no
   sequencer, so every ``ARM_PARITY`` of it halts with the not-owner cause.
-- A link packet with an entry for an absent channel is dropped whole as a
-  framing error, as a packet with two entries for one channel is.
+- The link receiver drops each result entry of a channel at or above its own
+  ``N_CHANNELS``, counts it and reports it (see Receiver). The other results of
+  the packet are used.
 - A capture whose ``CTRL`` source is an absent channel writes entries with the
   valid bit clear, and an arm whose trigger channel is absent never starts.
 
@@ -688,8 +691,8 @@ Results
 Tags
 ~~~~
 
-A measurement tag is 8 bits, {channel, serial}. The channel is that of the
-acquiring sequencer and the serial is the 4-bit field of its ``ACQUIRE``. A
+A measurement tag is 9 bits, {channel, serial}: the 5-bit channel of the
+acquiring sequencer and the 4-bit serial of its ``ACQUIRE``. A
 result received over the link keeps its tag and is marked remote.
 
 Result flags
@@ -752,15 +755,15 @@ written as one 16-byte beat, little-endian.
      - ring phase, written by the DMA, zero elsewhere
    * - 126:124
      - record type: 1 local result, 2 remote result, 4 error, 5 overflow, 0 none
-   * - 123:116
-     - tag {channel, serial}
-   * - 115:114
+   * - 123:115
+     - tag, channel in 123:119 and serial in 118:115
+   * - 114:113
      - state
-   * - 113:104
-     - flags, bit 104 is erasure
-   * - 103:102
+   * - 112:103
+     - flags, bit 103 is erasure
+   * - 102:101
      - epoch
-   * - 101:88
+   * - 100:88
      - zero
    * - 87:64
      - I, 24-bit signed
@@ -785,11 +788,13 @@ Error record
      - ring phase
    * - 126:124
      - record type 4
-   * - 123:116
-     - source: unit base plus instance index
-   * - 115:108
+   * - 123:120
+     - source unit
+   * - 119:115
+     - source instance (sequencer, channel or feedline index, else 0)
+   * - 114:107
      - cause
-   * - 107:64
+   * - 106:64
      - detail
    * - 63:0
      - timestamp of the cycle the error was raised
@@ -797,89 +802,98 @@ Error record
 .. list-table:: Error sources and causes
    :header-rows: 1
 
-   * - Source
+   * - Unit, instance
      - Cause
      - Code
      - Detail
-   * - 0x00 + sequencer
+   * - 0, sequencer
      - illegal instruction
      - 0x01
      - opcode in 17:12, program counter in 11:0
-   * - 0x00 + sequencer
+   * - 0, sequencer
      - instruction memory parity
      - 0x02
      - as above
-   * - 0x00 + sequencer
+   * - 0, sequencer
      - program counter out of range
      - 0x03
      - as above
-   * - 0x00 + sequencer
+   * - 0, sequencer
      - timeline error
      - 0x04
      - as above
-   * - 0x00 + sequencer
+   * - 0, sequencer
      - parity unit not owned
      - 0x05
      - as above
-   * - 0x00 + sequencer
+   * - 0, sequencer
      - ``ACQUIRE`` in the drive-only build
      - 0x06
      - as above
-   * - 0x10 + sequencer (trigger queue), 0x20 + sequencer (acquire queue)
+   * - 1, sequencer (trigger queue), 2, sequencer (acquire queue)
      - late event
      - 0x10
      - identifier in 39:32, deadline cycle low 32 bits in 31:0
-   * - 0x10 or 0x20 + sequencer
+   * - 1 or 2, sequencer
      - periodic chain end
      - 0x11
      - as above
-   * - 0x30 + feedline
+   * - 3, feedline
      - frozen lane
      - 0x20
      - lane in 14:12, code in 11:0
-   * - 0x40
+   * - 4, 0
      - sync alarm
      - 0x30
-     - low 44 bits of the edge timestamp
-   * - 0x40
+     - low 43 bits of the edge timestamp
+   * - 4, 0
      - missing sync
      - 0x31
-     - low 44 bits of the expected timestamp
-   * - 0x50 + sequencer
+     - low 43 bits of the expected timestamp
+   * - 5, sequencer
      - barrier broken
      - 0x40
-     - barrier mask in 15:0
-   * - 0x50 + sequencer
+     - barrier mask in 31:0
+   * - 5, sequencer
      - barrier timeout
      - 0x41
-     - barrier mask in 15:0
-   * - 0x60
+     - barrier mask in 31:0
+   * - 6, 0
      - link CRC error
      - 0x50
      - received sequence number in 15:0
-   * - 0x60
+   * - 6, 0
      - link framing error
      - 0x51
      - word count in 15:0
-   * - 0x60
+   * - 6, 0
      - link gap
      - 0x52
      - header drop field in 39:32, expected sequence number in 31:16,
        received in 15:0
-   * - 0x70
+   * - 6, 0
+     - link packet of another format version
+     - 0x54
+     - header version in 23:16, received sequence number in 15:0
+   * - 6, 1
+     - link result of a channel the receiver lacks
+     - 0x55
+     - results dropped in 36:32, lowest dropped channel in 28:24, received
+       sequence number in 15:0
+   * - 7, 0
      - link transmit drop
      - 0x53
-     - mask of the channels whose result was dropped in 15:0
-   * - 0x90 + channel
+     - mask of the channels whose result was dropped in 31:0
+   * - 9, channel
      - acquire refused
      - 0x60
      - serial in 35:32, deadline cycle low 32 bits in 31:0
-   * - 0x90 + channel
+   * - 9, channel
      - acquire retired by a load
      - 0x61
      - as above
 
-No unit raises a source from 0x80 to 0x8F, or from 0xA0 up. In particular the
+No unit raises source unit 8 or a unit above 9. In particular the
 result DMA writes no error record. An AXI4 error response sets its ``STATUS``
 error bit and raises the ``DMA_ERROR`` cause instead (see Error response),
 because the DMA that would carry the record has stopped.
@@ -1031,17 +1045,18 @@ Opcodes sit in bits 63:58. Fields not listed are ignored and should be zero.
      - frame 57:56, rs 53:50
    * - 0x28
      - ``ARM``
-     - slot 57:56, source kind 55:54, source index 53:50, serial 49:46, offset
-       31:0
+     - slot 57:56, source kind 55:54, source index 53:49, serial 48:45,
+       offset 31:0
    * - 0x29
      - ``ARM_PARITY``
-     - unit 57:56, slot 55:54, local mask 47:32, remote mask 31:16, offset 15:0
+     - unit 57:56, slot 55:54, local mask register rs 53:50, remote mask
+       register rt 49:46, offset 15:0
    * - 0x2A
      - ``WAIT``
      - slot 57:56, rd 55:52, default state 51:50, timeout 31:0
    * - 0x30
      - ``BARRIER``
-     - mask 57:42, rd 41:38, timeout 31:0
+     - mask register rs 53:50, rd 41:38, timeout 31:0
 
 Flow
 ~~~~
@@ -1164,9 +1179,10 @@ Results
 channel) or 2 (parity unit), a source index and a serial, with not-before cursor
 cycle + offset (offset is signed). Kind 3 is illegal.
 
-``ARM_PARITY`` arms the parity unit with the two masks and not-before cursor
-cycle + sign-extended offset, and arms request slot ``slot`` for that unit with
-the same not-before.
+``ARM_PARITY`` arms the parity unit with the local channel mask in ``rs`` and the
+remote channel mask in ``rt``, read when the instruction issues, and with
+not-before cursor cycle + sign-extended offset. It arms request slot ``slot``
+for that unit with the same not-before. ``r0`` gives an empty mask.
 
 ``WAIT`` waits on request slot ``slot`` until the deadline cursor cycle +
 timeout. The destination register receives the result word:
@@ -1189,7 +1205,8 @@ Barrier
 ~~~~~~~
 
 ``BARRIER`` stops the sequencer until every sequencer in the mask has reached a
-``BARRIER`` with the same mask. The sequencer is always a member, whether or not
+``BARRIER`` with the same mask. The mask is the value of ``rs`` when the
+instruction issues. The sequencer is always a member, whether or not
 its own bit is set. All members leave in the same cycle, each with its cursor
 set to the latest cursor among them, and ``rd`` = 0.
 
@@ -1341,6 +1358,8 @@ address being written returns the new value. Responses:
      - SLVERR
    * - window or offset not mapped, or a unit absent from the build
      - DECERR
+   * - window of a channel or sequencer that the chip lacks, below 32
+     - OKAY, reads as zero and the write is ignored
 
 A write to a read-only register is ignored and answered OKAY. Reserved bits read
 as zero. No transfer is accepted while ``rst_ni`` is low or during the reset
@@ -1455,7 +1474,8 @@ Global
 
 Every global register resets to zero. ``IRQ_STATUS`` and ``IRQ_ENABLE`` use
 bits 9:0, one per cause. ``SEQ_DONE_STATUS``, ``SEQ_HALT_STATUS`` and
-``START_MASK`` use bits 15:0, one per sequencer.
+``START_MASK`` use bits 31:0, one per sequencer, and the bits of absent
+sequencers read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -1471,7 +1491,10 @@ bits 9:0, one per cause. ``SEQ_DONE_STATUS``, ``SEQ_HALT_STATUS`` and
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - bits 31:24 format version (2), 23:16 ``N_SEQUENCERS``, 15:8
+       ``N_CHANNELS`` (the remote channels of the drive-only chip), 7:0
+       feedlines (0 in the drive-only chip); 0x02101002 in the full chip of
+       16 qubits
    * - 0x008
      - ``BUILD``
      - RO
@@ -1661,7 +1684,8 @@ Every NCO register resets to zero.
    * - 0x008
      - ``CTRL``
      - RW
-     - bit 0 feedline select
+     - bits 1:0 feedline select; bit 1 reads as zero and ignores writes in a
+       chip of two feedlines
 
 Readout (per channel)
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1725,11 +1749,12 @@ Router
    * - 0x000 + 4u
      - ``PARITY_OWNER(u)``
      - RW
-     - bit 4 bound, bits 3:0 owner sequencer; reset unbound
+     - bit 8 bound, bits 4:0 owner sequencer; reset unbound
    * - 0x020
      - ``REMOTE_RECORD_ENABLE``
      - RW
-     - bit per remote channel whose results enter the record path, reset 0
+     - bits 31:0, one per remote channel whose results enter the record path,
+       reset 0
    * - 0x100 + 16c + 4w
      - ``LAST_RESULT(c, w)``
      - RO
@@ -1758,7 +1783,7 @@ Every register resets to zero. In the drive-only build the transmit registers
    * - 0x004
      - ``TX_EXPORT_MASK``
      - RW
-     - bits 15:0, local channels whose results are sent
+     - bits 31:0, local channels whose results are sent
    * - 0x008
      - ``TX_PACKET_COUNT``
      - counter
@@ -1796,6 +1821,14 @@ Every register resets to zero. In the drive-only build the transmit registers
      - RO
      - bit 16 set when the receiver holds an expectation, bits 15:0 the next
        expected sequence number
+   * - 0x038
+     - ``RX_VERSION_ERROR_COUNT``
+     - counter
+     - packets dropped for another format version
+   * - 0x03C
+     - ``RX_CHANNEL_DROP_COUNT``
+     - counter
+     - result entries dropped for a channel at or above ``N_CHANNELS``
 
 A write of ``TX_CTRL`` or ``RX_CTRL`` takes effect in the third cycle after
 the cycle in which the last of its AW and W handshakes completes. A result at
@@ -1894,8 +1927,8 @@ Capture
      - RW
      - bit 0 start (pulse), bit 1 arm a start on the next window of the
        trigger channel (pulse), bit 2 source is a channel's complex mixer
-       output (else a raw feedline), bit 3 software reset (level), bits 11:8
-       source channel or feedline, bits 15:12 trigger channel; bits 0 and 1
+       output (else a raw feedline), bit 3 software reset (level), bits 12:8
+       source channel or feedline, bits 20:16 trigger channel; bits 0 and 1
        read as zero, and a write with both set starts and does not arm;
        reset 0
    * - 0x004
@@ -2207,7 +2240,10 @@ on consecutive cycles with ``sop`` on the header.
      - results dropped by the transmitter since the previous header, 0 to
        255
    * - header
-     - 31:0
+     - 31:24
+     - format version, 2
+   * - header
+     - 23:0
      - zero
    * - result
      - 63:32, 31:0
@@ -2221,9 +2257,9 @@ on consecutive cycles with ``sop`` on the header.
      - CRC-16, polynomial 0x1021, initial value 0xFFFF, over the header and
        result words, most significant bit first, no reflection, no final XOR
 
-A result entry is 32 bits: channel in 31:28, serial in 27:24, state in 23:22,
-erasure, taint, invalid, sync, late and clip flags in 21:16 (erasure in bit
-16), and the low 16 bits of the opening cycle in 15:0. The refused flag is not
+A result entry is 32 bits: channel in 31:27, serial in 26:23, state in 22:21,
+erasure, taint, invalid, sync, late and clip flags in 20:15 (erasure in bit
+15), and the low 15 bits of the opening cycle in 14:0. The refused flag is not
 sent, and a refused result arrives with its erasure flag.
 
 Transmitter
@@ -2264,7 +2300,8 @@ sends ahead of a window result without pacing arrive one per cycle and can
 still overflow it together with window results. A result that arrives while
 its channel holds two waiting results, in a cycle in which no packet starts,
 is dropped. Drops increment ``TX_DROP_COUNT`` by the number of results and, in
-the cycle after the arrival, raise an error record with source 0x70 and cause 0x53 and the
+the cycle after the arrival, raise an error record with source unit 7 and
+cause 0x53 and the
 ``LINK`` interrupt cause.
 
 Every header carries in bits 39:32 the number of results dropped since the
@@ -2305,11 +2342,28 @@ router in cycle *t* + 3 and reach every wait unit in cycle *t* + 5.
 
 A remote result carries the epoch in force in cycle *t* + 3, has seen no load,
 and has the remote flag set in addition to the six flags of its entry. Its
-opening cycle is rebuilt as the latest cycle at or before TS(*t*) whose low 16
-bits are those of the entry, which is exact for results less than 65,536 cycles
+opening cycle is rebuilt as the latest cycle at or before TS(*t*) whose low 15
+bits are those of the entry, which is exact for results less than 32,768 cycles
 old when both chips have aligned their timestamps to the same sync pulse.
-Header bits 31:0, trailer bits 63:16 and the second entry of the last word of
+Header bits 23:0, trailer bits 63:16 and the second entry of the last word of
 a packet with an odd count are ignored.
+
+A good packet whose header version is not 2 is dropped whole after its CRC
+check, as a packet with a CRC error is. None of its results is used, it sets no
+expectation and is not counted in ``RX_PACKET_COUNT``,
+``RX_VERSION_ERROR_COUNT`` increments and an error record with
+source unit 6, instance 0 and cause 0x54 is written. The next good packet is
+then a gap, so a wait that the dropped packet would have filled ends by timeout
+with the link_gap flag. A chip of the released format sends zero in the version
+field.
+
+In a good packet of version 2, an entry whose channel is at or above the
+receiver's ``N_CHANNELS`` is dropped and the other entries are used as usual.
+``RX_CHANNEL_DROP_COUNT`` increments by the number of dropped entries, and one
+error record per packet, with source unit 6, instance 1 and cause 0x55, gives
+their number and the lowest dropped channel. It comes from a source of its own,
+so a gap of the same packet is reported as well. The record carries the same
+timestamp as the packet's other records would.
 
 The receiver expects the sequence number of the previous good packet plus one.
 After a reset, during a software reset and while ``RX_CTRL`` enable is clear it
@@ -2327,7 +2381,7 @@ and every request slot that is armed and not filled in that cycle gets the
 link_gap flag. There is no retry.
 
 A packet is dropped for one of these errors, each counted and reported by an
-error record with source 0x60:
+error record with source unit 6, instance 0:
 
 .. list-table::
    :header-rows: 1
@@ -2347,7 +2401,7 @@ error record with source 0x60:
    * - header count of 0 or over 16
      - 0x51
      - 1
-   * - two entries of one channel, with a good CRC
+   * - two entries of one channel, with a good CRC and version 2
      - 0x51
      - words of the packet, trailer included
 

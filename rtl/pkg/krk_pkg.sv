@@ -20,11 +20,13 @@ package krk_pkg;
   localparam int QUEUE_DEPTH = 16;
   localparam int ACQ_ORDER_DEPTH = 8;
 
-  // Released record, link and instruction format. Its fields stay this wide at
-  // every size, so a reduced chip leaves the indices and mask bits of absent
-  // units unused. A size past FORMAT_UNITS needs the format with 5-bit indices.
-  localparam int FORMAT_INDEX_W = 4;
-  localparam int FORMAT_MASK_W = 16;
+  // Record, link and instruction format. Its fields are this wide at every
+  // size, so a chip of fewer than 32 qubits leaves the indices and mask bits
+  // of absent units unused. FORMAT_VERSION is in VERSION and in every link
+  // header; the released format, version 1, had 4-bit indices.
+  localparam int FORMAT_VERSION = 2;
+  localparam int FORMAT_INDEX_W = 5;
+  localparam int FORMAT_MASK_W = 32;
   localparam int FORMAT_UNITS = 2 ** FORMAT_INDEX_W;
 
   // Result bus: local, remote and parity slots
@@ -263,23 +265,35 @@ package krk_pkg;
     logic [STATE_W-1:0] state;
     result_flags_t flags;
     epoch_t epoch;
-    logic [13:0] reserved;
+    logic [12:0] reserved;
     logic signed [IQ_W-1:0] i;
     logic signed [IQ_W-1:0] q;
     logic [OPEN_TIME_W-1:0] open_time;
   } result_record_t;
 
-  typedef enum logic [7:0] {
-    SRC_SEQUENCER = 8'h00,
-    SRC_TRIGGER_QUEUE = 8'h10,
-    SRC_ACQUIRE_QUEUE = 8'h20,
-    SRC_INGRESS = 8'h30,
-    SRC_TIMEBASE = 8'h40,
-    SRC_BARRIER = 8'h50,
-    SRC_LINK_RX = 8'h60,
-    SRC_LINK_TX = 8'h70,
-    SRC_INTEGRATOR = 8'h90
-  } error_source_e;
+  // Unit of an error record's source, beside the instance index
+  typedef enum logic [3:0] {
+    SRC_SEQUENCER = 4'h0,
+    SRC_TRIGGER_QUEUE = 4'h1,
+    SRC_ACQUIRE_QUEUE = 4'h2,
+    SRC_INGRESS = 4'h3,
+    SRC_TIMEBASE = 4'h4,
+    SRC_BARRIER = 4'h5,
+    SRC_LINK_RX = 4'h6,
+    SRC_LINK_TX = 4'h7,
+    SRC_INTEGRATOR = 4'h9
+  } error_unit_e;
+
+  typedef struct packed {
+    error_unit_e unit;
+    logic [FORMAT_INDEX_W-1:0] index;
+  } error_source_t;
+
+  // Instance of the link receiver's second source, which reports results of
+  // channels that the receiver lacks
+  localparam int LINK_RX_CHANNEL_INDEX = 1;
+
+  localparam int ERROR_DETAIL_W = 43;
 
   typedef enum logic [7:0] {
     ERR_ILLEGAL_OPCODE = 8'h01,
@@ -299,25 +313,26 @@ package krk_pkg;
     ERR_LINK_FRAMING = 8'h51,
     ERR_LINK_GAP = 8'h52,
     ERR_LINK_TX_DROP = 8'h53,
+    ERR_LINK_VERSION = 8'h54,
+    ERR_LINK_CHANNEL = 8'h55,
     ERR_ACQUIRE_REFUSED = 8'h60,
     ERR_ACQUIRE_RETIRED = 8'h61
   } error_cause_e;
 
-  // The source field holds the unit base ORed with the instance index
   typedef struct packed {
     logic ring_phase;
     record_type_e rtype;
-    logic [7:0] source;
+    error_source_t source;
     error_cause_e cause;
-    logic [43:0] detail;
+    logic [ERROR_DETAIL_W-1:0] detail;
     timestamp_t time_stamp;
   } error_record_t;
 
   typedef struct packed {
     logic valid;
-    logic [7:0] source;
+    error_source_t source;
     error_cause_e cause;
-    logic [43:0] detail;
+    logic [ERROR_DETAIL_W-1:0] detail;
   } error_event_t;
 
   // ---------------------------------------------------------------------------
@@ -328,7 +343,8 @@ package krk_pkg;
   localparam int LINK_COUNT_W = 8;
   localparam int LINK_MAX_RESULTS = 16;
   localparam int LINK_ENTRY_W = 32;
-  localparam int LINK_TIME_W = 16;
+  localparam int LINK_TIME_W = 15;
+  localparam int LINK_VERSION_W = 8;
   localparam int LINK_CRC_W = 16;
   localparam int LINK_DROP_W = 8;
 
@@ -354,7 +370,8 @@ package krk_pkg;
     logic [LINK_SEQ_W-1:0] seq_number;
     logic [LINK_COUNT_W-1:0] count;
     logic [LINK_DROP_W-1:0] drops;
-    logic [31:0] reserved;
+    logic [LINK_VERSION_W-1:0] version;
+    logic [23:0] reserved;
   } link_header_t;
 
   // ---------------------------------------------------------------------------
@@ -601,7 +618,7 @@ package krk_pkg;
     source_kind_e kind;
     logic [CHANNEL_W-1:0] index;
     logic [SERIAL_W-1:0] serial;
-    logic [45:32] unused;
+    logic [44:32] unused;
     logic [31:0] offset;
   } instr_arm_t;
 
@@ -609,9 +626,9 @@ package krk_pkg;
     opcode_e op;
     logic [PARITY_W-1:0] unit;
     logic [SLOT_W-1:0] slot;
-    logic [53:48] unused;
-    logic [FORMAT_MASK_W-1:0] local_mask;
-    logic [FORMAT_MASK_W-1:0] remote_mask;
+    logic [3:0] rs;
+    logic [3:0] rt;
+    logic [45:16] unused;
     logic [15:0] offset;
   } instr_arm_parity_t;
 
@@ -626,7 +643,9 @@ package krk_pkg;
 
   typedef struct packed {
     opcode_e op;
-    logic [FORMAT_MASK_W-1:0] mask;
+    logic [57:54] unused_hi;
+    logic [3:0] rs;
+    logic [49:42] unused_mid;
     logic [3:0] rd;
     logic [37:32] unused;
     logic [31:0] timeout;
