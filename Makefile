@@ -274,9 +274,12 @@ MUTANT_FLAGS := --timeout $(MUTANT_TIMEOUT) --jobs $(or $(MUTANT_JOBS),0)
 
 # Draw two rows for each module named in MUTANT_MODULES, or 30 across every unit
 MUTANT_MODULES ?=
+MUTANT_CHANGED_SINCE ?=
+MUTANT_COUNT ?= 30
 
 mutants-draw:
-	$(PYTHON) scripts/mutants.py draw $(if $(strip $(MUTANT_MODULES)),--modules "$(MUTANT_MODULES)")
+	$(PYTHON) scripts/mutants.py draw --count $(MUTANT_COUNT) $(if $(strip $(MUTANT_MODULES)),--modules \
+	  "$(MUTANT_MODULES)") $(if $(MUTANT_CHANGED_SINCE),--changed-since $(MUTANT_CHANGED_SINCE))
 
 # Marked as recursive, so that --output-sync shows each verdict as it comes
 mutants:

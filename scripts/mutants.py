@@ -164,7 +164,22 @@ def shuffled(items, source):
     return result.stdout.split()
 
 
-def candidate_lines(root, modules, taken):
+def changed_lines(root, revision):
+    """The file:line keys of RTL lines added or changed since a revision."""
+    diff = subprocess.run(["git", "-C", str(root), "diff", "-U0", revision, "--", *UNIT_DIRS],
+                          capture_output=True, text=True, check=True).stdout
+    keys, file = set(), None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            file = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and file:
+            added = re.search(r"\+(\d+)(?:,(\d+))?", line)
+            first, count = int(added.group(1)), int(added.group(2) or 1)
+            keys.update(f"{file}:{n}" for n in range(first, first + count))
+    return keys
+
+
+def candidate_lines(root, modules, taken, only=None):
     """Map each module to its mutable lines by class, as file:line keys."""
     lines, texts = {}, {}
     for folder in UNIT_DIRS:
@@ -176,8 +191,8 @@ def candidate_lines(root, modules, taken):
             relative = str(path.relative_to(root))
             found = lines.setdefault(path.stem, {"control": [], "data": []})
             for number, text, kind in classify(path.read_text().splitlines()):
-                if (relative, text.strip()) not in taken:
-                    key = f"{relative}:{number}"
+                key = f"{relative}:{number}"
+                if (relative, text.strip()) not in taken and (only is None or key in only):
                     found[kind].append(key)
                     texts[key] = text
     return lines, texts
@@ -218,7 +233,8 @@ def draw(args):
 
     # List candidate lines by module and class
     modules = args.modules.split() if args.modules else []
-    lines, texts = candidate_lines(root, modules, taken)
+    only = changed_lines(root, args.changed_since) if args.changed_since else None
+    lines, texts = candidate_lines(root, modules, taken, only)
     for module in modules:
         if not any(fnmatch.fnmatch(stem, module) for stem in lines):
             print(f"draw: no file matches {module}")
@@ -470,6 +486,8 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--modules", default="")
     draw_parser.add_argument("--per-module", type=int, default=2)
+    draw_parser.add_argument("--changed-since", default="",
+                             help="draw only lines added or changed since this revision")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--timeout", type=int, default=300)
     run_parser.add_argument("--jobs", type=int, default=0)
