@@ -383,8 +383,8 @@ the tests of an executable with ``--list``.
 The define ``KRK_QUBITS`` selects the size of a build, and ``dv/top/top.mk``
 passes the same value to Verilator and to the C++ compile, because the harness
 and the reference model take every count and mask from ``dv/top/sizes.h``. The
-widths of the released formats (4-bit channel and sequencer indices, 16-bit
-masks) are named constants of their own there and do not change with the size.
+widths of the format (5-bit channel and sequencer indices, 32-bit masks) are
+named constants of their own there and do not change with the size.
 
 .. list-table::
    :header-rows: 1
@@ -403,8 +403,8 @@ masks) are named constants of their own there and do not change with the size.
      - ``top_*_reduced``
 
 ``make top-tb-reduced`` builds the reduced full chip. The 24-qubit chip does
-not build yet, because its indices do not fit the released formats, and
-``dv/top/sizes.h`` stops the compile with that reason.
+not build yet, because its readout takes two feedlines, and both tops stop
+its elaboration with that reason.
 
 ``make top-tb`` builds all three. The generated evaluation code is compiled
 with ``TOP_TB_OPT_FAST`` (``-Os``) and the constructor and initialization code
