@@ -893,7 +893,8 @@ Error record
      - 0x61
      - as above
 
-No unit raises source unit 8 or a unit above 9. In particular the
+Detail bits outside the fields given are zero. No unit raises source unit 8 or
+a unit above 9. In particular the
 result DMA writes no error record. An AXI4 error response sets its ``STATUS``
 error bit and raises the ``DMA_ERROR`` cause instead (see Error response),
 because the DMA that would carry the record has stopped.
@@ -2351,8 +2352,9 @@ a packet with an odd count are ignored.
 A good packet whose header version is not 2 is dropped whole after its CRC
 check, as a packet with a CRC error is. None of its results is used, it sets no
 expectation and is not counted in ``RX_PACKET_COUNT``,
-``RX_VERSION_ERROR_COUNT`` increments and an error record with
-source unit 6, instance 0 and cause 0x54 is written. The next good packet is
+``RX_VERSION_ERROR_COUNT`` increments, an error record with
+source unit 6, instance 0 and cause 0x54 is written and the ``LINK`` interrupt
+cause is raised. The next good packet is
 then a gap, so a wait that the dropped packet would have filled ends by timeout
 with the link_gap flag. A chip of the released format sends zero in the version
 field.
@@ -2361,7 +2363,8 @@ In a good packet of version 2, an entry whose channel is at or above the
 receiver's ``N_CHANNELS`` is dropped and the other entries are used as usual.
 ``RX_CHANNEL_DROP_COUNT`` increments by the number of dropped entries, and one
 error record per packet, with source unit 6, instance 1 and cause 0x55, gives
-their number and the lowest dropped channel. It comes from a source of its own,
+their number and the lowest dropped channel, and raises the ``LINK`` interrupt
+cause. It comes from a source of its own,
 so a gap of the same packet is reported as well. The record carries the same
 timestamp as the packet's other records would.
 
