@@ -145,6 +145,8 @@ does not have. They behave as follows:
 - An ``ARM`` of a local or remote channel that is absent, an ``ARM_PARITY``
   whose mask registers set the bit of an absent channel and a ``BARRIER`` whose
   mask register sets the bit of an absent sequencer are illegal instructions.
+  An ``ARM_PARITY`` that names an absent channel halts with the illegal
+  instruction cause also when the sequencer does not own the unit.
 - A parity owner register that names an absent sequencer binds the unit to no
   sequencer, so every ``ARM_PARITY`` of it halts with the not-owner cause.
 - The link receiver drops each result entry of a channel at or above its own
@@ -853,11 +855,11 @@ Error record
    * - 5, sequencer
      - barrier broken
      - 0x40
-     - barrier mask in 31:0
+     - barrier mask in 31:0, the sequencer's own bit included
    * - 5, sequencer
      - barrier timeout
      - 0x41
-     - barrier mask in 31:0
+     - as above
    * - 6, 0
      - link CRC error
      - 0x50
@@ -1178,7 +1180,9 @@ Results
 
 ``ARM`` arms a request slot with source kind 0 (local channel), 1 (remote
 channel) or 2 (parity unit), a source index and a serial, with not-before cursor
-cycle + offset (offset is signed). Kind 3 is illegal.
+cycle + offset (offset is signed). Kind 3 is illegal. A parity index of
+``N_PARITY`` or more arms a slot that never fills, so its ``WAIT`` ends by
+timeout.
 
 ``ARM_PARITY`` arms the parity unit with the local channel mask in ``rs`` and the
 remote channel mask in ``rt``, read when the instruction issues, and with
