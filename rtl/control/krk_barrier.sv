@@ -19,6 +19,7 @@ module krk_barrier
   localparam int Levels = $clog2(NumSeq);
 
   `KRK_ASSERT_INIT(power_of_two_members, NumSeq == 2 ** Levels)
+  `KRK_ASSERT_INIT(mask_fits_detail, NumSeq <= FORMAT_MASK_W && FORMAT_MASK_W <= ERROR_DETAIL_W)
 
   typedef logic [NumSeq-1:0] member_mask_t;
   typedef logic [KeyW-1:0] key_t;
@@ -89,9 +90,9 @@ module krk_barrier
       if (error_pending_q[s]) begin
         error_send = member_mask_t'(1) << s;
         error_d.valid = 1'b1;
-        error_d.source = SRC_BARRIER | 8'(s);
+        error_d.source = '{unit: SRC_BARRIER, index: SEQ_W'(s)};
         error_d.cause = error_timeout_q[s] ? ERR_BARRIER_TIMEOUT : ERR_BARRIER_BROKEN;
-        error_d.detail = 44'(error_mask_q[s]);
+        error_d.detail = ERROR_DETAIL_W'(FORMAT_MASK_W'(error_mask_q[s]));
       end
     end
 

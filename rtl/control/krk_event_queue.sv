@@ -36,16 +36,17 @@ module krk_event_queue
   localparam int Lead = (KIND == QUEUE_ACQUIRE) ? ACQ_LEAD : 0;
   localparam int RearmMargin = 2;
   localparam int AcqPayloadWidth = $bits(acq_payload_t);
-  localparam logic [7:0] SourceBase = (KIND == QUEUE_ACQUIRE) ? SRC_ACQUIRE_QUEUE : SRC_TRIGGER_QUEUE;
+  localparam error_unit_e SourceUnit = (KIND == QUEUE_ACQUIRE) ? SRC_ACQUIRE_QUEUE : SRC_TRIGGER_QUEUE;
 
   `KRK_ASSERT_INIT(depth_range, DEPTH >= 2 && DEPTH <= 64)
   `KRK_ASSERT_INIT(time_width_range, TIME_W >= 6 && TIME_W <= DEADLINE_W)
   `KRK_ASSERT_INIT(acquire_payload_fits, AcqPayloadWidth <= EVENT_PAYLOAD_W)
   `KRK_ASSERT_INIT(count_fits_status, CountWidth <= QUEUE_COUNT_W)
+  `KRK_ASSERT_INIT(event_fits_detail, EVENT_ID_W + DEADLINE_W <= ERROR_DETAIL_W)
 
-  logic [7:0] source;
+  error_source_t source;
 
-  assign source = SourceBase | 8'(index_i);
+  assign source = '{unit: SourceUnit, index: index_i};
 
   typedef logic [TIME_W-1:0] time_t;
   typedef logic [SlotWidth-1:0] slot_t;
@@ -563,17 +564,17 @@ module krk_event_queue
       error_d.valid  = 1'b1;
       error_d.source = source;
       error_d.cause  = ERR_LATE_EVENT;
-      error_d.detail = {4'b0, head.id, to_deadline(head.fire)};
+      error_d.detail = ERROR_DETAIL_W'({head.id, to_deadline(head.fire)});
     end else if (offer_missed) begin
       error_d.valid  = 1'b1;
       error_d.source = source;
       error_d.cause  = ERR_LATE_EVENT;
-      error_d.detail = {4'b0, acq_q.id, acq_q.deadline};
+      error_d.detail = ERROR_DETAIL_W'({acq_q.id, acq_q.deadline});
     end else if (chain_end) begin
       error_d.valid  = 1'b1;
       error_d.source = source;
       error_d.cause  = ERR_CHAIN_END;
-      error_d.detail = {4'b0, rearm_q.id, rearm_q.deadline};
+      error_d.detail = ERROR_DETAIL_W'({rearm_q.id, rearm_q.deadline});
     end
   end
 

@@ -311,14 +311,14 @@ module krk_timebase
     error_d = '0;
     if (alarm) begin
       error_d.valid  = 1'b1;
-      error_d.source = SRC_TIMEBASE;
+      error_d.source = '{unit: SRC_TIMEBASE, index: '0};
       error_d.cause  = ERR_SYNC_ALARM;
-      error_d.detail = edge_d[43:0];
+      error_d.detail = edge_d[ERROR_DETAIL_W-1:0];
     end else if (missing) begin
       error_d.valid  = 1'b1;
-      error_d.source = SRC_TIMEBASE;
+      error_d.source = '{unit: SRC_TIMEBASE, index: '0};
       error_d.cause  = ERR_SYNC_MISSING;
-      error_d.detail = expected_q[43:0];
+      error_d.detail = expected_q[ERROR_DETAIL_W-1:0];
     end
   end
 

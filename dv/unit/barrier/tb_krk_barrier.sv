@@ -166,8 +166,9 @@ module tb_krk_barrier
   task automatic expect_error(int index, error_cause_e cause, logic [15:0] mask, string what);
     bit found = 0;
     foreach (error_log[i]) begin
-      if (error_log[i].err.source == 8'(SRC_BARRIER) + 8'(index)
-          && error_log[i].err.cause == cause && error_log[i].err.detail == 44'(mask)) begin
+      if (error_log[i].err.source == '{unit: SRC_BARRIER, index: SEQ_W'(index)}
+          && error_log[i].err.cause == cause
+          && error_log[i].err.detail == ERROR_DETAIL_W'(FORMAT_MASK_W'(mask))) begin
         found = 1;
       end
     end

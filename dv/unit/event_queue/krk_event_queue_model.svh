@@ -47,13 +47,14 @@ class krk_event_queue_model;
   krk_pkg::error_event_t error;
   int unsigned late_count;
   int unsigned miss_count;
-  logic [7:0] source;
+  krk_pkg::error_source_t source;
 
   function new(bit acquire_kind, int seq, int queue_depth);
     acquire = acquire_kind;
     lead = acquire_kind ? krk_pkg::ACQ_LEAD : 0;
     depth = queue_depth;
-    source = (acquire_kind ? krk_pkg::SRC_ACQUIRE_QUEUE : krk_pkg::SRC_TRIGGER_QUEUE) | 8'(seq);
+    source.unit = acquire_kind ? krk_pkg::SRC_ACQUIRE_QUEUE : krk_pkg::SRC_TRIGGER_QUEUE;
+    source.index = krk_pkg::SEQ_W'(seq);
     reset();
   endfunction
 
@@ -109,7 +110,7 @@ class krk_event_queue_model;
     record.valid = 1'b1;
     record.source = source;
     record.cause = cause;
-    record.detail = {4'b0, id, deadline};
+    record.detail = krk_pkg::ERROR_DETAIL_W'({id, deadline});
     return record;
   endfunction
 

@@ -232,14 +232,14 @@ module tb_krk_timebase;
     m_error = '0;
     if (alarm) begin
       m_error.valid = 1;
-      m_error.source = SRC_TIMEBASE;
+      m_error.source = '{unit: SRC_TIMEBASE, index: '0};
       m_error.cause = ERR_SYNC_ALARM;
-      m_error.detail = edge_time[43:0];
+      m_error.detail = edge_time[ERROR_DETAIL_W-1:0];
     end else if (missing) begin
       m_error.valid = 1;
-      m_error.source = SRC_TIMEBASE;
+      m_error.source = '{unit: SRC_TIMEBASE, index: '0};
       m_error.cause = ERR_SYNC_MISSING;
-      m_error.detail = m_expected[43:0];
+      m_error.detail = m_expected[ERROR_DETAIL_W-1:0];
     end
     m_irq = alarm || missing;
 
