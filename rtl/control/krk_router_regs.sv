@@ -21,10 +21,15 @@ module krk_router_regs
   localparam int OffsetW = 12;
   localparam logic [OffsetW-1:0] RemoteRecordOffset = 12'h020;
   localparam logic [OffsetW-1:0] LastResultOffset = 12'h100;
+  localparam int RecordBytes = RECORD_W / 8;
+  localparam logic [OffsetW-1:0] LastResultEnd =
+      LastResultOffset + OffsetW'(FORMAT_UNITS * RecordBytes);
   localparam int WordsPerRecord = RECORD_W / REG_DATA_W;
-  localparam int OwnerEnableBit = 4;
+  localparam int OwnerEnableBit = 8;
 
-  `KRK_ASSERT_INIT(owner_field_fits, SEQ_W == OwnerEnableBit)
+  `KRK_ASSERT_INIT(owner_field_fits, SEQ_W <= OwnerEnableBit)
+  `KRK_ASSERT_INIT(channels_fit_format, NumChannels <= FORMAT_UNITS)
+  `KRK_ASSERT_INIT(channels_fit_mask, NumChannels <= REG_DATA_W)
 
   logic [OffsetW-1:0] offset;
   assign offset = reg_req_i.addr[OffsetW-1:0];
@@ -34,17 +39,21 @@ module krk_router_regs
   logic [PARITY_W-1:0] owner_unit;
   logic remote_hit;
   logic last_hit;
+  logic last_present;
+  logic [OffsetW-1:0] last_offset;
   logic [CHANNEL_W-1:0] last_channel;
   logic [1:0] last_word;
 
   assign owner_unit = PARITY_W'(offset[OffsetW-1:2]);
   assign owner_hit = offset[1:0] == 2'b00 && 32'(offset[OffsetW-1:2]) < NumParity;
   assign remote_hit = offset == RemoteRecordOffset;
+
+  // Last results span every channel of the format
+  assign last_offset = offset - LastResultOffset;
   assign last_word = offset[3:2];
-  assign last_hit = offset[1:0] == 2'b00
-      && offset[OffsetW-1:8] == LastResultOffset[OffsetW-1:8]
-      && 32'(offset[4+:CHANNEL_W]) < NumChannels;
-  assign last_channel = last_hit ? offset[4+:CHANNEL_W] : '0;
+  assign last_hit = offset[1:0] == 2'b00 && offset >= LastResultOffset && offset < LastResultEnd;
+  assign last_channel = last_offset[4+:CHANNEL_W];
+  assign last_present = 32'(last_channel) < NumChannels;
 
   // Form the record of a last result
   function automatic result_record_t to_record(result_t result);
@@ -71,7 +80,8 @@ module krk_router_regs
   logic [WordsPerRecord-1:0][REG_DATA_W-1:0] live_words;
   logic [WordsPerRecord-1:0][REG_DATA_W-1:0] snapshot_words;
 
-  assign live_record = to_record(last_local_i[CHANNEL_SEL_W'(last_channel)]);
+  // A channel that the chip lacks keeps no result and reads as zero
+  assign live_record = last_present ? to_record(last_local_i[CHANNEL_SEL_W'(last_channel)]) : '0;
   assign live_words  = live_record;
 
   // Registers
@@ -171,5 +181,14 @@ module krk_router_regs
   `KRK_ASSERT(ack_follows_request, reg_req_i.valid |=> reg_rsp_o.ack, clk_i, rst_ni)
   `KRK_ASSERT(ack_only_after_request, reg_rsp_o.ack |-> $past(reg_req_i.valid), clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(request_valid_known, reg_req_i.valid, clk_i, rst_ni)
+
+  // Channels that the chip lacks
+  `KRK_ASSERT(last_result_okay, reg_req_i.valid && last_hit |=> reg_rsp_o.resp == RESP_OKAY, clk_i,
+              rst_ni)
+  `KRK_ASSERT(absent_last_result_zero,
+              reg_req_i.valid && last_hit && !last_present |=> reg_rsp_o.rdata == '0, clk_i, rst_ni)
+  `KRK_ASSERT(absent_remote_bits_zero,
+              reg_req_i.valid && remote_hit |=> (reg_rsp_o.rdata >> NumChannels) == '0, clk_i,
+              rst_ni)
 
 endmodule

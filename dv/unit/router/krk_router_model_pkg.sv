@@ -187,20 +187,22 @@ package krk_router_model_pkg;
       response.resp = RESP_OKAY;
       if (offset < 12'h010 && offset[1:0] == 2'b00) begin
         int unsigned unit = int'(offset[3:2]);
-        response.rdata = {27'd0, bound[unit], owner[unit]};
+        response.rdata = '0;
+        response.rdata[8] = bound[unit];
+        response.rdata[4:0] = owner[unit];
         if (request.write) begin
-          bound[unit] = request.wdata[4];
-          owner[unit] = request.wdata[3:0];
+          bound[unit] = request.wdata[8];
+          owner[unit] = request.wdata[4:0];
         end
       end else if (offset == 12'h020) begin
         response.rdata = 32'(remote_record_enable);
         if (request.write) begin
           remote_record_enable = request.wdata[NumChannels-1:0];
         end
-      end else if (offset >= 12'h100 && offset < 12'h200 && offset[1:0] == 2'b00) begin
-        channel = int'(offset[7:4]);
+      end else if (offset >= 12'h100 && offset < 12'h300 && offset[1:0] == 2'b00) begin
+        channel = (int'(offset) - 'h100) / 16;
         word = int'(offset[3:2]);
-        record = record_of(now_kept[channel]);
+        record = channel < NumChannels ? record_of(now_kept[channel]) : '0;
         if (!request.write) begin
           if (word == 0) begin
             snapshot = record;
@@ -235,11 +237,18 @@ package krk_router_model_pkg;
       end
 
       // Parity arms come only from the bound owner, never in its reset
+      // An owner that names an absent sequencer binds the unit to none
       for (int u = 0; u < NumParity; u++) begin
         int unsigned s = int'(owner[u]);
-        accepted[u] = bound[u] && in.parity_arm[s].valid && int'(in.parity_arm[s].unit) == u
-            && !in.soft_reset[s];
-        cancelled[u] = bound[u] && in.soft_reset[s];
+        logic owned;
+        owned = bound[u] && s < NumSequencers;
+        accepted[u] = 1'b0;
+        cancelled[u] = 1'b0;
+        if (owned) begin
+          accepted[u] = in.parity_arm[s].valid && int'(in.parity_arm[s].unit) == u
+              && !in.soft_reset[s];
+          cancelled[u] = in.soft_reset[s];
+        end
       end
 
       // Kept results include the one entering now; a load or a parity re-arm drops them

@@ -248,7 +248,7 @@ module tb_krk_router;
   endtask
 
   task automatic bind_unit(int unit, int s);
-    register_access(1'b1, 12'(4 * unit), 32'(16 + s));
+    register_access(1'b1, 12'(4 * unit), 32'h100 | 32'(s));
     cycle();
   endtask
 
@@ -733,6 +733,38 @@ module tb_krk_router;
     cycle();
     register_access(1'b0, 12'h12c, 0);
     cycle();
+
+    // Channels and sequencers that the chip lacks
+    if (NumChannels < FORMAT_UNITS) begin
+      register_access(1'b0, 12'h100 + 12'(16 * NumChannels), 0);
+      cycle();
+      register_access(1'b0, 12'h100 + 12'(16 * (FORMAT_UNITS - 1)) + 12'hc, 0);
+      cycle();
+      register_access(1'b1, 12'h100 + 12'(16 * NumChannels) + 12'h4, 32'hffff_ffff);
+      cycle();
+    end
+    register_access(1'b0, 12'h100 + 12'(16 * FORMAT_UNITS), 0);
+    cycle();
+    register_access(1'b1, 12'h020, 32'hffff_ffff);
+    cycle();
+    register_access(1'b0, 12'h020, 0);
+    cycle();
+    register_access(1'b1, 12'h00c, 32'h0000_01ff);
+    cycle();
+    register_access(1'b0, 12'h00c, 0);
+    cycle();
+
+    // An owner beyond the last sequencer must not alias onto a present one
+    if (NumSequencers < FORMAT_UNITS) begin
+      int alias_seq = (FORMAT_UNITS - 1) % NumSequencers;
+      bind_unit(3, FORMAT_UNITS - 1);
+      arm_parity(alias_seq, 3, '0, '0, ago(0));
+      arm_slot(alias_seq, 0, SRC_KIND_PARITY, 3, 0, ago(0));
+      settle(4);
+      expect_status(alias_seq, 0, 1'b0, 0, "arm of a unit bound to an absent owner");
+      release_slot_of(alias_seq, 0);
+      cycle();
+    end
     cycle();
   endtask
 
@@ -843,10 +875,10 @@ module tb_krk_router;
     if ($urandom_range(99) < 10) begin
       int pick = int'($urandom_range(99));
       if (pick < 50) begin
-        register_access(1'b0, 12'h100 + 12'($urandom_range(63) * 4), 0);
+        register_access(1'b0, 12'h100 + 12'($urandom_range(4 * FORMAT_UNITS - 1) * 4), 0);
       end else if (pick < 60) begin
-        register_access(1'b1, 12'(4 * $urandom_range(NumParity - 1)), 32'($urandom_range(
-                        16 + NumSequencers - 1)));
+        register_access(1'b1, 12'(4 * $urandom_range(NumParity - 1)),
+                        (32'($urandom_range(1)) << 8) | 32'($urandom_range(FORMAT_UNITS - 1)));
       end else if (pick < 70) begin
         register_access(1'b0, 12'(4 * $urandom_range(NumParity - 1)), 0);
       end else if (pick < 80) begin
