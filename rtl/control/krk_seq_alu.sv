@@ -24,6 +24,7 @@ module krk_seq_alu
     input  logic         [   DATA_W-1:0] host_wdata_i,
     output logic         [   DATA_W-1:0] host_rdata_o,
     output logic         [   DATA_W-1:0] source_a_o,
+    output logic         [   DATA_W-1:0] source_b_o,
     output logic         [  STATE_W-1:0] pred_source_o,
     output logic         [   DATA_W-1:0] result_o,
     output logic         [   DATA_W-1:0] decrement_o,
@@ -43,6 +44,7 @@ module krk_seq_alu
   assign source_b = source_b_i == '0 ? '0 : regs_q[source_b_i];
   assign pred_source_o = source_b[STATE_W-1:0];
   assign source_a_o = operand_a;
+  assign source_b_o = source_b;
   assign host_rdata_o = host_index_i == '0 ? '0 : regs_q[host_index_i];
 
   // Compute the ALU result

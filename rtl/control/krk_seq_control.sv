@@ -36,6 +36,8 @@ module krk_seq_control
     output logic         [         15:0]          cond_mask_o,
     output logic         [         15:0]          cond_value_o,
     input  logic         [  STATE_W-1:0]          pred_source_i,
+    input  logic         [   DATA_W-1:0]          source_a_i,
+    input  logic         [   DATA_W-1:0]          source_b_i,
     input  logic         [   DATA_W-1:0]          alu_result_i,
     input  logic         [   DATA_W-1:0]          decrement_i,
     input  logic                                  cond_i,
@@ -76,6 +78,7 @@ module krk_seq_control
 );
 
   `KRK_ASSERT_INIT(settle_positive, ARM_SETTLE >= 1)
+  `KRK_ASSERT_INIT(masks_fill_register, FORMAT_MASK_W == DATA_W)
 
   logic [N_SEQUENCERS-1:0] self_mask;
 
@@ -165,6 +168,19 @@ module krk_seq_control
   assign owner = parity_owner_i[instr.arm_parity.unit];
   assign owner_ok = owner[SEQ_W] && owner[SEQ_W-1:0] == index_i;
 
+  // Read the parity and barrier masks from rs and rt
+  logic [FORMAT_MASK_W-1:0] local_mask;
+  logic [FORMAT_MASK_W-1:0] remote_mask;
+  logic [FORMAT_MASK_W-1:0] barrier_mask;
+  logic parity_mask_absent;
+  logic barrier_mask_absent;
+
+  assign local_mask = source_a_i[FORMAT_MASK_W-1:0];
+  assign remote_mask = source_b_i[FORMAT_MASK_W-1:0];
+  assign barrier_mask = source_a_i[FORMAT_MASK_W-1:0];
+  assign parity_mask_absent = ((local_mask | remote_mask) & ABSENT_CHANNELS) != '0;
+  assign barrier_mask_absent = (barrier_mask & ABSENT_SEQUENCERS) != '0;
+
   // Evaluate the play predicate
   logic play_push;
 
@@ -183,8 +199,12 @@ module krk_seq_control
       OP_PLAY: exec_fault = play_push && event_fault_i;
       OP_ACQUIRE: exec_fault = event_fault_i;
       OP_ARM_PARITY: begin
-        exec_fault = !owner_ok;
-        exec_cause = ERR_NOT_OWNER;
+        exec_fault = parity_mask_absent || !owner_ok;
+        exec_cause = parity_mask_absent ? ERR_ILLEGAL_OPCODE : ERR_NOT_OWNER;
+      end
+      OP_BARRIER: begin
+        exec_fault = barrier_mask_absent;
+        exec_cause = ERR_ILLEGAL_OPCODE;
       end
       default: begin
       end
@@ -383,8 +403,8 @@ module krk_seq_control
           arm_d.index = CHANNEL_W'(instr.arm_parity.unit);
           parity_arm_d.valid = 1'b1;
           parity_arm_d.unit = instr.arm_parity.unit;
-          parity_arm_d.local_mask = N_CHANNELS'(instr.arm_parity.local_mask);
-          parity_arm_d.remote_mask = N_CHANNELS'(instr.arm_parity.remote_mask);
+          parity_arm_d.local_mask = local_mask[N_CHANNELS-1:0];
+          parity_arm_d.remote_mask = remote_mask[N_CHANNELS-1:0];
         end
         OP_ACQUIRE: begin
           arm_d.valid  = instr.acquire.arm_enable;
@@ -437,7 +457,7 @@ module krk_seq_control
     barrier_req_d.cursor = cursor_i.cycle;
     barrier_req_d.cursor_phase = cursor_i.phase;
     if (!barrier_active_q) begin
-      barrier_req_d.mask = N_SEQUENCERS'(instr.barrier.mask) | self_mask;
+      barrier_req_d.mask = barrier_mask[N_SEQUENCERS-1:0] | self_mask;
       barrier_req_d.timeout_at = now_i + instr.barrier.timeout;
     end
   end
@@ -453,9 +473,9 @@ module krk_seq_control
   always_comb begin
     error_d = '0;
     error_d.valid = running && !abort && fault_now;
-    error_d.source = SRC_SEQUENCER | 8'(index_i);
+    error_d.source = '{unit: SRC_SEQUENCER, index: index_i};
     error_d.cause = fault_cause;
-    error_d.detail = 44'({x_q.word[INSTR_W-1-:$bits(opcode_e)], x_q.pc});
+    error_d.detail = ERROR_DETAIL_W'({x_q.word[INSTR_W-1-:$bits(opcode_e)], x_q.pc});
   end
 
   assign halt_d = error_d.valid;
@@ -538,6 +558,10 @@ module krk_seq_control
   `KRK_ASSERT(error_with_halt, error_q.valid |-> state_q == SEQ_HALTED, clk_i, rst_ni)
   `KRK_ASSERT(no_push_when_faulting, fault_now |-> !push_trigger_o && !push_acquire_o, clk_i,
               rst_ni)
+  `KRK_ASSERT(parity_arm_present_channels, parity_arm_d.valid |-> !parity_mask_absent && owner_ok,
+              clk_i, rst_ni)
+  `KRK_ASSERT(barrier_present_members, barrier_active_d |-> !barrier_mask_absent, clk_i, rst_ni)
+  `KRK_ASSERT(barrier_mask_held, barrier_active_q |=> $stable(barrier_req_q.mask), clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(retire_known, retire, clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(index_known, index_i, clk_i, rst_ni)

@@ -222,17 +222,10 @@ module krk_seq_fetch
     endcase
   end
 
-  // Refuse a channel or sequencer that this size lacks
-  always_comb begin
-    unique case (op)
-      OP_ARM: names_absent = instr.arm.kind != SRC_KIND_PARITY && ABSENT_CHANNELS[instr.arm.index];
-      OP_ARM_PARITY:
-      names_absent = ((instr.arm_parity.local_mask | instr.arm_parity.remote_mask) &
-                      ABSENT_CHANNELS) != '0;
-      OP_BARRIER: names_absent = (instr.barrier.mask & ABSENT_SEQUENCERS) != '0;
-      default: names_absent = 1'b0;
-    endcase
-  end
+  // Refuse a channel that this size lacks. Masks come from registers, so
+  // execute checks those of ARM_PARITY and BARRIER.
+  assign names_absent = op == OP_ARM && instr.arm.kind != SRC_KIND_PARITY
+      && ABSENT_CHANNELS[instr.arm.index];
 
   // Pick the register operands for execute
   always_comb begin
@@ -270,6 +263,11 @@ module krk_seq_fetch
         decoded.source_b = instr.play.pred_reg;
       end
       OP_ACQUIRE: decoded.source_a = instr.acquire.period_reg;
+      OP_ARM_PARITY: begin
+        decoded.source_a = instr.arm_parity.rs;
+        decoded.source_b = instr.arm_parity.rt;
+      end
+      OP_BARRIER: decoded.source_a = instr.barrier.rs;
       default: begin
       end
     endcase

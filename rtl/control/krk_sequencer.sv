@@ -163,6 +163,7 @@ module krk_sequencer
   logic [15:0] cond_mask;
   logic [15:0] cond_value;
   logic [DATA_W-1:0] source_a;
+  logic [DATA_W-1:0] source_b;
   logic [STATE_W-1:0] pred_source;
   logic [DATA_W-1:0] alu_result;
   logic [DATA_W-1:0] decrement;
@@ -214,6 +215,8 @@ module krk_sequencer
       .cond_mask_o         (cond_mask),
       .cond_value_o        (cond_value),
       .pred_source_i       (pred_source),
+      .source_a_i          (source_a),
+      .source_b_i          (source_b),
       .alu_result_i        (alu_result),
       .decrement_i         (decrement),
       .cond_i              (cond_true),
@@ -274,6 +277,7 @@ module krk_sequencer
       .host_wdata_i (host_reg_wdata),
       .host_rdata_o (host_reg_rdata),
       .source_a_o   (source_a),
+      .source_b_o   (source_b),
       .pred_source_o(pred_source),
       .result_o     (alu_result),
       .decrement_o  (decrement),

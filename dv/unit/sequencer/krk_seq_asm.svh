@@ -156,20 +156,20 @@ function automatic logic [63:0] asm_arm(int slot, int kind, int index, int seria
   instr.op = OP_ARM;
   instr.slot = SLOT_W'(slot);
   instr.kind = source_kind_e'(kind);
-  instr.index = 4'(index);
+  instr.index = CHANNEL_W'(index);
   instr.serial = SERIAL_W'(serial);
   instr.offset = offset;
   return instr;
 endfunction
 
-function automatic logic [63:0] asm_arm_parity(int unit, int slot, int local_mask, int remote_mask,
-                                               int offset);
+// The local and remote masks are in registers rs and rt
+function automatic logic [63:0] asm_arm_parity(int unit, int slot, int rs, int rt, int offset);
   instr_arm_parity_t instr = '0;
   instr.op = OP_ARM_PARITY;
   instr.unit = PARITY_W'(unit);
   instr.slot = SLOT_W'(slot);
-  instr.local_mask = 16'(local_mask);
-  instr.remote_mask = 16'(remote_mask);
+  instr.rs = 4'(rs);
+  instr.rt = 4'(rt);
   instr.offset = 16'(offset);
   return instr;
 endfunction
@@ -185,10 +185,11 @@ function automatic logic [63:0] asm_wait(int slot, int rd, int default_state,
   return instr;
 endfunction
 
-function automatic logic [63:0] asm_barrier(int mask, int rd, logic [31:0] timeout);
+// The sequencer mask is in register rs
+function automatic logic [63:0] asm_barrier(int rs, int rd, logic [31:0] timeout);
   instr_barrier_t instr = '0;
   instr.op = OP_BARRIER;
-  instr.mask = 16'(mask);
+  instr.rs = 4'(rs);
   instr.rd = 4'(rd);
   instr.timeout = timeout;
   return instr;

@@ -478,9 +478,10 @@ module tb_krk_sequencer
         op = opcode_e'(word[63:58]);
         unused_sink = word;
       end
-      check(error_log[0].err.source == 8'(SRC_SEQUENCER) + 8'(Seq), {what, ": error source"});
+      check(error_log[0].err.source == '{unit: SRC_SEQUENCER, index: SEQ_W'(Seq)},
+            {what, ": error source"});
       check(error_log[0].err.cause == cause, {what, ": error cause"});
-      check(error_log[0].err.detail == 44'({op, 12'(pc)}), $sformatf(
+      check(error_log[0].err.detail == ERROR_DETAIL_W'({op, 12'(pc)}), $sformatf(
             "%s: error detail %011h", what, error_log[0].err.detail));
     end
   endtask
@@ -697,7 +698,7 @@ module tb_krk_sequencer
         check(acq_log[0].ev.phase == '0, "acquire phase");
         check(acq_log[0].ev.payload == 42'({4'd9, 11'd300, 8'd17}), "acquire payload");
         check(arm_log[0].arm.slot == 2'd2 && arm_log[0].arm.kind == SRC_KIND_LOCAL
-              && arm_log[0].arm.index == 4'(Seq) && arm_log[0].arm.serial == 4'd9,
+              && arm_log[0].arm.index == CHANNEL_W'(Seq) && arm_log[0].arm.serial == 4'd9,
               "acquire arm fields");
         check(arm_log[0].arm.not_before == acq_log[0].ev.deadline, "acquire arm not-before");
         check(arm_log[0].cycle <= acq_log[0].cycle, "arm before push");
@@ -797,7 +798,7 @@ module tb_krk_sequencer
     step(30);
     check(arm_log.size() == 1, "arm issued");
     if (arm_log.size() == 1) begin
-      check(arm_log[0].arm.kind == SRC_KIND_LOCAL && arm_log[0].arm.index == 4'd2
+      check(arm_log[0].arm.kind == SRC_KIND_LOCAL && arm_log[0].arm.index == CHANNEL_W'(2)
             && arm_log[0].arm.serial == 4'd1 && arm_log[0].arm.slot == 2'd0, "arm fields");
       check(arm_log[0].arm.not_before == low32(ts_of(t0) - 3), "arm with a negative offset");
     end
@@ -900,10 +901,18 @@ module tb_krk_sequencer
     longint t0;
     $display("[%0d] parity arms and ownership", cyc);
     parity_owner = '0;
-    parity_owner[1] = {1'b1, 4'(Seq)};
-    parity_owner[2] = {1'b1, 4'(OtherSeq)};
-    parity_owner[3] = {1'b0, 4'(Seq)};
-    prog = '{asm_advance(32'd100, 0), asm_arm_parity(1, 3, 'h00f0, 'h0102, -5), asm_halt()};
+    parity_owner[1] = {1'b1, SEQ_W'(Seq)};
+    parity_owner[2] = {1'b1, SEQ_W'(OtherSeq)};
+    parity_owner[3] = {1'b0, SEQ_W'(Seq)};
+
+    // Masks written by the instructions just before, so no cycle between
+    prog = '{
+        asm_advance(32'd100, 0),
+        asm_li(6, 32'h0000_00f0),
+        asm_li(7, 32'h0000_0102),
+        asm_arm_parity(1, 3, 6, 7, -5),
+        asm_halt()
+    };
     run(prog, t0);
     expect_done("owned parity arm");
     check(parity_log.size() == 1 && arm_log.size() == 1, "parity arm issued");
@@ -912,18 +921,77 @@ module tb_krk_sequencer
             && parity_log[0].remote_mask == 'h0102, "parity arm masks");
       check(parity_log[0].not_before == low32(ts_of(t0) + 95), "parity not-before");
       check(arm_log[0].arm.slot == 2'd3 && arm_log[0].arm.kind == SRC_KIND_PARITY
-            && arm_log[0].arm.index == 4'd1, "parity request slot");
+            && arm_log[0].arm.index == CHANNEL_W'(1), "parity request slot");
       check(arm_log[0].arm.not_before == parity_log[0].not_before, "slot not-before");
     end
-    prog = '{asm_nop(), asm_arm_parity(2, 0, 1, 0, 0), asm_halt()};
+
+    // Masks from a wait result and a host write, and r0 as an empty mask
+    parity_owner[0] = {1'b1, SEQ_W'(Seq)};
+    reg_write(RegReg + 12'(4 * 8), 32'h0000_8001);
+    prog = '{
+        asm_arm(2, 0, 3, 0, 32'd0),
+        asm_wait(2, 9, 0, 32'd1000),
+        asm_arm_parity(0, 1, 9, 8, 0),
+        asm_arm_parity(0, 1, 0, 0, 0),
+        asm_halt()
+    };
+    clear_logs();
+    load(0, prog);
+    start_at(0, t0);
+    step(20);
+    fill_state[2] = 2'd1;
+    fill_flags[2] = '0;
+    fill_request[2] = 1'b1;
+    step();
+    fill_request[2] = 1'b0;
+    wait_end();
+    expect_done("parity masks from registers");
+    check(parity_log.size() == 2, "two parity arms");
+    if (parity_log.size() == 2) begin
+      check(parity_log[0].local_mask == 'h0001 && parity_log[0].remote_mask == 'h8001,
+            "masks from a wait result and a host write");
+      check(parity_log[1].local_mask == '0 && parity_log[1].remote_mask == '0,
+            "r0 gives empty masks");
+    end
+
+    // A set bit of a channel that the chip lacks, in either mask
+    if (N_CHANNELS < FORMAT_MASK_W) begin
+      prog = '{
+          asm_li(6, 32'h1 << N_CHANNELS),
+          asm_nop(),
+          asm_arm_parity(1, 0, 6, 0, 0),
+          asm_halt()
+      };
+      run(prog, t0);
+      expect_halt(ERR_ILLEGAL_OPCODE, 2, "local mask names an absent channel");
+      check(parity_log.size() == 0 && arm_log.size() == 0, "no arm with an absent local channel");
+      soft_reset_pulse();
+      prog = '{asm_li(7, 32'h8000_0001), asm_arm_parity(1, 0, 0, 7, 0), asm_halt()};
+      run(prog, t0);
+      expect_halt(ERR_ILLEGAL_OPCODE, 1, "remote mask names an absent channel");
+      check(parity_log.size() == 0 && arm_log.size() == 0,
+            "no arm with an absent remote channel");
+      soft_reset_pulse();
+    end
+
+    prog = '{asm_nop(), asm_arm_parity(2, 0, 0, 0, 0), asm_halt()};
     run(prog, t0);
     expect_halt(ERR_NOT_OWNER, 1, "parity unit of another sequencer");
     check(parity_log.size() == 0 && arm_log.size() == 0, "no arm from a non-owner");
     soft_reset_pulse();
-    prog = '{asm_arm_parity(3, 0, 1, 0, 0), asm_halt()};
+    prog = '{asm_arm_parity(3, 0, 0, 0, 0), asm_halt()};
     run(prog, t0);
     expect_halt(ERR_NOT_OWNER, 0, "unbound parity unit");
     soft_reset_pulse();
+
+    // An owner of an absent sequencer whose low bits match this one
+    if (N_SEQUENCERS < FORMAT_UNITS) begin
+      parity_owner[3] = {1'b1, SEQ_W'(Seq + N_SEQUENCERS)};
+      prog = '{asm_arm_parity(3, 0, 0, 0, 0), asm_halt()};
+      run(prog, t0);
+      expect_halt(ERR_NOT_OWNER, 0, "owner names an absent sequencer");
+      soft_reset_pulse();
+    end
   endtask
 
   // Test: barrier requests and answers
@@ -938,10 +1006,11 @@ module tb_krk_sequencer
     barrier_phase = 3'd3;
     barrier_answers = 0;
     reg_write(RegReg + 12'(4 * 4), 32'hffff);
-    prog = '{asm_barrier(1 << 7, 4, 32'd100), asm_halt()};
+    prog = '{asm_li(5, 32'h1 << 7), asm_barrier(5, 4, 32'd100), asm_halt()};
     run(prog, t0);
     check(barrier_answers == 1, "barrier answered once");
-    check(barrier_seen.mask == 16'((1 << 7) | (1 << Seq)), "barrier mask includes itself");
+    check(barrier_seen.mask == N_SEQUENCERS'((1 << 7) | (1 << Seq)),
+          "barrier mask includes itself");
     check(barrier_seen.active, "barrier member active");
     reg_expect(RegReg + 12'(4 * 4), 32'd0, "barrier release result");
     reg_expect(RegCursorLo, barrier_cursor[31:0], "cursor from the barrier");
@@ -953,7 +1022,7 @@ module tb_krk_sequencer
     prog = '{asm_advance(32'd7, 2), asm_barrier(0, 4, 32'd100), asm_halt()};
     run(prog, t0);
     reg_expect(RegReg + 12'(4 * 4), 32'd1, "broken barrier result");
-    check(barrier_seen.mask == 16'(1 << Seq), "empty mask is the sequencer alone");
+    check(barrier_seen.mask == N_SEQUENCERS'(1 << Seq), "empty mask is the sequencer alone");
     check(barrier_seen.timeout_at - low32(ts_of(t0)) inside {[32'd100 : 32'd110]},
           "barrier timeout from arrival");
     expected = ts_of(t0) + 7;
@@ -962,6 +1031,21 @@ module tb_krk_sequencer
     reg_expect(RegCursorLo, low32(expected), "broken barrier keeps the cursor");
     reg_expect(RegCursorHi, 32'(expected >> 32), "broken barrier keeps the cursor high");
     reg_expect(RegCursorPhase, 32'd2, "broken barrier keeps the phase");
+
+    // A mask bit of a sequencer that the chip lacks
+    if (N_SEQUENCERS < FORMAT_MASK_W) begin
+      barrier_break = 1'b0;
+      barrier_answers = 0;
+      prog = '{
+          asm_li(5, (32'h1 << N_SEQUENCERS) | (32'h1 << OtherSeq)),
+          asm_barrier(5, 4, 32'd100),
+          asm_halt()
+      };
+      run(prog, t0);
+      expect_halt(ERR_ILLEGAL_OPCODE, 1, "barrier mask names an absent sequencer");
+      check(barrier_answers == 0, "no barrier wait with an absent member");
+      soft_reset_pulse();
+    end
   endtask
 
   // Test: cancels keep program order and merge with host cancels
@@ -1067,6 +1151,16 @@ module tb_krk_sequencer
     run(prog, t0);
     expect_halt(ERR_ILLEGAL_OPCODE, 2, "source kind 3");
     soft_reset_pulse();
+    if (N_CHANNELS < FORMAT_UNITS) begin
+      prog = '{asm_nop(), asm_arm(0, 0, N_CHANNELS, 0, 0), asm_halt()};
+      run(prog, t0);
+      expect_halt(ERR_ILLEGAL_OPCODE, 1, "ARM of an absent local channel");
+      soft_reset_pulse();
+      prog = '{asm_arm(1, 1, FORMAT_UNITS - 1, 0, 0), asm_halt()};
+      run(prog, t0);
+      expect_halt(ERR_ILLEGAL_OPCODE, 0, "ARM of an absent remote channel");
+      soft_reset_pulse();
+    end
     prog = '{asm_advance(32'd1, 6), asm_halt()};
     run(prog, t0);
     expect_halt(ERR_ILLEGAL_OPCODE, 0, "ADVANCE phase 6");
