@@ -40,7 +40,6 @@ module krk_router_regs
   logic remote_hit;
   logic last_hit;
   logic last_present;
-  logic [OffsetW-1:0] last_offset;
   logic [CHANNEL_W-1:0] last_channel;
   logic [1:0] last_word;
 
@@ -49,10 +48,9 @@ module krk_router_regs
   assign remote_hit = offset == RemoteRecordOffset;
 
   // Last results span every channel of the format
-  assign last_offset = offset - LastResultOffset;
   assign last_word = offset[3:2];
   assign last_hit = offset[1:0] == 2'b00 && offset >= LastResultOffset && offset < LastResultEnd;
-  assign last_channel = last_offset[4+:CHANNEL_W];
+  assign last_channel = CHANNEL_W'((offset - LastResultOffset) >> 4);
   assign last_present = 32'(last_channel) < NumChannels;
 
   // Form the record of a last result
