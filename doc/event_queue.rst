@@ -81,7 +81,8 @@ Ports
      - late-event and chain-end records, at most one per cycle
    * - ``index_i``
      - in
-     - sequencer index, placed in the record source
+     - sequencer index, the instance of the record source (unit 1 for the
+       trigger kind, 2 for the acquire kind)
    * - ``status_o``
      - out
      - ``queue_status_t``: events held (0 to 16), next deadline and phase (zero
@@ -137,8 +138,8 @@ The rules below are what you see at the ports. Cycle *c* has timestamp TS(c).
   same cycle.
 - Records leave on ``error_o`` one cycle after the decision. Both causes carry
   the identifier in detail bits 39:32 and the deadline cycle in 31:0, for a
-  chain end the deadline of the event that fired last. Every record also
-  counts in ``LATE_COUNT``.
+  chain end the deadline of the event that fired last. Detail bits 42:40 are
+  zero. Every record also counts in ``LATE_COUNT``.
 - While re-arms fill every cycle, pushes wait. Fifteen periodic events with a
   period of fifteen cycles do that, and the sequencer then stalls until one is
   cancelled.

@@ -137,19 +137,32 @@ Registers
      - Behaviour
    * - 0x000 + 4u
      - ``PARITY_OWNER(u)``
-     - read and write, bit 4 bound, bits 3:0 owner
+     - read and write, bit 8 bound, bits 4:0 owner
    * - 0x020
      - ``REMOTE_RECORD_ENABLE``
-     - read and write, drives ``remote_record_enable_o``
-   * - 0x100 + 16c + 4w
+     - read and write, one bit per remote channel in 31:0, drives
+       ``remote_record_enable_o``
+   * - 0x100 + 16c + 4w, *c* from 0 to 31
      - ``LAST_RESULT(c, w)``
      - read only, writes are ignored with OKAY
 
+The owner field keeps all five bits as written. A unit whose owner names a
+sequencer at or above ``N_SEQUENCERS`` is bound to none, because the owner is
+compared whole and never reduced to the index width of the chip. The bits of
+``REMOTE_RECORD_ENABLE`` at and above ``N_CHANNELS`` are not stored, so they
+read as zero.
+
+``LAST_RESULT`` spans the 32 channels of the format, offsets 0x100 to 0x2FC.
+The record has the result record layout, with the 9-bit tag in bits 123:115.
+A channel at or above ``N_CHANNELS`` keeps no result, so all four words read
+as zero (record type 0) with an OKAY response.
+
 Reading word 0 of ``LAST_RESULT(c)`` copies the whole record into a snapshot.
 Words 1 to 3 of the same channel then return the snapshot until word 0 of any
-channel is read again. Words 1 to 3 of a channel that is not in the snapshot
-return the live record. Every other offset in the window answers DECERR. Each
-access is answered in the cycle after the request.
+channel is read again. A read of word 0 of an absent channel counts as such a
+read and leaves a snapshot of zeros. Words 1 to 3 of a channel that is not in
+the snapshot return the live record. Every other offset in the window answers
+DECERR. Each access is answered in the cycle after the request.
 
 Verification
 ------------
@@ -160,7 +173,9 @@ stale result of an earlier round, result before the arm, arm and result in one
 cycle, load between result and arm, results after three, four and five loads
 with the epoch of the waiting request, parity members and request results on
 the bus in a load cycle, parity members in state 2 or erased, parity re-arm
-and ownership, link gap, software reset, register window) and 120,000 cycles
+and ownership, link gap, software reset, register window with the last
+results and mask bits of absent channels and an owner beyond the last
+sequencer) and 120,000 cycles
 of random traffic with a reset in mid-traffic every 20,000 cycles. The
 delivery properties of ``dv/formal/router/krk_router_check.sv`` run as
 concurrent assertions in the same test.

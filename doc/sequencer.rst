@@ -100,6 +100,13 @@ A ``WAIT`` computes its deadline in its first execute cycle and tests for a
 timeout from the second one. A result that is shown in the deadline cycle wins.
 ``CURSOR_SYNC`` uses the timestamp of its first execute cycle.
 
+``ARM_PARITY`` reads its local mask from ``rs`` and its remote mask from
+``rt``, and ``BARRIER`` reads its sequencer mask from ``rs``. Decode selects
+these registers as it does the operands of ``ALU``, and execute reads them, so
+a mask written by the instruction just before is used without a stall. A
+``BARRIER`` takes its mask in its first execute cycle and holds it while it
+waits.
+
 Faults
 ------
 
@@ -114,7 +121,8 @@ Events already in the push buffers still reach their queues.
      - Found in
      - Program counter in the record
    * - illegal instruction
-     - decode
+     - decode, or execute for the mask registers of ``ARM_PARITY`` and
+       ``BARRIER``
      - the instruction
    * - instruction memory parity
      - fetch
@@ -133,6 +141,17 @@ Events already in the push buffers still reach their queues.
    * - ``ACQUIRE`` in the drive-only build
      - decode
      - the instruction
+
+Decode refuses an ``ARM`` of a local or remote channel at or above
+``N_CHANNELS``. The masks of ``ARM_PARITY`` and ``BARRIER`` are only known in
+execute, which refuses a set bit at or above ``N_CHANNELS`` in either parity
+mask and at or above ``N_SEQUENCERS`` in the barrier mask. An ``ARM_PARITY``
+that both names an absent channel and arms a unit it does not own halts as an
+illegal instruction.
+
+Every halt writes one error record with source unit 0 and the sequencer index
+as instance. Its detail holds the opcode in bits 17:12 and the program counter
+in bits 11:0.
 
 A ``PLAY`` whose predicate suppresses it is not checked, because it pushes
 nothing. ``START`` is refused in ``HALTED``, and a software reset returns the
@@ -170,8 +189,8 @@ in every cycle from the current requests, so a member that is idle, done,
 halted, in reset or waiting with a different mask breaks the group at once.
 The earliest timeout among the waiting members breaks the whole group, unless
 the group is already complete. Every member of a broken group leaves in the
-same cycle, and one error record per group names its lowest member and
-carries the mask. Records of groups that break in the same cycle follow one
+same cycle, and one error record per group carries source unit 5 with its
+lowest member as instance, and the mask in detail bits 31:0. Records of groups that break in the same cycle follow one
 per cycle.
 
 The largest cursor of a complete group is found by a tree of 67-bit compares
@@ -195,7 +214,10 @@ Tests
 programs through the register window, with simple queue, router and barrier
 stand-ins, and checks pushed events, arms, cancels, wait results, the latency
 after a result, every halt cause, ``STOP``, the software reset, host writes to
-a running program and a reset in mid-traffic. It also measures and prints the
+a running program and a reset in mid-traffic. It takes the parity and barrier
+masks from registers written by the instruction just before, by a ``WAIT`` and
+by the host, and checks that a mask bit or an ``ARM`` index of a channel or
+sequencer that the chip lacks halts as an illegal instruction. It also measures and prints the
 issue rates in the timing table: sixteen back-to-back ``PLAY`` pushes, the
 extra cycles of 32 taken ``JUMP``, ``BRANCH`` and ``DBNZ`` instructions against
 32 ``NOP``, and the cycles per iteration of the three loops from the
