@@ -29,8 +29,19 @@ module krk_global_regs
   localparam int CountWidth = 32;
   localparam int HoldWidth = RECORD_W - REG_DATA_W;
 
+  localparam int VersionFieldWidth = 8;
+  localparam int VersionFieldLimit = 2 ** VersionFieldWidth;
+  localparam int FeedlinesPresent = FULL_BUILD ? N_FEEDLINES : 0;
+  localparam bit VersionFieldsFit = FORMAT_VERSION < VersionFieldLimit &&
+      N_SEQUENCERS < VersionFieldLimit && N_CHANNELS < VersionFieldLimit;
+
   localparam logic [REG_DATA_W-1:0] IdValue = 32'h4B52_4B31;
-  localparam logic [REG_DATA_W-1:0] VersionValue = 32'h0001_0000;
+  localparam logic [REG_DATA_W-1:0] VersionValue = {
+    VersionFieldWidth'(FORMAT_VERSION),
+    VersionFieldWidth'(N_SEQUENCERS),
+    VersionFieldWidth'(N_CHANNELS),
+    VersionFieldWidth'(FeedlinesPresent)
+  };
   localparam logic [CountWidth-1:0] CountMax = '1;
 
   // Register offsets
@@ -51,6 +62,11 @@ module krk_global_regs
   localparam logic [OffsetWidth-1:0] OffLastError1 = 12'h054;
   localparam logic [OffsetWidth-1:0] OffLastError2 = 12'h058;
   localparam logic [OffsetWidth-1:0] OffLastError3 = 12'h05C;
+
+  // Check that every size fits its field
+  `KRK_ASSERT_INIT(sequencers_fit_masks,
+                   N_SEQUENCERS <= FORMAT_MASK_W && FORMAT_MASK_W <= REG_DATA_W)
+  `KRK_ASSERT_INIT(sizes_fit_version, VersionFieldsFit)
 
   logic [REG_DATA_W-1:0] scratch_q;
   logic [REG_DATA_W-1:0] scratch_d;
@@ -230,12 +246,20 @@ module krk_global_regs
   assign irq_o = irq_q;
 
   // Interface and invariant checks
+  logic status_read;
+  logic absent_clear;
+
+  assign status_read  = offset == OffSeqDoneStatus || offset == OffSeqHaltStatus;
+  assign absent_clear = (reg_rsp_o.rdata & ABSENT_SEQUENCERS) == '0;
+
   `KRK_ASSERT(ack_follows_request, reg_req_i.valid |=> reg_rsp_o.ack, clk_i, rst_ni)
   `KRK_ASSERT(ack_only_after_request, reg_rsp_o.ack |-> $past(reg_req_i.valid), clk_i, rst_ni)
   `KRK_ASSERT(irq_matches_status, irq_o == ((irq_status_q & irq_enable_q) != '0), clk_i, rst_ni)
   `KRK_ASSERT(start_once, start_o != '0 |=> (start_armed_q & $past(start_o)) == '0 || $past(write),
               clk_i, rst_ni)
   `KRK_ASSERT(cause_set, 1'b1 |=> (irq_status_q & $past(irq_set)) == $past(irq_set), clk_i, rst_ni)
+  `KRK_ASSERT(absent_sequencers_read_zero, reg_rsp_o.ack && $past(status_read) |-> absent_clear,
+              clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(start_known, start_o, clk_i, rst_ni)
   `KRK_COVER(clear_meets_cause,
              write && offset == OffIrqStatus && (wdata[N_IRQ_CAUSES-1:0] & irq_set) != '0, clk_i,

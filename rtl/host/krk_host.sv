@@ -55,6 +55,21 @@ module krk_host
     return int'(addr) >= base && int'(addr) < base + size;
   endfunction
 
+  function automatic bit power_of_two(int value);
+    return value > 0 && (value & (value - 1)) == 0;
+  endfunction
+
+  // Unit index within a per-unit window, whose stride is a power of two
+  function automatic int unit_index(logic [REG_ADDR_W-1:0] addr, int base, int stride);
+    return (int'(addr) - base) >> $clog2(stride);
+  endfunction
+
+  // Address in the window of a unit that the format names and the build lacks
+  function automatic logic in_absent_unit(logic [REG_ADDR_W-1:0] addr, int base, int stride,
+                                          int count);
+    return in_window(addr, base, FORMAT_UNITS * stride) && unit_index(addr, base, stride) >= count;
+  endfunction
+
   // Window decode of one address
   function automatic target_mask_t decode_targets(logic [REG_ADDR_W-1:0] addr);
     target_mask_t hit;
@@ -78,6 +93,43 @@ module krk_host
     hit[TGT_CAPTURE_DATA] = in_window(addr, int'(WIN_CAPTURE_DATA), CAPTURE_DATA_SIZE);
     return hit;
   endfunction
+
+  // Absent channels and sequencers of a present window, answered by the host
+  function automatic logic decode_absent(logic [REG_ADDR_W-1:0] addr);
+    logic absent;
+    absent = 1'b0;
+    if (TARGET_PRESENT[TGT_NCO]) begin
+      absent |= in_absent_unit(addr, int'(WIN_NCO), NCO_STRIDE, N_CHANNELS);
+    end
+    if (TARGET_PRESENT[TGT_READOUT]) begin
+      absent |= in_absent_unit(addr, int'(WIN_READOUT), READOUT_STRIDE, N_CHANNELS);
+    end
+    if (TARGET_PRESENT[TGT_WEIGHTS]) begin
+      absent |= in_absent_unit(addr, int'(WIN_WEIGHTS), WEIGHTS_STRIDE, N_CHANNELS);
+    end
+    if (TARGET_PRESENT[TGT_SEQUENCER]) begin
+      absent |= in_absent_unit(addr, int'(WIN_SEQUENCER), SEQUENCER_STRIDE, N_SEQUENCERS);
+    end
+    if (TARGET_PRESENT[TGT_IMEM]) begin
+      absent |= in_absent_unit(addr, int'(WIN_IMEM), IMEM_STRIDE, N_SEQUENCERS);
+    end
+    return absent;
+  endfunction
+
+  // Check the unit counts and strides that the decode relies on
+  localparam int DecodeStrides[5] = '{
+      NCO_STRIDE,
+      READOUT_STRIDE,
+      WEIGHTS_STRIDE,
+      SEQUENCER_STRIDE,
+      IMEM_STRIDE
+  };
+
+  `KRK_ASSERT_INIT(units_fit_format, N_CHANNELS <= FORMAT_UNITS && N_SEQUENCERS <= FORMAT_UNITS)
+
+  for (genvar w = 0; w < $size(DecodeStrides); w++) begin : g_stride_check
+    `KRK_ASSERT_INIT(stride_power_of_two, power_of_two(DecodeStrides[w]))
+  end
 
   // Write channel holding registers
   logic aw_full_q;
@@ -114,10 +166,10 @@ module krk_host
   logic global_select_d;
   logic global_req_valid_q;
   logic global_req_valid_d;
-  logic error_q;
-  logic error_d;
-  bus_resp_e error_resp_q;
-  bus_resp_e error_resp_d;
+  logic local_q;
+  logic local_d;
+  bus_resp_e local_resp_q;
+  bus_resp_e local_resp_d;
 
   // Responses
   logic b_valid_q;
@@ -144,6 +196,7 @@ module krk_host
   logic issue_misaligned;
   logic issue_strobe_bad;
   logic issue_slverr;
+  logic issue_absent;
   logic issue_decerr;
   logic complete;
 
@@ -177,20 +230,22 @@ module krk_host
   assign issue_misaligned = issue_addr[1:0] != 2'b00;
   assign issue_strobe_bad = issue_write && !w_strobe_full_q;
   assign issue_slverr = issue_misaligned || issue_strobe_bad;
-  assign issue_decerr = !issue_slverr && !issue_global && issue_hit == '0;
+  assign issue_absent = !issue_slverr && decode_absent(issue_addr);
+  assign issue_decerr = !issue_slverr && !issue_absent && !issue_global && issue_hit == '0;
 
+  // Answer an error or an absent unit locally, and send the rest to the unit
   always_comb begin
     select_d = select_q;
     global_select_d = global_select_q;
-    error_d = error_q;
-    error_resp_d = error_resp_q;
+    local_d = local_q;
+    local_resp_d = local_resp_q;
     req_valid_d = '0;
     global_req_valid_d = 1'b0;
     if (issue) begin
-      error_d = issue_slverr || issue_decerr;
-      error_resp_d = issue_slverr ? RESP_SLVERR : RESP_DECERR;
-      select_d = issue_slverr ? '0 : issue_hit;
-      global_select_d = !issue_slverr && issue_global;
+      local_d = issue_slverr || issue_absent || issue_decerr;
+      local_resp_d = issue_slverr ? RESP_SLVERR : issue_absent ? RESP_OKAY : RESP_DECERR;
+      select_d = local_d ? '0 : issue_hit;
+      global_select_d = !local_d && issue_global;
       req_valid_d = select_d;
       global_req_valid_d = global_select_d;
     end
@@ -216,8 +271,8 @@ module krk_host
     unit_rsp.resp = bus_resp_e'(resp_bits);
   end
 
-  // Finish the access one cycle after a local error or on the unit's ack
-  assign complete = busy_q && (error_q || unit_rsp.ack);
+  // Finish the access one cycle after a local answer or on the unit's ack
+  assign complete = busy_q && (local_q || unit_rsp.ack);
   assign busy_d = issue || (busy_q && !complete);
   assign write_issued_d = issue_write || (write_issued_q && !b_done);
   assign read_issued_d = issue_read || (read_issued_q && !r_done);
@@ -240,8 +295,8 @@ module krk_host
       global_select_q <= 1'b0;
       req_valid_q <= '0;
       global_req_valid_q <= 1'b0;
-      error_q <= 1'b0;
-      error_resp_q <= RESP_OKAY;
+      local_q <= 1'b0;
+      local_resp_q <= RESP_OKAY;
       b_valid_q <= 1'b0;
       r_valid_q <= 1'b0;
     end else begin
@@ -258,8 +313,8 @@ module krk_host
       global_select_q <= global_select_d;
       req_valid_q <= req_valid_d;
       global_req_valid_q <= global_req_valid_d;
-      error_q <= error_d;
-      error_resp_q <= error_resp_d;
+      local_q <= local_d;
+      local_resp_q <= local_resp_d;
       b_valid_q <= b_valid_d;
       r_valid_q <= r_valid_d;
     end
@@ -283,11 +338,11 @@ module krk_host
       cmd_wdata_q <= w_data_q;
     end
     if (complete && cmd_write_q) begin
-      b_resp_q <= error_q ? error_resp_q : unit_rsp.resp;
+      b_resp_q <= local_q ? local_resp_q : unit_rsp.resp;
     end
     if (complete && !cmd_write_q) begin
-      r_resp_q <= error_q ? error_resp_q : unit_rsp.resp;
-      r_data_q <= error_q ? '0 : unit_rsp.rdata;
+      r_resp_q <= local_q ? local_resp_q : unit_rsp.resp;
+      r_data_q <= local_q ? '0 : unit_rsp.rdata;
     end
   end
 
@@ -354,7 +409,13 @@ module krk_host
   `KRK_ASSERT(request_only_when_busy, all_req_valid != '0 |-> busy_q, clk_i, rst_ni)
   `KRK_ASSERT(ack_only_from_selected, (rsp_ack & ~select_q) == '0, clk_i, rst_ni)
   `KRK_ASSERT(ack_not_with_request, all_req_valid != '0 |-> !unit_rsp.ack, clk_i, rst_ni)
-  `KRK_ASSERT(ack_only_when_busy, unit_rsp.ack |-> busy_q && !error_q, clk_i, rst_ni)
+  `KRK_ASSERT(ack_only_when_busy, unit_rsp.ack |-> busy_q && !local_q, clk_i, rst_ni)
+  `KRK_ASSERT(absent_unit_not_requested,
+              issue && issue_absent |=> local_q && local_resp_q == RESP_OKAY && all_req_valid == '0,
+              clk_i, rst_ni)
+  `KRK_ASSERT(absent_not_decoded, issue_absent |-> issue_hit == '0 && !issue_global, clk_i, rst_ni)
+  `KRK_ASSERT(local_read_zero, complete && local_q && !cmd_write_q |=> r_data_q == '0, clk_i,
+              rst_ni)
   `KRK_ASSERT(aw_ready_when_empty, aw_ready_q |-> !aw_full_q, clk_i, rst_ni)
   `KRK_ASSERT(w_ready_when_empty, w_ready_q |-> !w_full_q, clk_i, rst_ni)
   `KRK_ASSERT(ar_ready_when_empty, ar_ready_q |-> !ar_full_q, clk_i, rst_ni)
@@ -369,5 +430,7 @@ module krk_host
   `KRK_ASSERT(r_data_known, s_axil_rvalid_o |-> !$isunknown({s_axil_rresp_o, s_axil_rdata_o}),
               clk_i, rst_ni)
   `KRK_COVER(write_meets_read, write_pending && read_pending && !busy_q, clk_i, rst_ni)
+  `KRK_COVER(absent_unit_write, issue_write && issue_absent, clk_i, rst_ni)
+  `KRK_COVER(absent_unit_read, issue_read && issue_absent, clk_i, rst_ni)
 
 endmodule

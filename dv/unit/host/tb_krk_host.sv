@@ -1,18 +1,29 @@
 // Host interface testbench
 
-module tb_krk_host;
-
+module tb_krk_host
   import krk_pkg::*;
   import krk_host_pkg::*;
+#(
+    parameter bit FullBuild = 1'b1
+);
 
   localparam int DropWidth = 8;
   localparam longint WatchdogCycles = 400_000;
 
-  // Units that the later build adds answer DECERR here
-  localparam target_mask_t Present = ~(target_mask_t'(1) << TGT_LINK |
-                                       target_mask_t'(1) << TGT_DMA |
-                                       target_mask_t'(1) << TGT_CAPTURE |
-                                       target_mask_t'(1) << TGT_CAPTURE_DATA);
+  // The full build leaves out a few units here, so their windows answer
+  // DECERR beside the readout windows of the drive-only build
+  localparam target_mask_t Present = FullBuild ?
+      ~(target_mask_t'(1) << TGT_LINK | target_mask_t'(1) << TGT_DMA |
+        target_mask_t'(1) << TGT_CAPTURE | target_mask_t'(1) << TGT_CAPTURE_DATA) :
+      control_targets();
+
+  // VERSION from the register table
+  localparam logic [31:0] VersionExpected = {
+    8'd2, 8'(N_SEQUENCERS), 8'(N_CHANNELS), FullBuild ? 8'(N_FEEDLINES) : 8'd0
+  };
+
+  // Units a window of the format can name
+  localparam int FormatUnits = 32;
 
   // Global register offsets
   localparam logic [23:0] RegId = 24'h000;
@@ -90,7 +101,7 @@ module tb_krk_host;
   );
 
   krk_host #(
-      .FULL_BUILD    (1'b1),
+      .FULL_BUILD    (FullBuild),
       .TARGET_PRESENT(Present),
       .DROP_COUNT_W  (DropWidth)
   ) dut (
@@ -139,10 +150,29 @@ module tb_krk_host;
 
   localparam int TargetGlobal = -1;
   localparam int TargetNone = -2;
+  localparam int TargetAbsent = -3;
+
+  // An address in the window of a channel or sequencer below 32 that the
+  // build lacks, in a window that the build has
+  function automatic bit absent_unit(logic [23:0] addr);
+    int a;
+    a = int'(addr);
+    if (Present[TGT_NCO] && a >= 'h3000 + 'h20 * N_CHANNELS && a < 'h3000 + 'h20 * FormatUnits)
+      return 1'b1;
+    if (Present[TGT_READOUT] && a >= 'h4000 + 'h80 * N_CHANNELS && a < 'h4000 + 'h80 * FormatUnits)
+      return 1'b1;
+    if (a >= 'h10000 + 'h1000 * N_SEQUENCERS && a < 'h10000 + 'h1000 * FormatUnits) return 1'b1;
+    if (a >= 'h100000 + 'h8000 * N_SEQUENCERS && a < 'h100000 + 'h8000 * FormatUnits) return 1'b1;
+    if (Present[TGT_WEIGHTS] && a >= 'h200000 + 'h1000 * N_CHANNELS &&
+        a < 'h200000 + 'h1000 * FormatUnits)
+      return 1'b1;
+    return 1'b0;
+  endfunction
 
   function automatic int expected_target(logic [23:0] addr);
     int a;
     a = int'(addr);
+    if (absent_unit(addr)) return TargetAbsent;
     if (a < 'h1000) return TargetGlobal;
     if (a < 'h2000) return TGT_TIMEBASE;
     if (a >= 'h2000 && a < 'h2000 + 'h100 * N_FEEDLINES) return TGT_INGRESS + (a - 'h2000) / 'h100;
@@ -431,6 +461,7 @@ module tb_krk_host;
     if (addr[1:0] != 2'b00) return SlvErr;
     if (write && strb != 4'hF) return SlvErr;
     target = expected_target(addr);
+    if (target == TargetAbsent) return Okay;
     if (target == TargetNone) return DecErr;
     if (target == TargetGlobal) begin
       return addr == RegScratch || addr == RegId || addr == RegVersion || addr == RegBuild ?
@@ -443,11 +474,12 @@ module tb_krk_host;
   endfunction
 
   function automatic logic [31:0] model_read(logic [23:0] addr);
+    if (expected_target(addr) == TargetAbsent) return '0;
     if (expected_target(addr) == TargetGlobal) begin
       case (addr)
         RegId: return 32'h4B52_4B31;
-        RegVersion: return 32'h0001_0000;
-        RegBuild: return 32'h1;
+        RegVersion: return VersionExpected;
+        RegBuild: return 32'(FullBuild);
         default: return model_scratch;
       endcase
     end
@@ -455,7 +487,9 @@ module tb_krk_host;
   endfunction
 
   function automatic void model_write(logic [23:0] addr, logic [31:0] data);
-    if (expected_target(addr) == TargetGlobal) begin
+    if (expected_target(addr) == TargetAbsent) begin
+      return;
+    end else if (expected_target(addr) == TargetGlobal) begin
       if (addr == RegScratch) model_scratch = data;
     end else begin
       model_mem[addr] = data;
@@ -513,8 +547,8 @@ module tb_krk_host;
   task automatic test_identity();
     $display("[%0d] identity and scratch", cycle);
     read_expect(RegId, 32'h4B52_4B31);
-    read_expect(RegVersion, 32'h0001_0000);
-    read_expect(RegBuild, 32'h0000_0001);
+    read_expect(RegVersion, VersionExpected);
+    read_expect(RegBuild, 32'(FullBuild));
     read_expect(RegScratch, 32'h0);
     write_expect(RegScratch, 32'hDEAD_BEEF, Okay);
     read_expect(RegScratch, 32'hDEAD_BEEF);
@@ -526,15 +560,25 @@ module tb_krk_host;
   task automatic test_errors();
     $display("[%0d] decode and slave errors", cycle);
     read_expect(24'h009000, 0, DecErr);
-    read_expect(24'h020000, 0, DecErr);
-    read_expect(24'h180000, 0, DecErr);
+    read_expect(24'h030000, 0, DecErr);
+    read_expect(24'h220000, 0, DecErr);
     read_expect(24'h308000, 0, DecErr);
-    read_expect(24'h006000, 0, DecErr);
-    write_expect(24'h007010, 1, DecErr);
     read_expect(24'h000018, 0, DecErr);
     write_expect(24'h0000FC, 1, DecErr);
     read_expect(24'h002000 + 24'(N_FEEDLINES * 'h100), 0, DecErr);
-    read_expect(24'h003000 + 24'(N_CHANNELS * 'h20), 0, DecErr);
+    read_expect(24'h003000 + 24'(FormatUnits * 'h20), 0, DecErr);
+    if (FullBuild) begin
+      read_expect(24'h006000, 0, DecErr);
+      write_expect(24'h007010, 1, DecErr);
+    end else begin
+      read_expect(24'h003000, 0, DecErr);
+      write_expect(24'h004000, 1, DecErr);
+      read_expect(24'h200000, 0, DecErr);
+      read_expect(24'h008000, 0, DecErr);
+      read_expect(24'h300000, 0, DecErr);
+      read_expect(24'h003000 + 24'((FormatUnits - 1) * 'h20), 0, DecErr);
+      write_expect(24'h200000 + 24'((FormatUnits - 1) * 'h1000), 1, DecErr);
+    end
     write_expect(RegScratch, 32'h1111_2222, SlvErr, 4'h7);
     write_expect(RegScratch, 32'h1111_2222, SlvErr, 4'h0);
     write_expect(RegScratch + 24'h1, 32'h1111_2222, SlvErr);
@@ -548,6 +592,44 @@ module tb_krk_host;
     model_mem[24'h001010] = 32'h1234_5678;
   endtask
 
+  // Windows of the channels and sequencers from the build's count up to 32
+  task automatic test_absent_units();
+    logic [23:0] addr[$];
+    int requests_before;
+    $display("[%0d] absent channels and sequencers", cycle);
+    if (N_SEQUENCERS < FormatUnits) begin
+      addr.push_back(24'h010000 + 24'(N_SEQUENCERS * 'h1000));
+      addr.push_back(24'h010000 + 24'(FormatUnits * 'h1000 - 4));
+      addr.push_back(24'h100000 + 24'(N_SEQUENCERS * 'h8000 + 'h10));
+      addr.push_back(24'h100000 + 24'(FormatUnits * 'h8000 - 4));
+    end
+    if (FullBuild && N_CHANNELS < FormatUnits) begin
+      addr.push_back(24'h003000 + 24'(N_CHANNELS * 'h20));
+      addr.push_back(24'h003000 + 24'(FormatUnits * 'h20 - 4));
+      addr.push_back(24'h004000 + 24'(N_CHANNELS * 'h80 + 'h40));
+      addr.push_back(24'h004000 + 24'(FormatUnits * 'h80 - 4));
+      addr.push_back(24'h200000 + 24'(N_CHANNELS * 'h1000));
+      addr.push_back(24'h200000 + 24'(FormatUnits * 'h1000 - 4));
+    end
+    requests_before = unit_requests;
+    foreach (addr[n]) begin
+      write_expect(addr[n], 32'hFFFF_FFFF, Okay);
+      read_expect(addr[n], 32'h0);
+      write_expect(addr[n], 32'h1, SlvErr, 4'h3);
+      read_expect(addr[n] + 24'h1, 0, SlvErr);
+      write_expect(addr[n] + 24'h2, 32'h1, SlvErr);
+    end
+    wait_cycles(2);
+    check("no unit request for an absent unit", 32'(unit_requests), 32'(requests_before));
+    // The last unit of the build still reaches its own window
+    read_expect(24'h010000 + 24'((N_SEQUENCERS - 1) * 'h1000 + 'h40), unit_default(
+                24'h010000 + 24'((N_SEQUENCERS - 1) * 'h1000 + 'h40)));
+    if (FullBuild) begin
+      read_expect(24'h004000 + 24'((N_CHANNELS - 1) * 'h80), unit_default(
+                  24'h004000 + 24'((N_CHANNELS - 1) * 'h80)));
+    end
+  endtask
+
   // Present a read and a write of one address in the same cycle
   task automatic test_write_before_read();
     logic [ 1:0] bresp_seen;
@@ -556,7 +638,7 @@ module tb_krk_host;
     logic [23:0] addr;
     $display("[%0d] read and write pending together", cycle);
     for (int n = 0; n < 8; n++) begin
-      addr = n % 2 == 0 ? RegScratch : 24'h010040 + 24'(n * 'h1000);
+      addr = n % 2 == 0 ? RegScratch : 24'h010040 + 24'((n % N_SEQUENCERS) * 'h1000);
       model_write(addr, 32'hC0DE_0000 + n);
       fork
         begin
@@ -649,21 +731,23 @@ module tb_krk_host;
     read_expect(RegIrqStatus, 32'h0);
     // Done and halt pulses set their status bits and causes
     @(negedge clk);
-    seq_done = 16'h0081;
-    seq_halt = 16'h4000;
+    seq_done = N_SEQUENCERS'(32'h0000_0081);
+    seq_halt = '0;
+    seq_halt[N_SEQUENCERS-1] = 1'b1;
     @(negedge clk);
     seq_done = '0;
     seq_halt = '0;
-    read_expect(RegSeqDone, 32'h0081);
-    read_expect(RegSeqHalt, 32'h4000);
+    read_expect(RegSeqDone, 32'h0081 & ~ABSENT_SEQUENCERS);
+    read_expect(RegSeqHalt, 32'h1 << (N_SEQUENCERS - 1));
     read_status(status);
     check("done and halt causes", status, 32'h006);
     write_expect(RegSeqDone, 32'h0001, Okay);
-    read_expect(RegSeqDone, 32'h0080);
-    write_expect(RegSeqHalt, 32'hFFFF, Okay);
+    read_expect(RegSeqDone, 32'h0080 & ~ABSENT_SEQUENCERS);
+    write_expect(RegSeqHalt, 32'hFFFF_FFFF, Okay);
     read_expect(RegSeqHalt, 32'h0);
     write_expect(RegIrqStatus, 32'h3FF, Okay);
-    write_expect(RegSeqDone, 32'hFFFF, Okay);
+    write_expect(RegSeqDone, 32'hFFFF_FFFF, Okay);
+    read_expect(RegSeqDone, 32'h0);
     write_expect(RegIrqEnable, 32'h0, Okay);
   endtask
 
@@ -692,12 +776,12 @@ module tb_krk_host;
     write_expect(RegStartTimeHi, target[63:32], Okay);
     read_expect(RegStartTimeLo, target[31:0]);
     start_pulses = 0;
-    write_expect(RegStartMask, 32'h0000_8005, Okay);
+    write_expect(RegStartMask, 32'hFFFF_8005, Okay);
     read_expect(RegStartMask, 32'h0);
     check("no start before the start time", 32'(start_pulses), 0);
     wait_cycles(250);
     check("one start pulse", 32'(start_pulses), 1);
-    check("start mask", 32'(start_seen), 32'h8005);
+    check("start mask", 32'(start_seen), 32'hFFFF_8005 & ~ABSENT_SEQUENCERS);
     check("start cycle low", start_seen_at[31:0], target[31:0]);
     check("start cycle high", start_seen_at[63:32], target[63:32]);
     // A start time already passed starts at once
@@ -705,7 +789,7 @@ module tb_krk_host;
     write_expect(RegStartMask, 32'h0000_0102, Okay);
     wait_cycles(3);
     check("one immediate start", 32'(start_pulses), 1);
-    check("immediate start mask", 32'(start_seen), 32'h0102);
+    check("immediate start mask", 32'(start_seen), 32'h0102 & ~ABSENT_SEQUENCERS);
     wait_cycles(20);
     check("no repeated start", 32'(start_pulses), 1);
   endtask
@@ -727,14 +811,15 @@ module tb_krk_host;
     first = '{
         ring_phase: 1'b0,
         rtype: REC_ERROR,
-        source: 8'h13,
+        source: '{unit: SRC_TRIGGER_QUEUE, index: 5'd19},
         cause: ERR_LATE_EVENT,
-        detail: 44'hABC_1234_5678,
+        detail: 43'h2BC_1234_5678,
         time_stamp: 64'h0123_4567_89AB_CDEF
     };
     second = first;
-    second.source = 8'h50;
-    second.cause = ERR_BARRIER_TIMEOUT;
+    second.source = '{unit: SRC_LINK_RX, index: 5'(LINK_RX_CHANNEL_INDEX)};
+    second.cause = ERR_LINK_CHANNEL;
+    second.detail = 43'h7FF_FFFF_FFFF;
     second.time_stamp = 64'hFEDC_BA98_7654_3210;
     push_record(first);
     read_expect(RegErrorCount, 1);
@@ -860,7 +945,7 @@ module tb_krk_host;
   end
 
   initial begin
-    $display("host testbench: %0d targets", N_TARGETS);
+    $display("host testbench: %s build, %0d targets", FullBuild ? "full" : "drive-only", N_TARGETS);
     // Give the asynchronous reset a falling edge before the first clock edge
     #1 rst_n = 1'b0;
     reset_block(4);
@@ -868,6 +953,7 @@ module tb_krk_host;
     wait_cycles(2);
     test_identity();
     test_errors();
+    test_absent_units();
     test_write_before_read();
     test_backpressure();
     test_irq();

@@ -5,6 +5,11 @@ HOST_FILES := $(KRK_COMMON_FILES) rtl/host/krk_host_pkg.sv rtl/host/krk_global_r
 
 $(eval $(call krk_sv_test,host,tb_krk_host,$(HOST_FILES),71))
 
+# The decode of the drive-only chip, and of four qubits with most of the
+# channel and sequencer windows absent
+$(eval $(call krk_sv_test,host_drive,tb_krk_host,$(HOST_FILES),73,-GFullBuild=0))
+$(eval $(call krk_sv_test,host_q4,tb_krk_host,$(HOST_FILES),74,+define+KRK_QUBITS=4))
+
 COLLECTOR_FILES := $(KRK_COMMON_FILES) rtl/host/krk_error_collector.sv \
   dv/unit/host/tb_krk_error_collector.sv
 
