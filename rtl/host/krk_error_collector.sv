@@ -39,9 +39,9 @@ module krk_error_collector
   typedef logic [N_SOURCES-1:0] source_mask_t;
 
   typedef struct packed {
-    logic [7:0] source;
+    error_source_t source;
     error_cause_e cause;
-    logic [43:0] detail;
+    logic [ERROR_DETAIL_W-1:0] detail;
     ticket_t ticket;
   } staged_t;
 
@@ -57,7 +57,9 @@ module krk_error_collector
       ERR_FROZEN_LANE: irq[IRQ_INGRESS] = 1'b1;
       ERR_SYNC_ALARM, ERR_SYNC_MISSING: irq[IRQ_SYNC_ALARM] = 1'b1;
       ERR_BARRIER_BROKEN, ERR_BARRIER_TIMEOUT: irq[IRQ_BARRIER] = 1'b1;
-      ERR_LINK_CRC, ERR_LINK_FRAMING, ERR_LINK_GAP, ERR_LINK_TX_DROP: irq[IRQ_LINK] = 1'b1;
+      ERR_LINK_CRC, ERR_LINK_FRAMING, ERR_LINK_GAP, ERR_LINK_TX_DROP, ERR_LINK_VERSION,
+          ERR_LINK_CHANNEL:
+      irq[IRQ_LINK] = 1'b1;
       default: ;
     endcase
     return irq;
@@ -163,7 +165,7 @@ module krk_error_collector
     push_record.cause = error_cause_e'('0);
     for (int s = 0; s < N_SOURCES; s++) begin
       if (grant[s]) begin
-        push_record.source = push_record.source | staged_q[s].source;
+        push_record.source = error_source_t'(push_record.source | staged_q[s].source);
         push_record.cause  = error_cause_e'(push_record.cause | staged_q[s].cause);
         push_record.detail = push_record.detail | staged_q[s].detail;
       end
@@ -245,6 +247,8 @@ module krk_error_collector
                                                                                               ),
               clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(record_valid_known, record_valid_o, clk_i, rst_ni)
+  `KRK_ASSERT_KNOWN(record_source_known, record_valid_o ? record_o.source : '0, clk_i, rst_ni)
+  `KRK_ASSERT_KNOWN(record_cause_known, record_valid_o ? record_o.cause : '0, clk_i, rst_ni)
   `KRK_COVER(events_together, $countones(arrive) > 1, clk_i, rst_ni)
   `KRK_COVER(event_dropped, dropped != '0, clk_i, rst_ni)
 

@@ -53,13 +53,16 @@ module tb_krk_error_collector;
       ERR_FROZEN_LANE: irq[5] = 1'b1;
       ERR_SYNC_ALARM, ERR_SYNC_MISSING: irq[3] = 1'b1;
       ERR_BARRIER_BROKEN, ERR_BARRIER_TIMEOUT: irq[6] = 1'b1;
-      ERR_LINK_CRC, ERR_LINK_FRAMING, ERR_LINK_GAP: irq[8] = 1'b1;
+      ERR_LINK_CRC, ERR_LINK_FRAMING, ERR_LINK_GAP, ERR_LINK_TX_DROP, ERR_LINK_VERSION,
+          ERR_LINK_CHANNEL:
+      irq[8] = 1'b1;
       default: ;
     endcase
     return irq;
   endfunction
 
-  localparam error_cause_e Causes[17] = '{
+  localparam int NumCauses = 20;
+  localparam error_cause_e Causes[NumCauses] = '{
       ERR_ILLEGAL_OPCODE,
       ERR_IMEM_PARITY,
       ERR_PC_RANGE,
@@ -76,14 +79,31 @@ module tb_krk_error_collector;
       ERR_LINK_CRC,
       ERR_LINK_FRAMING,
       ERR_LINK_GAP,
+      ERR_LINK_TX_DROP,
+      ERR_LINK_VERSION,
+      ERR_LINK_CHANNEL,
       ERR_ACQUIRE_REFUSED
   };
 
+  // Source of each input: the last one is the link receiver's channel source,
+  // and the others count down from the highest instance index
+  function automatic error_source_t source_of(int s);
+    error_source_t source;
+    if (s == Sources - 1) begin
+      source.unit  = SRC_LINK_RX;
+      source.index = FORMAT_INDEX_W'(LINK_RX_CHANNEL_INDEX);
+    end else begin
+      source.unit  = SRC_TRIGGER_QUEUE;
+      source.index = FORMAT_INDEX_W'(FORMAT_UNITS - 1 - s);
+    end
+    return source;
+  endfunction
+
   // Scoreboard: every event carries a unique serial in its detail field
   typedef struct {
-    logic [7:0]   source;
-    error_cause_e cause;
-    timestamp_t   raised;
+    error_source_t source;
+    error_cause_e  cause;
+    timestamp_t    raised;
   } sent_t;
 
   sent_t sent[longint];
@@ -93,7 +113,7 @@ module tb_krk_error_collector;
   timestamp_t last_raised;
   logic [N_IRQ_CAUSES-1:0] irq_expected;
   longint serial;
-  logic [7:0] order[$];
+  error_source_t order[$];
   int event_percent;
   int ready_percent;
 
@@ -119,6 +139,9 @@ module tb_krk_error_collector;
     end
   end
 
+  logic [RECORD_W-1:0] record_bits;
+  assign record_bits = record;
+
   // Check the record taken at the next rising edge, after the inputs settle
   always @(negedge clk) begin
     #2;
@@ -131,6 +154,14 @@ module tb_krk_error_collector;
         sent_t entry;
         entry = sent[longint'(record.detail)];
         check("record source", record.source == entry.source);
+
+        // Check the field positions of the error record table
+        check("ring phase and type in 127:124", record_bits[127:124] == 4'h4);
+        check("timestamp in 63:0", record_bits[63:0] == entry.raised);
+        check("source unit in 123:120", record_bits[123:120] == entry.source.unit);
+        check("source instance in 119:115", record_bits[119:115] == entry.source.index);
+        check("cause in 114:107", record_bits[114:107] == entry.cause);
+        check("detail in 106:64", record_bits[106:64] == record.detail);
         check("record cause", record.cause == entry.cause);
         check($sformatf("record time %0d, raised %0d", record.time_stamp, entry.raised),
               record.time_stamp == entry.raised);
@@ -149,12 +180,12 @@ module tb_krk_error_collector;
       events[s] = '0;
       if (mask[s]) begin
         error_cause_e cause;
-        cause = Causes[$urandom_range(0, 16)];
+        cause = Causes[$urandom_range(0, NumCauses-1)];
         events[s].valid = 1'b1;
-        events[s].source = 8'h10 + 8'(s);
+        events[s].source = source_of(s);
         events[s].cause = cause;
-        events[s].detail = 44'(serial);
-        sent[serial] = '{source: 8'h10 + 8'(s), cause: cause, raised: now};
+        events[s].detail = ERROR_DETAIL_W'(serial);
+        sent[serial] = '{source: source_of(s), cause: cause, raised: now};
         serial++;
         sent_count++;
         irq_expected |= expected_irq(cause);
@@ -219,8 +250,9 @@ module tb_krk_error_collector;
     step('1, 1'b1);
     drain();
     check($sformatf("round-robin order %p", order),
-          order.size() == Sources && order[0] == 8'h13 && order[1] == 8'h14 && order[2] == 8'h15 &&
-          order[3] == 8'h10 && order[4] == 8'h11 && order[5] == 8'h12);
+          order.size() == Sources && order[0] == source_of(3) && order[1] == source_of(4
+          ) && order[2] == source_of(5) && order[3] == source_of(0) && order[4] == source_of(1
+          ) && order[5] == source_of(2));
     expect_totals("round robin", 0);
 
     // A source whose staged event has not yet left loses its next event
