@@ -98,11 +98,14 @@ module krk_control
   localparam int ErrTimebase = ErrTriggerQueue + N_SEQUENCERS;
   localparam int ErrBarrier = ErrTimebase + 1;
   localparam int ErrLinkRx = ErrBarrier + 1;
-  localparam int ErrAcquireQueue = ErrLinkRx + 1;
+  localparam int ErrLinkRxChannel = ErrLinkRx + 1;
+  localparam int ErrAcquireQueue = ErrLinkRxChannel + 1;
   localparam int ErrReadout = ErrAcquireQueue + N_SEQUENCERS;
   localparam int ErrLinkTx = ErrReadout + N_READOUT_ERRORS;
   localparam int NumErrorSources = FULL_BUILD ? ErrLinkTx + 1 : ErrAcquireQueue;
   localparam int DropWidth = $clog2(NumErrorSources + 1);
+  localparam int ErrorSourcesBySize = FULL_BUILD ? 3 * N_SEQUENCERS + N_READOUT_ERRORS + 5 :
+      2 * N_SEQUENCERS + 4;
 
   time_info_t time_info;
   time_info_t time_d;
@@ -500,6 +503,7 @@ module krk_control
   assign error_events[ErrTimebase] = timebase_error;
   assign error_events[ErrBarrier] = barrier_error;
   assign error_events[ErrLinkRx] = link_rx_error;
+  assign error_events[ErrLinkRxChannel] = link_rx_channel_error;
   assign error_events[ErrSequencer+:N_SEQUENCERS] = seq_error;
   assign error_events[ErrTriggerQueue+:N_SEQUENCERS] = trigger_queue_error;
 
@@ -522,6 +526,8 @@ module krk_control
       capture_data_rsp_i
     };
   end
+
+  `KRK_ASSERT_INIT(error_sources_counted, NumErrorSources == ErrorSourcesBySize)
 
   krk_error_collector #(
       .N_SOURCES(NumErrorSources),
