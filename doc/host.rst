@@ -37,7 +37,7 @@ which ``bvalid`` (or ``rvalid``) is first high, for a unit that acknowledges
      - 4
    * - unit window
      - 3 + *L*
-   * - local error (SLVERR or DECERR)
+   * - local answer (SLVERR, DECERR or an absent unit)
      - 3
 
 The cycles of a write are counted from *h*, the cycle of the later of its AW
@@ -83,6 +83,15 @@ the build does not contain, is answered DECERR. Every other response comes
 from the unit, which answers DECERR for an unmapped offset in its window and
 SLVERR when it refuses the access.
 
+The NCO, readout, weight, sequencer and instruction memory windows each span
+32 units, because the format names channels and sequencers with 5-bit
+indices. An access to a unit at or above ``N_CHANNELS`` or ``N_SEQUENCERS`` in
+a window that the build has is answered OKAY by the host, reads zero and
+changes nothing, and no unit sees a request. SLVERR for a misaligned address
+or a partial ``wstrb`` still takes precedence there. The drive-only build has
+no NCO, readout, weight or capture unit, so those windows answer DECERR
+whole. An address past the 32 units of a window is unmapped.
+
 .. list-table:: Register bus targets
    :header-rows: 1
 
@@ -103,11 +112,11 @@ SLVERR when it refuses the access.
      - full
      - 2
    * - NCO
-     - 0x003000, 0x20 per channel
+     - 0x003000, 0x20 per channel, 32 channels
      - full
      - 2
    * - readout
-     - 0x004000, 0x80 per channel
+     - 0x004000, 0x80 per channel, 32 channels
      - full
      - 1
    * - router
@@ -127,15 +136,15 @@ SLVERR when it refuses the access.
      - full
      - 1
    * - sequencer *s*
-     - 0x010000 + 0x1000 *s*
+     - 0x010000 + 0x1000 *s*, 32 sequencers
      - both
      - 2, and 4 or more for ``QUEUE_CANCEL``
    * - instruction memory *s*
-     - 0x100000 + 0x8000 *s*
+     - 0x100000 + 0x8000 *s*, 32 sequencers
      - both
      - 2 for a write or a refusal, 3 for a read
    * - weights
-     - 0x200000, 0x1000 per channel
+     - 0x200000, 0x1000 per channel, 32 channels
      - full
      - 5 or more, see below
    * - capture buffer
@@ -184,8 +193,12 @@ Error collector
 Every unit that raises error records drives an ``error_event_t`` into the
 collector (``krk_error_collector``): the sequencers, the trigger and acquire
 queues, the timebase, the barrier, the ingress of each feedline, the link
-receiver and transmitter, and the integrator of each channel. The collector keeps each event in a staging
-register of its source with a ticket, which every event raised in the same
+receiver and transmitter, and the integrator of each channel. The link
+receiver drives two sources, the second (``link_rx_channel_error``) for the
+result entries of channels that the chip lacks, so one packet can report a gap
+and a dropped channel together. Each event names its source as a unit and an
+instance index, which go into the record unchanged. The collector keeps each
+event in a staging register of its source with a ticket, which every event raised in the same
 cycle shares. The timestamp of that cycle is written once per ticket into a
 table of 128 times (one ``fakeregfile_128x64``), which is read one cycle ahead
 of the ticket's turn. A time written in the cycle in which its row is read is
@@ -222,7 +235,7 @@ Interrupt causes are set in the cycle after the events arrive, dropped or not:
      - ``SYNC_ALARM``
    * - 0x40, 0x41 (barrier)
      - ``BARRIER``
-   * - 0x50 to 0x53 (link receive errors, transmit drop)
+   * - 0x50 to 0x55 (link receive errors, transmit drop)
      - ``LINK``
    * - 0x60, 0x61 (acquire refused, acquire retired)
      - none
@@ -330,9 +343,14 @@ that answer after random delays. It checks identification, scratch, every error
 response, a read and a write of one address presented together, back-pressure
 on B and R, a reset in the middle of a write, accesses in the first cycle after
 reset, the interrupt clear against a cause in the same cycle, the timed start,
-and the error count and last error. ``make test-error_collector`` checks the
-collector against a scoreboard: simultaneous events, drops behind a full
-buffer, order of arrival, timestamps and interrupt causes under random traffic.
+the error count and last error, and the windows of absent channels and
+sequencers, which must answer OKAY with zero data and send no request.
+``make test-host_drive`` runs the same bench as the drive-only chip, whose
+readout and capture windows answer DECERR, and ``make test-host_q4`` runs it
+at four qubits. ``make test-error_collector`` checks the collector against a
+scoreboard: simultaneous events, drops behind a full buffer, order of arrival,
+timestamps, interrupt causes and the field positions of the error record under
+random traffic.
 
 ``make test-dma_directed`` and ``make test-dma_random`` run ``krk_dma`` with its
 own AXI4 slave memory, which accepts the address and the data with random
