@@ -43,11 +43,11 @@ std::string flags_str(uint32_t flags) {
 ResultRecord decode_result(const uint32_t words[4]) {
   ResultRecord record;
   record.type = static_cast<unsigned>(field(words, 124, 3));
-  record.channel = static_cast<unsigned>(field(words, 120, 4));
-  record.serial = static_cast<unsigned>(field(words, 116, 4));
-  record.state = static_cast<unsigned>(field(words, 114, 2));
-  record.flags = static_cast<uint32_t>(field(words, 104, 10));
-  record.epoch = static_cast<unsigned>(field(words, 102, 2));
+  record.channel = static_cast<unsigned>(field(words, 119, 5));
+  record.serial = static_cast<unsigned>(field(words, 115, 4));
+  record.state = static_cast<unsigned>(field(words, 113, 2));
+  record.flags = static_cast<uint32_t>(field(words, 103, 10));
+  record.epoch = static_cast<unsigned>(field(words, 101, 2));
   record.i = static_cast<int32_t>(sign_extend(field(words, 64, 24), 24));
   record.q = static_cast<int32_t>(sign_extend(field(words, 40, 24), 24));
   record.open_time = field(words, 0, 40);
@@ -57,9 +57,9 @@ ResultRecord decode_result(const uint32_t words[4]) {
 ErrorRecord decode_error(const uint32_t words[4]) {
   ErrorRecord record;
   record.type = static_cast<unsigned>(field(words, 124, 3));
-  record.source = static_cast<unsigned>(field(words, 116, 8));
-  record.cause = static_cast<unsigned>(field(words, 108, 8));
-  record.detail = field(words, 64, 44);
+  record.source = static_cast<unsigned>(field(words, 115, 9));
+  record.cause = static_cast<unsigned>(field(words, 107, 8));
+  record.detail = field(words, 64, kErrorDetailBits);
   record.timestamp = field(words, 0, 64);
   return record;
 }
@@ -74,8 +74,9 @@ std::string ResultRecord::str() const {
 
 std::string ErrorRecord::str() const {
   char buffer[200];
-  std::snprintf(buffer, sizeof buffer, "type %u source 0x%02x cause 0x%02x detail 0x%011llx time %llu", type, source,
-                cause, static_cast<unsigned long long>(detail), static_cast<unsigned long long>(timestamp));
+  std::snprintf(buffer, sizeof buffer, "type %u source %u.%u cause 0x%02x detail 0x%011llx time %llu", type,
+                unit(), instance(), cause, static_cast<unsigned long long>(detail),
+                static_cast<unsigned long long>(timestamp));
   return buffer;
 }
 

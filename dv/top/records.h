@@ -32,16 +32,21 @@ enum : unsigned {
   RECORD_OVERFLOW = 5,
 };
 
-// Error sources and causes
+// Error sources, the 9-bit {unit, instance} with the instance in the low five
+// bits, so that a unit's source plus an index names the instance
 enum : unsigned {
-  SOURCE_SEQUENCER = 0x00,
-  SOURCE_TRIGGER_QUEUE = 0x10,
-  SOURCE_ACQUIRE_QUEUE = 0x20,
-  SOURCE_INGRESS = 0x30,
-  SOURCE_TIMEBASE = 0x40,
-  SOURCE_BARRIER = 0x50,
-  SOURCE_LINK_RX = 0x60,
-  SOURCE_INTEGRATOR = 0x90,
+  SOURCE_UNIT_SHIFT = 5,
+  SOURCE_INSTANCE_MASK = 0x1f,
+  SOURCE_SEQUENCER = 0x0 << SOURCE_UNIT_SHIFT,
+  SOURCE_TRIGGER_QUEUE = 0x1 << SOURCE_UNIT_SHIFT,
+  SOURCE_ACQUIRE_QUEUE = 0x2 << SOURCE_UNIT_SHIFT,
+  SOURCE_INGRESS = 0x3 << SOURCE_UNIT_SHIFT,
+  SOURCE_TIMEBASE = 0x4 << SOURCE_UNIT_SHIFT,
+  SOURCE_BARRIER = 0x5 << SOURCE_UNIT_SHIFT,
+  SOURCE_LINK_RX = 0x6 << SOURCE_UNIT_SHIFT,
+  SOURCE_LINK_RX_CHANNEL = SOURCE_LINK_RX + 1,
+  SOURCE_LINK_TX = 0x7 << SOURCE_UNIT_SHIFT,
+  SOURCE_INTEGRATOR = 0x9 << SOURCE_UNIT_SHIFT,
 };
 
 enum : unsigned {
@@ -58,8 +63,19 @@ enum : unsigned {
   CAUSE_SYNC_MISSING = 0x31,
   CAUSE_BARRIER_BROKEN = 0x40,
   CAUSE_BARRIER_TIMEOUT = 0x41,
+  CAUSE_LINK_CRC = 0x50,
+  CAUSE_LINK_FRAMING = 0x51,
+  CAUSE_LINK_GAP = 0x52,
+  CAUSE_LINK_TX_DROP = 0x53,
+  CAUSE_LINK_VERSION = 0x54,
+  CAUSE_LINK_CHANNEL = 0x55,
   CAUSE_REFUSED = 0x60,
+  CAUSE_RETIRED = 0x61,
 };
+
+// Width of an error record's detail
+constexpr unsigned kErrorDetailBits = 43;
+constexpr uint64_t kErrorDetailMask = (uint64_t{1} << kErrorDetailBits) - 1;
 
 struct ResultRecord {
   unsigned type = 0;
@@ -71,16 +87,18 @@ struct ResultRecord {
   int32_t i = 0;
   int32_t q = 0;
   uint64_t open_time = 0;
-  unsigned tag() const { return (channel << 4) | serial; }
+  unsigned tag() const { return (channel << 4) | serial; }  // {channel 5, serial 4}
   std::string str() const;
 };
 
 struct ErrorRecord {
   unsigned type = 0;
-  unsigned source = 0;
+  unsigned source = 0;  // {unit, instance}
   unsigned cause = 0;
   uint64_t detail = 0;
   uint64_t timestamp = 0;
+  unsigned unit() const { return source >> SOURCE_UNIT_SHIFT; }
+  unsigned instance() const { return source & SOURCE_INSTANCE_MASK; }
   std::string str() const;
 };
 

@@ -19,18 +19,17 @@ constexpr unsigned kSequencers = kQubits;
 constexpr unsigned kTriggerPorts = kSequencers;
 constexpr unsigned kLanes = 6;
 
-// Released format: 4-bit channel and sequencer indices and 16-bit masks in
-// records, link entries, instructions and registers
-constexpr unsigned kFormatIndexBits = 4;
-constexpr unsigned kFormatMaskBits = 16;
+// Format version 2: 5-bit channel and sequencer indices and 32-bit masks in
+// records, link entries, instructions and registers, at every size
+constexpr unsigned kFormatVersion = 2;
+constexpr unsigned kFormatIndexBits = 5;
+constexpr unsigned kFormatMaskBits = 32;
 constexpr unsigned kFormatUnits = 1u << kFormatIndexBits;
 constexpr uint32_t kFormatIndexMask = kFormatUnits - 1;
-constexpr uint32_t kFormatMask = (uint32_t{1} << kFormatMaskBits) - 1;
+constexpr uint32_t kFormatMask = 0xffffffffu;
 
-// The 24-qubit chip needs the format with 5-bit indices and 32-bit masks
 static_assert(kQubits == 16 || kQubits == 24 || kQubits == 4, "KRK_QUBITS must be 16, 24 or 4");
-static_assert(kChannels <= kFormatUnits && kSequencers <= kFormatUnits,
-              "this size does not fit the released format's 4-bit indices");
+static_assert(kChannels <= kFormatUnits && kSequencers <= kFormatUnits, "the format names at most 32 units");
 
 // Masks of every channel and every sequencer of the build
 constexpr uint32_t kChannelMask = (uint32_t{1} << kChannels) - 1;
