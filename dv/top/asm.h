@@ -173,13 +173,14 @@ inline uint64_t frame_add_r(unsigned frame, unsigned rs) {
 }
 
 inline uint64_t arm(unsigned slot, unsigned kind, unsigned index, unsigned serial, int32_t offset) {
-  return opcode(OP_ARM) | field(slot, 57, 56) | field(kind, 55, 54) | field(index, 53, 50) | field(serial, 49, 46) |
+  return opcode(OP_ARM) | field(slot, 57, 56) | field(kind, 55, 54) | field(index, 53, 49) | field(serial, 48, 45) |
          field(static_cast<uint32_t>(offset), 31, 0);
 }
 
-inline uint64_t arm_parity(unsigned unit, unsigned slot, unsigned local_mask, unsigned remote_mask, int16_t offset) {
-  return opcode(OP_ARM_PARITY) | field(unit, 57, 56) | field(slot, 55, 54) | field(local_mask, 47, 32) |
-         field(remote_mask, 31, 16) | field(static_cast<uint16_t>(offset), 15, 0);
+// Local channel mask in rs and remote channel mask in rt, read at issue
+inline uint64_t arm_parity(unsigned unit, unsigned slot, unsigned rs, unsigned rt, int16_t offset) {
+  return opcode(OP_ARM_PARITY) | field(unit, 57, 56) | field(slot, 55, 54) | field(rs, 53, 50) | field(rt, 49, 46) |
+         field(static_cast<uint16_t>(offset), 15, 0);
 }
 
 inline uint64_t wait(unsigned slot, unsigned rd, unsigned default_state, uint32_t timeout) {
@@ -187,8 +188,9 @@ inline uint64_t wait(unsigned slot, unsigned rd, unsigned default_state, uint32_
          field(timeout, 31, 0);
 }
 
-inline uint64_t barrier(unsigned mask, unsigned rd, uint32_t timeout) {
-  return opcode(OP_BARRIER) | field(mask, 57, 42) | field(rd, 41, 38) | field(timeout, 31, 0);
+// Member mask in rs, read at issue
+inline uint64_t barrier(unsigned rs, unsigned rd, uint32_t timeout) {
+  return opcode(OP_BARRIER) | field(rs, 53, 50) | field(rd, 41, 38) | field(timeout, 31, 0);
 }
 
 // Even parity of each instruction byte, as stored beside the word

@@ -12,9 +12,9 @@ constexpr unsigned kBroken = 0x0b0;
 // delay holds the sequencer back with a WAIT that can only time out.
 as::Program member(unsigned lead, uint32_t mask, uint32_t timeout, unsigned delay = 0, unsigned offset = 400) {
   as::Program p;
-  p << as::advance(lead);
+  p << as::li(2, mask) << as::advance(lead);
   if (delay > 0) p << as::arm(3, as::LOCAL, 15, 15, 0) << as::wait(3, 8, 0, delay);
-  p << as::barrier(mask, 1, timeout) << as::play_if(1, 0, kReleased, 0x100, offset)
+  p << as::barrier(2, 1, timeout) << as::play_if(1, 0, kReleased, 0x100, offset)
     << as::play_if(1, 1, kBroken, 0x200, offset) << as::halt();
   return p;
 }
@@ -26,7 +26,7 @@ void expect_broken(Harness& tb, const std::vector<unsigned>& members, unsigned c
     check_sequencer(tb, s, what);
   }
   ErrorRecord record = tb.read_last_error();
-  tb.check(record.type == RECORD_ERROR && (record.source & 0xf0) == SOURCE_BARRIER && record.cause == cause,
+  tb.check(record.type == RECORD_ERROR && record.unit() == SOURCE_BARRIER >> SOURCE_UNIT_SHIFT && record.cause == cause,
            "%s: LAST_ERROR %s, expected a barrier record with cause 0x%02x", what.c_str(), record.str().c_str(), cause);
   tb.check(tb.read(KRK_WIN_GLOBAL + KRK_IRQ_STATUS) & KRK_IRQ_BARRIER, "%s: BARRIER cause not raised", what.c_str());
   tb.write(KRK_WIN_GLOBAL + KRK_IRQ_STATUS, KRK_IRQ_BARRIER);
@@ -94,7 +94,7 @@ KRK_TEST(barrier, false) {
   tb.tick(20);
   ErrorRecord record = tb.read_last_error();
   tb.check(record.source == SOURCE_BARRIER + 10 && record.cause == CAUSE_BARRIER_TIMEOUT,
-           "timeout: LAST_ERROR %s, expected source 0x5a cause 0x41", record.str().c_str());
+           "timeout: LAST_ERROR %s, expected the barrier of sequencer 10 with cause 0x41", record.str().c_str());
   wait_stopped(tb, 1u << 11, 8000);
   settle(tb, 1100);
   expect_broken(tb, {10, 11}, CAUSE_BARRIER_BROKEN, "timeout");

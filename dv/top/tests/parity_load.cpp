@@ -51,8 +51,8 @@ as::Program slot_program() {
 as::Program parity_program() {
   as::Program p;
   p << as::advance(kLead) << as::play(kWaveReadout, 0x4000) << as::acquire(kSerial, kLength, 0, kWindowOffset)
-    << as::advance(kWindowOffset) << as::wait(3, 15, 0, kArmDelay)
-    << as::arm_parity(0, 0, 1u << kParityChannel, 0, 0) << as::wait(0, 1, 2, kLength + kWaitMargin) << as::halt();
+    << as::advance(kWindowOffset) << as::li(2, 1u << kParityChannel) << as::wait(3, 15, 0, kArmDelay)
+    << as::arm_parity(0, 0, 2, 0, 0) << as::wait(0, 1, 2, kLength + kWaitMargin) << as::halt();
   return p;
 }
 

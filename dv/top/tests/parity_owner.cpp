@@ -23,10 +23,10 @@ as::Program member_program() {
 // The owner arms unit 0 over channels 1 and 2 for every round
 as::Program owner_program() {
   as::Program p;
-  p << as::advance(100);
+  p << as::li(15, 0x6) << as::advance(100);
   for (unsigned round = 0; round < kRounds; ++round) {
     unsigned rd = round + 1;
-    p << as::arm_parity(0, 0, 0x6, 0, static_cast<int16_t>(kWindowOffset)) << as::wait(0, rd, 3, 300)
+    p << as::arm_parity(0, 0, 15, 0, static_cast<int16_t>(kWindowOffset)) << as::wait(0, rd, 3, 300)
       << as::play_if(rd, 1, kWaveMark, 0x100 + round, 320) << as::play_if(rd, 0, kWaveMark, 0x200 + round, 320)
       << as::advance(kRoundSpacing);
   }
@@ -42,8 +42,8 @@ KRK_TEST(parity_owner, true) {
   setup_readout(tb, 2, 300.0);
   align(tb);
   tb.write(KRK_WIN_ROUTER + KRK_RT_PARITY_OWNER(0), KRK_RT_PARITY_OWNER_ENABLE | 0);
-  tb.expect_read(KRK_WIN_ROUTER + KRK_RT_PARITY_OWNER(0), 0x10, 0x1f, "PARITY_OWNER(0)");
-  tb.expect_read(KRK_WIN_ROUTER + KRK_RT_PARITY_OWNER(1), 0, 0x1f, "PARITY_OWNER(1) after reset");
+  tb.expect_read(KRK_WIN_ROUTER + KRK_RT_PARITY_OWNER(0), KRK_RT_PARITY_OWNER_ENABLE, 0xffffffff, "PARITY_OWNER(0)");
+  tb.expect_read(KRK_WIN_ROUTER + KRK_RT_PARITY_OWNER(1), 0, 0xffffffff, "PARITY_OWNER(1) after reset");
 
   // Rounds: (1, 0) gives 1, (1, 1) gives 0, (2, 1) gives 1 with erasure
   const unsigned states[kRounds][2] = {{1, 0}, {1, 1}, {2, 1}};
@@ -77,7 +77,8 @@ KRK_TEST(parity_owner, true) {
   for (const auto& [sequencer, unit] : intruders) {
     tb.progress("ARM_PARITY of unit %u by sequencer %u", unit, sequencer);
     as::Program p;
-    p << as::advance(100) << as::play(kWaveMark, 0x300, 0, 200) << as::arm_parity(unit, 0, 0x2, 0, 0) << as::halt();
+    p << as::li(15, 0x2) << as::advance(100) << as::play(kWaveMark, 0x300, 0, 200) << as::arm_parity(unit, 0, 15, 0, 0)
+      << as::halt();
     tb.load_program(sequencer, p.words());
     start(tb, 1u << sequencer);
     wait_stopped(tb, 1u << sequencer, 1000);
@@ -87,7 +88,7 @@ KRK_TEST(parity_owner, true) {
              "intruder %u: STATUS 0x%08x, expected halted as not owner", sequencer, status);
     ErrorRecord record = tb.read_last_error();
     tb.check(record.source == SOURCE_SEQUENCER + sequencer && record.cause == CAUSE_NOT_OWNER &&
-                 record.detail == ((uint64_t{as::OP_ARM_PARITY} << 12) | 2),
+                 record.detail == ((uint64_t{as::OP_ARM_PARITY} << 12) | 3),
              "intruder %u: LAST_ERROR %s", sequencer, record.str().c_str());
     check_sequencer(tb, sequencer, "intruder");
   }

@@ -45,12 +45,12 @@ as::Program member_program(unsigned member) {
 // and branch on the timeout flag before playing the parity
 as::Program owner_program() {
   as::Program p;
-  p << as::advance(100);
+  p << as::li(15, kRemoteMask) << as::advance(100);
   for (unsigned round = 0; round < kRounds; ++round) {
     unsigned rd = round + 1;
     std::string timeout = "timeout" + std::to_string(round);
     std::string next = "next" + std::to_string(round);
-    p << as::arm_parity(0, 0, 0, kRemoteMask, static_cast<int16_t>(kWindowOffset)) << as::advance(kLastWindowEnd)
+    p << as::arm_parity(0, 0, 0, 15, static_cast<int16_t>(kWindowOffset)) << as::advance(kLastWindowEnd)
       << as::wait(0, rd, kDefaultState, kWaitTimeout);
     p.emit(as::branch_mask(true, rd, FLAG_TIMEOUT << 2, FLAG_TIMEOUT << 2, 0), timeout);
     p << as::play_if(rd, 1, kWaveMark, 0x100 + round, kMarkOffset)
