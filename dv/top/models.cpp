@@ -594,7 +594,9 @@ void LinkPort::start_packet(uint64_t cycle, uint64_t header) {
   unsigned count = (header >> 40) & 0xff;
   uint16_t sequence = static_cast<uint16_t>(header >> 48);
   unsigned drops = (header >> 32) & 0xff;
-  if ((header & 0xFFFFFFFFull) != 0) report(format("header bits 31:0 not zero in cycle %llu", cycle));
+  unsigned version = (header >> 24) & 0xff;
+  if (version != kFormatVersion) report(format("header version %llu in cycle %llu", version, cycle));
+  if ((header & 0xFFFFFFull) != 0) report(format("header bits 23:0 not zero in cycle %llu", cycle));
   if (count == 0 || count > model::kLinkMaxResults) {
     report(format("header count %llu in cycle %llu", count, cycle));
     return;
@@ -655,8 +657,9 @@ void LinkPort::end_packet(uint64_t cycle) {
     if (n >= expected.size()) continue;
     const model::LinkExport& result = expected[n];
     unsigned mask = 0x3f & ~model::result_to_entry_flags(result.flags_uncertain);
-    uint64_t open_difference = (entry.open_low - result.open_time) & 0xffff;
-    bool open_ok = open_difference <= result.open_slack || 0x10000 - open_difference <= result.open_slack;
+    uint64_t open_difference = (entry.open_low - result.open_time) & model::kLinkTimeMask;
+    bool open_ok = open_difference <= result.open_slack ||
+                   model::kLinkTimeMask + 1 - open_difference <= result.open_slack;
     bool ok = entry.channel == result.channel && entry.serial == result.serial &&
               (!result.state_certain || entry.state == result.state) &&
               ((entry.flags ^ model::result_to_entry_flags(result.flags)) & mask) == 0 && open_ok;
@@ -665,7 +668,7 @@ void LinkPort::end_packet(uint64_t cycle) {
       std::snprintf(text, sizeof text, "packet %u entry %u is %s, expected channel %u serial %u state %u flags 0x%02x "
                     "open 0x%04llx", packet.sequence, n, entry.str().c_str(), result.channel, result.serial,
                     result.state, model::result_to_entry_flags(result.flags),
-                    static_cast<unsigned long long>(result.open_time & 0xffff));
+                    static_cast<unsigned long long>(result.open_time & model::kLinkTimeMask));
       report(text);
     }
   }

@@ -48,23 +48,6 @@ uint64_t start_windows(Harness& tb, uint32_t mask, const WindowPlan& plan) {
   return tests::start(tb, mask, 200);
 }
 
-namespace {
-
-// CRC-16 with polynomial 0x1021 from 0xFFFF, most significant bit first
-uint16_t link_crc(const std::vector<uint64_t>& words) {
-  uint16_t crc = 0xFFFF;
-  for (uint64_t word : words) {
-    for (int bit = 63; bit >= 0; --bit) {
-      bool feedback = (((word >> bit) & 1) != 0) != ((crc & 0x8000) != 0);
-      crc = static_cast<uint16_t>(crc << 1);
-      if (feedback) crc ^= 0x1021;
-    }
-  }
-  return crc;
-}
-
-}  // namespace
-
 LinkPeer::LinkPeer(Harness& tb, RingReader& ring) : tb_(tb), ring_(ring) {
   tb.write(KRK_WIN_LINK + KRK_LK_RX_CTRL, KRK_LK_RX_CTRL_ENABLE);
   tb.link_source = [this](LinkSignals& link, uint64_t cycle) { drive(link, cycle); };
@@ -79,7 +62,7 @@ void LinkPeer::send(uint32_t mask, unsigned packets) {
 
 void LinkPeer::build() {
   // Entries with random serials, states and flags, opened a while ago
-  std::vector<uint32_t> entries;
+  std::vector<model::LinkEntry> entries;
   in_flight_.clear();
   uint64_t now = tb_.ts();
   for (unsigned channel = 0; channel < kChannels; ++channel) {
@@ -93,20 +76,18 @@ void LinkPeer::build() {
     result.open_time = now - 200 - tb_.rng()() % 800;
     result.iq_checked = false;
     in_flight_.push_back(result);
-    entries.push_back((channel << 28) | (result.serial << 24) | (result.state << 22) | (entry_flags << 16) |
-                      static_cast<uint32_t>(result.open_time & 0xffff));
+    model::LinkEntry entry;
+    entry.channel = channel;
+    entry.serial = result.serial;
+    entry.state = result.state;
+    entry.flags = entry_flags;
+    entry.open_low = static_cast<unsigned>(result.open_time & model::kLinkTimeMask);
+    entries.push_back(entry);
   }
 
   // Header, result words and trailer
-  std::vector<uint64_t> words;
-  words.push_back((uint64_t{sequence_++} << 48) | (uint64_t{entries.size()} << 40));
-  for (size_t n = 0; n < entries.size(); n += 2) {
-    uint64_t second = n + 1 < entries.size() ? entries[n + 1] : 0;
-    words.push_back((uint64_t{entries[n]} << 32) | second);
-  }
-  uint16_t crc = link_crc(words);
-  for (size_t n = 0; n < words.size(); ++n) words_.push_back(Word{words[n], n == 0, false});
-  words_.push_back(Word{crc, false, true});
+  std::vector<uint64_t> words = model::link_packet(sequence_++, entries);
+  for (size_t n = 0; n < words.size(); ++n) words_.push_back(Word{words[n], n == 0, n + 1 == words.size()});
   --packets_;
 }
 

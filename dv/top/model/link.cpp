@@ -11,64 +11,11 @@
 
 namespace krk::model {
 
-uint16_t link_crc(const std::vector<uint64_t>& words) {
-  uint16_t crc = 0xFFFF;
-  for (uint64_t word : words) {
-    for (int bit = 63; bit >= 0; --bit) {
-      bool in = (word >> bit) & 1;
-      bool top = (crc >> 15) & 1;
-      crc = static_cast<uint16_t>(crc << 1);
-      if (in != top) crc ^= 0x1021;
-    }
-  }
-  return crc;
-}
-
-uint32_t LinkEntry::encode() const {
-  return (uint32_t{channel & kFormatIndexMask} << 28) | (uint32_t{serial & 15} << 24) | (uint32_t{state & 3} << 22) |
-         (uint32_t{flags & 0x3f} << 16) | (open_low & 0xffff);
-}
-
-LinkEntry LinkEntry::decode(uint32_t word) {
-  LinkEntry entry;
-  entry.channel = (word >> 28) & kFormatIndexMask;
-  entry.serial = (word >> 24) & 15;
-  entry.state = (word >> 22) & 3;
-  entry.flags = (word >> 16) & 0x3f;
-  entry.open_low = word & 0xffff;
-  return entry;
-}
-
 std::string LinkEntry::str() const {
   char text[96];
   std::snprintf(text, sizeof text, "channel %u serial %u state %u flags 0x%02x open 0x%04x", channel, serial, state,
                 flags, open_low);
   return text;
-}
-
-uint32_t entry_to_result_flags(unsigned entry_flags) {
-  uint32_t flags = entry_flags & 0x1f;
-  if (entry_flags & 0x20) flags |= FLAG_CLIP;
-  return flags;
-}
-
-unsigned result_to_entry_flags(uint32_t result_flags) {
-  unsigned flags = result_flags & 0x1f;
-  if (result_flags & FLAG_CLIP) flags |= 0x20;
-  return flags;
-}
-
-std::vector<uint64_t> link_packet(uint16_t sequence, const std::vector<LinkEntry>& entries, unsigned drops) {
-  std::vector<uint64_t> words;
-  words.push_back((uint64_t{sequence} << 48) | (uint64_t{entries.size() & 0xff} << 40) |
-                  (uint64_t{std::min(drops, kLinkDropMax)} << 32));
-  for (size_t n = 0; n < entries.size(); n += 2) {
-    uint64_t high = entries[n].encode();
-    uint64_t low = n + 1 < entries.size() ? entries[n + 1].encode() : 0;
-    words.push_back((high << 32) | low);
-  }
-  words.push_back(link_crc(words));
-  return words;
 }
 
 // Transmitter. A result that reaches the wait units in cycle c reached the
@@ -159,7 +106,7 @@ void Chip::Impl::step_link_tx() {
   if (drops > 0) {
     link.counters.tx_drops = saturating_increment(link.counters.tx_drops, drops);
     link.header_drops = saturating_increment(link.header_drops, drops);
-    raise_error(kSourceLinkTx, kCauseLinkDrop, dropped, 0xffff);
+    raise_error(SOURCE_LINK_TX, CAUSE_LINK_TX_DROP, dropped);
     raise_irq(kIrqLink);
     note("link: transmitter drops the results of channels " + std::to_string(dropped));
   }
@@ -181,7 +128,7 @@ void Chip::Impl::link_error(unsigned cause, uint64_t detail, uint64_t mask) {
 
 void Chip::Impl::link_framing_error(unsigned words) {
   link.counters.framing_errors = saturating_increment(link.counters.framing_errors);
-  link_error(kCauseLinkFraming, words, 0xffff);
+  link_error(CAUSE_LINK_FRAMING, words, 0xffff);
   link.discard = true;
 }
 
@@ -191,13 +138,22 @@ void Chip::Impl::link_packet_end() {
   std::vector<uint64_t> covered(words.begin(), words.end() - 1);
   if ((words.back() & 0xffff) != link_crc(covered)) {
     link.counters.crc_errors = saturating_increment(link.counters.crc_errors);
-    link_error(kCauseLinkCrc, sequence, 0xffff);
+    link_error(CAUSE_LINK_CRC, sequence, 0xffff);
     note("link: CRC error in packet " + std::to_string(sequence));
     return;
   }
 
-  // A good CRC with two entries of one channel, or an entry of a channel that
-  // the size lacks, is a framing error
+  // Drop a packet of another version whole and keep the expectation, so that
+  // the next good packet is a gap
+  unsigned version = (words[0] >> 24) & 0xff;
+  if (version != kFormatVersion) {
+    link.counters.version_errors = saturating_increment(link.counters.version_errors);
+    link_error(CAUSE_LINK_VERSION, (uint64_t{version} << 16) | sequence, 0xffffff);
+    note("link: packet " + std::to_string(sequence) + " of format version " + std::to_string(version));
+    return;
+  }
+
+  // Reject two entries of one channel
   unsigned count = (words[0] >> 40) & 0xff;
   std::vector<LinkEntry> entries;
   uint32_t channels_seen = 0;
@@ -205,15 +161,37 @@ void Chip::Impl::link_packet_end() {
   for (unsigned n = 0; n < count; ++n) {
     uint64_t pair = words[1 + n / 2];
     LinkEntry entry = LinkEntry::decode(static_cast<uint32_t>(n % 2 == 0 ? pair >> 32 : pair));
-    repeated |= ((channels_seen >> entry.channel) & 1) || entry.channel >= kChannels;
+    repeated |= (channels_seen >> entry.channel) & 1;
     channels_seen |= 1u << entry.channel;
     entries.push_back(entry);
   }
   if (repeated) {
     link_framing_error(static_cast<unsigned>(words.size()));
-    note("link: two entries of one channel, or an absent one, in packet " + std::to_string(sequence));
+    note("link: two entries of one channel in packet " + std::to_string(sequence));
     return;
   }
+
+  // Drop the entries of channels that the receiver lacks
+  unsigned absent = 0;
+  unsigned lowest = kFormatUnits;
+  std::vector<LinkEntry> kept_entries;
+  for (const LinkEntry& entry : entries) {
+    if (entry.channel < kChannels) {
+      kept_entries.push_back(entry);
+      continue;
+    }
+    ++absent;
+    lowest = std::min(lowest, entry.channel);
+  }
+  if (absent > 0) {
+    link.counters.channel_drops = saturating_increment(link.counters.channel_drops, absent);
+    uint64_t detail = (uint64_t{absent} << 32) | (uint64_t{lowest} << 24) | sequence;
+    raise_error(SOURCE_LINK_RX_CHANNEL, CAUSE_LINK_CHANNEL, detail, (uint64_t{0x1f} << 32) | (0x1f << 24) | 0xffff);
+    raise_irq(kIrqLink);
+    note("link: " + std::to_string(absent) + " entries of absent channels from " + std::to_string(lowest) +
+         " in packet " + std::to_string(sequence));
+  }
+  entries.swap(kept_entries);
 
   // Good packet, with or without a gap before it. Results that the peer's
   // transmitter dropped count as one gap with a skipped sequence number.
@@ -223,12 +201,12 @@ void Chip::Impl::link_packet_end() {
   bool skipped = counters.expectation && sequence != counters.rx_sequence;
   bool gap = skipped || peer_drops != 0;
   if (gap) {
-    // Without an expectation the expected field of the detail is not fixed
-    uint64_t mask = counters.expectation ? 0xffffffff : 0xffff;
+    uint16_t expected = counters.expectation ? counters.rx_sequence : sequence;
     counters.gaps = saturating_increment(counters.gaps);
-    link_error(kCauseLinkGap, (uint64_t{counters.rx_sequence} << 16) | sequence, mask);
-    note("link: gap, expected " + std::to_string(counters.rx_sequence) + ", received " + std::to_string(sequence) +
-         ", " + std::to_string(peer_drops) + " results dropped by the peer");
+    link_error(CAUSE_LINK_GAP, (uint64_t{peer_drops} << 32) | (uint64_t{expected} << 16) | sequence,
+               0xffffffffffull);
+    note("link: gap, expected " + std::to_string(expected) + ", received " + std::to_string(sequence) + ", " +
+         std::to_string(peer_drops) + " results dropped by the peer");
   }
   counters.expectation = true;
   counters.rx_sequence = static_cast<uint16_t>(sequence + 1);
@@ -242,11 +220,22 @@ void Chip::Impl::link_packet_end() {
     release.serial = entry.serial;
     release.state = entry.state;
     release.flags = entry_to_result_flags(entry.flags) | FLAG_REMOTE;
-    release.open_cycle = now - ((now - entry.open_low) & 0xffff);
+    release.open_cycle = now - ((now - entry.open_low) & kLinkTimeMask);
     release.trailer = cycle;
     release.cycle = cycle + kLinkReleaseDelay;
     release.sequence = sequence;
     release.gap = gap && n == 0;
+    link.pending.push_back(release);
+  }
+
+  // Carry the gap of a packet whose every entry was dropped to the router
+  if (gap && entries.empty()) {
+    RemoteRelease release;
+    release.trailer = cycle;
+    release.cycle = cycle + kLinkReleaseDelay;
+    release.sequence = sequence;
+    release.gap = true;
+    release.carries_result = false;
     link.pending.push_back(release);
   }
 }
@@ -301,7 +290,7 @@ void Chip::Impl::step_link_rx(const PortInputs& inputs) {
   while (!link.pending.empty() && link.pending.front().cycle <= cycle) {
     RemoteRelease release = link.pending.front();
     link.pending.pop_front();
-    release_remote(release);
+    if (release.carries_result) release_remote(release);
   }
 
   // A disabled or held receiver ignores its port and keeps no expectation
@@ -385,6 +374,8 @@ void Chip::Impl::link_host_write(uint32_t offset, uint32_t data) {
     case KRK_LK_RX_CRC_ERROR_COUNT: link.counters.crc_errors = 0; break;
     case KRK_LK_RX_FRAMING_ERROR_COUNT: link.counters.framing_errors = 0; break;
     case KRK_LK_RX_GAP_COUNT: link.counters.gaps = 0; break;
+    case KRK_LK_RX_VERSION_ERROR_COUNT: link.counters.version_errors = 0; break;
+    case KRK_LK_RX_CHANNEL_DROP_COUNT: link.counters.channel_drops = 0; break;
     default: break;
   }
 }

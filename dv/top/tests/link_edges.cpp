@@ -255,7 +255,7 @@ void expect_receiver_records(Harness& drive, const std::vector<std::pair<unsigne
   drive.check(found.size() == expected.size(), "%zu receiver records on the ring, expected %zu", found.size(),
               expected.size());
   for (size_t n = 0; n < std::min(found.size(), expected.size()); ++n) {
-    uint64_t detail = found[n].detail & (found[n].cause == model::kCauseLinkGap ? 0xffffffffff : 0xffff);
+    uint64_t detail = found[n].detail & (found[n].cause == CAUSE_LINK_GAP ? 0xffffffffff : 0xffff);
     drive.check(found[n].cause == expected[n].first && detail == expected[n].second,
                 "receiver record %zu: %s, expected cause 0x%02x detail 0x%llx", n, found[n].str().c_str(),
                 expected[n].first, static_cast<unsigned long long>(expected[n].second));
@@ -353,8 +353,8 @@ KRK_TWO_CHIP_TEST(link_tx_reset_after) {
   drive.check(drive_counter(drive, KRK_LK_RX_FRAMING_ERROR_COUNT) == 1 &&
                   drive_counter(drive, KRK_LK_RX_GAP_COUNT) == 1,
               "the receiver must count the cut packet as one framing error and the packet after it as one gap");
-  expect_receiver_records(drive, {{model::kCauseLinkFraming, 5},
-                                  {model::kCauseLinkGap, (uint64_t{cut_sequence} << 16) | (cut_sequence + 1)}});
+  expect_receiver_records(drive, {{CAUSE_LINK_FRAMING, 5},
+                                  {CAUSE_LINK_GAP, (uint64_t{cut_sequence} << 16) | (cut_sequence + 1)}});
 }
 
 // Transmitter enable cleared with a packet on the port, at its trailer and
@@ -477,7 +477,7 @@ KRK_TWO_CHIP_TEST(link_rx_reset_packet) {
   drive.check(drive_counter(drive, KRK_LK_RX_GAP_COUNT) == 0 &&
                   drive_counter(drive, KRK_LK_RX_FRAMING_ERROR_COUNT) == 1,
               "the receiver must count no gap and one framing error for the stray words");
-  expect_receiver_records(drive, {{model::kCauseLinkFraming, 0}});
+  expect_receiver_records(drive, {{CAUSE_LINK_FRAMING, 0}});
 }
 
 // Receiver software reset released one cycle before, in and one cycle after
@@ -519,7 +519,7 @@ KRK_TWO_CHIP_TEST(link_rx_header_after) {
   drive.check(drive_counter(drive, KRK_LK_RX_GAP_COUNT) == 0 &&
                   drive_counter(drive, KRK_LK_RX_FRAMING_ERROR_COUNT) == 1,
               "the receiver must count no gap and one framing error for the packet without its header");
-  expect_receiver_records(drive, {{model::kCauseLinkFraming, 0}});
+  expect_receiver_records(drive, {{CAUSE_LINK_FRAMING, 0}});
 }
 
 }  // namespace krk::tests

@@ -77,7 +77,7 @@ void run(Harness& full, const std::vector<Case>& cases, bool extra) {
       entry.channel = 15;
       entry.serial = 15;
       entry.state = 1;
-      entry.open_low = static_cast<unsigned>(now - 400) & 0xffff;
+      entry.open_low = static_cast<unsigned>(now - 400) & model::kLinkTimeMask;
       uint16_t sequence = full.peer().model.link_counters().rx_sequence;
       std::vector<uint64_t> cut = model::link_packet(sequence, {entry});
       cut.pop_back();

@@ -91,7 +91,7 @@ KRK_TWO_CHIP_TEST(link_resets) {
   entry.channel = 15;
   entry.serial = 15;
   entry.state = 1;
-  entry.open_low = static_cast<unsigned>(drive.ts() - 300) & 0xffff;
+  entry.open_low = static_cast<unsigned>(drive.ts() - 300) & model::kLinkTimeMask;
   full.bench().channel().inject_packet(model::link_packet(0x4321, {entry}));
   uint32_t rx_count = 0;
   resp = drive.read_resp(link_reg(KRK_LK_RX_PACKET_COUNT), &rx_count);

@@ -70,7 +70,7 @@ KRK_TEST(link_rx_drops, false) {
     entry.channel = 0;
     entry.serial = packet.serial;
     entry.state = state;
-    entry.open_low = static_cast<unsigned>(tb.ts() - 100) & 0xffff;
+    entry.open_low = static_cast<unsigned>(tb.ts() - 100) & model::kLinkTimeMask;
     std::vector<uint64_t> words = model::link_packet(packet.sequence, {entry}, packet.drops);
     if (packet.corrupt) words.back() ^= 1;
     std::vector<LinkSignals> signals;
@@ -113,10 +113,10 @@ KRK_TEST(link_rx_drops, false) {
   tb.expect_read(link_reg(KRK_LK_RX_SEQUENCE), KRK_LK_RX_SEQUENCE_EXPECTED | 9, 0x1ffff, "RX_SEQUENCE");
 
   // Link records on the ring, in order
-  const std::pair<unsigned, uint64_t> records[] = {{model::kCauseLinkGap, (1u << 16) | 1},
-                                                   {model::kCauseLinkGap, (2u << 16) | 5},
-                                                   {model::kCauseLinkCrc, 7},
-                                                   {model::kCauseLinkGap, (7u << 16) | 8}};
+  const std::pair<unsigned, uint64_t> records[] = {{CAUSE_LINK_GAP, (1u << 16) | 1},
+                                                   {CAUSE_LINK_GAP, (2u << 16) | 5},
+                                                   {CAUSE_LINK_CRC, 7},
+                                                   {CAUSE_LINK_GAP, (7u << 16) | 8}};
   std::vector<ErrorRecord> found;
   for (const Beat& beat : tb.dma_memory.records()) {
     if (((beat[3] >> 28) & 7) != RECORD_ERROR) continue;
@@ -126,7 +126,7 @@ KRK_TEST(link_rx_drops, false) {
   tb.check(found.size() == std::size(records), "%zu link records on the ring, expected %zu", found.size(),
            std::size(records));
   for (size_t n = 0; n < std::min(found.size(), std::size(records)); ++n) {
-    uint64_t detail = found[n].detail & (found[n].cause == model::kCauseLinkGap ? 0xffffffff : 0xffff);
+    uint64_t detail = found[n].detail & (found[n].cause == CAUSE_LINK_GAP ? 0xffffffff : 0xffff);
     tb.check(found[n].cause == records[n].first && detail == records[n].second,
              "link record %zu: %s, expected cause 0x%02x detail 0x%08llx", n, found[n].str().c_str(), records[n].first,
              static_cast<unsigned long long>(records[n].second));

@@ -209,18 +209,18 @@ KRK_TWO_CHIP_TEST(link_tx_drop) {
   full.check(drop_count == dropped, "TX_DROP_COUNT %u, %u results missing from the packets", drop_count, dropped);
   std::vector<model::ExpectedError> expected_records;
   for (const model::ExpectedError& record : full.model.take_errors()) {
-    if (record.source == model::kSourceLinkTx) expected_records.push_back(record);
+    if (record.source == SOURCE_LINK_TX) expected_records.push_back(record);
   }
-  std::vector<ErrorRecord> records = ring_records(full, model::kSourceLinkTx);
+  std::vector<ErrorRecord> records = ring_records(full, SOURCE_LINK_TX);
   full.check(records.size() == expected_records.size(), "%zu drop records in the ring, the model expects %zu",
              records.size(), expected_records.size());
   unsigned recorded = 0;
   for (size_t n = 0; n < std::min(records.size(), expected_records.size()); ++n) {
     const ErrorRecord& record = records[n];
-    uint32_t mask = static_cast<uint32_t>(record.detail & 0xffff);
-    full.check(record.cause == model::kCauseLinkDrop && mask == expected_records[n].detail,
+    uint32_t mask = static_cast<uint32_t>(record.detail & 0xffffffff);
+    full.check(record.cause == CAUSE_LINK_TX_DROP && mask == expected_records[n].detail,
                "drop record %zu: %s, expected cause 0x%02x mask 0x%04llx", n, record.str().c_str(),
-               model::kCauseLinkDrop, static_cast<unsigned long long>(expected_records[n].detail));
+               CAUSE_LINK_TX_DROP, static_cast<unsigned long long>(expected_records[n].detail));
     full.check((mask & ~full_mask) == 0 && mask != 0, "drop record %zu names channels 0x%04x", n, mask);
     uint64_t raised = full.model.ts_at(expected_records[n].cycle);
     full.check(record.timestamp == raised, "drop record %zu carries timestamp %llu, raised in the cycle of %llu", n,
@@ -261,7 +261,7 @@ KRK_TWO_CHIP_TEST(link_tx_drop) {
   for (const ErrorRecord& record : gap_records) {
     unsigned expected_sequence = (record.detail >> 16) & 0xffff;
     unsigned received = record.detail & 0xffff;
-    full.check(record.cause == model::kCauseLinkGap && expected_sequence == received,
+    full.check(record.cause == CAUSE_LINK_GAP && expected_sequence == received,
                "drive-only ring: %s, expected a gap record without a skipped sequence number", record.str().c_str());
   }
   uint32_t drive_irq = drive.read(KRK_WIN_GLOBAL + KRK_IRQ_STATUS);

@@ -177,8 +177,8 @@ std::vector<Trigger> decisions(const Harness& chip, unsigned port) {
 // time, or null when no packet carried it
 const Crossing* find_crossing(const std::vector<Crossing>& crossings, size_t* next, const model::Result& result) {
   for (size_t n = *next; n < crossings.size(); ++n) {
-    uint32_t distance = (crossings[n].open_low - static_cast<uint32_t>(result.open_time)) & 0xffff;
-    if (distance <= result.open_time_slack || 0x10000 - distance <= result.open_time_slack) {
+    uint32_t distance = (crossings[n].open_low - static_cast<uint32_t>(result.open_time)) & model::kLinkTimeMask;
+    if (distance <= result.open_time_slack || model::kLinkTimeMask + 1 - distance <= result.open_time_slack) {
       *next = n + 1;
       return &crossings[n];
     }

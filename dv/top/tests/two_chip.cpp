@@ -66,6 +66,8 @@ void check_receiver(Harness& drive, const std::string& what) {
       {KRK_LK_RX_CRC_ERROR_COUNT, "RX_CRC_ERROR_COUNT", expected.crc_errors},
       {KRK_LK_RX_FRAMING_ERROR_COUNT, "RX_FRAMING_ERROR_COUNT", expected.framing_errors},
       {KRK_LK_RX_GAP_COUNT, "RX_GAP_COUNT", expected.gaps},
+      {KRK_LK_RX_VERSION_ERROR_COUNT, "RX_VERSION_ERROR_COUNT", expected.version_errors},
+      {KRK_LK_RX_CHANNEL_DROP_COUNT, "RX_CHANNEL_DROP_COUNT", expected.channel_drops},
   };
   for (const Counter& counter : counters) {
     uint32_t value = drive.read(link_reg(counter.offset));
