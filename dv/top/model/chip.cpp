@@ -39,8 +39,10 @@ std::string Result::str() const {
 
 std::string ExpectedError::str() const {
   char text[160];
-  std::snprintf(text, sizeof text, "source 0x%02x cause 0x%02x detail 0x%011llx (mask 0x%011llx) cycle %llu", source,
-                cause, static_cast<unsigned long long>(detail), static_cast<unsigned long long>(detail_mask & ((uint64_t{1} << 44) - 1)),
+  std::snprintf(text, sizeof text, "source %u.%u cause 0x%02x detail 0x%011llx (mask 0x%011llx) cycle %llu",
+                source >> SOURCE_UNIT_SHIFT, source & SOURCE_INSTANCE_MASK, cause,
+                static_cast<unsigned long long>(detail),
+                static_cast<unsigned long long>(detail_mask & kErrorDetailMask),
                 static_cast<unsigned long long>(cycle));
   return text;
 }
@@ -81,7 +83,7 @@ void Chip::Impl::raise_error(unsigned source, unsigned cause, uint64_t detail, u
   ExpectedError record;
   record.source = source;
   record.cause = cause;
-  record.detail = detail & ((uint64_t{1} << 44) - 1);
+  record.detail = detail & kErrorDetailMask;
   record.detail_mask = detail_mask;
   record.cycle = cycle;
   collector.count++;
@@ -434,7 +436,8 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
           n.phase = data;
           n.known = false;
           break;
-        case KRK_NCO_CTRL: n.feedline = data & 1; break;
+        // Bit 1 exists only with three feedlines
+        case KRK_NCO_CTRL: n.feedline = data & (kFeedlines > 2 ? KRK_NCO_CTRL_FEEDLINE_MASK : 1u); break;
         default: break;
       }
       break;
@@ -465,7 +468,7 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
       if (offset < 4 * kParityUnits) {
         ParityUnit& unit = parity[offset / 4];
         unit.bound = data & KRK_RT_PARITY_OWNER_ENABLE;
-        unit.owner = data & kFormatIndexMask;
+        unit.owner = data & KRK_RT_PARITY_OWNER_SEQUENCER_MASK;
       }
       break;
     default:

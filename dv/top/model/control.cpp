@@ -987,21 +987,28 @@ void Chip::Impl::execute(Sequencer& s) {
     case OP_ARM: {
       unsigned kind = static_cast<unsigned>(bits(word, 55, 54));
       // A source channel that the size lacks is illegal as well
-      unsigned source = static_cast<unsigned>(bits(word, 53, 50));
+      unsigned source = static_cast<unsigned>(bits(word, 53, 49));
       bool absent = (kind == LOCAL || kind == REMOTE) && source >= kChannels;
       if (kind == 3 || absent) {
         halt(s, CAUSE_ILLEGAL, op);
         return;
       }
       uint32_t not_before = static_cast<uint32_t>(s.cursor) + static_cast<uint32_t>(bits(word, 31, 0));
-      arm_slot(s, static_cast<unsigned>(bits(word, 57, 56)), kind, source, static_cast<unsigned>(bits(word, 49, 46)),
+      arm_slot(s, static_cast<unsigned>(bits(word, 57, 56)), kind, source, static_cast<unsigned>(bits(word, 48, 45)),
                not_before);
       break;
     }
     case OP_ARM_PARITY: {
       unsigned u = static_cast<unsigned>(bits(word, 57, 56));
       ParityUnit& unit = parity[u];
-      uint32_t absent_bits = static_cast<uint32_t>(bits(word, 47, 16)) & ~((kChannelMask << 16) | kChannelMask);
+      unsigned rs = static_cast<unsigned>(bits(word, 53, 50));
+      unsigned rt = static_cast<unsigned>(bits(word, 49, 46));
+      if ((unknown_bits(s, rs) | unknown_bits(s, rt)) != 0) {
+        fail(where(s) + ": ARM_PARITY with a mask register the model cannot fix");
+      }
+      uint32_t local_mask = reg(s, rs);
+      uint32_t remote_mask = reg(s, rt);
+      uint32_t absent_bits = (local_mask | remote_mask) & ~kChannelMask;
       bool owner = unit.bound && unit.owner == s.index;
       if (!owner && absent_bits != 0) fail(where(s) + ": ARM_PARITY both not owned and naming an absent channel");
       if (!owner) {
@@ -1015,8 +1022,8 @@ void Chip::Impl::execute(Sequencer& s) {
       int16_t offset = static_cast<int16_t>(bits(word, 15, 0));
       uint32_t not_before = static_cast<uint32_t>(s.cursor) + static_cast<uint32_t>(static_cast<int32_t>(offset));
       unit.armed = true;
-      unit.local_mask = static_cast<uint32_t>(bits(word, 47, 32));
-      unit.remote_mask = static_cast<uint32_t>(bits(word, 31, 16));
+      unit.local_mask = local_mask;
+      unit.remote_mask = remote_mask;
       unit.not_before = not_before;
       unit.epoch = timebase.epoch;
       unit.arrived = 0;
@@ -1053,19 +1060,23 @@ void Chip::Impl::execute(Sequencer& s) {
       s.pc = next_pc;
       check_wait(s);
       return;
-    case OP_BARRIER:
-      if (bits(word, 57, 42) & ~kSequencerMask) {
+    case OP_BARRIER: {
+      unsigned rs = static_cast<unsigned>(bits(word, 53, 50));
+      if (unknown_bits(s, rs) != 0) fail(where(s) + ": BARRIER with a mask register the model cannot fix");
+      uint32_t mask = reg(s, rs);
+      if (mask & ~kSequencerMask) {
         halt(s, CAUSE_ILLEGAL, op);
         return;
       }
       s.state = SEQ_BARRIER;
-      s.barrier_mask = static_cast<uint32_t>(bits(word, 57, 42));
+      s.barrier_mask = mask;
       s.barrier_rd = static_cast<unsigned>(bits(word, 41, 38));
       s.barrier_arrival = issue_first;
       s.barrier_arrival_last = issue_last;
       s.barrier_timeout_ts = static_cast<uint32_t>(timebase.at(issue_first)) + static_cast<uint32_t>(bits(word, 31, 0));
       s.pc = next_pc;
       return;
+    }
     default:
       halt(s, CAUSE_ILLEGAL, op);
       return;

@@ -30,10 +30,8 @@ constexpr unsigned kStartToExecute = 3;
 // cancel port, since its wait for the push buffers is not modelled
 constexpr unsigned kCancelSpread = 8;
 
-// Loads a result may see before it qualifies for nothing, and the cause of
-// an acquire retired by a load
+// Loads a result may see before it qualifies for nothing
 constexpr unsigned kLoadLimit = 4;
-constexpr unsigned kCauseRetired = 0x61;
 
 // Cycles around the integrator's own take and leave cycles that the model,
 // working at port timing, cannot place exactly

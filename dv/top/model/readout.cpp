@@ -290,7 +290,7 @@ void Chip::Impl::retire_held(unsigned channel) {
     if (acquire.late) window.flags_uncertain |= FLAG_LATE;
     window.ready_cycle = cycle;
     window.ready_cycle_last = cycle + 12;
-    raise_error(SOURCE_INTEGRATOR + channel, kCauseRetired, (uint64_t{acquire.serial} << 32) | acquire.deadline);
+    raise_error(SOURCE_INTEGRATOR + channel, CAUSE_RETIRED, (uint64_t{acquire.serial} << 32) | acquire.deadline);
     note(name + " is retired by the load");
   }
 
@@ -372,7 +372,7 @@ void Chip::Impl::retire_held(unsigned channel) {
   window.ready_cycle_last = cycle + 12;
   c.refused_count = saturating_increment(c.refused_count);
   c.held.push_back(window);
-  raise_error(SOURCE_INTEGRATOR + channel, kCauseRetired, (uint64_t{head.serial} << 32) | head.deadline);
+  raise_error(SOURCE_INTEGRATOR + channel, CAUSE_RETIRED, (uint64_t{head.serial} << 32) | head.deadline);
   note(name + " held at its queue's port is retired by the load");
   leave_queue(s, aq, waiting, cycle);
 }

@@ -10,7 +10,7 @@ namespace krk::model {
 namespace {
 
 constexpr uint64_t kOpenMask = (uint64_t{1} << 40) - 1;
-constexpr uint64_t kDetailMask = (uint64_t{1} << 44) - 1;
+constexpr uint64_t kDetailMask = kErrorDetailMask;
 
 unsigned record_type(const std::array<uint32_t, 4>& words) { return (words[3] >> 28) & 7; }
 
