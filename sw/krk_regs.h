@@ -5,13 +5,23 @@
 
 #include <stdint.h>
 
-/* Sizes */
-#define KRK_N_FEEDLINES 2u
-#define KRK_N_CHANNELS 16u
-#define KRK_N_SEQUENCERS 16u
+/* Sizes. Build software for a reduced chip with -DKRK_QUBITS=4. */
+#ifndef KRK_QUBITS
+#define KRK_QUBITS 16
+#endif
+#define KRK_N_FEEDLINES (KRK_QUBITS > 16 ? 3u : 2u)
+#define KRK_N_CHANNELS (KRK_QUBITS * 1u)
+#define KRK_N_SEQUENCERS (KRK_QUBITS * 1u)
 #define KRK_N_PARITY 4u
 #define KRK_IMEM_WORDS 4096u
 #define KRK_WEIGHTS 1024u
+
+/* Record, link and instruction format */
+#define KRK_FORMAT_VERSION 2u
+#define KRK_FORMAT_INDEX_BITS 5u
+#define KRK_FORMAT_INDEX_MASK 0x1fu
+#define KRK_FORMAT_UNITS 32u
+#define KRK_FORMAT_MASK_BITS 32u
 
 /* Windows */
 #define KRK_WIN_GLOBAL 0x000000u
@@ -39,7 +49,18 @@
 #define KRK_ID 0x000u
 #define KRK_ID_VALUE 0x4b524b31u
 #define KRK_VERSION 0x004u
-#define KRK_VERSION_VALUE 0x00010000u
+#define KRK_VERSION_FORMAT_LSB 24u
+#define KRK_VERSION_FORMAT_MASK (0xffu << 24)
+#define KRK_VERSION_SEQUENCERS_LSB 16u
+#define KRK_VERSION_SEQUENCERS_MASK (0xffu << 16)
+#define KRK_VERSION_CHANNELS_LSB 8u
+#define KRK_VERSION_CHANNELS_MASK (0xffu << 8)
+#define KRK_VERSION_FEEDLINES_LSB 0u
+#define KRK_VERSION_FEEDLINES_MASK 0xffu
+#define KRK_VERSION_VALUE_DRIVE                                                                   \
+  ((KRK_FORMAT_VERSION << KRK_VERSION_FORMAT_LSB) | (KRK_N_SEQUENCERS << KRK_VERSION_SEQUENCERS_LSB) | \
+   (KRK_N_CHANNELS << KRK_VERSION_CHANNELS_LSB))
+#define KRK_VERSION_VALUE_FULL (KRK_VERSION_VALUE_DRIVE | (KRK_N_FEEDLINES << KRK_VERSION_FEEDLINES_LSB))
 #define KRK_BUILD 0x008u
 #define KRK_BUILD_FULL 0x1u
 #define KRK_SCRATCH 0x00cu
@@ -118,7 +139,8 @@
 #define KRK_NCO_FREQ 0x000u
 #define KRK_NCO_PHASE 0x004u
 #define KRK_NCO_CTRL 0x008u
-#define KRK_NCO_CTRL_FEEDLINE (1u << 0)
+#define KRK_NCO_CTRL_FEEDLINE_LSB 0u
+#define KRK_NCO_CTRL_FEEDLINE_MASK 0x3u
 
 /* Integrator and discriminator, per channel at KRK_WIN_READOUT + c * KRK_READOUT_STRIDE */
 #define KRK_RO_SHIFT 0x000u
@@ -145,8 +167,8 @@
 
 /* Router */
 #define KRK_RT_PARITY_OWNER(u) (0x000u + 4u * (u))
-#define KRK_RT_PARITY_OWNER_ENABLE (1u << 4)
-#define KRK_RT_PARITY_OWNER_SEQUENCER_MASK 0xfu
+#define KRK_RT_PARITY_OWNER_ENABLE (1u << 8)
+#define KRK_RT_PARITY_OWNER_SEQUENCER_MASK 0x1fu
 #define KRK_RT_REMOTE_RECORD_ENABLE 0x020u
 #define KRK_RT_LAST_RESULT(c, w) (0x100u + 16u * (c) + 4u * (w))
 
@@ -169,6 +191,34 @@
 #define KRK_LK_RX_SEQUENCE 0x034u
 #define KRK_LK_RX_SEQUENCE_EXPECTED (1u << 16)
 #define KRK_LK_RX_SEQUENCE_NUMBER_MASK 0xffffu
+#define KRK_LK_RX_VERSION_ERROR_COUNT 0x038u
+#define KRK_LK_RX_CHANNEL_DROP_COUNT 0x03cu
+
+/* Link packet words: header, result words of two entries and trailer */
+#define KRK_LINK_SEQUENCE_LSB 48u
+#define KRK_LINK_SEQUENCE_MASK 0xffffu
+#define KRK_LINK_COUNT_LSB 40u
+#define KRK_LINK_COUNT_MASK 0xffu
+#define KRK_LINK_COUNT_MAX 16u
+#define KRK_LINK_DROPS_LSB 32u
+#define KRK_LINK_DROPS_MASK 0xffu
+#define KRK_LINK_VERSION_LSB 24u
+#define KRK_LINK_VERSION_MASK 0xffu
+#define KRK_LINK_CRC_MASK 0xffffu
+#define KRK_LINK_CRC_POLYNOMIAL 0x1021u
+#define KRK_LINK_CRC_INITIAL 0xffffu
+
+/* Link result entry */
+#define KRK_LINK_ENTRY_CHANNEL_LSB 27u
+#define KRK_LINK_ENTRY_CHANNEL_MASK (0x1fu << 27)
+#define KRK_LINK_ENTRY_SERIAL_LSB 23u
+#define KRK_LINK_ENTRY_SERIAL_MASK (0xfu << 23)
+#define KRK_LINK_ENTRY_STATE_LSB 21u
+#define KRK_LINK_ENTRY_STATE_MASK (0x3u << 21)
+#define KRK_LINK_ENTRY_FLAGS_LSB 15u
+#define KRK_LINK_ENTRY_FLAGS_MASK (0x3fu << 15)
+#define KRK_LINK_ENTRY_TIME_BITS 15u
+#define KRK_LINK_ENTRY_TIME_MASK 0x7fffu
 
 /* Result DMA and notification */
 #define KRK_DMA_CTRL 0x000u
@@ -201,9 +251,9 @@
 #define KRK_CAP_CTRL_SOURCE_CHANNEL (1u << 2)
 #define KRK_CAP_CTRL_SOFT_RESET (1u << 3)
 #define KRK_CAP_CTRL_SELECT_LSB 8u
-#define KRK_CAP_CTRL_SELECT_MASK (0xfu << 8)
-#define KRK_CAP_CTRL_TRIGGER_LSB 12u
-#define KRK_CAP_CTRL_TRIGGER_MASK (0xfu << 12)
+#define KRK_CAP_CTRL_SELECT_MASK (0x1fu << 8)
+#define KRK_CAP_CTRL_TRIGGER_LSB 16u
+#define KRK_CAP_CTRL_TRIGGER_MASK (0x1fu << 16)
 #define KRK_CAP_STATUS 0x004u
 #define KRK_CAP_STATUS_BUSY (1u << 0)
 #define KRK_CAP_STATUS_DONE (1u << 1)
@@ -286,7 +336,7 @@
 #define KRK_WEIGHT_IMAG_LSB 16u
 #define KRK_WEIGHT_IMAG_MASK (0xffffu << 16)
 
-/* Result flags, bits 113:104 of a result record and 11:2 of the WAIT word */
+/* Result flags, bits 112:103 of a result record and 11:2 of the WAIT word */
 #define KRK_FLAG_ERASURE (1u << 0)
 #define KRK_FLAG_TAINT (1u << 1)
 #define KRK_FLAG_INVALID (1u << 2)
@@ -322,21 +372,21 @@
 
 /* Result record, local or remote */
 #define KRK_RES_TAG_WORD 3u
-#define KRK_RES_TAG_LSB 20u
-#define KRK_RES_TAG_MASK (0xffu << 20)
-#define KRK_RES_CHANNEL_LSB 24u
-#define KRK_RES_CHANNEL_MASK (0xfu << 24)
-#define KRK_RES_SERIAL_LSB 20u
-#define KRK_RES_SERIAL_MASK (0xfu << 20)
+#define KRK_RES_TAG_LSB 19u
+#define KRK_RES_TAG_MASK (0x1ffu << 19)
+#define KRK_RES_CHANNEL_LSB 23u
+#define KRK_RES_CHANNEL_MASK (0x1fu << 23)
+#define KRK_RES_SERIAL_LSB 19u
+#define KRK_RES_SERIAL_MASK (0xfu << 19)
 #define KRK_RES_STATE_WORD 3u
-#define KRK_RES_STATE_LSB 18u
-#define KRK_RES_STATE_MASK (0x3u << 18)
+#define KRK_RES_STATE_LSB 17u
+#define KRK_RES_STATE_MASK (0x3u << 17)
 #define KRK_RES_FLAGS_WORD 3u
-#define KRK_RES_FLAGS_LSB 8u
-#define KRK_RES_FLAGS_MASK (0x3ffu << 8)
+#define KRK_RES_FLAGS_LSB 7u
+#define KRK_RES_FLAGS_MASK (0x3ffu << 7)
 #define KRK_RES_EPOCH_WORD 3u
-#define KRK_RES_EPOCH_LSB 6u
-#define KRK_RES_EPOCH_MASK (0x3u << 6)
+#define KRK_RES_EPOCH_LSB 5u
+#define KRK_RES_EPOCH_MASK (0x3u << 5)
 #define KRK_RES_IQ_BITS 24u
 #define KRK_RES_I_WORD 2u
 #define KRK_RES_I_LSB 0u
@@ -351,15 +401,19 @@
 
 /* Error record */
 #define KRK_ERR_SOURCE_WORD 3u
-#define KRK_ERR_SOURCE_LSB 20u
-#define KRK_ERR_SOURCE_MASK (0xffu << 20)
+#define KRK_ERR_SOURCE_LSB 19u
+#define KRK_ERR_SOURCE_MASK (0x1ffu << 19)
+#define KRK_ERR_UNIT_LSB 24u
+#define KRK_ERR_UNIT_MASK (0xfu << 24)
+#define KRK_ERR_INSTANCE_LSB 19u
+#define KRK_ERR_INSTANCE_MASK (0x1fu << 19)
 #define KRK_ERR_CAUSE_WORD 3u
-#define KRK_ERR_CAUSE_LSB 12u
-#define KRK_ERR_CAUSE_MASK (0xffu << 12)
-#define KRK_ERR_DETAIL_BITS 44u
+#define KRK_ERR_CAUSE_LSB 11u
+#define KRK_ERR_CAUSE_MASK (0xffu << 11)
+#define KRK_ERR_DETAIL_BITS 43u
 #define KRK_ERR_DETAIL_LO_WORD 2u
 #define KRK_ERR_DETAIL_HI_WORD 3u
-#define KRK_ERR_DETAIL_HI_MASK 0xfffu
+#define KRK_ERR_DETAIL_HI_MASK 0x7ffu
 #define KRK_ERR_TIME_LO_WORD 0u
 #define KRK_ERR_TIME_HI_WORD 1u
 
@@ -367,18 +421,20 @@
 #define KRK_OVF_RING_DROPS_WORD 0u
 #define KRK_OVF_PATH_DROPS_WORD 1u
 
-/* Error sources, a unit base plus the instance index */
-#define KRK_SRC_SEQUENCER 0x00u
-#define KRK_SRC_TRIGGER_QUEUE 0x10u
-#define KRK_SRC_ACQUIRE_QUEUE 0x20u
-#define KRK_SRC_INGRESS 0x30u
-#define KRK_SRC_TIMEBASE 0x40u
-#define KRK_SRC_BARRIER 0x50u
-#define KRK_SRC_LINK_RX 0x60u
-#define KRK_SRC_LINK_TX 0x70u
-#define KRK_SRC_INTEGRATOR 0x90u
-#define KRK_SRC_BASE_MASK 0xf0u
-#define KRK_SRC_INDEX_MASK 0x0fu
+/* Error source units. The 9-bit source in bits 123:115 is {unit, instance}. */
+#define KRK_SRC_SEQUENCER 0x0u
+#define KRK_SRC_TRIGGER_QUEUE 0x1u
+#define KRK_SRC_ACQUIRE_QUEUE 0x2u
+#define KRK_SRC_INGRESS 0x3u
+#define KRK_SRC_TIMEBASE 0x4u
+#define KRK_SRC_BARRIER 0x5u
+#define KRK_SRC_LINK_RX 0x6u
+#define KRK_SRC_LINK_TX 0x7u
+#define KRK_SRC_INTEGRATOR 0x9u
+#define KRK_SRC_UNIT_SHIFT 5u
+#define KRK_SRC_INSTANCE_MASK 0x1fu
+#define KRK_SRC_LINK_RX_CHANNEL_INSTANCE 1u
+#define KRK_SOURCE(unit, instance) (((unit) << KRK_SRC_UNIT_SHIFT) | ((instance) & KRK_SRC_INSTANCE_MASK))
 
 /* Error causes */
 #define KRK_CAUSE_ILLEGAL_INSTRUCTION 0x01u
@@ -398,6 +454,8 @@
 #define KRK_CAUSE_LINK_FRAMING 0x51u
 #define KRK_CAUSE_LINK_GAP 0x52u
 #define KRK_CAUSE_LINK_TX_DROP 0x53u
+#define KRK_CAUSE_LINK_VERSION 0x54u
+#define KRK_CAUSE_LINK_CHANNEL 0x55u
 #define KRK_CAUSE_ACQUIRE_REFUSED 0x60u
 #define KRK_CAUSE_ACQUIRE_RETIRED 0x61u
 
@@ -423,7 +481,19 @@
 #define KRK_OP_WAIT 0x2au
 #define KRK_OP_BARRIER 0x30u
 
-/* Detail fields, as bits of the 44-bit detail that krk_error_detail returns */
+/* Instruction fields of the 5-bit indices and the mask registers */
+#define KRK_ARM_INDEX_LSB 49u
+#define KRK_ARM_INDEX_MASK (0x1full << 49)
+#define KRK_ARM_SERIAL_LSB 45u
+#define KRK_ARM_SERIAL_MASK (0xfull << 45)
+#define KRK_ARM_PARITY_RS_LSB 50u
+#define KRK_ARM_PARITY_RS_MASK (0xfull << 50)
+#define KRK_ARM_PARITY_RT_LSB 46u
+#define KRK_ARM_PARITY_RT_MASK (0xfull << 46)
+#define KRK_BARRIER_RS_LSB 50u
+#define KRK_BARRIER_RS_MASK (0xfull << 50)
+
+/* Detail fields, as bits of the 43-bit detail that krk_error_detail returns */
 #define KRK_DET_OPCODE_LSB 12u
 #define KRK_DET_OPCODE_MASK (0x3full << 12)
 #define KRK_DET_PC_MASK 0xfffull
@@ -433,8 +503,8 @@
 #define KRK_DET_LANE_LSB 12u
 #define KRK_DET_LANE_MASK (0x7ull << 12)
 #define KRK_DET_CODE_MASK 0xfffull
-#define KRK_DET_TIME_MASK 0xfffffffffffull
-#define KRK_DET_BARRIER_MEMBERS_MASK 0xffffull
+#define KRK_DET_TIME_MASK 0x7ffffffffffull
+#define KRK_DET_BARRIER_MEMBERS_MASK 0xffffffffull
 #define KRK_DET_SEQUENCE_MASK 0xffffull
 #define KRK_DET_WORD_COUNT_MASK 0xffffull
 #define KRK_DET_GAP_DROPS_LSB 32u
@@ -442,7 +512,13 @@
 #define KRK_DET_GAP_EXPECTED_LSB 16u
 #define KRK_DET_GAP_EXPECTED_MASK (0xffffull << 16)
 #define KRK_DET_GAP_RECEIVED_MASK 0xffffull
-#define KRK_DET_DROP_CHANNELS_MASK 0xffffull
+#define KRK_DET_DROP_CHANNELS_MASK 0xffffffffull
+#define KRK_DET_VERSION_LSB 16u
+#define KRK_DET_VERSION_MASK (0xffull << 16)
+#define KRK_DET_CHANNEL_DROPS_LSB 32u
+#define KRK_DET_CHANNEL_DROPS_MASK (0x1full << 32)
+#define KRK_DET_CHANNEL_LOWEST_LSB 24u
+#define KRK_DET_CHANNEL_LOWEST_MASK (0x1full << 24)
 #define KRK_DET_SERIAL_LSB 32u
 #define KRK_DET_SERIAL_MASK (0xfull << 32)
 
@@ -462,6 +538,15 @@ static inline int32_t krk_result_i(const uint32_t words[4]) {
 }
 static inline int32_t krk_result_q(const uint32_t words[4]) {
   return (int32_t)(words[KRK_RES_Q_WORD] & KRK_RES_Q_MASK) / 256;
+}
+static inline uint32_t krk_error_source(const uint32_t words[4]) {
+  return (words[KRK_ERR_SOURCE_WORD] & KRK_ERR_SOURCE_MASK) >> KRK_ERR_SOURCE_LSB;
+}
+static inline uint32_t krk_error_unit(const uint32_t words[4]) {
+  return (words[KRK_ERR_SOURCE_WORD] & KRK_ERR_UNIT_MASK) >> KRK_ERR_UNIT_LSB;
+}
+static inline uint32_t krk_error_instance(const uint32_t words[4]) {
+  return (words[KRK_ERR_SOURCE_WORD] & KRK_ERR_INSTANCE_MASK) >> KRK_ERR_INSTANCE_LSB;
 }
 static inline uint64_t krk_error_detail(const uint32_t words[4]) {
   return ((uint64_t)(words[KRK_ERR_DETAIL_HI_WORD] & KRK_ERR_DETAIL_HI_MASK) << 32) | words[KRK_ERR_DETAIL_LO_WORD];

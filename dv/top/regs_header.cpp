@@ -14,9 +14,17 @@ namespace {
 using namespace krk;
 using namespace krk::model;
 
-// Sizes
+// Sizes and format
+static_assert(KRK_N_FEEDLINES == kFeedlines);
 static_assert(KRK_N_CHANNELS == kChannels);
 static_assert(KRK_N_SEQUENCERS == kSequencers);
+static_assert(KRK_FORMAT_VERSION == kFormatVersion);
+static_assert(KRK_FORMAT_INDEX_BITS == kFormatIndexBits);
+static_assert(KRK_FORMAT_INDEX_MASK == kFormatIndexMask);
+static_assert(KRK_FORMAT_UNITS == kFormatUnits);
+static_assert(KRK_FORMAT_MASK_BITS == kFormatMaskBits);
+static_assert(KRK_RT_PARITY_OWNER_SEQUENCER_MASK == kFormatIndexMask);
+static_assert(KRK_LINK_COUNT_MAX == kLinkMaxResults);
 static_assert(KRK_N_PARITY == kParityUnits);
 static_assert(KRK_IMEM_WORDS == kImemWords);
 
@@ -40,15 +48,19 @@ static_assert(KRK_REC_ERROR == RECORD_ERROR);
 static_assert(KRK_REC_OVERFLOW == RECORD_OVERFLOW);
 
 // Error sources
-static_assert(KRK_SRC_SEQUENCER == SOURCE_SEQUENCER);
-static_assert(KRK_SRC_TRIGGER_QUEUE == SOURCE_TRIGGER_QUEUE);
-static_assert(KRK_SRC_ACQUIRE_QUEUE == SOURCE_ACQUIRE_QUEUE);
-static_assert(KRK_SRC_INGRESS == SOURCE_INGRESS);
-static_assert(KRK_SRC_TIMEBASE == SOURCE_TIMEBASE);
-static_assert(KRK_SRC_BARRIER == SOURCE_BARRIER);
-static_assert(KRK_SRC_LINK_RX == SOURCE_LINK_RX);
-static_assert(KRK_SRC_LINK_TX == kSourceLinkTx);
-static_assert(KRK_SRC_INTEGRATOR == SOURCE_INTEGRATOR);
+static_assert(KRK_SRC_UNIT_SHIFT == SOURCE_UNIT_SHIFT);
+static_assert(KRK_SRC_INSTANCE_MASK == SOURCE_INSTANCE_MASK);
+static_assert(KRK_SOURCE(KRK_SRC_SEQUENCER, 0) == SOURCE_SEQUENCER);
+static_assert(KRK_SOURCE(KRK_SRC_TRIGGER_QUEUE, 0) == SOURCE_TRIGGER_QUEUE);
+static_assert(KRK_SOURCE(KRK_SRC_ACQUIRE_QUEUE, 0) == SOURCE_ACQUIRE_QUEUE);
+static_assert(KRK_SOURCE(KRK_SRC_INGRESS, 0) == SOURCE_INGRESS);
+static_assert(KRK_SOURCE(KRK_SRC_TIMEBASE, 0) == SOURCE_TIMEBASE);
+static_assert(KRK_SOURCE(KRK_SRC_BARRIER, 0) == SOURCE_BARRIER);
+static_assert(KRK_SOURCE(KRK_SRC_LINK_RX, 0) == SOURCE_LINK_RX);
+static_assert(KRK_SOURCE(KRK_SRC_LINK_RX, KRK_SRC_LINK_RX_CHANNEL_INSTANCE) == SOURCE_LINK_RX_CHANNEL);
+static_assert(KRK_SOURCE(KRK_SRC_LINK_TX, 0) == SOURCE_LINK_TX);
+static_assert(KRK_SOURCE(KRK_SRC_INTEGRATOR, 0) == SOURCE_INTEGRATOR);
+static_assert(KRK_ERR_DETAIL_BITS == kErrorDetailBits);
 
 // Error causes
 static_assert(KRK_CAUSE_ILLEGAL_INSTRUCTION == CAUSE_ILLEGAL);
@@ -64,12 +76,14 @@ static_assert(KRK_CAUSE_SYNC_ALARM == CAUSE_SYNC_ALARM);
 static_assert(KRK_CAUSE_SYNC_MISSING == CAUSE_SYNC_MISSING);
 static_assert(KRK_CAUSE_BARRIER_BROKEN == CAUSE_BARRIER_BROKEN);
 static_assert(KRK_CAUSE_BARRIER_TIMEOUT == CAUSE_BARRIER_TIMEOUT);
-static_assert(KRK_CAUSE_LINK_CRC == kCauseLinkCrc);
-static_assert(KRK_CAUSE_LINK_FRAMING == kCauseLinkFraming);
-static_assert(KRK_CAUSE_LINK_GAP == kCauseLinkGap);
-static_assert(KRK_CAUSE_LINK_TX_DROP == kCauseLinkDrop);
+static_assert(KRK_CAUSE_LINK_CRC == CAUSE_LINK_CRC);
+static_assert(KRK_CAUSE_LINK_FRAMING == CAUSE_LINK_FRAMING);
+static_assert(KRK_CAUSE_LINK_GAP == CAUSE_LINK_GAP);
+static_assert(KRK_CAUSE_LINK_TX_DROP == CAUSE_LINK_TX_DROP);
+static_assert(KRK_CAUSE_LINK_VERSION == CAUSE_LINK_VERSION);
+static_assert(KRK_CAUSE_LINK_CHANNEL == CAUSE_LINK_CHANNEL);
 static_assert(KRK_CAUSE_ACQUIRE_REFUSED == CAUSE_REFUSED);
-static_assert(KRK_CAUSE_ACQUIRE_RETIRED == kCauseRetired);
+static_assert(KRK_CAUSE_ACQUIRE_RETIRED == CAUSE_RETIRED);
 
 // Opcodes
 static_assert(KRK_OP_NOP == assembler::OP_NOP);
@@ -92,6 +106,13 @@ static_assert(KRK_OP_ARM_PARITY == assembler::OP_ARM_PARITY);
 static_assert(KRK_OP_WAIT == assembler::OP_WAIT);
 static_assert(KRK_OP_BARRIER == assembler::OP_BARRIER);
 static_assert(assembler::opcode(KRK_OP_BARRIER) == uint64_t{KRK_OP_BARRIER} << KRK_OPCODE_LSB);
+
+// Instruction fields of the indices and mask registers
+static_assert(assembler::field(kFormatIndexMask, 53, 49) == KRK_ARM_INDEX_MASK);
+static_assert(assembler::field(0xf, 48, 45) == KRK_ARM_SERIAL_MASK);
+static_assert(assembler::field(0xf, 53, 50) == KRK_ARM_PARITY_RS_MASK);
+static_assert(assembler::field(0xf, 49, 46) == KRK_ARM_PARITY_RT_MASK);
+static_assert(assembler::field(0xf, 53, 50) == KRK_BARRIER_RS_MASK);
 
 // Sequencer states and interrupt causes
 static_assert(KRK_SEQ_IDLE == SEQ_IDLE);
@@ -122,7 +143,7 @@ void check(const char* name, uint64_t got, uint64_t expected) {
 void check_result() {
   uint32_t words[4] = {};
   put(words, KRK_REC_HEAD_WORD, KRK_REC_TYPE_MASK, KRK_REC_REMOTE);
-  put(words, KRK_RES_TAG_WORD, KRK_RES_CHANNEL_MASK, 0xa);
+  put(words, KRK_RES_TAG_WORD, KRK_RES_CHANNEL_MASK, 0x1a);
   put(words, KRK_RES_TAG_WORD, KRK_RES_SERIAL_MASK, 0x5);
   put(words, KRK_RES_STATE_WORD, KRK_RES_STATE_MASK, 2);
   put(words, KRK_RES_FLAGS_WORD, KRK_RES_FLAGS_MASK, KRK_FLAG_ERASURE | KRK_FLAG_REMOTE | KRK_FLAG_LINK_GAP);
@@ -135,7 +156,7 @@ void check_result() {
   ResultRecord record = decode_result(words);
   check("record type", record.type, KRK_REC_REMOTE);
   check("record type accessor", krk_record_type(words), KRK_REC_REMOTE);
-  check("result channel", record.channel, 0xa);
+  check("result channel", record.channel, 0x1a);
   check("result serial", record.serial, 0x5);
   check("result tag", (words[KRK_RES_TAG_WORD] & KRK_RES_TAG_MASK) >> KRK_RES_TAG_LSB, record.tag());
   check("result state", record.state, 2);
@@ -155,25 +176,74 @@ void check_error() {
   uint32_t words[4] = {};
   words[KRK_REC_HEAD_WORD] = KRK_REC_PHASE;
   put(words, KRK_REC_HEAD_WORD, KRK_REC_TYPE_MASK, KRK_REC_ERROR);
-  put(words, KRK_ERR_SOURCE_WORD, KRK_ERR_SOURCE_MASK, KRK_SRC_ACQUIRE_QUEUE | 7);
+  put(words, KRK_ERR_SOURCE_WORD, KRK_ERR_UNIT_MASK, KRK_SRC_ACQUIRE_QUEUE);
+  put(words, KRK_ERR_SOURCE_WORD, KRK_ERR_INSTANCE_MASK, 0x17);
   put(words, KRK_ERR_CAUSE_WORD, KRK_ERR_CAUSE_MASK, KRK_CAUSE_CHAIN_END);
   words[KRK_ERR_DETAIL_LO_WORD] = 0x13579bdf;
-  put(words, KRK_ERR_DETAIL_HI_WORD, KRK_ERR_DETAIL_HI_MASK, 0xa5c);
+  put(words, KRK_ERR_DETAIL_HI_WORD, KRK_ERR_DETAIL_HI_MASK, 0x75c);
   words[KRK_ERR_TIME_LO_WORD] = 0x01234567;
   words[KRK_ERR_TIME_HI_WORD] = 0xfedcba98;
 
   ErrorRecord record = decode_error(words);
   check("error type", record.type, KRK_REC_ERROR);
-  check("error source", record.source, KRK_SRC_ACQUIRE_QUEUE | 7);
-  check("error source index", record.source & KRK_SRC_INDEX_MASK, 7);
-  check("error source base", record.source & KRK_SRC_BASE_MASK, KRK_SRC_ACQUIRE_QUEUE);
+  check("error source", record.source, SOURCE_ACQUIRE_QUEUE + 0x17);
+  check("error source accessor", krk_error_source(words), KRK_SOURCE(KRK_SRC_ACQUIRE_QUEUE, 0x17));
+  check("error unit", record.unit(), KRK_SRC_ACQUIRE_QUEUE);
+  check("error unit accessor", krk_error_unit(words), KRK_SRC_ACQUIRE_QUEUE);
+  check("error instance", record.instance(), 0x17);
+  check("error instance accessor", krk_error_instance(words), 0x17);
   check("error cause", record.cause, KRK_CAUSE_CHAIN_END);
-  check("error detail", record.detail, 0xa5c13579bdfull);
+  check("error detail", record.detail, 0x75c13579bdfull);
   check("error detail accessor", krk_error_detail(words), record.detail);
   check("error detail width", KRK_DET_TIME_MASK, (1ull << KRK_ERR_DETAIL_BITS) - 1);
   check("error time", record.timestamp, 0xfedcba9801234567ull);
   check("error time accessor", krk_error_time(words), record.timestamp);
   check("ring phase set", words[KRK_REC_HEAD_WORD] >> 31, 1);
+}
+
+// Fields of a full-width word must not reach into the field beside them
+void check_neighbours() {
+  uint32_t words[4] = {};
+  words[KRK_REC_HEAD_WORD] = ~KRK_RES_TAG_MASK;
+  check("result tag alone", decode_result(words).tag(), 0);
+  words[KRK_REC_HEAD_WORD] = KRK_RES_TAG_MASK;
+  check("result tag full", decode_result(words).tag(), 0x1ff);
+  check("result state beside the tag", decode_result(words).state, 0);
+  words[KRK_REC_HEAD_WORD] = KRK_ERR_CAUSE_MASK | KRK_ERR_DETAIL_HI_MASK;
+  words[KRK_ERR_DETAIL_LO_WORD] = 0xffffffffu;
+  ErrorRecord record = decode_error(words);
+  check("error source beside the cause", record.source, 0);
+  check("error cause full", record.cause, 0xff);
+  check("error detail full", record.detail, KRK_DET_TIME_MASK);
+}
+
+// Encode a VERSION value and a link entry with the header and decode them
+// with the testbench
+void check_version_and_link() {
+  check("VERSION of the full chip", KRK_VERSION_VALUE_FULL,
+        (kFormatVersion << 24) | (kSequencers << 16) | (kChannels << 8) | kFeedlines);
+  check("VERSION of the drive-only chip", KRK_VERSION_VALUE_DRIVE,
+        (kFormatVersion << 24) | (kSequencers << 16) | (kChannels << 8));
+  if (kQubits == 16) check("VERSION at sixteen qubits", KRK_VERSION_VALUE_FULL, 0x02101002u);
+
+  uint32_t entry = (0x1du << KRK_LINK_ENTRY_CHANNEL_LSB) | (0xbu << KRK_LINK_ENTRY_SERIAL_LSB) |
+                   (2u << KRK_LINK_ENTRY_STATE_LSB) | (0x21u << KRK_LINK_ENTRY_FLAGS_LSB) | 0x6543u;
+  LinkEntry decoded = LinkEntry::decode(entry);
+  check("link entry channel", decoded.channel, 0x1d);
+  check("link entry serial", decoded.serial, 0xb);
+  check("link entry state", decoded.state, 2);
+  check("link entry flags", decoded.flags, 0x21);
+  check("link entry time", decoded.open_low, 0x6543u & KRK_LINK_ENTRY_TIME_MASK);
+  check("link entry encode", decoded.encode(), entry);
+
+  std::vector<uint64_t> words = link_packet(0x1234, {decoded}, 7);
+  check("link header sequence", (words[0] >> KRK_LINK_SEQUENCE_LSB) & KRK_LINK_SEQUENCE_MASK, 0x1234);
+  check("link header count", (words[0] >> KRK_LINK_COUNT_LSB) & KRK_LINK_COUNT_MASK, 1);
+  check("link header drops", (words[0] >> KRK_LINK_DROPS_LSB) & KRK_LINK_DROPS_MASK, 7);
+  check("link header version", (words[0] >> KRK_LINK_VERSION_LSB) & KRK_LINK_VERSION_MASK, KRK_FORMAT_VERSION);
+  check("link header low bits", words[0] & 0xffffff, 0);
+  check("link entry placed high", words[1] >> 32, entry);
+  check("link trailer", words[2], link_crc({words[0], words[1]}));
 }
 
 }  // namespace
@@ -182,6 +252,8 @@ int main() {
   std::printf("check the record fields of krk_regs.h against the testbench decoder\n");
   check_result();
   check_error();
+  check_neighbours();
+  check_version_and_link();
   if (failures != 0) {
     std::printf("FAIL %d record fields differ\n", failures);
     return 1;
