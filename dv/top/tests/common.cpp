@@ -236,7 +236,7 @@ void check_errors(Harness& tb, const std::string& what) {
   ErrorRecord observed = tb.read_last_error();
   bool same = false;
   for (const model::ExpectedError& expected : candidates) {
-    uint64_t mask = expected.detail_mask & ((uint64_t{1} << 44) - 1);
+    uint64_t mask = expected.detail_mask & kErrorDetailMask;
     same |= observed.type == RECORD_ERROR && observed.source == expected.source && observed.cause == expected.cause &&
             ((observed.detail ^ expected.detail) & mask) == 0;
   }

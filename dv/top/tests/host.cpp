@@ -14,6 +14,17 @@ void expect_decerr(Harness& tb, uint32_t addr) {
   tb.expect_resp(tb.write_resp(addr, 0x5a5a5a5a), Resp::Decerr, what);
 }
 
+// A window of a channel or sequencer that the chip lacks, below 32
+void expect_absent(Harness& tb, uint32_t addr) {
+  uint32_t data = 0;
+  char what[64];
+  std::snprintf(what, sizeof what, "write to absent 0x%06x", addr);
+  tb.expect_resp(tb.write_resp(addr, 0x5a5a5a5a), Resp::Okay, what);
+  std::snprintf(what, sizeof what, "read of absent 0x%06x", addr);
+  tb.expect_resp(tb.read_resp(addr, &data), Resp::Okay, what);
+  tb.check(data == 0, "%s: 0x%08x, expected zero", what, data);
+}
+
 }  // namespace
 
 KRK_TEST(host, false) {
@@ -23,7 +34,8 @@ KRK_TEST(host, false) {
   // Identification
   tb.progress("identification and scratch");
   tb.expect_read(KRK_WIN_GLOBAL + KRK_ID, KRK_ID_VALUE, 0xffffffff, "ID");
-  tb.expect_read(KRK_WIN_GLOBAL + KRK_VERSION, 0x00010000, 0xffffffff, "VERSION");
+  tb.expect_read(KRK_WIN_GLOBAL + KRK_VERSION, kFullBuild ? KRK_VERSION_VALUE_FULL : KRK_VERSION_VALUE_DRIVE,
+                 0xffffffff, "VERSION");
   tb.expect_read(KRK_WIN_GLOBAL + KRK_BUILD, kFullBuild ? KRK_BUILD_FULL : 0, KRK_BUILD_FULL, "BUILD");
   for (unsigned n = 0; n < 8; ++n) {
     uint32_t value = static_cast<uint32_t>(rng());
@@ -37,17 +49,31 @@ KRK_TEST(host, false) {
 
   // Unmapped windows and offsets
   tb.progress("DECERR for unmapped windows and offsets");
-  for (uint32_t addr : {0x009000u, 0x00c000u, 0x00f004u, 0x020000u, 0x0ff000u, 0x180000u, 0x210000u, 0x308000u,
-                        0x400000u, 0x7ffffcu, 0xfffffcu, 0x000060u, 0x000ffcu, 0x00103cu, 0x001800u, 0x0050a0u,
-                        0x005200u, 0x0100a8u, 0x010800u}) {
+  for (uint32_t addr : {0x009000u, 0x00c000u, 0x00f004u, 0x030000u, 0x0ff000u, 0x308000u, 0x400000u, 0x7ffffcu,
+                        0xfffffcu, 0x000060u, 0x000ffcu, 0x00103cu, 0x001800u, 0x0050a0u, 0x005300u, 0x0100a8u,
+                        0x010800u}) {
     expect_decerr(tb, addr);
   }
   if (kFullBuild) {
-    for (uint32_t addr : {0x002200u, 0x003200u, 0x004800u, 0x004030u}) expect_decerr(tb, addr);
+    for (uint32_t addr : {0x002200u, 0x004030u}) expect_decerr(tb, addr);
   } else {
     tb.progress("DECERR for the readout units absent from the drive-only build");
-    for (uint32_t addr : {0x002000u, 0x002100u, 0x003000u, 0x0031e4u, 0x004000u, 0x00402cu, 0x200000u, 0x20f004u}) {
+    for (uint32_t addr : {0x002000u, 0x002100u, 0x003000u, 0x0031e4u, 0x004000u, 0x00402cu, 0x200000u, 0x20f004u,
+                          0x210000u}) {
       expect_decerr(tb, addr);
+    }
+  }
+
+  // Channels and sequencers that the chip lacks, up to index 31
+  tb.progress("OKAY and zero for the windows of sequencers and channels %u to 31", kSequencers);
+  for (unsigned index : {kSequencers, kFormatUnits - 1}) {
+    expect_absent(tb, krk_seq_reg(index, KRK_SQ_START_PC));
+    expect_absent(tb, KRK_IMEM_ADDR(index, 0) + KRK_IMEM_HIGH_HALF);
+    expect_absent(tb, KRK_WIN_ROUTER + KRK_RT_LAST_RESULT(index, 0));
+    if (kFullBuild) {
+      expect_absent(tb, krk_nco_reg(index, KRK_NCO_FREQ));
+      expect_absent(tb, krk_readout_reg(index, KRK_RO_THRESHOLD0));
+      expect_absent(tb, KRK_WEIGHT_ADDR(index, KRK_WEIGHTS - 1));
     }
   }
 

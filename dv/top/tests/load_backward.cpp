@@ -73,7 +73,7 @@ void check_counts(Harness& tb, const std::string& what, bool recent = true) {
   bool same = false;
   for (const model::ExpectedError& expected : candidates) {
     same |= observed.source == expected.source && observed.cause == expected.cause &&
-            ((observed.detail ^ expected.detail) & expected.detail_mask & ((uint64_t{1} << 44) - 1)) == 0;
+            ((observed.detail ^ expected.detail) & expected.detail_mask & kErrorDetailMask) == 0;
   }
   tb.check(same, "%s: LAST_ERROR is %s, expected %s", what.c_str(), observed.str().c_str(),
            candidates.back().str().c_str());

@@ -26,18 +26,21 @@ as::Program chain_program() {
   return program;
 }
 
-// Absent sequencers and channels of a reduced size answer DECERR
+// Absent sequencers and channels below 32 read as zero with OKAY
 void check_absent_windows(Harness& tb) {
   if (kSequencers >= kFormatUnits) return;
   tb.progress("register windows of sequencer %u and channel %u are absent at %u qubits", kSequencers, kChannels,
               kQubits);
-  uint32_t data = 0;
-  tb.expect_resp(tb.read_resp(krk_seq_reg(kSequencers, KRK_SQ_STATUS), &data), Resp::Decerr,
-                 "STATUS of an absent sequencer");
-  tb.expect_resp(tb.read_resp(krk_readout_reg(kChannels, KRK_RO_RESULT_COUNT), &data), Resp::Decerr,
-                 "RESULT_COUNT of an absent channel");
-  tb.expect_resp(tb.read_resp(krk_nco_reg(kChannels, KRK_NCO_FREQ), &data), Resp::Decerr,
-                 "FREQ of an absent channel");
+  const std::pair<uint32_t, const char*> registers[] = {
+      {krk_seq_reg(kSequencers, KRK_SQ_STATUS), "STATUS of an absent sequencer"},
+      {krk_readout_reg(kChannels, KRK_RO_RESULT_COUNT), "RESULT_COUNT of an absent channel"},
+      {krk_nco_reg(kChannels, KRK_NCO_FREQ), "FREQ of an absent channel"},
+  };
+  for (const auto& [addr, what] : registers) {
+    uint32_t data = 0xffffffffu;
+    tb.expect_resp(tb.read_resp(addr, &data), Resp::Okay, what);
+    tb.check(data == 0, "%s: 0x%08x, expected zero", what, data);
+  }
 }
 
 // Runs the programs to their end, drains the ring and matches every record

@@ -134,8 +134,8 @@ KRK_TEST(overlap, true) {
   uint64_t deadline = (start_ts + 100 + kWindowOffset + 100) & 0xffffffff;
   tb.check(record.source == SOURCE_INTEGRATOR && record.cause == CAUSE_REFUSED &&
                record.detail == ((uint64_t{3} << 32) | deadline),
-           "refused: LAST_ERROR %s, expected source 0x90 cause 0x60 serial 3 deadline %llu", record.str().c_str(),
-           static_cast<unsigned long long>(deadline));
+           "refused: LAST_ERROR %s, expected channel 0's integrator with cause 0x60 serial 3 deadline %llu",
+           record.str().c_str(), static_cast<unsigned long long>(deadline));
   check_last_result(tb, 0, "overlap");
   check_errors(tb, "overlap");
 }

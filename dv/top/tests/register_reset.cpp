@@ -86,7 +86,7 @@ ResetTable reset_table(bool full, bool ring_written) {
     table.add(KRK_WIN_GLOBAL + offset, value, "global", "", name, section);
   };
   global(KRK_ID, KRK_ID_VALUE, "ID", "Global, ID");
-  global(KRK_VERSION, 0x00010000, "VERSION", "Global, VERSION");
+  global(KRK_VERSION, full ? KRK_VERSION_VALUE_FULL : KRK_VERSION_VALUE_DRIVE, "VERSION", "Global, VERSION");
   global(KRK_BUILD, full ? KRK_BUILD_FULL : 0, "BUILD", "Global, BUILD");
   global(KRK_SCRATCH, 0, "SCRATCH");
   global(KRK_IRQ_STATUS, 0, "IRQ_STATUS");
@@ -190,6 +190,8 @@ ResetTable reset_table(bool full, bool ring_written) {
   link(KRK_LK_RX_FRAMING_ERROR_COUNT, "RX_FRAMING_ERROR_COUNT");
   link(KRK_LK_RX_GAP_COUNT, "RX_GAP_COUNT");
   link(KRK_LK_RX_SEQUENCE, "RX_SEQUENCE");
+  link(KRK_LK_RX_VERSION_ERROR_COUNT, "RX_VERSION_ERROR_COUNT");
+  link(KRK_LK_RX_CHANNEL_DROP_COUNT, "RX_CHANNEL_DROP_COUNT");
 
   // Result DMA and notification
   auto dma = [&](uint32_t offset, uint32_t value, const char* name, const char* section) {
@@ -451,8 +453,9 @@ void run_traffic(Harness& tb) {
     tb.wait_until([&] { return peer.idle(); }, 4000, "the peer's packets");
     tb.tick(20);
   }
-  const std::vector<uint64_t> bad_packet = {(uint64_t{kPeerPackets} << 48) | (uint64_t{1} << 40),
-                                            uint64_t{0x21400000} << 32, 0x5a5a};
+  const std::vector<uint64_t> bad_packet = {
+      (uint64_t{kPeerPackets} << 48) | (uint64_t{1} << 40) | (uint64_t{kFormatVersion} << 24),
+      uint64_t{0x10800000} << 32, 0x5a5a};
   size_t next_word = 0;
   tb.link_source = [&](LinkSignals& link, uint64_t) {
     if (next_word >= bad_packet.size()) return;
@@ -532,7 +535,7 @@ void write_settings(Harness& tb, Settings& settings) {
     for (unsigned c = 0; c < KRK_N_CHANNELS; ++c) {
       settings.set(krk_nco_reg(c, KRK_NCO_FREQ), 0x01000000u + c);
       settings.set(krk_nco_reg(c, KRK_NCO_PHASE), 0x100u * c + 7);
-      settings.set(krk_nco_reg(c, KRK_NCO_CTRL), KRK_NCO_CTRL_FEEDLINE);
+      settings.set(krk_nco_reg(c, KRK_NCO_CTRL), 1u << KRK_NCO_CTRL_FEEDLINE_LSB);
       settings.set(krk_readout_reg(c, KRK_RO_SHIFT), 20 + c);
       settings.set(krk_readout_reg(c, KRK_RO_M00), 0x3000u + c);
       settings.set(krk_readout_reg(c, KRK_RO_M01), 0x0100u + c);
@@ -549,8 +552,8 @@ void write_settings(Harness& tb, Settings& settings) {
   for (unsigned u = 0; u < KRK_N_PARITY; ++u) {
     settings.set(KRK_WIN_ROUTER + KRK_RT_PARITY_OWNER(u), KRK_RT_PARITY_OWNER_ENABLE | (8 + u));
   }
-  settings.set(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, 0xa5a5);
-  settings.set(KRK_WIN_LINK + KRK_LK_TX_EXPORT_MASK, 0xffff, full ? 0xffff : 0);
+  settings.set(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, 0xa5a5a5a5u, 0xa5a5a5a5u & kChannelMask);
+  settings.set(KRK_WIN_LINK + KRK_LK_TX_EXPORT_MASK, 0xffffffffu, full ? kChannelMask : 0);
   settings.set(KRK_WIN_LINK + KRK_LK_TX_CTRL, KRK_LK_TX_CTRL_ENABLE, full ? KRK_LK_TX_CTRL_ENABLE : 0);
   settings.set(KRK_WIN_LINK + KRK_LK_RX_CTRL, KRK_LK_RX_CTRL_ENABLE);
   settings.set(KRK_WIN_DMA + KRK_DMA_COALESCE_COUNT, 12);

@@ -60,7 +60,7 @@ KRK_TEST(resets, true) {
   tb.expect_read(KRK_WIN_GLOBAL + KRK_IRQ_ENABLE, 0, 0x3ff, "IRQ_ENABLE after reset");
   tb.expect_read(KRK_WIN_GLOBAL + KRK_ERROR_COUNT, 0, 0xffffffff, "ERROR_COUNT after reset");
   tb.expect_read(KRK_WIN_TIMEBASE + KRK_TB_STATUS, 0, 0x7, "timebase STATUS after reset");
-  tb.expect_read(KRK_WIN_ROUTER + KRK_RT_PARITY_OWNER(2), 0, 0x1f, "PARITY_OWNER after reset");
+  tb.expect_read(KRK_WIN_ROUTER + KRK_RT_PARITY_OWNER(2), 0, 0xffffffff, "PARITY_OWNER after reset");
   tb.expect_read(krk_readout_reg(0, KRK_RO_RESULT_COUNT), 0, 0xffffffff, "RESULT_COUNT after reset");
   check_last_result(tb, 0, "after reset");
   tb.check(!tb.irq(), "irq_o high after reset");

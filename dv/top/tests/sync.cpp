@@ -116,7 +116,7 @@ KRK_TEST(sync, true) {
   expect_timebase(tb, "late sync");
   ErrorRecord record = tb.read_last_error();
   tb.check(record.source == SOURCE_TIMEBASE && record.cause == CAUSE_SYNC_ALARM &&
-               record.detail == ((expected + kPeriod + 5) & ((uint64_t{1} << 44) - 1)),
+               record.detail == ((expected + kPeriod + 5) & kErrorDetailMask),
            "late sync: LAST_ERROR %s", record.str().c_str());
   tb.check(tb.read(KRK_WIN_GLOBAL + KRK_IRQ_STATUS) & KRK_IRQ_SYNC_ALARM, "late sync: SYNC_ALARM cause not raised");
   tb.write(KRK_WIN_TIMEBASE + KRK_TB_STATUS, KRK_TB_STATUS_ALARM);
