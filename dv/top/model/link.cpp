@@ -106,7 +106,7 @@ void Chip::Impl::step_link_tx() {
   if (drops > 0) {
     link.counters.tx_drops = saturating_increment(link.counters.tx_drops, drops);
     link.header_drops = saturating_increment(link.header_drops, drops);
-    raise_error(SOURCE_LINK_TX, CAUSE_LINK_TX_DROP, dropped);
+    raise_error(SOURCE_LINK_TX, CAUSE_LINK_TX_DROP, dropped, 0xffffffff);
     raise_irq(kIrqLink);
     note("link: transmitter drops the results of channels " + std::to_string(dropped));
   }
