@@ -8,9 +8,9 @@
 #
 # KRK_QUBITS selects the size, and the same value goes to Verilator and to
 # the C++ compile, because the reference model and the harness take their
-# sizes from it. The reduced size (4 qubits) has a full chip, harness objects
-# and runner of its own under $(BUILD)/top-tb-reduced, which only the tests
-# registered at that size use. The 24-qubit chip does not build until the
+# sizes from it. The reduced size (4 qubits) has a full chip, a drive-only
+# chip, harness objects and runners of its own under $(BUILD)/top-tb-reduced,
+# which only the tests registered at that size use. The 24-qubit chip does not build until the
 # formats carry 5-bit indices, and dv/top/sizes.h rejects it.
 
 TOP_TB_QUBITS := 16
@@ -72,6 +72,7 @@ endef
 $(eval $(call krk_top_model,full,krk_qrs_top,$(TOP_TB_DIR),$(TOP_TB_QUBITS)))
 $(eval $(call krk_top_model,drive,krk_qrs_drive_top,$(TOP_TB_DIR),$(TOP_TB_QUBITS)))
 $(eval $(call krk_top_model,full,krk_qrs_top,$(TOP_REDUCED_DIR),$(TOP_REDUCED_QUBITS)))
+$(eval $(call krk_top_model,drive,krk_qrs_drive_top,$(TOP_REDUCED_DIR),$(TOP_REDUCED_QUBITS)))
 
 $(TOP_TB_RUNTIME): $(TOP_TB_DIR)/full/Vkrk_full__ALL.a
 
@@ -102,10 +103,14 @@ KRK_TEST_PREPARE += $(TOP_TB_OBJECTS) $(TOP_TB_OBJ)/main_full.o $(TOP_TB_OBJ)/ma
 -include $(TOP_TB_OBJECTS:.o=.d) $(TOP_TB_OBJ)/main_full.d $(TOP_TB_OBJ)/main_drive.d $(TOP_TB_OBJ)/main_two.d \
   $(TOP_TB_OBJ)/dut_full.d $(TOP_TB_OBJ)/dut_drive.d $(TOP_TB_OBJ)/regs_header.d
 
-# Runner of the reduced size, which has the full chip alone
+# Runners of the reduced size, one chip each
 $(TOP_REDUCED_OBJ)/main_full.o: dv/top/main.cpp
 	@mkdir -p $(@D)
 	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(TOP_REDUCED_QUBITS)) -DKRK_BENCH=0 -c -o $@ $<
+
+$(TOP_REDUCED_OBJ)/main_drive.o: dv/top/main.cpp
+	@mkdir -p $(@D)
+	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(TOP_REDUCED_QUBITS)) -DKRK_BENCH=1 -c -o $@ $<
 
 TOP_REDUCED_RUNTIME := $(TOP_TB_RUNTIME:$(TOP_TB_DIR)/%=$(TOP_REDUCED_DIR)/%)
 $(TOP_REDUCED_RUNTIME): $(TOP_REDUCED_DIR)/full/Vkrk_full__ALL.a
@@ -115,9 +120,15 @@ $(TOP_REDUCED_DIR)/krk_top_full: $(TOP_REDUCED_OBJ)/main_full.o $(TOP_REDUCED_OB
 	@echo "link $(@F) at $(TOP_REDUCED_QUBITS) qubits"
 	@$(CXX) -o $@ $^ $(TOP_TB_LDLIBS)
 
-KRK_TEST_PREPARE += $(TOP_REDUCED_OBJECTS) $(TOP_REDUCED_OBJ)/main_full.o
+$(TOP_REDUCED_DIR)/krk_top_drive: $(TOP_REDUCED_OBJ)/main_drive.o $(TOP_REDUCED_OBJECTS) $(TOP_REDUCED_OBJ)/dut_drive.o \
+    $(TOP_REDUCED_DIR)/drive/Vkrk_drive__ALL.a $(TOP_REDUCED_RUNTIME)
+	@echo "link $(@F) at $(TOP_REDUCED_QUBITS) qubits"
+	@$(CXX) -o $@ $^ $(TOP_TB_LDLIBS)
 
--include $(TOP_REDUCED_OBJECTS:.o=.d) $(TOP_REDUCED_OBJ)/main_full.d $(TOP_REDUCED_OBJ)/dut_full.d
+KRK_TEST_PREPARE += $(TOP_REDUCED_OBJECTS) $(TOP_REDUCED_OBJ)/main_full.o $(TOP_REDUCED_OBJ)/main_drive.o
+
+-include $(TOP_REDUCED_OBJECTS:.o=.d) $(TOP_REDUCED_OBJ)/main_full.d $(TOP_REDUCED_OBJ)/dut_full.d \
+  $(TOP_REDUCED_OBJ)/main_drive.d $(TOP_REDUCED_OBJ)/dut_drive.d
 
 TOP_TB_FULL_INPUTS := $(TOP_TB_OBJ)/dut_full.o $(TOP_TB_DIR)/full/Vkrk_full__ALL.a
 TOP_TB_DRIVE_INPUTS := $(TOP_TB_OBJ)/dut_drive.o $(TOP_TB_DIR)/drive/Vkrk_drive__ALL.a
@@ -150,7 +161,8 @@ $(eval $(call krk_cmd_test,regs_header,$(TOP_TB_DIR)/regs_header sw/krk_regs.h,b
   '$(CC) -std=c99 -Wall -Wextra -Werror -pedantic -fsyntax-only -x c sw/krk_regs.h && \
   echo "C compile of sw/krk_regs.h passed" && exec $(TOP_TB_DIR)/regs_header'))
 
-top-tb-reduced: $(TOP_REDUCED_DIR)/full/Vkrk_full__ALL.a $(TOP_REDUCED_DIR)/krk_top_full
+top-tb-reduced: $(TOP_REDUCED_DIR)/full/Vkrk_full__ALL.a $(TOP_REDUCED_DIR)/drive/Vkrk_drive__ALL.a \
+  $(TOP_REDUCED_DIR)/krk_top_full $(TOP_REDUCED_DIR)/krk_top_drive
 
 # A top-level test: make name (top_ is prepended), test, executable (full,
 # drive or two) and seed
@@ -164,6 +176,13 @@ endef
 # and _reduced appended), test and seed
 define krk_top_reduced_test
 $(call krk_cmd_test,top_$(1)_reduced,$(TOP_REDUCED_DIR)/krk_top_full,$(TOP_REDUCED_DIR)/krk_top_full \
+  +test=$(2) +seed=$(or $(SEED),$(3)) +verilator+seed+$(or $(SEED),$(3)) +verilator+rand+reset+2 \
+  $(call krk_coverage_plusarg,top_$(1)_reduced))
+endef
+
+# The same for the drive-only chip at the reduced size
+define krk_top_reduced_drive_test
+$(call krk_cmd_test,top_$(1)_reduced,$(TOP_REDUCED_DIR)/krk_top_drive,$(TOP_REDUCED_DIR)/krk_top_drive \
   +test=$(2) +seed=$(or $(SEED),$(3)) +verilator+seed+$(or $(SEED),$(3)) +verilator+rand+reset+2 \
   $(call krk_coverage_plusarg,top_$(1)_reduced))
 endef
@@ -255,6 +274,13 @@ $(eval $(call krk_top_test,queue_cancel_acquire,queue_cancel_acquire,full,70))
 # Back-to-back windows of the minimum length, at every size built
 $(eval $(call krk_top_test,min_windows,min_windows,full,71))
 $(eval $(call krk_top_reduced_test,min_windows,min_windows,71))
+
+# Format version 2: the VERSION register, masks from registers, the link
+# version and channel range, and the windows of absent units, at both sizes
+$(eval $(call krk_top_test,version_register,version_register,full,81))
+$(eval $(call krk_top_test,version_register_drive,version_register,drive,82))
+$(eval $(call krk_top_reduced_test,version_register,version_register,81))
+$(eval $(call krk_top_reduced_drive_test,version_register_drive,version_register,82))
 
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it
