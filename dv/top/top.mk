@@ -281,6 +281,8 @@ $(eval $(call krk_top_test,version_register,version_register,full,81))
 $(eval $(call krk_top_test,version_register_drive,version_register,drive,82))
 $(eval $(call krk_top_reduced_test,version_register,version_register,81))
 $(eval $(call krk_top_reduced_drive_test,version_register_drive,version_register,82))
+$(eval $(call krk_top_test,parity_masks,parity_masks,full,83))
+$(eval $(call krk_top_reduced_test,parity_masks,parity_masks,83))
 
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it
