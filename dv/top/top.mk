@@ -283,6 +283,8 @@ $(eval $(call krk_top_reduced_test,version_register,version_register,81))
 $(eval $(call krk_top_reduced_drive_test,version_register_drive,version_register,82))
 $(eval $(call krk_top_test,parity_masks,parity_masks,full,83))
 $(eval $(call krk_top_reduced_test,parity_masks,parity_masks,83))
+$(eval $(call krk_top_test,barrier_masks,barrier_masks,full,84))
+$(eval $(call krk_top_reduced_test,barrier_masks,barrier_masks,84))
 
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it
