@@ -285,6 +285,8 @@ $(eval $(call krk_top_test,parity_masks,parity_masks,full,83))
 $(eval $(call krk_top_reduced_test,parity_masks,parity_masks,83))
 $(eval $(call krk_top_test,barrier_masks,barrier_masks,full,84))
 $(eval $(call krk_top_reduced_test,barrier_masks,barrier_masks,84))
+$(eval $(call krk_top_test,link_version,link_version,drive,85))
+$(eval $(call krk_top_reduced_test,link_version,link_version,85))
 
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it
