@@ -287,6 +287,9 @@ $(eval $(call krk_top_test,barrier_masks,barrier_masks,full,84))
 $(eval $(call krk_top_reduced_test,barrier_masks,barrier_masks,84))
 $(eval $(call krk_top_test,link_version,link_version,drive,85))
 $(eval $(call krk_top_reduced_test,link_version,link_version,85))
+$(eval $(call krk_top_test,link_channel_range,link_channel_range,drive,86))
+$(eval $(call krk_top_reduced_test,link_channel_range,link_channel_range,86))
+$(eval $(call krk_top_reduced_drive_test,link_channel_range_drive,link_channel_range,87))
 
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it
