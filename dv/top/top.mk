@@ -290,6 +290,9 @@ $(eval $(call krk_top_reduced_test,link_version,link_version,85))
 $(eval $(call krk_top_test,link_channel_range,link_channel_range,drive,86))
 $(eval $(call krk_top_reduced_test,link_channel_range,link_channel_range,86))
 $(eval $(call krk_top_reduced_drive_test,link_channel_range_drive,link_channel_range,87))
+$(eval $(call krk_top_test,absent_windows,absent_windows,full,88))
+$(eval $(call krk_top_test,absent_windows_drive,absent_windows,drive,89))
+$(eval $(call krk_top_reduced_test,absent_windows,absent_windows,88))
 
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it
