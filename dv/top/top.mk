@@ -10,8 +10,9 @@
 # the C++ compile, because the reference model and the harness take their
 # sizes from it. The reduced size (4 qubits) has a full chip, a drive-only
 # chip, harness objects and runners of its own under $(BUILD)/top-tb-reduced,
-# which only the tests registered at that size use. The 24-qubit chip does not build until the
-# formats carry 5-bit indices, and dv/top/sizes.h rejects it.
+# which only the tests registered at that size use. The 24-qubit chip is not
+# built, because its readout would need three feedlines and both tops stop
+# its elaboration.
 
 TOP_TB_QUBITS := 16
 TOP_TB_DIR := $(BUILD)/top-tb
