@@ -20,14 +20,16 @@ module krk_link_regs
     input  logic [DropCountW-1:0] tx_drop_count_i,
     input  logic [LINK_SEQ_W-1:0] tx_sequence_i,
 
-    output logic                  rx_enable_o,
-    output logic                  rx_soft_reset_o,
-    input  logic                  rx_packet_i,
-    input  logic                  rx_crc_error_i,
-    input  logic                  rx_framing_error_i,
-    input  logic                  rx_gap_i,
-    input  logic                  rx_expect_valid_i,
-    input  logic [LINK_SEQ_W-1:0] rx_expect_i
+    output logic                          rx_enable_o,
+    output logic                          rx_soft_reset_o,
+    input  logic                          rx_packet_i,
+    input  logic                          rx_crc_error_i,
+    input  logic                          rx_framing_error_i,
+    input  logic                          rx_gap_i,
+    input  logic                          rx_expect_valid_i,
+    input  logic         [LINK_SEQ_W-1:0] rx_expect_i,
+    input  error_event_t                  rx_error_i,
+    input  error_event_t                  rx_channel_error_i
 );
 
   localparam int OffsetW = 12;
@@ -42,9 +44,16 @@ module krk_link_regs
   localparam logic [OffsetW-1:0] OffRxFramingErrorCount = 12'h02C;
   localparam logic [OffsetW-1:0] OffRxGapCount = 12'h030;
   localparam logic [OffsetW-1:0] OffRxSequence = 12'h034;
+  localparam logic [OffsetW-1:0] OffRxVersionErrorCount = 12'h038;
+  localparam logic [OffsetW-1:0] OffRxChannelDropCount = 12'h03C;
   localparam int CtrlEnable = 0;
   localparam int CtrlSoftReset = 1;
   localparam int ExpectValidBit = 16;
+
+  // The receiver's channel record gives the number of entries it dropped
+  localparam int ChannelDropW = $clog2(LINK_MAX_RESULTS + 1);
+  localparam int ChannelDropLsb = 32;
+  localparam int IncrementW = DropCountW > ChannelDropW ? DropCountW : ChannelDropW;
 
   typedef enum logic [2:0] {
     CntTxPacket,
@@ -52,11 +61,13 @@ module krk_link_regs
     CntRxPacket,
     CntRxCrcError,
     CntRxFramingError,
-    CntRxGap
+    CntRxGap,
+    CntRxVersionError,
+    CntRxChannelDrop
   } counter_e;
 
-  localparam int NumCounters = 6;
-  localparam logic [NumCounters-1:0] RxCounters = 6'b111100;
+  localparam int NumCounters = 8;
+  localparam logic [NumCounters-1:0] RxCounters = 8'b1111_1100;
 
   logic [OffsetW-1:0] offset;
   logic write;
@@ -66,6 +77,8 @@ module krk_link_regs
   // Control registers
   logic [1:0] tx_ctrl_q;
   logic [1:0] tx_ctrl_d;
+
+  // Export mask bits of absent channels are not kept, so they read as zero
   logic [N_CHANNELS-1:0] export_mask_q;
   logic [N_CHANNELS-1:0] export_mask_d;
   logic [1:0] rx_ctrl_q;
@@ -89,16 +102,25 @@ module krk_link_regs
   // Count with saturation, a write clearing ahead of an increment
   logic [REG_DATA_W-1:0] counter_q[NumCounters];
   logic [REG_DATA_W-1:0] counter_d[NumCounters];
-  logic [DropCountW-1:0] increment[NumCounters];
+  logic [IncrementW-1:0] increment[NumCounters];
+  logic rx_version_error;
+  logic [ChannelDropW-1:0] rx_channel_drops;
   logic [OffsetW-1:0] counter_offset[NumCounters];
   logic [NumCounters-1:0] counter_present;
 
-  assign increment[CntTxPacket] = DropCountW'(tx_packet_i);
-  assign increment[CntTxDrop] = tx_drop_count_i;
-  assign increment[CntRxPacket] = DropCountW'(rx_packet_i);
-  assign increment[CntRxCrcError] = DropCountW'(rx_crc_error_i);
-  assign increment[CntRxFramingError] = DropCountW'(rx_framing_error_i);
-  assign increment[CntRxGap] = DropCountW'(rx_gap_i);
+  // Take the version errors and channel drops from the receiver records
+  assign rx_version_error = rx_error_i.valid && rx_error_i.cause == ERR_LINK_VERSION;
+  assign rx_channel_drops = rx_channel_error_i.valid ?
+      rx_channel_error_i.detail[ChannelDropLsb+:ChannelDropW] : '0;
+
+  assign increment[CntTxPacket] = IncrementW'(tx_packet_i);
+  assign increment[CntTxDrop] = IncrementW'(tx_drop_count_i);
+  assign increment[CntRxPacket] = IncrementW'(rx_packet_i);
+  assign increment[CntRxCrcError] = IncrementW'(rx_crc_error_i);
+  assign increment[CntRxFramingError] = IncrementW'(rx_framing_error_i);
+  assign increment[CntRxGap] = IncrementW'(rx_gap_i);
+  assign increment[CntRxVersionError] = IncrementW'(rx_version_error);
+  assign increment[CntRxChannelDrop] = IncrementW'(rx_channel_drops);
 
   assign counter_offset[CntTxPacket] = OffTxPacketCount;
   assign counter_offset[CntTxDrop] = OffTxDropCount;
@@ -106,6 +128,8 @@ module krk_link_regs
   assign counter_offset[CntRxCrcError] = OffRxCrcErrorCount;
   assign counter_offset[CntRxFramingError] = OffRxFramingErrorCount;
   assign counter_offset[CntRxGap] = OffRxGapCount;
+  assign counter_offset[CntRxVersionError] = OffRxVersionErrorCount;
+  assign counter_offset[CntRxChannelDrop] = OffRxChannelDropCount;
 
   assign counter_present = TX_PRESENT ? '1 : RxCounters;
 
@@ -143,6 +167,8 @@ module krk_link_regs
         OffRxCrcErrorCount: rsp_d.rdata = counter_q[CntRxCrcError];
         OffRxFramingErrorCount: rsp_d.rdata = counter_q[CntRxFramingError];
         OffRxGapCount: rsp_d.rdata = counter_q[CntRxGap];
+        OffRxVersionErrorCount: rsp_d.rdata = counter_q[CntRxVersionError];
+        OffRxChannelDropCount: rsp_d.rdata = counter_q[CntRxChannelDrop];
         OffRxSequence: begin
           rsp_d.rdata[ExpectValidBit] = rx_expect_valid_i;
           rsp_d.rdata[LINK_SEQ_W-1:0] = rx_expect_i;
@@ -178,10 +204,28 @@ module krk_link_regs
   assign rx_enable_o = rx_ctrl_q[CtrlEnable];
   assign rx_soft_reset_o = rx_ctrl_q[CtrlSoftReset];
 
+  logic unused_record_fields;
+  assign unused_record_fields = ^{
+    rx_error_i.source,
+    rx_error_i.detail,
+    rx_channel_error_i.source,
+    rx_channel_error_i.cause,
+    rx_channel_error_i.detail[ERROR_DETAIL_W-1:ChannelDropLsb+ChannelDropW],
+    rx_channel_error_i.detail[ChannelDropLsb-1:0]
+  };
+
   // One answer per request, and nothing behind an absent transmitter
   `KRK_ASSERT(ack_follows_request, reg_req_i.valid |=> reg_rsp_o.ack, clk_i, rst_ni)
   `KRK_ASSERT(ack_only_after_request, reg_rsp_o.ack |-> $past(reg_req_i.valid), clk_i, rst_ni)
   `KRK_ASSERT(absent_tx_idle, TX_PRESENT || (tx_ctrl_q == '0 && export_mask_q == '0), clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(request_valid_known, reg_req_i.valid, clk_i, rst_ni)
+
+  // Records of the receiver's own sources only
+  `KRK_ASSERT(rx_record_source, rx_error_i.valid |-> rx_error_i.source.unit == SRC_LINK_RX, clk_i,
+              rst_ni)
+  `KRK_ASSERT(
+      channel_record_cause,
+      rx_channel_error_i.valid |-> rx_channel_error_i.cause == ERR_LINK_CHANNEL && rx_channel_drops != '0,
+      clk_i, rst_ni)
 
 endmodule

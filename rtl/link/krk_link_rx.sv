@@ -25,17 +25,22 @@ module krk_link_rx
     output logic                          gap_o,
     output logic                          expect_valid_o,
     output logic         [LINK_SEQ_W-1:0] expect_o,
-    output error_event_t                  error_o
+    output error_event_t                  error_o,
+    output error_event_t                  channel_error_o
 );
 
   localparam int NumChannels = N_CHANNELS;
-  localparam int SlotW = $clog2(NumChannels);
   localparam int WordsW = $clog2(LINK_MAX_RESULTS / 2 + 1);
   localparam int WordCountW = $clog2(LINK_MAX_RESULTS / 2 + 3);
+  localparam int DropCountW = $clog2(LINK_MAX_RESULTS + 1);
   localparam logic [LINK_CRC_W-1:0] CrcInit = 16'hFFFF;
+  localparam logic [LINK_VERSION_W-1:0] Version = LINK_VERSION_W'(FORMAT_VERSION);
 
-  // Entries address their slot by channel field
-  `KRK_ASSERT_INIT(channel_field_fits, NumChannels <= 2 ** CHANNEL_W)
+  // Channel record detail fields
+  localparam int DropCountLsb = 32;
+  localparam int DropChannelLsb = 24;
+
+  `KRK_ASSERT_INIT(channel_field_fits, NumChannels <= FORMAT_UNITS)
 
   typedef enum logic [1:0] {
     RxIdle,
@@ -44,6 +49,7 @@ module krk_link_rx
   } rx_state_e;
 
   typedef logic [NumChannels-1:0] channel_mask_t;
+  typedef logic [FORMAT_UNITS-1:0] format_mask_t;
 
   logic active;
 
@@ -66,12 +72,14 @@ module krk_link_rx
   logic [LINK_SEQ_W-1:0] seq_d;
   logic [LINK_DROP_W-1:0] drops_q;
   logic [LINK_DROP_W-1:0] drops_d;
+  logic [LINK_VERSION_W-1:0] version_q;
+  logic [LINK_VERSION_W-1:0] version_d;
   logic [LINK_CRC_W-1:0] crc_q;
   logic [LINK_CRC_W-1:0] crc_d;
   logic duplicate_q;
   logic duplicate_d;
-  channel_mask_t slot_valid_q;
-  channel_mask_t slot_valid_d;
+  format_mask_t seen_q;
+  format_mask_t seen_d;
   link_entry_t slot_q[NumChannels];
   link_entry_t slot_d[NumChannels];
   logic expect_valid_q;
@@ -95,21 +103,25 @@ module krk_link_rx
   logic crc_error_d;
   logic framing_error_d;
   logic gap_d;
+  logic version_error_d;
+  logic channel_drop_d;
   error_event_t error_d;
+  error_event_t channel_error_d;
   logic packet_ok_q;
   logic crc_error_q;
   logic framing_error_q;
   logic gap_q;
   error_event_t error_q;
+  error_event_t channel_error_q;
 
   link_header_t header;
   link_entry_t first;
   link_entry_t second;
   logic second_valid;
-  logic [SlotW-1:0] first_slot;
-  logic [SlotW-1:0] second_slot;
-  logic first_present;
-  logic second_present;
+  format_mask_t first_bit;
+  format_mask_t second_bit;
+  logic [DropCountW-1:0] absent_count;
+  logic [CHANNEL_W-1:0] absent_lowest;
   logic header_ok;
   logic sequence_gap;
   logic [LINK_SEQ_W-1:0] gap_expect;
@@ -139,18 +151,8 @@ module krk_link_rx
   assign first = port_data_q[LINK_W-1:LINK_ENTRY_W];
   assign second = port_data_q[LINK_ENTRY_W-1:0];
   assign second_valid = !(words_left_q == WordsW'(1) && count_q[0]);
-  assign first_slot = SlotW'(first.channel);
-  assign second_slot = SlotW'(second.channel);
-
-  // Spoil the packet on an entry for a channel this size lacks, as on a
-  // duplicate, so its results end as flagged timeouts and an error record
-  if (NumChannels < 2 ** CHANNEL_W) begin : g_absent_channels
-    assign first_present  = first.channel < CHANNEL_W'(NumChannels);
-    assign second_present = second.channel < CHANNEL_W'(NumChannels);
-  end else begin : g_all_channels
-    assign first_present  = 1'b1;
-    assign second_present = 1'b1;
-  end
+  assign first_bit = format_mask_t'(1) << first.channel;
+  assign second_bit = format_mask_t'(1) << second.channel;
   assign header_ok = header.count != '0 && 32'(header.count) <= LINK_MAX_RESULTS;
   assign crc_trailer = port_data_q[LINK_CRC_W-1:0];
   assign crc_start = port_sop_q ? CrcInit : crc_q;
@@ -160,13 +162,30 @@ module krk_link_rx
   assign sequence_gap = expect_valid_q && seq_q != expect_q;
   assign gap_expect = expect_valid_q ? expect_q : seq_q;
 
+  // Count the entries of channels this size lacks, and find the lowest
+  if (NumChannels < FORMAT_UNITS) begin : g_absent_channels
+    always_comb begin
+      absent_count  = '0;
+      absent_lowest = '0;
+      for (int c = FORMAT_UNITS - 1; c >= NumChannels; c--) begin
+        if (seen_q[c]) begin
+          absent_count  = absent_count + 1'b1;
+          absent_lowest = CHANNEL_W'(c);
+        end
+      end
+    end
+  end else begin : g_all_channels
+    assign absent_count  = '0;
+    assign absent_lowest = '0;
+  end
+
   krk_crc16 u_crc (
       .crc_i (crc_start),
       .data_i(port_data_q),
       .crc_o (crc_next)
   );
 
-  // Check framing, CRC and sequence
+  // Check framing, CRC, version and sequence
   always_comb begin
     state_d = state_q;
     count_d = count_q;
@@ -174,9 +193,10 @@ module krk_link_rx
     word_count_d = word_count_q;
     seq_d = seq_q;
     drops_d = drops_q;
+    version_d = version_q;
     crc_d = crc_next;
     duplicate_d = duplicate_q;
-    slot_valid_d = slot_valid_q;
+    seen_d = seen_q;
     slot_d = slot_q;
     expect_valid_d = expect_valid_q;
     expect_d = expect_q;
@@ -186,19 +206,21 @@ module krk_link_rx
     crc_error_d = 1'b0;
     framing_error_d = 1'b0;
     gap_d = 1'b0;
+    version_error_d = 1'b0;
+    channel_drop_d = 1'b0;
     error_d = '0;
-    error_d.source = SRC_LINK_RX;
+    error_d.source = '{unit: SRC_LINK_RX, index: '0};
     error_d.cause = ERR_LINK_FRAMING;
 
     if (!active) begin
       state_d = RxIdle;
-      slot_valid_d = '0;
+      seen_d = '0;
       expect_valid_d = 1'b0;
     end else if (port_valid_q && port_sop_q) begin
       // A header ends any packet in progress as a framing error
       if (state_q == RxPacket) begin
         framing_error_d = 1'b1;
-        error_d.detail  = 44'(word_count_q);
+        error_d.detail  = ERROR_DETAIL_W'(word_count_q);
       end
       if (header_ok) begin
         state_d = RxPacket;
@@ -207,13 +229,14 @@ module krk_link_rx
         word_count_d = WordCountW'(1);
         seq_d = header.seq_number;
         drops_d = header.drops;
+        version_d = header.version;
         duplicate_d = 1'b0;
-        slot_valid_d = '0;
+        seen_d = '0;
       end else begin
         state_d = RxDiscard;
         if (state_q != RxPacket) begin
           framing_error_d = 1'b1;
-          error_d.detail  = 44'(1);
+          error_d.detail  = ERROR_DETAIL_W'(1);
         end
       end
     end else if (port_valid_q) begin
@@ -223,17 +246,25 @@ module krk_link_rx
           if (words_left_q != '0) begin
             // Result word, first entry in the upper half
             words_left_d = words_left_q - 1'b1;
-            if (slot_valid_q[first_slot] || !first_present) begin
+            if ((seen_q & first_bit) != '0) begin
               duplicate_d = 1'b1;
             end
-            slot_valid_d[first_slot] = 1'b1;
-            slot_d[first_slot] = first;
+            seen_d = seen_q | first_bit;
             if (second_valid) begin
-              if (slot_valid_d[second_slot] || !second_present) begin
+              if ((seen_d & second_bit) != '0) begin
                 duplicate_d = 1'b1;
               end
-              slot_valid_d[second_slot] = 1'b1;
-              slot_d[second_slot] = second;
+              seen_d = seen_d | second_bit;
+            end
+
+            // Keep the entries of present channels only
+            for (int c = 0; c < NumChannels; c++) begin
+              if (first_bit[c]) begin
+                slot_d[c] = first;
+              end
+              if (second_valid && second_bit[c]) begin
+                slot_d[c] = second;
+              end
             end
           end else begin
             // Trailer
@@ -241,20 +272,25 @@ module krk_link_rx
             if (crc_trailer != crc_q) begin
               crc_error_d = 1'b1;
               error_d.cause = ERR_LINK_CRC;
-              error_d.detail = 44'(seq_q);
+              error_d.detail = ERROR_DETAIL_W'(seq_q);
+            end else if (version_q != Version) begin
+              version_error_d = 1'b1;
+              error_d.cause   = ERR_LINK_VERSION;
+              error_d.detail  = ERROR_DETAIL_W'({version_q, seq_q});
             end else if (duplicate_q) begin
               framing_error_d = 1'b1;
-              error_d.detail  = 44'(word_count_d);
+              error_d.detail  = ERROR_DETAIL_W'(word_count_d);
             end else begin
               packet_ok_d = 1'b1;
-              release_valid_d = slot_valid_q;
+              release_valid_d = seen_q[NumChannels-1:0];
+              channel_drop_d = absent_count != '0;
               expect_valid_d = 1'b1;
               expect_d = seq_q + 1'b1;
               if (sequence_gap || drops_q != '0) begin
                 gap_d = 1'b1;
                 release_gap_d = 1'b1;
                 error_d.cause = ERR_LINK_GAP;
-                error_d.detail = 44'({drops_q, gap_expect, seq_q});
+                error_d.detail = ERROR_DETAIL_W'({drops_q, gap_expect, seq_q});
               end
             end
           end
@@ -270,18 +306,29 @@ module krk_link_rx
       // A cycle without a word inside a packet cuts it off
       state_d = RxDiscard;
       framing_error_d = 1'b1;
-      error_d.detail = 44'(word_count_q);
+      error_d.detail = ERROR_DETAIL_W'(word_count_q);
     end else begin
       state_d = RxIdle;
     end
 
-    error_d.valid = framing_error_d || crc_error_d || gap_d;
+    error_d.valid = framing_error_d || crc_error_d || version_error_d || gap_d;
+  end
+
+  // Report the dropped entries of a good packet from the second source
+  always_comb begin
+    channel_error_d = '0;
+    channel_error_d.valid = channel_drop_d;
+    channel_error_d.source = '{unit: SRC_LINK_RX, index: CHANNEL_W'(LINK_RX_CHANNEL_INDEX)};
+    channel_error_d.cause = ERR_LINK_CHANNEL;
+    channel_error_d.detail[DropCountLsb+:DropCountW] = absent_count;
+    channel_error_d.detail[DropChannelLsb+:CHANNEL_W] = absent_lowest;
+    channel_error_d.detail[LINK_SEQ_W-1:0] = seq_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= RxIdle;
-      slot_valid_q <= '0;
+      seen_q <= '0;
       expect_valid_q <= 1'b0;
       expect_q <= '0;
       release_valid_q <= '0;
@@ -293,9 +340,10 @@ module krk_link_rx
       framing_error_q <= 1'b0;
       gap_q <= 1'b0;
       error_q <= '0;
+      channel_error_q <= '0;
     end else begin
       state_q <= state_d;
-      slot_valid_q <= slot_valid_d;
+      seen_q <= seen_d;
       expect_valid_q <= expect_valid_d;
       expect_q <= expect_d;
       release_valid_q <= active ? release_valid_d : '0;
@@ -307,6 +355,7 @@ module krk_link_rx
       framing_error_q <= framing_error_d;
       gap_q <= gap_d;
       error_q <= error_d;
+      channel_error_q <= channel_error_d;
     end
   end
 
@@ -317,6 +366,7 @@ module krk_link_rx
     word_count_q <= word_count_d;
     seq_q <= seq_d;
     drops_q <= drops_d;
+    version_q <= version_d;
     crc_q <= crc_d;
     duplicate_q <= duplicate_d;
     slot_q <= slot_d;
@@ -369,12 +419,14 @@ module krk_link_rx
   assign expect_valid_o = expect_valid_q;
   assign expect_o = expect_q;
   assign error_o = error_q;
+  assign channel_error_o = channel_error_q;
 
   logic unused_fields;
   assign unused_fields = ^{time_i.now[TS_W-1:OPEN_TIME_W], time_i.load, header.reserved};
 
   // Packet invariants
-  `KRK_ASSERT(one_error_per_cycle, $onehot0({framing_error_d, crc_error_d, gap_d}), clk_i, rst_ni)
+  `KRK_ASSERT(one_error_per_cycle,
+              $onehot0({framing_error_d, crc_error_d, version_error_d, gap_d}), clk_i, rst_ni)
   `KRK_ASSERT(gap_only_on_good_packet, gap_d |-> packet_ok_d, clk_i, rst_ni)
   `KRK_ASSERT(release_only_on_good_packet, release_valid_d != '0 |-> packet_ok_d, clk_i, rst_ni)
   `KRK_ASSERT(words_fit_count, state_q == RxPacket |-> 32'(words_left_q) <= (32'(count_q) + 1) / 2,
@@ -382,8 +434,20 @@ module krk_link_rx
   `KRK_ASSERT(count_in_range,
               state_q == RxPacket |-> count_q != '0 && 32'(count_q) <= LINK_MAX_RESULTS, clk_i,
               rst_ni)
-  `KRK_ASSERT(gap_with_release, link_gap_o |-> remote_valid_q != '0, clk_i, rst_ni)
+  `KRK_ASSERT(link_gap_after_gap_record, link_gap_o |-> $past(gap_q), clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(valid_known, port_valid_q, clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(gap_known, link_gap_o, clk_i, rst_ni)
+
+  // Absent channels are dropped from good packets only, never released
+  `KRK_ASSERT(channel_drop_only_on_good_packet, channel_drop_d |-> packet_ok_d, clk_i, rst_ni)
+  `KRK_ASSERT(drops_within_count, channel_drop_d |-> absent_count <= DropCountW'(count_q), clk_i,
+              rst_ni)
+  `KRK_ASSERT(
+      dropped_channel_absent,
+      channel_error_o.valid |-> 32'(channel_error_o.detail[DropChannelLsb+:CHANNEL_W]) >= NumChannels,
+      clk_i, rst_ni)
+  `KRK_ASSERT(no_version_error_release, version_error_d |-> release_valid_d == '0 && !packet_ok_d,
+              clk_i, rst_ni)
+  `KRK_ASSERT_KNOWN(channel_error_known, channel_error_o.valid, clk_i, rst_ni)
 
 endmodule

@@ -35,6 +35,7 @@ module krk_link_tx
   localparam logic [LINK_CRC_W-1:0] CrcInit = 16'hFFFF;
 
   `KRK_ASSERT_INIT(channel_count_fits, NumChannels >= 1 && NumChannels <= LINK_MAX_RESULTS)
+  `KRK_ASSERT_INIT(drop_mask_fits, NumChannels <= FORMAT_MASK_W)
 
   typedef enum logic [1:0] {
     PortIdle,
@@ -157,6 +158,7 @@ module krk_link_tx
     header.seq_number = seq_q;
     header.count = LINK_COUNT_W'(count);
     header.drops = header_drops;
+    header.version = LINK_VERSION_W'(FORMAT_VERSION);
   end
 
   // Advance the queues. A result that finds its queue full is dropped.
@@ -288,9 +290,9 @@ module krk_link_tx
   always_comb begin
     error_o = '0;
     error_o.valid = drop_q != '0;
-    error_o.source = SRC_LINK_TX;
+    error_o.source = '{unit: SRC_LINK_TX, index: '0};
     error_o.cause = ERR_LINK_TX_DROP;
-    error_o.detail = 44'(drop_q);
+    error_o.detail = ERROR_DETAIL_W'(drop_q);
   end
 
   assign tx_valid_o = port_q != PortIdle;
@@ -300,6 +302,9 @@ module krk_link_tx
   assign packet_sent_o = port_q == PortTrailer;
 
   // Packet invariants
+  link_header_t port_header;
+  assign port_header = tx_data_o;
+
   for (genvar c = 0; c < NumChannels; c++) begin : g_queue_check
     `KRK_ASSERT(fill_in_range, 32'(fill_q[c]) <= QueueDepth, clk_i, rst_ni)
     `KRK_ASSERT(drop_only_when_full, drop_d[c] |-> 32'(fill_q[c]) == QueueDepth && !take[c], clk_i,
@@ -315,6 +320,17 @@ module krk_link_tx
   `KRK_ASSERT(no_start_in_reset, soft_reset_i |-> !start, clk_i, rst_ni)
   `KRK_ASSERT(no_drop_at_start, start |-> drop_d == '0, clk_i, rst_ni)
   `KRK_ASSERT(sop_with_valid, tx_sop_o |-> tx_valid_o, clk_i, rst_ni)
+
+  // Header fields at the port
+  `KRK_ASSERT(header_version, tx_sop_o |-> port_header.version == LINK_VERSION_W'(FORMAT_VERSION),
+              clk_i, rst_ni)
+  `KRK_ASSERT(header_reserved_zero, tx_sop_o |-> port_header.reserved == '0, clk_i, rst_ni)
+  `KRK_ASSERT(header_sequence, tx_sop_o |-> port_header.seq_number + 1'b1 == seq_q, clk_i, rst_ni)
+  `KRK_ASSERT(header_count,
+              tx_sop_o |-> port_header.count != '0 && 32'(port_header.count) <= LINK_MAX_RESULTS,
+              clk_i, rst_ni)
+  `KRK_ASSERT(header_drop_field, tx_sop_o |-> port_header.drops == $past(header_drops), clk_i,
+              rst_ni)
   `KRK_ASSERT_KNOWN(valid_known, tx_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -423,6 +423,8 @@ module krk_control
   );
 
   // Link receiver, present in both builds
+  error_event_t link_rx_channel_error;
+
   krk_link_rx u_link_rx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -440,7 +442,8 @@ module krk_control
       .gap_o          (link_rx_gap),
       .expect_valid_o (link_rx_expect_valid),
       .expect_o       (link_rx_expect),
-      .error_o        (link_rx_error)
+      .error_o        (link_rx_error),
+      .channel_error_o(link_rx_channel_error)
   );
 
   // Link transmitter, full build only
@@ -493,7 +496,9 @@ module krk_control
       .rx_framing_error_i(link_rx_framing_error),
       .rx_gap_i          (link_rx_gap),
       .rx_expect_valid_i (link_rx_expect_valid),
-      .rx_expect_i       (link_rx_expect)
+      .rx_expect_i       (link_rx_expect),
+      .rx_error_i        (link_rx_error),
+      .rx_channel_error_i(link_rx_channel_error)
   );
 
   // Error collector

@@ -8,7 +8,19 @@ module tb_krk_link
   localparam longint WatchdogCycles = 400000;
   localparam logic [63:0] TsBase = 64'h0000_00a5_fffe_f000;
   localparam int DropW = $clog2(NumChannels + 1);
+  localparam int Units = FORMAT_UNITS;
+  localparam logic [7:0] Version = 8'd2;
+
+  // Error sources {unit, instance} and causes
+  localparam logic [8:0] SourceLinkRx = {4'h6, 5'd0};
+  localparam logic [8:0] SourceLinkRxChannel = {4'h6, 5'd1};
+  localparam logic [8:0] SourceLinkTx = {4'h7, 5'd0};
+  localparam logic [7:0] CauseCrc = 8'h50;
+  localparam logic [7:0] CauseFraming = 8'h51;
+  localparam logic [7:0] CauseGap = 8'h52;
   localparam logic [7:0] CauseTxDrop = 8'h53;
+  localparam logic [7:0] CauseVersion = 8'h54;
+  localparam logic [7:0] CauseChannel = 8'h55;
 
   logic clk;
   logic rst_n;
@@ -52,6 +64,7 @@ module tb_krk_link
   logic rx_expect_valid;
   logic [LINK_SEQ_W-1:0] rx_expect;
   error_event_t rx_error;
+  error_event_t rx_channel_error;
 
   krk_link_tx dut_tx (
       .clk_i        (clk),
@@ -90,7 +103,8 @@ module tb_krk_link
       .gap_o          (rx_gap),
       .expect_valid_o (rx_expect_valid),
       .expect_o       (rx_expect),
-      .error_o        (rx_error)
+      .error_o        (rx_error),
+      .channel_error_o(rx_channel_error)
   );
 
   // CRC block on its own, for the vectors
@@ -118,6 +132,8 @@ module tb_krk_link
   logic reg_rx_crc;
   logic reg_rx_framing;
   logic reg_rx_gap;
+  error_event_t reg_rx_error;
+  error_event_t reg_rx_channel_error;
 
   for (genvar b = 0; b < 2; b++) begin : g_regs
     krk_link_regs #(
@@ -140,7 +156,9 @@ module tb_krk_link
         .rx_framing_error_i(reg_rx_framing),
         .rx_gap_i          (reg_rx_gap),
         .rx_expect_valid_i (1'b1),
-        .rx_expect_i       (16'h00c3)
+        .rx_expect_i       (16'h00c3),
+        .rx_error_i        (reg_rx_error),
+        .rx_channel_error_i(reg_rx_channel_error)
     );
   end
 
@@ -222,7 +240,7 @@ module tb_krk_link
   function automatic link_entry_t entry_of(result_t result);
     link_entry_t entry;
     entry = '0;
-    entry.channel = result.tag[7:4];
+    entry.channel = result.tag[8:4];
     entry.serial = result.tag[3:0];
     entry.state = result.state;
     entry.flags = {
@@ -233,7 +251,7 @@ module tb_krk_link
       result.flags.taint,
       result.flags.erasure
     };
-    entry.open_time = result.open_time[15:0];
+    entry.open_time = result.open_time[14:0];
     return entry;
   endfunction
 
@@ -259,8 +277,8 @@ module tb_krk_link
     check(tx_sequence == m_tx_seq, "tx sequence");
     check(tx_error.valid == (m_tx_drop != '0), "tx drop record");
     if (m_tx_drop != '0) begin
-      check(tx_error.source == 8'h70 && tx_error.cause == CauseTxDrop &&
-                tx_error.detail == 44'(m_tx_drop), "tx drop record fields");
+      check(tx_error.source == SourceLinkTx && tx_error.cause == CauseTxDrop &&
+                tx_error.detail == 43'(m_tx_drop), "tx drop record fields");
     end
     check(32'(tx_drop_count) == $countones(m_tx_drop), "tx drop count");
     if (tx_error.valid) tx_drops_seen += $countones(m_tx_drop);
@@ -315,7 +333,7 @@ module tb_krk_link
         end
       end
       next_kind = WordHeader;
-      next_word = {m_tx_seq, 8'(count), 8'(m_tx_unsent_drops), 32'h0};
+      next_word = {m_tx_seq, 8'(count), 8'(m_tx_unsent_drops), Version, 24'h0};
       m_tx_unsent_drops = 0;
       m_tx_seq++;
       m_tx_packet_words.delete();
@@ -355,8 +373,8 @@ module tb_krk_link
 
   typedef struct {
     longint cycle;
-    logic [15:0] channels;
-    link_entry_t entries[NumChannels];
+    logic [Units-1:0] channels;
+    link_entry_t entries[Units];
     logic [63:0] reference;
     logic gap;
   } release_t;
@@ -364,7 +382,7 @@ module tb_krk_link
   typedef struct {
     longint cycle;
     logic [7:0] cause;
-    logic [43:0] detail;
+    logic [42:0] detail;
   } rx_event_t;
 
   rx_state_e m_rx_state;
@@ -373,9 +391,10 @@ module tb_krk_link
   int m_rx_word_count;
   logic [15:0] m_rx_seq;
   logic [7:0] m_rx_drops;
+  logic [7:0] m_rx_version;
   logic [63:0] m_rx_words[$];
-  logic [15:0] m_rx_slots;
-  link_entry_t m_rx_entries[NumChannels];
+  logic [Units-1:0] m_rx_slots;
+  link_entry_t m_rx_entries[Units];
   logic m_rx_duplicate;
   logic m_rx_expect_valid;
   logic [15:0] m_rx_expect;
@@ -385,7 +404,10 @@ module tb_krk_link
   logic [63:0] m_rx_port_time;
   release_t m_rx_releases[$];
   rx_event_t m_rx_events[$];
+  rx_event_t m_rx_channel_events[$];
   longint rx_good_seen;
+  longint rx_version_seen;
+  longint rx_channel_drops_seen;
   longint rx_crc_seen;
   longint rx_framing_seen;
   longint rx_gap_seen;
@@ -399,19 +421,20 @@ module tb_krk_link
     m_rx_port_valid = 1'b0;
     m_rx_releases.delete();
     m_rx_events.delete();
+    m_rx_channel_events.delete();
   endfunction
 
   // Latest cycle at or before the reference with the sent low bits
-  function automatic logic [39:0] rebuild(logic [63:0] reference, logic [15:0] low);
+  function automatic logic [39:0] rebuild(logic [63:0] reference, logic [14:0] low);
     logic [63:0] open;
     open = reference;
-    while (open[15:0] != low) open--;
+    while (open[14:0] != low) open--;
     return open[39:0];
   endfunction
 
   task automatic rx_check();
     release_t expected;
-    logic [15:0] channels;
+    logic [Units-1:0] channels;
     logic gap;
     channels = '0;
     gap = 1'b0;
@@ -421,6 +444,7 @@ module tb_krk_link
       gap = expected.gap;
     end
     check(link_gap == gap, $sformatf("link gap %0d, expected %0d", link_gap, gap));
+    check(channels[Units-1:NumChannels] == '0, "model releases no absent channel");
     for (int c = 0; c < NumChannels; c++) begin
       check(remote[c].valid == channels[c], $sformatf(
             "remote %0d valid %0d, expected %0d", c, remote[c].valid, channels[c]));
@@ -430,7 +454,7 @@ module tb_krk_link
         entry = expected.entries[c];
         want = '0;
         want.valid = 1'b1;
-        want.tag = {4'(c), entry.serial};
+        want.tag = {5'(c), entry.serial};
         want.state = entry.state;
         want.flags.erasure = entry.flags.erasure;
         want.flags.taint = entry.flags.taint;
@@ -448,13 +472,14 @@ module tb_krk_link
     if (m_rx_events.size() != 0 && m_rx_events[0].cycle == cyc) begin
       rx_event_t event_expected;
       event_expected = m_rx_events.pop_front();
-      check(rx_error.valid && rx_error.source == 8'h60 && rx_error.cause == event_expected.cause
-                && rx_error.detail == event_expected.detail, $sformatf(
+      check(rx_error.valid && rx_error.source == SourceLinkRx &&
+                rx_error.cause == event_expected.cause && rx_error.detail == event_expected.detail,
+            $sformatf(
             "rx record %0d/%h/%h, expected cause %h detail %h", rx_error.valid, rx_error.cause,
             rx_error.detail, event_expected.cause, event_expected.detail));
-      check(rx_crc_error == (event_expected.cause == 8'h50), "crc counter pulse");
-      check(rx_framing_error == (event_expected.cause == 8'h51), "framing counter pulse");
-      check(rx_gap == (event_expected.cause == 8'h52), "gap counter pulse");
+      check(rx_crc_error == (event_expected.cause == CauseCrc), "crc counter pulse");
+      check(rx_framing_error == (event_expected.cause == CauseFraming), "framing counter pulse");
+      check(rx_gap == (event_expected.cause == CauseGap), "gap counter pulse");
     end else begin
       check(!rx_error.valid, $sformatf("unexpected rx record cause %h detail %h", rx_error.cause,
                                        rx_error.detail));
@@ -462,22 +487,62 @@ module tb_krk_link
     end
     if (rx_error.valid) begin
       case (rx_error.cause)
-        8'h50: rx_crc_seen++;
-        8'h51: rx_framing_seen++;
+        CauseCrc: rx_crc_seen++;
+        CauseFraming: rx_framing_seen++;
+        CauseVersion: rx_version_seen++;
         default: rx_gap_seen++;
       endcase
+    end
+
+    // Channel records come from the second source
+    if (m_rx_channel_events.size() != 0 && m_rx_channel_events[0].cycle == cyc) begin
+      rx_event_t event_expected;
+      event_expected = m_rx_channel_events.pop_front();
+      check(rx_channel_error.valid && rx_channel_error.source == SourceLinkRxChannel &&
+                rx_channel_error.cause == CauseChannel &&
+                rx_channel_error.detail == event_expected.detail, $sformatf(
+            "rx channel record %0d/%h/%h/%h, expected detail %h", rx_channel_error.valid,
+            rx_channel_error.source, rx_channel_error.cause, rx_channel_error.detail,
+            event_expected.detail));
+      rx_channel_drops_seen += longint'(event_expected.detail[36:32]);
+    end else begin
+      check(!rx_channel_error.valid, $sformatf(
+            "unexpected rx channel record detail %h", rx_channel_error.detail));
     end
     if (rx_packet) rx_good_seen++;
     check(rx_expect_valid == m_rx_expect_valid, "rx expectation valid");
     if (m_rx_expect_valid) check(rx_expect == m_rx_expect, "rx expected sequence");
   endtask
 
-  function automatic void rx_event(logic [7:0] cause, logic [43:0] detail);
+  function automatic void rx_event(logic [7:0] cause, logic [42:0] detail);
     rx_event_t item;
     item.cycle = cyc + 1;
     item.cause = cause;
     item.detail = detail;
     m_rx_events.push_back(item);
+  endfunction
+
+  // Count the entries of absent channels and name the lowest
+  function automatic void rx_channel_event(logic [Units-1:0] slots, logic [15:0] seq);
+    rx_event_t item;
+    int count;
+    int lowest;
+    count  = 0;
+    lowest = -1;
+    for (int c = NumChannels; c < Units; c++) begin
+      if (slots[c]) begin
+        count++;
+        if (lowest < 0) lowest = c;
+      end
+    end
+    if (count == 0) return;
+    item.cycle = cyc + 1;
+    item.cause = CauseChannel;
+    item.detail = '0;
+    item.detail[36:32] = 5'(count);
+    item.detail[28:24] = 5'(lowest);
+    item.detail[15:0] = seq;
+    m_rx_channel_events.push_back(item);
   endfunction
 
   function automatic void rx_store(link_entry_t entry);
@@ -503,7 +568,7 @@ module tb_krk_link
     end else if (m_rx_port_valid && m_rx_port_sop) begin
       logic [7:0] count;
       count = m_rx_port_data[47:40];
-      if (m_rx_state == RxPacket) rx_event(8'h51, 44'(m_rx_word_count));
+      if (m_rx_state == RxPacket) rx_event(CauseFraming, 43'(m_rx_word_count));
       if (count >= 1 && count <= 16) begin
         m_rx_state = RxPacket;
         m_rx_count = int'(count);
@@ -511,12 +576,13 @@ module tb_krk_link
         m_rx_word_count = 1;
         m_rx_seq = m_rx_port_data[63:48];
         m_rx_drops = m_rx_port_data[39:32];
+        m_rx_version = m_rx_port_data[31:24];
         m_rx_words.delete();
         m_rx_words.push_back(m_rx_port_data);
         m_rx_slots = '0;
         m_rx_duplicate = 1'b0;
       end else begin
-        if (m_rx_state != RxPacket) rx_event(8'h51, 44'd1);
+        if (m_rx_state != RxPacket) rx_event(CauseFraming, 43'd1);
         m_rx_state = RxDiscard;
       end
     end else if (m_rx_port_valid) begin
@@ -530,19 +596,23 @@ module tb_krk_link
         end else begin
           m_rx_state = RxIdle;
           if (m_rx_port_data[15:0] != ref_crc(m_rx_words)) begin
-            rx_event(8'h50, 44'(m_rx_seq));
+            rx_event(CauseCrc, 43'(m_rx_seq));
+          end else if (m_rx_version != Version) begin
+            rx_event(CauseVersion, 43'({m_rx_version, m_rx_seq}));
           end else if (m_rx_duplicate) begin
-            rx_event(8'h51, 44'(m_rx_word_count));
+            rx_event(CauseFraming, 43'(m_rx_word_count));
           end else begin
             release_t item;
+            rx_channel_event(m_rx_slots, m_rx_seq);
             item.cycle = cyc + 2;
             item.channels = m_rx_slots;
+            item.channels[Units-1:NumChannels] = '0;
             item.entries = m_rx_entries;
             item.reference = m_rx_port_time;
             item.gap = m_rx_expect_valid && m_rx_seq != m_rx_expect || m_rx_drops != 0;
             if (item.gap) begin
-              rx_event(8'h52, 44'({m_rx_drops, m_rx_expect_valid ? m_rx_expect : m_rx_seq,
-                                   m_rx_seq}));
+              rx_event(CauseGap, 43'({m_rx_drops, m_rx_expect_valid ? m_rx_expect : m_rx_seq,
+                                      m_rx_seq}));
             end
             m_rx_releases.push_back(item);
             m_rx_expect_valid = 1'b1;
@@ -550,11 +620,11 @@ module tb_krk_link
           end
         end
       end else if (m_rx_state == RxIdle) begin
-        rx_event(8'h51, 44'd0);
+        rx_event(CauseFraming, 43'd0);
         m_rx_state = RxDiscard;
       end
     end else if (m_rx_state == RxPacket) begin
-      rx_event(8'h51, 44'(m_rx_word_count));
+      rx_event(CauseFraming, 43'(m_rx_word_count));
       m_rx_state = RxDiscard;
     end else begin
       m_rx_state = RxIdle;
@@ -600,7 +670,8 @@ module tb_krk_link
     quiet = 0;
     while (quiet < 8) begin
       logic busy;
-      busy = m_tx_kind != WordIdle || m_rx_releases.size() != 0 || m_rx_events.size() != 0;
+      busy = m_tx_kind != WordIdle || m_rx_releases.size() != 0 || m_rx_events.size() != 0 ||
+          m_rx_channel_events.size() != 0;
       for (int c = 0; c < NumChannels; c++) busy |= m_tx_queue[c].size() != 0;
       quiet = busy ? 0 : quiet + 1;
       tick();
@@ -626,6 +697,8 @@ module tb_krk_link
     reg_rx_crc = 1'b0;
     reg_rx_framing = 1'b0;
     reg_rx_gap = 1'b0;
+    reg_rx_error = '0;
+    reg_rx_channel_error = '0;
     repeat (3) @(posedge clk);
     #1;
     cyc++;
@@ -642,7 +715,7 @@ module tb_krk_link
     result_t result;
     result = '0;
     result.valid = 1'b1;
-    result.tag = {4'(channel), 4'($urandom)};
+    result.tag = {5'(channel), 4'($urandom)};
     result.state = 2'($urandom_range(0, 2));
     result.flags = 10'($urandom) & 10'h07f;
     result.epoch = 2'($urandom);
@@ -654,9 +727,10 @@ module tb_krk_link
 
   // Packet words as the specification lays them out
   function automatic void build_packet(logic [15:0] seq, link_entry_t entries[$],
-                                       output logic [63:0] words[$], input logic [7:0] drops = 8'h0);
+                                       output logic [63:0] words[$], input logic [7:0] drops = 8'h0,
+                                       input logic [7:0] version = Version);
     words.delete();
-    words.push_back({seq, 8'(entries.size()), drops, 32'h0});
+    words.push_back({seq, 8'(entries.size()), drops, version, 24'h0});
     for (int k = 0; k < entries.size(); k += 2) begin
       words.push_back({entries[k], k + 1 < entries.size() ? entries[k+1] : 32'h0});
     end
@@ -666,18 +740,20 @@ module tb_krk_link
   function automatic link_entry_t random_entry(int channel);
     link_entry_t entry;
     entry = link_entry_t'($urandom);
-    entry.channel = 4'(channel);
+    entry.channel = 5'(channel);
     entry.state = 2'($urandom_range(0, 2));
-    entry.open_time = 16'(time_info.now - 64'($urandom_range(0, 3000)));
+    entry.open_time = 15'(time_info.now - 64'($urandom_range(0, 3000)));
     return entry;
   endfunction
 
-  function automatic void random_entries(int count, output link_entry_t entries[$]);
-    int order[NumChannels];
-    foreach (order[c]) order[c] = c;
+  // Entries of distinct channels, present ones only or any of the format
+  function automatic void random_entries(int count, output link_entry_t entries[$],
+                                         input bit any_channel = 1'b0);
+    int order[$];
+    for (int c = 0; c < (any_channel ? Units : NumChannels); c++) order.push_back(c);
     order.shuffle();
     entries.delete();
-    for (int k = 0; k < count; k++) entries.push_back(random_entry(order[k]));
+    for (int k = 0; k < count && k < order.size(); k++) entries.push_back(random_entry(order[k]));
   endfunction
 
   task automatic send_words(logic [63:0] words[$]);
@@ -745,7 +821,7 @@ module tb_krk_link
     tx_enable = 1'b1;
     tx_mask = '1;
     ticks(3);
-    local_result[5] = make_result(5, 100);
+    local_result[NumChannels-1] = make_result(NumChannels - 1, 100);
     check(!tx_valid, "port idle before the result");
     tick();
     check(tx_valid && tx_sop && tx_data[47:40] == 8'd1, "header in the cycle after the input");
@@ -761,10 +837,10 @@ module tb_krk_link
     local_result[3] = make_result(3, 59);
     tick();
     local_result[3] = make_result(3, 58);
-    local_result[9] = make_result(9, 58);
+    local_result[NumChannels-7] = make_result(NumChannels - 7, 58);
     tick();
     ticks(5);
-    local_result[9] = make_result(9, 40);
+    local_result[NumChannels-7] = make_result(NumChannels - 7, 40);
     tick();
     check(tx_valid && !tx_sop && m_tx_kind == WordTrailer, "trailer of the long packet");
     tick();
@@ -802,7 +878,7 @@ module tb_krk_link
     $display("tx: a refused-result flood on four channels overflows and is counted");
     drops_before = tx_drops_seen;
     for (int k = 0; k < 60; k++) begin
-      for (int c = 4; c < 8; c++) local_result[c] = make_result(c, 5);
+      for (int c = NumChannels - 4; c < NumChannels; c++) local_result[c] = make_result(c, 5);
       tick();
     end
     drain();
@@ -823,10 +899,10 @@ module tb_krk_link
     check(tx_sop && tx_data[39:32] == 8'd0, "long packet carries no drop");
     for (int k = 0; k < 3; k++) begin
       local_result[2] = make_result(2, 69 - k);
-      local_result[7] = make_result(7, 69 - k);
+      local_result[NumChannels-9] = make_result(NumChannels - 9, 69 - k);
       tick();
     end
-    check(tx_error.valid && tx_error.detail == 44'h84, "drops of channels 2 and 7 reported");
+    check(tx_error.valid && tx_error.detail == 43'h84, "drops of channels 2 and 7 reported");
     while (!tx_sop) tick();
     check(tx_data[47:40] == 8'd2 && tx_data[39:32] == 8'd2, $sformatf(
           "next header count %0d, drops %0d, expected 2 and 2", tx_data[47:40], tx_data[39:32]));
@@ -851,7 +927,7 @@ module tb_krk_link
     check(tx_sop && tx_data[39:32] == 8'd0, "header formed before the drop carries none");
     local_result[0] = make_result(0, 49);
     tick();
-    check(tx_error.valid && tx_error.detail == 44'h1, "drop in the header cycle reported");
+    check(tx_error.valid && tx_error.detail == 43'h1, "drop in the header cycle reported");
     while (!tx_sop) tick();
     check(tx_data[39:32] == 8'd1, $sformatf("drop field %0d, expected 1", tx_data[39:32]));
     drain();
@@ -860,10 +936,10 @@ module tb_krk_link
 
   task automatic test_tx_controls();
     $display("tx: export mask, disable and software reset in mid-packet");
-    tx_mask = 16'h00ff;
+    tx_mask = NumChannels'((64'(1) << (NumChannels / 2)) - 1);
     for (int c = 0; c < NumChannels; c++) local_result[c] = make_result(c, 30);
     tick();
-    check(tx_data[47:40] == 8'd8, "only exported channels");
+    check(32'(tx_data[47:40]) == NumChannels / 2, "only exported channels");
     tx_mask = '1;
     ticks(2);
 
@@ -886,7 +962,7 @@ module tb_krk_link
     ticks(5);
     check(!tx_valid, "port idle in reset");
     tx_soft_reset = 1'b0;
-    local_result[11] = make_result(11, 30);
+    local_result[NumChannels-1] = make_result(NumChannels - 1, 30);
     tick();
     check(tx_sop && tx_data[47:40] == 8'd1, "first result after the reset is sent");
     drain();
@@ -902,7 +978,7 @@ module tb_krk_link
       for (int c = 0; c < NumChannels; c++) begin
         if ($urandom_range(0, 99) < chance) local_result[c] = make_result(c, $urandom_range(0, 1200));
       end
-      if ($urandom_range(0, 999) == 0) tx_mask = 16'($urandom);
+      if ($urandom_range(0, 999) == 0) tx_mask = NumChannels'($urandom);
       if ($urandom_range(0, 999) == 0) tx_mask = '1;
       if ($urandom_range(0, 1999) == 0) tx_enable = !tx_enable;
       if (!tx_enable && $urandom_range(0, 99) == 0) tx_enable = 1'b1;
@@ -1019,7 +1095,7 @@ module tb_krk_link
     $display("rx: odd count ignores the second entry of the last word");
     random_entries(3, entries);
     build_packet(16'h010b, entries, words);
-    words[2][31:0] = {entries[0].channel, 28'h1234567};
+    words[2][31:0] = {entries[0].channel, 27'h1234567};
     words[3] = 64'(ref_crc(words[0:2]));
     send_words(words);
     ticks(4);
@@ -1053,6 +1129,100 @@ module tb_krk_link
     send_words(words);
     random_entries(2, entries);
     build_packet(16'h0401, entries, words);
+    send_words(words);
+    ticks(4);
+  endtask
+
+  task automatic test_rx_version();
+    logic [63:0] words[$];
+    link_entry_t entries[$];
+
+    $display("rx: packets of versions 1, 0 and 255 are dropped, and the next good one is a gap");
+    rx_enable = 1'b1;
+    random_entries(3, entries);
+    build_packet(16'h0600, entries, words);
+    send_words(words);
+    random_entries(4, entries);
+    build_packet(16'h0601, entries, words, 8'h0, 8'd1);
+    send_words(words);
+    ticks(3);
+    check(rx_expect_valid && rx_expect == 16'h0601, "version error keeps the expectation");
+    build_packet(16'h0602, entries, words, 8'h0, 8'd0);
+    send_words(words);
+    build_packet(16'h0603, entries, words, 8'h0, 8'hff);
+    send_words(words);
+    random_entries(2, entries);
+    build_packet(16'h0604, entries, words);
+    send_words(words);
+    ticks(4);
+
+    $display("rx: a version error ahead of a duplicate, a CRC error ahead of a version error");
+    random_entries(4, entries);
+    entries[2].channel = entries[0].channel;
+    build_packet(16'h0605, entries, words, 8'h0, 8'd1);
+    send_words(words);
+    random_entries(4, entries);
+    build_packet(16'h0606, entries, words, 8'h0, 8'd1);
+    words[1][40] = !words[1][40];
+    send_words(words);
+    ticks(3);
+
+    $display("rx: without an expectation a version error sets none");
+    rx_enable = 1'b0;
+    tick();
+    rx_enable = 1'b1;
+    build_packet(16'h0700, entries, words, 8'h0, 8'd3);
+    send_words(words);
+    ticks(2);
+    check(!rx_expect_valid, "no expectation after a version error");
+    build_packet(16'h0702, entries, words);
+    send_words(words);
+    ticks(4);
+  endtask
+
+  task automatic test_rx_absent_channels();
+    logic [63:0] words[$];
+    link_entry_t entries[$];
+
+    $display("rx: entries of channels %0d to %0d are dropped and the rest used", NumChannels,
+             Units - 1);
+    rx_enable = 1'b1;
+    random_entries(4, entries);
+    entries.push_back(random_entry(Units - 1));
+    entries.push_front(random_entry(NumChannels));
+    build_packet(16'h0800, entries, words);
+    send_words(words);
+    ticks(4);
+
+    $display("rx: a packet of absent channels only is good and counted");
+    entries.delete();
+    for (int c = Units - 1; c >= NumChannels && entries.size() < 16; c -= 2) begin
+      entries.push_back(random_entry(c));
+    end
+    build_packet(16'h0801, entries, words);
+    send_words(words);
+    ticks(4);
+
+    $display("rx: dropped entries in a gap packet raise both records");
+    random_entries(16, entries, 1'b1);
+    build_packet(16'h0805, entries, words);
+    send_words(words);
+    ticks(4);
+
+    $display("rx: two entries of one absent channel are a framing error");
+    random_entries(3, entries);
+    entries.push_back(random_entry(NumChannels + 1));
+    entries.push_back(random_entry(NumChannels + 1));
+    build_packet(16'h0806, entries, words);
+    send_words(words);
+    ticks(4);
+
+    $display("rx: an absent channel whose low bits name a present one keeps that one's entry");
+    entries.delete();
+    entries.push_back(random_entry(1));
+    entries.push_back(random_entry(NumChannels + 1));
+    entries.push_back(random_entry(NumChannels + NumChannels / 2 + 1));
+    build_packet(16'h0807, entries, words);
     send_words(words);
     ticks(4);
   endtask
@@ -1104,14 +1274,17 @@ module tb_krk_link
     link_entry_t entries[$];
     logic [15:0] seq;
 
-    $display("rx: 4000 random packets with errors and resets");
+    $display("rx: 4000 random packets with errors, other versions, absent channels and resets");
     seq = 16'hfff0;
     for (int n = 0; n < 4000; n++) begin
       int kind;
-      random_entries($urandom_range(1, 16), entries);
+      int version;
       kind = $urandom_range(0, 99);
+      random_entries($urandom_range(1, 16), entries, kind >= 3 && kind < 13);
       if (kind < 3) entries[$] = random_entry(int'(entries[0].channel));
-      build_packet(seq, entries, words, kind >= 98 ? 8'($urandom_range(1, 255)) : 8'h0);
+      version = kind >= 13 && kind < 16 ? $urandom_range(0, 255) : int'(Version);
+      build_packet(seq, entries, words, kind >= 98 ? 8'($urandom_range(1, 255)) : 8'h0,
+                   8'(version));
       seq = seq + 1'b1 + ($urandom_range(0, 49) == 0 ? 16'($urandom_range(1, 3)) : 16'h0);
       if (kind >= 80 && kind < 86) begin
         int w;
@@ -1160,11 +1333,14 @@ module tb_krk_link
   task automatic test_regs();
     logic [31:0] rdata;
     bus_resp_e resp;
+    logic [31:0] present;
+    present = 32'((64'(1) << NumChannels) - 1);
     $display("regs: reset values, read and write, counters, drive-only transmitter");
     for (int build = 0; build < 2; build++) begin
-      for (int offset = 0; offset < 'h40; offset += 4) begin
+      for (int offset = 0; offset < 'h48; offset += 4) begin
         reg_access(build, 1'b0, 12'(offset), '0, rdata, resp);
-        if (offset <= 'h10 && offset != 'hc || offset >= 'h20 && offset <= 'h30) begin
+        if (offset <= 'h10 && offset != 'hc || offset >= 'h20 && offset <= 'h30 ||
+            offset == 'h38 || offset == 'h3c) begin
           check(resp == RESP_OKAY && rdata == '0, $sformatf("reset value at %h", offset));
         end else if (offset == 'hc) begin
           check(rdata == (build == 0 ? 32'h1234 : 32'h0), "tx sequence");
@@ -1175,21 +1351,29 @@ module tb_krk_link
         end
       end
       reg_access(build, 1'b1, 12'h000, 32'h3, rdata, resp);
-      reg_access(build, 1'b1, 12'h004, 32'hbeef, rdata, resp);
+      reg_access(build, 1'b1, 12'h004, 32'h5a5a_beef, rdata, resp);
       reg_access(build, 1'b1, 12'h020, 32'h3, rdata, resp);
       check(reg_tx_enable[build] == (build == 0) && reg_tx_soft_reset[build] == (build == 0),
             "tx control");
-      check(reg_tx_mask[build] == (build == 0 ? 16'hbeef : 16'h0), "export mask");
+      check(reg_tx_mask[build] == (build == 0 ? NumChannels'(32'h5a5a_beef) : '0), "export mask");
       check(reg_rx_enable[build] && reg_rx_soft_reset[build], "rx control");
       reg_access(build, 1'b0, 12'h004, '0, rdata, resp);
-      check(rdata == (build == 0 ? 32'hbeef : 32'h0), "export mask reads back");
+      check(rdata == (build == 0 ? 32'h5a5a_beef & present : 32'h0), $sformatf(
+            "export mask reads back %h, absent channels as zero", rdata));
     end
 
     // Counters count, and a write clears ahead of a same-cycle increment
     reg_tx_packet = 1'b1;
-    reg_tx_drop = DropW'(16);
+    reg_tx_drop = DropW'(NumChannels);
     reg_rx_packet = 1'b1;
     reg_rx_gap = 1'b1;
+    reg_rx_error = '{valid: 1'b1, source: SourceLinkRx, cause: ERR_LINK_VERSION, detail: '0};
+    reg_rx_channel_error = '{
+        valid: 1'b1,
+        source: SourceLinkRxChannel,
+        cause: ERR_LINK_CHANNEL,
+        detail: 43'h0d_0000_0000
+    };
     ticks(3);
     reg_req[0] = '{valid: 1'b1, write: 1'b1, addr: 24'h006024, wdata: '0};
     tick();
@@ -1198,11 +1382,18 @@ module tb_krk_link
     reg_tx_drop = '0;
     reg_rx_packet = 1'b0;
     reg_rx_gap = 1'b0;
+    reg_rx_error = '0;
+    reg_rx_channel_error = '0;
     tick();
+
+    // Only the version cause counts at 0x038
+    reg_rx_error = '{valid: 1'b1, source: SourceLinkRx, cause: ERR_LINK_GAP, detail: '1};
+    ticks(2);
+    reg_rx_error = '0;
     reg_access(0, 1'b0, 12'h008, '0, rdata, resp);
     check(rdata == 32'd4, $sformatf("tx packet count %0d", rdata));
     reg_access(0, 1'b0, 12'h010, '0, rdata, resp);
-    check(rdata == 32'd64, $sformatf("tx drop count %0d", rdata));
+    check(rdata == 32'(4 * NumChannels), $sformatf("tx drop count %0d", rdata));
     reg_access(0, 1'b0, 12'h024, '0, rdata, resp);
     check(rdata == 32'd0, $sformatf("rx packet count cleared, %0d", rdata));
     reg_access(0, 1'b0, 12'h030, '0, rdata, resp);
@@ -1211,6 +1402,15 @@ module tb_krk_link
     check(rdata == 32'd0, "drive-only tx packet count");
     reg_access(1, 1'b0, 12'h030, '0, rdata, resp);
     check(rdata == 32'd4, "drive-only rx gap count");
+    for (int build = 0; build < 2; build++) begin
+      reg_access(build, 1'b0, 12'h038, '0, rdata, resp);
+      check(rdata == 32'd4, $sformatf("rx version error count %0d", rdata));
+      reg_access(build, 1'b0, 12'h03c, '0, rdata, resp);
+      check(rdata == 32'd52, $sformatf("rx channel drop count %0d", rdata));
+      reg_access(build, 1'b1, 12'h03c, '0, rdata, resp);
+      reg_access(build, 1'b0, 12'h03c, '0, rdata, resp);
+      check(rdata == 32'd0, "rx channel drop count cleared");
+    end
   endtask
 
   initial begin
@@ -1223,12 +1423,20 @@ module tb_krk_link
 
     test_crc();
     test_tx_lone();
-    test_tx_burst();
+    // The burst and drop cases time their inputs against a packet of sixteen
+    if (NumChannels == LINK_MAX_RESULTS) begin
+      test_tx_burst();
+    end else begin
+      $display("tx: burst and drop cases need %0d channels, run by the full-size bench",
+               LINK_MAX_RESULTS);
+    end
     test_tx_peak();
     test_tx_flood();
-    test_tx_drop_gap();
+    if (NumChannels == LINK_MAX_RESULTS) test_tx_drop_gap();
     test_tx_controls();
     test_rx_directed();
+    test_rx_version();
+    test_rx_absent_channels();
     test_rx_resets();
     test_rx_random();
     hard_reset();
@@ -1238,7 +1446,10 @@ module tb_krk_link
     $display("tx packets %0d, drops %0d; rx good %0d, results %0d, crc %0d, framing %0d, gap %0d",
              tx_packets_seen, tx_drops_seen, rx_good_seen, rx_results_seen, rx_crc_seen,
              rx_framing_seen, rx_gap_seen);
-    check(rx_crc_seen > 0 && rx_framing_seen > 0 && rx_gap_seen > 0, "every receive error seen");
+    $display("rx version errors %0d, channel entries dropped %0d", rx_version_seen,
+             rx_channel_drops_seen);
+    check(rx_crc_seen > 0 && rx_framing_seen > 0 && rx_gap_seen > 0 && rx_version_seen > 0 &&
+              rx_channel_drops_seen > 0, "every receive error seen");
     if (errors == 0) begin
       $display("PASS link: %0d checks", checks);
     end else begin

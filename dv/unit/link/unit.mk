@@ -6,3 +6,7 @@ LINK_RTL := $(addprefix rtl/link/,krk_crc16.sv krk_link_tx.sv krk_link_rx.sv krk
 LINK_TB_FLAGS := -Wno-UNUSEDSIGNAL
 
 $(eval $(call krk_sv_test,link,tb_krk_link,$(KRK_COMMON_FILES) $(LINK_RTL) dv/unit/link/tb_krk_link.sv,71,$(LINK_TB_FLAGS)))
+
+# Four qubits, where entries of channels 4 to 31 are dropped
+$(eval $(call krk_sv_test,link_reduced,tb_krk_link,$(KRK_COMMON_FILES) $(LINK_RTL) dv/unit/link/tb_krk_link.sv,72,\
+  $(LINK_TB_FLAGS) +define+KRK_QUBITS=4))
