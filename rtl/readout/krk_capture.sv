@@ -45,7 +45,7 @@ module krk_capture
   localparam int ChannelSourceBit = 2;
   localparam int SoftResetBit = 3;
   localparam int SourceLsb = 8;
-  localparam int TriggerLsb = 12;
+  localparam int TriggerLsb = 16;
 
   // Raw entry: six samples, then the six overrange flags
   localparam int OverrangeLsb = N_LANES * SAMPLE_W;
@@ -253,7 +253,7 @@ module krk_capture
 
   always_ff @(posedge clk_i) begin
     if (armed_q && acquire_taken) begin
-      deadline_q <= acq_event_i[trigger_q].deadline;
+      deadline_q <= acq_event_i[CHANNEL_SEL_W'(trigger_q)].deadline;
     end
   end
 

@@ -25,6 +25,7 @@ module krk_ingress
   localparam int LaneCountWidth = $clog2(N_LANES + 1);
   localparam int ErrorWidth = DcWidth + $clog2(N_LANES) + 1;
   localparam int LaneWidth = 3;
+  localparam int DetailLaneLsb = 12;
   localparam int StrideWidth = $clog2(INGRESS_STRIDE);
 
   localparam logic [StrideWidth-1:0] OffsetDcCtrl = StrideWidth'('h000);
@@ -331,10 +332,10 @@ module krk_ingress
     report_pending_d = report_pending & ~report_grant;
 
     error_d.valid = |report_pending;
-    error_d.source = SRC_INGRESS | 8'(feedline_i);
+    error_d.source = '{unit: SRC_INGRESS, index: FORMAT_INDEX_W'(feedline_i)};
     error_d.cause = ERR_FROZEN_LANE;
     error_d.detail = '0;
-    error_d.detail[12+:LaneWidth] = event_lane;
+    error_d.detail[DetailLaneLsb+:LaneWidth] = event_lane;
     error_d.detail[SAMPLE_W-1:0] = event_code;
   end
 

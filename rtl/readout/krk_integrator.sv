@@ -252,12 +252,12 @@ module krk_integrator
 
   always_comb begin
     error_d.valid  = refuse || head_retired_leaves;
-    error_d.source = 8'(SRC_INTEGRATOR) | 8'(channel_i);
+    error_d.source = '{unit: SRC_INTEGRATOR, index: channel_i};
     error_d.cause  = ERR_ACQUIRE_REFUSED;
-    error_d.detail = {8'b0, acq_i.payload.serial, acq_i.deadline};
+    error_d.detail = ERROR_DETAIL_W'({acq_i.payload.serial, acq_i.deadline});
     if (!refuse) begin
       error_d.cause  = ERR_ACQUIRE_RETIRED;
-      error_d.detail = {8'b0, head_entry.serial, head_entry.open_time[DEADLINE_W-1:0]};
+      error_d.detail = ERROR_DETAIL_W'({head_entry.serial, head_entry.open_time[DEADLINE_W-1:0]});
     end
   end
 

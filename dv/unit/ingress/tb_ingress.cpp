@@ -50,7 +50,9 @@ constexpr uint32_t kFrozenLanes = 0x20;
 constexpr int kRespOkay = 0;
 constexpr int kRespDecerr = 3;
 
-constexpr int kSourceIngress = 0x30;
+// Error source {unit 4 bits, instance 5 bits}, detail 43 bits
+constexpr int kSourceIngress = 0x3 << 5;
+constexpr int kDetailWidth = 43;
 constexpr int kCauseFrozenLane = 0x20;
 
 // A waiting frozen-lane record leaves at most this many cycles after the
@@ -440,9 +442,9 @@ class Bench {
     int taint = static_cast<int>(get_bits(bits, kLanes * kIngressWidth, kLanes));
     uint64_t error_word = top_->error_o;
     bool error_valid = (error_word >> 60) & 1;
-    int source = static_cast<int>((error_word >> 52) & 0xFF);
-    int cause = static_cast<int>((error_word >> 44) & 0xFF);
-    uint64_t detail = error_word & ((1ull << 44) - 1);
+    int source = static_cast<int>((error_word >> (kDetailWidth + 8)) & 0x1FF);
+    int cause = static_cast<int>((error_word >> kDetailWidth) & 0xFF);
+    uint64_t detail = error_word & ((1ull << kDetailWidth) - 1);
     bool irq = top_->irq_o;
 
     if (!have) {

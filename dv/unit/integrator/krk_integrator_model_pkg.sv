@@ -269,9 +269,9 @@ package krk_integrator_model_pkg;
       if (exp_result != null && exp_result.retired) begin
         next_error_valid = 1'b1;
         next_error.valid = 1'b1;
-        next_error.source = 8'(SRC_INTEGRATOR) | 8'(channel);
+        next_error.source = '{unit: SRC_INTEGRATOR, index: CHANNEL_W'(channel)};
         next_error.cause = ERR_ACQUIRE_RETIRED;
-        next_error.detail = {8'h0, exp_result.serial, exp_result.deadline};
+        next_error.detail = ERROR_DETAIL_W'({exp_result.serial, exp_result.deadline});
       end
     endfunction
 
@@ -413,9 +413,9 @@ package krk_integrator_model_pkg;
         refused_count++;
         next_error_valid = 1'b1;
         next_error.valid = 1'b1;
-        next_error.source = 8'(SRC_INTEGRATOR) | 8'(channel);
+        next_error.source = '{unit: SRC_INTEGRATOR, index: CHANNEL_W'(channel)};
         next_error.cause = ERR_ACQUIRE_REFUSED;
-        next_error.detail = {8'h0, window.serial, window.deadline};
+        next_error.detail = ERROR_DETAIL_W'({window.serial, window.deadline});
       end
       order.push_back(window);
     endfunction
