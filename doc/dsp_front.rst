@@ -43,9 +43,9 @@ Ports
      - logic
      - one-cycle pulse with every error event
 
-The input ``feedline_i`` selects the register window and the error source
-(``SRC_INGRESS`` plus ``feedline_i``). It is a port rather than a parameter, so
-both feedlines share one module in synthesis.
+The input ``feedline_i`` selects the register window and the instance of the
+error source, whose unit is ``SRC_INGRESS``. It is a port rather than a
+parameter, so both feedlines share one module in synthesis.
 
 Pipeline
 ~~~~~~~~
@@ -190,7 +190,9 @@ against 32767 exp(j phase) is 1 + 4.1e-8.
 Mixer
 ~~~~~
 
-Each channel selects its feedline, multiplies every lane by its cosine and
+Each channel keeps ``FEEDLINE_W`` bits of the feedline select in ``CTRL`` bits
+1:0, so with two feedlines bit 1 is not stored, reads as zero and ignores
+writes. The channel multiplies every lane of that feedline by its cosine and
 sine (13 x 16 bits into 28), and sums the six products of each kind with the
 rounding constant in one adder tree. The sine sum is subtracted, which gives
 the negated quadrature of the specification. The 31-bit sums are shifted by 9

@@ -275,7 +275,8 @@ Ports
    * - ``error_o``
      - out
      - ``error_event_t``
-     - refused or retired acquire
+     - refused or retired acquire, source unit ``SRC_INTEGRATOR`` with
+       instance ``channel_i``
    * - ``context_busy_o``
      - out
      - 2 bits

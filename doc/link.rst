@@ -17,7 +17,8 @@ Transmitter
 fill count) of 32-bit link entries. In a cycle in which the port is idle or
 carries a trailer, the candidate mask is the OR of the waiting channels and the
 channels whose result arrives in that cycle. When it is not zero, the header
-with the population count of that mask is registered for the port, the chosen
+with the population count of that mask and the format version (2, from
+``FORMAT_VERSION``) is registered for the port, the chosen
 entry of every candidate channel is copied into ``send_q``, and the mask is kept
 as ``remaining_q``. An arriving result therefore enters a header in its own
 cycle and needs no queue entry when its channel has none waiting.
@@ -69,8 +70,9 @@ Receiver
 
 #. the port register, which drops ``valid`` while the receiver is disabled or
    in reset and keeps the low 40 bits of the timestamp of the port cycle,
-#. the framing stage, with the packet state, the header's sequence number and
-   drop field, a running CRC and one entry slot per channel,
+#. the framing stage, with the packet state, the header's sequence number,
+   drop field and version, a running CRC, a mask of the channels seen and one
+   entry slot per present channel,
 #. the release stage, which holds the entries of a good packet and the
    timestamp of its trailer cycle,
 #. the output stage, which drives ``remote_o`` and ``link_gap_o``.
@@ -78,19 +80,36 @@ Receiver
 The framing stage has three states. ``RxIdle`` waits for a header,
 ``RxPacket`` counts the result words down to the trailer, and ``RxDiscard``
 ignores words without ``sop`` after a framing error until a cycle without
-``valid``. Each result word writes its entries into the slots of their
-channels, and a slot written twice marks the packet as a duplicate. In the
-trailer cycle the stage compares the trailer with ``crc_q``, which at that
-point covers the header and every result word, and copies the slots into the
-release stage when the packet is good. A good packet is a gap when its number
-differs from the expectation or its drop field is not zero, and both together
-raise one gap pulse and one record. The next packet can start in the cycle
-after the trailer, because its first result word reaches the slots two cycles
-later.
+``valid``. Each result word sets the bits of its two channels in the seen
+mask, which has one bit for each of the 32 channels of the format, and a bit
+that is already set marks the packet as a duplicate. An entry is written into a
+slot only when its channel is present, so an entry of channel 17 never
+overwrites the slot of channel 1. In the trailer cycle the stage decides the
+packet in this order:
+
+#. The trailer differs from ``crc_q``, which at that point covers the header
+   and every result word. The packet is a CRC error.
+#. The header version is not 2. The packet is a version error (cause 0x54)
+   and sets no expectation.
+#. The packet is a duplicate. It is a framing error.
+#. Otherwise the packet is good. The present part of the seen mask is copied
+   into the release stage, and the packet is a gap when its number differs
+   from the expectation or its drop field is not zero. Both together raise one
+   gap pulse and one record.
+
+A good packet with entries of absent channels, at or above ``N_CHANNELS``,
+also raises a record on ``channel_error_o`` (source unit 6, instance 1, cause
+0x55). Its count and lowest channel come from the absent part of the seen mask
+through a population count and a priority encoder, and it is registered
+beside ``error_o``, so both records of a packet carry the same timestamp. A
+packet whose entries are all absent is still good. It is counted, sets the
+expectation and raises ``link_gap_o`` when it is a gap, but releases no
+result. The next packet can start in the cycle after the trailer, because its
+first result word reaches the slots two cycles later.
 
 The release stage rebuilds every opening time in parallel. The age in cycles
-is the 16-bit difference between the low bits of the trailer timestamp and the
-entry, and the opening time is the 40-bit timestamp minus that age. A 16-bit
+is the 15-bit difference between the low bits of the trailer timestamp and the
+entry, and the opening time is the 40-bit timestamp minus that age. A 15-bit
 subtract and a 40-bit subtract fit in one cycle. The epoch is added after the
 output register from the timebase, so the result carries the epoch of the cycle
 in which it enters the router.
@@ -112,7 +131,7 @@ in which it enters the router.
      - *t* + 5
 
 Every error is decided in the framing stage and at most one is raised per
-cycle. A ``sop`` that ends a packet and carries a bad count raises only the
+cycle on ``error_o``. A ``sop`` that ends a packet and carries a bad count raises only the
 error of the packet it ended.
 
 Registers
@@ -122,14 +141,24 @@ Registers
 counters saturate and a write clears them ahead of a same-cycle increment.
 With ``TX_PRESENT`` clear (the drive-only build) the transmit control bits and
 counters are held at zero, so reads return zero and writes are ignored.
+``TX_EXPORT_MASK`` keeps only the bits of present channels, so the others read
+as zero.
+
+The receiver has no counter pulses for the two causes of format version 2.
+``RX_VERSION_ERROR_COUNT`` counts the records on ``error_o`` with cause 0x54,
+and ``RX_CHANNEL_DROP_COUNT`` adds the count in detail bits 36:32 of each
+record on ``channel_error_o``. Both records are registered in the same cycle
+as the other counter pulses.
 
 Timing
 ------
 
 ``make synth-unit`` was run on both units alone at full size, with the header
-drop field. At the slow corner and 3.0 ns the receiver maps to 7,496 cells
-with 2.09 ns of flop-to-flop slack, and the transmitter to 8,593 cells with
-2.08 ns.
+drop field and the format of 4-bit channels. At the slow corner and 3.0 ns the
+receiver maps to 7,496 cells with 2.09 ns of flop-to-flop slack, and the
+transmitter to 8,593 cells with 2.08 ns. Neither unit has been synthesized at
+format version 2, whose receiver adds the 32-bit seen mask, the version
+compare and the count of absent entries.
 
 CRC
 ---
@@ -141,8 +170,9 @@ one XOR tree per CRC bit.
 Verification
 ------------
 
-``make test-link`` runs ``dv/unit/link/tb_krk_link.sv``. The testbench has its
-own transmitter and receiver models written from the specification and a
+``make test-link`` runs ``dv/unit/link/tb_krk_link.sv`` at sixteen qubits and
+``make test-link_reduced`` runs it at four. The testbench has its own
+transmitter and receiver models written from the specification and a
 byte-table CRC, and it checks every port and output in every cycle. It runs:
 
 * CRC vectors computed with Python's ``binascii.crc_hqx`` and 2,000 random
@@ -163,12 +193,20 @@ byte-table CRC, and it checks every port and output in every cycle. It runs:
   and in each cycle from the trailer to the release, a disabled receiver, a
   drop field with the expected number, a drop field with a skipped number
   (one gap) and a drop field in the first packet without an expectation,
+* packets of versions 0, 1 and 255 with and without an expectation, a version
+  error ahead of a duplicate and a CRC error ahead of a version error,
+* entries of absent channels mixed with present ones, a packet of absent
+  channels only, absent entries in a gap packet, two entries of one absent
+  channel and an absent channel whose low bits name a present one,
 * 4,000 random packets with corruption, truncation, bad counts, missing
-  headers, duplicate channels, sequence skips, drop fields, resets and
-  disables,
+  headers, duplicate channels, entries of any of the 32 channels, other
+  versions, sequence skips, drop fields, resets and disables,
 * 30,000 random cycles from the transmitter into the receiver with random
   masks, disables and software resets,
-* the register window of both builds.
+* the register window of both builds, with the two new counters.
+
+The burst and drop cases time their inputs against a packet of sixteen
+results, so the reduced run leaves them out and says so in its log.
 
 The two-chip test ``top_link_tx_drop`` fills the transmitter's channel queues
 from the top level. Channels 0, 5 and 10 each run a window on context A, six
