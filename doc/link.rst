@@ -99,9 +99,10 @@ packet in this order:
 
 A good packet with entries of absent channels, at or above ``N_CHANNELS``,
 also raises a record on ``channel_error_o`` (source unit 6, instance 1, cause
-0x55). Its count and lowest channel come from the absent part of the seen mask
-through a population count and a priority encoder, and it is registered
-beside ``error_o``, so both records of a packet carry the same timestamp. A
+0x55). Its count and lowest channel are kept word by word, as each result
+word adds at most two absent entries, which avoids a population count of the
+seen mask in the trailer cycle. The record is registered beside ``error_o``,
+so both records of a packet carry the same timestamp. A
 packet whose entries are all absent is still good. It is counted, sets the
 expectation and raises ``link_gap_o`` when it is a gap, but releases no
 result. The next packet can start in the cycle after the trailer, because its

@@ -120,8 +120,12 @@ module krk_link_rx
   logic second_valid;
   format_mask_t first_bit;
   format_mask_t second_bit;
-  logic [DropCountW-1:0] absent_count;
-  logic [CHANNEL_W-1:0] absent_lowest;
+  logic first_absent;
+  logic second_absent;
+  logic [DropCountW-1:0] absent_count_q;
+  logic [DropCountW-1:0] absent_count_d;
+  logic [CHANNEL_W-1:0] absent_lowest_q;
+  logic [CHANNEL_W-1:0] absent_lowest_d;
   logic header_ok;
   logic sequence_gap;
   logic [LINK_SEQ_W-1:0] gap_expect;
@@ -162,22 +166,9 @@ module krk_link_rx
   assign sequence_gap = expect_valid_q && seq_q != expect_q;
   assign gap_expect = expect_valid_q ? expect_q : seq_q;
 
-  // Count the entries of channels this size lacks, and find the lowest
-  if (NumChannels < FORMAT_UNITS) begin : g_absent_channels
-    always_comb begin
-      absent_count  = '0;
-      absent_lowest = '0;
-      for (int c = FORMAT_UNITS - 1; c >= NumChannels; c--) begin
-        if (seen_q[c]) begin
-          absent_count  = absent_count + 1'b1;
-          absent_lowest = CHANNEL_W'(c);
-        end
-      end
-    end
-  end else begin : g_all_channels
-    assign absent_count  = '0;
-    assign absent_lowest = '0;
-  end
+  // Entries of channels this size lacks
+  assign first_absent = 32'(first.channel) >= NumChannels;
+  assign second_absent = second_valid && 32'(second.channel) >= NumChannels;
 
   krk_crc16 u_crc (
       .crc_i (crc_start),
@@ -196,6 +187,8 @@ module krk_link_rx
     version_d = version_q;
     crc_d = crc_next;
     duplicate_d = duplicate_q;
+    absent_count_d = absent_count_q;
+    absent_lowest_d = absent_lowest_q;
     seen_d = seen_q;
     slot_d = slot_q;
     expect_valid_d = expect_valid_q;
@@ -231,6 +224,8 @@ module krk_link_rx
         drops_d = header.drops;
         version_d = header.version;
         duplicate_d = 1'b0;
+        absent_count_d = '0;
+        absent_lowest_d = '1;
         seen_d = '0;
       end else begin
         state_d = RxDiscard;
@@ -255,6 +250,16 @@ module krk_link_rx
                 duplicate_d = 1'b1;
               end
               seen_d = seen_d | second_bit;
+            end
+
+            // Count absent entries and keep the lowest of their channels
+            absent_count_d = absent_count_q + DropCountW'(first_absent) +
+                DropCountW'(second_absent);
+            if (first_absent && first.channel < absent_lowest_d) begin
+              absent_lowest_d = first.channel;
+            end
+            if (second_absent && second.channel < absent_lowest_d) begin
+              absent_lowest_d = second.channel;
             end
 
             // Keep the entries of present channels only
@@ -283,7 +288,7 @@ module krk_link_rx
             end else begin
               packet_ok_d = 1'b1;
               release_valid_d = seen_q[NumChannels-1:0];
-              channel_drop_d = absent_count != '0;
+              channel_drop_d = absent_count_q != '0;
               expect_valid_d = 1'b1;
               expect_d = seq_q + 1'b1;
               if (sequence_gap || drops_q != '0) begin
@@ -320,8 +325,8 @@ module krk_link_rx
     channel_error_d.valid = channel_drop_d;
     channel_error_d.source = '{unit: SRC_LINK_RX, index: CHANNEL_W'(LINK_RX_CHANNEL_INDEX)};
     channel_error_d.cause = ERR_LINK_CHANNEL;
-    channel_error_d.detail[DropCountLsb+:DropCountW] = absent_count;
-    channel_error_d.detail[DropChannelLsb+:CHANNEL_W] = absent_lowest;
+    channel_error_d.detail[DropCountLsb+:DropCountW] = absent_count_q;
+    channel_error_d.detail[DropChannelLsb+:CHANNEL_W] = absent_lowest_q;
     channel_error_d.detail[LINK_SEQ_W-1:0] = seq_q;
   end
 
@@ -369,6 +374,8 @@ module krk_link_rx
     version_q <= version_d;
     crc_q <= crc_d;
     duplicate_q <= duplicate_d;
+    absent_count_q <= absent_count_d;
+    absent_lowest_q <= absent_lowest_d;
     slot_q <= slot_d;
     release_q <= slot_q;
     release_time_q <= port_time_q;
@@ -440,8 +447,10 @@ module krk_link_rx
 
   // Absent channels are dropped from good packets only, never released
   `KRK_ASSERT(channel_drop_only_on_good_packet, channel_drop_d |-> packet_ok_d, clk_i, rst_ni)
-  `KRK_ASSERT(drops_within_count, channel_drop_d |-> absent_count <= DropCountW'(count_q), clk_i,
+  `KRK_ASSERT(drops_within_count, channel_drop_d |-> absent_count_q <= DropCountW'(count_q), clk_i,
               rst_ni)
+  `KRK_ASSERT(drops_match_seen_mask, packet_ok_d |-> 32'(absent_count_q) == $countones(seen_q)
+                                     - $countones(seen_q[NumChannels-1:0]), clk_i, rst_ni)
   `KRK_ASSERT(
       dropped_channel_absent,
       channel_error_o.valid |-> 32'(channel_error_o.detail[DropChannelLsb+:CHANNEL_W]) >= NumChannels,
