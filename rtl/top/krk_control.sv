@@ -504,11 +504,6 @@ module krk_control
       .rx_channel_error_i(link_rx_channel_error)
   );
 
-  // Channel source of the link receiver, tied off until the receiver drives it
-  error_event_t link_rx_channel_error;
-
-  assign link_rx_channel_error = '0;
-
   // Error collector
   assign error_events[ErrTimebase] = timebase_error;
   assign error_events[ErrBarrier] = barrier_error;
