@@ -124,7 +124,7 @@ KRK_TEST(link_channel_range, false) {
   std::vector<ErrorRecord> gaps = ring_errors(tb, SOURCE_LINK_RX);
   tb.check(gaps.size() == 1, "%zu receiver records on the ring, expected the one gap", gaps.size());
   if (!gaps.empty()) {
-    tb.check(gaps[0].cause == model::kCauseLinkGap && (gaps[0].detail & 0xffffffffffu) == ((1u << 16) | 2),
+    tb.check(gaps[0].cause == CAUSE_LINK_GAP && (gaps[0].detail & 0xffffffffffu) == ((1u << 16) | 2),
              "gap record %s, expected cause 0x52 detail 0x10002", gaps[0].str().c_str());
     if (drops.size() > 1) {
       tb.check(gaps[0].timestamp == drops[1].timestamp, "gap record at %llu, channel drop record of its packet at %llu",

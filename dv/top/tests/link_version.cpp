@@ -106,14 +106,14 @@ KRK_TEST(link_version, false) {
   // Receiver records in ring order: version, gap, version, gap
   settle(tb, 200);
   const std::pair<unsigned, uint64_t> records[] = {{CAUSE_LINK_VERSION, (0u << 16) | 1},
-                                                   {model::kCauseLinkGap, (1u << 16) | 2},
+                                                   {CAUSE_LINK_GAP, (1u << 16) | 2},
                                                    {CAUSE_LINK_VERSION, (3u << 16) | 3},
-                                                   {model::kCauseLinkGap, (3u << 16) | 4}};
+                                                   {CAUSE_LINK_GAP, (3u << 16) | 4}};
   std::vector<ErrorRecord> found = ring_errors(tb, SOURCE_LINK_RX);
   tb.check(found.size() == std::size(records), "%zu receiver records on the ring, expected %zu", found.size(),
            std::size(records));
   for (size_t n = 0; n < std::min(found.size(), std::size(records)); ++n) {
-    uint64_t mask = found[n].cause == model::kCauseLinkGap ? 0xffffffffffu : 0xffffffu;
+    uint64_t mask = found[n].cause == CAUSE_LINK_GAP ? 0xffffffffffu : 0xffffffu;
     tb.check(found[n].cause == records[n].first && (found[n].detail & mask) == records[n].second,
              "receiver record %zu: %s, expected cause 0x%02x detail 0x%llx", n, found[n].str().c_str(),
              records[n].first, static_cast<unsigned long long>(records[n].second));
