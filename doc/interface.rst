@@ -1,11 +1,12 @@
 Karakul-QRS interface specification
 ===================================
 
-Karakul-QRS is a readout and feedback block for sixteen superconducting qubits. It
-takes two intermediate-frequency feedlines from converters at 2 GS/s, demodulates
-them into sixteen channels, integrates each readout window against a programmed
-weight function and classifies the point as state 0, 1 or 2. Sixteen sequencers
-run programs that place pulse triggers and readout windows on a common timeline
+Karakul-QRS is a readout and feedback block for sixteen superconducting qubits,
+and for 24 in its larger size. It takes two (three) intermediate-frequency
+feedlines from converters at 2 GS/s, demodulates them into sixteen (24)
+channels, integrates each readout window against a programmed weight function
+and classifies the point as state 0, 1 or 2. Sixteen (24) sequencers run
+programs that place pulse triggers and readout windows on a common timeline
 and can branch on a measurement a few tens of nanoseconds after its last sample.
 
 Everything runs on one clock of 333.33 MHz (3.000 ns). A converter delivers six
@@ -21,7 +22,8 @@ encoding named here.
 Builds
 ------
 
-Two chips come from one source tree.
+Two chips come from one source tree, at each size of the size select. The
+table gives them at sixteen qubits.
 
 .. list-table::
    :header-rows: 1
@@ -115,7 +117,7 @@ follow the size. The logic of a channel or a sequencer, ``N_PARITY``,
      - 24
      - 52
      - 72 cycles
-     - none
+     - ``rtl/krk_full_q24.f``, ``rtl/krk_drive_q24.f``
 
 The result bus has 2 x ``N_CHANNELS`` + ``N_PARITY`` slots. The shortest window
 is the larger of 48 and 3 x ``N_CHANNELS`` cycles, and the shortest period of a
@@ -128,8 +130,10 @@ it appears (tags, records, link entries, instruction fields and registers), and
 a mask of channels or sequencers is 32 bits, so the format has room for 32
 qubits. The format version is 2. It is given in ``VERSION`` and in every link
 header, and the released format of 4-bit indices was version 1. Both tops stop
-elaboration at 24 qubits with the message "24 qubits need three feedlines, and
-the readout takes two", and at any other value than 4, 16 and 24.
+elaboration at any other size than 4, 16 and 24 qubits. The drive-only chip of
+a size takes its results from the full chip of the same size, and a chip of 16
+qubits can take the first sixteen channels of a 24-qubit chip, because its
+receiver drops the results of the others (see Receiver).
 
 A chip of fewer than 32 qubits has indices and mask bits that name units it
 does not have. They behave as follows:
@@ -462,7 +466,8 @@ Weighted integration
 
 Each channel has a weight memory of 1,024 complex weights, each a 16-bit signed
 real part *wi* and imaginary part *wq*. A readout window is opened by an
-``ACQUIRE`` with a length *N* of 48 to 1,024 cycles, a weight base *B* (the
+``ACQUIRE`` with a length *N* of ``WINDOW_MIN`` to 1,024 cycles (``WINDOW_MIN``
+is 48, or 72 at 24 qubits), a weight base *B* (the
 instruction gives *B*/4) and a deadline cycle *D*. The window integrates the
 complex samples of port cycles *D* to *D* + *N* - 1. Sample *n* of the window
 uses weight *B* + *n*:
@@ -497,7 +502,8 @@ A window ends at its opening time plus *N*, or at *D* plus *N* while it has not
 opened, and the ends are compared in serial-number arithmetic. The windows of a
 context are those that are not retired and whose results have not left the
 integrator. An acquire is refused when
-none applies, when *N* is outside 48 to 1,024, or when *B* + *N* exceeds 1,024.
+none applies, when *N* is outside ``WINDOW_MIN`` to 1,024, or when *B* + *N*
+exceeds 1,024.
 
 A window also waits to open until the result of the previous window of its
 context is the next to leave the integrator. The third condition makes that
@@ -1157,7 +1163,8 @@ not-before = deadline cycle} before the event is pushed.
 
 The period of a ``PLAY`` or ``ACQUIRE`` is the value of the named period
 register (``r0`` gives zero). Zero means a one-shot event. A non-zero period
-must be at least 2 cycles and below 2^24, and for ``ACQUIRE`` at least 48, or
+must be at least 2 cycles and below 2^24, and for ``ACQUIRE`` at least
+``WINDOW_MIN``, or
 the sequencer halts with a timeline error. So does any event whose deadline is
 2^30 cycles or more ahead of the timestamp.
 
@@ -1326,8 +1333,11 @@ For a window whose last sample is at the port in cycle *L*, a ``WAIT`` with
 deadline *L* + 17 or later receives the result, and a predicated ``PLAY``
 directly after it fires on time when its deadline cycle is *L* + 26 or later.
 A ``BRANCH`` on the result followed by a ``PLAY`` at the target needs *L* + 29.
-Both are inside the 32-cycle target, with all sixteen channels integrating at
-once, because every channel has its own pipeline.
+Both are inside the 32-cycle target, with all channels integrating at once,
+because every channel has its own pipeline. Results leave a channel in window
+order, so a window that ends before an older window of its own channel has its
+result after that window's result. The figures above hold for a window that
+ends after every older window of its channel.
 
 Across the link the target is 32 cycles more, 64 in all. With a zero-latency
 channel between the chips and the results of *k* windows whose last samples
@@ -1337,7 +1347,11 @@ the other chip five cycles after the trailer. With all sixteen channels in one
 packet that is *L* + 31, 14 cycles after a local wait unit. A predicated
 ``PLAY`` on the other chip then fires on time from *L* + 40, and a ``BRANCH``
 followed by a ``PLAY`` from *L* + 43. A second result of a channel goes in the
-next packet, whose header follows the trailer directly.
+next packet, whose header follows the trailer directly. At 24 qubits the
+results of 24 windows go in two packets of 16 and 8. The second header follows
+the first trailer in *L* + 27 and its trailer is in *L* + 32, so its results
+reach the other chip's wait units in *L* + 37, a predicated ``PLAY`` fires on
+time from *L* + 46 and a ``BRANCH`` followed by a ``PLAY`` from *L* + 49.
 
 Host interface
 --------------
@@ -1689,8 +1703,8 @@ Every NCO register resets to zero.
    * - 0x008
      - ``CTRL``
      - RW
-     - bits 1:0 feedline select; bit 1 reads as zero and ignores writes in a
-       chip of two feedlines
+     - bits 1:0 feedline select; with two feedlines bit 1 reads as zero and
+       ignores writes, and with three a write of 3 leaves the select unchanged
 
 Readout (per channel)
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2278,8 +2292,10 @@ cycle *r* + 1. Each channel has a queue of two results.
 The port is free in a cycle in which it is idle or carries a trailer. In every
 free cycle in which a result waits or arrives, a packet starts. It takes the
 oldest waiting result of every channel, or the arriving result of a channel
-with none waiting, so it holds at most one result per channel and at most 16.
-Its header is at the port in the next cycle. A result that leaves its
+with none waiting, so it holds at most one result per channel. A packet holds
+at most 16 results, so at 24 qubits, when more than 16 channels have a result,
+it takes the 16 lowest of them and the others wait for the next packet. Its
+header is at the port in the next cycle. A result that leaves its
 discriminator in cycle *r* is therefore in a header at *r* + 2 when the port is
 free in *r* + 1 and no older result of its channel waits, and otherwise in a
 later header. Entries go in ascending channel order. A packet of *k* results
@@ -2291,16 +2307,22 @@ The sequence number is 0 after reset and increases by one with every header
 sent. ``TX_SEQUENCE`` shows the number of the next header.
 
 A channel queue never overflows while its channel yields at most two results in
-any 47 consecutive cycles. A packet lasts at most ten cycles and takes one
-result of every waiting channel, so the older of two waiting results leaves
-within ten cycles. Integrated windows meet that bound, since each of the two
-contexts of a channel opens a window of at least 48 cycles only after its
+any ``WINDOW_MIN`` - 1 consecutive cycles. A packet lasts at most ten cycles.
+With up to 16 channels it takes one result of every waiting channel, so the
+older of two waiting results leaves within ten cycles. At 24 qubits a waiting
+result can be passed over by the packet on the port and by two more, because
+the other channels have at most 46 results in 71 cycles, so it leaves within
+30 cycles. Integrated windows meet that bound, since each of the two contexts
+of a channel opens a window of at least ``WINDOW_MIN`` cycles only after its
 previous window ended. Refused and retired acquires yield results without a
 window and can exceed it. The integrator paces them (see Weighted
 integration), so that a refused or retired result arrives at least ten cycles
 after the previous result of its channel, by which time a lone waiting result
 of the channel has left in a packet. Refused and retired results alone,
-however many, therefore never overflow a queue. The ones that the integrator
+however many, therefore never overflow a queue of a chip of up to 16 qubits.
+At 24 qubits a lone result can wait up to 30 cycles, so refused and retired
+results paced at ten cycles can overflow a queue while more than 16 channels
+send. The ones that the integrator
 sends ahead of a window result without pacing arrive one per cycle and can
 still overflow it together with window results. A result that arrives while
 its channel holds two waiting results, in a cycle in which no packet starts,
@@ -2473,12 +2495,12 @@ dropped and counted in ``RECORD_DROP_COUNT``, which also raises the
    * - Source
      - Peak input rate
    * - local result of channel *c*
-     - sixteen results in one cycle, at most one per cycle on each channel;
-       two per 48 cycles from windows, and refused or retired results paced by
-       the integrator
+     - ``N_CHANNELS`` results in one cycle, at most one per cycle on each
+       channel; two per ``WINDOW_MIN`` cycles from windows, and refused or
+       retired results paced by the integrator
    * - remote result of channel *c* with bit *c* of ``REMOTE_RECORD_ENABLE``
        set
-     - sixteen results in one cycle from the link, at most one per three cycles
+     - up to 16 results in one cycle from the link, at most one per three cycles
        on each channel, because a packet carries at most one result of a
        channel and takes at least three words
    * - error record
@@ -2497,7 +2519,8 @@ Local results have strict priority, so they are limited only by the rate at
 which the DMA empties the buffer. The DMA takes one record per cycle from the
 buffer when the AXI4 slave accepts one beat per cycle, and also when the ring
 is full, because records are then dropped at one per cycle. While the buffer
-takes one record per cycle, a staged local record is picked within 16 cycles,
+takes one record per cycle, a staged local record is picked within
+``N_CHANNELS`` cycles,
 because the round-robin order serves every other channel at most once before
 it.
 
@@ -2711,11 +2734,12 @@ done. The source is set in ``CTRL`` before the start.
 
    * - Source
      - Entry bits
-   * - raw feedline *f* (``CTRL`` bit 2 clear, bit 8 selects *f*)
+   * - raw feedline *f* (``CTRL`` bit 2 clear, bit 8 selects *f*, or bits 9:8
+       with three feedlines, where 3 gives entries of zero)
      - sample of lane *k* in 12 *k* + 11 to 12 *k*, two's complement, overrange
        flag of lane *k* in bit 72 + *k*; all zero for a cycle with
        ``adc_valid_i`` low
-   * - mixer output of channel *c* (``CTRL`` bit 2 set, bits 11:8 select *c*)
+   * - mixer output of channel *c* (``CTRL`` bit 2 set, bits 12:8 select *c*)
      - I in 21:0, Q in 43:22, both two's complement as they enter the
        integrator, taint in bit 44, valid in bit 45, zero above
 
