@@ -11,13 +11,16 @@ YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 PYTHON ?= python3
 
-# Builds and their top modules. The _q4 builds are the reduced size of four
-# qubits, whose file lists define KRK_QUBITS and include the default lists.
-BUILDS := full drive full_q4 drive_q4
+# Builds and their top modules. The _q4 and _q24 builds are the sizes of four
+# and 24 qubits, whose file lists define KRK_QUBITS and include the default
+# lists.
+BUILDS := full drive full_q4 drive_q4 full_q24 drive_q24
 top_full := krk_qrs_top
 top_drive := krk_qrs_drive_top
 top_full_q4 := krk_qrs_top
 top_drive_q4 := krk_qrs_drive_top
+top_full_q24 := krk_qrs_top
+top_drive_q24 := krk_qrs_drive_top
 
 VLT := scripts/verilator.vlt
 LINT_FLAGS := --lint-only --quiet -Wall --assert $(VLT)

@@ -95,11 +95,10 @@ module krk_qrs_top
   if (N_QUBITS != 4 && N_QUBITS != 16 && N_QUBITS != 24) begin : g_size_unknown
     $fatal(1, "KRK_QUBITS is %0d, but the sizes built are 4, 16 and 24 qubits", N_QUBITS);
   end
-  if (N_FEEDLINES != 2) begin : g_size_needs_feedlines
-    $fatal(1, "%0d qubits need three feedlines, and the readout takes two", N_QUBITS);
-  end
+  `KRK_ASSERT_INIT(feedlines_fit_size, N_FEEDLINES == (N_QUBITS > 16 ? 3 : 2))
   `KRK_ASSERT_INIT(units_fit_format, N_CHANNELS <= FORMAT_UNITS && N_SEQUENCERS <= FORMAT_UNITS)
-  `KRK_ASSERT_INIT(window_min_supported, WINDOW_MIN >= 48 && WINDOW_MIN >= 3 * N_CHANNELS)
+  `KRK_ASSERT_INIT(window_min_supported,
+                   WINDOW_MIN >= WINDOW_MIN_FLOOR && WINDOW_MIN >= 3 * N_CHANNELS)
 
   // Release the reset synchronously
   krk_reset_sync u_reset_sync (

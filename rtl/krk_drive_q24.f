@@ -1,0 +1,2 @@
++define+KRK_QUBITS=24
+-f rtl/krk_drive.f
