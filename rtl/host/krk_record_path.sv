@@ -338,6 +338,26 @@ module krk_record_path
                 local_drop[c] |-> local_valid_q[c] == '1 && !local_grant[c], clk_i, rst_ni)
   end
 
+  // Count the turns that a staged local record of each channel waits. The
+  // round-robin order serves every other channel at most once before it.
+  for (genvar c = 0; c < NumChannels; c++) begin : g_pick_check
+`ifndef SYNTHESIS
+    int passed_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        passed_q <= 0;
+      end else if (soft_reset_i || local_grant[c] || !local_pending[c]) begin
+        passed_q <= 0;
+      end else if (local_turn) begin
+        passed_q <= passed_q + 1;
+      end
+    end
+`endif
+
+    `KRK_ASSERT(local_picked_within_channels, passed_q < NumChannels, clk_i, rst_ni)
+  end
+
   `KRK_ASSERT(one_source_per_cycle, $onehot0({local_turn, remote_turn, error_pop}), clk_i, rst_ni)
   `KRK_ASSERT(local_grant_one_hot, $onehot0(local_grant), clk_i, rst_ni)
   `KRK_ASSERT(remote_grant_one_hot, $onehot0(remote_grant), clk_i, rst_ni)
