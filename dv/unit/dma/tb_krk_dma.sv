@@ -9,7 +9,7 @@ module tb_krk_dma;
   localparam int Watermark = 96;
   localparam int MaxBurst = 16;
   localparam int MaxOutstanding = 4;
-  localparam longint PeakSpacing = 48;
+  localparam longint PeakSpacing = WINDOW_MIN;
   localparam longint WatchdogCycles = 3_000_000;
 
   // Register offsets in the DMA window

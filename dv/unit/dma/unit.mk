@@ -10,6 +10,12 @@ DMA_TB_FLAGS := -Wno-UNUSEDSIGNAL -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
 $(eval $(call krk_sv_test,dma_directed,tb_krk_dma,$(DMA_FILES),81,$(DMA_TB_FLAGS),+scenario=directed))
 $(eval $(call krk_sv_test,dma_random,tb_krk_dma,$(DMA_FILES),82,$(DMA_TB_FLAGS),+scenario=random))
 
+# 24 channels, with the longer shortest window of that size
+DMA_Q24_FLAGS := $(DMA_TB_FLAGS) +define+KRK_QUBITS=24
+
+$(eval $(call krk_sv_test,dma_directed_q24,tb_krk_dma,$(DMA_FILES),83,$(DMA_Q24_FLAGS),+scenario=directed))
+$(eval $(call krk_sv_test,dma_random_q24,tb_krk_dma,$(DMA_FILES),84,$(DMA_Q24_FLAGS),+scenario=random))
+
 # Proof of the record path: every result is written once, in order, or counted
 SBY ?= sby
 FORMAL_TARGETS += formal-record-path

@@ -1,10 +1,11 @@
 // Error collector testbench
 
-module tb_krk_error_collector;
+module tb_krk_error_collector #(
+    parameter int Sources = 6
+);
 
   import krk_pkg::*;
 
-  localparam int Sources = 6;
   localparam int Depth = 8;
   localparam int DropWidth = $clog2(Sources + 1);
   localparam int RandomCycles = 20_000;
@@ -244,15 +245,17 @@ module tb_krk_error_collector;
 
     // Events of one cycle leave round robin from the last source served
     $display("[%0d] round-robin order", cycle);
-    step(Sources'(6'b000111), 1'b1);
+    step(Sources'(3'b111), 1'b1);
     drain();
     order.delete();
     step('1, 1'b1);
     drain();
-    check($sformatf("round-robin order %p", order),
-          order.size() == Sources && order[0] == source_of(3) && order[1] == source_of(4
-          ) && order[2] == source_of(5) && order[3] == source_of(0) && order[4] == source_of(1
-          ) && order[5] == source_of(2));
+    begin
+      logic in_turn;
+      in_turn = order.size() == Sources;
+      foreach (order[n]) in_turn &= order[n] == source_of((n + 3) % Sources);
+      check($sformatf("round-robin order %p", order), in_turn);
+    end
     expect_totals("round robin", 0);
 
     // A source whose staged event has not yet left loses its next event
