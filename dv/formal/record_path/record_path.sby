@@ -1,10 +1,13 @@
 [tasks]
-prove
-cover
+prove two default
+prove_three three default
+cover two default
 
 [options]
 prove: mode prove
 prove: depth 4
+prove_three: mode prove
+prove_three: depth 4
 cover: mode cover
 cover: depth 16
 
@@ -12,7 +15,8 @@ cover: depth 16
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I include krk_pkg.sv krk_fifo.sv krk_rr_pick.sv krk_record_path.sv krk_record_path_formal.sv --top krk_record_path_formal
+two: read_slang -D FORMAL -D SYNTHESIS -I include krk_pkg.sv krk_fifo.sv krk_rr_pick.sv krk_record_path.sv krk_record_path_formal.sv --top krk_record_path_formal
+three: read_slang -D FORMAL -D SYNTHESIS -I include krk_pkg.sv krk_fifo.sv krk_rr_pick.sv krk_record_path.sv krk_record_path_formal.sv --top krk_record_path_formal -G NumChannels=3
 prep -top krk_record_path_formal
 
 [files]

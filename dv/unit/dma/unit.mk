@@ -16,7 +16,8 @@ DMA_Q24_FLAGS := $(DMA_TB_FLAGS) +define+KRK_QUBITS=24
 $(eval $(call krk_sv_test,dma_directed_q24,tb_krk_dma,$(DMA_FILES),83,$(DMA_Q24_FLAGS),+scenario=directed))
 $(eval $(call krk_sv_test,dma_random_q24,tb_krk_dma,$(DMA_FILES),84,$(DMA_Q24_FLAGS),+scenario=random))
 
-# Proof of the record path: every result is written once, in order, or counted
+# Proof of the record path: every result is written once, in order, or counted,
+# at two channels and at three, where the round-robin width is no power of two
 SBY ?= sby
 FORMAL_TARGETS += formal-record-path
 

@@ -231,12 +231,13 @@ module tb_krk_router;
     next.arm[s].not_before = not_before;
   endtask
 
-  task automatic arm_parity(int s, int unit, logic [NumChannels-1:0] local_mask,
-                            logic [NumChannels-1:0] remote_mask, deadline_t not_before);
+  // Masks come in the format width, so one literal serves every size
+  task automatic arm_parity(int s, int unit, logic [FORMAT_MASK_W-1:0] local_mask,
+                            logic [FORMAT_MASK_W-1:0] remote_mask, deadline_t not_before);
     next.parity_arm[s].valid = 1'b1;
     next.parity_arm[s].unit = PARITY_W'(unit);
-    next.parity_arm[s].local_mask = local_mask;
-    next.parity_arm[s].remote_mask = remote_mask;
+    next.parity_arm[s].local_mask = local_mask[NumChannels-1:0];
+    next.parity_arm[s].remote_mask = remote_mask[NumChannels-1:0];
     next.parity_arm[s].not_before = not_before;
   endtask
 
@@ -460,7 +461,7 @@ module tb_krk_router;
 
     // A parity member after four loads never joins
     bind_unit(2, 6);
-    arm_parity(6, 2, 16'h4000, 16'h0000, opened - 10);
+    arm_parity(6, 2, 32'h0000_4000, 32'h0000_0000, opened - 10);
     arm_slot(6, 2, SRC_KIND_PARITY, 2, 0, opened - 10);
     cycle();
     next.local_result[14] = make_result(14, 1, opened, epoch, 1, 1'b0);
@@ -491,7 +492,7 @@ module tb_krk_router;
     for (int loads = 0; loads <= 3; loads++) begin
       arm_epoch = epoch;
       fresh = loads < 3;
-      arm_parity(11, 0, 16'h0004, '0, not_before);
+      arm_parity(11, 0, 32'h0000_0004, '0, not_before);
       arm_slot(11, 0, SRC_KIND_PARITY, 0, 0, not_before);
       arm_slot(12, 0, SRC_KIND_LOCAL, 2, 5, not_before);
       next.local_result[2] = make_result(2, 5, not_before + 3, arm_epoch, 1, 1'b0);
@@ -516,7 +517,7 @@ module tb_krk_router;
 
     // Repeat with a remote member, which has seen no load when it enters
     arm_epoch = epoch;
-    arm_parity(11, 0, '0, 16'h0008, not_before);
+    arm_parity(11, 0, '0, 32'h0000_0008, not_before);
     arm_slot(11, 0, SRC_KIND_PARITY, 0, 0, not_before);
     next.remote_result[3] = make_result(3, 2, not_before + 3, arm_epoch, 1, 1'b1);
     cycle();
@@ -530,7 +531,7 @@ module tb_krk_router;
     for (int loads = 3; loads <= 4; loads++) begin
       arm_epoch = epoch;
       fresh = loads < 4;
-      arm_parity(11, 0, 16'h0010, '0, not_before);
+      arm_parity(11, 0, 32'h0000_0010, '0, not_before);
       arm_slot(11, 0, SRC_KIND_PARITY, 0, 0, not_before);
       settle(2);
       load_timestamp();
@@ -544,7 +545,7 @@ module tb_krk_router;
 
     // Parity units test a member as it enters, a cycle before the bus load
     arm_epoch = epoch;
-    arm_parity(11, 0, 16'h0020, '0, not_before);
+    arm_parity(11, 0, 32'h0000_0020, '0, not_before);
     arm_slot(11, 0, SRC_KIND_PARITY, 0, 0, not_before);
     arm_slot(12, 0, SRC_KIND_LOCAL, 5, 3, not_before);
     settle(2);
@@ -565,7 +566,7 @@ module tb_krk_router;
     $display("router: parity with members in state 2 or erased");
     bind_unit(1, 5);
     not_before = ago(0);
-    arm_parity(5, 1, 16'h0300, 16'h0004, not_before);
+    arm_parity(5, 1, 32'h0000_0300, 32'h0000_0004, not_before);
     arm_slot(5, 2, SRC_KIND_PARITY, 1, 0, not_before);
     cycle();
     next.local_result[8] = make_result(8, 1, not_before + 1, epoch, 1, 1'b0);
@@ -589,7 +590,7 @@ module tb_krk_router;
     next.local_result[13] = make_result(13, 0, ago(3), epoch, 1, 1'b0);
     next.local_result[13].flags.erasure = 1'b1;
     settle(2);
-    arm_parity(5, 1, 16'h3000, 16'h0000, ago(10));
+    arm_parity(5, 1, 32'h0000_3000, 32'h0000_0000, ago(10));
     arm_slot(5, 2, SRC_KIND_PARITY, 1, 0, ago(10));
     cycle();
     settle(3);
@@ -615,13 +616,13 @@ module tb_krk_router;
     $display("router: parity re-arm and ownership");
     bind_unit(2, 6);
     not_before = ago(0);
-    arm_parity(6, 2, 16'h0003, '0, not_before);
+    arm_parity(6, 2, 32'h0000_0003, '0, not_before);
     arm_slot(6, 0, SRC_KIND_PARITY, 2, 0, not_before);
     cycle();
     next.local_result[0] = make_result(0, 1, not_before, epoch, 1, 1'b0);
     settle(2);
     // Re-arm on new members; the member already taken no longer counts
-    arm_parity(6, 2, 16'h000c, '0, not_before);
+    arm_parity(6, 2, 32'h0000_000c, '0, not_before);
     arm_slot(6, 0, SRC_KIND_PARITY, 2, 0, not_before);
     next.local_result[1] = make_result(1, 1, not_before, epoch, 1, 1'b0);
     cycle();
@@ -635,11 +636,11 @@ module tb_krk_router;
     cycle();
 
     // Re-arm in the completion cycle discards the old result
-    arm_parity(6, 2, 16'h0010, '0, not_before);
+    arm_parity(6, 2, 32'h0000_0010, '0, not_before);
     arm_slot(6, 0, SRC_KIND_PARITY, 2, 0, not_before);
     cycle();
     next.local_result[4] = make_result(4, 2, not_before, epoch, 1, 1'b0);
-    arm_parity(6, 2, 16'h0020, '0, not_before);
+    arm_parity(6, 2, 32'h0000_0020, '0, not_before);
     arm_slot(6, 0, SRC_KIND_PARITY, 2, 0, not_before);
     cycle();
     settle(3);
@@ -683,7 +684,7 @@ module tb_krk_router;
     arm_slot(9, 0, SRC_KIND_LOCAL, 14, 2, ago(0));
     cycle();
     arm_slot(9, 1, SRC_KIND_LOCAL, 15, 2, ago(0));
-    arm_parity(9, 3, 16'h4000, '0, ago(0));
+    arm_parity(9, 3, 32'h0000_4000, '0, ago(0));
     cycle();
     arm_slot(10, 0, SRC_KIND_PARITY, 3, 0, ago(0));
     next.local_result[15] = make_result(15, 2, ago(0), epoch, 1, 1'b0);
@@ -702,6 +703,58 @@ module tb_krk_router;
     expect_status(9, 0, 1'b0, 0, "slot 0 after reset");
     expect_status(10, 0, 1'b0, 0, "parity of a reset owner");
     release_slot_of(10, 0);
+    cycle();
+  endtask
+
+  // The highest channel, remote slot and sequencer of the size, with a parity
+  // mask over the top bits of both halves
+  task automatic test_top_units();
+    int top = NumChannels - 1;
+    int top_seq = NumSequencers - 1;
+    deadline_t not_before;
+    logic [NumChannels-1:0] local_mask;
+    logic [NumChannels-1:0] remote_mask;
+    $display("router: channel %0d, sequencer %0d and parity over the top channels", top, top_seq);
+    bind_unit(3, top_seq);
+    not_before = ago(0);
+    local_mask = '0;
+    local_mask[top] = 1'b1;
+    local_mask[top-1] = 1'b1;
+    remote_mask = '0;
+    remote_mask[top] = 1'b1;
+    arm_parity(top_seq, 3, FORMAT_MASK_W'(local_mask), FORMAT_MASK_W'(remote_mask),
+               not_before);
+    arm_slot(top_seq, 0, SRC_KIND_PARITY, 3, 0, not_before);
+    cycle();
+    arm_slot(top_seq, 1, SRC_KIND_LOCAL, top, 5, not_before);
+    cycle();
+    arm_slot(top_seq, 2, SRC_KIND_REMOTE, top, 6, not_before);
+    cycle();
+
+    // Send all three members in one cycle
+    next.local_result[top] = make_result(top, 5, not_before + 1, epoch, 1, 1'b0);
+    next.local_result[top-1] = make_result(top - 1, 2, not_before + 1, epoch, 1, 1'b0);
+    next.remote_result[top] = make_result(top, 6, not_before + 2, epoch, 1, 1'b1);
+    cycle();
+    cycle();
+    expect_status(top_seq, 1, 1'b0, 0, "one cycle after the top results");
+    cycle();
+    expect_status(top_seq, 0, 1'b1, 1, "parity of three members in state 1");
+    expect_status(top_seq, 1, 1'b1, 1, "local result of the top channel");
+    expect_status(top_seq, 2, 1'b1, 1, "remote result of the top channel");
+
+    // Read the kept result of the top channel, word 0 first
+    for (int word = 0; word < 4; word++) begin
+      register_access(1'b0, 12'h100 + 12'(16 * top) + 12'(4 * word), 0);
+      cycle();
+    end
+    for (int k = 0; k < 3; k++) begin
+      release_slot_of(top_seq, k);
+      cycle();
+    end
+
+    // Unbind the unit again
+    register_access(1'b1, 12'h00c, 32'h0);
     cycle();
   endtask
 
@@ -861,7 +914,8 @@ module tb_krk_router;
         deadline_t not_before = ago(int'($urandom_range(60)));
         logic [NumChannels-1:0] local_mask = sparse_mask();
         logic [NumChannels-1:0] remote_mask = ($urandom_range(99) < 30) ? sparse_mask() : '0;
-        arm_parity(s, unit, local_mask, remote_mask, not_before);
+        arm_parity(s, unit, FORMAT_MASK_W'(local_mask), FORMAT_MASK_W'(remote_mask),
+                   not_before);
         if ($urandom_range(99) < 80) begin
           arm_slot(s, int'($urandom_range(NumSlots - 1)), SRC_KIND_PARITY, unit, 0, not_before);
         end
@@ -957,6 +1011,7 @@ module tb_krk_router;
     test_parity_rearm();
     test_link_gap();
     test_soft_reset();
+    test_top_units();
     test_registers();
 
     $display("router: random traffic, %0d cycles", RandomCycles);

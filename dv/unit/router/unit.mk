@@ -11,6 +11,9 @@ ROUTER_TB_FLAGS := -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME
 
 $(eval $(call krk_sv_test,router_random,tb_krk_router,$(KRK_COMMON_FILES) $(ROUTER_TB),61,$(ROUTER_TB_FLAGS)))
 
+# 24 local and 24 remote channels, 52 bus slots
+$(eval $(call krk_sv_test,router_random_q24,tb_krk_router,$(KRK_COMMON_FILES) $(ROUTER_TB),62,$(ROUTER_TB_FLAGS) +define+KRK_QUBITS=24))
+
 # Proof of tag delivery by k-induction at 2 channels, 2 sequencers, 1 parity unit, 2 slots
 SBY ?= sby
 FORMAL_TARGETS += formal-router
