@@ -8,6 +8,48 @@ with one acknowledge, and its response code and read data go back on the B or R
 channel unchanged. The global registers (``krk_global_regs``) sit behind the
 same bus as one more unit inside the host.
 
+Chip sizes
+----------
+
+The host, the error collector and the record path take their sizes from
+``KRK_QUBITS``, and nothing else in them changes with the size. ``START_MASK``,
+``SEQ_DONE_STATUS`` and ``SEQ_HALT_STATUS`` hold one bit per sequencer of the
+chip, and the bits above read as zero. The error collector has one source per
+unit that raises error records, and its count is checked at elaboration
+against the rule of the interface specification (Sizes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chip
+     - ``VERSION``
+     - Error sources
+     - Absent units in each window of 32
+   * - full, 4 qubits
+     - 0x02040402
+     - 23
+     - 4 to 31
+   * - drive-only, 4 qubits
+     - 0x02040400
+     - 12
+     - 4 to 31
+   * - full, 16 qubits
+     - 0x02101002
+     - 71
+     - 16 to 31
+   * - drive-only, 16 qubits
+     - 0x02101000
+     - 36
+     - 16 to 31
+   * - full, 24 qubits
+     - 0x02181803
+     - 104
+     - 24 to 31
+   * - drive-only, 24 qubits
+     - 0x02181800
+     - 52
+     - 24 to 31
+
 Transfers
 ---------
 
@@ -208,6 +250,22 @@ the chip (``DEPTH``) because the record path never holds it back. Events move
 in order of the cycle in which they were raised, and events raised in the same
 cycle move in round-robin order of their sources.
 
+The tickets are ``$clog2(N_SOURCES + 1)`` bits wide, because every ticket in
+use holds at least one staged event. The 104 sources of the full chip of 24
+qubits need 7 bits, so their 105 tickets still fit the 128 rows of the time
+table and the table stays one macro. A collector of more than 127 sources
+stops at elaboration. The pick of the next staged event is one round-robin
+pick over all sources, so it grows by one level of logic from 71 to 104
+sources. Synthesized alone at 104 sources, the collector has 38,734 cells
+and 6,153.8 um² with its macro, and at the slow corner its worst setup slack
+is 1,083.3 ps (from ``event_i`` to the drop count) and 1,112.7 ps between
+flops, at the 3.0 ns clock:
+
+.. code-block:: sh
+
+   make synth-unit UNIT=krk_error_collector VERILOG_TOP_PARAMS="N_SOURCES 104" \
+     SYNTH_KEEP_MODULES= SYNTH_BUILD=$PWD/build/synth_collector_104
+
 An event is dropped and counted in ``ERROR_DROP_COUNT`` when its source still
 holds a staged event that does not move in that cycle. That happens when the
 buffer is full, or when a source raises events faster than the buffer takes
@@ -270,6 +328,17 @@ record per cycle, local first. The picked record is registered and written into
 the record buffer in the next cycle. The record path decides with the buffer
 count of the engine plus that registered record, so it never writes into a full
 buffer.
+
+The staging is the same at every size, ten local records for each channel, so
+the chip of 24 qubits stages 240 local records. A pool shared between the
+channels is not built. The rule that a window result always finds room holds on
+every channel at once (see the interface specification, Record path), so a
+shared pool that keeps that rule must still hold nine records of every channel
+at the same time and saves no place, while it would add a free list and an
+order per channel. While the buffer takes one record per cycle, a staged local
+record waits at most ``N_CHANNELS`` - 1 picks of other channels, and the
+assertion ``local_picked_within_channels`` checks that bound in every test
+that contains the record path.
 
 For each channel the record path returns credits to the integrator on
 ``local_credit_o``: one in the cycle after it picks a local record, one in the
@@ -346,11 +415,15 @@ reset, the interrupt clear against a cause in the same cycle, the timed start,
 the error count and last error, and the windows of absent channels and
 sequencers, which must answer OKAY with zero data and send no request.
 ``make test-host_drive`` runs the same bench as the drive-only chip, whose
-readout and capture windows answer DECERR, and ``make test-host_q4`` runs it
-at four qubits. ``make test-error_collector`` checks the collector against a
-scoreboard: simultaneous events, drops behind a full buffer, order of arrival,
-timestamps, interrupt causes and the field positions of the error record under
-random traffic.
+readout and capture windows answer DECERR, ``make test-host_q4`` runs it at
+four qubits, and ``make test-host_q24`` and ``make test-host_drive_q24`` run
+both chips at 24 qubits, where ``VERSION`` must read 0x02181803 and 0x02181800
+and the units 24 to 31 of every window are absent. ``make
+test-error_collector`` checks the collector against a scoreboard:
+simultaneous events, drops behind a full buffer, order of arrival, timestamps,
+interrupt causes and the field positions of the error record under random
+traffic. ``make test-error_collector_q24`` runs the same bench with the 104
+sources of the full chip of 24 qubits.
 
 ``make test-dma_directed`` and ``make test-dma_random`` run ``krk_dma`` with its
 own AXI4 slave memory, which accepts the address and the data with random
@@ -384,7 +457,10 @@ start until enable is set. The random test runs long ring wraps with random
 delays. After the error watermark and the stalled slave the overflow records
 must count every drop in ``RECORD_DROP_COUNT`` (the old overflow record
 counted none), and in every scenario the credits of each channel must equal
-its local results.
+its local results. ``make test-dma_directed_q24`` and ``make
+test-dma_random_q24`` run both at 24 channels. The peak local rate there is
+two results per channel every ``WINDOW_MIN`` (72) cycles, which is two thirds
+of a record per cycle, as at sixteen channels.
 
 ``top_dma_reset_response`` resets the full chip while four bursts wait for
 their responses, and the testbench's slave presents a SLVERR response through

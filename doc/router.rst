@@ -27,6 +27,20 @@ gives the answer it gave before, so reading the kept result instead of the bus
 changes nothing that the sequencer can see. The match logic of a slot is thus
 one multiplexer and one serial compare of the opening cycle.
 
+The select of a slot is a one-hot AND-OR tree over every kept result. At 24
+qubits the bus has 52 slots (24 local, 24 remote and 4 parity), against 36 at
+sixteen. Both need a 6-bit bus index and six levels of two-input OR, so the
+select is no deeper, but each kept result now loads 96 slot inputs instead of
+64. The latencies in the table below are the same at every size. Synthesized
+alone at 24 qubits, the wait unit has 11,889 cells and 1,383.0 um², and at the
+slow corner its worst setup slack is 1,200.1 ps (from ``arm_i`` to the slot
+status) and 1,902.9 ps between flops, at the 3.0 ns clock:
+
+.. code-block:: sh
+
+   make synth-unit UNIT=krk_wait_unit SYNTH_KEEP_MODULES= \
+     VERILOG_DEFINES="-DKRK_ASAP7_MACROS -DKRK_QUBITS=24" SYNTH_BUILD=$PWD/build/synth_wait_24
+
 .. list-table:: Timing
    :header-rows: 1
 
@@ -147,8 +161,9 @@ Registers
      - read only, writes are ignored with OKAY
 
 The owner field keeps all five bits as written. A unit whose owner names a
-sequencer at or above ``N_SEQUENCERS`` is bound to none, because the owner is
-compared whole and never reduced to the index width of the chip. The bits of
+sequencer at or above ``N_SEQUENCERS`` (24 to 31 at 24 qubits) is bound to
+none, because the owner is compared whole and never reduced to the index
+width of the chip. The bits of
 ``REMOTE_RECORD_ENABLE`` at and above ``N_CHANNELS`` are not stored, so they
 read as zero.
 
@@ -173,12 +188,14 @@ stale result of an earlier round, result before the arm, arm and result in one
 cycle, load between result and arm, results after three, four and five loads
 with the epoch of the waiting request, parity members and request results on
 the bus in a load cycle, parity members in state 2 or erased, parity re-arm
-and ownership, link gap, software reset, register window with the last
-results and mask bits of absent channels and an owner beyond the last
-sequencer) and 120,000 cycles
-of random traffic with a reset in mid-traffic every 20,000 cycles. The
-delivery properties of ``dv/formal/router/krk_router_check.sv`` run as
-concurrent assertions in the same test.
+and ownership, link gap, software reset, a parity unit owned by the last
+sequencer over the top local and remote channels with requests on both,
+register window with the last results and mask bits of absent channels and an
+owner beyond the last sequencer) and 120,000 cycles of random traffic with a
+reset in mid-traffic every 20,000 cycles. The delivery properties of
+``dv/formal/router/krk_router_check.sv`` run as concurrent assertions in the
+same test. ``make test-router_random_q24`` runs the same bench at 24 qubits,
+with 52 bus slots and 24 wait units.
 
 ``make formal-router`` proves the same properties by k-induction, together
 with the parity units and the slots armed on a parity unit or on no source.
