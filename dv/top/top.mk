@@ -10,9 +10,8 @@
 # the C++ compile, because the reference model and the harness take their
 # sizes from it. The reduced size (4 qubits) has a full chip, a drive-only
 # chip, harness objects and runners of its own under $(BUILD)/top-tb-reduced,
-# which only the tests registered at that size use. The 24-qubit chip is not
-# built, because its readout would need three feedlines and both tops stop
-# its elaboration.
+# and the 24-qubit size has all three executables under $(BUILD)/top-tb-24.
+# Only the tests registered at a size use its folder.
 
 TOP_TB_QUBITS := 16
 TOP_TB_DIR := $(BUILD)/top-tb
@@ -20,11 +19,15 @@ TOP_TB_OBJ := $(TOP_TB_DIR)/obj
 TOP_REDUCED_QUBITS := 4
 TOP_REDUCED_DIR := $(BUILD)/top-tb-reduced
 TOP_REDUCED_OBJ := $(TOP_REDUCED_DIR)/obj
+TOP_Q24_QUBITS := 24
+TOP_Q24_DIR := $(BUILD)/top-tb-24
+TOP_Q24_OBJ := $(TOP_Q24_DIR)/obj
 TOP_TB_RUNNERS := dv/top/main.cpp dv/top/dut_full.cpp dv/top/dut_drive.cpp dv/top/regs_header.cpp
 TOP_TB_SOURCES := $(filter-out $(TOP_TB_RUNNERS), \
   $(sort $(wildcard dv/top/*.cpp dv/top/model/*.cpp dv/top/tests/*.cpp)))
 TOP_TB_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_TB_OBJ)/%.o,$(TOP_TB_SOURCES))
 TOP_REDUCED_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_REDUCED_OBJ)/%.o,$(TOP_TB_SOURCES))
+TOP_Q24_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_Q24_OBJ)/%.o,$(TOP_TB_SOURCES))
 
 TOP_TB_VFLAGS := --cc --assert -Wall $(VLT) --x-assign unique --x-initial unique -O2 \
   --output-split 20000 --output-split-cfuncs 2000 $(KRK_COVERAGE_FLAGS)
@@ -74,6 +77,8 @@ $(eval $(call krk_top_model,full,krk_qrs_top,$(TOP_TB_DIR),$(TOP_TB_QUBITS)))
 $(eval $(call krk_top_model,drive,krk_qrs_drive_top,$(TOP_TB_DIR),$(TOP_TB_QUBITS)))
 $(eval $(call krk_top_model,full,krk_qrs_top,$(TOP_REDUCED_DIR),$(TOP_REDUCED_QUBITS)))
 $(eval $(call krk_top_model,drive,krk_qrs_drive_top,$(TOP_REDUCED_DIR),$(TOP_REDUCED_QUBITS)))
+$(eval $(call krk_top_model,full,krk_qrs_top,$(TOP_Q24_DIR),$(TOP_Q24_QUBITS)))
+$(eval $(call krk_top_model,drive,krk_qrs_drive_top,$(TOP_Q24_DIR),$(TOP_Q24_QUBITS)))
 
 $(TOP_TB_RUNTIME): $(TOP_TB_DIR)/full/Vkrk_full__ALL.a
 
@@ -87,16 +92,21 @@ $(TOP_REDUCED_OBJ)/%.o: dv/top/%.cpp
 	@echo "compile $< at $(TOP_REDUCED_QUBITS) qubits"
 	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(TOP_REDUCED_QUBITS)) -c -o $@ $<
 
-# One runner per executable: name, bench number
+$(TOP_Q24_OBJ)/%.o: dv/top/%.cpp
+	@mkdir -p $(@D)
+	@echo "compile $< at $(TOP_Q24_QUBITS) qubits"
+	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(TOP_Q24_QUBITS)) -c -o $@ $<
+
+# One runner per executable: name, bench number, object folder, qubits
 define krk_top_runner
-$(TOP_TB_OBJ)/main_$(1).o: dv/top/main.cpp
+$(3)/main_$(1).o: dv/top/main.cpp
 	@mkdir -p $$(@D)
-	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(TOP_TB_QUBITS)) -DKRK_BENCH=$(2) -c -o $$@ $$<
+	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(4)) -DKRK_BENCH=$(2) -c -o $$@ $$<
 endef
 
-$(eval $(call krk_top_runner,full,0))
-$(eval $(call krk_top_runner,drive,1))
-$(eval $(call krk_top_runner,two,2))
+$(eval $(call krk_top_runner,full,0,$(TOP_TB_OBJ),$(TOP_TB_QUBITS)))
+$(eval $(call krk_top_runner,drive,1,$(TOP_TB_OBJ),$(TOP_TB_QUBITS)))
+$(eval $(call krk_top_runner,two,2,$(TOP_TB_OBJ),$(TOP_TB_QUBITS)))
 
 KRK_TEST_PREPARE += $(TOP_TB_OBJECTS) $(TOP_TB_OBJ)/main_full.o $(TOP_TB_OBJ)/main_drive.o \
   $(TOP_TB_OBJ)/main_two.o
@@ -105,13 +115,8 @@ KRK_TEST_PREPARE += $(TOP_TB_OBJECTS) $(TOP_TB_OBJ)/main_full.o $(TOP_TB_OBJ)/ma
   $(TOP_TB_OBJ)/dut_full.d $(TOP_TB_OBJ)/dut_drive.d $(TOP_TB_OBJ)/regs_header.d
 
 # Runners of the reduced size, one chip each
-$(TOP_REDUCED_OBJ)/main_full.o: dv/top/main.cpp
-	@mkdir -p $(@D)
-	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(TOP_REDUCED_QUBITS)) -DKRK_BENCH=0 -c -o $@ $<
-
-$(TOP_REDUCED_OBJ)/main_drive.o: dv/top/main.cpp
-	@mkdir -p $(@D)
-	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(TOP_REDUCED_QUBITS)) -DKRK_BENCH=1 -c -o $@ $<
+$(eval $(call krk_top_runner,full,0,$(TOP_REDUCED_OBJ),$(TOP_REDUCED_QUBITS)))
+$(eval $(call krk_top_runner,drive,1,$(TOP_REDUCED_OBJ),$(TOP_REDUCED_QUBITS)))
 
 TOP_REDUCED_RUNTIME := $(TOP_TB_RUNTIME:$(TOP_TB_DIR)/%=$(TOP_REDUCED_DIR)/%)
 $(TOP_REDUCED_RUNTIME): $(TOP_REDUCED_DIR)/full/Vkrk_full__ALL.a
@@ -130,6 +135,37 @@ KRK_TEST_PREPARE += $(TOP_REDUCED_OBJECTS) $(TOP_REDUCED_OBJ)/main_full.o $(TOP_
 
 -include $(TOP_REDUCED_OBJECTS:.o=.d) $(TOP_REDUCED_OBJ)/main_full.d $(TOP_REDUCED_OBJ)/dut_full.d \
   $(TOP_REDUCED_OBJ)/main_drive.d $(TOP_REDUCED_OBJ)/dut_drive.d
+
+# Runners and executables of the 24-qubit size, with the two-chip pair
+$(eval $(call krk_top_runner,full,0,$(TOP_Q24_OBJ),$(TOP_Q24_QUBITS)))
+$(eval $(call krk_top_runner,drive,1,$(TOP_Q24_OBJ),$(TOP_Q24_QUBITS)))
+$(eval $(call krk_top_runner,two,2,$(TOP_Q24_OBJ),$(TOP_Q24_QUBITS)))
+
+TOP_Q24_RUNTIME := $(TOP_TB_RUNTIME:$(TOP_TB_DIR)/%=$(TOP_Q24_DIR)/%)
+$(TOP_Q24_RUNTIME): $(TOP_Q24_DIR)/full/Vkrk_full__ALL.a
+TOP_Q24_FULL_INPUTS := $(TOP_Q24_OBJ)/dut_full.o $(TOP_Q24_DIR)/full/Vkrk_full__ALL.a
+TOP_Q24_DRIVE_INPUTS := $(TOP_Q24_OBJ)/dut_drive.o $(TOP_Q24_DIR)/drive/Vkrk_drive__ALL.a
+
+$(TOP_Q24_DIR)/krk_top_full: $(TOP_Q24_OBJ)/main_full.o $(TOP_Q24_OBJECTS) $(TOP_Q24_FULL_INPUTS) $(TOP_Q24_RUNTIME)
+	@echo "link $(@F) at $(TOP_Q24_QUBITS) qubits"
+	@$(CXX) -o $@ $^ $(TOP_TB_LDLIBS)
+
+$(TOP_Q24_DIR)/krk_top_drive: $(TOP_Q24_OBJ)/main_drive.o $(TOP_Q24_OBJECTS) $(TOP_Q24_DRIVE_INPUTS) $(TOP_Q24_RUNTIME)
+	@echo "link $(@F) at $(TOP_Q24_QUBITS) qubits"
+	@$(CXX) -o $@ $^ $(TOP_TB_LDLIBS)
+
+$(TOP_Q24_DIR)/krk_top_two: $(TOP_Q24_OBJ)/main_two.o $(TOP_Q24_OBJECTS) $(TOP_Q24_FULL_INPUTS) $(TOP_Q24_DRIVE_INPUTS) \
+    $(TOP_Q24_RUNTIME)
+	@echo "link $(@F) at $(TOP_Q24_QUBITS) qubits"
+	@$(CXX) -o $@ $^ $(TOP_TB_LDLIBS)
+
+KRK_TEST_PREPARE += $(TOP_Q24_OBJECTS) $(TOP_Q24_OBJ)/main_full.o $(TOP_Q24_OBJ)/main_drive.o $(TOP_Q24_OBJ)/main_two.o
+
+-include $(TOP_Q24_OBJECTS:.o=.d) $(TOP_Q24_OBJ)/main_full.d $(TOP_Q24_OBJ)/main_drive.d $(TOP_Q24_OBJ)/main_two.d \
+  $(TOP_Q24_OBJ)/dut_full.d $(TOP_Q24_OBJ)/dut_drive.d
+
+# The C++ of the 24-qubit size alone, which builds without a verilated model
+top-tb-24-objects: $(TOP_Q24_OBJECTS) $(TOP_Q24_OBJ)/main_full.o $(TOP_Q24_OBJ)/main_drive.o $(TOP_Q24_OBJ)/main_two.o
 
 TOP_TB_FULL_INPUTS := $(TOP_TB_OBJ)/dut_full.o $(TOP_TB_DIR)/full/Vkrk_full__ALL.a
 TOP_TB_DRIVE_INPUTS := $(TOP_TB_OBJ)/dut_drive.o $(TOP_TB_DIR)/drive/Vkrk_drive__ALL.a
@@ -162,8 +198,25 @@ $(eval $(call krk_cmd_test,regs_header,$(TOP_TB_DIR)/regs_header sw/krk_regs.h,b
   '$(CC) -std=c99 -Wall -Wextra -Werror -pedantic -fsyntax-only -x c sw/krk_regs.h && \
   echo "C compile of sw/krk_regs.h passed" && exec $(TOP_TB_DIR)/regs_header'))
 
+# The register header at 24 qubits
+$(TOP_Q24_DIR)/regs_header: $(TOP_Q24_OBJ)/regs_header.o $(TOP_Q24_OBJ)/records.o
+	@echo "link $(@F) at $(TOP_Q24_QUBITS) qubits"
+	@$(CXX) -o $@ $^
+
+-include $(TOP_Q24_OBJ)/regs_header.d
+
+KRK_NO_RTL_TESTS += regs_header_24
+$(eval $(call krk_cmd_test,regs_header_24,$(TOP_Q24_DIR)/regs_header sw/krk_regs.h,bash -c \
+  '$(CC) -std=c99 -Wall -Wextra -Werror -pedantic -fsyntax-only -DKRK_QUBITS=$(TOP_Q24_QUBITS) -x c sw/krk_regs.h && \
+  echo "C compile of sw/krk_regs.h at $(TOP_Q24_QUBITS) qubits passed" && exec $(TOP_Q24_DIR)/regs_header'))
+
 top-tb-reduced: $(TOP_REDUCED_DIR)/full/Vkrk_full__ALL.a $(TOP_REDUCED_DIR)/drive/Vkrk_drive__ALL.a \
   $(TOP_REDUCED_DIR)/krk_top_full $(TOP_REDUCED_DIR)/krk_top_drive
+
+top-tb-24: $(TOP_Q24_DIR)/full/Vkrk_full__ALL.a $(TOP_Q24_DIR)/drive/Vkrk_drive__ALL.a $(TOP_Q24_DIR)/krk_top_full \
+  $(TOP_Q24_DIR)/krk_top_drive $(TOP_Q24_DIR)/krk_top_two
+
+.PHONY: top-tb top-tb-reduced top-tb-24 top-tb-24-objects
 
 # A top-level test: make name (top_ is prepended), test, executable (full,
 # drive or two) and seed
@@ -179,6 +232,14 @@ define krk_top_reduced_test
 $(call krk_cmd_test,top_$(1)_reduced,$(TOP_REDUCED_DIR)/krk_top_full,$(TOP_REDUCED_DIR)/krk_top_full \
   +test=$(2) +seed=$(or $(SEED),$(3)) +verilator+seed+$(or $(SEED),$(3)) +verilator+rand+reset+2 \
   $(call krk_coverage_plusarg,top_$(1)_reduced))
+endef
+
+# A test at 24 qubits: make name (top_ is prepended and _24 appended), test,
+# executable (full, drive or two) and seed
+define krk_top_test_24
+$(call krk_cmd_test,top_$(1)_24,$(TOP_Q24_DIR)/krk_top_$(3),$(TOP_Q24_DIR)/krk_top_$(3) +test=$(2) \
+  +seed=$(or $(SEED),$(4)) +verilator+seed+$(or $(SEED),$(4)) +verilator+rand+reset+2 \
+  $(call krk_coverage_plusarg,top_$(1)_24))
 endef
 
 # The same for the drive-only chip at the reduced size
@@ -294,6 +355,44 @@ $(eval $(call krk_top_reduced_drive_test,link_channel_range_drive,link_channel_r
 $(eval $(call krk_top_test,absent_windows,absent_windows,full,88))
 $(eval $(call krk_top_test,absent_windows_drive,absent_windows,drive,89))
 $(eval $(call krk_top_reduced_test,absent_windows,absent_windows,88))
+
+# Tests of any size at 24 qubits
+$(eval $(call krk_top_test_24,latency,latency,full,13))
+$(eval $(call krk_top_test_24,active_reset,active_reset,full,12))
+$(eval $(call krk_top_test_24,frame_phase,frame_phase,full,14))
+$(eval $(call krk_top_test_24,sync,sync,full,15))
+$(eval $(call krk_top_test_24,result_timeout,result_timeout,full,16))
+$(eval $(call krk_top_test_24,stale_result,stale_result,full,17))
+$(eval $(call krk_top_test_24,halts,halts,full,18))
+$(eval $(call krk_top_test_24,barrier,barrier,full,19))
+$(eval $(call krk_top_test_24,parity_owner,parity_owner,full,20))
+$(eval $(call krk_top_test_24,ingress,ingress,full,23))
+$(eval $(call krk_top_test_24,ingress_clear_cycle,ingress_clear_cycle,full,25))
+$(eval $(call krk_top_test_24,capture_raw,capture_raw,full,41))
+$(eval $(call krk_top_test_24,capture_mixer,capture_mixer,full,42))
+$(eval $(call krk_top_test_24,capture_rules,capture_rules,full,43))
+$(eval $(call krk_top_test_24,capture_dc_write,capture_dc_write,full,44))
+$(eval $(call krk_top_test_24,capture_phase_load,capture_phase_load,full,45))
+$(eval $(call krk_top_test_24,record_rate,record_rate,full,42))
+$(eval $(call krk_top_test_24,record_refused,record_refused,full,49))
+$(eval $(call krk_top_test_24,open_wait,open_wait,full,45))
+$(eval $(call krk_top_test_24,parity_load,parity_load,full,45))
+$(eval $(call krk_top_test_24,chip_reset_traffic,chip_reset_traffic,full,61))
+$(eval $(call krk_top_test_24,min_windows,min_windows,full,71))
+$(eval $(call krk_top_test_24,version_register,version_register,full,81))
+$(eval $(call krk_top_test_24,parity_masks,parity_masks,full,83))
+$(eval $(call krk_top_test_24,barrier_masks,barrier_masks,full,84))
+$(eval $(call krk_top_test_24,absent_windows,absent_windows,full,88))
+$(eval $(call krk_top_test_24,drive_only,drive_only,drive,31))
+$(eval $(call krk_top_test_24,version_register_drive,version_register,drive,82))
+$(eval $(call krk_top_test_24,link_version,link_version,drive,85))
+$(eval $(call krk_top_test_24,link_channel_range,link_channel_range,drive,86))
+$(eval $(call krk_top_test_24,absent_windows_drive,absent_windows,drive,89))
+$(eval $(call krk_top_test_24,two_chip_sync,two_chip_sync,two,41))
+$(eval $(call krk_top_test_24,link_latency,link_latency,two,42))
+$(eval $(call krk_top_test_24,link_packet,link_packet,two,43))
+$(eval $(call krk_top_test_24,link_loss,link_loss,two,44))
+$(eval $(call krk_top_test_24,parity_remote,parity_remote,two,55))
 
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it
