@@ -82,9 +82,11 @@ void Chip::Impl::capture_sample(const PortInputs& inputs) {
   Capture& k = *capture;
   CaptureEntry entry;
 
-  // Raw feedline
-  const AdcCycle& raw = inputs.adc[k.select % kFeedlines];
-  if (raw.valid) {
+  // Raw feedline, from bit 8 alone with two feedlines and from bits 9:8 with
+  // three, where a select of 3 gives entries of zero
+  unsigned raw_select = k.select & (kFeedlines > 2 ? 3u : 1u);
+  const AdcCycle& raw = inputs.adc[raw_select < kFeedlines ? raw_select : 0];
+  if (raw.valid && raw_select < kFeedlines) {
     for (unsigned lane = 0; lane < 6; ++lane) {
       set_field(entry.raw, 12 * lane, 12, static_cast<uint16_t>(raw.sample[lane]) & 0xfff);
       set_field(entry.raw, 72 + lane, 1, (raw.overrange >> lane) & 1);

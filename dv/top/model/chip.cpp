@@ -436,8 +436,13 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
           n.phase = data;
           n.known = false;
           break;
-        // Bit 1 exists only with three feedlines
-        case KRK_NCO_CTRL: n.feedline = data & (kFeedlines > 2 ? KRK_NCO_CTRL_FEEDLINE_MASK : 1u); break;
+        // Bit 1 exists only with three feedlines, where a select of 3 is
+        // ignored
+        case KRK_NCO_CTRL: {
+          unsigned select = data & (kFeedlines > 2 ? KRK_NCO_CTRL_FEEDLINE_MASK : 1u);
+          if (select < kFeedlines) n.feedline = select;
+          break;
+        }
         default: break;
       }
       break;

@@ -62,47 +62,33 @@ void Chip::Impl::step_link_tx() {
     for (auto& queue : link.tx_queue) queue.clear();
     return;
   }
-  if (free && (waiting || any)) {
-    LinkPacket packet;
-    packet.header_cycle = now + 1;
-    packet.sequence = link.counters.tx_sequence++;
-    packet.exact = link.tx_exact;
-    packet.drops = std::min(link.header_drops, uint32_t{kLinkDropMax});
-    link.header_drops = 0;
-    if (packet.drops != 0) ++link.counters.drop_headers;
-    for (unsigned channel = 0; channel < kChannels; ++channel) {
-      auto& queue = link.tx_queue[channel];
-      if (!queue.empty()) {
-        packet.entries.push_back(queue.front());
-        queue.pop_front();
-        if (arriving[channel]) queue.push_back(*arriving[channel]);
-      } else if (arriving[channel]) {
-        packet.entries.push_back(*arriving[channel]);
-      }
-    }
-    unsigned count = static_cast<unsigned>(packet.entries.size());
-    link.tx_busy = true;
-    link.tx_trailer = packet.header_cycle + (count + 1) / 2 + 1;
-    link.packets.push_back(packet);
-    bool empty = true;
-    for (const auto& queue : link.tx_queue) empty &= queue.empty();
-    if (empty) link.tx_exact = true;
-    return;
-  }
-
-  // No packet starts, so a channel that already holds two results drops
+  // A packet takes the 16 lowest channels that hold or receive a result. The
+  // others keep theirs, and an arrival that finds its queue full is dropped
+  // even in the cycle in which a packet starts, which only a chip of more
+  // than 16 channels can meet. The header formed in that cycle carries the
+  // drop, because the result reached the transmitter before the header.
+  bool start = free && (waiting || any);
+  LinkPacket packet;
   uint32_t dropped = 0;
   unsigned drops = 0;
   for (unsigned channel = 0; channel < kChannels; ++channel) {
-    if (!arriving[channel]) continue;
     auto& queue = link.tx_queue[channel];
-    if (queue.size() >= kLinkQueueDepth) {
+    bool taken = start && packet.entries.size() < kLinkMaxResults && (!queue.empty() || arriving[channel]);
+    if (taken && !queue.empty()) {
+      packet.entries.push_back(queue.front());
+      queue.pop_front();
+      if (arriving[channel]) queue.push_back(*arriving[channel]);
+    } else if (taken) {
+      packet.entries.push_back(*arriving[channel]);
+    } else if (arriving[channel] && queue.size() >= kLinkQueueDepth) {
       dropped |= 1u << channel;
       ++drops;
-    } else {
+    } else if (arriving[channel]) {
       queue.push_back(*arriving[channel]);
     }
   }
+
+  // Count the drops
   if (drops > 0) {
     link.counters.tx_drops = saturating_increment(link.counters.tx_drops, drops);
     link.header_drops = saturating_increment(link.header_drops, drops);
@@ -110,6 +96,22 @@ void Chip::Impl::step_link_tx() {
     raise_irq(kIrqLink);
     note("link: transmitter drops the results of channels " + std::to_string(dropped));
   }
+  if (!start) return;
+
+  // Send the packet
+  packet.header_cycle = now + 1;
+  packet.sequence = link.counters.tx_sequence++;
+  packet.exact = link.tx_exact;
+  packet.drops = std::min(link.header_drops, uint32_t{kLinkDropMax});
+  link.header_drops = 0;
+  if (packet.drops != 0) ++link.counters.drop_headers;
+  unsigned count = static_cast<unsigned>(packet.entries.size());
+  link.tx_busy = true;
+  link.tx_trailer = packet.header_cycle + (count + 1) / 2 + 1;
+  link.packets.push_back(packet);
+  bool empty = true;
+  for (const auto& queue : link.tx_queue) empty &= queue.empty();
+  if (empty) link.tx_exact = true;
 }
 
 void Chip::Impl::link_tx_soft_reset() {
