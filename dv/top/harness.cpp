@@ -535,7 +535,7 @@ void Harness::write_weights(unsigned channel, unsigned first, const std::vector<
 void Harness::setup_channel(unsigned channel, const ChannelSetup& setup) {
   write(krk_nco_reg(channel, KRK_NCO_FREQ), setup.frequency);
   write(krk_nco_reg(channel, KRK_NCO_PHASE), setup.phase);
-  write(krk_nco_reg(channel, KRK_NCO_CTRL), setup.feedline & 1);
+  write(krk_nco_reg(channel, KRK_NCO_CTRL), setup.feedline & KRK_NCO_CTRL_FEEDLINE_MASK);
   write(krk_readout_reg(channel, KRK_RO_SHIFT), setup.shift);
   write(krk_readout_reg(channel, KRK_RO_M00), static_cast<uint16_t>(setup.m00));
   write(krk_readout_reg(channel, KRK_RO_M01), static_cast<uint16_t>(setup.m01));

@@ -225,6 +225,7 @@ void check_version_and_link() {
   check("VERSION of the drive-only chip", KRK_VERSION_VALUE_DRIVE,
         (kFormatVersion << 24) | (kSequencers << 16) | (kChannels << 8));
   if (kQubits == 16) check("VERSION at sixteen qubits", KRK_VERSION_VALUE_FULL, 0x02101002u);
+  if (kQubits == 24) check("VERSION at 24 qubits", KRK_VERSION_VALUE_FULL, 0x02181803u);
 
   uint32_t entry = (0x1du << KRK_LINK_ENTRY_CHANNEL_LSB) | (0xbu << KRK_LINK_ENTRY_SERIAL_LSB) |
                    (2u << KRK_LINK_ENTRY_STATE_LSB) | (0x21u << KRK_LINK_ENTRY_FLAGS_LSB) | 0x6543u;

@@ -61,12 +61,23 @@ void LinkPeer::send(uint32_t mask, unsigned packets) {
 }
 
 void LinkPeer::build() {
+  // Pick up to 16 channels of the mask, going on after the last one sent
+  uint32_t picked = 0;
+  unsigned count = 0;
+  for (unsigned step = 0; step < kChannels && count < model::kLinkMaxResults; ++step) {
+    unsigned channel = (next_channel_ + step) % kChannels;
+    if (!((mask_ >> channel) & 1)) continue;
+    picked |= 1u << channel;
+    ++count;
+    next_channel_ = (channel + 1) % kChannels;
+  }
+
   // Entries with random serials, states and flags, opened a while ago
   std::vector<model::LinkEntry> entries;
   in_flight_.clear();
   uint64_t now = tb_.ts();
   for (unsigned channel = 0; channel < kChannels; ++channel) {
-    if (!((mask_ >> channel) & 1)) continue;
+    if (!((picked >> channel) & 1)) continue;
     model::Result result;
     result.channel = channel;
     result.serial = static_cast<unsigned>(tb_.rng()() & 15);

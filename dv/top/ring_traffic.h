@@ -32,7 +32,7 @@ struct WindowPlan {
 };
 
 // Tones, qubits, discriminators and flat weights of the channels in mask,
-// scaled so that sixteen tones never saturate a feedline
+// scaled so that the tones of every channel never saturate a feedline
 void setup_record_channels(Harness& tb, uint32_t mask, unsigned weights);
 
 // A program that plays one long readout and then opens the windows of plan
@@ -44,8 +44,9 @@ uint64_t start_windows(Harness& tb, uint32_t mask, const WindowPlan& plan);
 
 class RingReader;
 
-// A peer chip that sends results over the link, one per channel of a mask
-// in each packet, packets back to back
+// A peer chip that sends results over the link, packets back to back. A
+// packet holds one result of each channel of a mask, or of the next 16 of
+// them in turn when the mask has more.
 class LinkPeer {
  public:
   LinkPeer(Harness& tb, RingReader& ring);
@@ -78,6 +79,7 @@ class LinkPeer {
   uint32_t recorded_ = 0;
   unsigned packets_ = 0;
   uint16_t sequence_ = 0;
+  unsigned next_channel_ = 0;
   uint64_t sent_ = 0;
   unsigned gap_ = 0;
   uint64_t next_header_ = 0;

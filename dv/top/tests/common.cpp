@@ -14,7 +14,7 @@ uint32_t channel_frequency(unsigned channel) {
 
 void setup_readout(Harness& tb, unsigned channel, double amplitude, unsigned weights) {
   ChannelTone tone;
-  tone.feedline = channel % kFeedlines;
+  tone.feedline = feedline_of(channel);
   tone.frequency = channel_frequency(channel);
   tone.amplitude = {amplitude, amplitude, amplitude};
   tone.phase = {0.0, 2.0 * M_PI / 3.0, -2.0 * M_PI / 3.0};
@@ -32,7 +32,7 @@ void setup_readout(Harness& tb, unsigned channel, double amplitude, unsigned wei
   // origin with flat weights of 8192 over 128 cycles and a shift of 21
   double scale = 96.0 * amplitude * weights / 128.0;
   ChannelSetup setup;
-  setup.feedline = channel % kFeedlines;
+  setup.feedline = feedline_of(channel);
   setup.frequency = tone.frequency;
   setup.phase = 0;
   setup.shift = 21;
@@ -279,7 +279,7 @@ std::vector<FeedlineFault> draw_feedline_faults(Harness& tb, const FeedlineFault
   double gap_edge = frozen_edge + rates.gap;
   double overrange_edge = gap_edge + rates.overrange;
   for (uint64_t cycle = first; cycle < last; ++cycle) {
-    for (unsigned f = 0; f < 2; ++f) {
+    for (unsigned f = 0; f < kFeedlines; ++f) {
       double draw = uniform(tb.rng());
       if (draw < rates.saturation) {
         uint64_t length = 1 + tb.rng()() % 20;
@@ -330,7 +330,7 @@ uint32_t flags_owed(const model::Result& result, const std::vector<FeedlineFault
   uint64_t first = last - window_length + 1;
   uint32_t flags = 0;
   for (const FeedlineFault& fault : faults) {
-    if (fault.feedline == (result.channel & 1) && fault.first <= last && fault.last >= first) flags |= fault.flag;
+    if (fault.feedline == feedline_of(result.channel) && fault.first <= last && fault.last >= first) flags |= fault.flag;
   }
   for (uint64_t load : loads) {
     if (load + kLeadMargin >= first && load <= last) flags |= FLAG_SYNC;

@@ -23,6 +23,9 @@ constexpr unsigned kWindowOffset = kTimeOfFlight + 8;
 constexpr unsigned kWindowLength = 128;
 constexpr uint64_t kAlignValue = 100000;
 
+// Feedline of a channel's tone and NCO, in turn over the feedlines
+constexpr unsigned feedline_of(unsigned channel) { return channel % kFeedlines; }
+
 // IF frequency word of a channel, spaced wide enough that the windows
 // separate the channels
 uint32_t channel_frequency(unsigned channel);
@@ -105,7 +108,7 @@ struct FeedlineFaultCounts {
   unsigned overrange = 0;
 };
 
-// Draws converter faults on both feedlines from cycle first to last and
+// Draws converter faults on every feedline from cycle first to last and
 // hands them to the converter. A frozen lane owes the taint flag only from
 // the sample that completes its run, and only while no other fault of its
 // feedline breaks the run.

@@ -39,6 +39,14 @@ void check_drive_sequencer(Harness& drive, unsigned sequencer, const std::string
 // Checks TX_PACKET_COUNT and TX_SEQUENCE against the packets seen at the port
 void check_transmitter(Harness& full, const std::string& what);
 
+// First deadline after the last sample at which a conditional trigger on the
+// drive-only chip fires on time, when every channel sends one result at once.
+// The channels past the first 16 go in a second packet, six cycles later.
+inline unsigned link_on_time(unsigned channel, bool branch) {
+  unsigned first_packet = branch ? 43 : 40;
+  return channel < model::kLinkMaxResults ? first_packet : first_packet + 6;
+}
+
 // Result word that a WAIT writes for a remote result
 inline uint32_t remote_word(unsigned state, uint32_t flags = 0) {
   return state | ((flags | FLAG_REMOTE) << 2);
