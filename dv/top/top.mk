@@ -295,6 +295,25 @@ $(eval $(call krk_top_test,absent_windows,absent_windows,full,88))
 $(eval $(call krk_top_test,absent_windows_drive,absent_windows,drive,89))
 $(eval $(call krk_top_reduced_test,absent_windows,absent_windows,88))
 
+# Tests of the 24-qubit chip, also run at sixteen qubits: a flooding channel
+# beside full-rate windows, a short window inside a long one, every channel's
+# result across the link in one cycle, parity and waits on the upper channels,
+# a barrier of every sequencer and the highest feedline
+$(eval $(call krk_top_test,flood_refused,flood_refused,full,91))
+$(eval $(call krk_top_test,short_in_long,short_in_long,full,92))
+$(eval $(call krk_top_test,link_24_results,link_24_results,two,93))
+$(eval $(call krk_top_test,wide_parity,wide_parity,full,94))
+$(eval $(call krk_top_test,wide_barrier,wide_barrier,full,95))
+$(eval $(call krk_top_test,wide_barrier_drive,wide_barrier,drive,96))
+$(eval $(call krk_top_test,third_feedline,third_feedline,full,97))
+$(eval $(call krk_top_test_24,flood_refused,flood_refused,full,91))
+$(eval $(call krk_top_test_24,short_in_long,short_in_long,full,92))
+$(eval $(call krk_top_test_24,link_24_results,link_24_results,two,93))
+$(eval $(call krk_top_test_24,wide_parity,wide_parity,full,94))
+$(eval $(call krk_top_test_24,wide_barrier,wide_barrier,full,95))
+$(eval $(call krk_top_test_24,wide_barrier_drive,wide_barrier,drive,96))
+$(eval $(call krk_top_test_24,third_feedline,third_feedline,full,97))
+
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it
 $(eval $(call krk_top_test,soak,soak,full,44))
