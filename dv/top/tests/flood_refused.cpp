@@ -101,6 +101,13 @@ KRK_TEST(flood_refused, true) {
            "flood: RECORD_DROP_COUNT %u and ERROR_DROP_COUNT %u with IRQ_STATUS 0x%03x", path_drops, collector_drops,
            causes);
 
+  // Counts of the flooding channel first, ahead of the ring checks
+  tb.progress("flooding channel %u: RESULT_COUNT %u and REFUSED_COUNT %u, model %u and %u", kFlooding,
+              tb.read(krk_readout_reg(kFlooding, KRK_RO_RESULT_COUNT)),
+              tb.read(krk_readout_reg(kFlooding, KRK_RO_REFUSED_COUNT)), tb.model.result_count(kFlooding),
+              tb.model.refused_count(kFlooding));
+  check_result_count(tb, kFlooding);
+
   // Every result of the other channels on the ring, in window order
   SerialLists expected;
   for (const model::Result& result : tb.model.take_results()) expected[result.channel].push_back(result.serial);

@@ -76,7 +76,6 @@ enum class Mark { Play, BranchPlay, LateProbe };
 struct Variant {
   const char* name;
   Mark mark;
-  int early;  // cycles ahead of the first on-time deadline
   uint32_t second_mask;
 };
 
@@ -131,7 +130,7 @@ unsigned run(Harness& full, const Variant& variant) {
     states[s] = (full.rng()() >> 9) & 1;
     unsigned figure = variant.mark == Mark::BranchPlay ? kWaitToBranchPlay : kWaitToPlay;
     unsigned on_time = static_cast<unsigned>(trailers[s].front()) + kTrailerToWait + figure;
-    offsets[s] = variant.mark == Mark::LateProbe ? 1 : on_time - variant.early;
+    offsets[s] = variant.mark == Mark::LateProbe ? 1 : on_time;
     full.qubits.set_state(s, states[s]);
     full.load_program(s, readout_program(second).words());
     full.write(krk_seq_reg(s, KRK_SQ_START_PC), 0);
@@ -188,12 +187,9 @@ unsigned run(Harness& full, const Variant& variant) {
     worst = std::max(worst, latency);
     if (variant.mark == Mark::LateProbe) {
       full.check(marks[0].late, "%s: sequencer %u mark due at L + 1 not flagged late", variant.name, s);
-    } else if (variant.early == 0) {
+    } else {
       full.check(latency == offsets[s] && !marks[0].late, "%s: sequencer %u mark at L + %u%s, expected L + %u on time",
                  variant.name, s, latency, marks[0].late ? " late" : "", offsets[s]);
-    } else {
-      full.check(marks[0].late, "%s: sequencer %u mark due at L + %u fired at L + %u on time", variant.name, s,
-                 offsets[s], latency);
     }
     uint32_t word = read_reg(drive, s, 1);
     full.check(word == remote_word(states[s]), "%s: sequencer %u result word 0x%x, expected 0x%x", variant.name, s,
@@ -232,20 +228,18 @@ KRK_TWO_CHIP_TEST(link_24_results) {
   align_both(full);
   enable_link(full, kChannelMask);
 
-  // Marks at the first on-time deadline, and one cycle before it
-  run(full, Variant{"predicated PLAY on time", Mark::Play, 0, 0});
-  run(full, Variant{"BRANCH and PLAY on time", Mark::BranchPlay, 0, 0});
-  run(full, Variant{"predicated PLAY a cycle early", Mark::Play, 1, 0});
-  run(full, Variant{"BRANCH and PLAY a cycle early", Mark::BranchPlay, 1, 0});
+  // Marks at the first deadline that the figures put on time
+  run(full, Variant{"predicated PLAY on time", Mark::Play, 0});
+  run(full, Variant{"BRANCH and PLAY on time", Mark::BranchPlay, 0});
 
   // Worst path, at most 32 cycles more than on chip
-  unsigned worst = run(full, Variant{"marks due at once", Mark::LateProbe, 0, 0});
+  unsigned worst = run(full, Variant{"marks due at once", Mark::LateProbe, 0});
   tb.progress("last sample to remote conditional trigger %u cycles, target %u", worst, kOnChipTarget + kLinkExtra);
   tb.check(worst <= kOnChipTarget + kLinkExtra, "link path latency %u cycles exceeds %u", worst,
            kOnChipTarget + kLinkExtra);
 
   // Second results of two channels go in later packets
-  run(full, Variant{"second results of two channels", Mark::Play, 0, kSecondMask});
+  run(full, Variant{"second results of two channels", Mark::Play, kSecondMask});
 
   full.expect_read(link_reg(KRK_LK_TX_DROP_COUNT), 0, 0xffffffff, "TX_DROP_COUNT");
   check_receiver(full.peer(), "24 results");

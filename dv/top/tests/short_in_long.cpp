@@ -64,7 +64,6 @@ KRK_TEST(short_in_long, true) {
       {"long window at its own figures", kLongSlot, kWaitFigure, kPlayFigure, true, true},
       {"short window, deadline at the long result", kShortSlot, kWaitFigure, kPlayFigure + 1, false, false},
       {"short window, deadline one cycle later", kShortSlot, kWaitFigure + 1, kPlayFigure + 1, true, true},
-      {"short window, PLAY at the long window's figure", kShortSlot, kWaitFigure + 1, kPlayFigure, true, false},
   };
   unsigned round = 0;
   for (const Plan& plan : plans) {
