@@ -375,7 +375,7 @@ KRK_TEST(capture_raw, true) {
 KRK_TEST(capture_mixer, true) {
   constexpr unsigned kSource = 5;
   constexpr unsigned kTrigger = 3;
-  constexpr unsigned kFeedline = kSource & 1;
+  constexpr unsigned kFeedline = feedline_of(kSource);
   constexpr unsigned kLead = 100;
   tb.set_watchdog(400000);
   setup_readout(tb, kTrigger);
@@ -666,7 +666,7 @@ void sync_load_in(Harness& tb, uint64_t edge) {
 // no write that takes the second one.
 void write_cycles(Harness& tb, bool dc_case) {
   constexpr unsigned kChannel = 5;
-  constexpr unsigned kFeedline = kChannel & 1;
+  constexpr unsigned kFeedline = feedline_of(kChannel);
   constexpr int kDc = 300;
   constexpr int64_t kStep = 6 * kDc * 32;
   constexpr uint32_t kTurned = 0x80000000u;

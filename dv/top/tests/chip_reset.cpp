@@ -39,7 +39,8 @@ as::Program traffic_program(unsigned sequencer, unsigned rounds) {
   p.label("pairs");
   for (unsigned pair = 0; pair < 4; ++pair) {
     unsigned serial = (2 * pair) & 15;
-    p << as::acquire(serial, 48, 0, 0) << as::acquire(serial + 1, 48, 0, 24) << as::advance(48);
+    p << as::acquire(serial, kWindowMin, 0, 0) << as::acquire(serial + 1, kWindowMin, 0, kWindowMin / 2)
+      << as::advance(kWindowMin);
   }
   p.emit(as::dbnz(1, 0), "pairs");
   p << as::halt();

@@ -8,8 +8,6 @@ namespace {
 constexpr unsigned kLinkTarget = 64;
 constexpr unsigned kWaitTimeout = 120;
 constexpr unsigned kSecondWindowLag = 2;
-constexpr unsigned kOnTimePlay = 40;
-constexpr unsigned kOnTimeBranch = 43;
 
 // Full chip: a readout with one window, or two windows ending two cycles
 // apart, on the sequencer's own channel
@@ -94,8 +92,9 @@ unsigned run(Harness& full, uint32_t mask, unsigned windows, const std::string& 
 }
 
 // Drive-only chip: the conditional trigger at the first deadline that the
-// specification gives for sixteen results, L + 40 for a predicated PLAY and
-// L + 43 for a BRANCH and a PLAY at its target
+// specification gives for its packet, L + 40 for a predicated PLAY and
+// L + 43 for a BRANCH and a PLAY at its target in the first, six more in the
+// second
 as::Program on_time_program(unsigned channel, unsigned state, bool branch) {
   as::Program p;
   p << as::advance(100) << as::arm(0, as::REMOTE, channel, 1, kWindowOffset)
@@ -103,9 +102,9 @@ as::Program on_time_program(unsigned channel, unsigned state, bool branch) {
   if (branch) {
     p.emit(as::branch_mask(true, 1, 3, state, 0), "mark");
     p << as::halt();
-    p.label("mark") << as::play(kWaveMark, 0x300, 0, kOnTimeBranch - 1);
+    p.label("mark") << as::play(kWaveMark, 0x300, 0, link_on_time(channel, true) - 1);
   } else {
-    p << as::play_if(1, state, kWaveMark, 0x300, kOnTimePlay - 1);
+    p << as::play_if(1, state, kWaveMark, 0x300, link_on_time(channel, false) - 1);
   }
   p << as::halt();
   return p;
@@ -129,18 +128,18 @@ void run_on_time(Harness& full, bool branch, const std::string& what) {
   settle(full, 100);
 
   uint64_t last_sample = full.cycle_of_ts(start_ts + 100 + kWindowOffset + kWindowLength - 1);
-  unsigned expected = branch ? kOnTimeBranch : kOnTimePlay;
   unsigned on_time = 0;
   for (size_t n = first_trigger; n < drive.wavegen.triggers().size(); ++n) {
     const Trigger& trigger = drive.wavegen.triggers()[n];
     if (trigger.wave != kWaveMark) continue;
+    unsigned expected = link_on_time(trigger.port, branch);
     bool ok = trigger.cycle == last_sample + expected && !trigger.late;
     on_time += ok;
     full.check(ok, "%s: sequencer %u trigger at L + %lld%s, expected L + %u on time", what.c_str(), trigger.port,
                static_cast<long long>(trigger.cycle - last_sample), trigger.late ? " late" : "", expected);
   }
-  full.check(on_time == 16, "%s: %u of 16 conditional triggers on time", what.c_str(), on_time);
-  full.progress("%s: %u conditional triggers on time at L + %u", what.c_str(), on_time, expected);
+  full.check(on_time == kSequencers, "%s: %u of %u conditional triggers on time", what.c_str(), on_time, kSequencers);
+  full.progress("%s: %u conditional triggers on time", what.c_str(), on_time);
 }
 
 }  // namespace
@@ -153,10 +152,10 @@ KRK_TWO_CHIP_TEST(link_latency) {
   enable_link(full, kChannelMask);
 
   run(full, 0x0001, 1, "one result");
-  run(full, kSequencerMask, 1, "sixteen results");
-  run(full, kSequencerMask, 2, "thirty-two results");
-  run_on_time(full, false, "sixteen results, predicated PLAY");
-  run_on_time(full, true, "sixteen results, BRANCH and PLAY");
+  run(full, kSequencerMask, 1, "a result of every channel");
+  run(full, kSequencerMask, 2, "two results of every channel");
+  run_on_time(full, false, "every channel, predicated PLAY");
+  run_on_time(full, true, "every channel, BRANCH and PLAY");
 
   check_receiver(full.peer(), "latency");
   check_transmitter(full, "latency");
