@@ -1172,7 +1172,10 @@ The identifier is 8 bits and names the event for cancellation. ``CANCEL``
 removes every entry with that identifier from the selected queues of the
 sequencer. An acquire that has already left its queue is not cancelled.
 
-A full queue stalls the sequencer until an entry leaves.
+Each queue has a push buffer of two events in front of it, and the queue takes
+one buffered event per cycle while it holds fewer than 16. A ``PLAY`` or
+``ACQUIRE`` waits only while its buffer is full, so two more issue while a
+queue is full, and the sequencer stalls on the third until an entry leaves.
 
 Frames
 ~~~~~~
@@ -2050,7 +2053,8 @@ Sequencer (per sequencer)
    * - 0x0A4
      - ``QUEUE_FLUSH``
      - pulse
-     - bit 0 trigger queue, bit 1 acquire queue
+     - bit 0 trigger queue, bit 1 acquire queue; the push buffer of a queue
+       is emptied with it
 
 Cycles of a write are counted from *h* as in the host interface guide
 (Transfers), and the sequencer window performs a write in *h* + 3. A sequencer
