@@ -563,10 +563,10 @@ The 24-qubit chip
 The plan for the 24-qubit chip was reviewed once in the same way. The rows
 below are those whose fix has landed. The size select of the package gives
 the minimum window, and the tests of its row run at every size built (16 and
-4 qubits). The other findings of that review (the record rate with one
-flooding channel, a packet of another format version, a short window inside a
-long one and two results of a channel in one packet) need the 24-qubit format
-and chip and are not in this table yet.
+4 qubits). The format of version 2 gives the link header its version. The
+other findings of that review (the record rate with one flooding channel, a
+short window inside a long one and two results of a channel in one packet)
+need the 24-qubit chip and are not in this table yet.
 
 .. list-table::
    :header-rows: 1
@@ -587,3 +587,16 @@ and chip and are not in this table yet.
        acquire follows it. Each top checks the minimum at elaboration.
      - ``integrator_min_windows``, ``integrator_min_windows_reduced``,
        ``top_min_windows``, ``top_min_windows_reduced``, ``make elab``
+   * - DR24-3
+     - A chip of the released format feeds a chip of the new format. Its
+       entries are misread with a good CRC (channel 3 serial 5 read as
+       channel 6), and a wait branches on another qubit's result with no flag.
+     - medium
+     - The link header carries the format version in bits 31:24. The receiver
+       drops a packet of another version whole after its CRC check, counts it
+       in ``RX_VERSION_ERROR_COUNT`` and writes an error record (cause 0x54),
+       so the waits it would have filled end by timeout with their flags.
+     - ``top_link_version`` (drive-only chip, 16 qubits),
+       ``top_link_version_reduced`` (full chip, 4 qubits): version fields 0
+       and 3 with good CRCs, the counter, the records, the waits' timeout and
+       link_gap flags; ``link`` and ``link_reduced`` (receiver bench)

@@ -53,16 +53,24 @@ time transfer) is not part of the release.
 The define `KRK_QUBITS` sets the size (16 by default). The reduced builds have
 two feedlines, four channels and four sequencers, for gate-level runs and quick
 tests, and `make lint` and `make elab` cover them. The 24-qubit size stops at
-elaboration, because it needs the format with 5-bit channel and sequencer
-indices. The sizes and the behaviour of absent units are given in
-[doc/interface.rst](doc/interface.rst).
+elaboration, because its readout takes two feedlines. The sizes and the
+behaviour of absent units are given in [doc/interface.rst](doc/interface.rst).
 
-The size select came after release 1.0. At 16 qubits it changes no function,
-and the whole suite, coverage, formal and mutants were run on it, but the
-synthesis, layout, gate-level, accuracy and soak figures below were measured
-on the release RTL before it. Its RTL changes at 16 qubits are casts of masks
-and indices to the unit counts and decode terms for absent units that are
-constant there.
+Every build uses one record, link and instruction format, version 2, with room
+for 32 qubits: 5-bit channel and sequencer indices (a 9-bit tag), 32-bit masks
+(`ARM_PARITY` and `BARRIER` take theirs from sequencer registers), error
+records with a source unit and instance, and a link header that carries the
+version. `VERSION` gives the format version and the build's sizes (0x02101002
+in the full chip of 16 qubits). The windows and mask bits of channels and
+sequencers that a chip lacks read as zero. The release had version 1, with
+4-bit indices, and a chip of version 2 drops its link packets, counted and
+reported.
+
+The size select and the format came after release 1.0. At 16 qubits they
+change the encodings above and no other function, and the whole suite,
+coverage, formal and mutants were run on them, but the synthesis, layout,
+gate-level, accuracy and soak figures below were measured on the release RTL
+before them unless a figure says otherwise.
 
 All builds come from one source tree. The drive-only chip has the sixteen
 sequencers, their trigger queues, the router, the link receiver, the record
