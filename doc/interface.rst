@@ -1090,7 +1090,8 @@ and jumps when the result is not zero. ``BRANCH`` conditions:
      - (rs AND mask) != value
 
 ``HALT`` ends the program. The sequencer goes to ``DONE`` and raises the
-``SEQ_DONE`` interrupt cause. Execution that runs past address 4,095 halts with
+``SEQ_DONE`` interrupt cause. Events it pushed before stay in their queues and
+fire on their deadlines. Execution that runs past address 4,095 halts with
 a program-counter error.
 
 Issue rate
