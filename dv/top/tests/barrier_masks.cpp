@@ -62,8 +62,12 @@ KRK_TEST(barrier_masks, false) {
   }
   uint64_t start_ts = start(tb, kSequencerMask);
   wait_stopped(tb, kSequencerMask, 8000);
-  settle(tb, kMarkOffset + 200);
-  uint64_t release_cycle = tb.cycle_of_ts(start_ts + latest + kMarkOffset);
+
+  // Run past the release marks, which lie ahead of the timeline by the
+  // latest lead
+  uint64_t release_ts = start_ts + latest + kMarkOffset;
+  run_to(tb, release_ts + 200);
+  uint64_t release_cycle = tb.cycle_of_ts(release_ts);
   for (unsigned s = 0; s < kSequencers; ++s) {
     std::vector<Trigger> seen = tb.wavegen.on_port(s);
     bool ok = seen.size() == 1 && seen[0].wave == kReleased && seen[0].cycle == release_cycle;
@@ -102,6 +106,7 @@ KRK_TEST(barrier_masks, false) {
     check_errors(tb, c.name);
   }
   wait_stopped(tb, 1u << background, 20000);
+  wait_triggers_fired(tb, background, 4000);
   settle(tb, 400);
   size_t background_fired = tb.wavegen.count(background) - background_before;
   tb.check(background_fired == kBackgroundRounds, "background fired %zu triggers, expected %u", background_fired,

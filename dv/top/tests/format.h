@@ -156,6 +156,13 @@ inline void reset_sequencer(Harness& tb, unsigned sequencer) {
   tb.wait_sequencer_state(sequencer, KRK_SEQ_IDLE, 100);
 }
 
+// Runs until the model's trigger queue of a sequencer is empty. A sequencer
+// that halted can still hold a full queue of events up to its cursor.
+inline void wait_triggers_fired(Harness& tb, unsigned sequencer, uint64_t max_cycles) {
+  tb.wait_until([&] { return tb.model.sequencer(sequencer).tq_occupancy == 0; }, max_cycles,
+                "the model's trigger queue to empty");
+}
+
 // A PLAY loop that must keep firing while other sequencers halt
 inline as::Program background_program(unsigned iterations, unsigned wave, unsigned amplitude) {
   as::Program p;

@@ -178,6 +178,7 @@ KRK_TEST(parity_masks, true) {
 
   // The background program ends normally
   wait_stopped(tb, 1u << kBackground, 40000);
+  wait_triggers_fired(tb, kBackground, 4000);
   settle(tb, 400);
   check_sequencer(tb, kBackground, "background");
   size_t background_fired = tb.wavegen.count(kBackground) - background_before;
