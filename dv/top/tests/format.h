@@ -9,6 +9,7 @@
 #include <utility>
 #include <vector>
 
+#include "../ring.h"
 #include "two_chip.h"
 
 namespace krk::tests {
@@ -122,6 +123,31 @@ inline std::vector<ResultRecord> ring_remote_results(Harness& tb) {
     if (((beat[3] >> 28) & 7) == RECORD_REMOTE) found.push_back(decode_result(beat.data()));
   }
   return found;
+}
+
+// Gives the default ring every remote result that the model's receiver
+// released on the channels of enabled. The ring checker knows no peer of
+// its own for packets that a test sends by hand.
+inline void expect_remote_records(Harness& tb, uint32_t enabled) {
+  RingReader* ring = tb.default_ring();
+  if (ring == nullptr) {
+    tb.fail("no default ring for the remote results");
+    return;
+  }
+  for (const model::RemoteRelease& release : tb.model.remote_releases()) {
+    if (((enabled >> release.channel) & 1) == 0) continue;
+    model::Result result;
+    result.channel = release.channel;
+    result.serial = release.serial;
+    result.state = release.state;
+    result.flags = release.flags;
+    result.epoch = release.epoch;
+    result.open_time = release.open_cycle;
+    result.cycle = release.cycle;
+    result.cycle_last = release.cycle;
+    result.iq_checked = false;
+    ring->expect_remote(result);
+  }
 }
 
 // Checks that a sequencer halted on an instruction with the given cause,

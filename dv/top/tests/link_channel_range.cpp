@@ -6,6 +6,7 @@ namespace krk::tests {
 namespace {
 
 constexpr unsigned kDefaultState = 3;
+constexpr uint32_t kRecordChannels = 0xffffffffu;
 constexpr int32_t kLongAgo = -2000;
 constexpr unsigned kLead = 100;
 constexpr unsigned kOpenAge = 40;
@@ -66,7 +67,7 @@ KRK_TEST(link_channel_range, false) {
   tb.set_watchdog(60000);
   align(tb);
   tb.write(link_reg(KRK_LK_RX_CTRL), KRK_LK_RX_CTRL_ENABLE);
-  tb.write(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, 0xffffffffu);
+  tb.write(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, kRecordChannels);
   tb.load_program(0, wait_program().words());
   uint64_t start_ts = start(tb, 0x1);
 
@@ -134,6 +135,7 @@ KRK_TEST(link_channel_range, false) {
 
   // Remote records of present channels only
   std::vector<ResultRecord> remote = ring_remote_results(tb);
+  expect_remote_records(tb, kRecordChannels);
   tb.check(remote.size() == 4, "%zu remote result records, expected 4", remote.size());
   for (const ResultRecord& record : remote) {
     tb.check(record.channel < kChannels, "remote record %s of an absent channel", record.str().c_str());

@@ -6,6 +6,7 @@ namespace krk::tests {
 namespace {
 
 constexpr unsigned kDefaultState = 3;
+constexpr uint32_t kRecordChannels = 0x7;
 constexpr int32_t kLongAgo = -2000;
 constexpr unsigned kLead = 100;
 constexpr unsigned kOpenAge = 50;
@@ -54,7 +55,7 @@ KRK_TEST(link_version, false) {
   tb.set_watchdog(60000);
   align(tb);
   tb.write(link_reg(KRK_LK_RX_CTRL), KRK_LK_RX_CTRL_ENABLE);
-  tb.write(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, 0x7);
+  tb.write(KRK_WIN_ROUTER + KRK_RT_REMOTE_RECORD_ENABLE, kRecordChannels);
   tb.load_program(0, wait_program().words());
   uint64_t start_ts = start(tb, 0x1);
 
@@ -122,6 +123,7 @@ KRK_TEST(link_version, false) {
 
   // Only the packets of version 2 reach the record path
   std::vector<ResultRecord> remote = ring_remote_results(tb);
+  expect_remote_records(tb, kRecordChannels);
   tb.check(remote.size() == 3, "%zu remote result records, expected 3", remote.size());
   for (const ResultRecord& record : remote) {
     bool dropped = record.channel == 1;
