@@ -31,7 +31,8 @@ Testbenches
        ``dma_random``, ``event_queue_trigger``, ``event_queue_acquire``,
        ``host``, ``error_collector``, ``integrator``, ``integrator_booking``,
        ``integrator_random``, ``integrator_min_windows``,
-       ``integrator_min_windows_reduced``, ``link``, ``router_random``,
+       ``integrator_min_windows_reduced``, ``link``, ``link_reduced``,
+       ``host_drive``, ``host_q4``, ``router_random``,
        ``sequencer_full``, ``sequencer_drive``, ``timebase``
      - a model class in the testbench, and for the event queue and the router
        the checkers that the proofs also use
@@ -40,7 +41,7 @@ Testbenches
      - bit-exact C++ models, and a NumPy FFT for the SFDR
    * - Top level, one chip
      - every ``top_*`` test on ``krk_top_full`` or ``krk_top_drive``, and the
-       ``top_*_reduced`` tests on the full chip at 4 qubits
+       ``top_*_reduced`` tests on the full or drive-only chip at 4 qubits
      - the reference model and the scoreboard
    * - Top level, two chips
      - ``top_two_chip_sync`` and every ``top_link_*`` and ``top_soak_two``
@@ -307,6 +308,14 @@ Sequencers and barriers
        timeout
      - ``barrier``, ``top_barrier``
      - ``error_barrier_broken``, ``error_barrier_timeout``
+   * - ``ARM_PARITY`` takes its masks from ``rs`` and ``rt`` and ``BARRIER``
+       from ``rs`` when they issue, a register written just before included,
+       and a mask bit of a channel or sequencer that the chip lacks is an
+       illegal instruction
+     - ``top_parity_masks``, ``top_parity_masks_reduced``,
+       ``top_barrier_masks``, ``top_barrier_masks_reduced``,
+       ``sequencer_full``
+     - ``error_illegal_opcode``
    * - A fault halts only its sequencer with a record, and its queued events
        still fire
      - ``top_halts``, ``top_halts_drive``, ``top_drive_only``,
@@ -394,6 +403,19 @@ Host interface and interrupt
    * - Instruction words in two halves, and weights, read back
      - ``top_host``
      - none
+   * - ``VERSION`` gives the format version and the sizes of each chip at
+       each size built
+     - ``top_version_register``, ``top_version_register_drive``,
+       ``top_version_register_reduced``,
+       ``top_version_register_drive_reduced``, ``host``, ``host_drive``,
+       ``host_q4``
+     - none
+   * - The windows of channels and sequencers that the chip lacks, below 32,
+       read as zero with OKAY and ignore writes, their mask bits read as zero,
+       and the drive-only chip's missing units answer DECERR
+     - ``host``, ``host_drive``, ``host_q4``, ``top_absent_windows``,
+       ``top_absent_windows_drive``, ``top_absent_windows_reduced``
+     - ``absent_unit_write``, ``absent_unit_read`` (RTL)
    * - The register header compiles as C99, its sizes, flags, record types,
        error sources and causes, opcodes and sequencer states equal the
        testbench's,
@@ -455,6 +477,18 @@ Feedback link
        flag
      - ``top_link_packet``, ``top_link_latency``, ``top_record_drive``
      - ``result_remote``
+   * - A good packet of another format version is dropped whole, counted and
+       recorded, and the next good packet is a gap, so the waits it would have
+       filled end by timeout with their flags
+     - ``link``, ``link_reduced``, ``top_link_version``,
+       ``top_link_version_reduced``
+     - none
+   * - An entry of a channel at or above the receiver's count is dropped,
+       counted and reported once per packet, and the other entries are used
+     - ``link``, ``link_reduced``, ``top_link_channel_range``,
+       ``top_link_channel_range_reduced``,
+       ``top_link_channel_range_drive_reduced``
+     - none
 
 Record path, result DMA and capture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
