@@ -9,6 +9,7 @@
 #include <utility>
 #include <vector>
 
+#include "../ring.h"
 #include "two_chip.h"
 
 namespace krk::tests {
@@ -124,6 +125,31 @@ inline std::vector<ResultRecord> ring_remote_results(Harness& tb) {
   return found;
 }
 
+// Gives the default ring every remote result that the model's receiver
+// released on the channels of enabled. The ring checker knows no peer of
+// its own for packets that a test sends by hand.
+inline void expect_remote_records(Harness& tb, uint32_t enabled) {
+  RingReader* ring = tb.default_ring();
+  if (ring == nullptr) {
+    tb.fail("no default ring for the remote results");
+    return;
+  }
+  for (const model::RemoteRelease& release : tb.model.remote_releases()) {
+    if (((enabled >> release.channel) & 1) == 0) continue;
+    model::Result result;
+    result.channel = release.channel;
+    result.serial = release.serial;
+    result.state = release.state;
+    result.flags = release.flags;
+    result.epoch = release.epoch;
+    result.open_time = release.open_cycle;
+    result.cycle = release.cycle;
+    result.cycle_last = release.cycle;
+    result.iq_checked = false;
+    ring->expect_remote(result);
+  }
+}
+
 // Checks that a sequencer halted on an instruction with the given cause,
 // wrote its record and raised SEQ_HALT, then clears both status bits
 inline void expect_halt(Harness& tb, unsigned sequencer, unsigned cause, unsigned opcode, unsigned pc,
@@ -154,6 +180,13 @@ inline void reset_sequencer(Harness& tb, unsigned sequencer) {
   tb.wait_sequencer_state(sequencer, KRK_SEQ_RESET, 100);
   tb.write(krk_seq_reg(sequencer, KRK_SQ_CTRL), 0);
   tb.wait_sequencer_state(sequencer, KRK_SEQ_IDLE, 100);
+}
+
+// Runs until the model's trigger queue of a sequencer is empty. A sequencer
+// that halted can still hold a full queue of events up to its cursor.
+inline void wait_triggers_fired(Harness& tb, unsigned sequencer, uint64_t max_cycles) {
+  tb.wait_until([&] { return tb.model.sequencer(sequencer).tq_occupancy == 0; }, max_cycles,
+                "the model's trigger queue to empty");
 }
 
 // A PLAY loop that must keep firing while other sequencers halt
