@@ -253,6 +253,7 @@ struct Channel {
   std::array<std::optional<uint64_t>, 2> word_retire_cycle{};
   uint64_t last_leave = 0;
   uint64_t last_leave_late = 0;
+  bool has_left = false;  // a result left since reset, so the pacing gap applies
   uint32_t refused_count = 0;
   uint32_t result_count = 0;
 };

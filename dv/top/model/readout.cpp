@@ -18,6 +18,7 @@ constexpr double kTwoPi = 6.283185307179586;
 // not follow the credits, so such a result may leave this much later than
 // the results ahead of it allow. Window results keep their latency.
 constexpr uint64_t kPacedDelay = 48;
+constexpr uint64_t kPaceGap = 10;
 constexpr uint64_t kWindowDueCycles = 7;
 // A result is discriminated this many cycles before it enters the
 // discriminator, when the model has heard of every COMMIT that can apply to it
@@ -61,10 +62,12 @@ Discriminated discriminate(int64_t acc_i, int64_t acc_q, const DiscParams& param
   return out;
 }
 
+// An acquire stays in the order store through the cycle in which its result
+// leaves, so the store takes the next acquire from the cycle after
 bool Chip::Impl::acquire_store_full(unsigned channel) const {
   size_t held = 0;
   for (const Window& window : channels[channel].held) {
-    if (!window.left || cycle < window.leave_first) ++held;
+    if (!window.left || cycle <= window.leave_first) ++held;
   }
   return held >= kAcqOrderDepth;
 }
@@ -606,6 +609,15 @@ void Chip::Impl::emit_results(unsigned channel) {
     return false;
   };
 
+  // A window of the channel that is held and whose output cycle is not
+  // fixed yet may release the paced results ahead of it at any time
+  auto window_unknown = [&] {
+    for (const Window& window : c.held) {
+      if (!window.left && !window.refused && !window_ready(window)) return true;
+    }
+    return false;
+  };
+
   // Results leave in acquire order, one per cycle; the window keeps its
   // context until then
   for (Window& window : c.held) {
@@ -613,13 +625,28 @@ void Chip::Impl::emit_results(unsigned channel) {
     if (!window.done) break;
     uint64_t first = std::max(window.ready_cycle, c.last_leave + 1);
     uint64_t last = std::max(window.ready_cycle_last, c.last_leave_late + 1);
-    c.last_leave = first;
-    c.last_leave_late = last;
 
     // Retired results also avoid the integrator's take cycles, so only a
     // refused one sent by a window due is exact
     bool sent_by_window = !window.retired && first == last && window_due(first);
-    if (window.refused && !sent_by_window) last += kPacedDelay;
+    if (window.refused && !sent_by_window) {
+      // Hold a paced result to the gap after the previous result, unless a
+      // window comes due before that and sends it at once
+      uint64_t gap_first = c.has_left ? std::max(first, c.last_leave + kPaceGap) : first;
+      uint64_t gap_last = c.has_left ? std::max(last, c.last_leave_late + kPaceGap) : last;
+      uint64_t due = first;
+      while (due < gap_first && !window_due(due)) ++due;
+      if (!window.retired && first == last && due < gap_first) {
+        first = due;
+        last = due;
+      } else {
+        if (!window_unknown()) first = due;
+        last = std::max(last, gap_last) + kPacedDelay;
+      }
+    }
+    c.last_leave = first;
+    c.last_leave_late = last;
+    c.has_left = true;
     window.left = true;
     window.leave_first = first;
     window.leave_last = last;
