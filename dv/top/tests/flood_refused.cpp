@@ -19,11 +19,14 @@ constexpr unsigned kFloodSerial = 15;
 // Cycles that the windows of the other channels take, from the start
 constexpr unsigned kWindowSpan = 100 + kWindowOffset + kRepeats * kPairs * kWindowMin;
 
+constexpr unsigned kFloodAcquires = (kWindowSpan / kBlock + 4) * kBlock;
+
 // Blocks of acquires one window short of the minimum, one deadline per
-// cycle, so that the queue pushes them as fast as it drains
+// cycle. A block issues in 20 cycles and covers 16 deadlines, so the program
+// soon falls behind the timeline and the rest of the flood is pushed late.
 as::Program flood_program() {
   as::Program p;
-  p << as::li(1, kWindowSpan / kBlock + 4) << as::advance(100);
+  p << as::li(1, kFloodAcquires / kBlock) << as::advance(100);
   p.label("block");
   for (unsigned k = 0; k < kBlock; ++k) p << as::acquire(kFloodSerial, kWindowMin - 1, 0, k);
   p << as::advance(kBlock);
@@ -136,11 +139,15 @@ KRK_TEST(flood_refused, true) {
   tb.progress("flood: %llu results of the other channels all on the ring in window order",
               static_cast<unsigned long long>(other_results));
 
-  // The flood was refused and late, and nothing else halted
+  // Check that every acquire of the flood was refused or late, and that the
+  // store filled and was then paced
   uint32_t refused = tb.read(krk_readout_reg(kFlooding, KRK_RO_REFUSED_COUNT));
   uint32_t late = tb.read(krk_seq_reg(kFlooding, KRK_SQ_AQ_LATE_COUNT));
-  tb.progress("flooding channel %u: REFUSED_COUNT %u, AQ_LATE_COUNT %u", kFlooding, refused, late);
-  tb.check(refused > kWindowSpan / 20, "flooding channel %u: only %u acquires refused", kFlooding, refused);
+  tb.progress("flooding channel %u: REFUSED_COUNT %u, AQ_LATE_COUNT %u of %u acquires", kFlooding, refused, late,
+              kFloodAcquires);
+  tb.check(refused + late == kFloodAcquires, "flooding channel %u: %u refused and %u late of %u acquires", kFlooding,
+           refused, late, kFloodAcquires);
+  tb.check(refused > model::kAcqOrderDepth + 1, "flooding channel %u: only %u acquires refused", kFlooding, refused);
   tb.check(tb.read(KRK_WIN_GLOBAL + KRK_SEQ_HALT_STATUS) == 0, "flood: a sequencer halted");
   for (unsigned channel = 0; channel < kChannels; ++channel) check_result_count(tb, channel);
   for (unsigned s : {0u, kFlooding, kSequencers - 1}) check_sequencer(tb, s, "flood");
