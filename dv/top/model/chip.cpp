@@ -236,8 +236,11 @@ void Chip::Impl::reset_sequencer(Sequencer& s) {
   s.cursor_phase = 0;
   s.trigger.entries.clear();
   s.acquire.entries.clear();
+  s.trigger.buffer.clear();
+  s.acquire.buffer.clear();
   for (auto& slot : s.slots) slot = RequestSlot{};
   s.stalled_push.reset();
+  s.stalled_cancel.reset();
   for (auto& unit : parity) {
     if (unit.bound && unit.owner == s.index) unit.armed = false;
   }
@@ -346,6 +349,11 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
         cancel(s, data & 0xff, data & KRK_SQ_QUEUE_CANCEL_ACQUIRE, data & KRK_SQ_QUEUE_CANCEL_TRIGGER, true);
         break;
       case KRK_SQ_QUEUE_FLUSH:
+        if (((data & KRK_SQ_QUEUE_FLUSH_TRIGGER) && !s.trigger.buffer.empty()) ||
+            ((data & KRK_SQ_QUEUE_FLUSH_ACQUIRE) && !s.acquire.buffer.empty())) {
+          fail("sequencer " + std::to_string(s.index) +
+               ": QUEUE_FLUSH meets events in a push buffer, so whether they are flushed is not fixed");
+        }
         if (data & KRK_SQ_QUEUE_FLUSH_TRIGGER) s.trigger.entries.clear();
         if (data & KRK_SQ_QUEUE_FLUSH_ACQUIRE) s.acquire.entries.clear();
         break;

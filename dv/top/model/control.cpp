@@ -35,6 +35,7 @@ void Chip::Impl::start_sequencer(Sequencer& s) {
   s.cursor_slack = 0;
   s.frames.fill(0);
   s.stalled_push.reset();
+  s.stalled_cancel.reset();
   s.issue_first = s.issue_last = cycle + kStartToExecute;
   note("sequencer " + std::to_string(s.index) + " starts at pc " + std::to_string(s.pc));
 }
@@ -389,10 +390,9 @@ void Chip::Impl::cancel(Sequencer& s, unsigned id, bool acquire, bool trigger, b
   if (acquire && full) remove(s.acquire);
 }
 
-void Chip::Impl::push_event(Sequencer& s, Event event, bool acquire) {
+void Chip::Impl::push_event(Sequencer& s, Event event, bool acquire, uint64_t issue_first, uint64_t issue_last) {
   Queue& queue = acquire ? s.acquire : s.trigger;
   event.order = ++order;
-  event.slack = s.cursor_slack;
   event.pushed = true;
 
   // Compare the deadline with the insert time, which is known to a range
@@ -400,11 +400,11 @@ void Chip::Impl::push_event(Sequencer& s, Event event, bool acquire) {
   uint64_t deadline_cycle = cycle_of(deadline_ts);
   uint64_t due = acquire ? deadline_cycle - kAcqLead : deadline_cycle;
   uint64_t earliest_due = due - std::min<uint64_t>(event.slack, due);
-  bool on_time = earliest_due >= s.issue_last + kInsertToPort;
-  bool late = due < s.issue_first + kInsertToPort;
+  bool on_time = earliest_due >= issue_last + kInsertToPort;
+  bool late = due < issue_first + kInsertToPort;
   if (!on_time && !late) {
     fail(where(s) + ": event id " + std::to_string(event.id) + " due in cycle " + std::to_string(due) +
-         " is pushed in cycles " + std::to_string(s.issue_first) + " to " + std::to_string(s.issue_last) +
+         " is pushed in cycles " + std::to_string(issue_first) + " to " + std::to_string(issue_last) +
          ", so whether it is late is not fixed");
   }
 
@@ -412,8 +412,8 @@ void Chip::Impl::push_event(Sequencer& s, Event event, bool acquire) {
   // after that, and it is decided at the head from the next cycle on. A late
   // one leaves there, so a late trigger or acquire reaches its port, or
   // would have, four cycles after the issue.
-  event.ready = s.issue_first + kInsertToPort;
-  event.ready_last = s.issue_last + kInsertToPort;
+  event.ready = issue_first + kInsertToPort;
+  event.ready_last = issue_last + kInsertToPort;
   if (late) {
     report_late(s, queue, event, CAUSE_LATE, event.deadline);
     if (!s.late_fire) {
@@ -424,6 +424,37 @@ void Chip::Impl::push_event(Sequencer& s, Event event, bool acquire) {
     event.late = true;
   }
   insert(queue, event);
+}
+
+// Hands an event to its queue. While the queue is full, or events wait in
+// front of it, the event waits in the push buffer. Returns false when the
+// buffer is full, so the instruction has to wait.
+bool Chip::Impl::offer_event(Sequencer& s, const Event& event, bool acquire, uint64_t issue_first,
+                             uint64_t issue_last) {
+  Queue& queue = acquire ? s.acquire : s.trigger;
+  if (queue.buffer.empty() && queue.entries.size() < kQueueDepth) {
+    push_event(s, event, acquire, issue_first, issue_last);
+    return true;
+  }
+  if (queue.buffer.size() >= kPushBufferDepth) return false;
+  queue.buffer.push_back(Buffered{event, issue_first, issue_last});
+  return true;
+}
+
+// The queue takes the oldest buffered event in the first cycle in which it
+// holds fewer than 16, one per cycle. A slot is free from the port cycle of
+// the event that left it, because the queue decided that pop a cycle before.
+// The taken event is then timed as if it had issued a cycle before the take.
+bool Chip::Impl::drain_push_buffer(Sequencer& s, Queue& queue) {
+  if (queue.buffer.empty() || queue.entries.size() >= kQueueDepth) return false;
+  Buffered head = queue.buffer.front();
+  if (head.issue_first >= cycle) return false;
+  uint64_t take_last = std::max(cycle, head.issue_last + 1);
+  queue.buffer.pop_front();
+  queue.last_take = cycle;
+  queue.last_take_late = take_last;
+  push_event(s, head.event, queue.acquire, cycle - 1, take_last - 1);
+  return true;
 }
 
 // Router
@@ -926,13 +957,13 @@ void Chip::Impl::execute(Sequencer& s) {
         halt(s, CAUSE_TIMELINE, op);
         return;
       }
-      if (s.trigger.entries.size() >= kQueueDepth) {
+      event.slack = s.cursor_slack;
+      if (!offer_event(s, event, false, issue_first, issue_last)) {
         s.stalled_push = event;
         s.stalled_on_acquire = false;
         s.pc = next_pc;
         return;
       }
-      push_event(s, event, false);
       break;
     }
     case OP_ACQUIRE: {
@@ -960,17 +991,24 @@ void Chip::Impl::execute(Sequencer& s) {
       if (bits(word, 22, 22)) {
         arm_slot(s, static_cast<unsigned>(bits(word, 21, 20)), LOCAL, s.index, event.serial, event.deadline);
       }
-      if (s.acquire.entries.size() >= kQueueDepth) {
+      event.slack = s.cursor_slack;
+      if (!offer_event(s, event, true, issue_first, issue_last)) {
         s.stalled_push = event;
         s.stalled_on_acquire = true;
         s.pc = next_pc;
         return;
       }
-      push_event(s, event, true);
       break;
     }
     case OP_CANCEL: {
       unsigned id = static_cast<unsigned>(bits(word, 57, 50));
+      bool acquire_waits = bits(word, 49, 49) && full && !s.acquire.buffer.empty();
+      bool trigger_waits = bits(word, 48, 48) && !s.trigger.buffer.empty();
+      if (acquire_waits || trigger_waits) {
+        s.stalled_cancel = Sequencer::StalledCancel{id, bits(word, 49, 49) != 0, bits(word, 48, 48) != 0};
+        s.pc = next_pc;
+        return;
+      }
       s.program_cancel = issue_last;
       cancel(s, id, bits(word, 49, 49), bits(word, 48, 48), false);
       break;
@@ -1094,20 +1132,43 @@ void Chip::Impl::step_sequencer(Sequencer& s) {
 
   if (s.state == SEQ_WAITING) check_wait(s);
 
-  // Finish a push held by a full queue once an entry has left
+  // Feed buffered events to the queues, also after a halt or a stop
+  drain_push_buffer(s, s.trigger);
+  if (full) drain_push_buffer(s, s.acquire);
+
+  // Issue a held PLAY or ACQUIRE in the cycle after its buffer gave an event
+  // to the queue, because the buffer reads full until then
   if (s.state == SEQ_RUNNING && s.stalled_push) {
     Queue& queue = s.stalled_on_acquire ? s.acquire : s.trigger;
-    if (queue.entries.size() >= kQueueDepth) return;
-    s.issue_first = std::max(s.issue_first, queue.last_leave + 1);
-    s.issue_last = std::max(s.issue_last, queue.last_leave + 1 + kIssueSlack);
+    if (queue.buffer.size() >= kPushBufferDepth) return;
+    s.issue_first = std::max(s.issue_first, queue.last_take + 1);
+    s.issue_last = std::max(s.issue_last, queue.last_take_late + 1);
     Event event = *s.stalled_push;
     s.stalled_push.reset();
-    push_event(s, event, s.stalled_on_acquire);
+    offer_event(s, event, s.stalled_on_acquire, s.issue_first, s.issue_last);
     s.issue_first += 1;
     s.issue_last += 1;
   }
 
-  while (s.state == SEQ_RUNNING && !s.stalled_push && s.issue_first <= cycle) execute(s);
+  // Issue a held CANCEL in the cycle after its buffers became empty
+  if (s.state == SEQ_RUNNING && s.stalled_cancel) {
+    Sequencer::StalledCancel held = *s.stalled_cancel;
+    bool acquire = held.acquire && full;
+    if ((acquire && !s.acquire.buffer.empty()) || (held.trigger && !s.trigger.buffer.empty())) return;
+    uint64_t take_first = std::max(acquire ? s.acquire.last_take : 0, held.trigger ? s.trigger.last_take : 0);
+    uint64_t take_last =
+        std::max(acquire ? s.acquire.last_take_late : 0, held.trigger ? s.trigger.last_take_late : 0);
+    s.issue_first = std::max(s.issue_first, take_first + 1);
+    s.issue_last = std::max(s.issue_last, take_last + 1);
+    if (s.issue_first > cycle) return;
+    s.stalled_cancel.reset();
+    s.program_cancel = s.issue_last;
+    cancel(s, held.id, held.acquire, held.trigger, false);
+    s.issue_first += 1;
+    s.issue_last += 1;
+  }
+
+  while (s.state == SEQ_RUNNING && !s.stalled_push && !s.stalled_cancel && s.issue_first <= cycle) execute(s);
 }
 
 void Chip::Impl::step_control() {

@@ -19,12 +19,14 @@
 namespace krk::model {
 
 // Instructions in memory order issue one per cycle and a taken JUMP, BRANCH
-// or DBNZ adds two. Where the specification leaves a delay open (the push
-// after a full queue) the model carries an earliest and a latest issue cycle
-// and reports any event whose on-time or late verdict differs across them.
-constexpr unsigned kIssueSlack = 3;
-// The first instruction executes three cycles after the start pulse
+// or DBNZ adds two. Where the model knows a delay only to a range it carries
+// an earliest and a latest issue cycle and reports any event whose on-time or
+// late verdict differs across them. The first instruction executes three
+// cycles after the start pulse.
 constexpr unsigned kStartToExecute = 3;
+
+// Events that PLAY or ACQUIRE can leave in front of a full queue
+constexpr unsigned kPushBufferDepth = 2;
 
 // Cycles after the issue of a program CANCEL in which it may still take the
 // cancel port, since its wait for the push buffers is not modelled
@@ -334,9 +336,19 @@ struct Event {
   bool pushed = false;         // placed from a push, not re-armed
 };
 
+// An event in the push buffer, with the issue range of its instruction
+struct Buffered {
+  Event event;
+  uint64_t issue_first = 0;
+  uint64_t issue_last = 0;
+};
+
 struct Queue {
   bool acquire = false;
-  std::vector<Event> entries;  // sorted by deadline and phase, then order
+  std::vector<Event> entries;   // sorted by deadline and phase, then order
+  std::deque<Buffered> buffer;  // pushed, not yet taken by the queue
+  uint64_t last_take = 0;       // cycle of the last take from the buffer, to a range
+  uint64_t last_take_late = 0;
   uint32_t late_count = 0;
   uint32_t cancel_miss = 0;
   uint64_t last_leave = 0;
@@ -395,9 +407,16 @@ struct Sequencer {
   uint64_t barrier_arrival = 0;
   uint64_t barrier_arrival_last = 0;
   uint32_t barrier_timeout_ts = 0;
-  // pending push when a queue is full
+  // PLAY or ACQUIRE held by a full push buffer
   std::optional<Event> stalled_push;
   bool stalled_on_acquire = false;
+  // CANCEL held until the push buffers of its queues are empty
+  struct StalledCancel {
+    unsigned id = 0;
+    bool acquire = false;
+    bool trigger = false;
+  };
+  std::optional<StalledCancel> stalled_cancel;
 };
 
 // Whether a sequencer executes a program, waiting or not
@@ -514,7 +533,9 @@ struct Chip::Impl {
   void step_sequencer(Sequencer& s);
   void execute(Sequencer& s);
   void halt(Sequencer& s, unsigned cause, unsigned opcode);
-  void push_event(Sequencer& s, Event event, bool acquire);
+  void push_event(Sequencer& s, Event event, bool acquire, uint64_t issue_first, uint64_t issue_last);
+  bool offer_event(Sequencer& s, const Event& event, bool acquire, uint64_t issue_first, uint64_t issue_last);
+  bool drain_push_buffer(Sequencer& s, Queue& queue);
   void insert(Queue& queue, const Event& event);
   bool rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t ready, uint64_t ready_last, uint32_t from_first,
              uint32_t from_last);
