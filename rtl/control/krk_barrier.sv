@@ -17,8 +17,10 @@ module krk_barrier
   localparam int IndexW = SEQ_SEL_W;
   localparam int KeyW = TS_W + PHASE_W;
   localparam int Levels = $clog2(NumSeq);
+  localparam int TreeWidth = 2 ** Levels;
 
-  `KRK_ASSERT_INIT(power_of_two_members, NumSeq == 2 ** Levels)
+  `KRK_ASSERT_INIT(two_or_more_members, NumSeq >= 2)
+  `KRK_ASSERT_INIT(tree_holds_members, TreeWidth >= NumSeq && TreeWidth < 2 * NumSeq)
   `KRK_ASSERT_INIT(mask_fits_detail, NumSeq <= FORMAT_MASK_W && FORMAT_MASK_W <= ERROR_DETAIL_W)
 
   typedef logic [NumSeq-1:0] member_mask_t;
@@ -111,17 +113,28 @@ module krk_barrier
   // Pick one complete group per cycle for the cursor maximum. The tree takes
   // one compare per stage and the last one feeds the answer, so a group
   // leaves Levels + 1 cycles after it completes. It must stay complete
-  // through every stage.
+  // through every stage. A member count that is not a power of two fills
+  // the tree with zero keys, which never exceed a member's key.
   logic stage_valid_d[Levels];
   logic stage_valid_q[Levels];
   logic [IndexW-1:0] stage_index_d[Levels];
   logic [IndexW-1:0] stage_index_q[Levels];
   member_mask_t stage_mask_d[Levels];
   member_mask_t stage_mask_q[Levels];
-  key_t stage_key_d[Levels][NumSeq];
-  key_t stage_key_q[Levels][NumSeq];
+  key_t stage_key_d[Levels][TreeWidth];
+  key_t stage_key_q[Levels][TreeWidth];
+  key_t leaf_key[TreeWidth];
   member_mask_t in_flight;
   member_mask_t candidates;
+
+  // Zero the keys of non-members and of the padding
+  for (genvar s = 0; s < TreeWidth; s++) begin : g_leaf
+    if (s < NumSeq) begin : g_member_leaf
+      assign leaf_key[s] = stage_mask_q[0][s] ? key[s] : '0;
+    end else begin : g_padding_leaf
+      assign leaf_key[s] = '0;
+    end
+  end
 
   always_comb begin
     in_flight = responded_q;
@@ -144,18 +157,18 @@ module krk_barrier
     stage_mask_d[0] = req_i[stage_index_d[0]].mask;
     stage_key_d[0]  = '{default: '0};
 
-    // Compare pairs of members, with non-members as zero
+    // Compare pairs of leaves, then pairs of winners
     for (int k = 1; k < Levels; k++) begin
       stage_valid_d[k] = stage_valid_q[k-1] && complete[stage_index_q[k-1]];
       stage_index_d[k] = stage_index_q[k-1];
       stage_mask_d[k]  = stage_mask_q[k-1];
       stage_key_d[k]   = '{default: '0};
-      for (int i = 0; i < (NumSeq >> k); i++) begin
+      for (int i = 0; i < (TreeWidth >> k); i++) begin
         key_t left;
         key_t right;
         if (k == 1) begin
-          left  = stage_mask_q[0][2*i] ? key[2*i] : '0;
-          right = stage_mask_q[0][2*i+1] ? key[2*i+1] : '0;
+          left  = leaf_key[2*i];
+          right = leaf_key[2*i+1];
         end else begin
           left  = stage_key_q[k-1][2*i];
           right = stage_key_q[k-1][2*i+1];
@@ -194,8 +207,8 @@ module krk_barrier
   member_mask_t responded_d;
 
   // The last compare feeds the answer register
-  assign final_left = Levels == 1 ? (stage_mask_q[0][0] ? key[0] : '0) : stage_key_q[Levels-1][0];
-  assign final_right = Levels == 1 ? (stage_mask_q[0][1] ? key[1] : '0) : stage_key_q[Levels-1][1];
+  assign final_left = Levels == 1 ? leaf_key[0] : stage_key_q[Levels-1][0];
+  assign final_right = Levels == 1 ? leaf_key[1] : stage_key_q[Levels-1][1];
   assign final_key = final_left >= final_right ? final_left : final_right;
   assign release_group = stage_valid_q[Levels-1] && complete[stage_index_q[Levels-1]];
   assign release_mask = release_group ? stage_mask_q[Levels-1] : '0;
@@ -243,6 +256,7 @@ module krk_barrier
     `KRK_ASSERT(release_or_break, !(rsp_q[s].release_now && rsp_q[s].broken), clk_i, rst_ni)
     `KRK_ASSERT(no_answer_twice, responded_q[s] |-> !responded_d[s], clk_i, rst_ni)
     `KRK_ASSERT(waiting_is_active, requested[s] |-> active[s], clk_i, rst_ni)
+    `KRK_ASSERT(release_takes_largest, release_mask[s] |-> key[s] <= final_key, clk_i, rst_ni)
   end
 
   `KRK_ASSERT(release_whole_group, release_group |-> (release_mask & ~waiting) == '0, clk_i, rst_ni)
