@@ -17,16 +17,27 @@ Transmitter
 fill count) of 32-bit link entries. In a cycle in which the port is idle or
 carries a trailer, the candidate mask is the OR of the waiting channels and the
 channels whose result arrives in that cycle. When it is not zero, the header
-with the population count of that mask and the format version (2, from
+with the number of channels taken and the format version (2, from
 ``FORMAT_VERSION``) is registered for the port, the chosen
-entry of every candidate channel is copied into ``send_q``, and the mask is kept
-as ``remaining_q``. An arriving result therefore enters a header in its own
-cycle and needs no queue entry when its channel has none waiting.
+entry of every candidate channel is copied into ``send_q``, and the mask of the
+channels taken is kept as ``remaining_q``. An arriving result therefore enters
+a header in its own cycle and needs no queue entry when its channel has none
+waiting.
+
+With up to 16 channels every candidate is taken. With more, a packet takes
+the 16 lowest candidates (``LINK_MAX_RESULTS``) and the others stay in their
+queues for the next packet. A channel below 16 always fits, because fewer
+than 16 channels lie below it. A channel *c* at or above 16 fits when the
+candidates below it number fewer than 16. That count is one population count
+of channels 0 to 15, shared by every channel, plus the at most seven
+candidates from 16 to *c* - 1, so the fit of a channel is a 16-input count,
+a 5-bit add and a compare, with no chain through the channels. The header
+count is the candidate count limited to 16.
 
 Each result word takes the two lowest channels left in ``remaining_q``. Both
 are isolated with a two's-complement AND, so the word is two one-hot
-multiplexers over sixteen entries and no search. When ``remaining_q`` is empty
-the trailer follows. The CRC is updated from the registered port word, so the
+multiplexers over ``N_CHANNELS`` entries and no search. When ``remaining_q``
+is empty the trailer follows. The CRC is updated from the registered port word, so the
 trailer is formed from ``crc_q`` and the last result word in the cycle that
 word is on the port.
 
@@ -47,17 +58,27 @@ word is on the port.
      - *r* + 4 + ceil(*k*/2)
 
 A queue drops the arriving result when it already holds two and no packet
-starts in that cycle. The error record carries the mask of the channels that
-dropped in the cycle and is registered, and the error collector raises the
-``LINK`` interrupt cause from it as from the receive errors.
+takes the channel in that cycle. The error record carries the mask of the
+channels that dropped in the cycle and is registered, and the error collector
+raises the ``LINK`` interrupt cause from it as from the receive errors.
 
 ``unsent_drops_q`` counts the drops that no header has carried, saturating at
-255. A new header takes that count plus the registered drops of the cycle
-before (``drop_q``), and the count restarts at zero. A cycle that starts a
-packet takes every waiting channel and so never drops, which the assertion
-``no_drop_at_start`` checks. A drop in the cycle in which a header is on the
-port therefore reaches the count after that header was formed and goes in the
-next one. Disable and the software reset leave the count alone.
+255. With up to 16 channels a new header takes that count plus the registered
+drops of the cycle before (``drop_q``), and the count restarts at zero. A
+cycle that starts a packet takes every waiting channel and so never drops,
+which the assertion ``no_drop_at_start`` checks. A drop in the cycle in which
+a header is on the port therefore reaches the count after that header was
+formed and goes in the next one. Disable and the software reset leave the
+count alone.
+
+With more than 16 channels a channel that the packet passes over can hold two
+results and drop a third in the cycle in which the packet starts. That drop
+came before the header's port cycle, so the header must carry it. The count
+then adds the drops of the current cycle (``drop_d``) instead of ``drop_q``.
+At this size only, the longest path runs from the result inputs through the
+fit, the drop mask and its count to the drop field of the header register.
+The assertion ``no_drop_when_taken`` checks that a channel taken by a packet
+never drops.
 
 Disable gates the intake and the start of packets and empties the queues, and
 a packet already on the port finishes. The software reset also returns the
@@ -154,12 +175,12 @@ as the other counter pulses.
 Timing
 ------
 
-``make synth-unit`` was run on both units alone at full size, with the header
-drop field and the format of 4-bit channels. At the slow corner and 3.0 ns the
+``make synth-unit`` was run on both units alone at sixteen qubits, with the
+header drop field and the format of 4-bit channels. At the slow corner and 3.0 ns the
 receiver maps to 7,496 cells with 2.09 ns of flop-to-flop slack, and the
 transmitter to 8,593 cells with 2.08 ns. Neither unit has been synthesized at
 format version 2, whose receiver adds the 32-bit seen mask, the version
-compare and the count of absent entries.
+compare and the count of absent entries, nor at 24 qubits.
 
 CRC
 ---
@@ -171,8 +192,8 @@ one XOR tree per CRC bit.
 Verification
 ------------
 
-``make test-link`` runs ``dv/unit/link/tb_krk_link.sv`` at sixteen qubits and
-``make test-link_reduced`` runs it at four. The testbench has its own
+``make test-link`` runs ``dv/unit/link/tb_krk_link.sv`` at sixteen qubits,
+``make test-link_reduced`` at four and ``make test-link_q24`` at 24. The testbench has its own
 transmitter and receiver models written from the specification and a
 byte-table CRC, and it checks every port and output in every cycle. It runs:
 
@@ -181,8 +202,11 @@ byte-table CRC, and it checks every port and output in every cycle. It runs:
 * a lone result, sixteen results in one cycle with second results of two
   channels during the long packet, the export mask, disable and a software
   reset in mid-packet with a result in the first cycle after it,
-* 6,000 cycles at the peak rate (every channel two results one or two cycles
-  apart, at most two in 47 cycles) through the receiver, with no drop,
+* 120 rounds of ``WINDOW_MIN`` + 2 cycles at the peak rate (every channel two
+  results one or two cycles apart, at most two in ``WINDOW_MIN`` - 1 cycles)
+  through the receiver, with no drop, and the oldest result of a channel
+  taken by a packet within 10 cycles of becoming the oldest, or within 30 at
+  24 qubits,
 * a flood of one result per cycle on four channels, which drops and counts,
 * drops of two channels during a sixteen-result packet, which the next header
   carries and whose release raises ``link_gap_o`` once, and a drop in the
@@ -207,7 +231,16 @@ byte-table CRC, and it checks every port and output in every cycle. It runs:
 * the register window of both builds, with the two new counters.
 
 The burst and drop cases time their inputs against a packet of sixteen
-results, so the reduced run leaves them out and says so in its log.
+results, so the runs at four and 24 qubits leave them out and say so in their
+logs. At 24 qubits the testbench adds packets that hold more than the limit:
+
+* 24 results in one cycle, sent as a packet of the 16 lowest channels and a
+  packet of eight whose header follows the trailer directly,
+* 20 channels with a result and a gap among them, of which the 16 lowest go
+  first and the four highest follow,
+* a channel that the packet passes over and that holds two results, whose
+  third result arrives in the start cycle. The header of that packet carries
+  the drop, and the next packet takes the passed-over channels.
 
 The two-chip test ``top_link_tx_drop`` fills the transmitter's channel queues
 from the top level. Channels 0, 5 and 10 each run a window on context A, six

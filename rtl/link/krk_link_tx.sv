@@ -31,11 +31,14 @@ module krk_link_tx
   localparam int QueueDepth = 2;
   localparam int FillW = $clog2(QueueDepth + 1);
   localparam int CountW = $clog2(NumChannels + 1);
+  localparam int PacketLimit = LINK_MAX_RESULTS;
+  localparam bit Crowded = NumChannels > PacketLimit;
   localparam logic [LINK_DROP_W-1:0] DropsMax = '1;
   localparam logic [LINK_CRC_W-1:0] CrcInit = 16'hFFFF;
 
-  `KRK_ASSERT_INIT(channel_count_fits, NumChannels >= 1 && NumChannels <= LINK_MAX_RESULTS)
+  `KRK_ASSERT_INIT(channel_count_fits, NumChannels >= 1 && NumChannels <= FORMAT_UNITS)
   `KRK_ASSERT_INIT(drop_mask_fits, NumChannels <= FORMAT_MASK_W)
+  `KRK_ASSERT_INIT(count_field_fits, PacketLimit < 2 ** LINK_COUNT_W)
 
   typedef enum logic [1:0] {
     PortIdle,
@@ -123,9 +126,11 @@ module krk_link_tx
 
   channel_mask_t waiting;
   channel_mask_t candidate;
+  channel_mask_t fits;
   channel_mask_t take;
   logic port_free;
   logic start;
+  logic [CountW-1:0] total;
   logic [CountW-1:0] count;
   channel_mask_t first;
   channel_mask_t second;
@@ -144,13 +149,49 @@ module krk_link_tx
   assign port_free = port_q == PortIdle || port_q == PortTrailer;
   assign candidate = waiting | arrive;
   assign start = active && port_free && candidate != '0;
-  assign take = start ? candidate : '0;
+  assign take = start ? candidate & fits : '0;
 
   always_comb begin
-    count = '0;
+    total = '0;
     for (int c = 0; c < NumChannels; c++) begin
-      count = count + CountW'(candidate[c]);
+      total = total + CountW'(candidate[c]);
     end
+    count = 32'(total) > PacketLimit ? CountW'(PacketLimit) : total;
+  end
+
+  // Keep the lowest PacketLimit candidates. A channel below the limit always
+  // fits. Above it, one count of the low channels is shared and each channel
+  // adds the few candidates between the limit and itself, so no count runs
+  // along the whole mask.
+  if (Crowded) begin : g_crowded
+    localparam int AheadW = $clog2(NumChannels);
+    logic [AheadW-1:0] low_count;
+
+    always_comb begin
+      low_count = '0;
+      for (int c = 0; c < PacketLimit; c++) begin
+        low_count = low_count + AheadW'(candidate[c]);
+      end
+    end
+
+    for (genvar c = 0; c < NumChannels; c++) begin : g_fit
+      if (c < PacketLimit) begin : g_low
+        assign fits[c] = 1'b1;
+      end else begin : g_high
+        logic [AheadW-1:0] ahead;
+
+        always_comb begin
+          ahead = low_count;
+          for (int b = PacketLimit; b < c; b++) begin
+            ahead = ahead + AheadW'(candidate[b]);
+          end
+        end
+
+        assign fits[c] = 32'(ahead) < PacketLimit;
+      end
+    end
+  end else begin : g_roomy
+    assign fits = '1;
   end
 
   always_comb begin
@@ -199,11 +240,28 @@ module krk_link_tx
     end
   end
 
-  // Count drops for the next header, saturating. The drops of the previous
-  // cycle are added here, because a cycle that starts a packet never drops.
+  // Count drops for the next header, saturating
+  logic [DropCountW-1:0] drops_now;
+
+  if (Crowded) begin : g_drops_now
+    // A channel that the packet passes over can drop in the start cycle, and
+    // the header formed in that cycle must carry the drop, so the count
+    // takes the drops of this cycle.
+    always_comb begin
+      drops_now = '0;
+      for (int c = 0; c < NumChannels; c++) begin
+        drops_now = drops_now + DropCountW'(drop_d[c]);
+      end
+    end
+  end else begin : g_drops_late
+    // Add the drops of the previous cycle, because a cycle that starts a
+    // packet never drops. This keeps the count off the start path.
+    assign drops_now = drop_count_o;
+  end
+
   always_comb begin
     logic [LINK_DROP_W:0] sum;
-    sum = {1'b0, unsent_drops_q} + (LINK_DROP_W + 1)'(drop_count_o);
+    sum = {1'b0, unsent_drops_q} + (LINK_DROP_W + 1)'(drops_now);
     header_drops = sum[LINK_DROP_W] ? DropsMax : sum[LINK_DROP_W-1:0];
     unsent_drops_d = start ? '0 : header_drops;
   end
@@ -318,7 +376,18 @@ module krk_link_tx
               clk_i, rst_ni)
   `KRK_ASSERT(header_has_results, port_q == PortHeader |-> remaining_q != '0, clk_i, rst_ni)
   `KRK_ASSERT(no_start_in_reset, soft_reset_i |-> !start, clk_i, rst_ni)
-  `KRK_ASSERT(no_drop_at_start, start |-> drop_d == '0, clk_i, rst_ni)
+  `KRK_ASSERT(no_drop_when_taken, (drop_d & take) == '0, clk_i, rst_ni)
+  `KRK_ASSERT(no_drop_at_start, start && !Crowded |-> drop_d == '0, clk_i, rst_ni)
+
+  // Packet selection
+  channel_mask_t passed;
+  assign passed = start ? candidate & ~take : '0;
+
+  `KRK_ASSERT(take_is_candidate, (take & ~candidate) == '0, clk_i, rst_ni)
+  `KRK_ASSERT(take_within_limit, $countones(take) <= PacketLimit, clk_i, rst_ni)
+  `KRK_ASSERT(count_matches_take, start |-> 32'(count) == $countones(take), clk_i, rst_ni)
+  `KRK_ASSERT(pass_only_when_full, passed != '0 |-> $countones(take) == PacketLimit, clk_i, rst_ni)
+  `KRK_ASSERT(take_lowest, passed != '0 |-> (take & ~(lowest(passed) - 1'b1)) == '0, clk_i, rst_ni)
   `KRK_ASSERT(sop_with_valid, tx_sop_o |-> tx_valid_o, clk_i, rst_ni)
 
   // Header fields at the port

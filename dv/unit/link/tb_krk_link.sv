@@ -231,6 +231,8 @@ module tb_krk_link
   logic [63:0] m_tx_packet_words[$];
   link_entry_t m_tx_send[$];
   link_entry_t m_tx_queue[NumChannels][$];
+  longint m_tx_arrival[NumChannels][$];
+  longint tx_longest_wait;
   logic [15:0] m_tx_seq;
   logic [NumChannels-1:0] m_tx_drop;
   int m_tx_unsent_drops;
@@ -260,7 +262,10 @@ module tb_krk_link
     m_tx_word = '0;
     m_tx_packet_words.delete();
     m_tx_send.delete();
-    for (int c = 0; c < NumChannels; c++) m_tx_queue[c].delete();
+    for (int c = 0; c < NumChannels; c++) begin
+      m_tx_queue[c].delete();
+      m_tx_arrival[c].delete();
+    end
     m_tx_seq = '0;
     m_tx_drop = '0;
     m_tx_unsent_drops = 0;
@@ -293,6 +298,7 @@ module tb_krk_link
     logic start;
     word_kind_e next_kind;
     logic [63:0] next_word;
+    int header_count;
 
     active = tx_enable && !tx_soft_reset;
     for (int c = 0; c < NumChannels; c++) begin
@@ -320,22 +326,26 @@ module tb_krk_link
         next_word = 64'(ref_crc(m_tx_packet_words));
       end
     end else if (start) begin
-      int count;
-      count = 0;
+      header_count = 0;
+      // The lowest channels fill the packet and the others wait
       for (int c = 0; c < NumChannels; c++) begin
+        if (header_count == LINK_MAX_RESULTS) break;
         if (waiting[c]) begin
+          longint waited;
+          waited = cyc - m_tx_arrival[c].pop_front();
+          if (waited > tx_longest_wait) tx_longest_wait = waited;
           m_tx_send.push_back(m_tx_queue[c].pop_front());
-          count++;
+
+          // The next result waits from the cycle in which it becomes the oldest
+          if (m_tx_arrival[c].size() != 0) m_tx_arrival[c][0] = cyc;
+          header_count++;
         end else if (arrive[c]) begin
           m_tx_send.push_back(entry_of(local_result[c]));
           arrive[c] = 1'b0;
-          count++;
+          header_count++;
         end
       end
       next_kind = WordHeader;
-      next_word = {m_tx_seq, 8'(count), 8'(m_tx_unsent_drops), Version, 24'h0};
-      m_tx_unsent_drops = 0;
-      m_tx_seq++;
       m_tx_packet_words.delete();
     end
 
@@ -343,9 +353,11 @@ module tb_krk_link
     for (int c = 0; c < NumChannels; c++) begin
       if (!active) begin
         m_tx_queue[c].delete();
+        m_tx_arrival[c].delete();
       end else if (arrive[c]) begin
         if (m_tx_queue[c].size() < 2) begin
           m_tx_queue[c].push_back(entry_of(local_result[c]));
+          m_tx_arrival[c].push_back(cyc);
         end else begin
           m_tx_drop[c] = 1'b1;
         end
@@ -353,6 +365,13 @@ module tb_krk_link
     end
     m_tx_unsent_drops = m_tx_unsent_drops + $countones(m_tx_drop);
     if (m_tx_unsent_drops > 255) m_tx_unsent_drops = 255;
+
+    // A header carries every drop before its own port cycle
+    if (next_kind == WordHeader) begin
+      next_word = {m_tx_seq, 8'(header_count), 8'(m_tx_unsent_drops), Version, 24'h0};
+      m_tx_unsent_drops = 0;
+      m_tx_seq++;
+    end
 
     if (next_kind == WordHeader || next_kind == WordResult) begin
       m_tx_packet_words.push_back(next_word);
@@ -849,17 +868,20 @@ module tb_krk_link
   endtask
 
   // Every channel at the peak rate: pairs of results one or two cycles apart,
-  // at most two in any 47 cycles
+  // at most two in any WINDOW_MIN - 1 cycles
   task automatic test_tx_peak();
+    localparam int RoundCycles = WINDOW_MIN + 2;
+    localparam longint WaitLimit = NumChannels > LINK_MAX_RESULTS ? 30 : 10;
     longint drops_before;
-    $display("tx: peak result rate for 6000 cycles, no drop expected");
+    $display("tx: peak result rate for %0d cycles, no drop expected", 120 * RoundCycles);
     drops_before = tx_drops_seen;
+    tx_longest_wait = 0;
     loopback = 1'b1;
     rx_enable = 1'b1;
     for (int round = 0; round < 120; round++) begin
       int offset[NumChannels];
       foreach (offset[c]) offset[c] = round % 3 == 0 ? 0 : $urandom_range(0, 2);
-      for (int k = 0; k < 50; k++) begin
+      for (int k = 0; k < RoundCycles; k++) begin
         for (int c = 0; c < NumChannels; c++) begin
           if (k == offset[c] || (k == offset[c] + 1 + (c % 2))) begin
             local_result[c] = make_result(c, 48 + $urandom_range(0, 976));
@@ -870,6 +892,9 @@ module tb_krk_link
     end
     drain();
     check(tx_drops_seen == drops_before, "no result dropped at the peak rate");
+    $display("tx: longest wait of the oldest result of a channel %0d cycles", tx_longest_wait);
+    check(tx_longest_wait <= WaitLimit, $sformatf(
+          "an oldest result waited %0d cycles, more than %0d", tx_longest_wait, WaitLimit));
     loopback = 1'b0;
   endtask
 
@@ -930,6 +955,70 @@ module tb_krk_link
     check(tx_error.valid && tx_error.detail == 43'h1, "drop in the header cycle reported");
     while (!tx_sop) tick();
     check(tx_data[39:32] == 8'd1, $sformatf("drop field %0d, expected 1", tx_data[39:32]));
+    drain();
+    loopback = 1'b0;
+  endtask
+
+  // More channels with a result than a packet holds
+  task automatic test_tx_crowded();
+    localparam int Extra = NumChannels - LINK_MAX_RESULTS;
+    localparam int TrailerOffset = LINK_MAX_RESULTS / 2 + 1;
+    longint header_cycle;
+    logic [Units-1:0] sent;
+
+    $display("tx: %0d results in one cycle go in packets of %0d and %0d", NumChannels,
+             LINK_MAX_RESULTS, Extra);
+    loopback = 1'b1;
+    rx_enable = 1'b1;
+    drain();
+    for (int c = 0; c < NumChannels; c++) local_result[c] = make_result(c, 80);
+    tick();
+    header_cycle = cyc;
+    check(tx_sop && 32'(tx_data[47:40]) == LINK_MAX_RESULTS, "first header holds the limit");
+    sent = '0;
+    for (int w = 0; w < LINK_MAX_RESULTS / 2; w++) begin
+      tick();
+      sent[tx_data[63:59]] = 1'b1;
+      sent[tx_data[31:27]] = 1'b1;
+    end
+    check(sent == Units'((64'(1) << LINK_MAX_RESULTS) - 1), $sformatf(
+          "first packet has channels %h, expected the lowest", sent));
+    tick();
+    check(m_tx_kind == WordTrailer && cyc - header_cycle == 64'(TrailerOffset),
+          "trailer after the last result word");
+    tick();
+    check(tx_sop && 32'(tx_data[47:40]) == Extra, "second header directly after the trailer");
+    drain();
+
+    $display("tx: the lowest %0d of %0d channels with a result, with gaps among them",
+             LINK_MAX_RESULTS, LINK_MAX_RESULTS + 4);
+    for (int c = 0; c < LINK_MAX_RESULTS + 4; c++) begin
+      local_result[c < 6 ? c : c + Extra - 4] = make_result(c < 6 ? c : c + Extra - 4, 80);
+    end
+    tick();
+    check(tx_sop && 32'(tx_data[47:40]) == LINK_MAX_RESULTS, "packet of the limit from a crowd");
+    while (m_tx_kind != WordTrailer) tick();
+    tick();
+    check(tx_sop && tx_data[47:40] == 8'd4, "the four highest channels follow");
+    drain();
+
+    $display("tx: a passed-over channel drops in the start cycle and that header carries it");
+    for (int c = 0; c < NumChannels; c++) local_result[c] = make_result(c, 80);
+    tick();
+    for (int c = 0; c < NumChannels; c++) local_result[c] = make_result(c, 79);
+    tick();
+    while (m_tx_kind != WordTrailer) tick();
+    local_result[NumChannels-1] = make_result(NumChannels - 1, 60);
+    tick();
+    check(tx_sop && 32'(tx_data[47:40]) == LINK_MAX_RESULTS && tx_data[39:32] == 8'd1,
+          $sformatf("header count %0d, drops %0d, expected %0d and 1", tx_data[47:40],
+                    tx_data[39:32], LINK_MAX_RESULTS));
+    check(tx_error.valid && tx_error.detail == 43'(64'(1) << (NumChannels - 1)),
+          "drop of the highest channel reported");
+    while (m_tx_kind != WordTrailer) tick();
+    tick();
+    check(tx_sop && 32'(tx_data[47:40]) == Extra && tx_data[39:32] == 8'd0,
+          "third packet takes the passed-over channels and carries no drop");
     drain();
     loopback = 1'b0;
   endtask
@@ -1221,7 +1310,8 @@ module tb_krk_link
     entries.delete();
     entries.push_back(random_entry(1));
     entries.push_back(random_entry(NumChannels + 1));
-    entries.push_back(random_entry(NumChannels + NumChannels / 2 + 1));
+    entries.push_back(random_entry(NumChannels + NumChannels / 2 + 1 < Units ?
+                                   NumChannels + NumChannels / 2 + 1 : Units - 2));
     build_packet(16'h0807, entries, words);
     send_words(words);
     ticks(4);
@@ -1433,6 +1523,7 @@ module tb_krk_link
     test_tx_peak();
     test_tx_flood();
     if (NumChannels == LINK_MAX_RESULTS) test_tx_drop_gap();
+    if (NumChannels > LINK_MAX_RESULTS) test_tx_crowded();
     test_tx_controls();
     test_rx_directed();
     test_rx_version();

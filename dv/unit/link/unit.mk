@@ -10,3 +10,7 @@ $(eval $(call krk_sv_test,link,tb_krk_link,$(KRK_COMMON_FILES) $(LINK_RTL) dv/un
 # Four qubits, where entries of channels 4 to 31 are dropped
 $(eval $(call krk_sv_test,link_reduced,tb_krk_link,$(KRK_COMMON_FILES) $(LINK_RTL) dv/unit/link/tb_krk_link.sv,72,\
   $(LINK_TB_FLAGS) +define+KRK_QUBITS=4))
+
+# 24 qubits, where more channels can have a result than a packet holds
+$(eval $(call krk_sv_test,link_q24,tb_krk_link,$(KRK_COMMON_FILES) $(LINK_RTL) dv/unit/link/tb_krk_link.sv,73,\
+  $(LINK_TB_FLAGS) +define+KRK_QUBITS=24))
