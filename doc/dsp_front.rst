@@ -45,7 +45,8 @@ Ports
 
 The input ``feedline_i`` selects the register window and the instance of the
 error source, whose unit is ``SRC_INGRESS``. It is a port rather than a
-parameter, so both feedlines share one module in synthesis.
+parameter, so the feedlines share one module in synthesis. The readout has
+``N_FEEDLINES`` of them, two at four and sixteen qubits and three at 24.
 
 Pipeline
 ~~~~~~~~
@@ -142,9 +143,9 @@ offset when ``time_info_i.load`` is set, and its own value otherwise, and adds
 6 *f* that are formed once when ``FREQ`` is written and kept per channel. The
 phase path starts in the port cycle, two cycles ahead of the samples, and
 reaches the multipliers after four registers. That is why the load strobe
-must reach the bank undelayed. The two ingress words pass one register before
-they fan out to the sixteen channels, so each sample meets its cosine and sine
-at the multipliers.
+must reach the bank undelayed. The ingress words pass one register before
+they fan out to the channels, so each sample meets its cosine and sine at the
+multipliers.
 
 Sine table
 ~~~~~~~~~~
@@ -192,11 +193,24 @@ Mixer
 
 Each channel keeps ``FEEDLINE_W`` bits of the feedline select in ``CTRL`` bits
 1:0, so with two feedlines bit 1 is not stored, reads as zero and ignores
-writes. The channel multiplies every lane of that feedline by its cosine and
+writes. With three feedlines both bits are stored, and a write of 3 names no
+feedline and leaves the select unchanged, so the mixer only ever selects one
+of the ``N_FEEDLINES`` words. The assertion ``feedline_present`` checks every
+stored select. The channel multiplies every lane of that feedline by its cosine and
 sine (13 x 16 bits into 28), and sums the six products of each kind with the
 rounding constant in one adder tree. The sine sum is subtracted, which gives
 the negated quadrature of the specification. The 31-bit sums are shifted by 9
 into the 22-bit output, which cannot overflow.
+
+Capture source
+~~~~~~~~~~~~~~
+
+The capture buffer (``krk_capture``) takes its raw source from the converter
+words at the port, before the ingress. With ``CTRL`` bit 2 clear the source
+field selects the feedline in its low ``FEEDLINE_W`` bits, which is bit 8 with
+two feedlines and bits 9:8 with three. A value of 3 with three feedlines
+selects a zero word, which has the valid bit clear, so every entry of the
+capture is zero.
 
 Verification
 ------------
@@ -217,8 +231,11 @@ Verification
      - the whole bank against a model with the ideal rounded cosine and sine:
        each output inside the interval that one LSB of table error allows,
        taint, valid, latency, phase restart on loads (also in consecutive
-       cycles), register read-back, DECERR, reprogramming, and reset in
-       traffic
+       cycles), register read-back, every value of the feedline select,
+       DECERR, reprogramming, and reset in traffic
+   * - ``nco_mixer_q24``
+     - the same at 24 qubits, with 24 channels spread over three feedlines,
+       feedline 2 in traffic and a write of 3 that keeps the select
    * - ``ingress``
      - one ingress against a model: samples, taint, frozen runs for every
        limit, simultaneous freezes, five lanes freezing in every cycle beside

@@ -92,8 +92,11 @@ module krk_capture
   adc_word_t raw;
   cplx_sample_t mixed;
 
-  // Capture an absent channel as invalid samples
-  assign raw   = adc_i[source_q[FEEDLINE_W-1:0]];
+  // Capture an absent feedline as zero and an absent channel as invalid samples
+  logic [FEEDLINE_W-1:0] raw_source;
+
+  assign raw_source = source_q[FEEDLINE_W-1:0];
+  assign raw = int'(raw_source) < N_FEEDLINES ? adc_i[raw_source] : '0;
   assign mixed = ABSENT_CHANNELS[source_q] ? '0 : sample_i[CHANNEL_SEL_W'(source_q)];
 
   always_comb begin

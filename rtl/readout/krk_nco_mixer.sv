@@ -43,6 +43,8 @@ module krk_nco_mixer
   logic write_freq;
   logic write_phase;
   logic write_ctrl;
+  logic [FEEDLINE_W-1:0] written_feedline;
+  logic feedline_exists;
 
   assign in_window = request_q.addr[REG_ADDR_W-1:WindowWidth] == WIN_NCO[REG_ADDR_W-1:WindowWidth];
   assign channel_field = request_q.addr[StrideWidth+:ChannelFieldWidth];
@@ -53,6 +55,10 @@ module krk_nco_mixer
   assign write_freq = request_q.valid && request_q.write && channel_mapped && offset == OffsetFreq;
   assign write_phase = request_q.valid && request_q.write && channel_mapped && offset == OffsetPhase;
   assign write_ctrl = request_q.valid && request_q.write && channel_mapped && offset == OffsetCtrl;
+
+  // A select of an absent feedline leaves the old one in place
+  assign written_feedline = request_q.wdata[FEEDLINE_W-1:0];
+  assign feedline_exists = int'(written_feedline) < N_FEEDLINES;
 
   // Form the frequency multiples once for every channel
   logic [N_LANES:1][NCO_PHASE_W-1:0] written_step;
@@ -81,8 +87,8 @@ module krk_nco_mixer
         if (write_phase && int'(channel) == index) begin
           offset_q[index] <= request_q.wdata;
         end
-        if (write_ctrl && int'(channel) == index) begin
-          feedline_q[index] <= request_q.wdata[FEEDLINE_W-1:0];
+        if (write_ctrl && feedline_exists && int'(channel) == index) begin
+          feedline_q[index] <= written_feedline;
         end
       end
     end
@@ -161,7 +167,12 @@ module krk_nco_mixer
   `KRK_ASSERT_INIT(channels_fit_window, N_CHANNELS * NCO_STRIDE <= 2 ** WindowWidth)
   `KRK_ASSERT_KNOWN(request_valid_known, reg_req_i.valid, clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(load_known, time_info_i.load, clk_i, rst_ni)
+  `KRK_ASSERT_INIT(feedlines_fit_ctrl, N_FEEDLINES >= 1 && FEEDLINE_W <= 2)
   `KRK_ASSERT(ack_two_cycles_after_request, reg_req_i.valid |-> ##2 reg_rsp_o.ack, clk_i, rst_ni)
   `KRK_ASSERT(ack_only_for_request, reg_rsp_o.ack |-> $past(reg_req_i.valid, 2), clk_i, rst_ni)
+
+  for (genvar index = 0; index < N_CHANNELS; index++) begin : g_check
+    `KRK_ASSERT(feedline_present, int'(feedline_q[index]) < N_FEEDLINES, clk_i, rst_ni)
+  end
 
 endmodule

@@ -24,9 +24,14 @@
 #include "verilated.h"
 #include "verilated_cov.h"
 
+// Feedline of the instance, 2 only in a chip of three feedlines
+#ifndef KRK_FEEDLINE
+#define KRK_FEEDLINE 1
+#endif
+
 namespace {
 
-constexpr int kFeedline = 1;
+constexpr int kFeedline = KRK_FEEDLINE;
 constexpr int kLanes = 6;
 constexpr int kSampleWidth = 12;
 constexpr int kIngressWidth = 13;

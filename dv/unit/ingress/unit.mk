@@ -1,22 +1,29 @@
-# Sample ingress test
+# Sample ingress tests
 
 INGRESS_TB := dv/unit/ingress
-INGRESS_BIN := $(BUILD)/tests/ingress/obj/Vkrk_ingress
 
-# The harness preloads the error counters, so their flops stay visible
-$(INGRESS_BIN): $(KRK_SOURCES) $(VLT) dv/coverage.vlt $(MAKEFILE_LIST) $(INGRESS_TB)/tb_ingress.cpp \
-    dv/unit/nco/tb_bits.h
-	@mkdir -p $(BUILD)/tests/ingress
-	@echo "build ingress"
+# Build the harness: test name, size and feedline flags. The harness preloads
+# the error counters, so their flops stay visible.
+define ingress_harness
+$(BUILD)/tests/$(1)/obj/Vkrk_ingress: $(KRK_SOURCES) $(VLT) dv/coverage.vlt $(MAKEFILE_LIST) \
+    $(INGRESS_TB)/tb_ingress.cpp dv/unit/nco/tb_bits.h
+	@mkdir -p $(BUILD)/tests/$(1)
+	@echo "build $(1)"
 	+@{ $(VERILATOR) --cc --exe --assert -Wall $(VLT) --x-assign unique \
-	  --x-initial unique --public-flat-rw $(KRK_COVERAGE_FLAGS) --top-module krk_ingress \
-	  -Mdir $(BUILD)/tests/ingress/obj +incdir+rtl/include rtl/pkg/krk_pkg.sv \
+	  --x-initial unique --public-flat-rw $(KRK_COVERAGE_FLAGS) $(2) --top-module krk_ingress \
+	  -Mdir $(BUILD)/tests/$(1)/obj +incdir+rtl/include rtl/pkg/krk_pkg.sv \
 	  rtl/common/krk_rr_pick.sv rtl/readout/krk_ingress.sv $(INGRESS_TB)/tb_ingress.cpp && \
-	  $(call krk_model_make,$(BUILD)/tests/ingress/obj,Vkrk_ingress); } \
-	  > $(BUILD)/tests/ingress/build.log 2>&1 || \
-	  { grep -E '^%(Error|Warning)|error:' $(BUILD)/tests/ingress/build.log | head -n 10; \
-	    echo "FAIL ingress: build failed (log in $(BUILD)/tests/ingress/build.log)"; exit 1; }
+	  $(call krk_model_make,$(BUILD)/tests/$(1)/obj,Vkrk_ingress); } \
+	  > $(BUILD)/tests/$(1)/build.log 2>&1 || \
+	  { grep -E '^%(Error|Warning)|error:' $(BUILD)/tests/$(1)/build.log | head -n 10; \
+	    echo "FAIL $(1): build failed (log in $(BUILD)/tests/$(1)/build.log)"; exit 1; }
 
-$(eval $(call krk_cmd_test,ingress,$(INGRESS_BIN),\
-  $(INGRESS_BIN) +verilator+seed+$(or $(SEED),9) +verilator+rand+reset+2 \
-  $(call krk_coverage_plusarg,ingress)))
+$(eval $(call krk_cmd_test,$(1),$(BUILD)/tests/$(1)/obj/Vkrk_ingress,\
+  $(BUILD)/tests/$(1)/obj/Vkrk_ingress +verilator+seed+$(or $(SEED),9) +verilator+rand+reset+2 \
+  $(call krk_coverage_plusarg,$(1))))
+endef
+
+$(eval $(call ingress_harness,ingress,))
+
+# The third feedline of a 24-qubit chip
+$(eval $(call ingress_harness,ingress_q24,+define+KRK_QUBITS=24 -CFLAGS -DKRK_FEEDLINE=2))

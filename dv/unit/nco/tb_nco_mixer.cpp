@@ -21,10 +21,16 @@
 #include "verilated.h"
 #include "verilated_cov.h"
 
+// Size select, as in the RTL
+#ifndef KRK_QUBITS
+#define KRK_QUBITS 16
+#endif
+
 namespace {
 
-constexpr int kFeedlines = 2;
-constexpr int kChannels = 16;
+constexpr int kChannels = KRK_QUBITS;
+constexpr int kFeedlines = kChannels > 16 ? 3 : 2;
+constexpr uint32_t kFeedlineField = kFeedlines > 2 ? 3u : 1u;
 constexpr int kLanes = 6;
 constexpr int kIngressWidth = 13;
 constexpr int kMixWidth = 22;
@@ -126,6 +132,7 @@ class Bench {
   long loads = 0;
 
   uint64_t cycle() const { return cycle_; }
+  uint32_t feedline(int channel) const { return static_cast<uint32_t>(channels_[channel].feedline); }
 
   void fail(const std::string& message) {
     if (errors < 20) {
@@ -275,7 +282,10 @@ class Bench {
       Channel& channel = channels_[write.channel];
       if (write.offset == kOffsetFreq) channel.freq = write.data;
       if (write.offset == kOffsetPhase) channel.offset = write.data;
-      if (write.offset == kOffsetCtrl) channel.feedline = write.data & 1u;
+      // A select of an absent feedline leaves the old one
+      if (write.offset == kOffsetCtrl && (write.data & kFeedlineField) < kFeedlines) {
+        channel.feedline = static_cast<int>(write.data & kFeedlineField);
+      }
       pending_writes_.pop_front();
     }
   }
@@ -434,14 +444,28 @@ int main(int argc, char** argv) {
     offset[channel] = random_word(rng);
     bench.write(channel, kOffsetFreq, freq[channel]);
     bench.write(channel, kOffsetPhase, offset[channel]);
-    bench.write(channel, kOffsetCtrl, (channel / 3) & 1u);
+    bench.write(channel, kOffsetCtrl, (channel / 3) % kFeedlines);
   }
   for (int channel = 0; channel < kChannels; ++channel) {
     bench.expect_read(channel, kOffsetFreq, freq[channel]);
     bench.expect_read(channel, kOffsetPhase, offset[channel]);
-    bench.expect_read(channel, kOffsetCtrl, (channel / 3) & 1u);
+    bench.expect_read(channel, kOffsetCtrl, (channel / 3) % kFeedlines);
   }
   bench.report_progress("register programming");
+
+  // Selects of every value of the field, and of absent feedlines
+  const int probe = kChannels - 1;
+  for (uint32_t select : {0u, 3u, 1u, 3u, 2u, 3u, 0xFFFFFFFEu, 0xFFFFFFFFu, 0xFFFFFFFCu}) {
+    bench.write(probe, kOffsetCtrl, select);
+    bench.expect_read(probe, kOffsetCtrl, bench.feedline(probe));
+  }
+  if (kFeedlines > 2) {
+    bench.write(probe, kOffsetCtrl, 2u);
+    bench.write(probe, kOffsetCtrl, 3u);
+    bench.expect_read(probe, kOffsetCtrl, 2u);
+  }
+  bench.write(probe, kOffsetCtrl, (probe / 3) % kFeedlines);
+  bench.report_progress("feedline selects");
 
   // Unmapped offsets and channels answer DECERR and change nothing
   bench.access(true, kWindowNco + 0x00C, 0xFFFFFFFFu, kRespDecerr);
@@ -491,7 +515,7 @@ int main(int argc, char** argv) {
   for (int channel = 0; channel < kChannels; ++channel) {
     bench.write(channel, kOffsetFreq, random_word(rng));
     bench.write(channel, kOffsetPhase, random_word(rng));
-    bench.write(channel, kOffsetCtrl, channel & 1u);
+    bench.write(channel, kOffsetCtrl, channel % kFeedlines);
   }
   bench.idle(3);
   bench.force_load = true;

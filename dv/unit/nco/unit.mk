@@ -9,12 +9,13 @@ NCO_CPP_FLAGS := --cc --exe --assert -Wall $(VLT) \
 NCO_SEED := $(or $(SEED),5)
 
 # Build a C++ harness: top module, harness source, test name, optimization
+# and size flags
 define nco_harness
 $(BUILD)/tests/$(3)/obj/V$(1): $(KRK_SOURCES) $(VLT) dv/coverage.vlt $(MAKEFILE_LIST) \
     $(NCO_TB)/$(2) $(NCO_TB)/tb_bits.h
 	@mkdir -p $(BUILD)/tests/$(3)
 	@echo "build $(3)"
-	+@{ $(VERILATOR) $(NCO_CPP_FLAGS) --top-module $(1) -Mdir $(BUILD)/tests/$(3)/obj \
+	+@{ $(VERILATOR) $(NCO_CPP_FLAGS) $(5) --top-module $(1) -Mdir $(BUILD)/tests/$(3)/obj \
 	  $(NCO_RTL) $(NCO_TB)/$(2) && $(call krk_model_make,$(BUILD)/tests/$(3)/obj,V$(1)) OPT_FAST=$(4); } \
 	  > $(BUILD)/tests/$(3)/build.log 2>&1 || \
 	  { grep -E '^%(Error|Warning)|error:' $(BUILD)/tests/$(3)/build.log | head -n 10; \
@@ -28,12 +29,21 @@ endef
 $(eval $(call nco_harness,krk_nco_mixer,tb_nco_mixer.cpp,nco_mixer,$(KRK_SIM_OPT)))
 $(eval $(call nco_harness,krk_nco_channel,tb_nco_channel.cpp,nco_sfdr,$(KRK_SIM_OPT_LONG)))
 
+# 24 qubits, whose channels select among three feedlines
+$(eval $(call nco_harness,krk_nco_mixer,tb_nco_mixer.cpp,nco_mixer_q24,$(KRK_SIM_OPT),\
+  +define+KRK_QUBITS=24 -CFLAGS -DKRK_QUBITS=24))
+
 NCO_MIXER_BIN := $(BUILD)/tests/nco_mixer/obj/Vkrk_nco_mixer
+NCO_MIXER_Q24_BIN := $(BUILD)/tests/nco_mixer_q24/obj/Vkrk_nco_mixer
 NCO_CHANNEL_BIN := $(BUILD)/tests/nco_sfdr/obj/Vkrk_nco_channel
 
 $(eval $(call krk_cmd_test,nco_mixer,$(NCO_MIXER_BIN),\
   $(NCO_MIXER_BIN) +verilator+seed+$(NCO_SEED) +verilator+rand+reset+2 \
   $(call krk_coverage_plusarg,nco_mixer)))
+
+$(eval $(call krk_cmd_test,nco_mixer_q24,$(NCO_MIXER_Q24_BIN),\
+  $(NCO_MIXER_Q24_BIN) +verilator+seed+$(NCO_SEED) +verilator+rand+reset+2 \
+  $(call krk_coverage_plusarg,nco_mixer_q24)))
 
 $(eval $(call krk_cmd_test,nco_sfdr,$(NCO_CHANNEL_BIN),\
   $(PYTHON) $(NCO_TB)/sfdr.py --sim $(NCO_CHANNEL_BIN) --out $(BUILD)/tests/nco_sfdr/capture \
