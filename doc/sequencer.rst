@@ -64,8 +64,8 @@ Timing
    * - ``BRANCH`` on the result, ``PLAY`` at the target, push accepted
      - *R* + 5
    * - last member's ``BARRIER`` request to the barrier's answer
-     - 5, plus 1 for each other group that completes in the same cycle at a
-       lower index
+     - 5 at sixteen qubits, 6 at 24 and 3 at four, plus 1 for each other
+       group that completes in the same cycle at a lower index
    * - broken or timed-out barrier to the answer
      - 1
 
@@ -196,7 +196,12 @@ per cycle.
 The largest cursor of a complete group is found by a tree of 67-bit compares
 with one compare per stage, which keeps each stage inside the 3.0 ns cycle.
 One group enters the tree per cycle, and it leaves only if it stayed complete
-through every stage.
+through every stage. The tree has ceil(log2 ``N_SEQUENCERS``) compare stages
+after the stage that picks the group, so the answer comes that many cycles
+plus one after the last request. With 24 sequencers the tree is padded to 32
+leaves. A padding leaf has a zero key, as a non-member has, and a zero key
+never exceeds the key of a member. The extra stage makes the release one cycle later than at sixteen
+qubits, while the depth of each stage stays one compare and a multiplexer.
 
 Synthesis
 ---------
@@ -225,4 +230,9 @@ difference between 10 and 50 iterations. ``make test-barrier`` runs
 ``dv/unit/barrier/tb_krk_barrier.sv``: a normal release with the largest
 cursor, a member never started, a member halted before the others arrive,
 cyclic mismatched masks, timeouts, completion against a timeout, a reset
-while members wait, and 400 random rounds.
+while members wait, and 400 random rounds. ``make test-barrier_q24`` runs it
+with 24 sequencers and adds a barrier of all 24 whose largest cursor is on
+the last member, a pair at cursor zero on the top two leaves, two groups across
+sixteen that complete together, a member above sixteen that never started,
+mismatched masks across sixteen and a timeout of a group above sixteen with
+one member missing.
