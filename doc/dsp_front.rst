@@ -196,8 +196,8 @@ Each channel keeps ``FEEDLINE_W`` bits of the feedline select in ``CTRL`` bits
 writes. With three feedlines both bits are stored, and a write of 3 names no
 feedline and leaves the select unchanged, so the mixer only ever selects one
 of the ``N_FEEDLINES`` words. The assertion ``feedline_present`` checks every
-stored select. The channel multiplies every lane of that feedline by its cosine and
-sine (13 x 16 bits into 28), and sums the six products of each kind with the
+stored select. The channel multiplies every lane of that feedline by its
+cosine and sine (13 x 16 bits into 28), and sums the six products of each kind with the
 rounding constant in one adder tree. The sine sum is subtracted, which gives
 the negated quadrature of the specification. The 31-bit sums are shifted by 9
 into the 22-bit output, which cannot overflow.

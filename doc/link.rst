@@ -37,9 +37,9 @@ count is the candidate count limited to 16.
 Each result word takes the two lowest channels left in ``remaining_q``. Both
 are isolated with a two's-complement AND, so the word is two one-hot
 multiplexers over ``N_CHANNELS`` entries and no search. When ``remaining_q``
-is empty the trailer follows. The CRC is updated from the registered port word, so the
-trailer is formed from ``crc_q`` and the last result word in the cycle that
-word is on the port.
+is empty the trailer follows. The CRC is updated from the registered port
+word, so the trailer is formed from ``crc_q`` and the last result word in the
+cycle that word is on the port.
 
 .. list-table:: Transmit timing for a result that leaves its discriminator in *r*
    :header-rows: 1
@@ -176,8 +176,8 @@ Timing
 ------
 
 ``make synth-unit`` was run on both units alone at sixteen qubits, with the
-header drop field and the format of 4-bit channels. At the slow corner and 3.0 ns the
-receiver maps to 7,496 cells with 2.09 ns of flop-to-flop slack, and the
+header drop field and the format of 4-bit channels. At the slow corner and
+3.0 ns the receiver maps to 7,496 cells with 2.09 ns of flop-to-flop slack, and the
 transmitter to 8,593 cells with 2.08 ns. Neither unit has been synthesized at
 format version 2, whose receiver adds the 32-bit seen mask, the version
 compare and the count of absent entries, nor at 24 qubits.
@@ -193,9 +193,10 @@ Verification
 ------------
 
 ``make test-link`` runs ``dv/unit/link/tb_krk_link.sv`` at sixteen qubits,
-``make test-link_reduced`` at four and ``make test-link_q24`` at 24. The testbench has its own
-transmitter and receiver models written from the specification and a
-byte-table CRC, and it checks every port and output in every cycle. It runs:
+``make test-link_reduced`` at four and ``make test-link_q24`` at 24. The
+testbench has its own transmitter and receiver models written from the
+specification and a byte-table CRC, and it checks every port and output in
+every cycle. It runs:
 
 * CRC vectors computed with Python's ``binascii.crc_hqx`` and 2,000 random
   chains against the byte-table CRC,

@@ -200,8 +200,9 @@ through every stage. The tree has ceil(log2 ``N_SEQUENCERS``) compare stages
 after the stage that picks the group, so the answer comes that many cycles
 plus one after the last request. With 24 sequencers the tree is padded to 32
 leaves. A padding leaf has a zero key, as a non-member has, and a zero key
-never exceeds the key of a member. The extra stage makes the release one cycle later than at sixteen
-qubits, while the depth of each stage stays one compare and a multiplexer.
+never exceeds the key of a member. The extra stage makes the release one
+cycle later than at sixteen qubits, while the depth of each stage stays one
+compare and a multiplexer.
 
 Synthesis
 ---------
