@@ -2330,8 +2330,8 @@ results paced at ten cycles can overflow a queue while more than 16 channels
 send. The ones that the integrator
 sends ahead of a window result without pacing arrive one per cycle and can
 still overflow it together with window results. A result that arrives while
-its channel holds two waiting results, in a cycle in which no packet starts,
-is dropped. Drops increment ``TX_DROP_COUNT`` by the number of results and, in
+its channel holds two waiting results, in a cycle in which no packet takes a
+result of its channel, is dropped. Drops increment ``TX_DROP_COUNT`` by the number of results and, in
 the cycle after the arrival, raise an error record with source unit 7 and
 cause 0x53 and the
 ``LINK`` interrupt cause.
@@ -2341,9 +2341,10 @@ previous header, saturating at 255. The header at the port in cycle *h*
 carries every drop of a result that reached the transmitter before cycle *h*
 and that no earlier header carried. A result that reaches the transmitter and
 is dropped in cycle *h* itself, while that header is on the port, is carried
-by the next header. No
-result is dropped in a cycle in which a packet starts, so a header never
-misses a drop of the cycle in which it was formed. Drops that no header has
+by the next header. With up to 16 channels no result is dropped in a cycle in
+which a packet starts, so a header never misses a drop of the cycle in which it
+was formed. At 24 qubits a channel that the packet passes over can drop in
+that cycle, and the header formed in that cycle carries the drop. Drops that no header has
 carried yet are kept while the enable is clear and through the software
 reset, and only ``rst_ni`` clears them. Results discarded by a clear enable or
 a software reset are not drops. The receiver treats a non-zero drop field as a
