@@ -1,25 +1,32 @@
 # Karakul-QRS synthesis setup
 
 # Run from $(FLOW_HOME) with DESIGN_CONFIG pointing here and WORK_HOME in the
-# build folder. KRK_BUILD selects the chip: full or drive.
+# build folder. KRK_BUILD names the file list rtl/krk_$(KRK_BUILD).f: full,
+# drive, or full_q4 and drive_q4 for the reduced size.
 KRK_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 KRK_BUILD ?= full
 
 export PLATFORM = asap7
 
-ifeq ($(KRK_BUILD),drive)
+ifneq ($(filter drive%,$(KRK_BUILD)),)
 export DESIGN_NAME = krk_qrs_drive_top
 else
 export DESIGN_NAME = krk_qrs_top
 endif
 export DESIGN_NICKNAME = krk_qrs_$(KRK_BUILD)
 
-# Sources from the file list of the build
+# Sources, include folders and defines from the file list of the build. The
+# flow expands every variable of this file for its issue report, so the list
+# functions are dropped once read, because without their arguments they would
+# run sed on no file.
+include $(KRK_ROOT)/syn/file_list.mk
+KRK_LIST := $(call krk_list_expand,rtl/krk_$(KRK_BUILD).f,$(KRK_ROOT))
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export VERILOG_FILES = $(addprefix $(KRK_ROOT)/,$(filter %.sv,$(shell cat $(KRK_ROOT)/rtl/krk_$(KRK_BUILD).f)))
-export VERILOG_INCLUDE_DIRS = $(KRK_ROOT)/rtl/include
-export VERILOG_DEFINES = -DKRK_ASAP7_MACROS
+export VERILOG_FILES := $(addprefix $(KRK_ROOT)/,$(call krk_list_sources,$(KRK_LIST)))
+export VERILOG_INCLUDE_DIRS := $(addprefix $(KRK_ROOT)/,$(call krk_list_incdirs,$(KRK_LIST)))
+export VERILOG_DEFINES := -DKRK_ASAP7_MACROS $(addprefix -D,$(call krk_list_defines,$(KRK_LIST)))
+$(foreach function,words nested expand sources incdirs defines,$(eval undefine krk_list_$(function)))
 export SDC_FILE = $(KRK_ROOT)/syn/constraint.sdc
 export SYNTH_CANONICALIZE_TCL = $(KRK_ROOT)/syn/merge_modules.tcl
 
