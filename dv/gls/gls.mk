@@ -2,11 +2,20 @@
 
 GLS_CHIP ?= full
 GLS_SCOPE ?= units
+GLS_QUBITS ?= 16
 GLS_CYCLES ?= 200
 GLS_MEMORY_KB ?= 16000000
 GLS_TIMEOUT ?= 7200
 IVERILOG ?= iverilog
 VVP ?= vvp
+
+# Size of the run. GLS_QUBITS=4 takes the reduced file lists (rtl/krk_full_q4.f
+# and rtl/krk_drive_q4.f), and its netlists, models and logs go to folders
+# of their own with -q4 in the name.
+gls_size := $(if $(filter 4,$(GLS_QUBITS)),_q4)
+gls_tag := $(subst _,-,$(gls_size))
+gls_build := $(GLS_CHIP)$(gls_size)
+gls_list := $(call krk_list_expand,rtl/krk_$(gls_build).f,.)
 
 # Units that run as netlists inside the RTL chip. Each is used at its default
 # parameters, so one netlist serves every instance.
@@ -23,18 +32,21 @@ gls_seed_drive := 44
 
 gls_top := $(top_$(GLS_CHIP))
 
-# Synthesize a chip in the work area of make synth, or a unit with its
-# modules kept in a work area of its own, without the timing step. A unit
-# without a timestamp copy must not name krk_time_copy as a kept module,
-# because Yosys stops on a kept module that does not exist.
-GLS_SYNTH_BUILD := $(abspath $(BUILD))/gls/synth
+# Synthesize a chip in the work area of make synth (SYNTH_BUILD_Q4 at the
+# reduced size), or a unit with its modules kept in a work area of its own,
+# without the timing step. A unit is read from the full chip's list, which
+# holds every unit. A unit without a timestamp copy must not name
+# krk_time_copy as a kept module, because Yosys stops on a kept module that
+# does not exist.
+GLS_SYNTH_BUILD := $(abspath $(BUILD))/gls/synth$(gls_tag)
+gls_chip_work := $(if $(gls_size),$(SYNTH_BUILD_Q4),$(SYNTH_BUILD))
 gls_is_chip = $(filter krk_qrs_top krk_qrs_drive_top,$(1))
-gls_work = $(if $(call gls_is_chip,$(1)),$(SYNTH_BUILD),$(GLS_SYNTH_BUILD))
+gls_work = $(if $(call gls_is_chip,$(1)),$(gls_chip_work),$(GLS_SYNTH_BUILD))
 gls_netlist = $(call gls_work,$(1))/$(1)/results/asap7/$(1)/base/1_2_yosys.v
-gls_flow_args = SYNTH_HIERARCHICAL=1 $(if $(filter krk_qrs_top,$(1)),KRK_BUILD=full,$(if \
-  $(filter krk_qrs_drive_top,$(1)),KRK_BUILD=drive,SYNTH_KEEP_MODULES=))
+gls_flow_args = SYNTH_HIERARCHICAL=1 $(if $(filter krk_qrs_top,$(1)),KRK_BUILD=full$(gls_size),$(if \
+  $(filter krk_qrs_drive_top,$(1)),KRK_BUILD=drive$(gls_size),KRK_BUILD=full$(gls_size) SYNTH_KEEP_MODULES=))
 
-GLS_DIR := $(abspath $(BUILD))/gls/$(GLS_CHIP)-$(GLS_SCOPE)
+GLS_DIR := $(abspath $(BUILD))/gls/$(GLS_CHIP)$(gls_tag)-$(GLS_SCOPE)
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS := $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
 
@@ -67,8 +79,8 @@ gls_hier_config = $(if $(strip $(GLS_HIER_BLOCKS)),$(GLS_DIR)/hier.vlt)
 ifeq ($(GLS_SCOPE),chip)
 gls_sources = $(gls_hier_config) $(gls_chip_netlist) $(KRK_MACRO_MODELS) $(GLS_VERILATOR_CELLS)
 else
-gls_sources = $(gls_hier_config) +incdir+rtl/include \
-  $(filter-out $(gls_unit_sources),$(filter %.sv,$(shell cat rtl/krk_$(GLS_CHIP).f))) \
+gls_sources = $(gls_hier_config) $(filter +incdir+% +define+%,$(gls_list)) \
+  $(filter-out $(gls_unit_sources),$(call krk_list_sources,$(gls_list))) \
   $(gls_wrappers) $(gls_unit_netlists) $(KRK_MACRO_MODELS) $(GLS_VERILATOR_CELLS)
 endif
 
@@ -77,6 +89,7 @@ endif
 gls-setup:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FAIL gls: FLOW_HOME is not set"; exit 1; }
 	@[ -n "$(gls_top)" ] || { echo "FAIL gls: GLS_CHIP must be full or drive"; exit 1; }
+	@case "$(GLS_QUBITS)" in 16|4) ;; *) echo "FAIL gls: GLS_QUBITS must be 16 or 4"; exit 1;; esac
 	@case "$(GLS_SCOPE)" in chip|units) ;; *) echo "FAIL gls: GLS_SCOPE must be chip or units"; exit 1;; esac
 	@[ "$(GLS_SCOPE)" = chip ] || [ $(words $(gls_unit_sources)) -eq $(words $(GLS_UNITS)) ] || \
 	  { echo "FAIL gls: a unit of '$(GLS_UNITS)' has no source file of its own"; exit 1; }
@@ -174,13 +187,25 @@ gls_runtime := $(addprefix $(GLS_DIR)/model/,verilated.o verilated_threads.o ver
 
 $(gls_runtime): $(gls_model)__ALL.a
 
-$(GLS_DIR)/dut_$(GLS_CHIP).o: dv/top/dut_$(GLS_CHIP).cpp $(gls_model).mk
-	@$(CXX) $(TOP_TB_CXXFLAGS) -I$(GLS_DIR)/model -c -o $@ $<
+# Harness objects of the size. The reduced testbench has no two-chip runner,
+# so the drive-only chip at four qubits compiles its own.
+gls_tb_obj := $(if $(gls_size),$(TOP_REDUCED_OBJ),$(TOP_TB_OBJ))
+gls_tb_objects := $(if $(gls_size),$(TOP_REDUCED_OBJECTS),$(TOP_TB_OBJECTS))
+gls_tb_runtime := $(if $(gls_size),$(TOP_REDUCED_RUNTIME),$(TOP_TB_RUNTIME))
+gls_full_inputs := $(gls_tb_obj)/dut_full.o $(if $(gls_size),$(TOP_REDUCED_DIR),$(TOP_TB_DIR))/full/Vkrk_full__ALL.a
+gls_main_two := $(if $(gls_size),$(GLS_DIR)/main_two.o,$(TOP_TB_OBJ)/main_two.o)
 
-gls_inputs_full := $(TOP_TB_OBJ)/main_full.o $(TOP_TB_OBJECTS) $(GLS_DIR)/dut_full.o $(gls_model)__ALL.a \
+$(GLS_DIR)/main_two.o: dv/top/main.cpp
+	@mkdir -p $(@D)
+	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(GLS_QUBITS)) -DKRK_BENCH=2 -c -o $@ $<
+
+$(GLS_DIR)/dut_$(GLS_CHIP).o: dv/top/dut_$(GLS_CHIP).cpp $(gls_model).mk
+	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(GLS_QUBITS)) -I$(GLS_DIR)/model -c -o $@ $<
+
+gls_inputs_full := $(gls_tb_obj)/main_full.o $(gls_tb_objects) $(GLS_DIR)/dut_full.o $(gls_model)__ALL.a \
   $(gls_runtime)
-gls_inputs_drive := $(TOP_TB_OBJ)/main_two.o $(TOP_TB_OBJECTS) $(TOP_TB_FULL_INPUTS) $(GLS_DIR)/dut_drive.o \
-  $(gls_model)__ALL.a $(TOP_TB_RUNTIME)
+gls_inputs_drive := $(gls_main_two) $(gls_tb_objects) $(gls_full_inputs) $(GLS_DIR)/dut_drive.o \
+  $(gls_model)__ALL.a $(gls_tb_runtime)
 
 $(GLS_DIR)/krk_gls: $(gls_inputs_$(GLS_CHIP))
 	@echo "link $(@F) for the $(GLS_CHIP) chip"
@@ -189,7 +214,7 @@ $(GLS_DIR)/krk_gls: $(gls_inputs_$(GLS_CHIP))
 
 gls: gls-netlists
 	@$(MAKE) --no-print-directory $(GLS_DIR)/krk_gls
-	@echo "run $(gls_test_$(GLS_CHIP)) on the gate-level $(GLS_CHIP) chip (log in $(GLS_DIR)/test/run.log)"
+	@echo "run $(gls_test_$(GLS_CHIP)) on the gate-level $(GLS_CHIP) chip at $(GLS_QUBITS) qubits (log in $(GLS_DIR)/test/run.log)"
 	@scripts/run-test.sh gls_$(GLS_CHIP) $(GLS_DIR)/test $(GLS_TIMEOUT) /usr/bin/time -f 'test took %e s and %M KiB' \
 	  $(GLS_DIR)/krk_gls +test=$(gls_test_$(GLS_CHIP)) +seed=$(or $(SEED),$(gls_seed_$(GLS_CHIP))) \
 	  +verilator+seed+$(or $(SEED),$(gls_seed_$(GLS_CHIP))) +verilator+rand+reset+2
@@ -197,15 +222,18 @@ gls: gls-netlists
 	@grep -qx PASS $(GLS_DIR)/test/result
 
 # Reset from X on the chip netlist in Icarus
-GLS_X_DIR := $(abspath $(BUILD))/gls/$(GLS_CHIP)-x
+# The testbench takes its port widths from the package, with the defines of
+# the chip's file list
+GLS_X_DIR := $(abspath $(BUILD))/gls/$(GLS_CHIP)$(gls_tag)-x
 GLS_X_ARGS ?=
 gls_x_define_full := -DKRK_GLS_FULL
+gls_x_defines := $(gls_x_define_$(GLS_CHIP)) $(addprefix -D,$(call krk_list_defines,$(gls_list)))
 
-$(GLS_X_DIR)/sim.vvp: dv/gls/krk_gls_x_tb.sv $(KRK_MACRO_MODELS) dv/gls/gls.mk
+$(GLS_X_DIR)/sim.vvp: dv/gls/krk_gls_x_tb.sv rtl/pkg/krk_pkg.sv $(KRK_MACRO_MODELS) dv/gls/gls.mk
 	@mkdir -p $(@D)
-	@echo "compile the $(gls_top) netlist for Icarus (log in $(@D)/compile.log)"
+	@echo "compile the $(gls_top) netlist at $(GLS_QUBITS) qubits for Icarus (log in $(@D)/compile.log)"
 	@ulimit -v $(GLS_MEMORY_KB) && /usr/bin/time -f 'Icarus compile took %e s and %M KiB' \
-	  $(IVERILOG) -g2012 $(gls_x_define_$(GLS_CHIP)) -s krk_gls_x_tb -o $@ \
+	  $(IVERILOG) -g2012 $(gls_x_defines) -s krk_gls_x_tb -o $@ -I rtl/include rtl/pkg/krk_pkg.sv \
 	  dv/gls/krk_gls_x_tb.sv $(gls_chip_netlist) $(KRK_MACRO_MODELS) $(GLS_CELLS) > $(@D)/compile.log 2>&1 || \
 	  { grep -v 'sorry: ifnone' $(@D)/compile.log | head -n 10; echo "FAIL gls-x: Icarus compile failed"; exit 1; }
 	@tail -n 1 $(@D)/compile.log
@@ -223,7 +251,7 @@ gls-x:
 # Reset from X on unit netlists of the full chip in Icarus
 GLS_X_UNITS ?= krk_link_tx krk_integrator krk_discriminator krk_ingress krk_capture krk_nco_mixer \
   krk_readout_regs
-GLS_X_UNIT_DIR := $(abspath $(BUILD))/gls/x-units
+GLS_X_UNIT_DIR := $(abspath $(BUILD))/gls/x-units$(gls_tag)
 
 gls-x-unit-%:
 	@mkdir -p $(GLS_X_UNIT_DIR)/$*
@@ -232,7 +260,7 @@ gls-x-unit-%:
 	@echo "compile the $* netlist for Icarus (log in $(GLS_X_UNIT_DIR)/$*/compile.log)"
 	@define=KRK_GLS_X_$$(echo $* | sed 's/^krk_//' | tr a-z A-Z); \
 	  ulimit -v $(GLS_MEMORY_KB) && /usr/bin/time -f 'Icarus compile took %e s and %M KiB' \
-	  $(IVERILOG) -g2012 -D$$define -s krk_gls_x_unit_tb -o $(GLS_X_UNIT_DIR)/$*/sim.vvp -I rtl/include \
+	  $(IVERILOG) -g2012 -D$$define $(addprefix -D,$(call krk_list_defines,$(gls_list))) -s krk_gls_x_unit_tb -o $(GLS_X_UNIT_DIR)/$*/sim.vvp -I rtl/include \
 	  rtl/pkg/krk_pkg.sv rtl/readout/krk_integrator_pkg.sv dv/gls/krk_gls_x_unit_tb.sv $(call gls_netlist,$*) \
 	  $(KRK_MACRO_MODELS) $(GLS_CELLS) \
 	  > $(GLS_X_UNIT_DIR)/$*/compile.log 2>&1 || \

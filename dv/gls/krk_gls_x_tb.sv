@@ -3,8 +3,14 @@
 `timescale 1ns / 1ps
 
 module krk_gls_x_tb;
+  import krk_pkg::*;
 
   localparam int ClockHalf = 1500;
+`ifdef KRK_GLS_FULL
+  localparam ChipName = "full";
+`else
+  localparam ChipName = "drive-only";
+`endif
 
   integer reset_cycles = 16;
   integer cycles = 200;
@@ -15,22 +21,23 @@ module krk_gls_x_tb;
   reg clk = 1'b0;
   reg rst_n;
 
-  wire [15:0] trig_valid;
-  wire [15:0] trig_late;
+  // Port widths follow the package, so the size comes from KRK_QUBITS
+  wire [N_SEQUENCERS-1:0] trig_valid;
+  wire [N_SEQUENCERS-1:0] trig_late;
   wire link_tx_valid;
   wire link_tx_sop;
-  wire [63:0] link_tx_data;
+  wire [LINK_W-1:0] link_tx_data;
   wire axil_awready;
   wire axil_wready;
   wire axil_bvalid;
   wire axil_arready;
   wire axil_rvalid;
-  wire [31:0] axil_rdata;
+  wire [REG_DATA_W-1:0] axil_rdata;
   wire axi_awvalid;
   wire axi_wvalid;
   wire axi_bready;
-  wire [127:0] axi_wdata;
-  wire [63:0] axi_awaddr;
+  wire [DMA_DATA_W-1:0] axi_wdata;
+  wire [DMA_ADDR_W-1:0] axi_awaddr;
   wire irq;
 
   always #(ClockHalf * 1ps) clk = ~clk;
@@ -38,16 +45,16 @@ module krk_gls_x_tb;
   // Tie every input to a known idle value
 `ifdef KRK_GLS_FULL
   krk_qrs_top u_chip (
-      .adc_valid_i    (2'b0),
-      .adc_overrange_i(12'b0),
-      .adc_sample_i   (144'b0),
+      .adc_valid_i    ({N_FEEDLINES{1'b0}}),
+      .adc_overrange_i({N_FEEDLINES * N_LANES{1'b0}}),
+      .adc_sample_i   ({N_FEEDLINES * N_LANES * SAMPLE_W{1'b0}}),
       .link_tx_valid_o(link_tx_valid),
       .link_tx_sop_o  (link_tx_sop),
       .link_tx_data_o (link_tx_data),
 `else
   assign link_tx_valid = 1'b0;
   assign link_tx_sop = 1'b0;
-  assign link_tx_data = 64'b0;
+  assign link_tx_data = {LINK_W{1'b0}};
 
   krk_qrs_drive_top u_chip (
 `endif
@@ -56,20 +63,20 @@ module krk_gls_x_tb;
       .sync_i            (1'b0),
       .link_rx_valid_i   (1'b0),
       .link_rx_sop_i     (1'b0),
-      .link_rx_data_i    (64'b0),
+      .link_rx_data_i    ({LINK_W{1'b0}}),
       .s_axil_awvalid_i  (1'b0),
       .s_axil_awready_o  (axil_awready),
-      .s_axil_awaddr_i   (24'b0),
+      .s_axil_awaddr_i   ({REG_ADDR_W{1'b0}}),
       .s_axil_wvalid_i   (1'b0),
       .s_axil_wready_o   (axil_wready),
-      .s_axil_wdata_i    (32'b0),
+      .s_axil_wdata_i    ({REG_DATA_W{1'b0}}),
       .s_axil_wstrb_i    (4'b0),
       .s_axil_bvalid_o   (axil_bvalid),
       .s_axil_bready_i   (1'b1),
       .s_axil_bresp_o    (),
       .s_axil_arvalid_i  (1'b0),
       .s_axil_arready_o  (axil_arready),
-      .s_axil_araddr_i   (24'b0),
+      .s_axil_araddr_i   ({REG_ADDR_W{1'b0}}),
       .s_axil_rvalid_o   (axil_rvalid),
       .s_axil_rready_i   (1'b1),
       .s_axil_rdata_o    (axil_rdata),
@@ -111,18 +118,18 @@ module krk_gls_x_tb;
     if (unknown(value, width)) begin
       failures = failures + 1;
       if (failures <= 40 && width == 1) $display("FAIL cycle %0d after reset: %0s is %b", cycle, name, value[0]);
-      else if (failures <= 40) $display("FAIL cycle %0d after reset: %0s is %b", cycle, name, value[15:0]);
+      else if (failures <= 40) $display("FAIL cycle %0d after reset: %0s is %b", cycle, name, value[N_SEQUENCERS-1:0]);
     end
   endtask
 
   function automatic bit controls_known();
-    controls_known = !unknown(trig_valid, 16) && !unknown({link_tx_valid, link_tx_sop}, 2) &&
+    controls_known = !unknown(trig_valid, N_SEQUENCERS) && !unknown({link_tx_valid, link_tx_sop}, 2) &&
         !unknown({axil_awready, axil_wready, axil_bvalid, axil_arready, axil_rvalid}, 5) &&
         !unknown({axi_awvalid, axi_wvalid, axi_bready}, 3) && !unknown(irq, 1);
   endfunction
 
   task automatic check_controls();
-    check(trig_valid, 16, "trig_valid_o");
+    check(trig_valid, N_SEQUENCERS, "trig_valid_o");
     check(link_tx_valid, 1, "link_tx_valid_o");
     check(link_tx_sop, 1, "link_tx_sop_o");
     check(axil_awready, 1, "s_axil_awready_o");
@@ -138,6 +145,7 @@ module krk_gls_x_tb;
 
   // Sample the outputs in the middle of each cycle
   initial begin
+    $display("%0s chip netlist at %0d qubits", ChipName, N_QUBITS);
     if ($value$plusargs("cycles=%d", cycles)) $display("run %0d cycles after reset", cycles);
 
     // Hold reset from time zero
@@ -164,11 +172,11 @@ module krk_gls_x_tb;
     end
 
     // Report data outputs that stay unknown, which the check does not require
-    if (unknown(axil_rdata, 32)) $display("note: s_axil_rdata_o is still unknown");
-    if (unknown(link_tx_data, 64)) $display("note: link_tx_data_o is still unknown");
-    if (unknown(axi_wdata, 128)) $display("note: m_axi_wdata_o is still unknown");
-    if (unknown(axi_awaddr, 64)) $display("note: m_axi_awaddr_o is still unknown");
-    if (unknown(trig_late, 16)) $display("note: trig_late_o is still unknown");
+    if (unknown(axil_rdata, REG_DATA_W)) $display("note: s_axil_rdata_o is still unknown");
+    if (unknown(link_tx_data, LINK_W)) $display("note: link_tx_data_o is still unknown");
+    if (unknown(axi_wdata, DMA_DATA_W)) $display("note: m_axi_wdata_o is still unknown");
+    if (unknown(axi_awaddr, DMA_ADDR_W)) $display("note: m_axi_awaddr_o is still unknown");
+    if (unknown(trig_late, N_SEQUENCERS)) $display("note: trig_late_o is still unknown");
     if (failures == 0) $display("PASS every control output known for %0d cycles after reset", cycles);
     else $display("FAIL %0d unknown control values after reset", failures);
     $finish;
