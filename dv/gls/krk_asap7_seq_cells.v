@@ -28,11 +28,12 @@ module DFFASRHQNx1_ASAP7_75t_R (
   reg forced;
   reg forced_mark;
 
+  // Take the pin value at a clock edge while a pin is low. A reset that is
+  // low from the first evaluation has no edge in Verilator, and the pin block
+  // alone would then leave the flop at its random initial state.
   always @(posedge CLK) begin
-    if (SETN && RESETN) begin
-      clocked <= !D;
-      clock_mark <= !forced_mark;
-    end
+    clocked <= !SETN ? 1'b0 : !RESETN ? 1'b1 : !D;
+    clock_mark <= !forced_mark;
   end
 
   always @(negedge SETN or negedge RESETN or posedge SETN) begin
