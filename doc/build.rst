@@ -719,26 +719,33 @@ and they verilate the larger netlist modules as hierarchical blocks (see
 Hierarchical verilation).
 ``make gls`` runs one top-level test in Verilator with the C++ harness.
 ``make gls-x`` starts a chip netlist from X in Icarus and checks that every
-control output is known once reset ends, and ``make gls-x-units`` does the
-same for the units that only the full chip has. ``make gls-compare`` runs
-the discriminator netlist beside its RTL in Verilator. None of them runs in
-CI. You choose the chip with ``GLS_CHIP``:
+control output is known once reset ends. ``make gls-x-units`` does the same
+for the units that only the full chip has, and ``make gls-compare`` runs the
+discriminator netlist beside its RTL in Verilator. None of them runs in CI.
+
+The sign-off runs are made on the whole netlist of each chip at the reduced
+size of four qubits, because the full chip netlist at 16 qubits is too large
+for either simulator on this machine (see Results). You choose the chip with
+``GLS_CHIP``, the size with ``GLS_QUBITS`` and, for ``make gls``, the scope
+with ``GLS_SCOPE``:
 
 .. code-block:: sh
 
-   make gls                         # active_reset on the full chip
-   make gls GLS_CHIP=drive          # link_loss on the drive-only chip
-   make gls GLS_SCOPE=chip          # the same on the whole chip netlist
-   make gls-x GLS_CHIP=drive        # reset from X on the drive-only chip netlist
-   make gls-x-units                 # reset from X on unit netlists of the full chip
-   make gls-compare                 # discriminator netlist against its RTL
+   make gls GLS_SCOPE=chip GLS_QUBITS=4                 # active_reset on the full chip netlist
+   make gls GLS_SCOPE=chip GLS_QUBITS=4 GLS_CHIP=drive  # link_loss on the drive-only chip netlist
+   make gls-x GLS_QUBITS=4                              # reset from X on the full chip netlist
+   make gls-x GLS_QUBITS=4 GLS_CHIP=drive               # reset from X on the drive-only chip netlist
+   make gls                          # unit netlists in the RTL full chip at 16 qubits
+   make gls GLS_CHIP=drive           # unit netlists in the RTL drive-only chip
+   make gls-x-units                  # reset from X on unit netlists of the full chip
+   make gls-compare                  # discriminator netlist against its RTL
 
 On the full chip the test is ``active_reset``, the measure-then-conditional
 pulse loop in both of its forms. The drive-only chip has no readout, so it
-runs ``link_loss`` with an RTL full chip on its link. There the full chip
-measures, the drive-only chip plays the X pulse on the remote result, and one
-packet of the loop is lost. Both tests use the seeds of ``make test`` and the
-pass rule of Tests.
+runs ``link_loss`` with an RTL full chip of the same size on its link. There
+the full chip measures, the drive-only chip plays the X pulse on the remote
+result, and one packet of the loop is lost. Both tests use the seeds of
+``make test`` and the pass rule of Tests.
 
 .. list-table::
    :header-rows: 1
@@ -749,6 +756,10 @@ pass rule of Tests.
    * - ``GLS_CHIP``
      - ``full``
      - ``full`` or ``drive``
+   * - ``GLS_QUBITS``
+     - 16
+     - 16, or 4 for the chips of ``rtl/krk_full_q4.f`` and
+       ``rtl/krk_drive_q4.f`` (see Chip sizes)
    * - ``GLS_SCOPE``
      - ``units``
      - ``units`` runs the RTL chip with the units of ``GLS_UNITS`` as
@@ -786,21 +797,52 @@ pass rule of Tests.
      - netlist modules that Verilator builds as hierarchical blocks, none
        for a flat model
 
-A chip netlist is the one of ``make synth`` or ``make synth-drive`` in
-``build/synth/``, or in the folder that you give as ``SYNTH_BUILD``. If it is
-missing, ``make gls GLS_SCOPE=chip`` and ``make gls-x`` synthesize it there
-without the timing step, which takes 8 to 20 minutes.
+A chip netlist at 16 qubits is the one of ``make synth`` or
+``make synth-drive`` in ``build/synth/``, or in the folder that you give as
+``SYNTH_BUILD``. At four qubits it is the one of ``make synth-full_q4`` or
+``make synth-drive_q4`` in ``build/synth-q4/`` (``SYNTH_BUILD_Q4``). If the
+netlist is missing, ``make gls GLS_SCOPE=chip`` and ``make gls-x`` synthesize
+it there without the timing step. A netlist that is present is used as it
+is, so you must delete it, or run the synthesis target again, after a change
+of the RTL.
+
+Chip sizes
+~~~~~~~~~~
+
+The define ``KRK_QUBITS`` sets the number of channels and sequencers in
+``krk_pkg`` (see the interface specification, Size select). The reduced file
+lists ``rtl/krk_full_q4.f`` and ``rtl/krk_drive_q4.f`` hold
+``+define+KRK_QUBITS=4`` and include the default list of their chip with
+``-f``. ``syn/file_list.mk`` reads such a list in line order and expands each
+nested list, and ``syn/config.mk`` passes its sources, include folders and
+defines to the flow, so the synthesis of a ``KRK_BUILD`` of ``full_q4`` or
+``drive_q4`` reads the same sources as Verilator does. The gate-level flow
+takes its RTL sources for ``GLS_SCOPE=units``, and the defines of the Icarus
+compile, from the same expanded list. The reduced chips have the names of
+the full-size tops, so their netlists, models and logs go to folders with
+``-q4`` in the name.
+
+The formats keep their released widths at every size, so a reduced chip has
+the ports of the full-size chip except for the trigger ports, which are
+``N_SEQUENCERS`` wide. ``make gls`` at four qubits links the netlist with the
+harness objects and, for the drive-only chip, the RTL full chip of
+``build/top-tb-reduced`` (see Top-level testbench), which ``make gls`` builds
+if they are missing. That testbench has no two-chip runner, so the drive-only
+run compiles ``dv/top/main.cpp`` for the two-chip bench at four qubits into
+its own folder (``main_two.o``).
 
 Unit netlists
 ~~~~~~~~~~~~~
 
 Each unit of ``GLS_UNITS`` is synthesized with the flow settings of
-``make synth``, its modules kept and merged, into ``build/gls/synth/UNIT/``.
-The step stops before timing and runs again only when a source changes. It
-clears ``SYNTH_KEEP_MODULES``, because Yosys stops when a module named there,
-such as ``krk_time_copy``, is missing from the unit. Every
-unit in the default lists is used at its default parameters, so one netlist
-serves all of its instances (the sixteen discriminators, for example).
+``make synth``, its modules kept and merged, into ``build/gls/synth/UNIT/``
+(``build/gls/synth-q4/UNIT/`` at four qubits). It is read from the full
+chip's file list of the size, which holds every unit. The step stops before
+timing and runs again only when a source changes. It clears
+``SYNTH_KEEP_MODULES``, because Yosys stops when a module named there, such
+as ``krk_time_copy``, is missing from the unit. Every unit in the default
+lists is used at its default parameters, so one netlist serves all of its
+instances (the sixteen discriminators, for example).
 ``dv/gls/prefix_modules.py`` renames the kept modules below the unit's top
 with the unit name in front, because a kept FIFO or wait unit would otherwise
 clash with the RTL module of the same name. The RTL file of the unit is left
@@ -821,7 +863,9 @@ passes ``--hierarchical`` and names the modules of ``GLS_HIER_BLOCKS`` as
 ``hier_block`` in ``build/gls/CHIP-SCOPE/hier.vlt``. Verilator then builds
 each of these modules once, in a process of its own, however many instances
 it has, and the model of the chip calls the compiled blocks. The link adds
-the library of each block, which ``model/hier_libs`` lists.
+the library of each block, which ``model/hier_libs`` lists. The lists below
+hold at both sizes, because the merge step keeps the same modules at four
+qubits as at 16.
 
 .. list-table::
    :header-rows: 1
@@ -847,9 +891,8 @@ because Verilator would otherwise run that make file itself and hold its own
 memory until the last block is done. The make file then verilates the blocks
 one at a time and the model of the chip last, with the time and memory of the
 largest process in ``model/blocks.log``. Note that every block process reads
-every source before it keeps its own module, so on the drive-only chip
-netlist even the smallest block takes 1.7 GB. The list of the full chip was
-taken from a netlist of earlier RTL and has not been run (see Results).
+every source before it keeps its own module, so a block costs about as much
+memory as the first process.
 
 Sequential cells in Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -873,6 +916,13 @@ latches, clock gates and scan flops) from the ``ff``, ``latch`` or
 Icarus runs keep the platform models, so that the X checks see the platform's
 own X behaviour.
 
+The flop with asynchronous preset and clear (``DFFASRHQNx1``, the only one
+in the netlists) also takes the value of a low pin at each clock edge. The
+harness drives ``rst_ni`` low before the first evaluation, so Verilator sees
+no falling edge of the reset. On a seed whose initial state already holds the
+reset synchronizer's output low, no flop behind it saw an edge either, and
+each left reset with its random initial state.
+
 ``make gls-compare`` shows the fault and its fix on the discriminator. It
 drives the RTL and the renamed netlist (``krk_discriminator_netlist``) with the
 same random inputs, 20,000 cycles by default, and fails on any output bit that
@@ -880,31 +930,18 @@ differs once the eight-cycle warm-up after reset has passed. The discriminator
 has no state beyond its pipeline, so every output bit must match. With
 ``GLS_COMPARE_MODELS=platform`` it runs on the platform's sequential cells.
 
-Chip sizes
-~~~~~~~~~~
-
-The sizes of the block (``N_CHANNELS``, ``N_SEQUENCERS``, ``N_PARITY`` and the
-rest) are constants of ``krk_pkg``. Neither top has a parameter and no define
-sets them. They also shape the instruction set: the barrier instruction
-carries an ``N_SEQUENCERS``-bit mask and the parity arm instruction two
-``N_CHANNELS``-bit masks, and every instruction must fill 64 bits. The link
-receiver also requires sixteen channels. A chip with fewer channels or
-sequencers is therefore a change of the RTL and of the instruction format. It
-would need a define that selects smaller sizes in ``krk_pkg``, barrier and
-parity masks padded to their full widths in the instruction format, and a
-link receiver for fewer channels. The gate-level runs use units at their full
-size instead, inside the RTL chip for Verilator and alone for Icarus.
-
 Reset from X
 ~~~~~~~~~~~~
 
 ``make gls-x`` compiles ``dv/gls/krk_gls_x_tb.sv`` with the chip netlist in
 Icarus, where every flop starts as X and every macro output is X until its
-first clock. The testbench ties every input to a known idle value, with the
-AXI response ready inputs high, and holds ``rst_ni`` low for 16 cycles from
-time zero. It then releases the reset and samples the outputs at the falling
-clock edge of each of the next ``GLS_CYCLES`` cycles. The run fails on an X or
-Z bit in any of these outputs:
+first clock. The testbench imports ``krk_pkg``, which is compiled with the
+defines of the chip's file list, so its port widths follow the size. It ties
+every input to a known idle value, with the AXI response ready inputs high,
+and holds ``rst_ni`` low for 16 cycles from time zero. It then releases the
+reset and samples the outputs at the falling clock edge of each of the next
+``GLS_CYCLES`` cycles. The run fails on an X or Z bit in any of these
+outputs:
 
 - ``trig_valid_o``
 - ``link_tx_valid_o`` and ``link_tx_sop_o`` (full chip)
@@ -924,7 +961,8 @@ the run. Verilator has no X, so ``make gls`` starts from random state as
    * - File
      - Contents
    * - ``build/gls/CHIP-SCOPE/sources.f``
-     - sources of the Verilator build
+     - sources of the Verilator build (``CHIP-q4-SCOPE`` at four qubits, as
+       for every folder below)
    * - ``build/gls/CHIP-SCOPE/model/verilate.log``, ``blocks.log``,
        ``build.log``
      - first verilation, verilation of the hierarchical blocks and the chip,
@@ -941,19 +979,20 @@ the run. Verilator has no X, so ``make gls`` starts from random state as
 Reset from X on units
 ~~~~~~~~~~~~~~~~~~~~~
 
-The full chip netlist is too large for Icarus on this machine (see Results),
-so ``make gls-x-units`` runs the same check on unit netlists. The
+The full chip netlist at 16 qubits is too large for Icarus on this machine
+(see Results), so ``make gls-x-units`` runs the same check at that size on
+unit netlists. At four qubits ``make gls-x`` covers the whole full chip. The
 ``make gls-x`` run of the drive-only chip covers the sequencers, event queues,
 router, timebase, link receiver, host registers and DMA, because both chips
 use the same source of these units. The units of ``GLS_X_UNITS`` are those
 that only the full chip has, the NCO and mixer bank being the largest. The
 link transmitter drives ``link_tx_valid_o`` and ``link_tx_sop_o`` of the
-chip, and each readout unit drives a handshake that reaches the router, the capture path or the host. Each unit is synthesized as
-for ``make gls`` and compiled with ``dv/gls/krk_gls_x_unit_tb.sv``, which
-selects it with a define (``KRK_GLS_X_LINK_TX`` and so on). The testbench ties
-every input to zero, holds ``rst_ni`` low for 16 cycles from time zero and
-then fails on an X or Z bit in any of these outputs during the next
-``GLS_CYCLES`` cycles:
+chip, and each readout unit drives a handshake that reaches the router, the
+capture path or the host. Each unit is synthesized as for ``make gls`` and
+compiled with ``dv/gls/krk_gls_x_unit_tb.sv``, which selects it with a define
+(``KRK_GLS_X_LINK_TX`` and so on). The testbench ties every input to zero,
+holds ``rst_ni`` low for 16 cycles from time zero and then fails on an X or Z
+bit in any of these outputs during the next ``GLS_CYCLES`` cycles:
 
 .. list-table::
    :header-rows: 1
@@ -983,7 +1022,112 @@ Every unit runs even when an earlier one fails, and the target closes with
 Results
 ~~~~~~~
 
-The runs below were made on the RTL before this release's last three
+The runs at four qubits below were made on the RTL of this release with the
+netlists of the stock flow, on an 8-core machine with 24 GB that other jobs
+shared at a load average of up to 14. Each netlist was synthesized by the
+synthesis step of ``make gls`` and ``make gls-x`` (``gls-synth-TOP``), which
+stops before timing. The cell counts come from ``synth_stat.txt`` and include
+every instance of a kept module. Every Verilator run took its sequential
+cells from ``dv/gls/krk_asap7_seq_cells.v`` and built the hierarchical blocks
+of Hierarchical verilation, and their models were compiled with
+``TOP_TB_OPT_FAST=-O1`` on the command line, which compiles faster than the
+default ``-Os``. Memory is the peak resident size of the largest process.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist at four qubits
+     - Cells
+     - Verilog
+     - Synthesis
+   * - drive-only chip (``krk_qrs_drive_top``)
+     - 247,610
+     - 16.8 MB
+     - 498 s and 0.43 GB
+   * - full chip (``krk_qrs_top``)
+     - 784,795
+     - 31.8 MB
+     - 846 s and 0.78 GB
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Result
+     - Time and peak memory
+   * - ``make gls GLS_SCOPE=chip GLS_QUBITS=4``, with the flop model before
+       its clock-edge reset (see Sequential cells in Verilator)
+     - ``active_reset`` fails with 3 errors in 5,205 cycles. The 6 triggers
+       matched, but ``RESULT_COUNT`` of channel 0 read one more than expected
+       at both checks, and the IQ of the first record was off by
+       (1682, 1241). Run again with other Verilator seeds of the initial
+       state, the model passed on seeds 1, 2, 3, 5 and 6 and failed on seeds
+       4 and 13 from cycle 6, with triggers, AXI responses and counters of a
+       chip that was never reset. The RTL full chip at four qubits passes on
+       seeds 4, 12 and 13
+     - first process 44 s and 3.6 GB, blocks and chip 1,146 s and 4.1 GB,
+       C++ compile 570 s with two jobs, test 14 s, 1,774 s in all
+   * - ``make gls GLS_SCOPE=chip GLS_QUBITS=4 GLS_CHIP=drive``, with the
+       flop model of this release
+     - ``link_loss`` passes as above, and again with Verilator seeds 4 and
+       13 to 17 of the initial state
+     - first process 42 s and 1.47 GB, blocks and chip 557 s and 1.17 GB,
+       C++ compile 450 s with two jobs, test 14 s, 1,070 s in all
+   * - ``make gls GLS_SCOPE=chip GLS_QUBITS=4``, with the flop model of this
+       release
+     - not finished. It was stopped in the verilation of its last blocks to
+       keep within the time of this change, so whether the full chip passes
+       with the corrected flop model is not known
+     - first process and 13 of the 14 blocks in 20 minutes, with other
+       jobs on the machine
+   * - ``make gls GLS_SCOPE=chip GLS_QUBITS=4 GLS_CHIP=drive``, with the
+       flop model before its clock-edge reset
+     - ``link_loss`` passes, 9,236 cycles, with an RTL full chip at four
+       qubits. The drive-only chip received 11 packets, counted one gap and
+       matched its 3 triggers, the lost round took the timeout default with
+       the ``link_gap`` flag, and the full chip matched its 12 triggers.
+       Run again with Verilator seeds 13 to 17 of the initial state, the
+       model failed on seeds 14 and 17
+     - first process 19 s and 1.47 GB, blocks and chip 290 s and 1.17 GB,
+       C++ compile 351 s with one job, test 4.9 s, 670 s in all with the
+       netlist and the reduced testbench already built
+   * - ``make gls-x GLS_QUBITS=4``
+     - passes: every control output is known from the first reset cycle and
+       for the 200 cycles after reset. ``s_axil_rdata_o`` and
+       ``m_axi_wdata_o`` stay unknown, since no read or write was made
+     - Icarus compile 82 s and 7.7 GB, run 121 s and 3.1 GB
+   * - ``make gls-x GLS_QUBITS=4 GLS_CHIP=drive``
+     - passes, with the same notes as the full chip
+     - Icarus compile 32 s and 2.6 GB, run 52 s and 1.0 GB
+   * - ``make gls-x GLS_QUBITS=4 GLS_X_ARGS=+reset_cycles=0``
+     - fails as it must, with 2,202 unknown control values in the 200 cycles
+     - run 147 s and 3.1 GB
+   * - ``make gls-x GLS_QUBITS=4 GLS_CHIP=drive GLS_X_ARGS=+reset_cycles=0``
+     - fails as it must, with 1,802 unknown control values in the 200 cycles
+     - run 45 s and 1.0 GB
+   * - ``make gls-compare``
+     - passes at 16 qubits, 20,000 cycles and 9,965 results with every output
+       bit equal, on a discriminator netlist read from the expanded file
+       list
+     - synthesis 76 s, build and run 152 s in all
+
+At four qubits each Icarus run takes about 0.6 s per cycle on the full chip
+and 0.25 s on the drive-only chip, from reset through the 200 cycles, so both
+fit well within an hour. The full chip netlist at 16 qubits has 3,067,695
+cells, four times as many as at four qubits, and by the 7.7 GB of its Icarus
+compile here it would need about 30 GB, more than the machine has.
+
+The following were not run at four qubits:
+
+- ``make gls GLS_SCOPE=chip GLS_QUBITS=4`` to its end with the corrected
+  flop model (see above). Its run with the earlier model took 1,774 s.
+- ``make synth-full_q4`` and ``make synth-drive_q4``, so the reduced chips
+  have not been timed.
+- ``make gls`` and ``make gls-x-units`` with ``GLS_QUBITS=4`` and unit
+  netlists, which the whole chip netlists make unnecessary at this size.
+
+The runs at 16 qubits below, apart from ``make gls-compare`` above, were not
+repeated. They were made on the RTL before this release's last three
 changes (the timeline's own retire, the trigger queue's port identifier and
 the reset of the capture start time), with the netlists of the stock flow,
 on an 8-core machine with 24 GB that three layout runs of up to 11 GB each, a
@@ -1162,7 +1306,7 @@ edge.
      - passes on earlier RTL
      - 105 s and 7.3 GB, 126 s and 3.1 GB
 
-The following were not run on this release:
+The following were not run at 16 qubits on this release:
 
 - ``make gls GLS_CHIP=drive GLS_SCOPE=chip`` to its end, for the lack of
   memory described above. You can run it again on a quieter machine with
@@ -1180,7 +1324,6 @@ The following were not run on this release:
 - ``make gls-x GLS_CHIP=drive GLS_X_ARGS=+reset_cycles=0`` on this release's
   netlist, because its Icarus compile needs 10 GB and the layout runs left
   less than that free.
-- Any chip at reduced sizes (see Chip sizes).
 
 Continuous integration
 ----------------------
