@@ -3,7 +3,8 @@
 # Run from a folder that holds the repository as root/ and the mutated file
 # as gate/krk_link_rx.sv (make mutant-equiv ID=M070 does this). An equal
 # channel writes the value the register already takes, so every register
-# matches by name and each partition is plain logic.
+# matches by name, and the whole receiver is proved as one partition of plain
+# logic, which is much faster than one partition per output bit.
 
 [gold]
 read_slang -D SYNTHESIS -I root/rtl/include --top krk_link_rx_eqy root/rtl/pkg/krk_pkg.sv root/rtl/link/krk_crc16.sv root/rtl/link/krk_link_rx.sv root/dv/eqy/krk_link_rx_eqy.sv
@@ -16,6 +17,9 @@ read_slang -D SYNTHESIS -I root/rtl/include --top krk_link_rx_eqy root/rtl/pkg/k
 prep -top krk_link_rx_eqy
 flatten
 check -assert
+
+[collect *]
+group *
 
 [strategy sat]
 use sat
