@@ -275,18 +275,22 @@ probe or by reading.
   `syn/pnr.mk`, as doc/synthesis.rst describes. Detailed routing needs 3 to 14
   GB per unit on this machine of 24 GB, so only two units run beside each
   other, and the integrator needs the machine alone.
-- The gate-level top-level test has run only with unit netlists inside the
-  RTL chips (router, discriminators, link receiver and timebase). The whole
-  drive-only chip netlist (about a million cells) ran out of memory in its
-  hierarchical verilation beside layout runs, and the whole full chip netlist
-  was not run in Verilator. The drive-only chip netlist passes the X check
-  from X in Icarus (`make gls-x GLS_CHIP=drive`, 9.9 GB), on the RTL before
-  the DMA engine's turn for buffered records, and the full chip netlist, which
-  needs about 30 GB in Icarus, was not run. The units that only the full chip
-  has pass the X check one by one (`make gls-x-units`), the NCO and mixer bank
-  in an earlier run on its unchanged RTL. Whole-chip runs at the reduced size
-  of the size select were not made, because the synthesis setup does not read
-  the reduced file lists yet.
+- At 16 qubits the gate-level top-level test has run only with unit netlists
+  inside the RTL chips (router, discriminators, link receiver and timebase).
+  The whole drive-only chip netlist (about a million cells) ran out of memory
+  in its hierarchical verilation beside layout runs, the whole full chip
+  netlist was not run in Verilator, and it needs about 30 GB in Icarus. The
+  drive-only chip netlist passes the X check from X in Icarus
+  (`make gls-x GLS_CHIP=drive`, 9.9 GB) on the RTL before the DMA engine's
+  turn for buffered records behind an overflow record. The units that only the
+  full chip has pass the X check one by one (`make gls-x-units`). At the
+  reduced size of four qubits the whole chip netlists of the present RTL are
+  run as doc/build.rst (Gate-level simulation) gives: the drive-only chip
+  netlist (250,955 cells) passes `link_loss` in Verilator, 9,255 cycles with
+  11 packets received and the lost round flagged
+  (`make gls GLS_SCOPE=chip GLS_QUBITS=4 GLS_CHIP=drive`), and the X check in
+  Icarus (`make gls-x GLS_QUBITS=4 GLS_CHIP=drive`). The full chip netlist's
+  runs are described there.
 - Verilator 5.052 simulates the sequential primitives of the ASAP7 cell models
   out of order (a value can pass two flops at one edge), so the Verilator
   gate-level runs use the flop and latch models of `dv/gls`, which follow the
