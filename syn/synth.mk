@@ -7,6 +7,7 @@ include $(SYNTH_DIR)/file_list.mk
 # The chips of the reduced size have tops of the same names, so they are
 # synthesized in a work area of their own
 SYNTH_BUILD_Q4 ?= $(SYNTH_BUILD)-q4
+SYNTH_BUILD_Q24 ?= $(SYNTH_BUILD)-q24
 SYNTH_CORES ?= 2
 SYNTH_MEMORY_KB ?= 12000000
 
@@ -61,16 +62,23 @@ define krk_synth_recipe
 	$(call krk_timing_recipe,$(1),$(2),$(3))
 endef
 
-.PHONY: synth synth-full synth-drive synth-full_q4 synth-drive_q4 synth-unit synth-timing
+.PHONY: synth synth-full synth-drive synth-full_q4 synth-drive_q4 synth-full_q24 synth-drive_q24 \
+  synth-unit synth-timing
+
+# A unit is read from the full chip's list of its size: SYNTH_QUBITS=24 takes
+# rtl/krk_full_q24.f and works in SYNTH_BUILD_Q24
+SYNTH_QUBITS ?= 16
+synth_unit_size = $(if $(filter 24,$(SYNTH_QUBITS)),KRK_BUILD=full_q24,$(if $(filter 4,$(SYNTH_QUBITS)),KRK_BUILD=full_q4))
+synth_unit_work = $(if $(filter 24,$(SYNTH_QUBITS)),$(SYNTH_BUILD_Q24),$(if $(filter 4,$(SYNTH_QUBITS)),$(SYNTH_BUILD_Q4)))
 
 synth-unit:
-	$(call krk_synth_recipe,$(UNIT))
+	$(call krk_synth_recipe,$(UNIT),$(synth_unit_size),$(synth_unit_work))
 
 # Time the netlist that is already in the work area of UNIT, a unit or a chip
 synth-timing:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
 	@[ -n "$(UNIT)" ] || { echo "FAIL synth-timing: name a module, as in UNIT=krk_qrs_top"; exit 1; }
-	$(call krk_timing_recipe,$(UNIT))
+	$(call krk_timing_recipe,$(UNIT),$(synth_unit_size),$(synth_unit_work))
 
 # Keep every module of a chip apart, so that abc maps each distinct module once
 # and alone. This bounds the run time and memory of a chip of millions of cells.
@@ -87,3 +95,9 @@ synth-full_q4:
 
 synth-drive_q4:
 	$(call krk_synth_recipe,krk_qrs_drive_top,KRK_BUILD=drive_q4 SYNTH_HIERARCHICAL=1,$(SYNTH_BUILD_Q4))
+
+synth-full_q24:
+	$(call krk_synth_recipe,krk_qrs_top,KRK_BUILD=full_q24 SYNTH_HIERARCHICAL=1,$(SYNTH_BUILD_Q24))
+
+synth-drive_q24:
+	$(call krk_synth_recipe,krk_qrs_drive_top,KRK_BUILD=drive_q24 SYNTH_HIERARCHICAL=1,$(SYNTH_BUILD_Q24))
