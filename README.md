@@ -49,12 +49,17 @@ time transfer) is not part of the release.
 | Drive-only chip | `krk_qrs_drive_top` | 16 | `rtl/krk_drive.f` |
 | Full chip, reduced | `krk_qrs_top` | 4 | `rtl/krk_full_q4.f` |
 | Drive-only chip, reduced | `krk_qrs_drive_top` | 4 | `rtl/krk_drive_q4.f` |
+| Full chip, 24 qubits | `krk_qrs_top` | 24 | `rtl/krk_full_q24.f` |
+| Drive-only chip, 24 qubits | `krk_qrs_drive_top` | 24 | `rtl/krk_drive_q24.f` |
 
 The define `KRK_QUBITS` sets the size (16 by default). The reduced builds have
 two feedlines, four channels and four sequencers, for gate-level runs and quick
-tests, and `make lint` and `make elab` cover them. The 24-qubit size stops at
-elaboration, because its readout takes two feedlines. The sizes and the
-behaviour of absent units are given in [doc/interface.rst](doc/interface.rst).
+tests. The 24-qubit chips have three feedlines, 24 readout channels and 24
+sequencers, a result bus of 52 slots and a shortest window of 72 cycles, and
+their drive-only chip takes its results from the 24-qubit full chip. Every
+unit of a channel or a sequencer is the same at every size. `make lint` and
+`make elab` cover all six builds. The sizes and the behaviour of absent units
+are given in [doc/interface.rst](doc/interface.rst).
 
 Every build uses one record, link and instruction format, version 2, with room
 for 32 qubits: 5-bit channel and sequencer indices (a 9-bit tag), 32-bit masks
