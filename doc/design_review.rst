@@ -560,13 +560,11 @@ specification, and the test or run that covers it. A test name is the name
 The 24-qubit chip
 -----------------
 
-The plan for the 24-qubit chip was reviewed once in the same way. The rows
-below are those whose fix has landed. The size select of the package gives
-the minimum window, and the tests of its row run at every size built (16 and
-4 qubits). The format of version 2 gives the link header its version. The
-other findings of that review (the record rate with one flooding channel, a
-short window inside a long one and two results of a channel in one packet)
-need the 24-qubit chip and are not in this table yet.
+The plan for the 24-qubit chip was reviewed once in the same way. The size
+select of the package gives the minimum window, the format of version 2 gives
+the link header its version, and the 24-qubit chips carry the other fixes.
+Tests named with ``_24`` run at 24 qubits, those with ``_reduced`` at four,
+and the others at sixteen.
 
 .. list-table::
    :header-rows: 1
@@ -600,3 +598,38 @@ need the 24-qubit chip and are not in this table yet.
        ``top_link_version_reduced`` (full chip, 4 qubits): version fields 0
        and 3 with good CRCs, the counter, the records, the waits' timeout and
        link_gap flags; ``link`` and ``link_reduced`` (receiver bench)
+   * - DR24-2
+     - Three periodic acquire chains of period 72 on every channel, or one
+       broken program flooding refused acquires, add refused results to the
+       0.67 per cycle of integrating windows and exceed one record per cycle.
+     - medium
+     - Refused and retired results stay paced per channel against record
+       path credits, and the round-robin of the record path serves each
+       channel's staged local record within ``N_CHANNELS`` picks, so a
+       flooding channel loses only its own records, counted.
+     - ``top_flood_refused_24`` and ``top_flood_refused``: one channel floods
+       refused acquires while every other channel runs windows of the minimum
+       length on both contexts; no result of the others is lost and every
+       loss is counted; ``local_picked_within_channels`` (record path
+       assertion)
+   * - DR24-4
+     - On one channel a 72-cycle window opened 200 cycles into a 1,024-cycle
+       window ends first, and its result waits about 750 cycles behind the
+       older result, so a wait on it can time out.
+     - medium
+     - No change. Results leave a channel in window order, and the
+       specification (Latency) says that the latency figures hold for a
+       window that ends after every older window of its channel.
+     - ``top_short_in_long_24`` and ``top_short_in_long``: results in window
+       order, the wait on the short window filled only after the long one's
+       result
+   * - DR24-5
+     - Twenty-four results of one cycle on overlapping windows could put two
+       results of a channel in one packet and lose one on its single remote
+       slot.
+     - medium
+     - Already fixed in the released design (SR-4): a second result of a
+       channel starts the next packet. At 24 qubits a packet takes the 16
+       lowest channels that have a result and the rest go in the next one.
+     - ``top_link_24_results_24``, ``top_link_packet_24``,
+       ``top_link_latency_24``, ``link_q24`` (transmitter bench)
