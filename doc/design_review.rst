@@ -585,19 +585,6 @@ and the others at sixteen.
        acquire follows it. Each top checks the minimum at elaboration.
      - ``integrator_min_windows``, ``integrator_min_windows_reduced``,
        ``top_min_windows``, ``top_min_windows_reduced``, ``make elab``
-   * - DR24-3
-     - A chip of the released format feeds a chip of the new format. Its
-       entries are misread with a good CRC (channel 3 serial 5 read as
-       channel 6), and a wait branches on another qubit's result with no flag.
-     - medium
-     - The link header carries the format version in bits 31:24. The receiver
-       drops a packet of another version whole after its CRC check, counts it
-       in ``RX_VERSION_ERROR_COUNT`` and writes an error record (cause 0x54),
-       so the waits it would have filled end by timeout with their flags.
-     - ``top_link_version`` (drive-only chip, 16 qubits),
-       ``top_link_version_reduced`` (full chip, 4 qubits): version fields 0
-       and 3 with good CRCs, the counter, the records, the waits' timeout and
-       link_gap flags; ``link`` and ``link_reduced`` (receiver bench)
    * - DR24-2
      - Three periodic acquire chains of period 72 on every channel, or one
        broken program flooding refused acquires, add refused results to the
@@ -612,6 +599,19 @@ and the others at sixteen.
        length on both contexts; no result of the others is lost and every
        loss is counted; ``local_picked_within_channels`` (record path
        assertion)
+   * - DR24-3
+     - A chip of the released format feeds a chip of the new format. Its
+       entries are misread with a good CRC (channel 3 serial 5 read as
+       channel 6), and a wait branches on another qubit's result with no flag.
+     - medium
+     - The link header carries the format version in bits 31:24. The receiver
+       drops a packet of another version whole after its CRC check, counts it
+       in ``RX_VERSION_ERROR_COUNT`` and writes an error record (cause 0x54),
+       so the waits it would have filled end by timeout with their flags.
+     - ``top_link_version`` (drive-only chip, 16 qubits),
+       ``top_link_version_reduced`` (full chip, 4 qubits): version fields 0
+       and 3 with good CRCs, the counter, the records, the waits' timeout and
+       link_gap flags; ``link`` and ``link_reduced`` (receiver bench)
    * - DR24-4
      - On one channel a 72-cycle window opened 200 cycles into a 1,024-cycle
        window ends first, and its result waits about 750 cycles behind the
