@@ -423,19 +423,24 @@ $(eval $(call krk_top_test,frozen_fair,frozen_fair,full,53))
 $(eval $(call krk_top_test,frozen_run_write,frozen_run_write,full,54))
 $(eval $(call krk_top_test,parity_remote,parity_remote,two,55))
 
+# The soaks run at 16 qubits, or at 24 with SOAK_QUBITS=24
+SOAK_QUBITS ?= 16
+SOAK_DIR := $(if $(filter 24,$(SOAK_QUBITS)),$(TOP_Q24_DIR),$(TOP_TB_DIR))
+SOAK_SUFFIX := $(if $(filter 24,$(SOAK_QUBITS)),_24)
+
 .PHONY: soak
-soak: $(TOP_TB_DIR)/krk_top_full
-	@rm -f $(BUILD)/tests/soak_long/result
-	@scripts/run-test.sh soak_long $(BUILD)/tests/soak_long $(or $(TIMEOUT_soak_long),7200) \
-	  $(TOP_TB_DIR)/krk_top_full +test=soak_long +seed=$(or $(SEED),45) +verilator+seed+$(or $(SEED),45) \
+soak: $(SOAK_DIR)/krk_top_full
+	@rm -f $(BUILD)/tests/soak_long$(SOAK_SUFFIX)/result
+	@scripts/run-test.sh soak_long$(SOAK_SUFFIX) $(BUILD)/tests/soak_long$(SOAK_SUFFIX) $(or $(TIMEOUT_soak_long$(SOAK_SUFFIX)),7200) \
+	  $(SOAK_DIR)/krk_top_full +test=soak_long +seed=$(or $(SEED),45) +verilator+seed+$(or $(SEED),45) \
 	  +verilator+rand+reset+2 +cycles=50000000
-	@scripts/test-summary.sh $(BUILD)/tests dv/known_issues.txt soak_long
+	@scripts/test-summary.sh $(BUILD)/tests dv/known_issues.txt soak_long$(SOAK_SUFFIX)
 
 # Two-chip robustness soak, long form, outside make test
 .PHONY: soak-two
-soak-two: $(TOP_TB_DIR)/krk_top_two
-	@rm -f $(BUILD)/tests/soak_two_long/result
-	@scripts/run-test.sh soak_two_long $(BUILD)/tests/soak_two_long $(or $(TIMEOUT_soak_two_long),7200) \
-	  $(TOP_TB_DIR)/krk_top_two +test=soak_two_long +seed=$(or $(SEED),48) +verilator+seed+$(or $(SEED),48) \
+soak-two: $(SOAK_DIR)/krk_top_two
+	@rm -f $(BUILD)/tests/soak_two_long$(SOAK_SUFFIX)/result
+	@scripts/run-test.sh soak_two_long$(SOAK_SUFFIX) $(BUILD)/tests/soak_two_long$(SOAK_SUFFIX) $(or $(TIMEOUT_soak_two_long$(SOAK_SUFFIX)),7200) \
+	  $(SOAK_DIR)/krk_top_two +test=soak_two_long +seed=$(or $(SEED),48) +verilator+seed+$(or $(SEED),48) \
 	  +verilator+rand+reset+2 +cycles=50000000
-	@scripts/test-summary.sh $(BUILD)/tests dv/known_issues.txt soak_two_long
+	@scripts/test-summary.sh $(BUILD)/tests dv/known_issues.txt soak_two_long$(SOAK_SUFFIX)
