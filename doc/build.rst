@@ -399,12 +399,20 @@ named constants of their own there and do not change with the size.
      - every ``top_*`` test
    * - 4 qubits (reduced)
      - ``build/top-tb-reduced``
-     - ``krk_top_full``
+     - ``krk_top_full``, ``krk_top_drive``
      - ``top_*_reduced``
+   * - 24 qubits
+     - ``build/top-tb-24``
+     - all three
+     - ``top_*_24``
 
-``make top-tb-reduced`` builds the reduced full chip. The 24-qubit chip does
-not build yet, because its readout takes two feedlines, and both tops stop
-its elaboration with that reason.
+``make top-tb-reduced`` builds the reduced chips and ``make top-tb-24`` the
+24-qubit ones. A test is registered at 24 qubits with ``krk_top_test_24``,
+which takes the arguments of ``krk_top_test``. ``make soak SOAK_QUBITS=24``
+and ``make soak-two SOAK_QUBITS=24`` run the long soaks on the 24-qubit
+chips, ``make synth-full_q24`` and ``make synth-drive_q24`` synthesize them
+in ``build/synth-q24/``, and ``make synth-unit UNIT=... SYNTH_QUBITS=24``
+synthesizes a unit at its 24-qubit parameters there.
 
 ``make top-tb`` builds all three. The generated evaluation code is compiled
 with ``TOP_TB_OPT_FAST`` (``-Os``) and the constructor and initialization code
