@@ -64,8 +64,9 @@ void LinkPeer::build() {
   // Pick up to 16 channels of the mask, going on after the last one sent
   uint32_t picked = 0;
   unsigned count = 0;
+  unsigned first = next_channel_;
   for (unsigned step = 0; step < kChannels && count < model::kLinkMaxResults; ++step) {
-    unsigned channel = (next_channel_ + step) % kChannels;
+    unsigned channel = (first + step) % kChannels;
     if (!((mask_ >> channel) & 1)) continue;
     picked |= 1u << channel;
     ++count;
