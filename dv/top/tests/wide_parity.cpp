@@ -5,7 +5,7 @@
 namespace krk::tests {
 namespace {
 
-constexpr unsigned kUpperCount = 8;
+constexpr unsigned kUpperCount = kChannels < 16 ? kChannels / 2 : 8;
 constexpr unsigned kUpper = kChannels - kUpperCount;
 constexpr uint32_t kUpperMask = ((1u << kUpperCount) - 1) << kUpper;
 constexpr unsigned kLead = 100;
