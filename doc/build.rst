@@ -822,9 +822,9 @@ compile, from the same expanded list. The reduced chips have the names of
 the full-size tops, so their netlists, models and logs go to folders with
 ``-q4`` in the name.
 
-The formats keep their released widths at every size, so a reduced chip has
-the ports of the full-size chip except for the trigger ports, which are
-``N_SEQUENCERS`` wide. ``make gls`` at four qubits links the netlist with the
+A reduced chip has the ports of the full-size chip except for the trigger
+ports, which are ``N_SEQUENCERS`` wide, since the format's widths do not change
+with the size. ``make gls`` at four qubits links the netlist with the
 harness objects and, for the drive-only chip, the RTL full chip of
 ``build/top-tb-reduced`` (see Top-level testbench), which ``make gls`` builds
 if they are missing. That testbench has no two-chip runner, so the drive-only
@@ -1022,32 +1022,30 @@ Every unit runs even when an earlier one fails, and the target closes with
 Results
 ~~~~~~~
 
-The runs at four qubits below were made on the RTL of this release with the
-netlists of the stock flow, on an 8-core machine with 24 GB that other jobs
-shared at a load average of up to 14. Each netlist was synthesized by the
-synthesis step of ``make gls`` and ``make gls-x`` (``gls-synth-TOP``), which
-stops before timing. The cell counts come from ``synth_stat.txt`` and include
-every instance of a kept module. Every Verilator run took its sequential
-cells from ``dv/gls/krk_asap7_seq_cells.v`` and built the hierarchical blocks
-of Hierarchical verilation, and their models were compiled with
-``TOP_TB_OPT_FAST=-O1`` on the command line, which compiles faster than the
-default ``-Os``. Memory is the peak resident size of the largest process.
+The runs at four qubits below were made on the RTL of format version 2, one
+after the other, on an 8-core machine with 24 GB that other jobs shared. Each
+netlist was synthesized by the synthesis step of ``make gls-x`` (``gls-synth-TOP``),
+which stops before timing, and ``make gls`` then used it as it was. The cell
+counts come from ``synth_stat.txt`` and include every instance of a kept
+module. Every Verilator run took its sequential cells from
+``dv/gls/krk_asap7_seq_cells.v`` (with the clock-edge reset of Sequential
+cells in Verilator) and built the hierarchical blocks of Hierarchical
+verilation, and the models were compiled with ``TOP_TB_OPT_FAST=-O1`` on the
+command line, which compiles faster than the default ``-Os``. Memory is the
+peak resident size of the largest process.
 
 .. list-table::
    :header-rows: 1
 
    * - Netlist at four qubits
      - Cells
-     - Verilog
      - Synthesis
    * - drive-only chip (``krk_qrs_drive_top``)
-     - 247,610
-     - 16.8 MB
-     - 498 s and 0.43 GB
+     - 250,955
+     - 511 s
    * - full chip (``krk_qrs_top``)
-     - 784,795
-     - 31.8 MB
-     - 846 s and 0.78 GB
+     - 788,011
+     - 856 s
 
 .. list-table::
    :header-rows: 1
@@ -1055,56 +1053,41 @@ default ``-Os``. Memory is the peak resident size of the largest process.
    * - Command
      - Result
      - Time and peak memory
-   * - ``make gls GLS_SCOPE=chip GLS_QUBITS=4``, with the flop model before
-       its clock-edge reset (see Sequential cells in Verilator)
-     - ``active_reset`` fails with 3 errors in 5,205 cycles. The 6 triggers
-       matched, but ``RESULT_COUNT`` of channel 0 read one more than expected
-       at both checks, and the IQ of the first record was off by
-       (1682, 1241). Run again with other Verilator seeds of the initial
-       state, the model passed on seeds 1, 2, 3, 5 and 6 and failed on seeds
-       4 and 13 from cycle 6, with triggers, AXI responses and counters of a
-       chip that was never reset. The RTL full chip at four qubits passes on
-       seeds 4, 12 and 13
-     - first process 44 s and 3.6 GB, blocks and chip 1,146 s and 4.1 GB,
-       C++ compile 570 s with two jobs, test 14 s, 1,774 s in all
-   * - ``make gls GLS_SCOPE=chip GLS_QUBITS=4 GLS_CHIP=drive``, with the
-       flop model of this release
-     - ``link_loss`` passes as above, and again with Verilator seeds 4 and
-       13 to 17 of the initial state
-     - first process 42 s and 1.47 GB, blocks and chip 557 s and 1.17 GB,
-       C++ compile 450 s with two jobs, test 14 s, 1,070 s in all
-   * - ``make gls GLS_SCOPE=chip GLS_QUBITS=4``, with the flop model of this
-       release
-     - not finished. It was stopped in the verilation of its last blocks to
-       keep within the time of this change, so whether the full chip passes
-       with the corrected flop model is not known
-     - first process and 13 of the 14 blocks in 20 minutes, with other
-       jobs on the machine
-   * - ``make gls GLS_SCOPE=chip GLS_QUBITS=4 GLS_CHIP=drive``, with the
-       flop model before its clock-edge reset
-     - ``link_loss`` passes, 9,236 cycles, with an RTL full chip at four
-       qubits. The drive-only chip received 11 packets, counted one gap and
-       matched its 3 triggers, the lost round took the timeout default with
-       the ``link_gap`` flag, and the full chip matched its 12 triggers.
-       Run again with Verilator seeds 13 to 17 of the initial state, the
-       model failed on seeds 14 and 17
-     - first process 19 s and 1.47 GB, blocks and chip 290 s and 1.17 GB,
-       C++ compile 351 s with one job, test 4.9 s, 670 s in all with the
-       netlist and the reduced testbench already built
+   * - ``make gls GLS_SCOPE=chip GLS_QUBITS=4``
+     - ``active_reset`` passes, 5,208 cycles, 6 triggers matched and none
+       late, 4 records on the ring, all as the reference model expects
+     - first process 56 s and 3.7 GB, blocks and chip 1,206 s and 4.1 GB,
+       C++ compile 660 s with two jobs, test 17 s, 1,939 s in all
+   * - ``make gls GLS_SCOPE=chip GLS_QUBITS=4 GLS_CHIP=drive``
+     - ``link_loss`` passes with an RTL full chip at four qubits, 9,255
+       cycles. The drive-only chip received 11 packets and matched its 3
+       triggers, the lost round took the timeout default with the
+       ``link_gap`` flag, and the full chip sent and checked 12 packets
+     - first process 21 s and 1.5 GB, blocks and chip 286 s and 1.2 GB, C++
+       compile 172 s with two jobs, test 6 s, 595 s in all
    * - ``make gls-x GLS_QUBITS=4``
      - passes: every control output is known from the first reset cycle and
        for the 200 cycles after reset. ``s_axil_rdata_o`` and
        ``m_axi_wdata_o`` stay unknown, since no read or write was made
-     - Icarus compile 82 s and 7.7 GB, run 121 s and 3.1 GB
+     - Icarus compile 106 s and 7.7 GB, run 156 s and 3.1 GB
    * - ``make gls-x GLS_QUBITS=4 GLS_CHIP=drive``
      - passes, with the same notes as the full chip
-     - Icarus compile 32 s and 2.6 GB, run 52 s and 1.0 GB
-   * - ``make gls-x GLS_QUBITS=4 GLS_X_ARGS=+reset_cycles=0``
-     - fails as it must, with 2,202 unknown control values in the 200 cycles
-     - run 147 s and 3.1 GB
-   * - ``make gls-x GLS_QUBITS=4 GLS_CHIP=drive GLS_X_ARGS=+reset_cycles=0``
-     - fails as it must, with 1,802 unknown control values in the 200 cycles
-     - run 45 s and 1.0 GB
+     - Icarus compile 29 s and 2.6 GB, run 58 s and 1.0 GB
+
+On the RTL before format version 2, with the flop model before its clock-edge
+reset, the drive-only chip passed as above on most seeds of the initial state
+and failed on seeds 14 and 17, and the full chip failed ``active_reset`` on
+seeds 4 and 13 from cycle 6 like a chip that was never reset, because
+Verilator never saw a reset edge on the flops held in reset from the first
+evaluation. The runs of ``GLS_X_ARGS=+reset_cycles=0``, which must fail, were
+made there: 2,202 and 1,802 unknown control values in the 200 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Result
+     - Time and peak memory
    * - ``make gls-compare``
      - passes at 16 qubits, 20,000 cycles and 9,965 results with every output
        bit equal, on a discriminator netlist read from the expanded file
@@ -1119,15 +1102,14 @@ compile here it would need about 30 GB, more than the machine has.
 
 The following were not run at four qubits:
 
-- ``make gls GLS_SCOPE=chip GLS_QUBITS=4`` to its end with the corrected
-  flop model (see above). Its run with the earlier model took 1,774 s.
 - ``make synth-full_q4`` and ``make synth-drive_q4``, so the reduced chips
   have not been timed.
 - ``make gls`` and ``make gls-x-units`` with ``GLS_QUBITS=4`` and unit
   netlists, which the whole chip netlists make unnecessary at this size.
 
 The runs at 16 qubits below, apart from ``make gls-compare`` above, were not
-repeated. They were made on the RTL before this release's last three
+repeated on the RTL of format version 2. They were made on the RTL before the
+release's last three
 changes (the timeline's own retire, the trigger queue's port identifier and
 the reset of the capture start time), with the netlists of the stock flow,
 on an 8-core machine with 24 GB that three layout runs of up to 11 GB each, a

@@ -288,9 +288,11 @@ probe or by reading.
   run as doc/build.rst (Gate-level simulation) gives: the drive-only chip
   netlist (250,955 cells) passes `link_loss` in Verilator, 9,255 cycles with
   11 packets received and the lost round flagged
-  (`make gls GLS_SCOPE=chip GLS_QUBITS=4 GLS_CHIP=drive`), and the X check in
-  Icarus (`make gls-x GLS_QUBITS=4 GLS_CHIP=drive`). The full chip netlist's
-  runs are described there.
+  (`make gls GLS_SCOPE=chip GLS_QUBITS=4 GLS_CHIP=drive`), the full chip
+  netlist (788,011 cells) passes `active_reset`, 5,208 cycles with 6 triggers
+  matched (`make gls GLS_SCOPE=chip GLS_QUBITS=4`), and both pass the X check
+  in Icarus (`make gls-x GLS_QUBITS=4`, `make gls-x GLS_QUBITS=4
+  GLS_CHIP=drive`).
 - Verilator 5.052 simulates the sequential primitives of the ASAP7 cell models
   out of order (a value can pass two flops at one edge), so the Verilator
   gate-level runs use the flop and latch models of `dv/gls`, which follow the
