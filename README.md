@@ -181,6 +181,8 @@ earlier RTL it was measured on.
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (198,245 cells), the 16 discriminator (14,839 cells each) and the timebase (6,284 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's, on the RTL with the DMA engine's turn for buffered records behind an overflow record, 5,208 cycles and 6 triggers matched | `make gls` |
 | Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (7,576 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip, on the RTL with the DMA engine's turn for buffered records behind an overflow record, 9,236 cycles with 11 packets received and the lost one flagged | `make gls GLS_CHIP=drive` |
+| Whole chip netlists at four qubits in Verilator | passes | on the format-2 RTL: the full chip netlist (788,011 cells) passes `active_reset`, 5,208 cycles and 6 triggers matched, and the drive-only chip netlist (250,955 cells) passes `link_loss` beside an RTL full chip, 9,255 cycles with 11 packets and the lost round flagged | `make gls GLS_SCOPE=chip GLS_QUBITS=4`, `make gls GLS_SCOPE=chip GLS_QUBITS=4 GLS_CHIP=drive` |
+| Whole chip netlists at four qubits from X in Icarus | every control output known after reset | both chips of the format-2 RTL: known from the first reset cycle and for 200 cycles after it; the full chip took 7.7 GB to compile | `make gls-x GLS_QUBITS=4`, `make gls-x GLS_QUBITS=4 GLS_CHIP=drive` |
 | Discriminator netlist beside its RTL | every output bit equal | 20,000 cycles and 9,965 results, every bit equal | `make gls-compare` |
 | Drive-only chip netlist from X in Icarus | every control output known after reset | on the netlist (980,969 cells) of the RTL before the DMA engine's turn for buffered records behind an overflow record: known from the first reset cycle and for 200 cycles after it. Icarus took 9.9 GB to compile and 4.0 GB to run | `make gls-x GLS_CHIP=drive` |
 | Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator (37,483 cells and its macro), discriminator, ingress, capture and readout registers: every control output known from the first reset cycle, the capture buffer again on its present RTL (`make gls-x-unit-krk_capture`); the NCO and mixer bank (801,141 cells) passed in an earlier run, and its RTL has not changed since | `make gls-x-units` |
