@@ -95,7 +95,7 @@ KRK_TEST(latency, true) {
   align(tb);
 
   run(tb, 0x0001, "one channel");
-  run(tb, kSequencerMask, "sixteen channels");
+  run(tb, kSequencerMask, "every channel");
 
   for (unsigned channel = 0; channel < kChannels; ++channel) {
     check_last_result(tb, channel, "latency");
