@@ -82,6 +82,31 @@ sequencers, their trigger queues, the router, the link receiver, the record
 path with the result DMA and the host interface, and no readout path, link
 transmitter or capture buffer.
 
+## The 24-qubit chip
+
+The 24-qubit full chip has three feedlines, 24 readout channels with their
+integrators and discriminators, 24 sequencers and the link in both
+directions, and its drive-only chip has 24 sequencers and the link receiver.
+They come from the same source tree as the 16-qubit chips, with the lists
+`rtl/krk_full_q24.f` and `rtl/krk_drive_q24.f`. Every unit of a channel or a
+sequencer is unchanged. The result bus has 24 local, 24 remote and 4 parity
+slots with the same latency of 2 cycles, the barrier takes the largest of 24
+cursors, the error collector has 104 sources, and a link packet takes the 16
+lowest channels that have a result, so the results of 24 windows that end in
+one cycle go in two packets. The shortest window is 72 cycles, which keeps
+the local record rate at two thirds of a record per cycle. The record path
+keeps ten staged records per channel. A pool shared between channels would
+need nine places per channel to keep the rule that a window result always
+finds room, so it was not built.
+
+| Figure at 24 qubits | Target | Measured | Measured by |
+|---|---|---|---|
+| Last sample to conditional trigger, one and 24 channels | at most 32 cycles | a predicated `PLAY` at L + 26 and a `BRANCH` then `PLAY` at L + 29 fire on time; path 22 cycles, 10 cycles of margin | `make test-top_latency_24` |
+| Across the link, 24 results of one cycle | at most 32 cycles more, 64 in all | packets of 16 and 8 results, the second header at L + 27 and its trailer at L + 32; a predicated `PLAY` at L + 46 and a `BRANCH` then `PLAY` at L + 49 fire on time for the second packet; path 29 cycles for one result, 42 for 24 and 56 for 48 in four packets | `make test-top_link_24_results_24`, `make test-top_link_latency_24` |
+| Local results at the peak rate, 24 channels, both contexts, 72-cycle windows, with a link peer | no local result lost while the ring has space | all 2,304 local results on the ring | `make test-top_record_rate_24` |
+| One channel flooding refused acquires beside 23 channels at the full rate | no record of the 23 lost, the flooding channel's losses counted | all 1,104 results of the other channels on the ring in window order; the flooding channel's 16 refused results on the ring, its 1,920 late acquires counted | `make test-top_flood_refused_24` |
+| Short window ending inside a long one | results in window order | the wait on the short window filled only after the long window's result | `make test-top_short_in_long_24` |
+
 ## Running
 
 ```
