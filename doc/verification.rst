@@ -32,16 +32,21 @@ Testbenches
        ``host``, ``error_collector``, ``integrator``, ``integrator_booking``,
        ``integrator_random``, ``integrator_min_windows``,
        ``integrator_min_windows_reduced``, ``link``, ``link_reduced``,
-       ``host_drive``, ``host_q4``, ``router_random``,
+       ``link_q24``, ``barrier_q24``, ``host_drive``, ``host_q4``,
+       ``host_q24``, ``host_drive_q24``, ``error_collector_q24``,
+       ``dma_directed_q24``, ``dma_random_q24``, ``router_random``,
+       ``router_random_q24``,
        ``sequencer_full``, ``sequencer_drive``, ``timebase``
      - a model class in the testbench, and for the event queue and the router
        the checkers that the proofs also use
    * - Unit, C++
-     - ``ingress``, ``nco_mixer``, ``nco_sfdr``
+     - ``ingress``, ``ingress_q24``, ``nco_mixer``, ``nco_mixer_q24``,
+       ``nco_sfdr``
      - bit-exact C++ models, and a NumPy FFT for the SFDR
    * - Top level, one chip
-     - every ``top_*`` test on ``krk_top_full`` or ``krk_top_drive``, and the
-       ``top_*_reduced`` tests on the full or drive-only chip at 4 qubits
+     - every ``top_*`` test on ``krk_top_full`` or ``krk_top_drive``, the
+       ``top_*_reduced`` tests on the full or drive-only chip at 4 qubits, and
+       the ``top_*_24`` tests on the chips of 24 qubits
      - the reference model and the scoreboard
    * - Top level, two chips
      - ``top_two_chip_sync`` and every ``top_link_*`` and ``top_soak_two``
@@ -555,6 +560,53 @@ Record path, result DMA and capture
      - none
    * - The capture windows answer DECERR in the drive-only build
      - ``top_capture_drive``
+     - none
+
+The 24-qubit chips
+~~~~~~~~~~~~~~~~~~
+
+The tests below run at 24 qubits beside the whole suite at sixteen. The
+size-generic tests of the set (``top_latency_24``, ``top_active_reset_24``,
+``top_record_rate_24``, ``top_chip_reset_traffic_24``, ``top_min_windows_24``,
+``top_version_register_24``, ``top_absent_windows_24``,
+``top_link_latency_24``, ``top_link_packet_24``, ``top_link_loss_24``,
+``top_parity_remote_24``) check at 24 what they check at sixteen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule
+     - Tests
+     - Cover points
+   * - Every channel integrating at once, to a predicated ``PLAY`` and to a
+       ``BRANCH`` then ``PLAY``, within 32 cycles of the last sample
+     - ``top_latency_24``
+     - none
+   * - A packet takes the 16 lowest channels that have a result, the others
+       go in the next one, and the second packet of 24 results meets the
+       Latency figures across the link
+     - ``top_link_24_results_24``, ``top_link_latency_24``,
+       ``top_link_24_results``, ``link_q24``
+     - ``tx_full_packet``
+   * - One channel flooding refused acquires loses only its own records,
+       counted, while the others run minimum windows at the full rate
+     - ``top_flood_refused_24``, ``top_flood_refused``
+     - none
+   * - A short window inside a long one on one channel: results in window
+       order, the wait on the short one filled after the long one's result
+     - ``top_short_in_long_24``, ``top_short_in_long``
+     - none
+   * - Parity and waits on channels 16 to 23, local and remote
+     - ``top_wide_parity_24``, ``top_parity_remote_24``
+     - none
+   * - A barrier of 24 sequencers leaves at the largest cursor, and breaks on
+       a member never started
+     - ``top_wide_barrier_24``, ``barrier_q24``
+     - ``barrier_released``, ``error_barrier_broken``
+   * - The third feedline through ingress, the NCO select of three (a write
+       of 3 keeps the select) and the raw capture (source 3 gives zeros)
+     - ``top_third_feedline_24``, ``nco_mixer_q24``, ``ingress_q24``
      - none
 
 Robustness and accuracy
