@@ -283,6 +283,13 @@ average, or when refused and retired results sent ahead of windows exceed on
 average the record rate that the slave leaves spare. No finite staging absorbs
 either, so the host must keep up.
 
+At 24 qubits a link packet carries 16 results, so a result of a channel above
+the sixteen lowest can wait up to 30 cycles for its packet. Refused and
+retired results, which the integrator paces at ten cycles, can then overflow
+a channel's transmit queue of two while more than 16 channels send. Such a
+result is dropped, counted and reported, and the receiver's waits see the
+gap.
+
 ## Known issues
 
 Each line is a target not yet met or run, or a weakness found by a test, a
