@@ -106,6 +106,9 @@ finds room, so it was not built.
 | Local results at the peak rate, 24 channels, both contexts, 72-cycle windows, with a link peer | no local result lost while the ring has space | all 2,304 local results on the ring | `make test-top_record_rate_24` |
 | One channel flooding refused acquires beside 23 channels at the full rate | no record of the 23 lost, the flooding channel's losses counted | all 1,104 results of the other channels on the ring in window order; the flooding channel's 16 refused results on the ring, its 1,920 late acquires counted | `make test-top_flood_refused_24` |
 | Short window ending inside a long one | results in window order | the wait on the short window filled only after the long window's result | `make test-top_short_in_long_24` |
+| Full chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | 4,665,338 cells, 959,317.1 um² with macros; worst setup slack -369.3 ps over 3,872 endpoints, all from the router's timestamp copy (its load bit) into the router's kept results | `make synth-full_q24` |
+| Drive-only chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | 1,567,050 cells, 526,463.9 um² with macros; worst setup slack -61.1 ps over 238 endpoints, on the same path | `make synth-drive_q24` |
+| Units at 24 qubits, slow corner before placement | no negative slack at 3.0 ns | link transmitter 13,219 cells and 769.4 ps, barrier 36,895 cells and 1,261.7 ps, error collector of 104 sources 38,734 cells and 1,083.3 ps, wait unit of 52 bus slots 11,889 cells and 1,200.1 ps | `make synth-unit UNIT=... SYNTH_QUBITS=24` |
 
 ## Running
 
@@ -384,6 +387,21 @@ probe or by reading.
   issue is known.
 - The clock gates that doc/synthesis.rst (Area) measured for the error
   collector, the readout registers and the record path are not in the RTL.
+- At 24 qubits the full and drive-only chips miss timing before placement, by
+  369.3 ps and 61.1 ps at the slow corner (`make synth-full_q24`,
+  `make synth-drive_q24`). Every failing endpoint is a kept result in the
+  router, reached from the load bit of the router's timestamp copy, whose
+  fanout grows with the 52 bus slots and the 24 wait units. Giving the router
+  several identical timestamp copies, each for one share of the kept results,
+  keeps the behaviour and divides that fanout. It was written and passes the
+  router bench, its proof and the router's top-level tests, but it was not
+  landed, because its chip synthesis had not finished. The 16-qubit chips are
+  not affected by this path in their own synthesis.
+- Layout at 24 qubits was not run. The units whose parameters differ at 24
+  qubits (wait unit, parity unit, barrier, the router at its reduced size,
+  record path, error collector, register blocks, host, link transmitter and
+  receiver, NCO channel) have been laid out only at sixteen.
+- `make soak-two SOAK_QUBITS=24` was not run.
 - CI was not measured on two cores on this tree. It took 69 min 9 s there on
   the tree before this release's last tests, proofs and size select, and
   `make mutants` takes most of it.
