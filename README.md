@@ -395,8 +395,9 @@ probe or by reading.
   several identical timestamp copies, each for one share of the kept results,
   keeps the behaviour and divides that fanout. It was written and passes the
   router bench, its proof and the router's top-level tests, but it was not
-  landed, because its chip synthesis had not finished. The 16-qubit chips are
-  not affected by this path in their own synthesis.
+  landed, because its chip synthesis had not finished. The 16-qubit chips met
+  timing on every path in their last synthesis, on the release RTL, and were
+  not synthesized again on the present RTL.
 - Layout at 24 qubits was not run. The units whose parameters differ at 24
   qubits (wait unit, parity unit, barrier, the router at its reduced size,
   record path, error collector, register blocks, host, link transmitter and
