@@ -675,6 +675,65 @@ failing model input counts once however many flops it reaches. The cell
 counts of that run also predate the smaller event queue and the shared delay
 line of the integrators (see Area).
 
+The 24-qubit chips
+------------------
+
+``make synth-full_q24`` and ``make synth-drive_q24`` synthesize the chips of
+``rtl/krk_full_q24.f`` and ``rtl/krk_drive_q24.f`` in ``build/synth-q24/``
+with the settings of the 16-qubit chips, and time them the same way. The runs
+shared the machine with a CI run on two cores, test runs and unit syntheses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chip
+     - Cells
+     - Area (um², macros included)
+     - Worst setup slack at WC
+     - Synthesis and timing
+   * - full chip, 24 qubits
+     - 4,665,338
+     - 959,317.1 (98 ``fakeram7_2048x39``, 24 ``fakeram_256x128``, 3
+       ``fakeregfile_128x64``)
+     - -369.3 ps, 3,872 endpoints failing
+     - 2,104 s and 458 s
+   * - drive-only chip, 24 qubits
+     - 1,567,050
+     - 526,463.9 (96 ``fakeram7_2048x39``, 3 ``fakeregfile_128x64``)
+     - -61.1 ps, 238 endpoints failing
+     - 1,330 s and 324 s
+
+Every failing endpoint of both chips is a kept result in the router
+(``u_control.u_router``), reached from the load bit of the router's timestamp
+copy (``u_control.u_router_time``). At 24 qubits that bit drives the valid
+bits and load counts of 52 kept results and the epochs of 24 wait units. The
+units alone meet timing at 24 qubits (``make synth-unit UNIT=...
+SYNTH_QUBITS=24``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit at 24 qubits
+     - Cells
+     - Worst setup slack at WC
+     - Flop to flop
+   * - ``krk_link_tx``
+     - 13,219
+     - 769.4 ps
+     - 1,415.7 ps
+   * - ``krk_barrier``
+     - 36,895
+     - 1,261.7 ps
+     - 2,029.3 ps
+   * - ``krk_error_collector`` (104 sources)
+     - 38,734
+     - 1,083.3 ps
+     - 1,112.7 ps
+   * - ``krk_wait_unit`` (52 bus slots)
+     - 11,889
+     - 1,200.1 ps
+     - 1,902.9 ps
+
 Area
 ----
 
