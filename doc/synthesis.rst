@@ -708,7 +708,9 @@ Every failing endpoint of both chips is a kept result in the router
 copy (``u_control.u_router_time``). At 24 qubits that bit drives the valid
 bits and load counts of 52 kept results and the epochs of 24 wait units. The
 units alone meet timing at 24 qubits (``make synth-unit UNIT=...
-SYNTH_QUBITS=24``):
+SYNTH_QUBITS=24``; the error collector and the wait unit were run before that
+option existed, with ``KRK_QUBITS=24`` added to the flow's defines on the
+command line, which reads the same sources):
 
 .. list-table::
    :header-rows: 1
