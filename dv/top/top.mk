@@ -391,6 +391,7 @@ $(eval $(call krk_top_test_24,third_feedline,third_feedline,full,97))
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it
 $(eval $(call krk_top_test,soak,soak,full,44))
+$(eval $(call krk_top_test_24,soak,soak,full,44))
 $(eval $(call krk_top_test,soak_frozen_pair,soak_frozen_pair,full,46))
 $(eval $(call krk_top_test,soak_two,soak_two,two,47))
 $(eval $(call krk_top_test,frozen_short,frozen_short,full,52))

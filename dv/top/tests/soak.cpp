@@ -124,12 +124,12 @@ void run_soak(Harness& tb, const SoakConfig& config) {
   uint64_t budget = uint64_t{config.rounds} * kRoundCycles * 2 + 20000;
   tb.set_watchdog(budget + 200000);
 
-  // Readout on every channel, frozen-lane detection on both feedlines
+  // Readout on every channel, frozen-lane detection on every feedline
   for (unsigned channel = 0; channel < kChannels; ++channel) {
     setup_readout(tb, channel, kAmplitude);
     tb.qubits.set_state(channel, tb.rng()() & 1);
   }
-  for (unsigned f = 0; f < 2; ++f) tb.write(krk_ingress_reg(f, KRK_IN_FROZEN_RUN), config.feedline.frozen_run);
+  for (unsigned f = 0; f < kFeedlines; ++f) tb.write(krk_ingress_reg(f, KRK_IN_FROZEN_RUN), config.feedline.frozen_run);
 
   // Programs, and broken instructions in a few sequencers
   std::vector<unsigned> order(kSequencers);
@@ -231,7 +231,7 @@ void run_soak(Harness& tb, const SoakConfig& config) {
     tb.check(value == tb.model.timebase_counter(offset), "timebase register 0x%03x reads %u, expected %u", offset,
              value, tb.model.timebase_counter(offset));
   }
-  for (unsigned f = 0; f < 2; ++f) {
+  for (unsigned f = 0; f < kFeedlines; ++f) {
     uint32_t frozen = tb.read(krk_ingress_reg(f, KRK_IN_FROZEN_COUNT));
     tb.check(frozen == tb.model.ingress_counter(f, KRK_IN_FROZEN_COUNT), "feedline %u: FROZEN_COUNT %u, expected %u", f,
              frozen, tb.model.ingress_counter(f, KRK_IN_FROZEN_COUNT));
