@@ -616,7 +616,8 @@ The short soaks (``top_soak``, ``top_soak_frozen_pair`` and ``top_soak_two``)
 run in ``make test``, and ``make soak`` and ``make soak-two`` run the long ones.
 They inject saturation bursts, frozen lanes, invalid gaps, glitched, early and
 late syncs, link loss and bit flips and three broken instruction streams, and
-count hangs and unflagged results. The accuracy tests hold integrated IQ and
+count hangs and unflagged results. ``top_soak_24`` runs the short single-chip
+soak on the 24-qubit chip, with faults on all three feedlines. The accuracy tests hold integrated IQ and
 states to the float64 model. Their targets and results are in the README.
 
 Corner cases
