@@ -46,7 +46,7 @@ void LinkChannel::inject(const std::vector<LinkSignals>& words) {
   for (const LinkSignals& word : words) push(cycle_ + delay_, word, -1, 0);
 }
 
-void LinkChannel::inject_packet(const std::vector<uint64_t>& words) {
+std::vector<LinkSignals> packet_signals(const std::vector<uint64_t>& words) {
   std::vector<LinkSignals> signals;
   for (size_t n = 0; n < words.size(); ++n) {
     LinkSignals word;
@@ -55,8 +55,10 @@ void LinkChannel::inject_packet(const std::vector<uint64_t>& words) {
     word.rx_data = words[n];
     signals.push_back(word);
   }
-  inject(signals);
+  return signals;
 }
+
+void LinkChannel::inject_packet(const std::vector<uint64_t>& words) { inject(packet_signals(words)); }
 
 LinkSignals LinkChannel::step(uint64_t cycle, const LinkSignals& tx) {
   cycle_ = cycle;

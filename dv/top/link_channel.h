@@ -39,6 +39,9 @@ struct ChannelPacket {
 // Carries the full chip's transmit words to the drive-only chip's receive
 // port after a fixed delay. Faults are drawn per packet from the seeded
 // probabilities, and a fault named for a packet index replaces the draw.
+// Port words of one packet, sop on its first
+std::vector<LinkSignals> packet_signals(const std::vector<uint64_t>& words);
+
 class LinkChannel {
  public:
   void seed(uint64_t seed) { rng_.seed(seed); }

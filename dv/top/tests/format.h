@@ -78,15 +78,7 @@ inline std::vector<uint64_t> link_words(uint16_t sequence, unsigned version, con
 
 // Queues a packet at the chip's receive port from the next cycle on
 inline void send_link_words(Harness& tb, const std::vector<uint64_t>& words) {
-  std::vector<LinkSignals> signals;
-  for (size_t n = 0; n < words.size(); ++n) {
-    LinkSignals word;
-    word.rx_valid = true;
-    word.rx_sop = n == 0;
-    word.rx_data = words[n];
-    signals.push_back(word);
-  }
-  tb.link.send(signals);
+  tb.link.send(packet_signals(words));
 }
 
 // Runs the chip until its timestamp reaches ts

@@ -73,15 +73,7 @@ KRK_TEST(link_rx_drops, false) {
     entry.open_low = static_cast<unsigned>(tb.ts() - 100) & model::kLinkTimeMask;
     std::vector<uint64_t> words = model::link_packet(packet.sequence, {entry}, packet.drops);
     if (packet.corrupt) words.back() ^= 1;
-    std::vector<LinkSignals> signals;
-    for (size_t n = 0; n < words.size(); ++n) {
-      LinkSignals word;
-      word.rx_valid = true;
-      word.rx_sop = n == 0;
-      word.rx_data = words[n];
-      signals.push_back(word);
-    }
-    tb.link.send(signals);
+    tb.link.send(packet_signals(words));
     tb.progress("packet %u: %s", packet.sequence, packet.name);
   }
   run_until_stopped(tb, ring, 0x1, 4000);
