@@ -128,17 +128,7 @@ inline void expect_remote_records(Harness& tb, uint32_t enabled) {
   }
   for (const model::RemoteRelease& release : tb.model.remote_releases()) {
     if (((enabled >> release.channel) & 1) == 0) continue;
-    model::Result result;
-    result.channel = release.channel;
-    result.serial = release.serial;
-    result.state = release.state;
-    result.flags = release.flags;
-    result.epoch = release.epoch;
-    result.open_time = release.open_cycle;
-    result.cycle = release.cycle;
-    result.cycle_last = release.cycle;
-    result.iq_checked = false;
-    ring->expect_remote(result);
+    ring->expect_remote(remote_record(release));
   }
 }
 

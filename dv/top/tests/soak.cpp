@@ -200,7 +200,7 @@ void run_soak(Harness& tb, const SoakConfig& config) {
     }
     tb.tick(SyncStorm::kStep);
     sync.step();
-    if (tb.rng()() % 24 == 0) tb.qubits.set_state(static_cast<unsigned>(tb.rng()() % 16), 1);
+    if (tb.rng()() % 24 == 0) tb.qubits.set_state(static_cast<unsigned>(tb.rng()() % kChannels), 1);
     audit.take();
     if (tb.cycle() >= next_report) {
       next_report += 20000;

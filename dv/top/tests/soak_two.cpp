@@ -197,7 +197,7 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
     setup_readout(full, c, kAmplitude);
     full.qubits.set_state(c, full.rng()() & 1);
   }
-  for (unsigned f = 0; f < 2; ++f) full.write(krk_ingress_reg(f, KRK_IN_FROZEN_RUN), kFrozenRun);
+  for (unsigned f = 0; f < kFeedlines; ++f) full.write(krk_ingress_reg(f, KRK_IN_FROZEN_RUN), kFrozenRun);
 
   // Programs and broken instruction streams on both chips
   std::array<uint32_t, 2> broken{};
@@ -239,18 +239,7 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
   auto expect_remote = [&] {
     const std::vector<model::RemoteRelease>& released = drive.model.remote_releases();
     for (; releases < released.size(); ++releases) {
-      const model::RemoteRelease& release = released[releases];
-      model::Result result;
-      result.channel = release.channel;
-      result.serial = release.serial;
-      result.state = release.state;
-      result.flags = release.flags;
-      result.epoch = release.epoch;
-      result.open_time = release.open_cycle;
-      result.cycle = release.cycle;
-      result.cycle_last = release.cycle;
-      result.iq_checked = false;
-      drive_ring.expect_remote(result);
+      drive_ring.expect_remote(remote_record(released[releases]));
     }
   };
 
@@ -293,7 +282,7 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
     drive_ring.run(SyncStorm::kStep / 2);
     expect_remote();
     storm.step();
-    if (full.rng()() % 24 == 0) full.qubits.set_state(static_cast<unsigned>(full.rng()() % 16), 1);
+    if (full.rng()() % 24 == 0) full.qubits.set_state(static_cast<unsigned>(full.rng()() % kChannels), 1);
     for (const AuditedResult& audited : audit.take()) {
       rounds[audited.result.channel].push_back(Round{audited.result, audited.owed});
     }
@@ -360,7 +349,7 @@ void run_soak_two(Harness& full, const SoakTwoConfig& config) {
     check_result_count(full, c);
     check_last_result(full, c, "soak");
   }
-  for (unsigned f = 0; f < 2; ++f) {
+  for (unsigned f = 0; f < kFeedlines; ++f) {
     uint32_t frozen = full.read(krk_ingress_reg(f, KRK_IN_FROZEN_COUNT));
     uint32_t expected = full.model.ingress_counter(f, KRK_IN_FROZEN_COUNT);
     full.check(frozen == expected, "feedline %u: FROZEN_COUNT %u, expected %u", f, frozen, expected);

@@ -47,6 +47,21 @@ inline unsigned link_on_time(unsigned channel, bool branch) {
   return channel < model::kLinkMaxResults ? first_packet : first_packet + 6;
 }
 
+// Remote record that a released result of the model's receiver writes
+inline model::Result remote_record(const model::RemoteRelease& release) {
+  model::Result result;
+  result.channel = release.channel;
+  result.serial = release.serial;
+  result.state = release.state;
+  result.flags = release.flags;
+  result.epoch = release.epoch;
+  result.open_time = release.open_cycle;
+  result.cycle = release.cycle;
+  result.cycle_last = release.cycle;
+  result.iq_checked = false;
+  return result;
+}
+
 // Result word that a WAIT writes for a remote result
 inline uint32_t remote_word(unsigned state, uint32_t flags = 0) {
   return state | ((flags | FLAG_REMOTE) << 2);
