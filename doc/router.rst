@@ -63,6 +63,30 @@ status) and 1,902.9 ps between flops, at the 3.0 ns clock:
    * - slot shows filled
      - *a* + 1
 
+The router takes the timestamp on four ports, and ``krk_control`` drives each
+from a copy of its own (``krk_time_copy``). Every copy is loaded from the
+timebase's next value, so the four ports carry the same time in every cycle,
+and the assertion ``time_copies_agree`` checks this. Each port drives one share
+of the load bit's fanout:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Drives
+   * - ``local_time_i``
+     - kept local results, their load counts and the register view
+   * - ``remote_time_i``
+     - kept remote results and their load counts
+   * - ``parity_time_i``
+     - kept parity results, and the load and epoch of the parity units
+   * - ``wait_time_i``
+     - the hidden flags and the epoch of the wait units
+
+A single copy drove every kept result, and at 24 qubits that load bit missed
+the clock by 61.1 ps in the drive-only chip. If you instantiate the router
+alone, connect the same time to all four ports.
+
 Kept results
 ------------
 

@@ -12,7 +12,10 @@ module krk_router
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
-    input  time_info_t                       time_i,
+    input  time_info_t                       local_time_i,
+    input  time_info_t                       remote_time_i,
+    input  time_info_t                       parity_time_i,
+    input  time_info_t                       wait_time_i,
     input  result_t                          local_i               [  NumChannels],
     input  result_t                          remote_i              [  NumChannels],
     input  logic                             link_gap_i,
@@ -52,8 +55,26 @@ module krk_router
     return slot;
   endfunction
 
-  logic unused_now;
-  assign unused_now = ^time_i.now;
+  // Take the time from four identical copies, each driving one share of the
+  // kept results, because one register cannot drive the load bit to all 52
+  // bus slots of the 24-qubit chip in a cycle
+  logic local_load;
+  logic remote_load;
+  logic parity_load;
+  logic wait_load;
+  logic unused_time;
+
+  assign local_load = local_time_i.load;
+  assign remote_load = remote_time_i.load;
+  assign parity_load = parity_time_i.load;
+  assign wait_load = wait_time_i.load;
+  assign unused_time = ^{local_time_i.now, local_time_i.epoch, remote_time_i.now,
+                        remote_time_i.epoch, parity_time_i.now, wait_time_i.now};
+
+  `KRK_ASSERT(
+      time_copies_agree,
+      local_time_i == remote_time_i && local_time_i == parity_time_i && local_time_i == wait_time_i,
+      clk_i, rst_ni)
 
   // Kept results count the load of the cycle in which they are tested
   function automatic load_count_t count_load(load_count_t loads, logic load);
@@ -116,14 +137,14 @@ module krk_router
   // A result entering in a load cycle is kept, and everything older is dropped
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
-      last_local_valid_d[c] = last_local_valid_q[c] && !time_i.load;
+      last_local_valid_d[c] = last_local_valid_q[c] && !local_load;
       last_local_d[c] = last_local_q[c];
       if (local_i[c].valid) begin
         last_local_valid_d[c] = 1'b1;
         last_local_d[c] = local_i[c];
       end
 
-      last_remote_valid_d[c] = last_remote_valid_q[c] && !time_i.load;
+      last_remote_valid_d[c] = last_remote_valid_q[c] && !remote_load;
       last_remote_d[c] = last_remote_q[c];
       if (remote_i[c].valid) begin
         last_remote_valid_d[c] = 1'b1;
@@ -132,7 +153,7 @@ module krk_router
     end
 
     for (int u = 0; u < NumParity; u++) begin
-      last_parity_valid_d[u] = last_parity_valid_q[u] && !time_i.load && !parity_arm_accept[u];
+      last_parity_valid_d[u] = last_parity_valid_q[u] && !parity_load && !parity_arm_accept[u];
       last_parity_d[u] = last_parity_q[u];
       if (parity_result[u].valid) begin
         last_parity_valid_d[u] = 1'b1;
@@ -173,13 +194,13 @@ module krk_router
   for (genvar c = 0; c < NumChannels; c++) begin : g_kept_channel
     always_comb begin
       last_local_view[c] = last_local_q[c];
-      last_local_view[c].valid = last_local_valid_q[c] && !time_i.load;
+      last_local_view[c].valid = last_local_valid_q[c] && !local_load;
       kept[c] = to_bus(last_local_q[c]);
       kept[c].valid = last_local_valid_q[c];
-      kept[c].loads = count_load(last_local_q[c].loads, time_i.load);
+      kept[c].loads = count_load(last_local_q[c].loads, local_load);
       kept[NumChannels+c] = last_remote_q[c];
       kept[NumChannels+c].valid = last_remote_valid_q[c];
-      kept[NumChannels+c].loads = count_load(last_remote_q[c].loads, time_i.load);
+      kept[NumChannels+c].loads = count_load(last_remote_q[c].loads, remote_load);
     end
   end
 
@@ -187,18 +208,22 @@ module krk_router
     always_comb begin
       kept[NumMembers+u] = last_parity_q[u];
       kept[NumMembers+u].valid = last_parity_valid_q[u];
-      kept[NumMembers+u].loads = count_load(last_parity_q[u].loads, time_i.load);
+      kept[NumMembers+u].loads = count_load(last_parity_q[u].loads, parity_load);
     end
-    assign hidden[NumMembers+u] = time_i.load || parity_arm_accept[u];
+    assign hidden[NumMembers+u] = wait_load || parity_arm_accept[u];
   end
 
   // In a load cycle a parity unit still tests the results on the bus, with the
   // load counted, because a unit armed in the cycle before has not seen them yet
   for (genvar m = 0; m < NumMembers; m++) begin : g_kept_member
-    assign hidden[m] = time_i.load;
+    logic member_load;
+
+    assign member_load = m < NumChannels ? local_load : remote_load;
+    assign hidden[m]   = wait_load;
+
     always_comb begin
       member_last[m] = kept[m];
-      member_last[m].valid = time_i.load ? on_bus[m] : kept[m].valid;
+      member_last[m].valid = member_load ? on_bus[m] : kept[m].valid;
     end
   end
 
@@ -254,8 +279,8 @@ module krk_router
         .last_i     (member_last),
         .arm_valid_i(parity_arm_accept[u]),
         .arm_i      (owner_arm),
-        .epoch_i    (time_i.epoch),
-        .load_i     (time_i.load),
+        .epoch_i    (parity_time_i.epoch),
+        .load_i     (parity_load),
         .cancel_i   (cancel),
         .armed_o    (armed),
         .result_o   (parity_result[u])
@@ -272,7 +297,7 @@ module krk_router
 
       assign entry_loads = m < NumChannels ? last_local_q[m%NumChannels].loads :
           last_remote_q[m%NumChannels].loads;
-      assign in_round = time_i.load && on_bus[m] && u_parity.pending_q[m] &&
+      assign in_round = parity_load && on_bus[m] && u_parity.pending_q[m] &&
           kept[m].epoch == u_parity.epoch_q && time_reached(
           kept[m].open_cycle, u_parity.not_before_q
       );
@@ -296,7 +321,7 @@ module krk_router
         .rst_ni         (rst_ni),
         .kept_i         (kept),
         .hidden_i       (hidden),
-        .epoch_i        (time_i.epoch),
+        .epoch_i        (wait_time_i.epoch),
         .link_gap_i     (link_gap_i),
         .arm_i          (arm_i[s]),
         .release_valid_i(release_valid_i[s]),
@@ -317,6 +342,6 @@ module krk_router
   end
 
   `KRK_ASSERT_KNOWN(link_gap_known, link_gap_i, clk_i, rst_ni)
-  `KRK_ASSERT_KNOWN(load_known, time_i.load, clk_i, rst_ni)
+  `KRK_ASSERT_KNOWN(load_known, {local_load, remote_load, parity_load, wait_load}, clk_i, rst_ni)
 
 endmodule

@@ -365,18 +365,28 @@ module krk_control
     assign router_local[c] = FULL_BUILD ? local_result_i[c] : '0;
   end
 
-  // Timestamp copies of the router, the barrier and the readout
-  time_info_t router_time;
+  // Timestamp copies of the router, the barrier and the readout. The router
+  // takes four, one for each share of its kept results, because a single copy
+  // misses the clock at 24 qubits on the fanout of its load bit.
+  localparam int RouterLocal = 0;
+  localparam int RouterRemote = 1;
+  localparam int RouterParity = 2;
+  localparam int RouterWait = 3;
+  localparam int NumRouterTimes = 4;
+
+  time_info_t router_time  [NumRouterTimes];
   time_info_t barrier_time;
   time_info_t readout_time;
 
-  krk_time_copy u_router_time (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .time_d_i(time_d),
-      .time_i  (time_info),
-      .time_o  (router_time)
-  );
+  for (genvar k = 0; k < NumRouterTimes; k++) begin : g_router_time
+    krk_time_copy u_time_copy (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .time_d_i(time_d),
+        .time_i  (time_info),
+        .time_o  (router_time[k])
+    );
+  end
 
   krk_time_copy u_barrier_time (
       .clk_i   (clk_i),
@@ -397,7 +407,10 @@ module krk_control
   krk_router u_router (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
-      .time_i                (router_time),
+      .local_time_i          (router_time[RouterLocal]),
+      .remote_time_i         (router_time[RouterRemote]),
+      .parity_time_i         (router_time[RouterParity]),
+      .wait_time_i           (router_time[RouterWait]),
       .local_i               (router_local),
       .remote_i              (router_remote),
       .link_gap_i            (link_gap),

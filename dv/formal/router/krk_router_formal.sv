@@ -69,7 +69,10 @@ module krk_router_formal
   ) u_router (
       .clk_i                 (clk_i),
       .rst_ni                (rst_n),
-      .time_i                (time_info),
+      .local_time_i          (time_info),
+      .remote_time_i         (time_info),
+      .parity_time_i         (time_info),
+      .wait_time_i           (time_info),
       .local_i               (local_result),
       .remote_i              (remote_result),
       .link_gap_i            (link_gap_i),

@@ -32,7 +32,10 @@ module tb_krk_router;
   krk_router u_dut (
       .clk_i                 (clk),
       .rst_ni                (rst_n),
-      .time_i                (time_info),
+      .local_time_i          (time_info),
+      .remote_time_i         (time_info),
+      .parity_time_i         (time_info),
+      .wait_time_i           (time_info),
       .local_i               (local_result),
       .remote_i              (remote_result),
       .link_gap_i            (link_gap),
