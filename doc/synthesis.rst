@@ -640,6 +640,14 @@ drives the loads of its own unit alone. ``syn/config.mk`` keeps the copy a
 module of its own (``SYNTH_KEEP_MODULES``), because it is below the platform's
 keep size, and flattened copies would merge back into one register.
 
+The router takes four copies, one each for its local, remote and parity kept
+results and one for its wait units. With a single router copy,
+``make synth-drive_q24`` failed by -61.1 ps on 238 endpoints, every path
+running from the load bit of that copy into the router's kept results, whose
+52 bus slots it drove alone at 24 qubits. The chip has not been synthesized
+again since the split. A unit run of the router cannot show the change, because
+there the time arrives at ideal input ports and the copies are not part of it.
+
 Before the copies, the timebase's own register drove ``time_o`` to every unit
 through one small cell, a net of 197 to 613 loads with a slew of about 3.4 ns.
 That run failed on both chips, every failing path starting at the timestamp:
