@@ -10,7 +10,10 @@ module krk_router
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
-    input  time_info_t                       time_i,
+    input  time_info_t                       local_time_i,
+    input  time_info_t                       remote_time_i,
+    input  time_info_t                       parity_time_i,
+    input  time_info_t                       wait_time_i,
     input  result_t                          local_i               [  NumChannels],
     input  result_t                          remote_i              [  NumChannels],
     input  logic                             link_gap_i,
@@ -71,7 +74,10 @@ module krk_router
   krk_router_netlist u_netlist (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
-      .time_i                (time_i),
+      .local_time_i          (local_time_i),
+      .remote_time_i         (remote_time_i),
+      .parity_time_i         (parity_time_i),
+      .wait_time_i           (wait_time_i),
       .local_i               (local_in),
       .remote_i              (remote_in),
       .link_gap_i            (link_gap_i),
