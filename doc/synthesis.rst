@@ -644,9 +644,10 @@ The router takes four copies, one each for its local, remote and parity kept
 results and one for its wait units. With a single router copy,
 ``make synth-drive_q24`` failed by -61.1 ps on 238 endpoints, every path
 running from the load bit of that copy into the router's kept results, whose
-52 bus slots it drove alone at 24 qubits. The chip has not been synthesized
-again since the split. A unit run of the router cannot show the change, because
-there the time arrives at ideal input ports and the copies are not part of it.
+52 bus slots it drove alone at 24 qubits. With the four copies it meets
+timing with 171.5 ps (see The 24-qubit chips). A unit run of the router cannot
+show the change, because there the time arrives at ideal input ports and the
+copies are not part of it.
 
 Before the copies, the timebase's own register drove ``time_o`` to every unit
 through one small cell, a net of 197 to 613 loads with a slew of about 3.4 ns.
@@ -711,10 +712,15 @@ shared the machine with a CI run on two cores, test runs and unit syntheses.
      - -61.1 ps, 238 endpoints failing
      - 1,330 s and 324 s
 
-Every failing endpoint of both chips is a kept result in the router
-(``u_control.u_router``), reached from the load bit of the router's timestamp
-copy (``u_control.u_router_time``). At 24 qubits that bit drives the valid
-bits and load counts of 52 kept results and the epochs of 24 wait units. The
+These two runs were made with a single timestamp copy for the router. Every
+failing endpoint of both chips is a kept result in the router
+(``u_control.u_router``), reached from the load bit of that copy
+(``u_control.u_router_time``). At 24 qubits that bit drives the valid bits and
+load counts of 52 kept results and the epochs of 24 wait units. With the
+router's four copies of the present RTL, ``make synth-drive_q24`` gives
+1,556,634 cells, 525,204.2 um² and a worst setup slack of 171.5 ps, with no
+failing endpoint (synthesis 1,339 s, timing 330 s). The full chip was started
+again on that RTL, and its result is given in the README if it finished. The
 units alone meet timing at 24 qubits (``make synth-unit UNIT=...
 SYNTH_QUBITS=24``; the error collector and the wait unit were run before that
 option existed, with ``KRK_QUBITS=24`` added to the flow's defines on the
