@@ -720,7 +720,8 @@ load counts of 52 kept results and the epochs of 24 wait units. With the
 router's four copies of the present RTL, ``make synth-drive_q24`` gives
 1,556,634 cells, 525,204.2 um² and a worst setup slack of 171.5 ps, with no
 failing endpoint (synthesis 1,339 s, timing 330 s). The full chip was started
-again on that RTL, and its result is given in the README if it finished. The
+again on that RTL and stopped before its end, to leave the machine to a CI
+run, so it has no figure with the four copies. The
 units alone meet timing at 24 qubits (``make synth-unit UNIT=...
 SYNTH_QUBITS=24``; the error collector and the wait unit were run before that
 option existed, with ``KRK_QUBITS=24`` added to the flow's defines on the

@@ -394,14 +394,19 @@ probe or by reading.
   that copy. The router now takes four identical copies, each for one share of
   its kept results, with no change of behaviour. On that RTL the drive-only
   chip meets timing with 171.5 ps (`make synth-drive_q24`). The full chip's
-  run on it had not finished when the work stopped, so its timing at 24 qubits
-  is not shown met. The 16-qubit chips met timing in their last synthesis, on
+  run on it was stopped before its end to leave the machine to a CI run, so
+  its timing at 24 qubits is not shown met. The 16-qubit chips met timing in their last synthesis, on
   the release RTL, and were not synthesized again on the present RTL.
 - Layout at 24 qubits was not run. The units whose parameters differ at 24
   qubits (wait unit, parity unit, barrier, the router at its reduced size,
   record path, error collector, register blocks, host, link transmitter and
   receiver, NCO channel) have been laid out only at sixteen.
-- `make soak-two SOAK_QUBITS=24` was not run.
+- `make soak-two SOAK_QUBITS=24` was started and stopped before its end, to
+  leave the machine to a CI run, so it has no result. `make soak
+  SOAK_QUBITS=24` passed (810,556 cycles, 45,182 results, zero unflagged
+  results and zero hangs) before its random draw of excited qubits was
+  widened from the first sixteen to every channel, and was not run again
+  after that change.
 - CI was not measured on two cores on this tree. It took 69 min 9 s there on
   the tree before this release's last tests, proofs and size select, and
   `make mutants` takes most of it.
