@@ -407,6 +407,11 @@ probe or by reading.
   results and zero hangs) before its random draw of excited qubits was
   widened from the first sixteen to every channel, and was not run again
   after that change.
-- CI was not measured on two cores on this tree. It took 69 min 9 s there on
-  the tree before this release's last tests, proofs and size select, and
-  `make mutants` takes most of it.
+- CI on two cores is not measured on this tree. `.ci/run` on a fresh clone,
+  pinned to two cores, of the tree before the last test refactors and the
+  router's timestamp copies passed lint in 164 s and had finished 67 of 169
+  tests after 53 minutes, when it was stopped to run CI on every core for the
+  final tree. At that rate the two-core run would take well over the
+  90-minute aim, so the slow targets need to become cheaper (the 24-qubit
+  chip models and `make mutants` are the largest parts). It took 69 min 9 s
+  on the tree before the size select.
