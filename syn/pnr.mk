@@ -1,6 +1,10 @@
 # Layout targets
 
-PNR_BUILD ?= $(abspath $(or $(BUILD),build)/pnr)
+# PNR_QUBITS=24 lays the units out at the 24-qubit size, read from
+# rtl/krk_full_q24.f, in a work area of their own
+PNR_QUBITS ?= 16
+PNR_BUILD ?= $(abspath $(or $(BUILD),build)/pnr$(if $(filter 24,$(PNR_QUBITS)),-q24))
+pnr_size = $(if $(filter 24,$(PNR_QUBITS)),KRK_BUILD=full_q24)
 PNR_CORES ?= 2
 PNR_MEMORY_KB ?= 20000000
 
@@ -10,6 +14,16 @@ PNR_UNITS ?= krk_timebase krk_time_copy krk_event_queue krk_sequencer krk_barrie
   krk_discriminator krk_link_rx krk_link_regs krk_host krk_global_regs krk_dma_engine \
   krk_dma_regs krk_ingress krk_integrator krk_readout_regs krk_capture krk_link_tx \
   krk_error_collector krk_record_path krk_router
+
+# The units whose parameters differ at 24 qubits. The record path is laid out
+# at four channels at either size, which is the same RTL, so it is not in the
+# list, and no other unit takes the size.
+PNR_UNITS_Q24 := krk_wait_unit krk_parity_unit krk_barrier krk_router krk_error_collector \
+  krk_router_regs krk_readout_regs krk_link_regs krk_global_regs krk_host krk_link_tx \
+  krk_link_rx krk_nco_channel
+ifeq ($(PNR_QUBITS),24)
+PNR_UNITS := $(PNR_UNITS_Q24)
+endif
 
 # Flow settings of a unit that differ from config.mk, as VARIABLE=value words.
 # Units with many ports for their area get a lower utilization so that the
@@ -48,12 +62,13 @@ pnr_settings.krk_barrier := CORE_UTILIZATION=30
 # because the router's memory grows with die area and its first run ran out.
 pnr_settings.krk_integrator := PLACE_DENSITY=0.45
 
-# The error collector of the full chip has 70 sources and a two-deep queue,
+# The error collector of the full chip has 70 sources (104 at 24 qubits) and a two-deep queue,
 # and its 4,483 pins need a core at 30 % utilization. About 4,860 of its flops
 # load straight from input ports and need more hold delay than BUFx2 cells
 # within the buffer limit can give, so its don't-use list keeps the platform's
 # hold buffers (HB*xp67) and drops every other xp cell as the stock list does.
-pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES 70 DEPTH 2" CORE_UTILIZATION=30 \
+pnr_error_sources := $(if $(filter 24,$(PNR_QUBITS)),104,70)
+pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES $(pnr_error_sources) DEPTH 2" CORE_UTILIZATION=30 \
   DONT_USE_CELLS="*x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*"
 
 # The record path (92,903 cells) and the router (333,455 cells) are past the
@@ -75,7 +90,7 @@ define krk_pnr_recipe
 	@echo "lay out $(1) (log in $(PNR_BUILD)/$(1)/flow.log)"
 	@start=$$(date +%s); ulimit -v $(PNR_MEMORY_KB) && TMPDIR=/tmp $(MAKE) --no-print-directory \
 	  -C $(FLOW_HOME) DESIGN_CONFIG=$(SYNTH_DIR)/config.mk WORK_HOME=$(PNR_BUILD)/$(1) \
-	  DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) NUM_CORES=$(PNR_CORES) \
+	  DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) NUM_CORES=$(PNR_CORES) $(pnr_size) \
 	  PRE_CTS_TCL=$(SYNTH_DIR)/pnr_hold.tcl PRE_GLOBAL_ROUTE_TCL=$(SYNTH_DIR)/pnr_hold.tcl \
 	  POST_FINAL_REPORT_TCL=$(SYNTH_DIR)/pnr_corners.tcl $(pnr_settings.$(1)) finish \
 	  > $(PNR_BUILD)/$(1)/flow.log 2>&1; status=$$?; \
