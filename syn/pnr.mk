@@ -15,12 +15,14 @@ PNR_UNITS ?= krk_timebase krk_time_copy krk_event_queue krk_sequencer krk_barrie
   krk_dma_regs krk_ingress krk_integrator krk_readout_regs krk_capture krk_link_tx \
   krk_error_collector krk_record_path krk_router
 
-# The units whose parameters differ at 24 qubits. The record path is laid out
-# at four channels at either size, which is the same RTL, so it is not in the
-# list, and no other unit takes the size.
+# The units whose parameters differ at 24 qubits. Two are left out. The
+# record path is laid out at four channels at either size, which is the same
+# RTL. The readout registers repeat one bank per channel and pass 40,000 cells
+# at 24 channels, and their reduced size is the 16-channel block already laid
+# out.
 PNR_UNITS_Q24 := krk_wait_unit krk_parity_unit krk_barrier krk_router krk_error_collector \
-  krk_router_regs krk_readout_regs krk_link_regs krk_global_regs krk_host krk_link_tx \
-  krk_link_rx krk_nco_channel
+  krk_router_regs krk_link_regs krk_global_regs krk_host krk_link_tx krk_link_rx \
+  krk_nco_channel
 ifeq ($(PNR_QUBITS),24)
 PNR_UNITS := $(PNR_UNITS_Q24)
 endif
@@ -78,6 +80,22 @@ pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES $(pnr_error_so
 # channels. Their wait and parity units are also laid out alone at full size.
 pnr_settings.krk_record_path := VERILOG_TOP_PARAMS="NumChannels 4"
 pnr_settings.krk_router := VERILOG_TOP_PARAMS="NumSequencers 2 NumParity 1" CORE_UTILIZATION=20
+
+# At 24 qubits the ports of a unit grow with the channels or sequencers
+# faster than its cells, and the parity unit, router registers and link
+# transmitter stopped in pin placement at their 16-qubit utilization. The
+# die perimeter grows with the inverse square root of utilization, so each
+# such unit gets a utilization lowered by the square of its pin growth.
+ifeq ($(PNR_QUBITS),24)
+pnr_settings.krk_parity_unit := CORE_UTILIZATION=7
+pnr_settings.krk_router_regs := CORE_UTILIZATION=12
+pnr_settings.krk_link_tx := CORE_UTILIZATION=30
+pnr_settings.krk_link_rx := CORE_UTILIZATION=20
+pnr_settings.krk_wait_unit := CORE_UTILIZATION=15
+pnr_settings.krk_barrier := CORE_UTILIZATION=20
+pnr_settings.krk_router := VERILOG_TOP_PARAMS="NumSequencers 2 NumParity 1" CORE_UTILIZATION=11
+pnr_settings.krk_error_collector := $(subst CORE_UTILIZATION=30,CORE_UTILIZATION=18,$(pnr_settings.krk_error_collector))
+endif
 
 # Every unit is repaired for hold with the margin of config.mk. The hold
 # repair may insert more buffers than the stock limit (syn/pnr_hold.tcl),
