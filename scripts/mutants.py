@@ -7,15 +7,20 @@ import fnmatch
 import hashlib
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 UNIT_DIRS = ["rtl/readout", "rtl/control", "rtl/host", "rtl/link"]
 COLUMNS = ["id", "file", "line", "unit", "class", "old", "new", "test", "waiver"]
 MAX_WAIVERS = 2
+
+# A line that fails a test, after an optional simulation time in brackets
+ERROR_LINE = re.compile(r"^(\[ *[0-9]+\] )?(%Error|FAIL)")
 
 # The test's own time-out bounds the run. Allow this much more for building a
 # bench, because on a loaded machine a build can take longer than the test.
@@ -336,14 +341,102 @@ def run_baseline(root, tests, timeout, jobs):
     return {test: verdict_of(root, test) if finished else "TIMEOUT" for test in tests}
 
 
+def test_prerequisites(tree, test, variables, environment):
+    """The files that a test's result is made from, read from make's database."""
+    target = f"build/tests/{test}/result"
+    command = ["make", "--no-print-directory", "-p", "-q", "-C", str(tree), target, *variables]
+    database = subprocess.run(command, capture_output=True, text=True, env=environment).stdout
+    for line in database.splitlines():
+        if line.startswith(f"{target}:"):
+            return [name for name in line.split(":", 1)[1].split() if name != "FORCE"]
+    return None
+
+
+def test_command(tree, test, variables, environment):
+    """The command that make would run for a built test, from scripts/run-test.sh on."""
+    target = f"build/tests/{test}/result"
+    command = ["make", "--no-print-directory", "-n", "-C", str(tree), target, *variables]
+    plan = subprocess.run(command, capture_output=True, text=True, env=environment).stdout
+    for line in plan.splitlines():
+        words = shlex.split(line)
+        if "scripts/run-test.sh" in words:
+            start = words.index("scripts/run-test.sh")
+            return words[start + 4 :]
+    return None
+
+
+def run_until_failure(tree, test, command, timeout):
+    """Run a test and stop it at its first error line, which already decides
+    the verdict as scripts/run-test.sh judges it."""
+    folder = tree / "build" / "tests" / test
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "result").unlink(missing_ok=True)
+    deadline = time.monotonic() + timeout
+    failed = passed = timed_out = False
+    with open(folder / "run.log", "w") as log:
+        process = subprocess.Popen(command, cwd=tree, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, errors="replace",
+                                   start_new_session=True)
+
+        # Stop the run at the deadline from a timer, since a hung model prints nothing
+        def expire():
+            nonlocal timed_out
+            timed_out = True
+            os.killpg(process.pid, 9)
+
+        timer = threading.Timer(max(deadline - time.monotonic(), 0), expire)
+        timer.start()
+        try:
+            for line in process.stdout:
+                log.write(line)
+                if ERROR_LINE.match(line):
+                    failed = True
+                    break
+                passed = passed or line.startswith("PASS")
+        finally:
+            timer.cancel()
+            if process.poll() is None:
+                os.killpg(process.pid, 9)
+            status = process.wait()
+    if failed:
+        verdict = "FAIL error line in log (run stopped there)"
+    elif timed_out:
+        verdict = f"FAIL timeout after {timeout} s"
+    elif status != 0:
+        verdict = f"FAIL exit status {status}"
+    else:
+        verdict = "PASS" if passed else "FAIL no PASS line"
+    (folder / "result").write_text(verdict + "\n")
+    return verdict
+
+
+def seed_objects(root, tree, prerequisites):
+    """Give the mutant tree the unchanged tree's testbench and Verilator runtime
+    objects, such as those of the top-level harness, with their times, so that
+    make compiles only what the fault reaches. The verilated models are left
+    out, because their sources change."""
+    for name in prerequisites:
+        parts = Path(name).parts
+        if len(parts) < 3 or parts[0] != "build" or parts[1] == "tests":
+            continue
+        folder = root / "build" / parts[1]
+        target = tree / "build" / parts[1]
+        if (folder / "obj").is_dir() and not (target / "obj").exists():
+            shutil.copytree(folder / "obj", target / "obj")
+        for runtime in folder.glob("*/verilated*.[od]"):
+            copy = target / runtime.relative_to(folder)
+            if not copy.exists():
+                copy.parent.mkdir(parents=True, exist_ok=True)
+                shutil.copy2(runtime, copy)
+
+
 def run_test(root, tree, test, timeout, runtime):
     """Run one test in a mutant's tree and return PASS, FAIL, NOBUILD or TIMEOUT.
 
-    The bench is built as make test builds it, which already picks the cheaper
-    of build and run, and links the Verilator runtime of the unchanged tree.
+    The bench is built as make test builds it and links the Verilator runtime
+    of the unchanged tree. The run then stops at the first error line.
     """
     variables = [f"TEST_TIMEOUT={timeout}", f"KRK_RUNTIME={runtime}"]
-    command = make_command(tree, [f"test-{test}"], 1, variables)
 
     # Most verilated C++ files of a mutant equal those of the unchanged bench,
     # so their objects are copied from it rather than compiled again
@@ -351,10 +444,34 @@ def run_test(root, tree, test, timeout, runtime):
     environment["OBJCACHE"] = f"{sys.executable} {root / 'scripts' / 'mutant_compile.py'}"
     environment["KRK_MUTANT_TREE"] = str(tree)
     environment["KRK_MUTANT_ROOT"] = str(root)
-    if not run_make(command, tree / "build" / f"mutant-{test}.log", timeout + BUILD_LIMIT,
-                    environment):
+
+    # Build the bench alone
+    prerequisites = test_prerequisites(tree, test, variables, environment)
+    if prerequisites is None:
+        return "NOBUILD"
+    seed_objects(root, tree, prerequisites)
+    log = tree / "build" / f"mutant-{test}.log"
+    command = make_command(tree, prerequisites, 1, variables)
+    try:
+        log.parent.mkdir(parents=True, exist_ok=True)
+        with open(log, "w") as output:
+            built = subprocess.run(command, stdout=output, stderr=subprocess.STDOUT,
+                                   env=environment, timeout=BUILD_LIMIT).returncode == 0
+    except subprocess.TimeoutExpired:
         return "TIMEOUT"
-    return verdict_of(tree, test)
+    if not built:
+        return "NOBUILD"
+
+    # Run the test with the command and time-out that make would give it
+    run = test_command(tree, test, variables, environment)
+    if not run:
+        return "NOBUILD"
+    verdict = run_until_failure(tree, test, run, timeout)
+    with open(log, "a") as output:
+        output.write(f"{verdict} {test}\n")
+    if verdict.startswith("FAIL timeout"):
+        return "TIMEOUT"
+    return "PASS" if verdict == "PASS" else "FAIL"
 
 
 def run_mutant(root, row, timeout, runtime):
