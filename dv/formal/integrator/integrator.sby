@@ -5,7 +5,9 @@ cover
 [options]
 prove: mode prove
 prove: depth 2
-prove: timeout 150
+# The limit is wall time, which a shared two-core machine stretches to
+# several times the proof's 25 s of processor time
+prove: timeout 600
 cover: mode cover
 cover: depth 12
 
