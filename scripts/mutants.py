@@ -342,9 +342,14 @@ def run_baseline(root, tests, timeout, jobs):
 
 
 def test_prerequisites(tree, test, variables, environment):
-    """The files that a test's result is made from, read from make's database."""
+    """The files that a test's result is made from, read from make's database.
+
+    The database is printed for a goal that has no rule, because make -q
+    still runs the recipe lines marked with + for an out-of-date goal.
+    """
     target = f"build/tests/{test}/result"
-    command = ["make", "--no-print-directory", "-p", "-q", "-C", str(tree), target, *variables]
+    command = ["make", "--no-print-directory", "-p", "-q", "-C", str(tree), "krk-no-such-goal",
+               *variables]
     database = subprocess.run(command, capture_output=True, text=True, env=environment).stdout
     for line in database.splitlines():
         if line.startswith(f"{target}:"):
