@@ -263,15 +263,10 @@ endif
 list-tests:
 	@printf '%s\n' $(KRK_TESTS)
 
-# Formal proofs, which each fragment adds to FORMAL_TARGETS
-#
-# Make starts the longest proofs first. The two DMA engine targets share one
-# SymbiYosys status database, which an sby -f that starts beside the other
-# can delete, so formal-dma-engine is started last.
+# Formal proofs, which each fragment adds to FORMAL_TARGETS. Make starts the
+# longest proofs first.
 FORMAL_FIRST := formal-dma-engine-drops formal-event-queue
-FORMAL_LAST := formal-dma-engine
-FORMAL_ORDER := $(filter $(FORMAL_FIRST),$(FORMAL_TARGETS)) \
-  $(filter-out $(FORMAL_FIRST) $(FORMAL_LAST),$(FORMAL_TARGETS)) $(filter $(FORMAL_LAST),$(FORMAL_TARGETS))
+FORMAL_ORDER := $(filter $(FORMAL_FIRST),$(FORMAL_TARGETS)) $(filter-out $(FORMAL_FIRST),$(FORMAL_TARGETS))
 
 formal:
 	@[[ -n "$(strip $(FORMAL_TARGETS))" ]] || { echo "FAIL formal: no proofs registered"; exit 1; }

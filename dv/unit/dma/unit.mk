@@ -37,11 +37,13 @@ formal-dma-engine:
 	cd dv/formal/dma_engine && $(SBY) -f -j 2 --prefix $(abspath $(BUILD))/formal/dma_engine \
 	  dma_engine.sby
 
-# The same bound while the record path drops records
+# The same bound while the record path drops records. It takes a prefix of its
+# own, because sby -f deletes the status database of a prefix while the other
+# target may be using it.
 FORMAL_TARGETS += formal-dma-engine-drops
 
 .PHONY: formal-dma-engine-drops
 formal-dma-engine-drops:
 	@mkdir -p $(BUILD)/formal
-	cd dv/formal/dma_engine && $(SBY) -f -j 2 --prefix $(abspath $(BUILD))/formal/dma_engine \
+	cd dv/formal/dma_engine && $(SBY) -f -j 2 --prefix $(abspath $(BUILD))/formal/dma_engine_drops \
 	  dma_engine.sby deliver_path_drops
