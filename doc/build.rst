@@ -566,13 +566,17 @@ built. A row whose catching test fails there is reported as ``BASELINE`` and is
 not run.
 
 Each other row is then copied to ``build/mutants/ID/``, where its fault is
-applied and only its own ``make test-TEST`` is run. The bench is built as in
+applied. Only the bench of its catching test is built there, as in
 ``make test``, at ``-O0`` unless it is one of ``KRK_LONG_BENCHES``, and links
 the runtime of the unchanged tree. Most verilated C++ files of a mutant equal
 those of the unchanged bench, so ``scripts/mutant_compile.py``, which the run
 sets as Verilator's ``OBJCACHE``, copies the unchanged bench's object for each
 such file. It compiles the file when the file or any generated header differs,
 which happens for every file when a fault renames a member of the model.
+For a top-level test the unchanged tree's harness and runtime objects are
+copied in with their times, so only the chip model is verilated and compiled
+again. The test runs with the command that make gives it and is stopped at
+its first ``FAIL`` or ``%Error`` line, which already decides the verdict.
 ``MUTANT_JOBS`` rows run at a time, by default as many as the jobs of your
 ``make -jN`` or, without ``-j``, one per core. The rows that took longest in
 the previous run start first, from the times kept in
