@@ -701,27 +701,28 @@ shared the machine with a CI run on two cores, test runs and unit syntheses.
      - Worst setup slack at WC
      - Synthesis and timing
    * - full chip, 24 qubits
-     - 4,665,338
-     - 959,317.1 (98 ``fakeram7_2048x39``, 24 ``fakeram_256x128``, 3
+     - 4,665,655
+     - 959,372.1 (98 ``fakeram7_2048x39``, 24 ``fakeram_256x128``, 3
        ``fakeregfile_128x64``)
-     - -369.3 ps, 3,872 endpoints failing
-     - 2,104 s and 458 s
+     - 426.3 ps, no endpoint failing
+     - 2,307 s and 423 s
    * - drive-only chip, 24 qubits
-     - 1,567,050
-     - 526,463.9 (96 ``fakeram7_2048x39``, 3 ``fakeregfile_128x64``)
-     - -61.1 ps, 238 endpoints failing
-     - 1,330 s and 324 s
+     - 1,556,634
+     - 525,204.2 (96 ``fakeram7_2048x39``, 3 ``fakeregfile_128x64``)
+     - 171.5 ps, no endpoint failing
+     - 1,339 s and 330 s
 
-These two runs were made with a single timestamp copy for the router. Every
-failing endpoint of both chips is a kept result in the router
+Both rows are of the RTL in which the router takes four identical timestamp
+copies, each for one share of its kept results. The first runs, with a single
+copy, missed timing by 369.3 ps in the full chip (4,665,338 cells, 3,872
+failing endpoints) and by 61.1 ps in the drive-only chip (238 failing
+endpoints). Every failing endpoint was a kept result in the router
 (``u_control.u_router``), reached from the load bit of that copy
-(``u_control.u_router_time``). At 24 qubits that bit drives the valid bits and
-load counts of 52 kept results and the epochs of 24 wait units. With the
-router's four copies of the present RTL, ``make synth-drive_q24`` gives
-1,556,634 cells, 525,204.2 um² and a worst setup slack of 171.5 ps, with no
-failing endpoint (synthesis 1,339 s, timing 330 s). The full chip was started
-again on that RTL and stopped before its end, to leave the machine to a CI
-run, so it has no figure with the four copies. The
+(``u_control.u_router_time``), because at 24 qubits that bit drives the valid
+bits and load counts of 52 kept results and the epochs of 24 wait units. With
+four copies the full chip's worst path is inside a sequencer, from the
+control's operand index through the ALU and the timeline into the fetch
+buffer. The
 units alone meet timing at 24 qubits (``make synth-unit UNIT=...
 SYNTH_QUBITS=24``; the error collector and the wait unit were run before that
 option existed, with ``KRK_QUBITS=24`` added to the flow's defines on the

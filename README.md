@@ -106,8 +106,8 @@ finds room, so it was not built.
 | Local results at the peak rate, 24 channels, both contexts, 72-cycle windows, with a link peer | no local result lost while the ring has space | all 2,304 local results on the ring | `make test-top_record_rate_24` |
 | One channel flooding refused acquires beside 23 channels at the full rate | no record of the 23 lost, the flooding channel's losses counted | all 1,104 results of the other channels on the ring in window order; the flooding channel's 16 refused results on the ring, its 1,920 late acquires counted | `make test-top_flood_refused_24` |
 | Short window ending inside a long one | results in window order | the wait on the short window filled only after the long window's result | `make test-top_short_in_long_24` |
-| Full chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | with one timestamp copy for the router: 4,665,338 cells, 959,317.1 um² with macros, worst setup slack -369.3 ps over 3,872 endpoints, all from that copy's load bit into the router's kept results; not yet measured with the router's four copies | `make synth-full_q24` |
-| Drive-only chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | 1,556,634 cells, 525,204.2 um² with macros, worst setup slack 171.5 ps, no failing endpoint, with the router's four copies (-61.1 ps on the same path with one copy) | `make synth-drive_q24` |
+| Full chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | 4,665,655 cells, 959,372.1 um² with macros, worst setup slack 426.3 ps, no failing endpoint | `make synth-full_q24` |
+| Drive-only chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | 1,556,634 cells, 525,204.2 um² with macros, worst setup slack 171.5 ps, no failing endpoint | `make synth-drive_q24` |
 | Units at 24 qubits, slow corner before placement | no negative slack at 3.0 ns | link transmitter 13,219 cells and 769.4 ps, barrier 36,895 cells and 1,261.7 ps, error collector of 104 sources 38,734 cells and 1,083.3 ps, wait unit of 52 bus slots 11,889 cells and 1,200.1 ps | `make synth-unit UNIT=... SYNTH_QUBITS=24` |
 
 ## Running
@@ -387,16 +387,8 @@ probe or by reading.
   issue is known.
 - The clock gates that doc/synthesis.rst (Area) measured for the error
   collector, the readout registers and the record path are not in the RTL.
-- At 24 qubits, with a single timestamp copy for the router, the full and
-  drive-only chips missed timing before placement by 369.3 ps and 61.1 ps at
-  the slow corner (`make synth-full_q24`, `make synth-drive_q24`), every
-  failing endpoint a kept result of the router reached from the load bit of
-  that copy. The router now takes four identical copies, each for one share of
-  its kept results, with no change of behaviour. On that RTL the drive-only
-  chip meets timing with 171.5 ps (`make synth-drive_q24`). The full chip's
-  run on it was stopped before its end to leave the machine to a CI run, so
-  its timing at 24 qubits is not shown met. The 16-qubit chips met timing in their last synthesis, on
-  the release RTL, and were not synthesized again on the present RTL.
+- The 16-qubit chips met timing in their last synthesis, on the release RTL,
+  and were not synthesized again on the present RTL.
 - Layout at 24 qubits was not run. The units whose parameters differ at 24
   qubits (wait unit, parity unit, barrier, the router at its reduced size,
   record path, error collector, register blocks, host, link transmitter and
