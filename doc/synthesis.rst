@@ -644,8 +644,10 @@ The router takes four copies, one each for its local, remote and parity kept
 results and one for its wait units. With a single router copy,
 ``make synth-drive_q24`` failed by -61.1 ps on 238 endpoints, every path
 running from the load bit of that copy into the router's kept results, whose
-52 bus slots it drove alone at 24 qubits. With the four copies it meets
-timing with 171.5 ps (see The 24-qubit chips). A unit run of the router cannot
+52 bus slots it drove alone at 24 qubits, and ``make synth-full_q24`` by
+-369.3 ps on 3,872 endpoints of the same kind. With the four copies the
+drive-only chip meets timing with 171.5 ps and the full chip with 426.3 ps
+(see The 24-qubit chips). A unit run of the router cannot
 show the change, because there the time arrives at ideal input ports and the
 copies are not part of it.
 
