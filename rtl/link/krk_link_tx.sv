@@ -6,7 +6,7 @@ module krk_link_tx
   import krk_pkg::*;
 #(
     parameter  int NumChannels = N_CHANNELS,
-    localparam int DropCountW  = $clog2(NumChannels + 1)
+    localparam int CountW      = $clog2(NumChannels + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,14 +23,13 @@ module krk_link_tx
 
     output logic         [LINK_SEQ_W-1:0] sequence_o,
     output logic                          packet_sent_o,
-    output logic         [DropCountW-1:0] drop_count_o,
+    output logic         [    CountW-1:0] drop_count_o,
     output error_event_t                  error_o
 );
 
   // Results waiting per channel
   localparam int QueueDepth = 2;
   localparam int FillW = $clog2(QueueDepth + 1);
-  localparam int CountW = $clog2(NumChannels + 1);
   localparam int PacketLimit = LINK_MAX_RESULTS;
   localparam bit Crowded = NumChannels > PacketLimit;
   localparam logic [LINK_DROP_W-1:0] DropsMax = '1;
@@ -76,6 +75,16 @@ module krk_link_tx
     entry.flags.clip = result.flags.clip;
     entry.open_time = result.open_time[LINK_TIME_W-1:0];
     return entry;
+  endfunction
+
+  // Count set bits
+  function automatic logic [CountW-1:0] count_ones(channel_mask_t mask);
+    logic [CountW-1:0] sum;
+    sum = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      sum = sum + CountW'(mask[c]);
+    end
+    return sum;
   endfunction
 
   // Lowest set bit, one-hot
@@ -151,13 +160,8 @@ module krk_link_tx
   assign start = active && port_free && candidate != '0;
   assign take = start ? candidate & fits : '0;
 
-  always_comb begin
-    total = '0;
-    for (int c = 0; c < NumChannels; c++) begin
-      total = total + CountW'(candidate[c]);
-    end
-    count = 32'(total) > PacketLimit ? CountW'(PacketLimit) : total;
-  end
+  assign total = count_ones(candidate);
+  assign count = 32'(total) > PacketLimit ? CountW'(PacketLimit) : total;
 
   // Keep the lowest PacketLimit candidates. A channel below the limit always
   // fits. Above it, one count of the low channels is shared and each channel
@@ -165,14 +169,10 @@ module krk_link_tx
   // along the whole mask.
   if (Crowded) begin : g_crowded
     localparam int AheadW = $clog2(NumChannels);
+    localparam channel_mask_t LowChannels = NumChannels'((64'(1) << PacketLimit) - 1);
     logic [AheadW-1:0] low_count;
 
-    always_comb begin
-      low_count = '0;
-      for (int c = 0; c < PacketLimit; c++) begin
-        low_count = low_count + AheadW'(candidate[c]);
-      end
-    end
+    assign low_count = AheadW'(count_ones(candidate & LowChannels));
 
     for (genvar c = 0; c < NumChannels; c++) begin : g_fit
       if (c < PacketLimit) begin : g_low
@@ -241,18 +241,13 @@ module krk_link_tx
   end
 
   // Count drops for the next header, saturating
-  logic [DropCountW-1:0] drops_now;
+  logic [CountW-1:0] drops_now;
 
   if (Crowded) begin : g_drops_now
     // A channel that the packet passes over can drop in the start cycle, and
     // the header formed in that cycle must carry the drop, so the count
     // takes the drops of this cycle.
-    always_comb begin
-      drops_now = '0;
-      for (int c = 0; c < NumChannels; c++) begin
-        drops_now = drops_now + DropCountW'(drop_d[c]);
-      end
-    end
+    assign drops_now = count_ones(drop_d);
   end else begin : g_drops_late
     // Add the drops of the previous cycle, because a cycle that starts a
     // packet never drops. This keeps the count off the start path.
@@ -338,12 +333,7 @@ module krk_link_tx
   end
 
   // Report drops, one record per cycle with the channel mask
-  always_comb begin
-    drop_count_o = '0;
-    for (int c = 0; c < NumChannels; c++) begin
-      drop_count_o = drop_count_o + DropCountW'(drop_q[c]);
-    end
-  end
+  assign drop_count_o = count_ones(drop_q);
 
   always_comb begin
     error_o = '0;
