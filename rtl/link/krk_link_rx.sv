@@ -33,7 +33,6 @@ module krk_link_rx
   localparam int WordsW = $clog2(LINK_MAX_RESULTS / 2 + 1);
   localparam int WordCountW = $clog2(LINK_MAX_RESULTS / 2 + 3);
   localparam int DropCountW = $clog2(LINK_MAX_RESULTS + 1);
-  localparam logic [LINK_CRC_W-1:0] CrcInit = 16'hFFFF;
   localparam logic [LINK_VERSION_W-1:0] Version = LINK_VERSION_W'(FORMAT_VERSION);
 
   // Channel record detail fields
@@ -159,7 +158,7 @@ module krk_link_rx
   assign second_bit = format_mask_t'(1) << second.channel;
   assign header_ok = header.count != '0 && 32'(header.count) <= LINK_MAX_RESULTS;
   assign crc_trailer = port_data_q[LINK_CRC_W-1:0];
-  assign crc_start = port_sop_q ? CrcInit : crc_q;
+  assign crc_start = port_sop_q ? LINK_CRC_INIT : crc_q;
 
   // A good packet is a gap when its number is unexpected or its sender dropped
   // results, and a gap without an expectation reports the received number

@@ -33,7 +33,6 @@ module krk_link_tx
   localparam int PacketLimit = LINK_MAX_RESULTS;
   localparam bit Crowded = NumChannels > PacketLimit;
   localparam logic [LINK_DROP_W-1:0] DropsMax = '1;
-  localparam logic [LINK_CRC_W-1:0] CrcInit = 16'hFFFF;
 
   `KRK_ASSERT_INIT(channel_count_fits, NumChannels >= 1 && NumChannels <= FORMAT_UNITS)
   `KRK_ASSERT_INIT(drop_mask_fits, NumChannels <= FORMAT_MASK_W)
@@ -262,7 +261,7 @@ module krk_link_tx
   end
 
   // Update the CRC with the word on the port
-  assign crc_in = port_q == PortHeader ? CrcInit : crc_q;
+  assign crc_in = port_q == PortHeader ? LINK_CRC_INIT : crc_q;
 
   krk_crc16 u_crc (
       .crc_i (crc_in),

@@ -346,6 +346,7 @@ package krk_pkg;
   localparam int LINK_TIME_W = 15;
   localparam int LINK_VERSION_W = 8;
   localparam int LINK_CRC_W = 16;
+  localparam logic [LINK_CRC_W-1:0] LINK_CRC_INIT = 16'hFFFF;
   localparam int LINK_DROP_W = 8;
 
   // Result flags that a link entry carries, erasure in bit 0
