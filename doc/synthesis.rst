@@ -738,9 +738,9 @@ command line, which reads the same sources):
      - Worst setup slack at WC
      - Flop to flop
    * - ``krk_link_tx``
-     - 13,219
-     - 769.4 ps
-     - 1,415.7 ps
+     - 13,366
+     - 925.3 ps
+     - 1,543.9 ps
    * - ``krk_barrier``
      - 36,895
      - 1,261.7 ps

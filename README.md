@@ -108,7 +108,7 @@ finds room, so it was not built.
 | Short window ending inside a long one | results in window order | the wait on the short window filled only after the long window's result | `make test-top_short_in_long_24` |
 | Full chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | 4,665,655 cells, 959,372.1 um² with macros, worst setup slack 426.3 ps, no failing endpoint | `make synth-full_q24` |
 | Drive-only chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | 1,556,634 cells, 525,204.2 um² with macros, worst setup slack 171.5 ps, no failing endpoint | `make synth-drive_q24` |
-| Units at 24 qubits, slow corner before placement | no negative slack at 3.0 ns | link transmitter 13,219 cells and 769.4 ps, barrier 36,895 cells and 1,261.7 ps, error collector of 104 sources 38,734 cells and 1,083.3 ps, wait unit of 52 bus slots 11,889 cells and 1,200.1 ps | `make synth-unit UNIT=... SYNTH_QUBITS=24` |
+| Units at 24 qubits, slow corner before placement | no negative slack at 3.0 ns | link transmitter 13,366 cells and 925.3 ps, barrier 36,895 cells and 1,261.7 ps, error collector of 104 sources 38,734 cells and 1,083.3 ps, wait unit of 52 bus slots 11,889 cells and 1,200.1 ps | `make synth-unit UNIT=... SYNTH_QUBITS=24` |
 
 ## Running
 
