@@ -236,8 +236,12 @@ void Chip::Impl::reset_sequencer(Sequencer& s) {
   s.cursor_phase = 0;
   s.trigger.entries.clear();
   s.acquire.entries.clear();
-  s.trigger.buffer.clear();
-  s.acquire.buffer.clear();
+  for (Queue* queue : {&s.trigger, &s.acquire}) {
+    queue->buffer.clear();
+    queue->takes.clear();
+    queue->last_take = queue->last_take_late = 0;
+    queue->take_from = queue->take_from_late = 0;
+  }
   for (auto& slot : s.slots) slot = RequestSlot{};
   s.stalled_push.reset();
   s.stalled_cancel.reset();
@@ -354,8 +358,16 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
           fail("sequencer " + std::to_string(s.index) +
                ": QUEUE_FLUSH meets events in a push buffer, so whether they are flushed is not fixed");
         }
-        if (data & KRK_SQ_QUEUE_FLUSH_TRIGGER) s.trigger.entries.clear();
-        if (data & KRK_SQ_QUEUE_FLUSH_ACQUIRE) s.acquire.entries.clear();
+        if (data & KRK_SQ_QUEUE_FLUSH_TRIGGER) {
+          s.trigger.entries.clear();
+          s.trigger.takes.clear();
+          s.trigger.last_take = s.trigger.last_take_late = 0;
+        }
+        if (data & KRK_SQ_QUEUE_FLUSH_ACQUIRE) {
+          s.acquire.entries.clear();
+          s.acquire.takes.clear();
+          s.acquire.last_take = s.acquire.last_take_late = 0;
+        }
         break;
       default:
         if (offset >= KRK_SQ_REG(0) && offset <= KRK_SQ_REG(15)) {

@@ -136,30 +136,45 @@ bool Chip::Impl::rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t 
   return false;
 }
 
-// A re-arm is placed before a push taken in the cycle before, so that push
-// waits one cycle, and so does each push taken right behind it, because the
-// queue takes nothing while a taken event waits. A push is placed two
-// cycles before its ready cycle.
+// A re-arm is placed before an event taken in the cycle before, so that
+// event waits one cycle. The queue takes nothing while a taken event waits,
+// so the next push stays in the push buffer for a cycle, and each push
+// taken right behind it is taken and placed a cycle later. A placed event is
+// decided at the head two cycles after its placement.
 void Chip::Impl::delay_pushes(Queue& queue, uint64_t placed_first, uint64_t placed_last) {
-  std::vector<Event*> pushes;
-  for (Event& event : queue.entries) {
-    if (event.pushed && event.ready_last >= placed_first + 2) pushes.push_back(&event);
-  }
-  std::sort(pushes.begin(), pushes.end(), [](const Event* a, const Event* b) { return a->order < b->order; });
   uint64_t blocked_first = placed_first;
   uint64_t blocked_last = placed_last;
-  for (Event* event : pushes) {
-    uint64_t first = event->ready - 2;
-    uint64_t last = event->ready_last - 2;
+  bool stage_waits = false;
+  for (Take& take : queue.takes) {
+    if (take.place_last < placed_first) continue;
+    uint64_t first = take.place_first;
+    uint64_t last = take.place_last;
     if (first > blocked_last || last < blocked_first) break;
-    if (first == last && blocked_first == blocked_last) {
-      event->ready += 1;
-      event->ready_last += 1;
-    } else {
-      event->ready_last += 1;
+
+    // Move the placement, and the take of an event refused in that cycle
+    bool exact = first == last && blocked_first == blocked_last;
+    if (exact) take.place_first += 1;
+    take.place_last += 1;
+    if (exact && take.take_first >= placed_first) take.take_first += 1;
+    if (take.take_last >= placed_first) take.take_last += 1;
+    queue.last_take = std::max(queue.last_take, take.take_first);
+    queue.last_take_late = std::max(queue.last_take_late, take.take_last);
+    stage_waits = true;
+
+    // Decide the event at the head from its new placement
+    for (Event& event : queue.entries) {
+      if (event.order != take.order) continue;
+      event.ready = take.place_first + 2;
+      event.ready_last = take.place_last + 2;
     }
     blocked_first = std::max(blocked_first, first) + 1;
     blocked_last = last + 1;
+  }
+
+  // Take nothing in the cycle of the re-arm while an event waits
+  if (stage_waits) {
+    queue.take_from = std::max(queue.take_from, placed_first + 1);
+    queue.take_from_late = std::max(queue.take_from_late, placed_last + 1);
   }
 }
 
@@ -390,9 +405,10 @@ void Chip::Impl::cancel(Sequencer& s, unsigned id, bool acquire, bool trigger, b
   if (acquire && full) remove(s.acquire);
 }
 
-void Chip::Impl::push_event(Sequencer& s, Event event, bool acquire, uint64_t issue_first, uint64_t issue_last) {
+uint64_t Chip::Impl::push_event(Sequencer& s, Event event, bool acquire, uint64_t issue_first, uint64_t issue_last) {
   Queue& queue = acquire ? s.acquire : s.trigger;
   event.order = ++order;
+  uint64_t pushed = event.order;
   event.pushed = true;
 
   // Compare the deadline with the insert time, which is known to a range
@@ -419,41 +435,80 @@ void Chip::Impl::push_event(Sequencer& s, Event event, bool acquire, uint64_t is
     if (!s.late_fire) {
       rearm(s, queue, event, event.ready + 2, event.ready_last + 2, static_cast<uint32_t>(timebase.at(event.ready)),
             static_cast<uint32_t>(timebase.at(event.ready_last)));
-      return;
+      return pushed;
     }
     event.late = true;
   }
   insert(queue, event);
+  return pushed;
 }
 
-// Hands an event to its queue. While the queue is full, or events wait in
-// front of it, the event waits in the push buffer. Returns false when the
-// buffer is full, so the instruction has to wait.
+// Events in the push buffer at the start of a cycle: those that wait for
+// room in a full queue and those handed to the queue that it takes in that
+// cycle or later. The buffer reads full in the cycle of a take, because it
+// counts what it held at the start of the cycle.
+unsigned Chip::Impl::buffered(const Queue& queue, uint64_t at, bool latest) const {
+  unsigned count = static_cast<unsigned>(queue.buffer.size());
+  for (const Take& take : queue.takes) {
+    if ((latest ? take.take_last : take.take_first) >= at) ++count;
+  }
+  return count;
+}
+
+// First cycle from which the push buffer has room, with no event waiting
+// for a full queue in front of the handed ones
+uint64_t Chip::Impl::room_from(const Queue& queue, uint64_t from, bool latest) const {
+  uint64_t at = from;
+  while (buffered(queue, at, latest) >= kPushBufferDepth) ++at;
+  return at;
+}
+
+// Records an event that the queue takes within a range of cycles and places
+// in the cycle after the take. It is timed as if it had issued a cycle
+// before the take.
+void Chip::Impl::hand_over(Sequencer& s, Queue& queue, const Event& event, uint64_t take_first, uint64_t take_last) {
+  uint64_t pushed = push_event(s, event, queue.acquire, take_first - 1, take_last - 1);
+  queue.takes.push_back(Take{pushed, take_first, take_last, take_first + 1, take_last + 1});
+  queue.last_take = std::max(queue.last_take, take_first);
+  queue.last_take_late = std::max(queue.last_take_late, take_last);
+
+  // Forget takes placed long ago
+  while (!queue.takes.empty() && queue.takes.front().place_last + kTakeHistory < cycle) queue.takes.pop_front();
+}
+
+// Hands an event to its queue, which takes it in the cycle after its issue
+// or right behind the events still in the push buffer. While the queue is
+// full, or events wait for it, the event waits in the buffer. Returns false
+// when the buffer is full at the start of the issue cycle, so the
+// instruction has to wait.
 bool Chip::Impl::offer_event(Sequencer& s, const Event& event, bool acquire, uint64_t issue_first,
                              uint64_t issue_last) {
   Queue& queue = acquire ? s.acquire : s.trigger;
+  if (queue.buffer.size() >= kPushBufferDepth) return false;
+  if (room_from(queue, issue_first, false) > issue_first || room_from(queue, issue_last, true) > issue_last) {
+    return false;
+  }
   if (queue.buffer.empty() && queue.entries.size() < kQueueDepth) {
-    push_event(s, event, acquire, issue_first, issue_last);
+    uint64_t take_first = std::max({issue_first + 1, queue.last_take + 1, queue.take_from});
+    uint64_t take_last = std::max({issue_last + 1, queue.last_take_late + 1, queue.take_from_late});
+    hand_over(s, queue, event, take_first, take_last);
     return true;
   }
-  if (queue.buffer.size() >= kPushBufferDepth) return false;
   queue.buffer.push_back(Buffered{event, issue_first, issue_last});
   return true;
 }
 
 // The queue takes the oldest buffered event in the first cycle in which it
-// holds fewer than 16, one per cycle. A slot is free from the port cycle of
-// the event that left it, because the queue decided that pop a cycle before.
-// The taken event is then timed as if it had issued a cycle before the take.
+// holds fewer than 16, one per cycle and none while a re-arm keeps a taken
+// event waiting. A slot is free from the port cycle of the event that left
+// it, because the queue decided that pop a cycle before.
 bool Chip::Impl::drain_push_buffer(Sequencer& s, Queue& queue) {
   if (queue.buffer.empty() || queue.entries.size() >= kQueueDepth) return false;
   Buffered head = queue.buffer.front();
-  if (head.issue_first >= cycle) return false;
-  uint64_t take_last = std::max(cycle, head.issue_last + 1);
+  if (head.issue_first >= cycle || queue.last_take >= cycle || queue.take_from > cycle) return false;
+  uint64_t take_last = std::max({cycle, head.issue_last + 1, queue.last_take_late + 1, queue.take_from_late});
   queue.buffer.pop_front();
-  queue.last_take = cycle;
-  queue.last_take_late = take_last;
-  push_event(s, head.event, queue.acquire, cycle - 1, take_last - 1);
+  hand_over(s, queue, head.event, cycle, take_last);
   return true;
 }
 
@@ -1141,8 +1196,10 @@ void Chip::Impl::step_sequencer(Sequencer& s) {
   if (s.state == SEQ_RUNNING && s.stalled_push) {
     Queue& queue = s.stalled_on_acquire ? s.acquire : s.trigger;
     if (queue.buffer.size() >= kPushBufferDepth) return;
-    s.issue_first = std::max(s.issue_first, queue.last_take + 1);
-    s.issue_last = std::max(s.issue_last, queue.last_take_late + 1);
+    uint64_t room_first = room_from(queue, s.issue_first, false);
+    if (room_first > cycle) return;
+    s.issue_first = room_first;
+    s.issue_last = std::max(room_first, room_from(queue, s.issue_last, true));
     Event event = *s.stalled_push;
     s.stalled_push.reset();
     offer_event(s, event, s.stalled_on_acquire, s.issue_first, s.issue_last);

@@ -28,6 +28,10 @@ constexpr unsigned kStartToExecute = 3;
 // Events that PLAY or ACQUIRE can leave in front of a full queue
 constexpr unsigned kPushBufferDepth = 2;
 
+// Cycles after its placement for which a take is kept, for instructions
+// that issue behind the cycle the model is in
+constexpr uint64_t kTakeHistory = 64;
+
 // Cycles after the issue of a program CANCEL in which it may still take the
 // cancel port, since its wait for the push buffers is not modelled
 constexpr unsigned kCancelSpread = 8;
@@ -343,12 +347,26 @@ struct Buffered {
   uint64_t issue_last = 0;
 };
 
+// An event handed to its queue, with the cycles in which the queue takes it
+// and places it, each known to a range. A taken event is placed in the next
+// cycle unless a re-arm is placed first.
+struct Take {
+  uint64_t order = 0;
+  uint64_t take_first = 0;
+  uint64_t take_last = 0;
+  uint64_t place_first = 0;
+  uint64_t place_last = 0;
+};
+
 struct Queue {
   bool acquire = false;
   std::vector<Event> entries;   // sorted by deadline and phase, then order
-  std::deque<Buffered> buffer;  // pushed, not yet taken by the queue
-  uint64_t last_take = 0;       // cycle of the last take from the buffer, to a range
+  std::deque<Buffered> buffer;  // waiting for room in a full queue
+  std::deque<Take> takes;       // handed to the queue, in push order, until placed
+  uint64_t last_take = 0;       // cycle of the last take, to a range
   uint64_t last_take_late = 0;
+  uint64_t take_from = 0;       // first cycle of a take after one that a re-arm refused
+  uint64_t take_from_late = 0;
   uint32_t late_count = 0;
   uint32_t cancel_miss = 0;
   uint64_t last_leave = 0;
@@ -533,9 +551,12 @@ struct Chip::Impl {
   void step_sequencer(Sequencer& s);
   void execute(Sequencer& s);
   void halt(Sequencer& s, unsigned cause, unsigned opcode);
-  void push_event(Sequencer& s, Event event, bool acquire, uint64_t issue_first, uint64_t issue_last);
+  uint64_t push_event(Sequencer& s, Event event, bool acquire, uint64_t issue_first, uint64_t issue_last);
   bool offer_event(Sequencer& s, const Event& event, bool acquire, uint64_t issue_first, uint64_t issue_last);
   bool drain_push_buffer(Sequencer& s, Queue& queue);
+  void hand_over(Sequencer& s, Queue& queue, const Event& event, uint64_t take_first, uint64_t take_last);
+  unsigned buffered(const Queue& queue, uint64_t at, bool latest) const;
+  uint64_t room_from(const Queue& queue, uint64_t from, bool latest) const;
   void insert(Queue& queue, const Event& event);
   bool rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t ready, uint64_t ready_last, uint32_t from_first,
              uint32_t from_last);
