@@ -330,6 +330,7 @@ $(eval $(call krk_top_test,commit_result,commit_result,full,47))
 # Periodic chains that meet late
 $(eval $(call krk_top_test,periodic_late,periodic_late,full,65))
 $(eval $(call krk_top_test,periodic_late_acquire,periodic_late_acquire,full,66))
+$(eval $(call krk_top_test,rearm_buffer,rearm_buffer,full,68))
 $(eval $(call krk_top_test,queue_cancel,queue_cancel,full,69))
 $(eval $(call krk_top_test,queue_cancel_acquire,queue_cancel_acquire,full,70))
 
@@ -386,6 +387,7 @@ $(eval $(call krk_top_test_24,short_in_long,short_in_long,full,92))
 $(eval $(call krk_top_test_24,link_24_results,link_24_results,two,93))
 $(eval $(call krk_top_test_24,wide_parity,wide_parity,full,94))
 $(eval $(call krk_top_test_24,wide_barrier,wide_barrier,full,95))
+$(eval $(call krk_top_test_24,rearm_buffer,rearm_buffer,full,68))
 $(eval $(call krk_top_test_24,third_feedline,third_feedline,full,97))
 
 # Robustness soak: the short form runs in make test, make soak runs the long
