@@ -117,7 +117,6 @@ bool Chip::Impl::rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t 
   Event next = event;
   next.deadline = event.deadline + event.period;
   next.late = false;
-  next.pushed = false;
   next.order = ++order;
   next.ready = ready;
   next.ready_last = ready_last;
@@ -409,7 +408,6 @@ uint64_t Chip::Impl::push_event(Sequencer& s, Event event, bool acquire, uint64_
   Queue& queue = acquire ? s.acquire : s.trigger;
   event.order = ++order;
   uint64_t pushed = event.order;
-  event.pushed = true;
 
   // Compare the deadline with the insert time, which is known to a range
   uint64_t deadline_ts = now_ts() + serial_difference(event.deadline, now32());

@@ -337,7 +337,6 @@ struct Event {
   uint64_t slack = 0;          // uncertainty of the deadline's port cycle
   uint64_t ready = 0;          // first port cycle of a decision at the head
   uint64_t ready_last = 0;     // the same, latest, for a push known to a range
-  bool pushed = false;         // placed from a push, not re-armed
 };
 
 // An event in the push buffer, with the issue range of its instruction
