@@ -125,7 +125,9 @@ The rules below are what you see at the ports. Cycle *c* has timestamp TS(c).
   the next deadline is less than two cycles after the timestamp of the cycle
   after the pop, which is the port cycle of a trigger. For an acquire the next
   deadline, not the next release time, is compared, whether the acquire was
-  taken on time, taken late or dropped.
+  taken on time, taken late or dropped. A taken event waits one cycle behind
+  a chain end too, because the queue keeps that cycle for the placement
+  before it compares the deadline, and ``push_ready_o`` comes from registers.
 - A cancel in cycle *c* removes every event with the identifier that has not
   reached the port by cycle *c*: the sorted positions (including a head due to
   leave in that cycle), a taken event that waits, a pending re-arm, and an

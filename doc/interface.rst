@@ -2197,7 +2197,8 @@ Where two requests meet on one address or resource the outcome is:
    * - two windows of one channel finishing in the same cycle
      - the older result leaves first, the other one cycle later
    * - sequencer push and periodic re-arm on one queue
-     - the re-arm first, the push one cycle later
+     - the re-arm first, the push one cycle later, also when the re-arm ends
+       the chain and places nothing
    * - host write of a counter and an increment
      - the write clears, the increment is lost
    * - host clear of a status bit and a new cause
