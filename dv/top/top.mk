@@ -29,6 +29,26 @@ TOP_TB_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_TB_OBJ)/%.o,$(TOP_TB_SOURCES))
 TOP_REDUCED_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_REDUCED_OBJ)/%.o,$(TOP_TB_SOURCES))
 TOP_Q24_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_Q24_OBJ)/%.o,$(TOP_TB_SOURCES))
 
+# Registered tests, one source:name entry each, and the sources that register
+# none. The bracket is a variable, because a bare one would end the call.
+top_tb_bracket := (
+TOP_TB_REGISTRY := $(shell grep -oE '^KRK_(TWO_CHIP_)?TEST[$(top_tb_bracket)][a-z0-9_]+' $(TOP_TB_SOURCES) | \
+  sed -E 's/:KRK_(TWO_CHIP_)?TEST[$(top_tb_bracket)]/:/')
+TOP_TB_SUPPORT := $(filter-out $(foreach entry,$(TOP_TB_REGISTRY),$(firstword $(subst :, ,$(entry)))), \
+  $(TOP_TB_SOURCES))
+TOP_REDUCED_SUPPORT_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_REDUCED_OBJ)/%.o,$(TOP_TB_SUPPORT))
+TOP_Q24_SUPPORT_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_Q24_OBJ)/%.o,$(TOP_TB_SUPPORT))
+
+# Object of the source that registers a test: test, object folder
+krk_top_test_object = $(patsubst dv/top/%.cpp,$(2)/%.o,$(patsubst %:$(1),%,$(filter %:$(1),$(TOP_TB_REGISTRY))))
+
+# Link a test's object into an executable and compile it in the first pass:
+# test, object folder, executable
+define krk_top_test_link
+$(3): $(call krk_top_test_object,$(1),$(2))
+KRK_TEST_PREPARE += $(call krk_top_test_object,$(1),$(2))
+endef
+
 TOP_TB_VFLAGS := --cc --assert -Wall $(VLT) --x-assign unique --x-initial unique -O2 \
   --output-split 20000 --output-split-cfuncs 2000 $(KRK_COVERAGE_FLAGS)
 
@@ -60,48 +80,50 @@ $(3)/$(1)/Vkrk_$(1).mk: $(KRK_SOURCES) $(VLT) dv/top/top.mk dv/coverage.mk dv/co
 $(3)/$(1)/Vkrk_$(1)__ALL.a: $(3)/$(1)/Vkrk_$(1).mk
 	@echo "compile the $(1) model at $(4) qubits"
 	+@$(call krk_model_make,$(3)/$(1),Vkrk_$(1)) OPT_FAST="$(TOP_TB_OPT_FAST)" \
-	  OPT_SLOW="$(TOP_TB_OPT_SLOW)" Vkrk_$(1)__ALL.a $(if $(filter full,$(1)),verilated.o verilated_threads.o verilated_cov.o) \
+	  OPT_SLOW="$(TOP_TB_OPT_SLOW)" OBJCACHE="$(OBJCACHE)" Vkrk_$(1)__ALL.a $(if $(filter full,$(1)),verilated.o verilated_threads.o verilated_cov.o) \
 	  > $(3)/$(1)/build.log 2>&1 || \
 	  { grep -E 'error' $(3)/$(1)/build.log | head -n 10; \
 	    echo "FAIL top-level testbench, $(1) model at $(4) qubits (log in $(3)/$(1)/build.log)"; exit 1; }
 
 $(3)/obj/dut_$(1).o: dv/top/dut_$(1).cpp $(3)/$(1)/Vkrk_$(1).mk
 	@mkdir -p $$(@D)
-	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(4)) -I$(3)/$(1) -c -o $$@ $$<
+	@$(OBJCACHE) $(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(4)) -I$(3)/$(1) -c -o $$@ $$<
 
 KRK_TEST_PREPARE += $(3)/$(1)/Vkrk_$(1).mk
 KRK_TEST_FIRST += $(3)/$(1)/Vkrk_$(1)__ALL.a
 endef
 
+# Start the two full chips ahead of the rest, because their model compiles
+# are the longest and most tests wait for them
 $(eval $(call krk_top_model,full,krk_qrs_top,$(TOP_TB_DIR),$(TOP_TB_QUBITS)))
+$(eval $(call krk_top_model,full,krk_qrs_top,$(TOP_Q24_DIR),$(TOP_Q24_QUBITS)))
 $(eval $(call krk_top_model,drive,krk_qrs_drive_top,$(TOP_TB_DIR),$(TOP_TB_QUBITS)))
+$(eval $(call krk_top_model,drive,krk_qrs_drive_top,$(TOP_Q24_DIR),$(TOP_Q24_QUBITS)))
 $(eval $(call krk_top_model,full,krk_qrs_top,$(TOP_REDUCED_DIR),$(TOP_REDUCED_QUBITS)))
 $(eval $(call krk_top_model,drive,krk_qrs_drive_top,$(TOP_REDUCED_DIR),$(TOP_REDUCED_QUBITS)))
-$(eval $(call krk_top_model,full,krk_qrs_top,$(TOP_Q24_DIR),$(TOP_Q24_QUBITS)))
-$(eval $(call krk_top_model,drive,krk_qrs_drive_top,$(TOP_Q24_DIR),$(TOP_Q24_QUBITS)))
 
 $(TOP_TB_RUNTIME): $(TOP_TB_DIR)/full/Vkrk_full__ALL.a
 
 $(TOP_TB_OBJ)/%.o: dv/top/%.cpp
 	@mkdir -p $(@D)
 	@echo "compile $<"
-	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(TOP_TB_QUBITS)) -c -o $@ $<
+	@$(OBJCACHE) $(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(TOP_TB_QUBITS)) -c -o $@ $<
 
 $(TOP_REDUCED_OBJ)/%.o: dv/top/%.cpp
 	@mkdir -p $(@D)
 	@echo "compile $< at $(TOP_REDUCED_QUBITS) qubits"
-	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(TOP_REDUCED_QUBITS)) -c -o $@ $<
+	@$(OBJCACHE) $(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(TOP_REDUCED_QUBITS)) -c -o $@ $<
 
 $(TOP_Q24_OBJ)/%.o: dv/top/%.cpp
 	@mkdir -p $(@D)
 	@echo "compile $< at $(TOP_Q24_QUBITS) qubits"
-	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(TOP_Q24_QUBITS)) -c -o $@ $<
+	@$(OBJCACHE) $(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(TOP_Q24_QUBITS)) -c -o $@ $<
 
 # One runner per executable: name, bench number, object folder, qubits
 define krk_top_runner
 $(3)/main_$(1).o: dv/top/main.cpp
 	@mkdir -p $$(@D)
-	@$(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(4)) -DKRK_BENCH=$(2) -c -o $$@ $$<
+	@$(OBJCACHE) $(CXX) $(TOP_TB_CXXFLAGS) $(call krk_top_size_flags,$(4)) -DKRK_BENCH=$(2) -c -o $$@ $$<
 endef
 
 $(eval $(call krk_top_runner,full,0,$(TOP_TB_OBJ),$(TOP_TB_QUBITS)))
@@ -121,17 +143,17 @@ $(eval $(call krk_top_runner,drive,1,$(TOP_REDUCED_OBJ),$(TOP_REDUCED_QUBITS)))
 TOP_REDUCED_RUNTIME := $(TOP_TB_RUNTIME:$(TOP_TB_DIR)/%=$(TOP_REDUCED_DIR)/%)
 $(TOP_REDUCED_RUNTIME): $(TOP_REDUCED_DIR)/full/Vkrk_full__ALL.a
 
-$(TOP_REDUCED_DIR)/krk_top_full: $(TOP_REDUCED_OBJ)/main_full.o $(TOP_REDUCED_OBJECTS) $(TOP_REDUCED_OBJ)/dut_full.o \
+$(TOP_REDUCED_DIR)/krk_top_full: $(TOP_REDUCED_OBJ)/main_full.o $(TOP_REDUCED_SUPPORT_OBJECTS) $(TOP_REDUCED_OBJ)/dut_full.o \
     $(TOP_REDUCED_DIR)/full/Vkrk_full__ALL.a $(TOP_REDUCED_RUNTIME)
 	@echo "link $(@F) at $(TOP_REDUCED_QUBITS) qubits"
-	@$(CXX) -o $@ $^ $(TOP_TB_LDLIBS)
+	@$(CXX) -o $@ $(filter %.o,$^) $(filter %.a,$^) $(TOP_TB_LDLIBS)
 
-$(TOP_REDUCED_DIR)/krk_top_drive: $(TOP_REDUCED_OBJ)/main_drive.o $(TOP_REDUCED_OBJECTS) $(TOP_REDUCED_OBJ)/dut_drive.o \
+$(TOP_REDUCED_DIR)/krk_top_drive: $(TOP_REDUCED_OBJ)/main_drive.o $(TOP_REDUCED_SUPPORT_OBJECTS) $(TOP_REDUCED_OBJ)/dut_drive.o \
     $(TOP_REDUCED_DIR)/drive/Vkrk_drive__ALL.a $(TOP_REDUCED_RUNTIME)
 	@echo "link $(@F) at $(TOP_REDUCED_QUBITS) qubits"
-	@$(CXX) -o $@ $^ $(TOP_TB_LDLIBS)
+	@$(CXX) -o $@ $(filter %.o,$^) $(filter %.a,$^) $(TOP_TB_LDLIBS)
 
-KRK_TEST_PREPARE += $(TOP_REDUCED_OBJECTS) $(TOP_REDUCED_OBJ)/main_full.o $(TOP_REDUCED_OBJ)/main_drive.o
+KRK_TEST_PREPARE += $(TOP_REDUCED_SUPPORT_OBJECTS) $(TOP_REDUCED_OBJ)/main_full.o $(TOP_REDUCED_OBJ)/main_drive.o
 
 -include $(TOP_REDUCED_OBJECTS:.o=.d) $(TOP_REDUCED_OBJ)/main_full.d $(TOP_REDUCED_OBJ)/dut_full.d \
   $(TOP_REDUCED_OBJ)/main_drive.d $(TOP_REDUCED_OBJ)/dut_drive.d
@@ -146,20 +168,20 @@ $(TOP_Q24_RUNTIME): $(TOP_Q24_DIR)/full/Vkrk_full__ALL.a
 TOP_Q24_FULL_INPUTS := $(TOP_Q24_OBJ)/dut_full.o $(TOP_Q24_DIR)/full/Vkrk_full__ALL.a
 TOP_Q24_DRIVE_INPUTS := $(TOP_Q24_OBJ)/dut_drive.o $(TOP_Q24_DIR)/drive/Vkrk_drive__ALL.a
 
-$(TOP_Q24_DIR)/krk_top_full: $(TOP_Q24_OBJ)/main_full.o $(TOP_Q24_OBJECTS) $(TOP_Q24_FULL_INPUTS) $(TOP_Q24_RUNTIME)
+$(TOP_Q24_DIR)/krk_top_full: $(TOP_Q24_OBJ)/main_full.o $(TOP_Q24_SUPPORT_OBJECTS) $(TOP_Q24_FULL_INPUTS) $(TOP_Q24_RUNTIME)
 	@echo "link $(@F) at $(TOP_Q24_QUBITS) qubits"
-	@$(CXX) -o $@ $^ $(TOP_TB_LDLIBS)
+	@$(CXX) -o $@ $(filter %.o,$^) $(filter %.a,$^) $(TOP_TB_LDLIBS)
 
-$(TOP_Q24_DIR)/krk_top_drive: $(TOP_Q24_OBJ)/main_drive.o $(TOP_Q24_OBJECTS) $(TOP_Q24_DRIVE_INPUTS) $(TOP_Q24_RUNTIME)
+$(TOP_Q24_DIR)/krk_top_drive: $(TOP_Q24_OBJ)/main_drive.o $(TOP_Q24_SUPPORT_OBJECTS) $(TOP_Q24_DRIVE_INPUTS) $(TOP_Q24_RUNTIME)
 	@echo "link $(@F) at $(TOP_Q24_QUBITS) qubits"
-	@$(CXX) -o $@ $^ $(TOP_TB_LDLIBS)
+	@$(CXX) -o $@ $(filter %.o,$^) $(filter %.a,$^) $(TOP_TB_LDLIBS)
 
-$(TOP_Q24_DIR)/krk_top_two: $(TOP_Q24_OBJ)/main_two.o $(TOP_Q24_OBJECTS) $(TOP_Q24_FULL_INPUTS) $(TOP_Q24_DRIVE_INPUTS) \
+$(TOP_Q24_DIR)/krk_top_two: $(TOP_Q24_OBJ)/main_two.o $(TOP_Q24_SUPPORT_OBJECTS) $(TOP_Q24_FULL_INPUTS) $(TOP_Q24_DRIVE_INPUTS) \
     $(TOP_Q24_RUNTIME)
 	@echo "link $(@F) at $(TOP_Q24_QUBITS) qubits"
-	@$(CXX) -o $@ $^ $(TOP_TB_LDLIBS)
+	@$(CXX) -o $@ $(filter %.o,$^) $(filter %.a,$^) $(TOP_TB_LDLIBS)
 
-KRK_TEST_PREPARE += $(TOP_Q24_OBJECTS) $(TOP_Q24_OBJ)/main_full.o $(TOP_Q24_OBJ)/main_drive.o $(TOP_Q24_OBJ)/main_two.o
+KRK_TEST_PREPARE += $(TOP_Q24_SUPPORT_OBJECTS) $(TOP_Q24_OBJ)/main_full.o $(TOP_Q24_OBJ)/main_drive.o $(TOP_Q24_OBJ)/main_two.o
 
 -include $(TOP_Q24_OBJECTS:.o=.d) $(TOP_Q24_OBJ)/main_full.d $(TOP_Q24_OBJ)/main_drive.d $(TOP_Q24_OBJ)/main_two.d \
   $(TOP_Q24_OBJ)/dut_full.d $(TOP_Q24_OBJ)/dut_drive.d
@@ -172,16 +194,16 @@ TOP_TB_DRIVE_INPUTS := $(TOP_TB_OBJ)/dut_drive.o $(TOP_TB_DIR)/drive/Vkrk_drive_
 
 $(TOP_TB_DIR)/krk_top_full: $(TOP_TB_OBJ)/main_full.o $(TOP_TB_OBJECTS) $(TOP_TB_FULL_INPUTS) $(TOP_TB_RUNTIME)
 	@echo "link $(@F)"
-	@$(CXX) -o $@ $^ $(TOP_TB_LDLIBS)
+	@$(CXX) -o $@ $(filter %.o,$^) $(filter %.a,$^) $(TOP_TB_LDLIBS)
 
 $(TOP_TB_DIR)/krk_top_drive: $(TOP_TB_OBJ)/main_drive.o $(TOP_TB_OBJECTS) $(TOP_TB_DRIVE_INPUTS) $(TOP_TB_RUNTIME)
 	@echo "link $(@F)"
-	@$(CXX) -o $@ $^ $(TOP_TB_LDLIBS)
+	@$(CXX) -o $@ $(filter %.o,$^) $(filter %.a,$^) $(TOP_TB_LDLIBS)
 
 $(TOP_TB_DIR)/krk_top_two: $(TOP_TB_OBJ)/main_two.o $(TOP_TB_OBJECTS) $(TOP_TB_FULL_INPUTS) $(TOP_TB_DRIVE_INPUTS) \
     $(TOP_TB_RUNTIME)
 	@echo "link $(@F)"
-	@$(CXX) -o $@ $^ $(TOP_TB_LDLIBS)
+	@$(CXX) -o $@ $(filter %.o,$^) $(filter %.a,$^) $(TOP_TB_LDLIBS)
 
 # The models first, because their verilation is the longest path
 top-tb: $(TOP_TB_DIR)/full/Vkrk_full__ALL.a $(TOP_TB_DIR)/drive/Vkrk_drive__ALL.a $(TOP_TB_DIR)/krk_top_full \
@@ -232,6 +254,7 @@ define krk_top_reduced_test
 $(call krk_cmd_test,top_$(1)_reduced,$(TOP_REDUCED_DIR)/krk_top_full,$(TOP_REDUCED_DIR)/krk_top_full \
   +test=$(2) +seed=$(or $(SEED),$(3)) +verilator+seed+$(or $(SEED),$(3)) +verilator+rand+reset+2 \
   $(call krk_coverage_plusarg,top_$(1)_reduced))
+$(call krk_top_test_link,$(2),$(TOP_REDUCED_OBJ),$(TOP_REDUCED_DIR)/krk_top_full)
 endef
 
 # A test at 24 qubits: make name (top_ is prepended and _24 appended), test,
@@ -240,6 +263,7 @@ define krk_top_test_24
 $(call krk_cmd_test,top_$(1)_24,$(TOP_Q24_DIR)/krk_top_$(3),$(TOP_Q24_DIR)/krk_top_$(3) +test=$(2) \
   +seed=$(or $(SEED),$(4)) +verilator+seed+$(or $(SEED),$(4)) +verilator+rand+reset+2 \
   $(call krk_coverage_plusarg,top_$(1)_24))
+$(call krk_top_test_link,$(2),$(TOP_Q24_OBJ),$(TOP_Q24_DIR)/krk_top_$(3))
 endef
 
 # The same for the drive-only chip at the reduced size
@@ -247,6 +271,7 @@ define krk_top_reduced_drive_test
 $(call krk_cmd_test,top_$(1)_reduced,$(TOP_REDUCED_DIR)/krk_top_drive,$(TOP_REDUCED_DIR)/krk_top_drive \
   +test=$(2) +seed=$(or $(SEED),$(3)) +verilator+seed+$(or $(SEED),$(3)) +verilator+rand+reset+2 \
   $(call krk_coverage_plusarg,top_$(1)_reduced))
+$(call krk_top_test_link,$(2),$(TOP_REDUCED_OBJ),$(TOP_REDUCED_DIR)/krk_top_drive)
 endef
 
 $(eval $(call krk_top_test,host,host,full,11))
