@@ -29,13 +29,16 @@ TOP_TB_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_TB_OBJ)/%.o,$(TOP_TB_SOURCES))
 TOP_REDUCED_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_REDUCED_OBJ)/%.o,$(TOP_TB_SOURCES))
 TOP_Q24_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_Q24_OBJ)/%.o,$(TOP_TB_SOURCES))
 
-# Registered tests, one source:name entry each, and the sources that register
-# none. The bracket is a variable, because a bare one would end the call.
+# Registered tests, one source:name entry each. The bracket is a variable,
+# because a bare one would end the call.
 top_tb_bracket := (
 TOP_TB_REGISTRY := $(shell grep -oE '^KRK_(TWO_CHIP_)?TEST[$(top_tb_bracket)][a-z0-9_]+' $(TOP_TB_SOURCES) | \
   sed -E 's/:KRK_(TWO_CHIP_)?TEST[$(top_tb_bracket)]/:/')
-TOP_TB_SUPPORT := $(filter-out $(foreach entry,$(TOP_TB_REGISTRY),$(firstword $(subst :, ,$(entry)))), \
-  $(TOP_TB_SOURCES))
+
+# Sources linked at every size: those that register no test, and those with a
+# header of their own, whose functions other tests call
+TOP_TB_SUPPORT := $(sort $(filter-out $(foreach entry,$(TOP_TB_REGISTRY),$(firstword $(subst :, ,$(entry)))), \
+  $(TOP_TB_SOURCES)) $(foreach source,$(TOP_TB_SOURCES),$(if $(wildcard $(source:.cpp=.h)),$(source))))
 TOP_REDUCED_SUPPORT_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_REDUCED_OBJ)/%.o,$(TOP_TB_SUPPORT))
 TOP_Q24_SUPPORT_OBJECTS := $(patsubst dv/top/%.cpp,$(TOP_Q24_OBJ)/%.o,$(TOP_TB_SUPPORT))
 
