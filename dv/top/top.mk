@@ -430,7 +430,7 @@ $(eval $(call krk_top_test,parity_remote,parity_remote,two,55))
 # The soaks run at 16 qubits, or at 24 with SOAK_QUBITS=24
 SOAK_QUBITS ?= 16
 
-# Link the long soaks at 24 qubits too, without compiling them for make test
+# Link the long soaks at 24 qubits too
 $(TOP_Q24_DIR)/krk_top_full: $(call krk_top_test_object,soak_long,$(TOP_Q24_OBJ))
 $(TOP_Q24_DIR)/krk_top_two: $(call krk_top_test_object,soak_two_long,$(TOP_Q24_OBJ))
 SOAK_DIR := $(if $(filter 24,$(SOAK_QUBITS)),$(TOP_Q24_DIR),$(TOP_TB_DIR))
