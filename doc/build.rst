@@ -412,7 +412,14 @@ which takes the arguments of ``krk_top_test``. ``make soak SOAK_QUBITS=24``
 and ``make soak-two SOAK_QUBITS=24`` run the long soaks on the 24-qubit
 chips, ``make synth-full_q24`` and ``make synth-drive_q24`` synthesize them
 in ``build/synth-q24/``, and ``make synth-unit UNIT=... SYNTH_QUBITS=24``
-synthesizes a unit at its 24-qubit parameters there.
+synthesizes a unit at its 24-qubit parameters there. ``make pnr
+PNR_QUBITS=24`` lays out the units whose parameters differ at 24 qubits in
+``build/pnr-q24/``, and ``make pnr UNIT=... PNR_QUBITS=24`` one of them.
+
+At 4 and 24 qubits the executables link the harness, the sources whose
+functions other tests call, and only the test sources that register a test of
+that size, so ``--list`` shows those tests. ``make top-tb-24-objects`` still
+compiles every source at 24 qubits.
 
 ``make top-tb`` builds all three. The generated evaluation code is compiled
 with ``TOP_TB_OPT_FAST`` (``-Os``) and the constructor and initialization code
