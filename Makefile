@@ -142,32 +142,70 @@ TEST_TIMEOUT ?= 600
 KRK_TESTS :=
 KRK_SIM_FLAGS := --cc --exe --main --timing --assert -Wall $(VLT) \
   --x-assign unique --x-initial unique $(KRK_COVERAGE_FLAGS)
+KRK_HARNESS_FLAGS := --cc --exe --assert -Wall $(VLT) --x-assign unique --x-initial unique \
+  $(KRK_COVERAGE_FLAGS)
 VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 empty :=
 space := $(empty) $(empty)
+
+# Builds and test runs write their user, system and wall seconds to a
+# build.time or run.time file beside their log
+KRK_TIME_FORMAT := TIMEFORMAT='user %3U system %3S wall %3R'
+
+# Compiler cache, kept in the build folder because CI starts from a fresh
+# clone with an empty home. A cache command or folder already in the
+# environment is kept, so that the mutant trees share the cache of the tree
+# they were copied from.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
 
 # Compile a verilated model with its own makefile: directory, prefix. The
 # recursive make takes its jobs from ours.
 krk_model_make = $(MAKE) --no-print-directory -C $(1) -f $(2).mk
 
-# Verilator runtime, compiled once for every SystemVerilog bench. A bench
-# copies it only when its own makefile would compile it with the same commands,
-# optimization level aside.
+# A unit bench is compiled as one file. Split into parts, each part would
+# parse the Verilator headers again and the model would build two
+# precompiled headers, which costs more than the code of a unit at -O0.
+krk_unit_make = $(call krk_model_make,$(1),$(2)) VM_PARALLEL_BUILDS=0
+
+# Verilator runtimes, compiled once for the SystemVerilog benches and once for
+# the C++ harnesses. A bench copies a runtime only when its own makefile would
+# compile it with the same commands, optimization level and the bench's own
+# C++ defines and the compiler cache aside.
 KRK_RUNTIME ?= $(BUILD)/sim-runtime
-KRK_RUNTIME_OBJECTS := verilated.o verilated_timing.o verilated_threads.o verilated_cov.o
+KRK_HARNESS_RUNTIME ?= $(KRK_RUNTIME)/harness
+KRK_HARNESS_RUNTIME_OBJECTS := verilated.o verilated_threads.o verilated_cov.o \
+  $(if $(wildcard $(VERILATOR_ROOT_DIR)/include/verilated_covergroup.cpp),verilated_covergroup.o)
+KRK_RUNTIME_OBJECTS := $(KRK_HARNESS_RUNTIME_OBJECTS) verilated_timing.o
 krk_runtime_commands = $(MAKE) --no-print-directory -s -n -B -C $(1) -f $(2).mk OPT_GLOBAL= \
-  $(KRK_RUNTIME_OBJECTS)
-krk_runtime_copy = { $(call krk_runtime_commands,$(1),$(2)) | cmp -s - $(KRK_RUNTIME)/commands && \
-  cp $(addprefix $(KRK_RUNTIME)/,$(KRK_RUNTIME_OBJECTS)) $(1)/ || \
+  VM_USER_CFLAGS= OBJCACHE= $(3)
+
+# Copy a runtime into a model folder: folder, prefix, runtime, objects
+krk_runtime_copy = { $(call krk_runtime_commands,$(1),$(2),$(4)) | cmp -s - $(3)/commands && \
+  cp $(addprefix $(3)/,$(4)) $(1)/ || \
   echo "runtime commands differ, compiling the runtime here"; }
 
-$(KRK_RUNTIME)/commands: $(VLT) Makefile dv/coverage.mk $(VERILATOR_ROOT_DIR)/include/verilated.mk
+# The delay makes the first model a timed one
+$(KRK_RUNTIME)/commands: runtime_flags = $(KRK_SIM_FLAGS)
+$(KRK_RUNTIME)/commands: runtime_objects = $(KRK_RUNTIME_OBJECTS)
+$(KRK_RUNTIME)/commands: runtime_delay = \#1
+$(KRK_HARNESS_RUNTIME)/commands: runtime_flags = $(KRK_HARNESS_FLAGS)
+$(KRK_HARNESS_RUNTIME)/commands: runtime_objects = $(KRK_HARNESS_RUNTIME_OBJECTS)
+$(KRK_HARNESS_RUNTIME)/commands: runtime_delay =
+
+$(KRK_RUNTIME)/commands $(KRK_HARNESS_RUNTIME)/commands: $(VLT) Makefile dv/coverage.mk \
+    $(VERILATOR_ROOT_DIR)/include/verilated.mk
 	@mkdir -p $(@D)
-	@echo "build the Verilator runtime"
-	@printf 'module krk_sim_runtime;\n  initial #1 $$finish;\nendmodule\n' > $(@D)/krk_sim_runtime.sv
-	+@{ $(VERILATOR) $(KRK_SIM_FLAGS) --top-module krk_sim_runtime -Mdir $(@D) $(@D)/krk_sim_runtime.sv && \
-	  $(call krk_model_make,$(@D),Vkrk_sim_runtime) $(KRK_RUNTIME_OBJECTS) && \
-	  $(call krk_runtime_commands,$(@D),Vkrk_sim_runtime) > $@.new; } > $(@D)/build.log 2>&1 || \
+	@echo "build the Verilator runtime in $(@D)"
+	@printf 'module krk_sim_runtime;\n  initial $(runtime_delay) $$finish;\nendmodule\n' \
+	  > $(@D)/krk_sim_runtime.sv
+	+@$(KRK_TIME_FORMAT); { time { $(VERILATOR) $(runtime_flags) --top-module krk_sim_runtime -Mdir $(@D) \
+	  $(@D)/krk_sim_runtime.sv && \
+	  $(call krk_model_make,$(@D),Vkrk_sim_runtime) $(runtime_objects) && \
+	  $(call krk_runtime_commands,$(@D),Vkrk_sim_runtime,$(runtime_objects)) > $@.new; } \
+	  > $(@D)/build.log 2>&1; } 2> $(@D)/build.time || \
 	  { tail -n 10 $(@D)/build.log; echo "FAIL Verilator runtime (log in $(@D)/build.log)"; exit 1; }
 	@mv $@.new $@
 
@@ -191,11 +229,11 @@ $(BUILD)/tests/$(1)/obj/V$(2): $(KRK_SOURCES) $(VLT) Makefile dv/coverage.mk dv/
     $(wildcard $(filter-out -% +%,$(3))) $(KRK_RUNTIME)/commands
 	@mkdir -p $(BUILD)/tests/$(1)
 	@echo "build $(1)$$(if $$(filter-out $(1),$$(krk_bench_tests.$(1))), (also for $$(filter-out $(1),$$(krk_bench_tests.$(1)))))"
-	+@{ $(VERILATOR) $(KRK_SIM_FLAGS) $(5) --top-module $(2) -Mdir $(BUILD)/tests/$(1)/obj $(3) && \
-	    $(call krk_runtime_copy,$(BUILD)/tests/$(1)/obj,V$(2)) && \
-	    $(call krk_model_make,$(BUILD)/tests/$(1)/obj,V$(2)) \
+	+@$(KRK_TIME_FORMAT); { time { $(VERILATOR) $(KRK_SIM_FLAGS) $(5) --top-module $(2) -Mdir $(BUILD)/tests/$(1)/obj $(3) && \
+	    $(call krk_runtime_copy,$(BUILD)/tests/$(1)/obj,V$(2),$(KRK_RUNTIME),$(KRK_RUNTIME_OBJECTS)) && \
+	    $(call krk_unit_make,$(BUILD)/tests/$(1)/obj,V$(2)) \
 	      OPT_FAST=$(if $(filter $(1),$(KRK_LONG_BENCHES)),$(KRK_SIM_OPT_LONG),$(KRK_SIM_OPT)); } \
-	  > $(BUILD)/tests/$(1)/build.log 2>&1 || \
+	  > $(BUILD)/tests/$(1)/build.log 2>&1; } 2> $(BUILD)/tests/$(1)/build.time || \
 	  { grep -E '^%(Error|Warning)|error:' $(BUILD)/tests/$(1)/build.log | head -n 10; \
 	    for test in $$(krk_bench_tests.$(1)); do mkdir -p $(BUILD)/tests/$$$$test; \
 	      echo "FAIL build failed (log in $(BUILD)/tests/$(1)/build.log)" > $(BUILD)/tests/$$$$test/result; \
@@ -242,7 +280,7 @@ KRK_TEST_ORDER := $(foreach test,$(KRK_LONG_TESTS),$(filter $(test),$(KRK_TESTS)
 
 test-prepare: $(KRK_TEST_PREPARE) sim-runtime
 
-sim-runtime: $(KRK_RUNTIME)/commands
+sim-runtime: $(KRK_RUNTIME)/commands $(KRK_HARNESS_RUNTIME)/commands
 
 test-results: $(KRK_TEST_FIRST) $(KRK_TEST_ORDER:%=$(BUILD)/tests/%/result)
 

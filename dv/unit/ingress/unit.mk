@@ -6,15 +6,15 @@ INGRESS_TB := dv/unit/ingress
 # the error counters, so their flops stay visible.
 define ingress_harness
 $(BUILD)/tests/$(1)/obj/Vkrk_ingress: $(KRK_SOURCES) $(VLT) dv/coverage.vlt $(MAKEFILE_LIST) \
-    $(INGRESS_TB)/tb_ingress.cpp dv/unit/nco/tb_bits.h
+    $(INGRESS_TB)/tb_ingress.cpp dv/unit/nco/tb_bits.h $(KRK_HARNESS_RUNTIME)/commands
 	@mkdir -p $(BUILD)/tests/$(1)
 	@echo "build $(1)"
-	+@{ $(VERILATOR) --cc --exe --assert -Wall $(VLT) --x-assign unique \
-	  --x-initial unique --public-flat-rw $(KRK_COVERAGE_FLAGS) $(2) --top-module krk_ingress \
-	  -Mdir $(BUILD)/tests/$(1)/obj +incdir+rtl/include rtl/pkg/krk_pkg.sv \
+	+@$(KRK_TIME_FORMAT); { time { $(VERILATOR) $(KRK_HARNESS_FLAGS) --public-flat-rw $(2) \
+	  --top-module krk_ingress -Mdir $(BUILD)/tests/$(1)/obj +incdir+rtl/include rtl/pkg/krk_pkg.sv \
 	  rtl/common/krk_rr_pick.sv rtl/readout/krk_ingress.sv $(INGRESS_TB)/tb_ingress.cpp && \
-	  $(call krk_model_make,$(BUILD)/tests/$(1)/obj,Vkrk_ingress); } \
-	  > $(BUILD)/tests/$(1)/build.log 2>&1 || \
+	  $(call krk_runtime_copy,$(BUILD)/tests/$(1)/obj,Vkrk_ingress,$(KRK_HARNESS_RUNTIME),$(KRK_HARNESS_RUNTIME_OBJECTS)) && \
+	  $(call krk_unit_make,$(BUILD)/tests/$(1)/obj,Vkrk_ingress); } \
+	  > $(BUILD)/tests/$(1)/build.log 2>&1; } 2> $(BUILD)/tests/$(1)/build.time || \
 	  { grep -E '^%(Error|Warning)|error:' $(BUILD)/tests/$(1)/build.log | head -n 10; \
 	    echo "FAIL $(1): build failed (log in $(BUILD)/tests/$(1)/build.log)"; exit 1; }
 

@@ -4,20 +4,20 @@ NCO_TB := dv/unit/nco
 NCO_RTL := +incdir+rtl/include rtl/pkg/krk_pkg.sv \
   $(addprefix rtl/readout/,krk_sincos_table.sv krk_sincos.sv krk_nco_channel.sv \
   krk_mixer.sv krk_nco_mixer.sv)
-NCO_CPP_FLAGS := --cc --exe --assert -Wall $(VLT) \
-  --x-assign unique --x-initial unique $(KRK_COVERAGE_FLAGS)
 NCO_SEED := $(or $(SEED),5)
 
 # Build a C++ harness: top module, harness source, test name, optimization
 # and size flags
 define nco_harness
 $(BUILD)/tests/$(3)/obj/V$(1): $(KRK_SOURCES) $(VLT) dv/coverage.vlt $(MAKEFILE_LIST) \
-    $(NCO_TB)/$(2) $(NCO_TB)/tb_bits.h
+    $(NCO_TB)/$(2) $(NCO_TB)/tb_bits.h $(KRK_HARNESS_RUNTIME)/commands
 	@mkdir -p $(BUILD)/tests/$(3)
 	@echo "build $(3)"
-	+@{ $(VERILATOR) $(NCO_CPP_FLAGS) $(5) --top-module $(1) -Mdir $(BUILD)/tests/$(3)/obj \
-	  $(NCO_RTL) $(NCO_TB)/$(2) && $(call krk_model_make,$(BUILD)/tests/$(3)/obj,V$(1)) OPT_FAST=$(4); } \
-	  > $(BUILD)/tests/$(3)/build.log 2>&1 || \
+	+@$(KRK_TIME_FORMAT); { time { $(VERILATOR) $(KRK_HARNESS_FLAGS) $(5) --top-module $(1) \
+	  -Mdir $(BUILD)/tests/$(3)/obj $(NCO_RTL) $(NCO_TB)/$(2) && \
+	  $(call krk_runtime_copy,$(BUILD)/tests/$(3)/obj,V$(1),$(KRK_HARNESS_RUNTIME),$(KRK_HARNESS_RUNTIME_OBJECTS)) && \
+	  $(call krk_unit_make,$(BUILD)/tests/$(3)/obj,V$(1)) OPT_FAST=$(4); } \
+	  > $(BUILD)/tests/$(3)/build.log 2>&1; } 2> $(BUILD)/tests/$(3)/build.time || \
 	  { grep -E '^%(Error|Warning)|error:' $(BUILD)/tests/$(3)/build.log | head -n 10; \
 	    echo "FAIL $(3): build failed (log in $(BUILD)/tests/$(3)/build.log)"; exit 1; }
 endef
