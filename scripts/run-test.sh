@@ -3,7 +3,8 @@
 #
 # usage: scripts/run-test.sh NAME DIR TIMEOUT COMMAND...
 # A test passes when COMMAND exits with status 0 and prints a line that
-# begins with PASS. DIR/result receives PASS, or FAIL and a reason.
+# begins with PASS. DIR/result receives PASS, or FAIL and a reason, and
+# DIR/run.time the user, system and wall seconds of the run.
 set -uo pipefail
 
 name=$1
@@ -11,9 +12,10 @@ dir=$2
 limit=$3
 shift 3
 mkdir -p "$dir"
-rm -f "$dir/result" "$dir/coverage.dat"
+rm -f "$dir/result" "$dir/coverage.dat" "$dir/run.time"
 
-timeout --kill-after=10 "$limit" "$@" >"$dir/run.log" 2>&1
+TIMEFORMAT='user %3U system %3S wall %3R'
+{ time timeout --kill-after=10 "$limit" "$@" >"$dir/run.log" 2>&1; } 2>"$dir/run.time"
 status=$?
 
 # Judge the run, counting error lines that carry a simulation time
@@ -31,10 +33,11 @@ else
 fi
 
 echo "$verdict" >"$dir/result"
+cpu=$(awk '{ printf "%.1f", $2 + $4 }' "$dir/run.time")
 if [[ $verdict == PASS ]]; then
-  echo "PASS $name"
+  echo "PASS $name ($cpu s CPU)"
 else
-  echo "${verdict%% *} $name: ${verdict#FAIL } (log in $dir/run.log)"
+  echo "${verdict%% *} $name: ${verdict#FAIL } after $cpu s CPU (log in $dir/run.log)"
   grep -E "$error_line" "$dir/run.log" | head -n 5 | sed 's/^/  /'
 fi
 exit 0
