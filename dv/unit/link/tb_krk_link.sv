@@ -659,13 +659,21 @@ module tb_krk_link
   // Cycle loop
   // ---------------------------------------------------------------------------
 
-  // Outputs of this cycle are checked, then the models take its inputs
-  task automatic tick();
-    @(negedge clk);
+  // Outputs of this cycle are checked, then the models take its inputs. The
+  // checks and model steps run in a process of their own, because Verilator
+  // copies the body of a task into each caller.
+  event step;
+
+  always @(step) begin
     tx_check();
     rx_check();
     tx_model_step();
     rx_model_step(rx_valid, rx_sop, rx_data);
+  end
+
+  task automatic tick();
+    @(negedge clk);
+    ->step;
     @(posedge clk);
     #1;
     cyc++;
