@@ -246,10 +246,54 @@ module tb_krk_event_queue;
     end
   endtask
 
-  // Drive the inputs chosen for this cycle and advance one clock
-  task automatic advance();
+  // Score this cycle and step the model
+  task automatic check_cycle();
     bit ready_expected;
     bit accepted;
+    compare_outputs();
+    score_outputs();
+    ready_expected = model.push_ready(in.flush);
+    if (push_ready !== ready_expected) begin
+      fail($sformatf("push_ready %0b, expected %0b", push_ready, ready_expected));
+    end
+    accepted = in.push_valid && ready_expected;
+    if (accepted) begin
+      int unsigned push_serial = payload_serial(in.push.payload);
+      pushed[push_serial] = '{
+          id: in.push.id,
+          deadline: in.push.deadline,
+          phase: int'(in.push.phase),
+          period: int'(in.push.period),
+          push_cycle: cycle,
+          fires: 0,
+          cancelled: 1'b0
+      };
+      pushes++;
+    end
+    if (in.cancel_valid && !in.flush) begin
+      foreach (pushed[key]) begin
+        if (pushed[key].id == in.cancel_id && pushed[key].push_cycle < cycle) begin
+          pushed[key].cancelled = 1'b1;
+        end
+      end
+    end
+    if (in.flush) begin
+      foreach (pushed[key]) begin
+        if (pushed[key].push_cycle < cycle) pushed[key].cancelled = 1'b1;
+      end
+    end
+    model.step(in);
+    if (accepted) pending_push = 1'b0;
+  endtask
+
+  // Run the checks in a process of their own, because Verilator copies the
+  // body of a task into each caller and advance has about 30 callers
+  event check_request;
+
+  always @(check_request) check_cycle();
+
+  // Drive the inputs chosen for this cycle and advance one clock
+  task automatic advance();
     in.time_next = 32'(ts_next);
     time_next = in.time_next;
     late_fire = in.late_fire;
@@ -262,42 +306,7 @@ module tb_krk_event_queue;
     late_clear = in.clear_late;
     miss_clear = in.clear_miss;
     #1;
-    if (rst_n) begin
-      compare_outputs();
-      score_outputs();
-      ready_expected = model.push_ready(in.flush);
-      if (push_ready !== ready_expected) begin
-        fail($sformatf("push_ready %0b, expected %0b", push_ready, ready_expected));
-      end
-      accepted = in.push_valid && ready_expected;
-      if (accepted) begin
-        int unsigned push_serial = payload_serial(in.push.payload);
-        pushed[push_serial] = '{
-            id: in.push.id,
-            deadline: in.push.deadline,
-            phase: int'(in.push.phase),
-            period: int'(in.push.period),
-            push_cycle: cycle,
-            fires: 0,
-            cancelled: 1'b0
-        };
-        pushes++;
-      end
-      if (in.cancel_valid && !in.flush) begin
-        foreach (pushed[key]) begin
-          if (pushed[key].id == in.cancel_id && pushed[key].push_cycle < cycle) begin
-            pushed[key].cancelled = 1'b1;
-          end
-        end
-      end
-      if (in.flush) begin
-        foreach (pushed[key]) begin
-          if (pushed[key].push_cycle < cycle) pushed[key].cancelled = 1'b1;
-        end
-      end
-      model.step(in);
-      if (accepted) pending_push = 1'b0;
-    end
+    if (rst_n) ->check_request;
     @(posedge clk);
     #1;
     cycle++;
