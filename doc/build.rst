@@ -208,12 +208,26 @@ failing result for every test that shares it. A parameter given with ``-G`` is
 a flag, so it makes a separate build.
 
 Each bench is verilated without ``--build`` and then compiled with the model's
-own makefile from a recursive make, so its C++ files compile in parallel within
-the jobs of your ``make -jN``. The Verilator runtime (``verilated.o``,
-``verilated_timing.o``, ``verilated_threads.o`` and ``verilated_cov.o``) is
-compiled once, with ``-Os``, into ``build/sim-runtime`` (``make sim-runtime``),
-and every bench copies it. A bench whose makefile would compile the runtime
-with other commands compiles its own and says so in its build log.
+own makefile from a recursive make, as one C++ file, which avoids the
+precompiled headers and the repeated header parsing of a split build. The
+compiles go through ccache (``OBJCACHE``), with its cache in ``build/ccache``,
+so a rebuild of an unchanged file costs nothing. The Verilator runtime
+(``verilated.o``, ``verilated_timing.o``, ``verilated_threads.o``,
+``verilated_cov.o`` and ``verilated_covergroup.o``) is compiled once, with
+``-Os``, into ``build/sim-runtime`` (``make sim-runtime``), and every bench
+copies it. The C++ harnesses of the NCO and ingress benches take a second copy
+from ``build/sim-runtime/harness``. A bench whose makefile would compile the
+runtime with other commands compiles its own and says so in its build log.
+
+Verilator copies the body of a task into every place that calls it. The link
+and event queue benches therefore run their per-cycle checks and models in a
+process of their own, woken once per cycle by the task that advances the
+clock. Called from about 150 places, the checks had made 63 MB of C++ in the
+link bench.
+
+Each build writes ``build.time`` and each run ``run.time`` (user, system and
+wall seconds) beside its log, and the summary of ``make test`` prints them
+with their totals.
 
 Most unit tests run for well under a second, so their benches are compiled
 with ``KRK_SIM_OPT`` (``-O0``), which takes about half the CPU time of
@@ -221,8 +235,8 @@ with ``KRK_SIM_OPT`` (``-O0``), which takes about half the CPU time of
 are listed in ``KRK_LONG_BENCHES`` in the Makefile and are compiled with
 ``KRK_SIM_OPT_LONG`` (``-Os``). For example, ``event_queue_trigger`` runs
 for about 15 CPU seconds at ``-Os`` and for about 180 at ``-O0``. The link
-bench stays at ``-O0``, because its test is hardly faster at ``-Os`` while
-its build takes 600 CPU seconds instead of 240.
+bench stays at ``-O0``, because it builds in about 20 CPU seconds there and
+64 at ``-Os``, for a run only 10 seconds shorter.
 
 ``make test`` runs in two passes. The first verilates both top-level models
 while the harness and its tests compile, and builds the runtime. The second
