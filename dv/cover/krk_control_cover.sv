@@ -23,7 +23,8 @@ module krk_control_cover
     input result_t                         record_local      [N_CHANNELS],
     input result_t                         record_remote     [N_CHANNELS],
     input logic         [N_SEQUENCERS-1:0] trig_valid_o,
-    input logic         [N_SEQUENCERS-1:0] trig_late_o
+    input logic         [N_SEQUENCERS-1:0] trig_late_o,
+    input logic         [N_SEQUENCERS-1:0] start
 );
 
   localparam logic [31:0] Marker = 32'h5a5a_c3c3;
@@ -137,6 +138,63 @@ module krk_control_cover
   `KRK_COVER(result_late, local_flags.late, clk_i, rst_ni)
   `KRK_COVER(result_remote, remote_seen, clk_i, rst_ni)
   `KRK_COVER(trigger_fired_late, |(trig_valid_o & trig_late_o), clk_i, rst_ni)
+
+  // Only a chip of more than sixteen qubits has the upper units and the
+  // third feedline
+  if (N_SEQUENCERS > 16) begin : g_upper
+    localparam logic [N_SEQUENCERS-1:0] UpperSequencers = ~N_SEQUENCERS'(16'hffff);
+    localparam logic [FORMAT_MASK_W-1:0] UpperMask = ~FORMAT_MASK_W'(16'hffff);
+
+    // Sort the records of the upper instances and wide masks
+    logic upper_sequencer;
+    logic upper_queue;
+    logic upper_channel;
+    logic third_feedline;
+    logic barrier_upper_mask;
+    logic tx_drop_upper_mask;
+    logic upper_local;
+    logic upper_remote;
+
+    always_comb begin
+      upper_sequencer = 1'b0;
+      upper_queue = 1'b0;
+      upper_channel = 1'b0;
+      third_feedline = 1'b0;
+      barrier_upper_mask = 1'b0;
+      tx_drop_upper_mask = 1'b0;
+      for (int s = 0; s < N_SOURCES; s++) begin
+        if (error_events[s].valid) begin
+          unique case (error_events[s].source.unit)
+            SRC_SEQUENCER: upper_sequencer |= error_events[s].source.index >= 5'd16;
+            SRC_TRIGGER_QUEUE, SRC_ACQUIRE_QUEUE: upper_queue |= error_events[s].source.index >= 5'd16;
+            SRC_INTEGRATOR: upper_channel |= error_events[s].source.index >= 5'd16;
+            SRC_INGRESS: third_feedline |= error_events[s].source.index == 5'd2;
+            SRC_BARRIER: barrier_upper_mask |= (error_events[s].detail[31:0] & UpperMask) != '0;
+            SRC_LINK_TX: tx_drop_upper_mask |= (error_events[s].detail[31:0] & UpperMask) != '0;
+            default: ;
+          endcase
+        end
+      end
+
+      upper_local  = 1'b0;
+      upper_remote = 1'b0;
+      for (int c = 16; c < N_CHANNELS; c++) begin
+        upper_local  = upper_local || record_local[c].valid;
+        upper_remote = upper_remote || (record_remote[c].valid && record_remote[c].flags.remote);
+      end
+    end
+
+    `KRK_COVER(upper_sequencer_started, (start & UpperSequencers) != '0, clk_i, rst_ni)
+    `KRK_COVER(upper_trigger_fired, (trig_valid_o & UpperSequencers) != '0, clk_i, rst_ni)
+    `KRK_COVER(upper_result_local, upper_local, clk_i, rst_ni)
+    `KRK_COVER(upper_result_remote, upper_remote, clk_i, rst_ni)
+    `KRK_COVER(error_upper_sequencer, upper_sequencer, clk_i, rst_ni)
+    `KRK_COVER(error_upper_queue, upper_queue, clk_i, rst_ni)
+    `KRK_COVER(error_upper_channel, upper_channel, clk_i, rst_ni)
+    `KRK_COVER(error_third_feedline, third_feedline, clk_i, rst_ni)
+    `KRK_COVER(error_barrier_upper_mask, barrier_upper_mask, clk_i, rst_ni)
+    `KRK_COVER(error_tx_drop_upper_mask, tx_drop_upper_mask, clk_i, rst_ni)
+  end
 
 endmodule
 
