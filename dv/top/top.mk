@@ -387,6 +387,7 @@ $(eval $(call krk_top_test_24,link_24_results,link_24_results,two,93))
 $(eval $(call krk_top_test_24,wide_parity,wide_parity,full,94))
 $(eval $(call krk_top_test_24,wide_barrier,wide_barrier,full,95))
 $(eval $(call krk_top_test_24,third_feedline,third_feedline,full,97))
+$(eval $(call krk_top_test_24,link_pass_drop,link_pass_drop,two,98))
 
 # Robustness soak: the short form runs in make test, make soak runs the long
 # one outside it
