@@ -138,7 +138,10 @@ elab-common:
 
 include dv/coverage.mk
 
-TEST_TIMEOUT ?= 600
+# A wall-clock guard only, because every testbench stops itself on a cycle
+# watchdog. The longest 24-qubit link tests take about 300 CPU seconds and
+# ran past 600 s of wall time on a loaded machine.
+TEST_TIMEOUT ?= 1200
 KRK_TESTS :=
 KRK_SIM_FLAGS := --cc --exe --main --timing --assert -Wall $(VLT) \
   --x-assign unique --x-initial unique $(KRK_COVERAGE_FLAGS)

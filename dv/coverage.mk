@@ -12,8 +12,8 @@ KRK_COVERAGE_KNOWN_MISSES := dv/coverage_known_misses.txt
 krk_cover_points = $(foreach unit,$(1),dv/cover/krk_$(unit)_cover.sv)
 
 KRK_COVER_UNITS := control sequencer seq_control link_regs event_queue timebase dma_engine dma \
-  parity_unit
-KRK_COVER_UNITS_full := $(KRK_COVER_UNITS) integrator link_tx capture ingress discriminator
+  parity_unit barrier
+KRK_COVER_UNITS_full := $(KRK_COVER_UNITS) integrator link_tx capture ingress discriminator nco_mixer
 KRK_COVER_POINTS_drive := dv/cover/krk_cover_release.sv $(call krk_cover_points,$(KRK_COVER_UNITS))
 KRK_COVER_POINTS_full := dv/cover/krk_cover_release.sv $(call krk_cover_points,$(KRK_COVER_UNITS_full))
 
