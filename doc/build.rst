@@ -172,7 +172,7 @@ Each test is built with ``--assert`` and ``-Wall``, and warnings are errors. It
 starts from random state (``--x-assign unique``, ``--x-initial unique`` and
 ``+verilator+rand+reset+2``) with its own fixed seed. ``make test SEED=N``
 replaces every seed for one run. A test is stopped after ``TEST_TIMEOUT``
-seconds (600 by default), or ``TIMEOUT_NAME`` for the test ``NAME``, and a
+seconds of wall time (1,200 by default), or ``TIMEOUT_NAME`` for the test ``NAME``, and a
 timeout is a failure. The build log, run log and result of a test are in
 ``build/tests/NAME/``.
 
