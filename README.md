@@ -101,9 +101,9 @@ finds room, so it was not built.
 
 The soaks, the chip syntheses and the layouts at 24 qubits below ran on the
 RTL before the link transmitter counted its set bits with one function and
-took its CRC start value from the package. Those two changes were checked
-equal to the RTL before them by a Yosys equivalence check of the transmitter
-at 4, 16 and 24 qubits, and by the link benches.
+took its CRC start value, the same constant, from the package. A Yosys
+equivalence check of the transmitter found the counting change equal to the
+RTL before it at 4, 16 and 24 qubits, and the link benches pass on it.
 
 | Figure at 24 qubits | Target | Measured | Measured by |
 |---|---|---|---|
