@@ -239,6 +239,7 @@ void Chip::Impl::reset_sequencer(Sequencer& s) {
   for (Queue* queue : {&s.trigger, &s.acquire}) {
     queue->buffer.clear();
     queue->takes.clear();
+    queue->holds.clear();
     queue->last_take = queue->last_take_late = 0;
     queue->take_from = queue->take_from_late = 0;
   }
@@ -361,11 +362,13 @@ void Chip::Impl::host_write(uint32_t addr, uint32_t data, uint64_t at) {
         if (data & KRK_SQ_QUEUE_FLUSH_TRIGGER) {
           s.trigger.entries.clear();
           s.trigger.takes.clear();
+          s.trigger.holds.clear();
           s.trigger.last_take = s.trigger.last_take_late = 0;
         }
         if (data & KRK_SQ_QUEUE_FLUSH_ACQUIRE) {
           s.acquire.entries.clear();
           s.acquire.takes.clear();
+          s.acquire.holds.clear();
           s.acquire.last_take = s.acquire.last_take_late = 0;
         }
         break;

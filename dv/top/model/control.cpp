@@ -109,8 +109,9 @@ void Chip::Impl::report_late(Sequencer& s, Queue& queue, const Event& event, uns
 // decided from ready on, or ends its chain when the next deadline is less
 // than two cycles after the timestamp it is measured from. A trigger
 // measures from its port cycle and a dropped or taken event from the cycle
-// after it left, which the model may know only to a range. Returns whether
-// the chain ended.
+// after it left, which the model may know only to a range. The queue keeps
+// the placement cycle before it compares the deadline, so a chain end holds
+// back a taken event as a re-arm does. Returns whether the chain ended.
 bool Chip::Impl::rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t ready, uint64_t ready_last,
                        uint32_t from_first, uint32_t from_last) {
   if (event.period == 0) return false;
@@ -126,20 +127,21 @@ bool Chip::Impl::rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t 
          std::to_string(event.id) + " is measured from timestamps " + std::to_string(from_first) + " to " +
          std::to_string(from_last) + ", so whether its chain ends is not fixed");
   }
+  delay_pushes(queue, ready - 2, ready_last - 2);
   if (ends) {
     report_late(s, queue, event, CAUSE_CHAIN_END, event.deadline);
     return true;
   }
-  delay_pushes(queue, ready - 2, ready_last - 2);
   insert(queue, next);
   return false;
 }
 
-// A re-arm is placed before an event taken in the cycle before, so that
-// event waits one cycle. The queue takes nothing while a taken event waits,
-// so the next push stays in the push buffer for a cycle, and each push
-// taken right behind it is taken and placed a cycle later. A placed event is
-// decided at the head two cycles after its placement.
+// A kept placement cycle goes before an event taken in the cycle before, so
+// that event waits one cycle. The queue takes nothing while a taken event
+// waits, so the next push stays in the push buffer for a cycle, and each
+// push taken right behind it is taken and placed a cycle later. A placed
+// event is decided at the head two cycles after its placement. Takes that
+// the model hands over later meet the kept cycle in hand_over.
 void Chip::Impl::delay_pushes(Queue& queue, uint64_t placed_first, uint64_t placed_last) {
   uint64_t blocked_first = placed_first;
   uint64_t blocked_last = placed_last;
@@ -170,11 +172,15 @@ void Chip::Impl::delay_pushes(Queue& queue, uint64_t placed_first, uint64_t plac
     blocked_last = last + 1;
   }
 
-  // Take nothing in the cycle of the re-arm while an event waits
+  // Take nothing in the kept cycle while an event waits
   if (stage_waits) {
     queue.take_from = std::max(queue.take_from, placed_first + 1);
     queue.take_from_late = std::max(queue.take_from_late, placed_last + 1);
   }
+
+  // Keep the cycle for later takes, and forget cycles kept long ago
+  queue.holds.push_back(Hold{placed_first, placed_last});
+  while (!queue.holds.empty() && queue.holds.front().last + kTakeHistory < cycle) queue.holds.pop_front();
 }
 
 // Expect a trigger of the event at the port within a range of cycles
@@ -462,11 +468,32 @@ uint64_t Chip::Impl::room_from(const Queue& queue, uint64_t from, bool latest) c
 }
 
 // Records an event that the queue takes within a range of cycles and places
-// in the cycle after the take. It is timed as if it had issued a cycle
-// before the take.
+// in the cycle after the take, or one cycle later for each kept cycle it
+// meets there. It is timed as if it had issued two cycles before its
+// placement.
 void Chip::Impl::hand_over(Sequencer& s, Queue& queue, const Event& event, uint64_t take_first, uint64_t take_last) {
-  uint64_t pushed = push_event(s, event, queue.acquire, take_first - 1, take_last - 1);
-  queue.takes.push_back(Take{pushed, take_first, take_last, take_first + 1, take_last + 1});
+  uint64_t place_first = take_first + 1;
+  uint64_t place_last = take_last + 1;
+
+  // Wait behind the kept cycles, earliest first
+  std::vector<Hold> holds(queue.holds.begin(), queue.holds.end());
+  std::sort(holds.begin(), holds.end(), [](const Hold& a, const Hold& b) { return a.first < b.first; });
+  bool waits = false;
+  for (const Hold& hold : holds) {
+    if (hold.last < place_first || hold.first > place_last) continue;
+    if (place_first == place_last && hold.first == hold.last) place_first += 1;
+    place_last += 1;
+    waits = true;
+  }
+
+  // Take nothing else until the waiting event is placed
+  if (waits) {
+    queue.take_from = std::max(queue.take_from, place_first);
+    queue.take_from_late = std::max(queue.take_from_late, place_last);
+  }
+
+  uint64_t pushed = push_event(s, event, queue.acquire, place_first - 2, place_last - 2);
+  queue.takes.push_back(Take{pushed, take_first, take_last, place_first, place_last});
   queue.last_take = std::max(queue.last_take, take_first);
   queue.last_take_late = std::max(queue.last_take_late, take_last);
 

@@ -348,7 +348,7 @@ struct Buffered {
 
 // An event handed to its queue, with the cycles in which the queue takes it
 // and places it, each known to a range. A taken event is placed in the next
-// cycle unless a re-arm is placed first.
+// cycle unless the queue keeps that cycle for a re-arm or a chain end.
 struct Take {
   uint64_t order = 0;
   uint64_t take_first = 0;
@@ -357,11 +357,19 @@ struct Take {
   uint64_t place_last = 0;
 };
 
+// A cycle that the queue keeps for the placement of a re-arm, known to a
+// range. A chain end keeps it as well although it places nothing.
+struct Hold {
+  uint64_t first = 0;
+  uint64_t last = 0;
+};
+
 struct Queue {
   bool acquire = false;
   std::vector<Event> entries;   // sorted by deadline and phase, then order
   std::deque<Buffered> buffer;  // waiting for room in a full queue
   std::deque<Take> takes;       // handed to the queue, in push order, until placed
+  std::deque<Hold> holds;       // kept placement cycles, in the order they became known
   uint64_t last_take = 0;       // cycle of the last take, to a range
   uint64_t last_take_late = 0;
   uint64_t take_from = 0;       // first cycle of a take after one that a re-arm refused
