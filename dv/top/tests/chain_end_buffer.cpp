@@ -14,6 +14,9 @@ constexpr unsigned kStreamLength = 8;
 constexpr unsigned kStreamDeadline = 700;
 constexpr unsigned kSyncMargin = 20;
 
+// Cycles the stream loses behind the chain end
+constexpr unsigned kChainEndWait = 1;
+
 unsigned wave_of(unsigned n) { return 0x300 + n; }
 constexpr unsigned kAmplitude = 0x1100;
 
@@ -44,9 +47,12 @@ as::Program program() {
 
 }  // namespace
 
-// A chain end places nothing, so the queue keeps taking pushes in its cycle.
-// Instruction k issues in start + 3 + k and no PLAY waits, so the PLAY on the
-// synced cursor fires 20 cycles after the issue of the CURSOR_SYNC.
+// Instruction k issues in start + 3 + k. P is taken in start + 25 and
+// dropped in its first cycle at the head, and the queue keeps start + 28
+// for its placement although the chain ends. The PLAY taken in start + 27
+// therefore waits a cycle and the queue takes nothing in start + 28, so the
+// PLAY of start + 29 finds the push buffer full and issues a cycle later.
+// The PLAY on the synced cursor fires 20 cycles after the CURSOR_SYNC.
 KRK_TEST(chain_end_buffer, true) {
   tb.set_watchdog(20000);
   align(tb);
@@ -64,7 +70,7 @@ KRK_TEST(chain_end_buffer, true) {
   tb.progress("every stream event fired");
 
   // Expected fires: the synced PLAY, then the stream
-  uint64_t sync_issue = kChainIssue + 1 + kStreamLength + 1;
+  uint64_t sync_issue = kChainIssue + 1 + kStreamLength + 1 + kChainEndWait;
   std::vector<std::pair<uint64_t, unsigned>> fires = {{sync_issue + kSyncMargin, wave_of(10)}};
   for (unsigned n = 0; n < kStreamLength; ++n) fires.push_back({kStreamDeadline + 10 * n, wave_of(1 + n)});
 
