@@ -94,7 +94,10 @@ Three cases hold an instruction in execute beyond the usual cycle:
   one cycle after the request.
 * A ``CANCEL`` waits until the push buffers of the selected queues are empty,
   so that it reaches the queue after every event pushed before it.
-* A ``PLAY`` or ``ACQUIRE`` waits while its push buffer is full.
+* A ``PLAY`` or ``ACQUIRE`` waits while its push buffer is full. The buffer
+  counts as full from the start of a cycle, so a ``PLAY`` or ``ACQUIRE`` that
+  finds two events in it waits even when the queue takes one of them in that
+  cycle.
 
 A ``WAIT`` computes its deadline in its first execute cycle and tests for a
 timeout from the second one. A result that is shown in the deadline cycle wins.
