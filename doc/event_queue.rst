@@ -105,7 +105,7 @@ The rules below are what you see at the ports. Cycle *c* has timestamp TS(c).
   stands in its way. An event with a key of TS(p) + 2 or earlier is late.
 - ``push_ready_o`` is low while ``flush_i`` is high, in reset and in the first
   cycle after reset, when 16 events are held, and when a taken event still
-  waits behind a re-arm. It depends on ``flush_i`` and otherwise on registers.
+  waits behind a re-arm or a chain end. It depends on ``flush_i`` and otherwise on registers.
 - The decision for the port in cycle *c* + 1 is made in cycle *c*. A trigger
   shows on ``trigger_o`` for exactly one cycle. An acquire is offered on
   ``acq_event_o`` in the cycle whose timestamp is its release time. If

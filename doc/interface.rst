@@ -1177,6 +1177,9 @@ Each queue has a push buffer of two events in front of it, and the queue takes
 one buffered event per cycle while it holds fewer than 16. A ``PLAY`` or
 ``ACQUIRE`` waits only while its buffer is full, so two more issue while a
 queue is full, and the sequencer stalls on the third until an entry leaves.
+The buffer counts as full from the start of a cycle, so an instruction that
+finds two events in it waits even when the queue takes one of them in that
+cycle.
 
 Frames
 ~~~~~~
