@@ -360,6 +360,7 @@ $(eval $(call krk_top_test,periodic_late,periodic_late,full,65))
 $(eval $(call krk_top_test,periodic_late_acquire,periodic_late_acquire,full,66))
 $(eval $(call krk_top_test,rearm_buffer,rearm_buffer,full,68))
 $(eval $(call krk_top_test,chain_end_buffer,chain_end_buffer,full,72))
+$(eval $(call krk_top_test,chain_end_acquire,chain_end_acquire,full,73))
 $(eval $(call krk_top_test,queue_cancel,queue_cancel,full,69))
 $(eval $(call krk_top_test,queue_cancel_acquire,queue_cancel_acquire,full,70))
 
