@@ -368,7 +368,7 @@ Timed event queues
      - ``queue_late_fired``, ``queue_acquire_late``, ``trigger_fired_late``
    * - A push waits one cycle behind a re-arm or a chain end
      - ``event_queue_trigger``, ``top_rearm_buffer``, ``top_rearm_buffer_24``,
-       ``top_chain_end_buffer``
+       ``top_chain_end_buffer``, ``top_chain_end_acquire``
      - ``queue_push_meets_rearm``
    * - ``CANCEL`` removes every entry with the identifier, a miss is counted,
        and a cancel in the firing cycle stops the re-arm
