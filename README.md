@@ -393,6 +393,10 @@ probe or by reading.
   around resets. The first instruction after a start is expected in exactly
   one cycle, and a late trigger or acquire in exactly one cycle when its
   issue is known.
+- The model knows the integrator's take and leave cycles only to within three
+  cycles, gives a window whose opening sample is uncertain an opening slack of
+  8 cycles, and matches record timestamps with a slack of 24 cycles. It fails
+  a test as undecided when a `QUEUE_FLUSH` meets events in a push buffer.
 - The clock gates that doc/synthesis.rst (Area) measured for the error
   collector, the readout registers and the record path are not in the RTL.
 - The 16-qubit chips met timing in their last synthesis, on the release RTL,
