@@ -395,7 +395,8 @@ probe or by reading.
   issue is known.
 - The model knows the integrator's take and leave cycles only to within three
   cycles, gives a window whose opening sample is uncertain an opening slack of
-  8 cycles, and matches record timestamps with a slack of 24 cycles. It fails
+  8 cycles, and matches a record's timestamp to within 24 cycles, or up to
+  2,000 cycles late in the ring checks, where records wait for the DMA engine. It fails
   a test as undecided when a `QUEUE_FLUSH` meets events in a push buffer.
 - The clock gates that doc/synthesis.rst (Area) measured for the error
   collector, the readout registers and the record path are not in the RTL.
