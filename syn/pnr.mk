@@ -91,7 +91,11 @@ pnr_settings.krk_parity_unit := CORE_UTILIZATION=7
 pnr_settings.krk_router_regs := CORE_UTILIZATION=12
 pnr_settings.krk_link_tx := CORE_UTILIZATION=30
 pnr_settings.krk_link_rx := CORE_UTILIZATION=20
-pnr_settings.krk_wait_unit := CORE_UTILIZATION=15
+# The wait unit's first run at 15 % left 27,955 router violations after the
+# first iteration of detailed routing. Placement fills the core only to the
+# 0.60 target density, so the cells of a core at 15 % sit in a quarter of it;
+# the second run spreads them at a density of 0.30 on the same die.
+pnr_settings.krk_wait_unit := CORE_UTILIZATION=15 PLACE_DENSITY=0.30
 pnr_settings.krk_barrier := CORE_UTILIZATION=20
 pnr_settings.krk_router := VERILOG_TOP_PARAMS="NumSequencers 2 NumParity 1" CORE_UTILIZATION=11
 pnr_settings.krk_error_collector := $(subst CORE_UTILIZATION=30,CORE_UTILIZATION=18,$(pnr_settings.krk_error_collector))
