@@ -1757,6 +1757,47 @@ The layout runs shared the machine with the simulations, the chip synthesis
 and each other, at a load average of 12 to 40 on eight cores, so the sine unit
 of 4,629 cells took 87 minutes, most of it in detailed routing.
 
+Layout at 24 qubits
+-------------------
+
+``make pnr UNIT=... PNR_QUBITS=24`` lays a unit out at the 24-qubit size in
+a work area of its own, with the settings of ``syn/pnr.mk`` for that size.
+Twelve units have parameters that differ at 24 qubits; the record path and
+the readout registers are left out for the reasons given there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - State
+   * - ``krk_link_regs``
+     - pass on the first attempt: 2,097 cells, 21.9 % utilization, setup
+       1,637.2 ps at WC, hold 10.7 ps at BC and 24.8 ps at WC, every net
+       routed, no violation, 840 s
+   * - ``krk_nco_channel``
+     - pass, with the figures of its 16-qubit row (29,744 cells, setup
+       862.1 ps at WC, hold 11.2 ps at BC and 51.1 ps at WC), because the unit
+       has no size parameter; the feedline select is in ``krk_nco_mixer``
+   * - ``krk_wait_unit``
+     - first attempt, at 15 % utilization (core 9,197.6 um²), left 27,955
+       violations after the first iteration of detailed routing and was
+       stopped; the second, at a placement density of 0.30, is set and was
+       not run
+   * - ``krk_parity_unit``, ``krk_router_regs``, ``krk_link_tx``
+     - first attempts, at the 16-qubit utilizations, stopped in pin
+       placement (PPL-0024): 5,329, 2,903 and 2,937 pins for 4,728, 2,692 and
+       2,924 places; the second attempts, at 7 %, 12 % and 30 %, were running
+       when the machine was shut down and left no result
+   * - ``krk_barrier``, ``krk_router`` (2 sequencers, 1 parity unit),
+       ``krk_error_collector`` (104 sources), ``krk_global_regs``,
+       ``krk_host``, ``krk_link_rx``
+     - not run at 24 qubits
+
+These runs were on the RTL before the link transmitter's counting function,
+which changes none of the units above that finished a run. Their work areas
+and logs were lost with the machine, so the figures are those its reports
+gave at the time and cannot be read again from a log.
+
 What was not run
 ----------------
 

@@ -99,7 +99,7 @@ keeps ten staged records per channel. A pool shared between channels would
 need nine places per channel to keep the rule that a window result always
 finds room, so it was not built.
 
-The soaks, the chip syntheses and the layouts at 24 qubits below ran on the
+The soaks, the chip syntheses and the two layouts at 24 qubits below ran on the
 RTL before the link transmitter counted its set bits with one function and
 took its CRC start value, the same constant, from the package. A Yosys
 equivalence check of the transmitter found the counting change equal to the
@@ -117,6 +117,7 @@ RTL before it at 4, 16 and 24 qubits, and the link benches pass on it.
 | Full chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | 4,665,655 cells, 959,372.1 um² with macros, worst setup slack 426.3 ps, no failing endpoint | `make synth-full_q24` |
 | Drive-only chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | 1,556,634 cells, 525,204.2 um² with macros, worst setup slack 171.5 ps, no failing endpoint | `make synth-drive_q24` |
 | Units at 24 qubits, slow corner before placement | no negative slack at 3.0 ns | link transmitter 13,366 cells and 925.3 ps, barrier 36,895 cells and 1,261.7 ps, error collector of 104 sources 38,734 cells and 1,083.3 ps, wait unit of 52 bus slots 11,889 cells and 1,200.1 ps | `make synth-unit UNIT=... SYNTH_QUBITS=24` |
+| Layout at 3.0 ns of the units whose parameters differ at 24 qubits, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | link registers pass: 2,097 cells, 21.9 % utilization, setup 1,637.2 ps at WC, hold 10.7 ps at BC and 24.8 ps at WC, no violation. NCO channel pass, with the figures of its 16-qubit row, because it has no size parameter (the feedline select is in the NCO mixer). The other ten units miss; see Known issues | `make pnr UNIT=... PNR_QUBITS=24` |
 
 ## Running
 
@@ -402,21 +403,40 @@ probe or by reading.
   collector, the readout registers and the record path are not in the RTL.
 - The 16-qubit chips met timing in their last synthesis, on the release RTL,
   and were not synthesized again on the present RTL.
-- Layout at 24 qubits was not run. The units whose parameters differ at 24
-  qubits (wait unit, parity unit, barrier, the router at its reduced size,
-  record path, error collector, register blocks, host, link transmitter and
-  receiver, NCO channel) have been laid out only at sixteen.
+- Layout at 24 qubits (`make pnr UNIT=... PNR_QUBITS=24`) passed on two
+  of the twelve units whose parameters differ, the link registers and the NCO
+  channel, and misses on the other ten, which have been laid out only at
+  sixteen. The wait unit's first attempt, at 15 % utilization, left 27,955
+  router violations after the first iteration of detailed routing and was
+  stopped; a second attempt with a placement density of 0.30 is set in
+  `syn/pnr.mk` and was not run. The parity unit, the router registers and the
+  link transmitter stopped in pin placement at their 16-qubit utilization
+  (5,329, 2,903 and 2,937 pins for 4,728, 2,692 and 2,924 places); their second
+  attempts, at the lower utilizations now in `syn/pnr.mk`, were running when
+  the machine was shut down and left no result. The barrier, the router at its
+  reduced size, the error collector, the global registers, the host and the
+  link receiver were not laid out at 24 qubits. The record path is laid out at
+  four channels at either size, the same RTL, and the readout registers' reduced
+  size is the 16-channel block. Both passing runs, and the first attempts, were
+  on the RTL before the link transmitter's counting function, which changes
+  neither unit; their logs were lost with the machine.
 - In the two-chip soak the full chip's converter faults start about a
   thousand cycles before the soak's own ring is enabled, so error records
   raised in between are not written and are excused (3 at 24 qubits in `make
   soak-two SOAK_QUBITS=24`). With any record excused, the ring check skips its
   `DROP_COUNT` and overflow checks on that ring. Drawing the faults after the
   ring set-up changes the soak's random stream and was not done.
-- CI on two cores is not measured on this tree. `.ci/run` on a fresh clone,
+- CI on two cores is not measured on this tree. A run of `.ci/run` pinned
+  to two cores on a fresh clone of this tree, before its last model and
+  cover-point changes, passed lint in 169 s and was lost, unfinished, when the
+  machine was shut down. Before that, `.ci/run` on a fresh clone,
   pinned to two cores, of the tree before the last test refactors and the
   router's timestamp copies passed lint in 164 s and had finished 67 of 169
   tests after 53 minutes, when it was stopped to run CI on every core for the
   final tree. At that rate the two-core run would take well over the
   90-minute aim, so the slow targets need to become cheaper (the 24-qubit
   chip models and `make mutants` are the largest parts). It took 69 min 9 s
-  on the tree before the size select.
+  on the tree before the size select. Since then the unit benches build
+  each as one file through ccache, the 4- and 24-qubit executables link only
+  their own tests, and a mutant builds only its catching test's bench; the
+  two-core time of these changes was not measured.
