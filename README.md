@@ -419,7 +419,7 @@ probe or by reading.
   four channels at either size, the same RTL, and the readout registers' reduced
   size is the 16-channel block. Both passing runs, and the first attempts, were
   on the RTL before the link transmitter's counting function, which changes
-  neither unit; their logs were lost with the machine.
+  neither passing unit; their logs were lost with the machine.
 - In the two-chip soak the full chip's converter faults start about a
   thousand cycles before the soak's own ring is enabled, so error records
   raised in between are not written and are excused (3 at 24 qubits in `make
