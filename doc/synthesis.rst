@@ -1787,7 +1787,10 @@ the readout registers are left out for the reasons given there.
      - first attempts, at the 16-qubit utilizations, stopped in pin
        placement (PPL-0024): 5,329, 2,903 and 2,937 pins for 4,728, 2,692 and
        2,924 places; the second attempts, at 7 %, 12 % and 30 %, were running
-       when the machine was shut down and left no result
+       when the machine was shut down and left no result; the parity unit's
+       and the transmitter's were started again, passed pin placement,
+       reached detailed routing and were stopped unfinished, and the router
+       registers' was not started again
    * - ``krk_barrier``, ``krk_router`` (2 sequencers, 1 parity unit),
        ``krk_error_collector`` (104 sources), ``krk_global_regs``,
        ``krk_host``, ``krk_link_rx``

@@ -413,7 +413,9 @@ probe or by reading.
   link transmitter stopped in pin placement at their 16-qubit utilization
   (5,329, 2,903 and 2,937 pins for 4,728, 2,692 and 2,924 places); their second
   attempts, at the lower utilizations now in `syn/pnr.mk`, were running when
-  the machine was shut down and left no result. The barrier, the router at its
+  the machine was shut down and left no result; the parity unit's and the
+  transmitter's were started again, passed pin placement, reached detailed
+  routing and were stopped unfinished. The barrier, the router at its
   reduced size, the error collector, the global registers, the host and the
   link receiver were not laid out at 24 qubits. The record path is laid out at
   four channels at either size, the same RTL, and the readout registers' reduced
