@@ -47,9 +47,11 @@ pnr_settings.krk_capture := CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=50
 # The sequencer's second run missed hold at BC by 17.1 ps on the paths from
 # the host write data register into its instruction memory macros, as the
 # capture buffer did into its macros, so it gets the same margin. With it,
-# hold repair delays the static index_i port by about 635 ps, which left
+# hold repair delayed the static index_i port by about 635 ps, which left
 # setup 31.8 ps short into the timeline's cursor.
-pnr_settings.krk_sequencer := HOLD_SLACK_MARGIN=50
+# Its index_i port is a constant of each instance and is not timed
+# (syn/constraint_sequencer.sdc).
+pnr_settings.krk_sequencer := HOLD_SLACK_MARGIN=50 SDC_FILE=$(SYNTH_DIR)/constraint_sequencer.sdc
 
 # The wait unit's 36-source result select and the barrier's cursor compares
 # left 15,969 and about 4,200 router violations after the first iteration at
