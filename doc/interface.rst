@@ -982,6 +982,322 @@ timeout flag, and also the link_gap flag when the link receiver detected a gap
 while the slot was armed. A cancelled acquire never opens its window, so a wait
 on it ends by timeout.
 
+Lookup-table decoder
+--------------------
+
+Format version 3 adds two lookup-table decoders to the router of every build
+and every size, the drive-only chip included. A decoder collects one syndrome
+bit from each of up to ten measurement results, looks the syndrome up in a
+table that you load, and puts a correction for every sequencer on its own
+result bus slot, where any sequencer can wait on it and branch. The chips of
+this tree are format version 2 and contain no decoder yet. This section
+specifies the decoder and every change that format version 3 makes elsewhere,
+and the other sections describe version 2 until the decoder is built in.
+
+.. list-table:: Decoder sizes
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - decoders, ``N_DECODERS``
+     - 2
+   * - syndrome bits, ``SYNDROME_W``
+     - 10
+   * - table entries per decoder
+     - 1,024, one per syndrome value
+   * - table entry
+     - a 64-bit correction and a 10-bit syndrome flip
+   * - result bus slots
+     - 2 x ``N_CHANNELS`` + ``N_PARITY`` + ``N_DECODERS`` (38 at 16 qubits,
+       54 at 24)
+   * - staged decode records
+     - 2 per decoder
+
+A table entry holds a correction pair {Z, X} for each of the 32 sequencers that
+the format can name. The pair of sequencer *s* is bits 2\ *s* + 1 (Z) and
+2\ *s* (X) of the correction. The syndrome flip is the change that the
+correction makes to the syndrome once the sequencers have played it. The pairs
+of sequencers that the chip lacks read as zero.
+
+Set-up and binding
+~~~~~~~~~~~~~~~~~~
+
+You bind each decoder to one owner sequencer with ``DECODER_OWNER``, as a
+parity unit is bound with ``PARITY_OWNER``. Only the owner can arm it. The
+table, the sources, ``DECODER_CTRL`` and ``DECODER_FIRST_MASK`` can be written
+only while the decoder is unbound, and the table can be read only then. Such
+an access while the decoder is bound answers SLVERR and changes nothing, so a
+lookup never meets a host access on the table. The other decoder registers can
+be read at any time.
+
+Syndrome bit *b* comes from the channel named by ``DECODER_SOURCE(d, b)``. A
+write of an enabled source that names a channel the chip lacks answers SLVERR
+and changes nothing. A local source names a channel that the chip lacks when
+the channel is ``N_CHANNELS`` or more, and on the drive-only chip always. A
+remote source does when the channel is ``N_CHANNELS`` or more. A disabled
+source is stored as written, and its syndrome bit is 0.
+
+Arming and collection
+~~~~~~~~~~~~~~~~~~~~~
+
+The owner arms its decoder with ``ARM_DECODE``, which names the decoder, a
+request slot of the owner, a serial, the first-round bit and a signed offset.
+The decoder is armed with not-before = cursor cycle + offset, the serial and
+the current epoch, and the request slot is armed for the decoder's bus slot
+with the same not-before, as for ``ARM_PARITY``. The arm reaches the decoder in
+cycle *x*, the cycle in which an ``ARM_PARITY`` issued in its place would reach
+its parity unit.
+
+For each enabled source the armed decoder takes the first qualifying result of
+that channel. A result qualifies when it has the arm's serial, carries the
+arm's epoch, has seen fewer than four loads and opened at or after the
+not-before cycle in serial-number arithmetic. Like a parity unit, the decoder
+tests the result kept for each source channel from cycle *x* + 1 on, so a
+result that arrived before the arm, or in cycle *x*, counts. Two sources may
+name one channel, and both take the same result. Syndrome bit *b* is 1 when
+the result taken for it is in state 1 and 0 otherwise, state 2 included.
+
+Let *r* be the cycle in which the last enabled source takes its result, which
+is the cycle in which a parity unit armed with the same members would
+complete. A decoder with no enabled source has *r* = *x* + 1 and syndrome 0.
+The syndrome is complete in cycle *r*, the table row is read in *r* + 1 and
+the correction is on the decoder's bus slot in cycle *r* + 3, where request
+slots test it. It reaches the wait units in *r* + 4. The decoder is disarmed
+from *r* + 1 and takes no further result for that arm.
+
+The bus slot carries the correction, the OR of the flags of the results taken,
+erasure when any of them was in state 2 or had the erasure flag, the arm's
+epoch and the not-before cycle as its opening time. It counts the loads from
+the arm cycle *x*, that cycle included, like a parity result. It has no serial.
+Each wait unit takes from a decoder slot only the pair of its own sequencer, as
+the 2-bit state of the result. ``WAIT`` writes the pair and the flags to its
+destination register, so bit 0 of the state is the X correction and bit 1 the
+Z correction. Test one of them with ``BRANCH MASK_EQ``. A predicated ``PLAY``
+compares both bits with its predicate state, which suits a table that gives
+each sequencer only one kind of correction, as a decoder of one stabilizer type
+does.
+
+A decode that is cancelled puts nothing on the bus, changes no reference and
+writes no decode record. A re-arm by the owner, a software reset of the owner
+and a write of ``DECODER_OWNER`` each cancel the decode of the current arm when
+they reach the decoder in cycle *r* + 2 or earlier, collection included. A
+re-arm then restarts collection from its own cycle, so a re-arm and the
+completion of the earlier arm in one cycle leave only the new arm. The owner's
+software reset cancels its decoders in *h* + 4 of the ``CTRL`` write, as it
+cancels its parity units, and a write of ``DECODER_OWNER`` cancels in *h* + 2 of
+that write. Decoders stay armed across timestamp loads. A source that never
+delivers leaves the decoder armed, and the waits on it end by timeout with the
+default state and their flags.
+
+Table address and reference
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each decoder has a 10-bit reference, which is zero after reset and after every
+write of ``DECODER_CTRL``. You can read it in ``DECODER_REFERENCE``.
+
+In direct mode (``DECODER_CTRL`` difference clear) the table address is the
+syndrome, the first-round bit is ignored and the reference never changes.
+
+In difference mode the table address is the syndrome XOR the reference, so the
+table is indexed by detection events. An arm with the first-round bit set uses
+the syndrome AND ``DECODER_FIRST_MASK`` instead. Set a mask bit for each
+stabilizer whose first value is known to be 0, and clear it for a stabilizer
+with a random first value, which then raises no event.
+
+After a difference-mode decode without the erasure flag the reference becomes
+the syndrome XOR the flip of the entry that was read. That is the syndrome
+that the qubits will show once the correction has been applied, so a
+correction is not played again in the next round. The new reference is in
+force from cycle *r* + 3, and ``DECODER_REFERENCE`` reads it from then on. A
+decode with the erasure flag and a cancelled decode leave the reference as it
+was, so the next decode covers both rounds.
+
+The correction of a decode with the erasure flag is only a guess from a
+syndrome with an unknown bit, and you must not apply it. Skip it on the
+erasure flag and decode again in the next round. When the first round of a
+sequence is erased, arm the next round with the first-round bit again.
+
+Table access
+~~~~~~~~~~~~
+
+Entry *n* of decoder *d* is at 0x400000 + 0x4000 *d* + 16 *n*:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Read
+     - Write
+   * - 0
+     - correction bits 31:0
+     - held in the decoder's write hold; the table does not change
+   * - 1
+     - correction bits 63:32
+     - writes the correction {written word, write hold} to entry *n*
+   * - 2
+     - flip in bits 9:0, zero above
+     - writes the flip from bits 9:0 to entry *n*
+   * - 3
+     - zero
+     - ignored
+
+Write word 0 and then word 1 of the same entry to change a correction. The
+write hold is one register per decoder, it is zero after reset, and a word 1
+write uses its value whatever entry word 0 named. A write answers once the
+table holds the new entry, so a later read returns it. The pairs of sequencers
+that the chip lacks read as zero whatever was written. The table has no reset,
+so load every entry that a syndrome can reach before you bind the decoder.
+
+Decode records
+~~~~~~~~~~~~~~
+
+When bit *d* of ``DECODE_RECORD_ENABLE`` is set, every decode of decoder *d*
+that puts a correction on the bus also writes a decode record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 127
+     - ring phase
+   * - 126:124
+     - record type 3
+   * - 123:122
+     - decoder
+   * - 121:112
+     - syndrome
+   * - 111:102
+     - table address
+   * - 101:92
+     - flags of the bus slot
+   * - 91:90
+     - epoch
+   * - 89:64
+     - low 26 bits of the not-before cycle
+   * - 63:0
+     - correction, with the pairs of absent sequencers zero
+
+Decode records enter the record path as a source of their own with two staged
+records per decoder, taken from the decoders in round-robin order. In each
+cycle a staged decode record enters the buffer when no local or remote result
+does, ahead of the error records. A decode record that finds its staging full
+is dropped and counted in ``RECORD_DROP_COUNT``, which raises the
+``RECORD_DROP`` cause. Local results keep their strict priority and their
+no-loss rule.
+
+Registers
+~~~~~~~~~
+
+The decoder registers are in the router window (0x005000):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x024
+     - ``DECODE_RECORD_ENABLE``
+     - RW
+     - bits 1:0, one per decoder; reset 0
+   * - 0x040 + 4\ *d*
+     - ``DECODER_OWNER(d)``
+     - RW
+     - bit 8 bound, bits 4:0 owner sequencer; reset unbound; every write
+       cancels the decoder's arm
+   * - 0x800 + 0x100\ *d*
+     - ``DECODER_CTRL(d)``
+     - RW
+     - bit 0 difference mode; reset 0; a write sets the reference to zero;
+       SLVERR while bound
+   * - 0x804 + 0x100\ *d*
+     - ``DECODER_FIRST_MASK(d)``
+     - RW
+     - bits 9:0; reset 0; SLVERR on a write while bound
+   * - 0x808 + 0x100\ *d*
+     - ``DECODER_REFERENCE(d)``
+     - RO
+     - bits 9:0, the reference
+   * - 0x80C + 0x100\ *d*
+     - ``DECODER_STATUS(d)``
+     - RO
+     - bit 0 armed (collecting), bit 1 decode in progress (*r* + 1 to
+       *r* + 2)
+   * - 0x840 + 0x100\ *d* + 4\ *b*
+     - ``DECODER_SOURCE(d, b)``
+     - RW
+     - bit 8 enable, bit 7 remote, bits 4:0 channel; reset 0; SLVERR on a write
+       while bound or of an enabled source naming an absent channel
+
+Like every router register, a write is performed in *h* + 2 and is in force
+from *h* + 3. A table access takes the table in *h* + 2 and answers when it is
+complete.
+
+Instructions
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Fields
+   * - 0x29
+     - ``ARM_PARITY``
+     - unit 57:56, slot 55:54, local mask register rs 53:50, remote mask
+       register rt 49:46, serial 45:42, offset 15:0
+   * - 0x2B
+     - ``ARM_DECODE``
+     - decoder 57:56, slot 55:54, serial 53:50, first round 49, offset 15:0
+
+``ARM`` with source kind 3 arms a request slot for the bus slot of the decoder
+named by the source index. A decoder index of ``N_DECODERS`` or more arms a
+slot that never fills, so its ``WAIT`` ends by timeout.
+
+``ARM_DECODE`` of a decoder that is unbound, bound to another sequencer or
+numbered ``N_DECODERS`` or more is an illegal instruction. The sequencer halts
+with an error record of source unit 0 and cause 0x07 (decoder not owned),
+detail as for cause 0x05, and raises the ``SEQ_HALT`` cause.
+
+A parity unit takes only members with the serial of its ``ARM_PARITY``, by the
+same qualification as a decoder. Before version 3 it took any serial.
+
+Other changes of version 3
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``VERSION`` bits 31:24 and the link header's version field read 3, so the
+  full chip of 16 qubits reads 0x03101002, and a receiver drops packets of
+  version 2.
+* Record type 3 is the decode record.
+* The sequencer ``SOFT_RESET`` also clears the decoders that the sequencer owns.
+* Decode records stage as above, and the record path sources are local
+  results, remote results, decode records and error records, in that order of
+  priority.
+
+Where requests meet on a decoder the outcome is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - re-arm and the completion of the earlier arm in one cycle
+     - the earlier decode is cancelled, the new arm collects
+   * - re-arm, owner's software reset or ``DECODER_OWNER`` write and a decode
+       in *r* + 1 or *r* + 2
+     - the decode is cancelled, nothing on the bus, reference unchanged, no
+       record
+   * - ``DECODER_OWNER`` write that unbinds while armed
+     - cancelled in *h* + 2, unbound from *h* + 3
+   * - table, source, control or first-round mask access and a bound decoder
+     - SLVERR, no change
+   * - decoder slot fill and the wait's timeout in one cycle
+     - the result wins
+   * - a decode record and a full staging
+     - the record is dropped and counted
+
 Instruction set
 ---------------
 
