@@ -1233,7 +1233,8 @@ The decoder registers are in the router window (0x005000):
 
 Like every router register, a write is performed in *h* + 2 and is in force
 from *h* + 3. A table access takes the table in *h* + 2 and answers when it is
-complete.
+complete, which is at most three cycles later. While the router is in reset
+the table takes no access.
 
 Instructions
 ~~~~~~~~~~~~
@@ -1285,6 +1286,10 @@ Where requests meet on a decoder the outcome is:
      - Outcome
    * - re-arm and the completion of the earlier arm in one cycle
      - the earlier decode is cancelled, the new arm collects
+   * - ``ARM_DECODE`` and the owner's software reset or a ``DECODER_OWNER``
+       write in one cycle
+     - the cancel wins and the decoder stays disarmed, so a ``WAIT`` on it
+       ends by timeout
    * - re-arm, owner's software reset or ``DECODER_OWNER`` write and a decode
        in *r* + 1 or *r* + 2
      - the decode is cancelled, nothing on the bus, reference unchanged, no
