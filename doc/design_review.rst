@@ -633,3 +633,79 @@ and the others at sixteen.
        lowest channels that have a result and the rest go in the next one.
      - ``top_link_24_results_24``, ``top_link_packet_24``,
        ``top_link_latency_24``, ``link_q24`` (transmitter bench)
+
+The lookup-table decoder
+------------------------
+
+The plan for the lookup-table decoder was reviewed once in the same way,
+across ordinary operation, limits, errors, mode changes and the budgets. All
+five findings changed the plan, and the specification (Lookup-table decoder)
+carries the fixes. The decoder is built and tested as a unit, and it is not
+yet part of a chip, so the top-level tests that the last column names as not
+yet built follow when it is. The unit tests run at 16 and 24 qubits, and the
+table and random tests also at four.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DRD-1
+     - In difference mode the history took the raw syndrome. A data error on
+       qubit *q* shows in round 2 and is corrected, round 3 reads 0, the
+       address is the old syndrome again and *q* is corrected every round with
+       no flag.
+     - high
+     - Each entry carries a 10-bit syndrome flip, and after each decode the
+       reference becomes the syndrome XOR the flip.
+     - ``decoder_loop`` and ``decoder_loop_q24``: a distance-3 patch in a
+       closed loop in which every unflagged correction is played back on the
+       bench's data qubits; every single data error is corrected exactly once
+       and every measurement error is undone in the next round. The top-level
+       closed loop is not yet built
+   * - DRD-2
+     - An erased member entered the history as 0, and the next round's
+       address mixed a guessed bit with a real one, giving an unflagged wrong
+       correction. A first-round arm after a lost round restarted from zero.
+     - medium
+     - A decode with the erasure flag, and a cancelled decode, leave the
+       reference unchanged, so the next decode covers both rounds.
+     - ``decoder_loop``: an erased first round and an erased round in mid
+       sequence, the erasure decode not applied and the next round correcting
+       unflagged, and a re-arm in mid-collection followed by a decode of both
+       rounds; ``decoder_rules``: the reference unchanged by a cancel in each
+       cycle up to *r* + 2. The top-level test is not yet built
+   * - DRD-3
+     - Members were taken with any serial. With the syndrome window cancelled
+       by identifier, a later window of the same channel filled the syndrome
+       bit, and the waits used the wrong measurement with no flag.
+       ``ARM_PARITY`` had the same rule.
+     - medium
+     - ``ARM_DECODE`` names a serial that every member must match, and
+       ``ARM_PARITY`` gains the same serial in format version 3.
+     - ``decoder_rules``: a result of another serial never fills the
+       syndrome and the decoder stays armed. The serial of ``ARM_PARITY`` and
+       the top-level tests for both are not yet built
+   * - DRD-4
+     - A source naming a channel that the chip lacks was stored disabled with
+       OKAY, so a drive-only chip of 16 qubits fed by a 24-qubit chip decoded
+       with a syndrome bit stuck at 0 and no flag.
+     - low
+     - Such a write answers SLVERR and changes nothing.
+     - The decoder's assertion ``source_channel_present`` in every decoder
+       test. The register block that refuses the write, and its top-level
+       tests on the drive-only chip and at four and 24 qubits, are not yet
+       built
+   * - DRD-5
+     - A history validity rule applied in direct mode too, so every
+       direct-mode decode after binding was an erasure and a program that
+       skips erased corrections never corrected anything.
+     - low
+     - Direct mode ignores the reference and the first-round bit, and the
+       validity rule is gone (DRD-2).
+     - ``decoder_loop``: unflagged corrections in direct mode from the first
+       decode; the top-level test is not yet built
