@@ -118,6 +118,7 @@ bool Chip::Impl::rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t 
   Event next = event;
   next.deadline = event.deadline + event.period;
   next.late = false;
+  next.drop = false;
   next.order = ++order;
   next.ready = ready;
   next.ready_last = ready_last;
@@ -243,7 +244,7 @@ void Chip::Impl::leave_late(Sequencer& s, Queue& queue, std::vector<Event>::iter
   // A head found late at the head carries the uncertainty of its deadline
   uint64_t slack = head.late ? 0 : head.slack;
   uint64_t port_last = push_port_last(queue, head) + slack;
-  if (s.late_fire || head.late) {
+  if (!head.drop && (s.late_fire || head.late)) {
     uint64_t port_first = cycle - std::min<uint64_t>(slack, cycle);
     expect_trigger(s, head, true, port_first, port_last);
     note_fired(queue, head.id, port_first, port_last);
@@ -357,7 +358,7 @@ void Chip::Impl::step_queues(Sequencer& s) {
     head.late = true;
   }
   uint64_t port_last = push_port_last(aq, head);
-  if (head.late && !s.late_fire) {
+  if (head.drop || (head.late && !s.late_fire)) {
     leave_queue(s, aq, head_position, port_last);
     return;
   }
@@ -431,17 +432,14 @@ uint64_t Chip::Impl::push_event(Sequencer& s, Event event, bool acquire, uint64_
   // An event is taken in the cycle after its issue and placed in the cycle
   // after that, and it is decided at the head from the next cycle on. A late
   // one leaves there, so a late trigger or acquire reaches its port, or
-  // would have, four cycles after the issue.
+  // would have, four cycles after the issue. One that is to be dropped holds
+  // its slot until then as well, which a full queue shows.
   event.ready = issue_first + kInsertToPort;
   event.ready_last = issue_last + kInsertToPort;
   if (late) {
     report_late(s, queue, event, CAUSE_LATE, event.deadline);
-    if (!s.late_fire) {
-      rearm(s, queue, event, event.ready + 2, event.ready_last + 2, static_cast<uint32_t>(timebase.at(event.ready)),
-            static_cast<uint32_t>(timebase.at(event.ready_last)));
-      return pushed;
-    }
     event.late = true;
+    event.drop = !s.late_fire;
   }
   insert(queue, event);
   return pushed;

@@ -334,6 +334,7 @@ struct Event {
   unsigned base = 0;
   uint64_t order = 0;
   bool late = false;           // already reported late, waiting to fire
+  bool drop = false;           // pushed late with LATE_FIRE clear, dropped at the head
   uint64_t slack = 0;          // uncertainty of the deadline's port cycle
   uint64_t ready = 0;          // first port cycle of a decision at the head
   uint64_t ready_last = 0;     // the same, latest, for a push known to a range
