@@ -34,6 +34,7 @@ void Scoreboard::observe(const Trigger& trigger) {
       if (verbose_) std::printf("scoreboard: matched %s\n", trigger.str().c_str());
       ++matched_;
       if (trigger.late) ++matched_late_;
+      if (entry->first != entry->last) ++ranged_[trigger.port % kTriggerPorts];
       queue.erase(entry);
       return;
     }

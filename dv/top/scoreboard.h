@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <string>
@@ -32,12 +33,15 @@ class Scoreboard {
 
   uint64_t matched() const { return matched_; }
   uint64_t matched_late() const { return matched_late_; }
+  // Matches of a port whose expected cycle was a range of more than one cycle
+  uint64_t matched_ranged(unsigned port) const { return ranged_[port % kTriggerPorts]; }
   size_t pending() const;
 
  private:
   std::array<std::deque<model::ExpectedTrigger>, kTriggerPorts> pending_;
   uint64_t matched_ = 0;
   uint64_t matched_late_ = 0;
+  std::array<uint64_t, kTriggerPorts> ranged_{};
   bool verbose_ = false;
   ErrorSink error_;
 };
