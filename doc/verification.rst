@@ -346,8 +346,14 @@ Timed event queues
      - ``event_queue_trigger``, ``event_queue_acquire``, ``top_frame_phase``
      - none
    * - A full queue stalls the sequencer
-     - ``event_queue_trigger``, ``event_queue_acquire``
+     - ``event_queue_trigger``, ``event_queue_acquire``,
+       ``top_rearm_push_wait``, ``top_rearm_push_wait_24``
      - ``queue_full``
+   * - A fire of a periodic event frees no slot of a full queue, because its
+       re-arm takes the slot back, and a late push that is dropped holds its
+       slot until it leaves at the head
+     - ``top_rearm_push_wait``, ``top_rearm_push_wait_24``
+     - ``queue_full``, ``queue_late_dropped``
    * - A late event is dropped or fired flagged, counted and recorded, never
        both
      - ``event_queue_trigger``, ``event_queue_acquire``, ``top_latency``,
@@ -368,7 +374,8 @@ Timed event queues
      - ``queue_late_fired``, ``queue_acquire_late``, ``trigger_fired_late``
    * - A push waits one cycle behind a re-arm or a chain end
      - ``event_queue_trigger``, ``top_rearm_buffer``, ``top_rearm_buffer_24``,
-       ``top_chain_end_buffer``, ``top_chain_end_acquire``
+       ``top_chain_end_buffer``, ``top_chain_end_acquire``,
+       ``top_rearm_push_wait``, ``top_rearm_push_wait_24``
      - ``queue_push_meets_rearm``
    * - ``CANCEL`` removes every entry with the identifier, a miss is counted,
        and a cancel in the firing cycle stops the re-arm
