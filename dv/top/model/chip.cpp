@@ -242,6 +242,7 @@ void Chip::Impl::reset_sequencer(Sequencer& s) {
     queue->holds.clear();
     queue->last_take = queue->last_take_late = 0;
     queue->take_from = queue->take_from_late = 0;
+    queue->end_slot_first = queue->end_slot_last = 0;
   }
   for (auto& slot : s.slots) slot = RequestSlot{};
   s.stalled_push.reset();

@@ -233,6 +233,10 @@ void Chip::Impl::leave_queue(Sequencer& s, Queue& queue, std::vector<Event>::ite
   queue.port_order = 0;
   queue.last_pop_ended = rearm(s, queue, event, cycle + 2, port_last + 2, now32(),
                                static_cast<uint32_t>(timebase.at(port_last)));
+  if (queue.last_pop_ended) {
+    queue.end_slot_first = cycle;
+    queue.end_slot_last = port_last;
+  }
 }
 
 // Pops the head of the trigger queue as late: dropped, or fired at the port
@@ -524,12 +528,17 @@ bool Chip::Impl::offer_event(Sequencer& s, const Event& event, bool acquire, uin
 // The queue takes the oldest buffered event in the first cycle in which it
 // holds fewer than 16, one per cycle and none while a re-arm keeps a taken
 // event waiting. A slot is free from the port cycle of the event that left
-// it, because the queue decided that pop a cycle before.
+// it, because the queue decided that pop a cycle before. A periodic event
+// whose chain ends holds its slot through that cycle, because the queue
+// keeps the cycle for its placement and decides the chain end in it.
 bool Chip::Impl::drain_push_buffer(Sequencer& s, Queue& queue) {
-  if (queue.buffer.empty() || queue.entries.size() >= kQueueDepth) return false;
+  bool end_slot = queue.end_slot_last != 0 && queue.entries.size() + 1 >= kQueueDepth;
+  size_t held = queue.entries.size() + (end_slot && cycle <= queue.end_slot_first ? 1 : 0);
+  if (queue.buffer.empty() || held >= kQueueDepth) return false;
   Buffered head = queue.buffer.front();
   if (head.issue_first >= cycle || queue.last_take >= cycle || queue.take_from > cycle) return false;
   uint64_t take_last = std::max({cycle, head.issue_last + 1, queue.last_take_late + 1, queue.take_from_late});
+  if (end_slot) take_last = std::max(take_last, queue.end_slot_last + 1);
   queue.buffer.pop_front();
   hand_over(s, queue, head.event, cycle, take_last);
   return true;

@@ -380,6 +380,10 @@ struct Queue {
   uint64_t last_leave = 0;
   uint64_t last_leave_late = 0;  // latest port cycle of that pop
   bool last_pop_ended = false;
+  // Port cycle of the last pop that ended its chain, to a range. Its slot
+  // stays held through that cycle, which the queue keeps for its placement.
+  uint64_t end_slot_first = 0;
+  uint64_t end_slot_last = 0;
   // Head: its order, first cycle at the head and the cycle in which it
   // leaves once found late
   uint64_t head_order = 0;
