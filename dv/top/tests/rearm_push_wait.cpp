@@ -5,6 +5,7 @@
 #include <deque>
 #include <set>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "../ring.h"
@@ -19,6 +20,7 @@ constexpr unsigned kQueueDepth = 16;
 constexpr unsigned kChainId = 1;
 constexpr unsigned kChainSerial = 15;
 constexpr unsigned kSpinReg = 5;
+constexpr unsigned kShortPeriodReg = 3;
 constexpr unsigned kTriggerRounds = 25;
 constexpr unsigned kFullRounds = 24;
 constexpr unsigned kAcquireRounds = 15;
@@ -49,6 +51,7 @@ struct Push {
   unsigned wave = 0;
   unsigned serial = 0;
   bool probe = false;
+  bool ends = false;  // period 2, so that its chain ends as it leaves late
   uint64_t issue = 0;
   uint64_t take = 0;
   uint64_t place = 0;
@@ -86,6 +89,7 @@ struct Plan {
   unsigned kept_full = 0;  // placements in a full queue with a push buffered
   unsigned stalls = 0;   // cycles in which a push finds the buffer full
   unsigned late = 0;
+  unsigned ends = 0;
 };
 
 bool acquire(const Plan& plan) { return plan.kind == Kind::kAcquire; }
@@ -122,7 +126,7 @@ void simulate(Plan& plan) {
     if (plan.cancel == 0 && cycle > 64 * (plan.words.size() + plan.period)) break;
     kept.insert(cycle);
   }
-  plan.waited = plan.refused = plan.kept_full = plan.stalls = plan.late = 0;
+  plan.waited = plan.refused = plan.kept_full = plan.stalls = plan.late = plan.ends = 0;
   plan.issue.assign(plan.words.size(), 0);
   std::deque<int> buffer;
   std::vector<int> held_events;
@@ -132,7 +136,10 @@ void simulate(Plan& plan) {
   for (uint64_t x = kFirstIssue; next < plan.words.size() || !buffer.empty(); ++x) {
     size_t held = buffer.size();
     unsigned occupancy = 1;
-    for (int index : held_events) occupancy += plan.pushes[index].port > x;
+    for (int index : held_events) {
+      const Push& push = plan.pushes[index];
+      occupancy += push.port + (push.ends ? 1 : 0) > x;
+    }
 
     // Take the oldest buffered push
     if (!buffer.empty() && plan.pushes[buffer.front()].issue < x) {
@@ -153,6 +160,8 @@ void simulate(Plan& plan) {
         push.late = push.place + 2 > release;
         push.port = push.late ? push.place + 2 : release;
         plan.late += push.late;
+        plan.ends += push.ends;
+        if (push.ends) kept.insert(push.port);
         held_events.push_back(static_cast<int>(&push - plan.pushes.data()));
       }
     }
@@ -229,25 +238,34 @@ void emit_push(Plan& plan, Push push, uint64_t cursor) {
     play.wave = push.wave;
     play.amplitude = amplitude_of(plan);
     play.id = push.id;
+    play.period_reg = push.ends ? kShortPeriodReg : 0;
     play.offset = offset;
     plan.pushes.push_back(push);
     emit(plan, as::play(play), static_cast<int>(index));
   }
 }
 
-// A round aims at one placement of the re-arm. The probe gets the shortest
-// lead, so that it is late exactly when its placement slips, and the other
-// pushes get room to slip a cycle and stay on time. CURSOR_SYNC takes the
-// cursor to the issue cycle first, so that every round also shows the
-// cycles that the sequencer lost before it.
-void emit_round(Harness& tb, Plan& plan, unsigned round, const Shape& shape) {
-  uint64_t kept = chain_cycle(plan, round + 1);
+// A round aims at one kept cycle: the placement of the chain's re-arm, or
+// with ending set the port cycle of a late event of period 2 pushed just
+// before, whose chain ends there. The probe gets the shortest lead, so that
+// it is late exactly when its placement slips, and the other pushes get room
+// to slip a cycle and stay on time. CURSOR_SYNC takes the cursor to the
+// issue cycle first, so that every round also shows the cycles that the
+// sequencer lost before it.
+void emit_round(Harness& tb, Plan& plan, uint64_t kept, unsigned phase, const Shape& shape, bool ending) {
   uint64_t first = kept + shape.offset - 1 - shape.probe;
-  unsigned phase = acquire(plan) ? 0 : (round + plan.sequencer) % 6;
-  uint64_t sync = acquire(plan) ? first - 1 : first - 2;
+  uint64_t sync = ending ? kept - 6 : acquire(plan) ? first - 1 : first - 2;
   pad_to(tb, plan, sync);
   emit(plan, as::cursor_sync(0));
   if (!acquire(plan)) emit(plan, as::advance(0, phase));
+  if (ending) {
+    Push late;
+    late.ends = true;
+    late.phase = phase;
+    late.deadline = sync;
+    emit_push(plan, late, sync);
+    pad_to(tb, plan, first);
+  }
 
   unsigned other = 0;
   for (unsigned n = 0; n < shape.length; ++n) {
@@ -273,7 +291,9 @@ uint64_t filler_due(const Plan& plan, unsigned j) {
 // A full queue holds the chain and 15 fillers. Each round pushes a probe on
 // a synced cursor and a filler for a later round, so that both wait in the
 // buffer and the probe is taken, late, when the round's filler leaves. A
-// fire of the chain frees no slot, because its re-arm takes it back.
+// fire of the chain frees no slot, because its re-arm takes it back. Every
+// third probe has a period of 2 and ends its chain as it leaves, and its
+// slot is free from its port cycle like that of a one-shot event.
 void emit_full_rounds(Plan& plan, unsigned rounds) {
   for (unsigned j = 0; j + 1 < kQueueDepth; ++j) {
     Push filler;
@@ -288,6 +308,7 @@ void emit_full_rounds(Plan& plan, unsigned rounds) {
     emit(plan, as::advance(0, phase));
     Push probe;
     probe.probe = true;
+    probe.ends = round % 3 == 2;
     probe.phase = phase;
     probe.deadline = sync + 6;
     emit_push(plan, probe, sync);
@@ -303,7 +324,7 @@ Plan build(Harness& tb, unsigned sequencer, Kind kind, unsigned rotate) {
   plan.sequencer = sequencer;
   plan.kind = kind;
   plan.late_fire = sequencer % 2 == 1;
-  plan.period = acquire(plan) ? kAcquirePeriod : 30 + sequencer % 12;
+  plan.period = acquire(plan) ? kAcquirePeriod : kind == Kind::kFull ? 30 + sequencer % 12 : 48 + sequencer % 12;
   plan.chain_phase = acquire(plan) ? 0 : (sequencer * 5 + 1) % 6;
   plan.first_due = acquire(plan) ? kAcquireFirstDue : kTriggerFirstDue + sequencer % 7;
   const char* what = kind == Kind::kAcquire ? "acquire chain" : kind == Kind::kFull ? "full trigger queue" : "trigger chain";
@@ -312,6 +333,7 @@ Plan build(Harness& tb, unsigned sequencer, Kind kind, unsigned rotate) {
 
   // The chain, pushed on a cursor at the start
   emit(plan, as::li(2, plan.period));
+  emit(plan, as::li(kShortPeriodReg, 2));
   if (acquire(plan)) {
     as::Acquire chain;
     chain.serial = kChainSerial;
@@ -336,7 +358,18 @@ Plan build(Harness& tb, unsigned sequencer, Kind kind, unsigned rotate) {
   } else {
     std::vector<Shape> list = shapes(acquire(plan) ? 3 : 4);
     unsigned rounds = acquire(plan) ? kAcquireRounds : kTriggerRounds;
-    for (unsigned round = 0; round < rounds; ++round) emit_round(tb, plan, round, list[(round + rotate) % list.size()]);
+    for (unsigned round = 0; round < rounds; ++round) {
+      uint64_t kept = chain_cycle(plan, round + 1);
+      unsigned phase = acquire(plan) ? 0 : (round + plan.sequencer) % 6;
+      emit_round(tb, plan, kept, phase, list[(round + rotate) % list.size()], false);
+      if (acquire(plan)) continue;
+
+      // A chain end midway to the next fire, with a burst that starts after
+      // the late event
+      const Shape* shape = &list[(round + rotate + 11) % list.size()];
+      for (unsigned n = 1; shape->probe > shape->offset + 2; ++n) shape = &list[(round + rotate + 11 + n) % list.size()];
+      emit_round(tb, plan, kept + plan.period / 2, (phase + 3) % 6, *shape, true);
+    }
   }
 
   // Cancel the chain midway between two placements once the buffer is
@@ -425,25 +458,40 @@ void check_windows(Harness& tb, const Plan& plan, uint64_t start_ts, const std::
   }
 }
 
-void check_records(Harness& tb, const Plan& plan, uint64_t start_ts, const std::vector<ErrorRecord>& ring) {
+// Records of the queue in the order of their pops. A source stages one
+// record at a time, so with every sequencer writing records the collector
+// drops some, counted, and the ring holds the others in order.
+unsigned check_records(Harness& tb, const Plan& plan, uint64_t start_ts, const std::vector<ErrorRecord>& ring) {
   unsigned source = (acquire(plan) ? SOURCE_ACQUIRE_QUEUE : SOURCE_TRIGGER_QUEUE) + plan.sequencer;
-  std::vector<ErrorRecord> seen;
-  for (const ErrorRecord& record : ring) {
-    if (record.source == source) seen.push_back(record);
-  }
   std::vector<const Push*> late;
   for (const Push& push : plan.pushes) {
     if (push.late) late.push_back(&push);
   }
   std::sort(late.begin(), late.end(), [](const Push* a, const Push* b) { return a->place < b->place; });
-  const char* name = plan.name.c_str();
-  tb.check(seen.size() == late.size(), "%s: %zu queue records, expected %zu", name, seen.size(), late.size());
-  for (size_t n = 0; n < std::min(seen.size(), late.size()); ++n) {
-    uint64_t detail = (uint64_t{late[n]->id} << 32) | static_cast<uint32_t>(start_ts + late[n]->deadline);
-    tb.check(seen[n].cause == CAUSE_LATE && seen[n].detail == detail,
-             "%s: record %zu is %s, expected a late record with detail 0x%llx", name, n, seen[n].str().c_str(),
-             static_cast<unsigned long long>(detail));
+  std::vector<std::pair<unsigned, uint64_t>> expected;
+  for (const Push* push : late) {
+    uint64_t detail = (uint64_t{push->id} << 32) | static_cast<uint32_t>(start_ts + push->deadline);
+    expected.push_back({CAUSE_LATE, detail});
+    if (push->ends) expected.push_back({CAUSE_CHAIN_END, detail});
   }
+
+  size_t next = 0;
+  size_t seen = 0;
+  for (const ErrorRecord& record : ring) {
+    if (record.source != source) continue;
+    ++seen;
+    size_t match = next;
+    while (match < expected.size() && !(expected[match].first == record.cause && expected[match].second == record.detail)) {
+      ++match;
+    }
+    if (match == expected.size()) {
+      tb.fail("%s: record %s is not among the expected records from position %zu on", plan.name.c_str(),
+              record.str().c_str(), next);
+      return 0;
+    }
+    next = match + 1;
+  }
+  return static_cast<unsigned>(expected.size() - seen);
 }
 
 }  // namespace
@@ -484,9 +532,9 @@ KRK_TEST(rearm_push_wait, true) {
     for (const Push& push : plan.pushes) end = std::max(end, push.port);
     end = std::max(end, plan.chain.back() + lead_of(plan));
     tb.progress("%s: %zu instructions, %zu pushes, %u taken before a placement, %u refused cycles, %u placements "
-                "in a full queue, %u stalls, %u late",
+                "in a full queue, %u stalls, %u late, %u chain ends",
                 plan.name.c_str(), plan.words.size(), plan.pushes.size(), plan.waited, plan.refused, plan.kept_full,
-                plan.stalls, plan.late);
+                plan.stalls, plan.late, plan.ends);
   }
 
   // Start every sequencer together and run past the last window
@@ -531,7 +579,8 @@ KRK_TEST(rearm_push_wait, true) {
   // Counters and registers against the plans and the model
   for (const Plan& plan : plans) {
     uint32_t late = tb.read(krk_seq_reg(plan.sequencer, acquire(plan) ? KRK_SQ_AQ_LATE_COUNT : KRK_SQ_TQ_LATE_COUNT));
-    tb.check(late == plan.late, "%s: LATE_COUNT %u, expected %u", plan.name.c_str(), late, plan.late);
+    tb.check(late == plan.late + plan.ends, "%s: LATE_COUNT %u, expected %u", plan.name.c_str(), late,
+             plan.late + plan.ends);
     check_sequencer(tb, plan.sequencer, plan.name);
     if (acquire(plan)) check_result_count(tb, plan.sequencer);
   }
@@ -540,10 +589,21 @@ KRK_TEST(rearm_push_wait, true) {
   // Records on the ring, once it is closed and matched to the model
   tb.close_default_ring();
   tb.progress("ring closed with %zu results and %zu error records", results.size(), errors.size());
+  unsigned dropped = 0;
   for (const Plan& plan : plans) {
     if (acquire(plan)) check_windows(tb, plan, start_ts, results);
-    check_records(tb, plan, start_ts, errors);
+    dropped += check_records(tb, plan, start_ts, errors);
   }
+  uint32_t collector_drops = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);
+  uint32_t path_drops = tb.read(KRK_WIN_DMA + KRK_DMA_RECORD_DROP_COUNT);
+  uint32_t ring_drops = tb.read(KRK_WIN_DMA + KRK_DMA_DROP_COUNT);
+  tb.check(dropped <= collector_drops + path_drops + ring_drops,
+           "%u queue records missing from the ring, %u dropped by the collector, %u by the record path and %u at the "
+           "ring",
+           dropped, collector_drops, path_drops, ring_drops);
+  tb.progress("queue records checked in order, %u missing, %u dropped by the collector, %u by the record path and %u "
+              "at the ring",
+              dropped, collector_drops, path_drops, ring_drops);
   tb.progress("%u pushes taken in the cycle before a placement, %u cycles of a refused push, %u placements in a full "
               "queue with a push buffered, %u stalled issues",
               waited, refused, kept_full, stalls);
