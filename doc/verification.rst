@@ -350,8 +350,9 @@ Timed event queues
        ``top_rearm_push_wait``, ``top_rearm_push_wait_24``
      - ``queue_full``
    * - A fire of a periodic event frees no slot of a full queue, because its
-       re-arm takes the slot back, and a late push that is dropped holds its
-       slot until it leaves at the head
+       re-arm takes the slot back. A periodic event whose chain ends frees its
+       slot from the cycle after its port cycle, and a late push that is
+       dropped holds its slot until it leaves at the head
      - ``top_rearm_push_wait``, ``top_rearm_push_wait_24``
      - ``queue_full``, ``queue_late_dropped``
    * - A late event is dropped or fired flagged, counted and recorded, never

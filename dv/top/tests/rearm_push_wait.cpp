@@ -60,7 +60,7 @@ struct Push {
 };
 
 // Burst length, the index of its probe, and the cycle in which the probe
-// is taken when nothing waits, counted from the re-arm's placement
+// is taken when nothing waits, counted from the kept cycle
 struct Shape {
   unsigned length = 0;
   unsigned probe = 0;
@@ -113,18 +113,17 @@ std::vector<Shape> shapes(unsigned longest) {
 // sequencer and the queue. A push waits while it finds two events in the
 // buffer at the start of its cycle. The queue takes the oldest buffered
 // push while it holds fewer than 16 events, a slot counting as free from
-// the port cycle of the event that left it and the chain's own slot never.
-// It places a taken push in the next cycle unless that cycle is kept for
-// the re-arm, and then the push waits a cycle and the queue takes nothing
-// meanwhile. A push placed two cycles before its release is on time, and a
-// late one leaves in its first cycle at the head.
+// the port cycle of the event that left it, from the cycle after for an
+// event whose chain ends, and never for the chain. It places a taken push
+// in the next cycle unless that cycle is kept for a re-arm or a chain end,
+// and then the push waits a cycle and the queue takes nothing meanwhile. A
+// push placed two cycles before its release is on time, and a late one
+// leaves in its first cycle at the head.
 void simulate(Plan& plan) {
   std::set<uint64_t> kept;
-  for (unsigned k = 0;; ++k) {
-    uint64_t cycle = chain_cycle(plan, k);
-    if (plan.cancel != 0 && cycle >= plan.cancel) break;
-    if (plan.cancel == 0 && cycle > 64 * (plan.words.size() + plan.period)) break;
-    kept.insert(cycle);
+  uint64_t horizon = kFirstIssue + (plan.words.size() + plan.pushes.size() + 2) * plan.period;
+  for (unsigned k = 0; chain_cycle(plan, k) < (plan.cancel != 0 ? plan.cancel : horizon); ++k) {
+    kept.insert(chain_cycle(plan, k));
   }
   plan.waited = plan.refused = plan.kept_full = plan.stalls = plan.late = plan.ends = 0;
   plan.issue.assign(plan.words.size(), 0);
@@ -293,7 +292,8 @@ uint64_t filler_due(const Plan& plan, unsigned j) {
 // buffer and the probe is taken, late, when the round's filler leaves. A
 // fire of the chain frees no slot, because its re-arm takes it back. Every
 // third probe has a period of 2 and ends its chain as it leaves, and its
-// slot is free from its port cycle like that of a one-shot event.
+// slot is free only from the cycle after its port cycle, which the queue
+// keeps for the placement.
 void emit_full_rounds(Plan& plan, unsigned rounds) {
   for (unsigned j = 0; j + 1 < kQueueDepth; ++j) {
     Push filler;
@@ -367,7 +367,9 @@ Plan build(Harness& tb, unsigned sequencer, Kind kind, unsigned rotate) {
       // A chain end midway to the next fire, with a burst that starts after
       // the late event
       const Shape* shape = &list[(round + rotate + 11) % list.size()];
-      for (unsigned n = 1; shape->probe > shape->offset + 2; ++n) shape = &list[(round + rotate + 11 + n) % list.size()];
+      for (unsigned n = 1; static_cast<int>(shape->probe) > shape->offset + 2; ++n) {
+        shape = &list[(round + rotate + 11 + n) % list.size()];
+      }
       emit_round(tb, plan, kept + plan.period / 2, (phase + 3) % 6, *shape, true);
     }
   }
