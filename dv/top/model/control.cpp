@@ -118,6 +118,7 @@ bool Chip::Impl::rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t 
   Event next = event;
   next.deadline = event.deadline + event.period;
   next.late = false;
+  next.drop = false;
   next.order = ++order;
   next.ready = ready;
   next.ready_last = ready_last;
@@ -232,6 +233,10 @@ void Chip::Impl::leave_queue(Sequencer& s, Queue& queue, std::vector<Event>::ite
   queue.port_order = 0;
   queue.last_pop_ended = rearm(s, queue, event, cycle + 2, port_last + 2, now32(),
                                static_cast<uint32_t>(timebase.at(port_last)));
+  if (queue.last_pop_ended) {
+    queue.end_slot_first = cycle;
+    queue.end_slot_last = port_last;
+  }
 }
 
 // Pops the head of the trigger queue as late: dropped, or fired at the port
@@ -243,7 +248,7 @@ void Chip::Impl::leave_late(Sequencer& s, Queue& queue, std::vector<Event>::iter
   // A head found late at the head carries the uncertainty of its deadline
   uint64_t slack = head.late ? 0 : head.slack;
   uint64_t port_last = push_port_last(queue, head) + slack;
-  if (s.late_fire || head.late) {
+  if (!head.drop && (s.late_fire || head.late)) {
     uint64_t port_first = cycle - std::min<uint64_t>(slack, cycle);
     expect_trigger(s, head, true, port_first, port_last);
     note_fired(queue, head.id, port_first, port_last);
@@ -357,7 +362,7 @@ void Chip::Impl::step_queues(Sequencer& s) {
     head.late = true;
   }
   uint64_t port_last = push_port_last(aq, head);
-  if (head.late && !s.late_fire) {
+  if (head.drop || (head.late && !s.late_fire)) {
     leave_queue(s, aq, head_position, port_last);
     return;
   }
@@ -431,17 +436,14 @@ uint64_t Chip::Impl::push_event(Sequencer& s, Event event, bool acquire, uint64_
   // An event is taken in the cycle after its issue and placed in the cycle
   // after that, and it is decided at the head from the next cycle on. A late
   // one leaves there, so a late trigger or acquire reaches its port, or
-  // would have, four cycles after the issue.
+  // would have, four cycles after the issue. One that is to be dropped holds
+  // its slot until then as well, which a full queue shows.
   event.ready = issue_first + kInsertToPort;
   event.ready_last = issue_last + kInsertToPort;
   if (late) {
     report_late(s, queue, event, CAUSE_LATE, event.deadline);
-    if (!s.late_fire) {
-      rearm(s, queue, event, event.ready + 2, event.ready_last + 2, static_cast<uint32_t>(timebase.at(event.ready)),
-            static_cast<uint32_t>(timebase.at(event.ready_last)));
-      return pushed;
-    }
     event.late = true;
+    event.drop = !s.late_fire;
   }
   insert(queue, event);
   return pushed;
@@ -526,12 +528,17 @@ bool Chip::Impl::offer_event(Sequencer& s, const Event& event, bool acquire, uin
 // The queue takes the oldest buffered event in the first cycle in which it
 // holds fewer than 16, one per cycle and none while a re-arm keeps a taken
 // event waiting. A slot is free from the port cycle of the event that left
-// it, because the queue decided that pop a cycle before.
+// it, because the queue decided that pop a cycle before. A periodic event
+// whose chain ends holds its slot through that cycle, because the queue
+// keeps the cycle for its placement and decides the chain end in it.
 bool Chip::Impl::drain_push_buffer(Sequencer& s, Queue& queue) {
-  if (queue.buffer.empty() || queue.entries.size() >= kQueueDepth) return false;
+  bool end_slot = queue.end_slot_last != 0 && queue.entries.size() + 1 >= kQueueDepth;
+  size_t held = queue.entries.size() + (end_slot && cycle <= queue.end_slot_first ? 1 : 0);
+  if (queue.buffer.empty() || held >= kQueueDepth) return false;
   Buffered head = queue.buffer.front();
   if (head.issue_first >= cycle || queue.last_take >= cycle || queue.take_from > cycle) return false;
   uint64_t take_last = std::max({cycle, head.issue_last + 1, queue.last_take_late + 1, queue.take_from_late});
+  if (end_slot) take_last = std::max(take_last, queue.end_slot_last + 1);
   queue.buffer.pop_front();
   hand_over(s, queue, head.event, cycle, take_last);
   return true;
