@@ -1612,7 +1612,11 @@ re-arm, and counts as found. So after a cancel completes, the identifier never
 fires again unless it is pushed again. A cancel that finds nothing increments
 ``CANCEL_MISS``.
 
-A queue takes one new event per cycle, and a periodic re-arm goes first.
+A queue takes one new event per cycle, and a periodic re-arm goes first. A
+periodic event keeps its place in a full queue through the cycle in which it
+is on the port, also when its chain ends there, so a buffered push takes that
+place from the next cycle. A late event that is to be dropped leaves at the
+head, as one that fires late does, and keeps its place until then.
 
 A load does not move queued events. After a backward load their deadlines lie
 further ahead and they fire when the timestamp reaches them again. To discard
