@@ -43,7 +43,7 @@ COMMON_MODULES := krk_sync_cell krk_reset_sync krk_fifo krk_rr_pick krk_ram_sp k
 
 # Macro tilings linted with the models
 MACRO_TILINGS := krk_ram_sp:4096:72 krk_ram_sp:256:128 krk_ram_sp:2048:78 \
-  krk_ram_1r1w:128:128 krk_ram_1r1w:128:64
+  krk_ram_1r1w:128:128 krk_ram_1r1w:128:64 krk_ram_sp:256:256 krk_ram_sp:256:64
 
 .PHONY: all ci lint lint-common lint-format format elab elab-common test \
   test-prepare test-results test-named sim-runtime list-tests formal mutants mutants-draw clean FORCE

@@ -43,7 +43,7 @@ endif
 export SYNTH_MEMORY_MAX_BITS = 4608
 
 # Memory macros: instruction memory, weight memory and the record buffer
-KRK_MACROS = fakeram7_2048x39 fakeram_256x128 fakeregfile_128x64
+KRK_MACROS = fakeram7_2048x39 fakeram_256x128 fakeregfile_128x64 fakeram7_256x256 fakeram_256x64
 export ADDITIONAL_LEFS = $(foreach macro,$(KRK_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(KRK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

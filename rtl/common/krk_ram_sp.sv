@@ -18,6 +18,8 @@ module krk_ram_sp #(
   localparam bit IsWeight = DEPTH == 256 && WIDTH == 128;
   localparam bit IsInstruction = DEPTH == 4096 && WIDTH == 72;
   localparam bit IsCapture = DEPTH == 2048 && WIDTH == 78;
+  localparam bit IsCorrection = DEPTH == 256 && WIDTH == 256;
+  localparam bit IsFlip = DEPTH == 256 && WIDTH == 64;
 
 `ifdef KRK_ASAP7_MACROS
   // Keep arrays in flops up to the memory size that synthesis accepts
@@ -29,7 +31,8 @@ module krk_ram_sp #(
 
   `KRK_ASSERT_INIT(depth_at_least_two, DEPTH >= 2)
   `KRK_ASSERT_INIT(width_positive, WIDTH >= 1)
-  `KRK_ASSERT_INIT(macro_tiling_known, UseFlops || IsWeight || IsInstruction || IsCapture)
+  `KRK_ASSERT_INIT(macro_tiling_known,
+                   UseFlops || IsWeight || IsInstruction || IsCapture || IsCorrection || IsFlip)
 
   if (UseFlops) begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
@@ -136,6 +139,28 @@ module krk_ram_sp #(
           .rd_out (rdata_o[slice*MacroWidth+:MacroWidth])
       );
     end
+  end
+
+  if (!UseFlops && IsCorrection) begin : g_correction
+    fakeram7_256x256 u_macro (
+        .clk    (clk_i),
+        .ce_in  (en_i),
+        .we_in  (we_i),
+        .addr_in(addr_i),
+        .wd_in  (wdata_i),
+        .rd_out (rdata_o)
+    );
+  end
+
+  if (!UseFlops && IsFlip) begin : g_flip
+    fakeram_256x64 u_macro (
+        .clk    (clk_i),
+        .ce_in  (en_i),
+        .we_in  (we_i),
+        .addr_in(addr_i),
+        .wd_in  (wdata_i),
+        .rd_out (rdata_o)
+    );
   end
 `endif
 
