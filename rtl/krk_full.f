@@ -11,6 +11,7 @@ rtl/control/krk_event_queue_pkg.sv
 rtl/control/krk_seq_pkg.sv
 rtl/readout/krk_integrator_pkg.sv
 rtl/readout/krk_discriminator_pkg.sv
+rtl/control/krk_decoder_pkg.sv
 rtl/control/krk_timebase.sv
 rtl/control/krk_time_copy.sv
 rtl/control/krk_event_queue.sv
@@ -23,6 +24,7 @@ rtl/control/krk_sequencer.sv
 rtl/control/krk_barrier.sv
 rtl/control/krk_wait_unit.sv
 rtl/control/krk_parity_unit.sv
+rtl/control/krk_decoder.sv
 rtl/control/krk_router_regs.sv
 rtl/control/krk_router.sv
 rtl/host/krk_global_regs.sv

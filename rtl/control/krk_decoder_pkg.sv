@@ -1,5 +1,7 @@
 // Lookup-table decoder types
 
+// Each build and each unit uses only some of these constants
+// verilator lint_off UNUSEDPARAM
 package krk_decoder_pkg;
 
   import krk_pkg::*;
@@ -94,6 +96,40 @@ package krk_decoder_pkg;
     logic [REG_DATA_W-1:0] wdata;
   } table_request_t;
 
+  // Result of one member as a syndrome source would take it
+  typedef struct packed {
+    logic qualified;
+    logic one;
+    logic erased;
+    result_flags_t flags;
+  } decode_member_t;
+
+  // Decode in flight from the syndrome to the bus slot
+  typedef struct packed {
+    syndrome_t syndrome;
+    syndrome_t address;
+    result_flags_t flags;
+    epoch_t epoch;
+    load_count_t loads;
+    deadline_t not_before;
+  } decode_stage_t;
+
+  // Host table access: the row is read, then answered or written back
+  typedef enum logic [1:0] {
+    TABLE_IDLE   = 2'd0,
+    TABLE_READ   = 2'd1,
+    TABLE_ANSWER = 2'd2
+  } table_state_e;
+
+  // Correction bits of the sequencers that the chip has
+  function automatic correction_t present_pairs();
+    correction_t pairs;
+    for (int s = 0; s < FORMAT_UNITS; s++) begin
+      pairs[PAIR_W*s+:PAIR_W] = {PAIR_W{!ABSENT_SEQUENCERS[s]}};
+    end
+    return pairs;
+  endfunction
+
   // Decode record, record type 3
   localparam logic [2:0] REC_DECODE = 3'd3;
 
@@ -110,3 +146,4 @@ package krk_decoder_pkg;
   } decode_record_t;
 
 endpackage
+// verilator lint_on UNUSEDPARAM
