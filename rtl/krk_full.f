@@ -24,6 +24,7 @@ rtl/control/krk_sequencer.sv
 rtl/control/krk_barrier.sv
 rtl/control/krk_wait_unit.sv
 rtl/control/krk_parity_unit.sv
+rtl/control/krk_decoder_table.sv
 rtl/control/krk_decoder.sv
 rtl/control/krk_router_regs.sv
 rtl/control/krk_router.sv
