@@ -35,7 +35,9 @@ Testbenches
        ``link_q24``, ``barrier_q24``, ``host_drive``, ``host_q4``,
        ``host_q24``, ``host_drive_q24``, ``error_collector_q24``,
        ``dma_directed_q24``, ``dma_random_q24``, ``router_random``,
-       ``router_random_q24``,
+       ``router_random_q24``, ``decoder_loop``, ``decoder_rules``,
+       ``decoder_table``, ``decoder_random``, their ``_q24`` forms,
+       ``decoder_table_q4``, ``decoder_random_q4``,
        ``sequencer_full``, ``sequencer_drive``, ``timebase``
      - a model class in the testbench, and for the event queue and the router
        the checkers that the proofs also use
@@ -280,6 +282,104 @@ Router, parity and waits
    * - A timeout after a link gap carries the link_gap flag
      - ``top_link_loss``, ``top_soak_two``
      - ``wait_timeout_link_gap``
+
+Lookup-table decoder
+~~~~~~~~~~~~~~~~~~~~
+
+The decoder has a unit bench of its own (``dv/unit/decoder``), which is not
+yet part of a chip. It drives one ``krk_decoder`` with results and with kept
+results exactly as the router presents them to a parity unit, and compares
+every output in every cycle with the model class of
+``krk_decoder_model_pkg``: the bus slot and the decode record with their cycle
+and contents, the reference, ``armed_o`` and ``busy_o``, and each table
+answer. The specification fixes no latency for a table access, so the bench
+accepts ``table_done_o`` from the cycle after the request up to 16 cycles
+later. It runs at 16 and 24 qubits, and the table and random tests also at
+four.
+
+``decoder_loop`` uses the table of a distance-3 rotated surface-code patch
+with four X-type and four Z-type stabilizers over nine data qubits, where
+data qubit *q* is driven by sequencer *q*. The generator
+``dv/tests/cases/surface_d3/surface_d3.py`` gives every syndrome the Pauli
+correction of fewest qubits that produces it (then fewest X and Z parts, then
+the lowest qubits), so a syndrome of one data error gets a correction of
+weight one, and each flip is the syndrome of its correction. The bench keeps
+the data qubits as X and Z frames, measures the stabilizers from them, plays
+every unflagged correction back on them and checks that the patch ends with no
+syndrome and no logical error. ``decoder_patch_table`` checks that the
+committed table matches its generator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule
+     - Tests
+     - Cover points
+   * - Each source takes the first result with the arm's serial and epoch,
+       fewer than four loads and an opening at or after not-before, from the
+       kept result from *x* + 1 on or as it enters
+     - ``decoder_rules``, ``decoder_random``
+     - ``decoder_kept_member``
+   * - A result of another serial never fills the syndrome, and the decoder
+       stays armed
+     - ``decoder_rules``, ``decoder_random``
+     - none
+   * - Two sources on one channel take the same result
+     - ``decoder_rules``, ``decoder_random``
+     - ``decoder_shared_channel_decode``
+   * - No enabled source completes in *x* + 1 with syndrome 0
+     - ``decoder_rules``, ``decoder_random``
+     - ``decoder_empty_decode``
+   * - Syndrome bits, erasure and flags, and the slot in *r* + 3 with the
+       arm's epoch, the not-before cycle and the loads from *x* to *r* + 3
+     - ``decoder_rules``, ``decoder_random``, ``decoder_loop``
+     - ``decoder_erasure_decode``
+   * - Direct mode, difference mode and the first-round mask
+     - ``decoder_loop``, ``decoder_random``
+     - ``decoder_direct_decode``, ``decoder_difference_decode``,
+       ``decoder_first_round_decode``
+   * - The reference becomes the syndrome XOR the flip, except on erasure and
+       in direct mode, and a ``DECODER_CTRL`` write clears it
+     - ``decoder_loop``, ``decoder_random``
+     - ``decoder_difference_erasure``, ``decoder_reference_clear``
+   * - In a closed loop every single data error is corrected exactly once and
+       a measurement error is undone in the next round, an erased round is
+       covered by the next, and a re-arm in mid-collection leaves a decode of
+       both rounds
+     - ``decoder_loop``, ``decoder_loop_q24``
+     - none
+   * - A cancel or re-arm from *x* to *r* + 2 cancels the decode, a re-arm
+       collects from its own cycle, and *r* + 3 is too late to cancel
+     - ``decoder_rules``, ``decoder_random``
+     - ``decoder_rearm_collecting``, ``decoder_rearm_at_completion``,
+       ``decoder_rearm_cancels_lookup``, ``decoder_cancel_collecting``,
+       ``decoder_cancel_lookup``
+   * - The decoder stays armed across loads, and the load count saturates at
+       four
+     - ``decoder_rules``, ``decoder_random``
+     - ``decoder_armed_across_load``, ``decoder_load_in_lookup``
+   * - Every word of all 1,024 entries written and read back, the write hold,
+       flips zero above bit 9 and word 3 zero
+     - ``decoder_table``, ``decoder_table_q24``, ``decoder_table_q4``
+     - ``decoder_table_hold_write``, ``decoder_table_correction_write``,
+       ``decoder_table_flip_write``, ``decoder_table_low_read``,
+       ``decoder_table_high_read``, ``decoder_table_flip_read``,
+       ``decoder_table_zero_word``
+   * - The pairs of absent sequencers read zero from the table and on the
+       slot
+     - ``decoder_table_q4``, ``decoder_table``, ``decoder_random_q4``,
+       ``decoder_random``
+     - none
+   * - One answer per accepted table request, the port not ready until it,
+       and a request while not ready ignored
+     - ``decoder_table``
+     - none
+   * - Resets in mid-collection and in *r* + 1, with a table access and an
+       arm in the first cycle after reset. The table keeps its entries, and the
+       write hold and the reference are zero
+     - ``decoder_rules``, ``decoder_random``
+     - none
 
 Sequencers and barriers
 ~~~~~~~~~~~~~~~~~~~~~~~
