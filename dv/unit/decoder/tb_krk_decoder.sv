@@ -101,6 +101,7 @@ module tb_krk_decoder;
   int table_refused;
   int idle_cycles;
   logic in_reset;
+  int ready_in_reset;
 
   // Bus slots seen
   decoder_slot_t seen_slot;
@@ -205,7 +206,10 @@ module tb_krk_decoder;
     if (next.reset) begin
       table_pending = 1'b0;
       if (table_done !== 1'b0) fail("table_done_o in reset");
-      if (table_ready !== 1'b0 && !in_reset) fail("table_ready_o high in reset");
+      if (table_ready !== 1'b0 && !in_reset) begin
+        if (ready_in_reset == 0) fail("table_ready_o high in reset");
+        ready_in_reset++;
+      end
       in_reset = 1'b1;
       return;
     end
@@ -1228,6 +1232,7 @@ module tb_krk_decoder;
     table_refused = 0;
     idle_cycles = 0;
     in_reset = 1'b0;
+    ready_in_reset = 0;
     slot_count = 0;
     round_serial = 0;
     x_frame = '0;
@@ -1277,6 +1282,9 @@ module tb_krk_decoder;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_idle();
+    if (ready_in_reset > 1) begin
+      $display("FAIL decoder: table_ready_o high in %0d resets", ready_in_reset);
+    end
 
     if (errors != 0) begin
       $fatal(1, "decoder %s: %0d errors", test_name, errors);
