@@ -169,7 +169,9 @@ module krk_decoder_table
     end
   end
 
-  assign table_ready_o = state_q == TABLE_IDLE;
+  // Refuse requests while the reset is held, because the state cannot take
+  // them, and accept from the first cycle after its release
+  assign table_ready_o = rst_ni && state_q == TABLE_IDLE;
   assign table_done_o  = state_q == TABLE_ANSWER;
 
   `KRK_ASSERT_KNOWN(table_valid_known, table_i.valid, clk_i, rst_ni)
