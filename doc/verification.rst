@@ -306,8 +306,12 @@ the lowest qubits), so a syndrome of one data error gets a correction of
 weight one, and each flip is the syndrome of its correction. The bench keeps
 the data qubits as X and Z frames, measures the stabilizers from them, plays
 every unflagged correction back on them and checks that the patch ends with no
-syndrome and no logical error. ``decoder_patch_table`` checks that the
-committed table matches its generator.
+syndrome and no logical error. It injects every single data error and every
+measurement error in turn, then 400 random events (a data error, a
+measurement error, or a data error in a round with an erased ancilla) with the
+X-type stabilizers starting at random values under a first-round mask.
+``decoder_patch_table`` checks that the committed table matches its
+generator.
 
 .. list-table::
    :header-rows: 1

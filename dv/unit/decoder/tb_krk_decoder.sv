@@ -708,6 +708,51 @@ module tb_krk_decoder;
     if (played != '0) fail("correction played twice after the first round");
   endtask
 
+  // Long closed loop: one random event at a time over hundreds of rounds,
+  // with X-type stabilizers that start at random values
+  task automatic test_patch_soak(int events);
+    correction_t played;
+    int nonzero;
+    int expected_played;
+    string kinds[3] = '{"X", "Z", "Y"};
+    $display("decoder: closed loop over %0d random events", events);
+    patch_setup(1'b1, 10'h0f0);
+    first_values = syndrome_t'($urandom_range(15));
+    patch_round(1'b1, -1, -1, played);
+    for (int e = 0; e < events; e++) begin
+      int kind;
+      int erased;
+      int flipped;
+      kind = $urandom_range(2);
+      erased = -1;
+      flipped = -1;
+      case (kind)
+        0: expected_played = 1;
+        1: begin
+          flipped = $urandom_range(Ancillas - 1);
+          expected_played = 2;
+        end
+        default: begin
+          erased = $urandom_range(Ancillas - 1);
+          expected_played = 1;
+        end
+      endcase
+      if (kind != 1) inject(kinds[$urandom_range(2)], $urandom_range(Qubits - 1));
+      nonzero = 0;
+      for (int round = 0; round < 3; round++) begin
+        patch_round(1'b0, round == 0 ? flipped : -1, round == 0 ? erased : -1, played);
+        if (played != '0) nonzero++;
+      end
+      if (nonzero != expected_played) begin
+        fail($sformatf("event %0d of kind %0d: %0d corrections played, expected %0d", e, kind,
+                       nonzero, expected_played));
+      end
+      expect_corrected($sformatf("event %0d of kind %0d", e, kind));
+      if (reference_out !== first_values) fail("reference differs from the first values");
+      if (e % 100 == 99) $display("decoder: %0d random events corrected", e + 1);
+    end
+  endtask
+
   // Directed rules
 
   task automatic plain_setup(logic difference, int sources);
@@ -1260,6 +1305,7 @@ module tb_krk_decoder;
         test_erasure();
         test_rearm_rounds();
         test_first_round();
+        test_patch_soak(400);
       end
       "rules": begin
         load_random_table(TABLE_DEPTH);
