@@ -2,8 +2,8 @@
 
 # The package comes first, then the decoder and its parts
 DECODER_PKG := rtl/control/krk_decoder_pkg.sv
-DECODER_RTL ?= $(filter-out $(DECODER_PKG),$(sort $(wildcard rtl/control/krk_decoder*.sv)))
-DECODER_TB := $(KRK_COMMON_FILES) $(DECODER_PKG) $(DECODER_RTL) $(wildcard dv/cover/krk_decoder_cover.sv) \
+DECODER_RTL := $(filter-out $(DECODER_PKG),$(sort $(wildcard rtl/control/krk_decoder*.sv)))
+DECODER_TB := $(KRK_COMMON_FILES) $(DECODER_PKG) $(DECODER_RTL) $(call krk_cover_points,decoder) \
   dv/unit/decoder/krk_decoder_model_pkg.sv dv/unit/decoder/tb_krk_decoder.sv
 
 # The model keeps whole results and the bench fills whole words, so parts of
