@@ -173,8 +173,32 @@ the lookup, and each kind of table access.
 Synthesis
 ---------
 
-Synthesized alone at 16 qubits with its two macros
-(``make synth-unit UNIT=krk_decoder``), the decoder has 14,603 cells and
-5,136.9 um², macros included. At the slow corner its worst setup slack is
-1,317.4 ps, from ``load_i`` to the load count of ``slot_o``, and 1,920.5 ps
-between flops, at the 3.0 ns clock.
+Synthesized alone with its two macros and timed at the slow corner against
+the 3.0 ns clock, the decoder has no failing endpoint at either size:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Area with macros (um²)
+     - Worst setup slack (ps)
+     - Flop to flop (ps)
+   * - ``make synth-unit UNIT=krk_decoder``
+     - 14,315
+     - 5,108.7
+     - 1,317.4
+     - 1,929.6
+   * - ``make synth-unit UNIT=krk_decoder SYNTH_QUBITS=24``
+     - 20,146
+     - 5,755.8
+     - 1,244.1
+     - 1,815.4
+
+The macros take 3,439.9 um² of each area. At 16 qubits the worst path runs
+from ``load_i`` to the load count of ``slot_o``, and at 24 qubits from a kept
+result (``last_i``) through its qualification and its source's select into
+the collected flags. Between flops the worst path at both sizes
+starts at the not-before register and runs through a member's qualification
+and its source's select, into the lookup stage at 16 qubits and into the
+collected flags at 24.

@@ -414,6 +414,18 @@ buffer did.
      - 1 ``fakeregfile_128x64``
      - 1,796.2
      - 2,322.6
+   * - ``UNIT=krk_decoder``
+     - 14,315
+     - 5,108.7
+     - 1 ``fakeram7_256x256``, 1 ``fakeram_256x64``
+     - 1,317.4
+     - 1,929.6
+   * - ``UNIT=krk_decoder SYNTH_QUBITS=24``
+     - 20,146
+     - 5,755.8
+     - 1 ``fakeram7_256x256``, 1 ``fakeram_256x64``
+     - 1,244.1
+     - 1,815.4
    * - ``UNIT=krk_error_collector VERILOG_TOP_PARAMS="N_SOURCES 70"``
      - 27,836
      - 4,477.4
