@@ -75,8 +75,8 @@ module krk_decoder
   syndrome_t reference_d;
   syndrome_t reference_q;
 
-  // Qualify every member once, from its kept result and its current input.
-  // After the first armed cycle the kept result only repeats an earlier test.
+  // Qualify every member once, from its kept result and its current input,
+  // and take the kept result when both qualify
   logic [NumMembers-1:0] from_last;
   logic [NumMembers-1:0] from_input;
   decode_member_t candidate[NumMembers];
