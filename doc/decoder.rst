@@ -65,17 +65,18 @@ without erasure, so the next address formed in *r* + 3 or later uses it.
 ``clear_reference_i`` clears it and wins over an update in the same cycle.
 
 A ``cancel_i`` or ``arm_valid_i`` stops the decode in every stage up to
-*r* + 2: it disarms the collection in *x* to *r*, clears the valid bit of
-``lookup_q`` in *r* + 1 and that of ``select_q`` in *r* + 2, so neither the slot
-nor the reference update follows. ``busy_o`` then falls in the next cycle. A
+*r* + 2. In *x* to *r* it disarms the collection, in *r* + 1 it keeps the
+decode out of ``select_q`` and in *r* + 2 out of the slot register, so neither
+the slot nor the reference update follows. ``busy_o`` then falls in the next
+cycle. A
 re-arm in the completion cycle restarts the collection and drops the
 completion. A cancel together with an arm leaves the decoder disarmed, as in
 the parity unit. The read of a row that a cancel drops still takes place and
 is ignored.
 
 ``slot_o.loads`` counts the loads from *x* on. The count moves with the decode
-through each stage, and the load in *r* + 3 is added as the slot leaves, so it
-is the only path from a port to ``slot_o`` that does not start at a register.
+through each stage, and the load in *r* + 3 is added as the slot leaves, so
+``load_i`` reaches ``slot_o`` through logic alone.
 
 Tables
 ------
@@ -127,7 +128,9 @@ The host port takes one request in ``TABLE_IDLE`` and answers it once:
      - row read, then written back with the entry's place replaced
 
 ``table_ready_o`` is low from the cycle after acceptance up to and including
-the cycle of ``table_done_o``. A write back is done in the cycle of
+the cycle of ``table_done_o``, and while ``rst_ni`` is low, because the state
+register cannot take a request then. It is high again from the first cycle
+after the reset. A write back is done in the cycle of
 ``table_done_o``, so a request taken after it reads the new entry. The lookup
 drives the RAMs only while the host port is idle, which the register block
 guarantees by taking table requests only while the decoder is unbound.
