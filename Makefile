@@ -258,6 +258,7 @@ $(BUILD)/tests/$(1)/result: $(2) FORCE
 endef
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
+-include dv/formal/decoder/formal.mk
 -include dv/top/top.mk
 -include syn/synth.mk
 -include syn/pnr.mk
