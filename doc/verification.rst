@@ -924,6 +924,12 @@ proof small, and the lists below say which.
      - 3 (induction), 10 (cover)
      - proved, covers reached
      - 32 s
+   * - ``formal-decoder``
+     - ``krk_decoder``, 2 channels (4 members), tables in flops
+     - smtbmc bitwuzla (bound), yices (cover)
+     - 12 (``control``, ``syndrome``), 11 (``fields``), 16 (cover)
+     - bounded runs passed, covers reached
+     - 128 s
    * - ``formal-integrator``
      - ``krk_integrator``, one channel, 8-entry order store, 2 contexts
      - smtbmc bitwuzla (induction), yices (cover)
@@ -1339,6 +1345,104 @@ The unit carries the planning rules as concurrent assertions
 ``record_read_written`` and ``setup_when_quiet``), which every test that
 contains the engine checks. Record order and loss are checked in simulation by
 the scoreboards of the DMA unit testbench and the top-level ring check.
+
+Lookup-table decoder
+~~~~~~~~~~~~~~~~~~~~
+
+The harness drives ``krk_decoder`` at 2 channels, so 4 members, with both
+tables in the flop model of ``krk_ram_sp``, and connects
+``krk_decoder_check``. The checker keeps a shadow of the decoder written from
+the section Lookup-table decoder of the interface specification. The shadow
+takes the arm of cycle *x*, tests from *x* + 1 the kept result and the entering
+result of every member that an enabled source names, the kept one first, and
+keeps the state and flags of the first qualifying result of each. It
+completes in the cycle *r* in which no member is left and expects the slot in
+*r* + 3, unless a cancel or an arm comes from *x* to *r* + 2. A cancel in the
+cycle of an arm wins over the arm, as in a parity unit. The decoder unit
+testbench can connect the same checker, in which each property is a concurrent
+assertion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertions
+   * - at most one slot per arm
+     - ``one_slot_per_arm``
+   * - a slot comes only from the current arm, in *r* + 3, and never after a
+       re-arm or ``cancel_i`` from *x* to *r* + 2
+     - ``slot_only_when_due``
+   * - a slot comes only when every enabled source delivered a qualifying
+       result (serial, epoch, loads and not-before) from *x* + 1 to *r*
+     - ``slot_after_delivery``
+   * - syndrome bit *b* is 1 when the first qualifying result of its source
+       is in state 1, and 0 otherwise or for a disabled source
+     - ``syndrome_of_first_results``
+   * - every decode that is not cancelled puts its slot on the bus exactly
+       ``DECODE_LATENCY`` cycles after the last member
+     - ``slot_when_due``
+   * - the slot carries the OR of the flags taken, erasure for a member in
+       state 2 or erased, the arm's epoch and not-before and the loads from
+       *x* to *r* + 3, and the decode event matches the slot
+     - ``slot_fields``, ``event_with_slot``
+   * - the pairs of absent sequencers are zero
+     - ``absent_pairs_zero``
+   * - the table address is the syndrome, the syndrome XOR the reference or
+       the syndrome AND the first-round mask
+     - ``address_of_syndrome``
+   * - the reference changes only in *r* + 3 of a difference-mode decode
+       without erasure, and is zero after a clear
+     - ``reference_held``
+   * - ``armed_o`` is high from *x* + 1 to *r*
+     - ``armed_while_collecting``
+
+``slot_after_delivery`` does not use the shadow's collection. It records the
+members that delivered since the arm and looks three cycles back from the
+slot.
+
+The proof is a bounded run from reset in three tasks. The task ``control``
+checks ``one_slot_per_arm``, ``slot_only_when_due``, ``slot_when_due`` and
+``armed_while_collecting`` to a depth of 12 cycles, the task ``syndrome``
+checks ``syndrome_of_first_results``, ``slot_after_delivery``,
+``address_of_syndrome`` and ``reference_held`` to 12 cycles, and the task
+``fields`` checks ``slot_fields``, ``event_with_slot`` and
+``absent_pairs_zero`` to 11 cycles. Reset is held in cycle 0, so within 12
+cycles a decode armed in cycle 1 can wait up to seven cycles for its members,
+two decodes can follow one another, or a table write can come ahead of a
+decode. The task ``cover`` shows a decode with all four members, a syndrome
+with its first and last bits set, a decode after a table access, a decode
+cancelled in *r* + 2 and a second decode, all within 10 cycles.
+
+k-induction does not close, because the harness is written from the ports and
+ties no register of the decoder to its shadow. The members still pending and
+the states already taken are visible at no port. A start in which the decoder
+still waits for a member that the shadow has already taken agrees with every
+property until that member would complete the decode, and the free inputs can
+delay it past any depth. An induction at depth 8 fails in this way.
+
+The harness assumes these guarantees of the specification:
+
+* the kept results are those that the router hands to a parity unit, the
+  last result on the bus, dropped by a load, with the load counted, and in a
+  load cycle only the result on the bus in that cycle,
+* a result is in state 0, 1 or 2,
+* an enabled source names a channel below 2,
+* the set-up, a clear of the reference and a table request come only while
+  the shadow has no arm, decode or slot pending and not in the cycle of an
+  arm, table requests come one at a time, and no arm comes while a table
+  access is open.
+
+Results, loads, epochs, arms, cancels and the set-up between decodes are
+otherwise free. The proof leaves out:
+
+* the contents of the tables, which start free and are not followed, so the
+  correction and the flip of the entry read are not checked, and the
+  reference after a decode is taken from ``reference_o``,
+* the table port, its handshake and its read-modify-write, which the decoder
+  unit tests check,
+* ``busy_o``,
+* behaviour beyond the depth, in particular a collection that lasts longer
+  than the bound and a long run of decodes.
 
 Not proved
 ~~~~~~~~~~
