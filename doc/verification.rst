@@ -929,7 +929,7 @@ proof small, and the lists below say which.
      - smtbmc bitwuzla (bound), yices (cover)
      - 12 (``control``, ``syndrome``), 11 (``fields``), 16 (cover)
      - bounded runs passed, covers reached
-     - 128 s
+     - 241 s
    * - ``formal-integrator``
      - ``krk_integrator``, one channel, 8-entry order store, 2 contexts
      - smtbmc bitwuzla (induction), yices (cover)
@@ -1413,12 +1413,17 @@ decode. The task ``cover`` shows a decode with all four members, a syndrome
 with its first and last bits set, a decode after a table access, a decode
 cancelled in *r* + 2 and a second decode, all within 10 cycles.
 
+``make formal-decoder`` took 241 s (242 s of CPU time) with the machine's
+load near 12, and 128 s with the load near 8.
+
 k-induction does not close, because the harness is written from the ports and
 ties no register of the decoder to its shadow. The members still pending and
 the states already taken are visible at no port. A start in which the decoder
 still waits for a member that the shadow has already taken agrees with every
 property until that member would complete the decode, and the free inputs can
-delay it past any depth. An induction at depth 8 fails in this way.
+delay it past any depth. An induction of the task ``control`` at depth 8
+fails on ``armed_while_collecting`` from such a start, which no run from
+reset reaches.
 
 The harness assumes these guarantees of the specification:
 

@@ -344,7 +344,7 @@ module krk_decoder_check
   `KRK_ASSERT(reference_held,
               !reference_update && !clear_reference_i |-> reference_i == reference_q, clk_i, rst_ni)
   `KRK_ASSERT(armed_while_collecting, armed_i == collecting_q, clk_i, rst_ni)
-  `KRK_COVER(decode_with_every_member, due_q && wanted == '1, clk_i, rst_ni)
+  `KRK_COVER(decode_with_every_source, due_q && source_used == '1, clk_i, rst_ni)
   `KRK_COVER(decode_cancelled_late, select_q && disturbed, clk_i, rst_ni)
 `endif
 
