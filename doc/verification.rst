@@ -929,7 +929,7 @@ proof small, and the lists below say which.
      - smtbmc bitwuzla (bound), yices (cover)
      - 12 (``control``, ``syndrome``), 11 (``fields``), 16 (cover)
      - bounded runs passed, covers reached
-     - 241 s
+     - 141 s
    * - ``formal-integrator``
      - ``krk_integrator``, one channel, 8-entry order store, 2 contexts
      - smtbmc bitwuzla (induction), yices (cover)
@@ -1395,6 +1395,10 @@ assertion.
      - ``reference_held``
    * - ``armed_o`` is high from *x* + 1 to *r*
      - ``armed_while_collecting``
+   * - every accepted table access is answered once, ``table_ready_o`` stays
+       low until the answer, and a write, word 3, the flip bits above bit 9
+       and the pairs of absent sequencers answer zero
+     - ``table_done_once``, ``table_ready_held``, ``table_answer_zero``
 
 ``slot_after_delivery`` does not use the shadow's collection. It records the
 members that delivered since the arm and looks three cycles back from the
@@ -1405,25 +1409,26 @@ checks ``one_slot_per_arm``, ``slot_only_when_due``, ``slot_when_due`` and
 ``armed_while_collecting`` to a depth of 12 cycles, the task ``syndrome``
 checks ``syndrome_of_first_results``, ``slot_after_delivery``,
 ``address_of_syndrome`` and ``reference_held`` to 12 cycles, and the task
-``fields`` checks ``slot_fields``, ``event_with_slot`` and
-``absent_pairs_zero`` to 11 cycles. Reset is held in cycle 0, so within 12
-cycles a decode armed in cycle 1 can wait up to seven cycles for its members,
-two decodes can follow one another, or a table write can come ahead of a
-decode. The task ``cover`` shows a decode with all four members, a syndrome
+``fields`` checks ``slot_fields``, ``event_with_slot``,
+``absent_pairs_zero`` and the table port assertions to 11 cycles. Reset is
+held in cycle 0, so within 12 cycles a decode armed in cycle 1 can wait up to
+seven cycles for its members, two decodes can follow one another, or a table
+write can come ahead of a decode. The task ``cover`` shows a decode with all four members, a syndrome
 with its first and last bits set, a decode after a table access, a decode
 cancelled in *r* + 2 and a second decode, all within 10 cycles.
 
-``make formal-decoder`` took 241 s (242 s of CPU time) with the machine's
-load near 12, and 128 s with the load near 8.
+``make formal-decoder`` took 141 s (220 s of CPU time) with the machine's
+load near 8. A run of the same tasks without the table port assertions took
+241 s with the load near 12.
 
 k-induction does not close, because the harness is written from the ports and
 ties no register of the decoder to its shadow. The members still pending and
-the states already taken are visible at no port. A start in which the decoder
-still waits for a member that the shadow has already taken agrees with every
-property until that member would complete the decode, and the free inputs can
-delay it past any depth. An induction of the task ``control`` at depth 8
-fails on ``armed_while_collecting`` from such a start, which no run from
-reset reaches.
+the states already taken are visible at no port. A start in which the
+decoder's collection differs from the shadow's agrees with every property for
+as long as the free inputs hold the members back, so no depth rules it out.
+An induction of the task ``control`` at depth 8 fails on
+``armed_while_collecting`` from such a start, in which the shadow waits for a
+member that no enabled source names, so no run from reset reaches it.
 
 The harness assumes these guarantees of the specification:
 
@@ -1443,8 +1448,8 @@ otherwise free. The proof leaves out:
 * the contents of the tables, which start free and are not followed, so the
   correction and the flip of the entry read are not checked, and the
   reference after a decode is taken from ``reference_o``,
-* the table port, its handshake and its read-modify-write, which the decoder
-  unit tests check,
+* the time that a table access takes and the data that it reads or writes,
+  which the decoder unit tests check,
 * ``busy_o``,
 * behaviour beyond the depth, in particular a collection that lasts longer
   than the bound and a long run of decodes.

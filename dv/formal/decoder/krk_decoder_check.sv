@@ -9,21 +9,25 @@ module krk_decoder_check
     parameter  int NumChannels = N_CHANNELS,
     localparam int NumMembers  = 2 * NumChannels
 ) (
-    input logic            clk_i,
-    input logic            rst_ni,
-    input bus_result_t     member_i         [NumMembers],
-    input bus_result_t     last_i           [NumMembers],
-    input decoder_config_t config_i,
-    input logic            arm_valid_i,
-    input decode_arm_t     arm_i,
-    input epoch_t          epoch_i,
-    input logic            load_i,
-    input logic            cancel_i,
-    input logic            clear_reference_i,
-    input logic            armed_i,
-    input decoder_slot_t   slot_i,
-    input decode_event_t   decode_i,
-    input syndrome_t       reference_i
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input bus_result_t                      member_i         [NumMembers],
+    input bus_result_t                      last_i           [NumMembers],
+    input decoder_config_t                  config_i,
+    input logic                             arm_valid_i,
+    input decode_arm_t                      arm_i,
+    input epoch_t                           epoch_i,
+    input logic                             load_i,
+    input logic                             cancel_i,
+    input logic                             clear_reference_i,
+    input table_request_t                   table_i,
+    input logic                             table_ready_i,
+    input logic                             table_done_i,
+    input logic            [REG_DATA_W-1:0] table_rdata_i,
+    input logic                             armed_i,
+    input decoder_slot_t                    slot_i,
+    input decode_event_t                    decode_i,
+    input syndrome_t                        reference_i
 );
 
   function automatic logic qualifies(bus_result_t result, logic [SERIAL_W-1:0] serial,
@@ -280,6 +284,47 @@ module krk_decoder_check
     end
   end
 
+  // Host table access from its acceptance to its answer
+  logic table_open_q;
+  logic table_write_q;
+  table_word_e table_word_q;
+  logic unused_table;
+  logic [REG_DATA_W-1:0] table_absent;
+  logic table_answer_ok;
+
+  assign unused_table = ^{table_i.entry, table_i.wdata};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_open_q  <= 1'b0;
+      table_write_q <= 1'b0;
+      table_word_q  <= TABLE_WORD_LOW;
+    end else if (table_i.valid && table_ready_i) begin
+      table_open_q  <= 1'b1;
+      table_write_q <= table_i.write;
+      table_word_q  <= table_i.word;
+    end else if (table_done_i) begin
+      table_open_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    table_absent = '0;
+    table_answer_ok = 1'b1;
+    case (table_word_q)
+      TABLE_WORD_LOW: table_absent = absent_pairs[REG_DATA_W-1:0];
+      TABLE_WORD_HIGH: table_absent = absent_pairs[2*REG_DATA_W-1:REG_DATA_W];
+      TABLE_WORD_FLIP: table_absent = ~REG_DATA_W'((1 << SYNDROME_W) - 1);
+      default: table_absent = '1;
+    endcase
+    if (table_write_q) begin
+      table_absent = '1;
+    end
+    if ((table_rdata_i & table_absent) != '0) begin
+      table_answer_ok = 1'b0;
+    end
+  end
+
   logic slot_matches;
   logic event_matches;
   load_count_t slot_loads;
@@ -324,6 +369,14 @@ module krk_decoder_check
   reference_held :
   assert property (@(posedge clk_i) !rst_ni || reference_update || clear_reference_i ||
       reference_i == reference_q);
+  // One answer per accepted table access, not ready until then
+  table_done_once :
+  assert property (@(posedge clk_i) !rst_ni || !table_done_i || table_open_q);
+  table_ready_held :
+  assert property (@(posedge clk_i) !rst_ni || !table_open_q || table_done_i || !table_ready_i);
+  // Writes, word 3, flip bits above 9 and absent pairs answer zero
+  table_answer_zero :
+  assert property (@(posedge clk_i) !rst_ni || !table_done_i || table_answer_ok);
   // Armed from x + 1 to r
   armed_while_collecting :
   assert property (@(posedge clk_i) !rst_ni || armed_i == collecting_q);
@@ -343,6 +396,9 @@ module krk_decoder_check
               clk_i, rst_ni)
   `KRK_ASSERT(reference_held,
               !reference_update && !clear_reference_i |-> reference_i == reference_q, clk_i, rst_ni)
+  `KRK_ASSERT(table_done_once, table_done_i |-> table_open_q, clk_i, rst_ni)
+  `KRK_ASSERT(table_ready_held, table_open_q && !table_done_i |-> !table_ready_i, clk_i, rst_ni)
+  `KRK_ASSERT(table_answer_zero, table_done_i |-> table_answer_ok, clk_i, rst_ni)
   `KRK_ASSERT(armed_while_collecting, armed_i == collecting_q, clk_i, rst_ni)
   `KRK_COVER(decode_with_every_source, due_q && source_used == '1, clk_i, rst_ni)
   `KRK_COVER(decode_cancelled_late, select_q && disturbed, clk_i, rst_ni)

@@ -124,6 +124,10 @@ module krk_decoder_formal
       .load_i           (load_i),
       .cancel_i         (cancel_i),
       .clear_reference_i(clear_reference_i),
+      .table_i          (table_request),
+      .table_ready_i    (table_ready),
+      .table_done_i     (table_done),
+      .table_rdata_i    (table_rdata),
       .armed_i          (armed),
       .slot_i           (slot),
       .decode_i         (decode),
@@ -131,7 +135,7 @@ module krk_decoder_formal
   );
 
   logic unused_outputs;
-  assign unused_outputs = ^{table_rdata, busy};
+  assign unused_outputs = busy;
 
   // ---------------------------------------------------------------------------
   // Inputs the specification guarantees
