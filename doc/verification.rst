@@ -1033,7 +1033,7 @@ proof small, and the lists below say which.
      - smtbmc bitwuzla (bound), yices (cover)
      - 12 (``control``, ``syndrome``), 11 (``fields``), 16 (cover)
      - bounded runs passed, covers reached
-     - 141 s
+     - 143 s
    * - ``formal-integrator``
      - ``krk_integrator``, one channel, 8-entry order store, 2 contexts
      - smtbmc bitwuzla (induction), yices (cover)
@@ -1521,8 +1521,8 @@ write can come ahead of a decode. The task ``cover`` shows a decode with all fou
 with its first and last bits set, a decode after a table access, a decode
 cancelled in *r* + 2 and a second decode, all within 10 cycles.
 
-``make formal-decoder`` took 141 s (220 s of CPU time) with the machine's
-load near 8. A run of the same tasks without the table port assertions took
+``make formal-decoder`` took 143 s (208 s of CPU time) with the machine's
+load near 10. A run of the same tasks without the table port assertions took
 241 s with the load near 12.
 
 k-induction does not close, because the harness is written from the ports and
