@@ -70,6 +70,31 @@ module tb_krk_decoder;
       .reference_o      (reference_out)
   );
 
+  // Properties of the decoder proof, as concurrent assertions
+  krk_decoder_check #(
+      .NumChannels(NumChannels)
+  ) u_check (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .member_i         (member),
+      .last_i           (last),
+      .config_i         (settings_in),
+      .arm_valid_i      (arm_valid),
+      .arm_i            (arm),
+      .epoch_i          (epoch_in),
+      .load_i           (load),
+      .cancel_i         (cancel),
+      .clear_reference_i(clear_reference),
+      .table_i          (table_request),
+      .table_ready_i    (table_ready),
+      .table_done_i     (table_done),
+      .table_rdata_i    (table_rdata),
+      .armed_i          (armed),
+      .slot_i           (slot),
+      .decode_i         (decode),
+      .reference_i      (reference_out)
+  );
+
   // Slot and record valid together, for one cycle each
   `KRK_ASSERT(slot_with_record, slot.valid == decode.valid, clk, rst_n)
   `KRK_ASSERT(slot_one_cycle, slot.valid |=> !slot.valid, clk, rst_n)
@@ -192,9 +217,9 @@ module tb_krk_decoder;
       end
     end
     if (slot.valid === 1'b1) begin
-      seen_slot = slot;
+      seen_slot   = slot;
       seen_decode = decode;
-      slot_cycle = cycle_count;
+      slot_cycle  = cycle_count;
       slot_count++;
     end
   endtask
@@ -221,7 +246,7 @@ module tb_krk_decoder;
         if (table_expected_known && table_rdata !== table_expected) begin
           fail($sformatf("table_rdata_o %h, expected %h", table_rdata, table_expected));
         end
-        table_answer = table_rdata;
+        table_answer  = table_rdata;
         table_pending = 1'b0;
         table_dones++;
       end
@@ -331,14 +356,14 @@ module tb_krk_decoder;
 
   function automatic decoder_source_t make_source(logic remote, int channel);
     decoder_source_t source;
-    source.enable = 1'b1;
-    source.remote = remote;
+    source.enable  = 1'b1;
+    source.remote  = remote;
     source.channel = CHANNEL_W'(channel);
     return source;
   endfunction
 
   task automatic send(logic remote, int channel, bus_result_t result);
-    next.member[remote ? NumChannels + channel : channel] = result;
+    next.member[remote?NumChannels+channel : channel] = result;
   endtask
 
   task automatic arm_decode(int serial, logic first_round, deadline_t not_before);
@@ -396,15 +421,15 @@ module tb_krk_decoder;
   endtask
 
   // Table access, retried until accepted and then waited for
-  task automatic table_access(logic write, int entry, table_word_e word, logic [REG_DATA_W-1:0] data,
-                              output logic [REG_DATA_W-1:0] rdata);
+  task automatic table_access(logic write, int entry, table_word_e word,
+                              logic [REG_DATA_W-1:0] data, output logic [REG_DATA_W-1:0] rdata);
     int tries;
     tries = 0;
     do begin
       next_table.valid = 1'b1;
       next_table.write = write;
       next_table.entry = syndrome_t'(entry);
-      next_table.word = word;
+      next_table.word  = word;
       next_table.wdata = data;
       cycle();
       tries++;
@@ -462,7 +487,7 @@ module tb_krk_decoder;
     syndrome_t value;
     value = '0;
     for (int i = 0; i < 4; i++) begin
-      value[i] = ^(z_frame & XStabilizers[i]);
+      value[i]   = ^(z_frame & XStabilizers[i]);
       value[4+i] = ^(x_frame & ZStabilizers[i]);
     end
     return value ^ first_values;
@@ -511,13 +536,14 @@ module tb_krk_decoder;
     int state;
     decoder_source_t source;
     source = ancilla_source(b);
-    state = b == erased ? 2 : int'(measured[b]);
+    state  = b == erased ? 2 : int'(measured[b]);
     send(source.remote, int'(source.channel), make_result(serial, state, opened, epoch, 0));
   endtask
 
   // One round: arm, the ancilla results around the arm, the slot, and the
   // correction played unless the slot is flagged
-  task automatic patch_round(logic first_round, int flipped, int erased, output correction_t played);
+  task automatic patch_round(logic first_round, int flipped, int erased,
+                             output correction_t played);
     syndrome_t measured;
     int serial;
     int delay[Ancillas];
@@ -545,8 +571,8 @@ module tb_krk_decoder;
       return;
     end
     if (seen_slot.flags.erasure != (erased >= 0)) begin
-      fail($sformatf("round with erased bit %0d has erasure flag %b", erased,
-                     seen_slot.flags.erasure));
+      fail($sformatf(
+           "round with erased bit %0d has erasure flag %b", erased, seen_slot.flags.erasure));
     end
     if (!seen_slot.flags.erasure) begin
       played = seen_slot.correction;
@@ -623,7 +649,7 @@ module tb_krk_decoder;
   // Erasure: the flagged correction is skipped and the next round covers it
   task automatic test_erasure();
     correction_t played;
-    syndrome_t kept_reference;
+    syndrome_t   kept_reference;
     $display("decoder: erased rounds");
     patch_setup(1'b1, '1);
     inject("X", 4);
@@ -696,8 +722,11 @@ module tb_krk_decoder;
     patch_round(1'b1, -1, -1, played);
     expect_corrected("first round, X on qubit 6");
     if (reference_out !== first_values) begin
-      fail($sformatf("reference %h after the first round, expected the first values %h", reference_out,
-                     first_values));
+      fail($sformatf(
+           "reference %h after the first round, expected the first values %h",
+           reference_out,
+           first_values
+           ));
     end
     patch_round(1'b0, -1, -1, played);
     if (played != '0) fail("random first values raised an event");
@@ -744,8 +773,13 @@ module tb_krk_decoder;
         if (played != '0) nonzero++;
       end
       if (nonzero != expected_played) begin
-        fail($sformatf("event %0d of kind %0d: %0d corrections played, expected %0d", e, kind,
-                       nonzero, expected_played));
+        fail($sformatf(
+             "event %0d of kind %0d: %0d corrections played, expected %0d",
+             e,
+             kind,
+             nonzero,
+             expected_played
+             ));
       end
       expect_corrected($sformatf("event %0d of kind %0d", e, kind));
       if (reference_out !== first_values) fail("reference differs from the first values");
@@ -776,7 +810,8 @@ module tb_krk_decoder;
     opened = coming();
     arm_decode(5, 1'b0, opened);
     cycle();
-    for (int b = 0; b < 4; b++) send(1'b0, 1 + b, make_result(5, $urandom_range(1), opened, epoch, 0));
+    for (int b = 0; b < 4; b++)
+      send(1'b0, 1 + b, make_result(5, $urandom_range(1), opened, epoch, 0));
     send(1'b1, 5, make_result(6, 1, opened + 2, epoch, 0));
     settle(20);
     send(1'b1, 5, make_result(6, 0, opened + 30, epoch, 0));
@@ -802,12 +837,13 @@ module tb_krk_decoder;
         deadline_t opened;
         if (k == 1 && d == 0) continue;
         wait_idle();
-        since = slot_count;
+        since  = slot_count;
         serial = $urandom_range(15);
         opened = coming();
         for (int i = 0; i <= 7; i++) begin
           if (i == 0) arm_decode(serial, 1'b0, opened);
-          if (i >= 1 && i <= 3) send(1'b0, i, make_result(serial, $urandom_range(2), opened, epoch, 0));
+          if (i >= 1 && i <= 3)
+            send(1'b0, i, make_result(serial, $urandom_range(2), opened, epoch, 0));
           if (i == d) begin
             if (k != 1) next.cancel = 1'b1;
             if (k != 0) arm_decode(serial, 1'b0, opened);
@@ -823,8 +859,8 @@ module tb_krk_decoder;
 
   // No enabled source completes in x + 1, loads counted from x to x + 4
   task automatic test_no_source();
-    int since;
-    int x;
+    int   since;
+    int   x;
     logic found;
     $display("decoder: no enabled source");
     for (int difference = 0; difference < 2; difference++) begin
@@ -866,7 +902,8 @@ module tb_krk_decoder;
     wait_slot(found);
     if (!found || seen_decode.syndrome != 10'h003 || !seen_slot.flags.erasure
         || !seen_slot.flags.taint) begin
-      fail($sformatf("shared channel: syndrome %h flags %h", seen_decode.syndrome, seen_slot.flags));
+      fail($sformatf("shared channel: syndrome %h flags %h", seen_decode.syndrome, seen_slot.flags
+           ));
     end
     opened = coming();
     arm_decode(4, 1'b0, opened);
@@ -876,7 +913,8 @@ module tb_krk_decoder;
     send(1'b0, 3, make_result(4, 1, opened, epoch, 0));
     wait_slot(found);
     if (!found || seen_decode.syndrome != 10'h00c || seen_slot.flags != '0) begin
-      fail($sformatf("shared channel: syndrome %h flags %h", seen_decode.syndrome, seen_slot.flags));
+      fail($sformatf("shared channel: syndrome %h flags %h", seen_decode.syndrome, seen_slot.flags
+           ));
     end
   endtask
 
@@ -903,7 +941,8 @@ module tb_krk_decoder;
       end
       wait_slot(found);
       if (!found || slot_cycle != x + 4 + late) begin
-        fail($sformatf("kept results: slot in x + %0d, expected x + %0d", slot_cycle - x, 4 + late));
+        fail($sformatf("kept results: slot in x + %0d, expected x + %0d", slot_cycle - x, 4 + late
+             ));
       end
     end
 
@@ -958,8 +997,12 @@ module tb_krk_decoder;
     wait_slot(found);
     if (!found || seen_slot.loads != 2 || seen_slot.epoch != arm_epoch
         || seen_decode.syndrome != 10'h01b) begin
-      fail($sformatf("qualification: syndrome %h loads %0d epoch %0d", seen_decode.syndrome,
-                     seen_slot.loads, seen_slot.epoch));
+      fail($sformatf(
+           "qualification: syndrome %h loads %0d epoch %0d",
+           seen_decode.syndrome,
+           seen_slot.loads,
+           seen_slot.epoch
+           ));
     end
 
     // A result entering in the arm cycle with three loads sees a fourth in x + 1
@@ -1014,7 +1057,7 @@ module tb_krk_decoder;
     logic found;
     $display("decoder: resets in mid-collection and mid-decode");
     plain_setup(1'b1, 3);
-    since = slot_count;
+    since  = slot_count;
     opened = coming();
     arm_decode(1, 1'b0, opened);
     cycle();
@@ -1024,7 +1067,7 @@ module tb_krk_decoder;
     next_table.valid = 1'b1;
     next_table.write = 1'b1;
     next_table.entry = 10'd5;
-    next_table.word = TABLE_WORD_HIGH;
+    next_table.word  = TABLE_WORD_HIGH;
     next_table.wdata = 32'h0000_0003;
     cycle();
     if (!table_request_accepted) fail("table request in the first cycle after reset not accepted");
@@ -1118,7 +1161,7 @@ module tb_krk_decoder;
       next_table.valid = 1'b1;
       next_table.write = 1'b1;
       next_table.entry = 10'd7;
-      next_table.word = TABLE_WORD_FLIP;
+      next_table.word  = TABLE_WORD_FLIP;
       next_table.wdata = 32'h3ff;
       cycle();
     end
@@ -1161,8 +1204,8 @@ module tb_krk_decoder;
     settings.first_mask = syndrome_t'($urandom);
     for (int b = 0; b < SYNDROME_W; b++) begin
       if ($urandom_range(9) < enable_odds) begin
-        settings.sources[b].enable = 1'b1;
-        settings.sources[b].remote = 1'($urandom_range(3) == 0);
+        settings.sources[b].enable  = 1'b1;
+        settings.sources[b].remote  = 1'($urandom_range(3) == 0);
         settings.sources[b].channel = CHANNEL_W'(hot_channels[$urandom_range(3)]);
       end else begin
         settings.sources[b] = decoder_source_t'($urandom);
@@ -1175,7 +1218,9 @@ module tb_krk_decoder;
     bus_result_t result;
     result = bus_result_t'({$urandom, $urandom});
     result.valid = 1'b1;
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: result.serial = SERIAL_W'($urandom);
       1: result.serial = next_serial;
       default: result.serial = armed_serial;
@@ -1194,7 +1239,7 @@ module tb_krk_decoder;
     int rates[3] = '{10, 40, 120};
     $display("decoder: random traffic, %0d cycles", RandomCycles);
     load_random_table(TABLE_DEPTH);
-    cycles = 0;
+    cycles  = 0;
     episode = 0;
     while (cycles < RandomCycles) begin
       int rate;
@@ -1204,7 +1249,9 @@ module tb_krk_decoder;
 
       // Set-up while idle: reset, table, sources, reference
       if ($urandom_range(7) == 0) apply_reset($urandom_range(3, 1));
-      repeat ($urandom_range(6)) begin
+      repeat ($urandom_range(
+          6
+      )) begin
         logic [REG_DATA_W-1:0] word;
         if ($urandom_range(1) == 0) begin
           table_read($urandom_range(TABLE_DEPTH - 1), table_word_e'($urandom_range(3)), word);
@@ -1238,8 +1285,8 @@ module tb_krk_decoder;
       cycle();
       cycles += length;
       episode++;
-      $display("decoder: %0d random cycles, %0d arms, %0d decodes, %0d erased, %0d cancelled", cycles,
-               model.arms, model.decodes, model.erased_decodes, model.decodes_cancelled);
+      $display("decoder: %0d random cycles, %0d arms, %0d decodes, %0d erased, %0d cancelled",
+               cycles, model.arms, model.decodes, model.erased_decodes, model.decodes_cancelled);
     end
     wait_idle();
     $display("decoder: %0d kept and %0d entering results taken, %0d reference changes",
@@ -1325,7 +1372,7 @@ module tb_krk_decoder;
         test_decode_after_write();
       end
       "random": test_random();
-      default: fail($sformatf("unknown test %s", test_name));
+      default:  fail($sformatf("unknown test %s", test_name));
     endcase
     wait_idle();
     if (ready_in_reset > 1) begin
@@ -1335,8 +1382,8 @@ module tb_krk_decoder;
     if (errors != 0) begin
       $fatal(1, "decoder %s: %0d errors", test_name, errors);
     end
-    $display("PASS decoder %s: %0d cycles, %0d decodes, %0d table accesses", test_name, cycle_count,
-             model.decodes, table_dones);
+    $display("PASS decoder %s: %0d cycles, %0d decodes, %0d table accesses", test_name,
+             cycle_count, model.decodes, table_dones);
     $finish;
   end
 

@@ -4,7 +4,8 @@
 DECODER_PKG := rtl/control/krk_decoder_pkg.sv
 DECODER_RTL := $(filter-out $(DECODER_PKG),$(sort $(wildcard rtl/control/krk_decoder*.sv)))
 DECODER_TB := $(KRK_COMMON_FILES) $(DECODER_PKG) $(DECODER_RTL) $(call krk_cover_points,decoder) \
-  dv/unit/decoder/krk_decoder_model_pkg.sv dv/unit/decoder/tb_krk_decoder.sv
+  dv/formal/decoder/krk_decoder_check.sv dv/unit/decoder/krk_decoder_model_pkg.sv \
+  dv/unit/decoder/tb_krk_decoder.sv
 
 # The model keeps whole results and the bench fills whole words, so parts of
 # both are unused by design. The model class lives in its package.
