@@ -119,6 +119,31 @@ RTL before it at 4, 16 and 24 qubits, and the link benches pass on it.
 | Units at 24 qubits, slow corner before placement | no negative slack at 3.0 ns | link transmitter 13,366 cells and 925.3 ps, barrier 36,895 cells and 1,261.7 ps, error collector of 104 sources 38,734 cells and 1,083.3 ps, wait unit of 52 bus slots 11,889 cells and 1,200.1 ps | `make synth-unit UNIT=... SYNTH_QUBITS=24` |
 | Layout at 3.0 ns of the units whose parameters differ at 24 qubits, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | link registers pass: 2,097 cells, 21.9 % utilization, setup 1,637.2 ps at WC, hold 10.7 ps at BC and 24.8 ps at WC, no violation. NCO channel pass, with the figures of its 16-qubit row, because it has no size parameter (the feedline select is in the NCO mixer). The other ten units miss; see Known issues | `make pnr UNIT=... PNR_QUBITS=24` |
 
+## The lookup-table decoder
+
+The specification of format version 3 in [doc/interface.rst](doc/interface.rst)
+(Lookup-table decoder) gives two decoders behind the router. Each takes a
+10-bit syndrome from up to ten results with the serial of its `ARM_DECODE`,
+looks it up in a table of 1,024 entries that the host loads, and puts a {Z, X}
+correction pair for every sequencer on a bus slot of its own, three cycles
+after the last result. In difference mode the table is indexed by detection
+events against a reference that each decode moves to the syndrome the
+correction will leave. [doc/decoder.rst](doc/decoder.rst) describes the unit.
+
+The unit `krk_decoder`, with its correction and flip tables on one
+`fakeram7_256x256` and one `fakeram_256x64`, is built, linted in every file
+list and tested alone. It is not yet instantiated in the router, so the
+chips of this tree are still format version 2 and have no decoder, no
+`ARM_DECODE`, no serial on `ARM_PARITY`, no decoder registers and no decode
+record (see Known issues).
+
+| Figure of the decoder unit | Target | Measured | Measured by |
+|---|---|---|---|
+| Closed loop on a distance-3 surface-code patch, difference mode | | every single X, Z and Y data error corrected exactly once and every measurement error undone in the next round, erased rounds covered by the next decode, then 400 random events, at 16 and 24 qubits | `make test-decoder_loop test-decoder_loop_q24` |
+| Decode rules and table against the model | | every output in every cycle equal to the model over the directed rules, all 1,024 entries written and read back, and 150,000 random cycles at 4, 16 and 24 qubits | `make test-decoder_rules test-decoder_table test-decoder_random` and their `_q24` and `_q4` forms |
+| Proof at two channels | | at most one slot per arm, only from the current arm, never before every enabled source delivered, the syndrome equal to the first qualifying results, and a slot exactly three cycles after the last one unless cancelled, by BMC to depth 12 (11 for the slot fields and the table port); induction does not close | `make formal-decoder` |
+| Unit timing at the slow corner before placement | no negative slack at 3.0 ns | 14,315 cells, 5,108.7 um² with macros, worst slack 1,317.4 ps; at 24 qubits 20,146 cells and 1,244.1 ps | `make synth-unit UNIT=krk_decoder`, `make synth-unit UNIT=krk_decoder SYNTH_QUBITS=24` |
+
 ## Running
 
 ```
@@ -127,7 +152,7 @@ make test      # unit and top-level tests, closing with "N passed, N failed"
 make coverage  # line, branch and cover-point coverage of rtl/ from the data make test left
 make elab      # Yosys read_slang of the four builds: no latch, loop, undriven or multiply driven net
 make mutants   # the deliberate one-line faults of dv/mutants.tsv against their catching tests
-make formal    # SymbiYosys proofs of the event queue, router, integrator, record path and DMA engine
+make formal    # SymbiYosys proofs of the event queue, router, integrator, record path, DMA engine and decoder
 make accuracy  # 200,000 readout shots against the float64 model
 make sfdr      # NCO spurious-free dynamic range at twelve frequency words
 make soak      # the long robustness soak, outside make test
@@ -307,6 +332,21 @@ gap.
 Each line is a target not yet met or run, or a weakness found by a test, a
 probe or by reading.
 
+- The lookup-table decoder is not yet part of the chips. The unit, its
+  tables, its bench, its proof and its synthesis are done, but the router
+  does not instantiate it, the bus and wait units have no decoder slots, and
+  the sequencer, the parity units, the router registers, the host window of
+  the tables, the record path and the link are still format version 2. So
+  `ARM_DECODE`, `ARM` of kind 3, the serial of `ARM_PARITY`, the decode record,
+  version 3 and every top-level decoder test (the closed loop with its
+  latency of L + 28 and L + 31, across the link, the refused source writes of
+  design review row DRD-4, resets and timeouts) are not built. The register
+  header, the assembler, the record decoder and the reference model of the
+  chips have no decoder yet, and the decoder has not been laid out.
+- The specification does not say whether a late event that is dropped at the
+  head of its queue takes that cycle's one departure, so that an on-time
+  event due in the same cycle becomes late. The reference model assumes it
+  does, and no test reaches the case.
 - Layout passes on 22 of the 26 entries of `PNR_UNITS` on the release RTL. The
   sequencer missed after three runs. Its second met setup with 54.0 ps and
   missed hold at BC by 17.1 ps into its instruction memory macros, and its
