@@ -164,6 +164,11 @@ CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 CCACHE_BASEDIR ?= $(CURDIR)
 export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
 
+# The Verilator runtime is compiled at -O2, not at the -Os of its makefile,
+# because every assertion of a model calls its assertion control once a clock
+# edge. At -Os that call took about a sixth of a top-level run.
+KRK_RUNTIME_OPT ?= -O2
+
 # Compile a verilated model with its own makefile: directory, prefix. The
 # recursive make takes its jobs from ours.
 krk_model_make = $(MAKE) --no-print-directory -C $(1) -f $(2).mk
@@ -171,7 +176,7 @@ krk_model_make = $(MAKE) --no-print-directory -C $(1) -f $(2).mk
 # A unit bench is compiled as one file. Split into parts, each part would
 # parse the Verilator headers again and the model would build two
 # precompiled headers, which costs more than the code of a unit at -O0.
-krk_unit_make = $(call krk_model_make,$(1),$(2)) VM_PARALLEL_BUILDS=0
+krk_unit_make = $(call krk_model_make,$(1),$(2)) VM_PARALLEL_BUILDS=0 OPT_GLOBAL=$(KRK_RUNTIME_OPT)
 
 # Verilator runtimes, compiled once for the SystemVerilog benches and once for
 # the C++ harnesses. A bench copies a runtime only when its own makefile would
@@ -206,7 +211,7 @@ $(KRK_RUNTIME)/commands $(KRK_HARNESS_RUNTIME)/commands: $(VLT) Makefile dv/cove
 	  > $(@D)/krk_sim_runtime.sv
 	+@$(KRK_TIME_FORMAT); { time { $(VERILATOR) $(runtime_flags) --top-module krk_sim_runtime -Mdir $(@D) \
 	  $(@D)/krk_sim_runtime.sv && \
-	  $(call krk_model_make,$(@D),Vkrk_sim_runtime) $(runtime_objects) && \
+	  $(call krk_model_make,$(@D),Vkrk_sim_runtime) OPT_GLOBAL=$(KRK_RUNTIME_OPT) $(runtime_objects) && \
 	  $(call krk_runtime_commands,$(@D),Vkrk_sim_runtime,$(runtime_objects)) > $@.new; } \
 	  > $(@D)/build.log 2>&1; } 2> $(@D)/build.time || \
 	  { tail -n 10 $(@D)/build.log; echo "FAIL Verilator runtime (log in $(@D)/build.log)"; exit 1; }

@@ -22,6 +22,13 @@ MAX_WAIVERS = 2
 # A line that fails a test, after an optional simulation time in brackets
 ERROR_LINE = re.compile(r"^(\[ *[0-9]+\] )?(%Error|FAIL)")
 
+# Build every mutant bench at -O0. A mutant's run stops at its first error
+# line and most take seconds, while -Os tripled the build of the benches
+# that make test optimizes for their long runs. The top-level model reuses
+# the unchanged tree's objects and compiles only the files that the fault
+# changes.
+MUTANT_BUILD = ["KRK_SIM_OPT_LONG=-O0", "TOP_TB_OPT_FAST=-O0"]
+
 # The test's own time-out bounds the run. Allow this much more for building a
 # bench, because on a loaded machine a build can take longer than the test.
 BUILD_LIMIT = 3600
@@ -317,28 +324,118 @@ def verdict_of(tree, test):
     return "PASS" if verdict == "PASS" else "FAIL"
 
 
-def run_make(command, log, limit, environment=None):
-    log.parent.mkdir(parents=True, exist_ok=True)
+def wait_measured(process, limit=None):
+    """Wait for a process and return its exit status and the CPU seconds of it
+    and its children. A process still running at the limit is killed and
+    its status is None."""
+    timer = None
+    expired = threading.Event()
+    if limit is not None:
+        def expire():
+            expired.set()
+            process.kill()
+        timer = threading.Timer(limit, expire)
+        timer.start()
     try:
-        with open(log, "w") as output:
-            subprocess.run(command, stdout=output, stderr=subprocess.STDOUT,
-                           env=environment or make_environment(), timeout=limit)
-    except subprocess.TimeoutExpired:
-        return False
-    return True
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        if timer:
+            timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else process.returncode), cpu
+
+
+def run_measured(command, log, limit, environment=None):
+    """Run a command into a log and return its exit status (None after the
+    time limit) and its CPU seconds."""
+    log.parent.mkdir(parents=True, exist_ok=True)
+    with open(log, "w") as output:
+        process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT,
+                                   env=environment or make_environment())
+        return wait_measured(process, limit)
+
+
+def run_make(command, log, limit, environment=None):
+    status, _ = run_measured(command, log, limit, environment)
+    return status is not None
+
+
+def newest_source(root):
+    """The latest change time of any file of the tree outside build and .git."""
+    newest = 0.0
+    for folder, folders, files in os.walk(root):
+        if Path(folder) == root:
+            folders[:] = [f for f in folders if f not in ("build", ".git")]
+        for name in files:
+            newest = max(newest, os.stat(os.path.join(folder, name)).st_mtime)
+    return newest
+
+
+def passes_from_make_test(root, tests, timeout):
+    """The tests whose last run, by make test, passed with the command that
+    the baseline would give them, within the mutant time-out, after every
+    change to the tree and to the bench. Their verdict stands without a
+    second run."""
+    newest = newest_source(root)
+    candidates = []
+    for test in tests:
+        folder = root / "build" / "tests" / test
+        try:
+            verdict = (folder / "result").read_text().strip()
+            saved = (folder / "command").read_text().splitlines()
+            wall = float((folder / "run.time").read_text().split()[5])
+            finished = (folder / "result").stat().st_mtime
+        except (OSError, IndexError, ValueError):
+            continue
+        if verdict == "PASS" and wall < timeout and finished > newest:
+            candidates.append((test, saved, finished))
+    if not candidates:
+        return set()
+
+    # Compare each saved command with the one make would run now
+    targets = [f"build/tests/{test}/result" for test, _, _ in candidates]
+    command = ["make", "--no-print-directory", "-n", "-C", str(root), *targets,
+               f"TEST_TIMEOUT={timeout}"]
+    plan = subprocess.run(command, capture_output=True, text=True, env=make_environment()).stdout
+    expected = {}
+    for line in plan.splitlines():
+        words = shlex.split(line)
+        if "scripts/run-test.sh" in words:
+            start = words.index("scripts/run-test.sh")
+            expected[words[start + 1]] = words[start + 4 :]
+    reused = set()
+    for test, saved, finished in candidates:
+        if expected.get(test) != saved:
+            continue
+        bench = Path(root / expected[test][0])
+        if bench.is_file() and bench.stat().st_mtime > finished:
+            continue
+        reused.add(test)
+    return reused
 
 
 def run_baseline(root, tests, timeout, jobs):
     """Run every catching test on the unchanged tree in one make, which reuses
-    the benches that make test has built."""
+    the benches that make test has built. A pass that make test left from the
+    same tree, bench and command is taken as it is."""
     if not tests:
         return {}
+    reused = passes_from_make_test(root, tests, timeout)
+    verdicts = {test: "PASS" for test in reused}
+    tests = [test for test in tests if test not in reused]
+    print(f"mutants: baseline takes {len(reused)} passes from make test and runs {len(tests)} tests",
+          flush=True)
+    if not tests:
+        return verdicts
     for test in tests:
         (root / "build" / "tests" / test / "result").unlink(missing_ok=True)
     targets = [f"build/tests/{test}/result" for test in tests]
     command = make_command(root, targets, jobs, [f"TEST_TIMEOUT={timeout}"])
-    finished = run_make(command, root / "build" / "mutant-baseline.log", timeout + BUILD_LIMIT)
-    return {test: verdict_of(root, test) if finished else "TIMEOUT" for test in tests}
+    status, cpu = run_measured(command, root / "build" / "mutant-baseline.log", timeout + BUILD_LIMIT)
+    print(f"mutants: baseline used {cpu:.0f} CPU seconds", flush=True)
+    verdicts.update({test: verdict_of(root, test) if status is not None else "TIMEOUT" for test in tests})
+    return verdicts
 
 
 def test_prerequisites(tree, test, variables, environment):
@@ -384,10 +481,16 @@ def run_until_failure(tree, test, command, timeout):
                                    start_new_session=True)
 
         # Stop the run at the deadline from a timer, since a hung model prints nothing
+        def stop():
+            try:
+                os.killpg(process.pid, 9)
+            except ProcessLookupError:
+                pass
+
         def expire():
             nonlocal timed_out
             timed_out = True
-            os.killpg(process.pid, 9)
+            stop()
 
         timer = threading.Timer(max(deadline - time.monotonic(), 0), expire)
         timer.start()
@@ -399,10 +502,14 @@ def run_until_failure(tree, test, command, timeout):
                     break
                 passed = passed or line.startswith("PASS")
         finally:
+            if failed:
+                stop()
+
+            # Reap the run itself, which gives its CPU time with its children's
+            _, wait_status, usage = os.wait4(process.pid, 0)
             timer.cancel()
-            if process.poll() is None:
-                os.killpg(process.pid, 9)
-            status = process.wait()
+            process.returncode = status = os.waitstatus_to_exitcode(wait_status)
+            cpu = usage.ru_utime + usage.ru_stime
     if failed:
         verdict = "FAIL error line in log (run stopped there)"
     elif timed_out:
@@ -412,7 +519,7 @@ def run_until_failure(tree, test, command, timeout):
     else:
         verdict = "PASS" if passed else "FAIL no PASS line"
     (folder / "result").write_text(verdict + "\n")
-    return verdict
+    return verdict, cpu
 
 
 def seed_objects(root, tree, prerequisites):
@@ -436,12 +543,13 @@ def seed_objects(root, tree, prerequisites):
 
 
 def run_test(root, tree, test, timeout, runtime):
-    """Run one test in a mutant's tree and return PASS, FAIL, NOBUILD or TIMEOUT.
+    """Run one test in a mutant's tree and return PASS, FAIL, NOBUILD or TIMEOUT,
+    with the CPU seconds of the build and of the run.
 
     The bench is built as make test builds it and links the Verilator runtime
     of the unchanged tree. The run then stops at the first error line.
     """
-    variables = [f"TEST_TIMEOUT={timeout}", f"KRK_RUNTIME={runtime}"]
+    variables = [f"TEST_TIMEOUT={timeout}", f"KRK_RUNTIME={runtime}", *MUTANT_BUILD]
 
     # Most verilated C++ files of a mutant equal those of the unchanged bench,
     # so their objects are copied from it rather than compiled again
@@ -453,30 +561,26 @@ def run_test(root, tree, test, timeout, runtime):
     # Build the bench alone
     prerequisites = test_prerequisites(tree, test, variables, environment)
     if prerequisites is None:
-        return "NOBUILD"
+        return "NOBUILD", 0.0, 0.0
     seed_objects(root, tree, prerequisites)
     log = tree / "build" / f"mutant-{test}.log"
     command = make_command(tree, prerequisites, 1, variables)
-    try:
-        log.parent.mkdir(parents=True, exist_ok=True)
-        with open(log, "w") as output:
-            built = subprocess.run(command, stdout=output, stderr=subprocess.STDOUT,
-                                   env=environment, timeout=BUILD_LIMIT).returncode == 0
-    except subprocess.TimeoutExpired:
-        return "TIMEOUT"
-    if not built:
-        return "NOBUILD"
+    status, build_cpu = run_measured(command, log, BUILD_LIMIT, environment)
+    if status is None:
+        return "TIMEOUT", build_cpu, 0.0
+    if status != 0:
+        return "NOBUILD", build_cpu, 0.0
 
     # Run the test with the command and time-out that make would give it
     run = test_command(tree, test, variables, environment)
     if not run:
-        return "NOBUILD"
-    verdict = run_until_failure(tree, test, run, timeout)
+        return "NOBUILD", build_cpu, 0.0
+    verdict, run_cpu = run_until_failure(tree, test, run, timeout)
     with open(log, "a") as output:
         output.write(f"{verdict} {test}\n")
     if verdict.startswith("FAIL timeout"):
-        return "TIMEOUT"
-    return "PASS" if verdict == "PASS" else "FAIL"
+        return "TIMEOUT", build_cpu, run_cpu
+    return ("PASS" if verdict == "PASS" else "FAIL"), build_cpu, run_cpu
 
 
 def run_mutant(root, row, timeout, runtime):
@@ -484,20 +588,20 @@ def run_mutant(root, row, timeout, runtime):
     copy_tree(root, tree)
     path = tree / row["file"]
     if not path.exists():
-        return "GONE"
+        return "GONE", 0.0, 0.0
     lines = path.read_text().splitlines(keepends=True)
 
     # Find the line by its text, at its recorded number if it is still there
     matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
     if not matches:
-        return "GONE"
+        return "GONE", 0.0, 0.0
     number = min(matches, key=lambda n: abs(n + 1 - int(row["line"])))
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
 
-    verdict = run_test(root, tree, row["test"], timeout, runtime)
-    return {"FAIL": "KILLED", "PASS": "SURVIVED"}.get(verdict, verdict)
+    verdict, build_cpu, run_cpu = run_test(root, tree, row["test"], timeout, runtime)
+    return {"FAIL": "KILLED", "PASS": "SURVIVED"}.get(verdict, verdict), build_cpu, run_cpu
 
 
 def prove_equivalent(root, row):
@@ -563,19 +667,23 @@ def run(args):
 
     def run_row(row):
         begin = time.monotonic()
-        verdict = run_mutant(root, row, args.timeout, runtime)
+        verdict, build_cpu, run_cpu = run_mutant(root, row, args.timeout, runtime)
         if verdict == "SURVIVED" and prove_equivalent(root, row):
             verdict = "EQUIVALENT"
-        return verdict, time.monotonic() - begin
+        return verdict, time.monotonic() - begin, build_cpu, run_cpu
 
+    cpu_total = {"build": 0.0, "run": 0.0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {pool.submit(run_row, row): row for row in queue}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            verdicts[row["id"]], durations[row["id"]] = future.result()
+            verdicts[row["id"]], durations[row["id"]], build_cpu, run_cpu = future.result()
+            cpu_total["build"] += build_cpu
+            cpu_total["run"] += run_cpu
             waived = f" (waived: {row['waiver']})" if row in waivers else ""
             print(f"{verdicts[row['id']]} {row['id']} {row['file']}:{row['line']} {row['test']} "
-                  f"({durations[row['id']]:.0f} s){waived}", flush=True)
+                  f"({durations[row['id']]:.0f} s, CPU {build_cpu:.0f} s build "
+                  f"{run_cpu:.0f} s run){waived}", flush=True)
     durations_file.parent.mkdir(parents=True, exist_ok=True)
     durations_file.write_text("".join(f"{k}\t{v:.1f}\n" for k, v in sorted(durations.items())))
 
@@ -593,7 +701,8 @@ def run(args):
         print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
         failed += 1
     minutes, seconds = divmod(round(time.monotonic() - started), 60)
-    print(f"mutants: {minutes} min {seconds} s on {jobs} jobs")
+    print(f"mutants: {minutes} min {seconds} s on {jobs} jobs, CPU seconds of the rows "
+          f"{cpu_total['build']:.0f} in builds and {cpu_total['run']:.0f} in runs")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

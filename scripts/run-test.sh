@@ -3,8 +3,9 @@
 #
 # usage: scripts/run-test.sh NAME DIR TIMEOUT COMMAND...
 # A test passes when COMMAND exits with status 0 and prints a line that
-# begins with PASS. DIR/result receives PASS, or FAIL and a reason, and
-# DIR/run.time the user, system and wall seconds of the run.
+# begins with PASS. DIR/result receives PASS, or FAIL and a reason,
+# DIR/run.time the user, system and wall seconds of the run and DIR/command
+# the command, one word a line.
 set -uo pipefail
 
 name=$1
@@ -13,6 +14,7 @@ limit=$3
 shift 3
 mkdir -p "$dir"
 rm -f "$dir/result" "$dir/coverage.dat" "$dir/run.time"
+printf '%s\n' "$@" >"$dir/command"
 
 TIMEFORMAT='user %3U system %3S wall %3R'
 { time timeout --kill-after=10 "$limit" "$@" >"$dir/run.log" 2>&1; } 2>"$dir/run.time"

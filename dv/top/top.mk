@@ -83,7 +83,7 @@ $(3)/$(1)/Vkrk_$(1).mk: $(KRK_SOURCES) $(VLT) dv/top/top.mk dv/coverage.mk dv/co
 $(3)/$(1)/Vkrk_$(1)__ALL.a: $(3)/$(1)/Vkrk_$(1).mk
 	@echo "compile the $(1) model at $(4) qubits"
 	+@$(call krk_model_make,$(3)/$(1),Vkrk_$(1)) OPT_FAST="$(TOP_TB_OPT_FAST)" \
-	  OPT_SLOW="$(TOP_TB_OPT_SLOW)" OBJCACHE="$(OBJCACHE)" Vkrk_$(1)__ALL.a $(if $(filter full,$(1)),verilated.o verilated_threads.o verilated_cov.o) \
+	  OPT_SLOW="$(TOP_TB_OPT_SLOW)" OPT_GLOBAL="$(KRK_RUNTIME_OPT)" OBJCACHE="$(OBJCACHE)" Vkrk_$(1)__ALL.a $(if $(filter full,$(1)),verilated.o verilated_threads.o verilated_cov.o) \
 	  > $(3)/$(1)/build.log 2>&1 || \
 	  { grep -E 'error' $(3)/$(1)/build.log | head -n 10; \
 	    echo "FAIL top-level testbench, $(1) model at $(4) qubits (log in $(3)/$(1)/build.log)"; exit 1; }
