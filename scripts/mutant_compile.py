@@ -47,10 +47,19 @@ def main():
 
     # Find the source and the object of a plain compile, anything else runs
     sources = [Path(a) for a in command if a.endswith(".cpp")]
-    if "-c" in command and len(sources) == 1 and sources[0].parent == Path("."):
+    if "-c" in command and len(sources) == 1:
         source = sources[0]
-        target = Path(command[command.index("-o") + 1]) if "-o" in command else source.with_suffix(".o")
-        found = reusable(source, target, base)
+        target = Path(command[command.index("-o") + 1]) if "-o" in command else Path(source.name).with_suffix(".o")
+        found = None
+        if source.parent == Path("."):
+            found = reusable(source, target, base)
+
+        # Take a Verilator runtime object as it is, because the model makefile
+        # compiles it with the flags of the unchanged tree and no generated file
+        elif source.is_absolute() and not source.resolve().is_relative_to(tree):
+            candidate = base / target.name
+            if candidate.is_file() and candidate.stat().st_mtime >= source.stat().st_mtime:
+                found = candidate
         if found:
             shutil.copyfile(found, target)
             dependencies = found.with_suffix(".d")
