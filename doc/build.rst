@@ -583,13 +583,19 @@ Running the table
 ``make mutants`` runs every row of the table, and ``make ci`` calls it. It
 builds the Verilator runtime and then runs every catching test on the unchanged
 tree in one make, which reuses the benches that ``make test`` has already
-built. A row whose catching test fails there is reported as ``BASELINE`` and is
-not run.
+built. A test that ``make test`` has already passed is not run again when its
+result is newer than every file of the tree and than its bench, its command
+(``build/tests/NAME/command``) is the one that make would give it now and its
+wall time was under ``MUTANT_TIMEOUT``. In ``make ci`` this takes every
+catching test from the ``test`` target. A row whose catching test fails
+there is reported as ``BASELINE`` and is not run.
 
 Each other row is then copied to ``build/mutants/ID/``, where its fault is
 applied. Only the bench of its catching test is built there, as in
-``make test``, at ``-O0`` unless it is one of ``KRK_LONG_BENCHES``, and links
-the runtime of the unchanged tree. Most verilated C++ files of a mutant equal
+``make test`` but at ``-O0`` throughout, and links the runtime of the
+unchanged tree. The benches of ``KRK_LONG_BENCHES`` and the fast files of the
+top-level model are built at ``-Os`` by ``make test``, which tripled the
+build of a mutant of ``router_random`` while its run stops within seconds. Most verilated C++ files of a mutant equal
 those of the unchanged bench, so ``scripts/mutant_compile.py``, which the run
 sets as Verilator's ``OBJCACHE``, copies the unchanged bench's object for each
 such file. It compiles the file when the file or any generated header differs,
@@ -602,8 +608,9 @@ its first ``FAIL`` or ``%Error`` line, which already decides the verdict.
 ``make -jN`` or, without ``-j``, one per core. The rows that took longest in
 the previous run start first, from the times kept in
 ``build/mutants/durations.tsv``. Each verdict is printed as it comes, with the
-time of its row, and the run closes with its wall time and ``N passed, N
-failed``.
+wall time of its row and the CPU seconds of its build and of its run, and the
+run closes with its wall time, the CPU seconds of every row's builds and runs
+and ``N passed, N failed``.
 
 .. list-table::
    :header-rows: 1
@@ -1354,48 +1361,171 @@ targets and exits with a non-zero status if any failed. ``coverage`` merges
 the data that ``test`` left, so it adds seconds, not a second run of the
 suite.
 
-``make ci`` prints the time of each target after it. The runs below used a
-fresh clone with an empty ``HOME``. The eight-job run is of this tree, with
-115 tests and 66 mutant rows, on the eight-core machine while two layout runs
-took three cores each, and closed with ``6 passed, 0 failed`` (``test`` 115
-passed, ``mutants`` 65 killed and M027 proved equivalent). The two-core run
-(``taskset -c 6,7``, so ``.ci/run`` took two jobs from ``nproc``) is of the
-tree before this release's last tests, proofs and the size select, with 108
-tests, while two or three layout runs took the other cores. Two cores were not
-measured on this tree.
+``make ci`` prints the wall time of each target after it. CI allows two hours,
+and a CI machine may have only two cores, so the CPU seconds of each target
+matter more than its wall time. Half of the CPU seconds of a run is the least
+wall time that it can take on two cores.
+
+Cost of each target
+~~~~~~~~~~~~~~~~~~~
+
+The figures below were measured on the eight-core machine, shared with layout
+runs, in a fresh copy of the tree with an empty build folder. Each target ran
+alone, in the order of ``make ci``, as
+
+.. code-block:: text
+
+   /usr/bin/time -f '%e %U %S' make -j4 --output-sync=target -k TARGET
+
+and its CPU seconds are the user and system seconds of make and all its
+children. The first run is of the tree before the changes of this section,
+the second of this tree. The machine's load average was 14 to 20 during the
+first run and 5 to 10 during the second. The C++ that the first and second
+``make test`` compiled is the same code, and it took 14 % fewer CPU seconds in
+the second run, so about 14 points of every drop below come from the lighter
+load. ``lint``, ``elab`` and ``formal`` are not changed here and were measured
+once, in the second run.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
-     - 8 jobs, this tree
-     - 2 cores, 108 tests
+     - CPU s before
+     - Wall before
+     - CPU s now
+     - Wall now
    * - ``lint``
-     - 40 s
-     - 61 s
-   * - ``test``
-     - 8 min 36 s
-     - 25 min 34 s
+     - not measured
+     - not measured
+     - 172
+     - 71 s
+   * - ``test`` (175 tests)
+     - 4180
+     - 49 min 29 s
+     - 3402
+     - 18 min 6 s
    * - ``coverage``
-     - 3 s
+     - 2
+     - 2 s
+     - 2
      - 2 s
    * - ``elab``
-     - 33 s
-     - 54 s
+     - not measured
+     - not measured
+     - 178
+     - 53 s
    * - ``formal``
-     - 4 min 37 s
-     - 6 min 20 s
-   * - ``mutants``
+     - not measured
+     - not measured
+     - 943
+     - 5 min 58 s
+   * - ``mutants`` (85 rows)
+     - 3026
+     - 24 min 18 s
+     - 2391
      - 13 min 30 s
-     - 35 min 15 s
-   * - Whole run, installs included
-     - 28 min 2 s
-     - 69 min 9 s
 
-The eight-job run meets the aim of half an hour on eight cores, and the
-two-core run is well under the two hours of a CI run.
-The DMA engine's bound with record path drops joined ``formal`` after the
-two-core run. In the eight-job run it was the longest proof, 4 min 36 s of
-wall time and 6 min 13 s of process time. ``mutants`` is the target to make
-cheaper first, for example by running each mutant's catching test on a model
-built once per unit.
+Every test passed in both runs, ``coverage`` printed the same report, and
+every mutant row had the same verdict (82 ``KILLED``, 3 ``EQUIVALENT``).
+Two cores were not measured on this tree. From the table, the CPU seconds of
+the whole run are about 8500 before and 7090 now, so no two-core run can take
+less than 71 and 59 minutes.
+
+The CPU seconds of ``make test`` split into builds and runs as follows. A
+build figure is the sum of the compiler's and Verilator's own CPU seconds,
+logged for each call, and a run figure is the sum of the ``run.time`` files
+that ``scripts/test-summary.sh`` adds up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of ``make test``
+     - CPU s before
+     - CPU s now
+   * - C++ of the top-level models at 16 qubits (full and drive-only)
+     - 372
+     - 330
+   * - C++ of the top-level models at 24 qubits
+     - 545
+     - 484
+   * - C++ of the top-level models at 4 qubits
+     - 139
+     - 117
+   * - Verilator runs of the six top-level models
+     - 121
+     - 107
+   * - C++ of the top-level harness, models and tests, at all three sizes
+     - 302
+     - 260
+   * - Unit benches, Verilator and C++
+     - 538
+     - 437
+   * - Verilator runtimes
+     - 26
+     - 27
+   * - Runs of the top-level tests
+     - about 1690
+     - 1276
+   * - Runs of the unit tests
+     - about 400
+     - 330
+
+The CPU seconds of ``make mutants`` split into these parts, from the lines
+that ``scripts/mutants.py`` prints and the process time in each eqy log:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of ``make mutants``
+     - CPU s before
+     - CPU s now
+   * - Builds of the 85 mutant benches
+     - 2206
+     - 1681
+   * - Runs of the 85 mutants
+     - 240
+     - 253
+   * - Baseline runs of the 22 catching tests
+     - 139
+     - 0
+   * - eqy proofs of M027, M069 and M070
+     - 385
+     - 399
+
+The builds of the mutants of ``router_random`` fell from 616 to 203 CPU
+seconds. The second ``make mutants`` still compiled the Verilator runtime
+again in each top-level row, and its five top-level rows took 64 to 69 CPU
+seconds of build each. With the runtime objects copied, the same rows took 51
+to 59 (``scripts/mutants.py run --jobs 4 --only M055 M056 M057 M058 M082
+M018 M003``, with the same verdicts), of which about 35 s is Verilator.
+
+What was changed
+~~~~~~~~~~~~~~~~
+
+* The Verilator runtime (``KRK_RUNTIME_OPT``) is compiled at ``-O2``. Every
+  assertion of a model calls the runtime's assertion control at each clock
+  edge, and at ``-Os`` those calls took 17 % of a top-level run in ``perf``.
+  The same executable of ``top_capture_raw`` ran in 20.2 s of CPU time
+  instead of 24.9 s, with the same coverage data.
+* ``make mutants`` builds every mutant bench at ``-O0``, including the long
+  benches and the top-level model's fast files, which ``make test``
+  optimizes for their runs (see Running the table).
+* The mutants' baseline takes the passes that ``make test`` left, rather than
+  running the catching tests a second time.
+* A mutant of a top-level test copies the Verilator runtime objects of the
+  unchanged tree, which its model makefile otherwise compiled again.
+
+Two cuts were measured and left out. Compiling the top-level tests' C++ at
+``-O0`` rather than ``-O1`` saved nothing, because their compile is spent in
+the shared headers. Leaving out coverage from the mutant benches saved about 12 %
+of the ``sequencer_full`` build, within the spread of the shared machine, and
+nothing at ``-O0`` for ``router_random``, while it would need a second
+Verilator runtime for the mutants.
+The compiler cache hit 9 of 855 compiles in a fresh ``make test``, because no
+compile repeats within one run, and the mutant trees copy unchanged objects
+without it. It only pays when a build folder is used again.
+
+The runs of the top-level tests, and the compile of the six top-level models,
+remain the largest costs of ``make test``. In ``make mutants``, each row
+still verilates its bench, about 35 CPU seconds for the top-level model and
+10 s for the sequencer and timebase benches.
