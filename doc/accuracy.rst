@@ -261,12 +261,14 @@ failures. The files of a run are in ``build/accuracy``, or in
 Results
 -------
 
-``make accuracy ACCURACY_PARTS=3`` passed on the RTL with the DMA engine's
-turn for buffered records behind an overflow record, and before it with the
-same figures and cycle counts. The three parts held 4,160, 4,176 and 4,164
-rounds and took 1,664,916, 1,671,094 and 1,668,321 cycles, with no
-disagreement with the transaction-level model. On the shared machine of 8
-cores the run took 12 min 29 s, and 44 min 35 s when the machine was busier.
+``make accuracy ACCURACY_PARTS=3`` passed on the present RTL, with the size
+select and format version 2, and gave the figures below. The three parts held
+4,160, 4,176 and 4,164 rounds and took 1,664,916, 1,671,094 and 1,668,321
+cycles, with no disagreement with the transaction-level model. The run took
+37 min 52 s on the shared machine of 8 cores beside two layout runs, a chip
+synthesis and two soaks, and its largest process held 0.44 GB. The release
+RTL, before the size select, gave the same figures and cycle counts in
+12 min 29 s, and in 44 min 35 s when the machine was busier.
 
 .. list-table::
    :header-rows: 1
