@@ -592,10 +592,12 @@ for the router and 514 s for the bank.
 Chips
 -----
 
-Both chips were synthesized by their targets from this release's RTL, with
-every module kept and the copies merged, and timed by the same targets' timing
-step at the default settings. The runs shared a machine of 8 cores with two
-or three layout runs and a CI run on two cores.
+The full chip was synthesized by ``make synth`` on the present RTL, with the
+size select and format version 2, with every module kept and the copies
+merged, and timed by the same target's timing step at the default settings.
+The run shared a machine of 8 cores with two layout runs, two soaks and the
+accuracy run. The drive-only chip row is of the release RTL, before the size
+select, from a run beside two or three layout runs and a CI run on two cores.
 
 .. list-table::
    :header-rows: 1
@@ -607,12 +609,12 @@ or three layout runs and a CI run on two cores.
      - Worst flop-to-flop slack (ps)
      - Synthesis and timing wall time
    * - Full, ``make synth``
-     - 3,067,695
-     - 636,782.6
-     - 498.8
-     - 498.8
-     - 1,164 s and 264 s
-   * - Drive-only, ``make synth-drive``
+     - 3,070,156
+     - 637,327.2
+     - 404.5
+     - 404.5
+     - 1,029 s and 308 s
+   * - Drive-only, ``make synth-drive`` (release RTL)
      - 980,969
      - 344,350.5
      - 708.0
@@ -622,16 +624,20 @@ or three layout runs and a CI run on two cores.
 Neither chip has a failing endpoint. The full chip holds 66
 ``fakeram7_2048x39``, 16 ``fakeram_256x128`` and 3 ``fakeregfile_128x64``, and
 the drive-only chip 64 ``fakeram7_2048x39`` and 3 ``fakeregfile_128x64``. The
-full chip timed 12 modules alone, the drive-only chip 5.
+full chip timed 12 modules alone, the drive-only chip 5. Yosys took 1.3 GB at
+its peak for the full chip. A first attempt on the same RTL stopped after
+34 minutes, when abc failed on the record path as two layout runs in detailed
+routing took the machine's memory. On the release RTL the full chip had 3,067,695
+cells, 636,782.6 um² and 498.8 ps of slack.
 
 The worst path of both chips runs from the operand index of a sequencer's
 control through the register read of its ALU, the period and lookahead checks
 of its timeline and the fault decision of its control into its fetch buffer.
 The worst port path of the full chip runs from the converter samples
-(``adc_sample_i``) into the ingress of each feedline (608.0 ps, with the
+(``adc_sample_i``) into the ingress of each feedline (607.3 ps, with the
 750 ps input budget). Of the modules that the full
-chip timed alone, the ingress has the least slack inside (1,191.2 ps), followed
-by the integrator context (1,274.0 ps).
+chip timed alone, the ingress has the least slack inside (1,108.7 ps), followed
+by the integrator context (1,249.1 ps).
 
 The timebase gives the sequencers, the router, the barrier and the readout
 each a registered copy of the timestamp (``krk_time_copy``), loaded from the
