@@ -592,12 +592,11 @@ for the router and 514 s for the bank.
 Chips
 -----
 
-The full chip was synthesized by ``make synth`` on the present RTL, with the
+Both chips were synthesized by their targets on the present RTL, with the
 size select and format version 2, with every module kept and the copies
-merged, and timed by the same target's timing step at the default settings.
-The run shared a machine of 8 cores with two layout runs, two soaks and the
-accuracy run. The drive-only chip row is of the release RTL, before the size
-select, from a run beside two or three layout runs and a CI run on two cores.
+merged, and timed by the same targets' timing step at the default settings.
+The runs shared a machine of 8 cores with two layout runs and the soaks, and
+the full chip also with the accuracy run.
 
 .. list-table::
    :header-rows: 1
@@ -614,23 +613,25 @@ select, from a run beside two or three layout runs and a CI run on two cores.
      - 404.5
      - 404.5
      - 1,029 s and 308 s
-   * - Drive-only, ``make synth-drive`` (release RTL)
-     - 980,969
-     - 344,350.5
-     - 708.0
-     - 708.0
-     - 632 s and 158 s
+   * - Drive-only, ``make synth-drive``
+     - 994,561
+     - 345,946.7
+     - 587.9
+     - 587.9
+     - 404 s and 135 s
 
 Neither chip has a failing endpoint. The full chip holds 66
 ``fakeram7_2048x39``, 16 ``fakeram_256x128`` and 3 ``fakeregfile_128x64``, and
 the drive-only chip 64 ``fakeram7_2048x39`` and 3 ``fakeregfile_128x64``. The
 full chip timed 12 modules alone, the drive-only chip 5. Yosys took 1.3 GB at
-its peak for the full chip. A first attempt on the same RTL stopped after
-34 minutes, when abc failed on the record path as two layout runs in detailed
-routing took the machine's memory. On the release RTL the full chip had 3,067,695
-cells, 636,782.6 um² and 498.8 ps of slack.
+its peak for the full chip and 0.8 GB for the drive-only chip. A first attempt
+at the full chip stopped after 34 minutes, when abc failed on the record path
+as two layout runs in detailed routing took the machine's memory. On the
+release RTL, before the size select, the full chip had 3,067,695 cells,
+636,782.6 um² and 498.8 ps of slack, and the drive-only chip 980,969 cells,
+344,350.5 um² and 708.0 ps.
 
-The worst path of both chips runs from the operand index of a sequencer's
+The worst path of the full chip runs from the operand index of a sequencer's
 control through the register read of its ALU, the period and lookahead checks
 of its timeline and the fault decision of its control into its fetch buffer.
 The worst port path of the full chip runs from the converter samples
@@ -638,6 +639,12 @@ The worst port path of the full chip runs from the converter samples
 750 ps input budget). Of the modules that the full
 chip timed alone, the ingress has the least slack inside (1,108.7 ps), followed
 by the integrator context (1,249.1 ps).
+
+In the drive-only chip the worst path runs from the sync width register of
+the timebase through its next-timestamp logic into the ``time_next_i`` input
+of all sixteen trigger queues, which one ``BUFx2`` drives with a slew of
+about 500 ps, and is timed against the queue's model. The sequencer path of
+the full chip follows there with 628.9 ps.
 
 The timebase gives the sequencers, the router, the barrier and the readout
 each a registered copy of the timestamp (``krk_time_copy``), loaded from the
