@@ -23,7 +23,8 @@ module krk_link_rx
     output logic                          gap_o,
     output logic                          expect_valid_o,
     output logic         [LINK_SEQ_W-1:0] expect_o,
-    output error_event_t                  error_o
+    output error_event_t                  error_o,
+    output error_event_t                  channel_error_o
 );
 
   localparam int ResultW = $bits(result_t);
@@ -52,7 +53,8 @@ module krk_link_rx
       .gap_o          (gap_o),
       .expect_valid_o (expect_valid_o),
       .expect_o       (expect_o),
-      .error_o        (error_o)
+      .error_o        (error_o),
+      .channel_error_o(channel_error_o)
   );
 
 endmodule
