@@ -1140,24 +1140,21 @@ The following were not run at four qubits:
 - ``make gls`` and ``make gls-x-units`` with ``GLS_QUBITS=4`` and unit
   netlists, which the whole chip netlists make unnecessary at this size.
 
-The runs at 16 qubits below, apart from ``make gls-compare`` above, were not
-repeated on the RTL of format version 2. They were made on the RTL before the
-release's last three
-changes (the timeline's own retire, the trigger queue's port identifier and
-the reset of the capture start time), with the netlists of the stock flow,
-on an 8-core machine with 24 GB that three layout runs of up to 11 GB each, a
-chip synthesis and other jobs kept at a load average near 15, so the wall
-times are long. ``make gls`` was started again on later RTL and stopped
-in its verilation, when two layout runs left no memory free. Both ``make gls``
-runs and ``make gls-x GLS_CHIP=drive`` ran again after the three changes, as
-their rows say. The cell counts come from ``synth_stat.txt`` and
-include every instance of a kept module. Every Verilator run took its
-sequential cells from ``dv/gls/krk_asap7_seq_cells.v`` and built its
-hierarchical blocks as in Hierarchical verilation, and every gate-level model
-was compiled with ``TOP_TB_OPT_FAST=-O1`` on the command line, which compiles
-faster than the default ``-Os`` and still runs the test in seconds. Memory is
-the peak resident size, given for the unit runs both for the largest process
-and for the sum with the first process (see below).
+The three runs at 16 qubits in the table below were made on the present RTL,
+with the size select and format version 2, one after the other on the 8-core
+machine with 24 GB beside two layout runs. ``make gls`` synthesized its unit
+netlists itself (router 65 s, discriminator 51 s, timebase 23 s and link
+receiver 19 s), and ``make gls-x GLS_CHIP=drive`` took the netlist of
+``make synth-drive`` of the same RTL (see the synthesis guide, Chips). For
+these runs the link receiver's wrapper in ``dv/gls`` passes the receiver's
+channel error port, which the chip connects since format version 2, and
+without which the drive-only chip did not verilate. The cell counts come from
+``synth_stat.txt`` and include every instance of a kept module. Every
+Verilator run took its sequential cells from ``dv/gls/krk_asap7_seq_cells.v``
+and built its hierarchical blocks as in Hierarchical verilation, and every
+gate-level model was compiled with ``TOP_TB_OPT_FAST=-O1`` on the command
+line, which compiles faster than the default ``-Os`` and still runs the test
+in seconds. Memory is the peak resident size of the largest process.
 
 .. list-table::
    :header-rows: 1
@@ -1167,21 +1164,47 @@ and for the sum with the first process (see below).
      - Result
      - Time and peak memory
    * - ``make gls``
-     - router (198,245 cells), discriminator (14,839 cells, 16 instances)
-       and timebase (6,284 cells) in the RTL full chip, on the RTL with the
-       DMA engine's turn for buffered records behind an overflow record
-     - ``active_reset`` passes, 5,208 cycles, 6 triggers matched
-     - first process 13 s and 1.7 GB, blocks and chip 221 s and 3.3 GB,
-       C++ compile 252 s, test 2 s, 492 s in all with the unit netlists
-       already synthesized
+     - router (194,841 cells), discriminator (14,845 cells, 16 instances)
+       and timebase (5,853 cells) in the RTL full chip
+     - ``active_reset`` passes, 5,208 cycles, 6 triggers matched and none
+       late, 4 records on the ring, all as the reference model expects
+     - first process 13 s and 1.7 GB, blocks and chip 215 s and 3.3 GB,
+       C++ compile 343 s with two jobs, test 3 s, 11 min 54 s in all with
+       the unit syntheses
    * - ``make gls GLS_CHIP=drive``
-     - router, link receiver (7,576 cells) and timebase in the RTL drive-only
-       chip, on the RTL with the DMA engine's turn for buffered records
-       behind an overflow record
-     - ``link_loss`` passes, 9,236 cycles, with 11 packets received and the
-       lost one flagged
-     - first process 10 s and 1.1 GB, blocks and chip 200 s and 3.2 GB,
-       C++ compile 240 s, test 5 s, 483 s in all
+     - router, link receiver (8,323 cells) and timebase in the RTL drive-only
+       chip
+     - ``link_loss`` passes, 9,255 cycles. The drive-only chip received 11
+       packets and matched its 3 triggers, the lost round took the timeout
+       default with the ``link_gap`` flag, and the full chip sent and checked
+       12 packets
+     - first process 12 s and 1.1 GB, blocks and chip 232 s and 3.2 GB,
+       C++ compile 53 s, test 6 s, 5 min 7 s in all
+   * - ``make gls-x GLS_CHIP=drive``
+     - the drive-only chip netlist of ``make synth-drive`` (994,561 cells)
+     - passes: every control output is known from the first reset cycle
+       and for the 200 cycles after reset. ``s_axil_rdata_o`` and
+       ``m_axi_wdata_o`` stay unknown, since no read or write was made
+     - Icarus compile 89 s and 10.0 GB, run 157 s and 4.0 GB
+
+The runs below were made on the release RTL, before the size select, or on
+the RTL before the release's last three changes (the timeline's own retire,
+the trigger queue's port identifier and the reset of the capture start time),
+on an 8-core machine with 24 GB that three layout runs of up to 11 GB each, a
+chip synthesis and other jobs kept at a load average near 15, so the wall
+times are long. On the release RTL ``make gls`` passed with a router of
+198,245 cells, discriminators of 14,839 cells and a timebase of 6,284 cells
+in 492 s, and ``make gls GLS_CHIP=drive`` passed with a link receiver of
+7,576 cells in 9,236 cycles. Memory is given for the unit runs both for the largest
+process and for the sum with the first process (see below).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Netlists
+     - Result
+     - Time and peak memory
    * - ``make gls GLS_CHIP=drive GLS_UNITS="krk_link_rx krk_timebase"``
      - link receiver and timebase in the RTL drive-only chip, with the first
        process ending before the blocks
@@ -1327,7 +1350,7 @@ The following were not run at 16 qubits on this release:
   memory described above. You can run it again on a quieter machine with
   ``GLS_MEMORY_KB=8000000``.
 - ``make gls GLS_SCOPE=chip`` and ``make gls-x`` on the full chip netlist
-  of ``make synth`` (3,067,695 cells). Its Icarus compile ran out of memory
+  of ``make synth`` (3,070,156 cells on the present RTL). Its Icarus compile ran out of memory
   at the 12 GB cap in an earlier release, and scaled from the drive-only
   chip, which took 10.0 GB for a third of the cells, it needs about 30 GB,
   more than the machine has. In Verilator the first process alone would need about 7 GB
@@ -1339,6 +1362,8 @@ The following were not run at 16 qubits on this release:
 - ``make gls-x GLS_CHIP=drive GLS_X_ARGS=+reset_cycles=0`` on this release's
   netlist, because its Icarus compile needs 10 GB and the layout runs left
   less than that free.
+- ``make gls-x-units`` on the present RTL, whose rows above are of the
+  release RTL.
 
 Continuous integration
 ----------------------
