@@ -85,12 +85,17 @@ pnr_settings.krk_router := VERILOG_TOP_PARAMS="NumSequencers 2 NumParity 1" CORE
 
 # At 24 qubits the ports of a unit grow with the channels or sequencers
 # faster than its cells, and the parity unit, router registers and link
-# transmitter stopped in pin placement at their 16-qubit utilization. The
-# die perimeter grows with the inverse square root of utilization, so each
-# such unit gets a utilization lowered by the square of its pin growth.
+# transmitter stopped in pin placement at their 16-qubit utilization. Pin
+# placement finds about 10.4 places per um of core edge, so a unit of
+# synthesized area A with P pins needs a utilization below A * (41.8 / P)^2,
+# and each is set to leave a tenth or more of the places spare. The router
+# registers (2,903 pins, 616 um2) and the parity unit (5,329 pins, about
+# 1,280 um2) would keep only 3 % and 6 % spare at 12 % and 7 %, and the host
+# (5,996 pins, 1,016 um2) would not fit at its 16-qubit 7 %.
 ifeq ($(PNR_QUBITS),24)
-pnr_settings.krk_parity_unit := CORE_UTILIZATION=7
-pnr_settings.krk_router_regs := CORE_UTILIZATION=12
+pnr_settings.krk_parity_unit := CORE_UTILIZATION=6
+pnr_settings.krk_router_regs := CORE_UTILIZATION=10
+pnr_settings.krk_host := CORE_UTILIZATION=4
 pnr_settings.krk_link_tx := CORE_UTILIZATION=30
 pnr_settings.krk_link_rx := CORE_UTILIZATION=20
 # The wait unit's first run at 15 % left 27,955 router violations after the
