@@ -1762,44 +1762,128 @@ Layout at 24 qubits
 
 ``make pnr UNIT=... PNR_QUBITS=24`` lays a unit out at the 24-qubit size in
 a work area of its own, with the settings of ``syn/pnr.mk`` for that size.
-Twelve units have parameters that differ at 24 qubits; the record path and
-the readout registers are left out for the reasons given there.
+Twelve units have parameters that differ at 24 qubits. The record path and
+the readout registers are left out for the reasons given there. A unit
+passes on the same terms as at 16 qubits.
+
+The ports of most units grow faster than their cells at this size, so pin
+placement rather than routing sets their utilization. Pin placement finds
+about 10.4 places per micron of core edge on M4 and M5, so a unit with P pins
+and a synthesized area A fits below a utilization of A (41.8 / P)². Each unit
+is given a utilization that leaves a tenth or more of the places spare. The
+areas below are from the synthesis step that ``make pnr UNIT=...
+PNR_QUBITS=24`` runs (the flow's ``synth`` target with the same arguments),
+and those of the parity unit and the link transmitter are derived from the
+4,728 and 2,924 places that their pin placement reported at 10 % and 40 %.
+Places given without "about" are those that pin placement reported.
+
+.. list-table:: Pins and utilization at 24 qubits
+   :header-rows: 1
+
+   * - Unit
+     - Pins
+     - Synthesized area (um²)
+     - Utilization
+     - Pin places
+   * - ``krk_host``
+     - 5,996
+     - 1,015.9
+     - 4 %
+     - about 6,660
+   * - ``krk_parity_unit``
+     - 5,329
+     - about 1,280
+     - 6 %
+     - about 6,100
+   * - ``krk_barrier``
+     - 4,786
+     - 4,681.8
+     - 20 %
+     - about 6,400
+   * - ``krk_link_rx``
+     - 3,041
+     - 1,861.5
+     - 20 %
+     - about 4,030
+   * - ``krk_wait_unit``
+     - 2,967
+     - 1,383.0
+     - 15 %
+     - 4,020
+   * - ``krk_link_tx``
+     - 2,937
+     - about 1,960
+     - 30 %
+     - about 3,380
+   * - ``krk_router_regs``
+     - 2,903
+     - 616.2
+     - 10 %
+     - about 3,280
+   * - ``krk_global_regs``
+     - 379
+     - 388.3
+     - 20 %
+     - 1,856
+
+.. list-table:: Layout at 24 qubits, 3.0 ns, slow corner for setup, both corners for hold
+   :header-rows: 1
+
+   * - ``make pnr`` arguments
+     - Cells
+     - Area (um²)
+     - Utilization
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Hold WC (ps)
+     - Violations, unrouted nets
+     - Verdict
+   * - ``UNIT=krk_global_regs PNR_QUBITS=24``
+     - 3,728
+     - 493.3
+     - 25.6 %
+     - 841.8
+     - 11.7
+     - 27.1
+     - 0, 0
+     - pass
+   * - ``UNIT=krk_link_regs PNR_QUBITS=24``
+     - 2,097
+     - not recorded
+     - 21.9 %
+     - 1,637.2
+     - 10.7
+     - 24.8
+     - 0, 0
+     - pass
+
+The global registers passed on their first attempt in 12 min 35 s, at a
+peak of 2.2 GB. The link registers' row is from the RTL before the link
+transmitter's counting function, which did not change them, and its work area
+was lost with the machine, so its figures are those its report gave at the
+time. The NCO channel has no size parameter, because the feedline select is in
+``krk_nco_mixer``, so its 16-qubit row stands for both sizes.
+
+These units have no passing layout at 24 qubits yet:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - State
-   * - ``krk_link_regs``
-     - pass on the first attempt: 2,097 cells, 21.9 % utilization, setup
-       1,637.2 ps at WC, hold 10.7 ps at BC and 24.8 ps at WC, every net
-       routed, no violation, 840 s
-   * - ``krk_nco_channel``
-     - pass, with the figures of its 16-qubit row (29,744 cells, setup
-       862.1 ps at WC, hold 11.2 ps at BC and 51.1 ps at WC), because the unit
-       has no size parameter; the feedline select is in ``krk_nco_mixer``
    * - ``krk_wait_unit``
-     - first attempt, at 15 % utilization (core 9,197.6 um²), left 27,955
-       violations after the first iteration of detailed routing and was
-       stopped; the second, at a placement density of 0.30, is set and was
-       not run
+     - an earlier attempt, at 15 % utilization (core 9,197.6 um²), left
+       27,955 violations after the first iteration of detailed routing and
+       was stopped; the next, at a placement density of 0.30 on the same
+       die, is running
    * - ``krk_parity_unit``, ``krk_router_regs``, ``krk_link_tx``
-     - first attempts, at the 16-qubit utilizations, stopped in pin
-       placement (PPL-0024): 5,329, 2,903 and 2,937 pins for 4,728, 2,692 and
-       2,924 places; the second attempts, at 7 %, 12 % and 30 %, were running
-       when the machine was shut down and left no result; the parity unit's
-       and the transmitter's were started again, passed pin placement,
-       reached detailed routing and were stopped unfinished, and the router
-       registers' was not started again
+     - earlier attempts at the 16-qubit utilizations stopped in pin
+       placement (PPL-0024) with 5,329, 2,903 and 2,937 pins for 4,728,
+       2,692 and 2,924 places; attempts at 7 %, 12 % and 30 % were lost with
+       the machine or stopped unfinished in detailed routing
    * - ``krk_barrier``, ``krk_router`` (2 sequencers, 1 parity unit),
-       ``krk_error_collector`` (104 sources), ``krk_global_regs``,
-       ``krk_host``, ``krk_link_rx``
+       ``krk_error_collector`` (104 sources), ``krk_host``, ``krk_link_rx``
      - not run at 24 qubits
-
-These runs were on the RTL before the link transmitter's counting function,
-which changes none of the units above that finished a run. Their work areas
-and logs were lost with the machine, so the figures are those its reports
-gave at the time and cannot be read again from a log.
 
 What was not run
 ----------------
