@@ -72,7 +72,13 @@ pnr_settings.krk_integrator := PLACE_DENSITY=0.45
 # within the buffer limit can give, so its don't-use list keeps the platform's
 # hold buffers (HB*xp67) and drops every other xp cell as the stock list does.
 pnr_error_sources := $(if $(filter 24,$(PNR_QUBITS)),104,70)
-pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES $(pnr_error_sources) DEPTH 2" CORE_UTILIZATION=30 \
+# Its third run, at 30 %, left 14,281 router violations after the first
+# iteration, once clock tree synthesis had put 7,805 hold buffers among the
+# flops that placement had packed at the 0.60 target density. A core at 24 %
+# and a density of 0.45 leave room for them, at the cost of router memory,
+# which was 13 GB at 30 % and grows with the die.
+pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES $(pnr_error_sources) DEPTH 2" \
+  CORE_UTILIZATION=24 PLACE_DENSITY=0.45 \
   DONT_USE_CELLS="*x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*"
 
 # The record path (92,903 cells) and the router (333,455 cells) are past the
@@ -81,7 +87,10 @@ pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES $(pnr_error_so
 # parity unit beside its own logic for sixteen local and sixteen remote
 # channels. Their wait and parity units are also laid out alone at full size.
 pnr_settings.krk_record_path := VERILOG_TOP_PARAMS="NumChannels 4"
-pnr_settings.krk_router := VERILOG_TOP_PARAMS="NumSequencers 2 NumParity 1" CORE_UTILIZATION=20
+# The reduced router still has 8,084 pins and 6,035 um2 (40,864 cells) in
+# synthesis, because its channel logic rather than its sequencer count sets
+# its size, and at 20 % its core would offer about 7,260 pin places
+pnr_settings.krk_router := VERILOG_TOP_PARAMS="NumSequencers 2 NumParity 1" CORE_UTILIZATION=13
 
 # At 24 qubits the ports of a unit grow with the channels or sequencers
 # faster than its cells, and the parity unit, router registers and link
@@ -104,8 +113,11 @@ pnr_settings.krk_link_rx := CORE_UTILIZATION=20
 # a second run, not yet made, spreads them at a density of 0.30 on the same die.
 pnr_settings.krk_wait_unit := CORE_UTILIZATION=15 PLACE_DENSITY=0.30
 pnr_settings.krk_barrier := CORE_UTILIZATION=20
-pnr_settings.krk_router := VERILOG_TOP_PARAMS="NumSequencers 2 NumParity 1" CORE_UTILIZATION=11
-pnr_settings.krk_error_collector := $(subst CORE_UTILIZATION=30,CORE_UTILIZATION=18,$(pnr_settings.krk_error_collector))
+# The reduced router has 11,804 pins and 8,691 um2 (59,515 cells), which fill
+# the places of a core at 11 %
+pnr_settings.krk_router := VERILOG_TOP_PARAMS="NumSequencers 2 NumParity 1" CORE_UTILIZATION=8
+# The error collector of 104 sources has 6,557 pins and 5,612 um2
+pnr_settings.krk_error_collector := $(subst CORE_UTILIZATION=24,CORE_UTILIZATION=18,$(pnr_settings.krk_error_collector))
 endif
 
 # Every unit is repaired for hold with the margin of config.mk. The hold
