@@ -1804,7 +1804,7 @@ Places given without "about" are those that pin placement reported.
      - 3,041
      - 1,861.5
      - 20 %
-     - about 4,030
+     - 4,040
    * - ``krk_wait_unit``
      - 2,967
      - 1,383.0
@@ -1847,6 +1847,24 @@ Places given without "about" are those that pin placement reported.
      - 27.1
      - 0, 0
      - pass
+   * - ``UNIT=krk_wait_unit PNR_QUBITS=24``
+     - 14,452
+     - 1,598.3
+     - 17.4 %
+     - 526.2
+     - 10.4
+     - 47.0
+     - 0, 0
+     - pass
+   * - ``UNIT=krk_link_rx PNR_QUBITS=24``
+     - 16,173
+     - 2,277.5
+     - 24.5 %
+     - 1,449.8
+     - 9.6
+     - 54.3
+     - 0, 0
+     - pass
    * - ``UNIT=krk_link_regs PNR_QUBITS=24``
      - 2,097
      - not recorded
@@ -1858,7 +1876,13 @@ Places given without "about" are those that pin placement reported.
      - pass
 
 The global registers passed on their first attempt in 12 min 35 s, at a
-peak of 2.2 GB. The link registers' row is from the RTL before the link
+peak of 2.2 GB, and the link receiver on its first in 32 min 54 s, at a peak
+of 9.8 GB, after 2,270 violations in the first iteration of detailed routing.
+The wait unit passed at 15 % utilization and a placement density of 0.30 in
+1 h 30 min, of which detailed routing took 1 h 19 min at up to 8.5 GB. Its
+first iteration left 13,081 violations and the sixth none. An earlier attempt
+at the 0.60 density, in which placement had packed the cells into about a
+quarter of the core, left 27,955 after the first iteration and was stopped. The link registers' row is from the RTL before the link
 transmitter's counting function, which did not change them, and its work area
 was lost with the machine, so its figures are those its report gave at the
 time. The NCO channel has no size parameter, because the feedline select is in
@@ -1871,18 +1895,13 @@ These units have no passing layout at 24 qubits yet:
 
    * - Unit
      - State
-   * - ``krk_wait_unit``
-     - an earlier attempt, at 15 % utilization (core 9,197.6 um²), left
-       27,955 violations after the first iteration of detailed routing and
-       was stopped; the next, at a placement density of 0.30 on the same
-       die, is running
    * - ``krk_parity_unit``, ``krk_router_regs``, ``krk_link_tx``
      - earlier attempts at the 16-qubit utilizations stopped in pin
        placement (PPL-0024) with 5,329, 2,903 and 2,937 pins for 4,728,
        2,692 and 2,924 places; attempts at 7 %, 12 % and 30 % were lost with
        the machine or stopped unfinished in detailed routing
    * - ``krk_barrier``, ``krk_router`` (2 sequencers, 1 parity unit),
-       ``krk_error_collector`` (104 sources), ``krk_host``, ``krk_link_rx``
+       ``krk_error_collector`` (104 sources), ``krk_host``
      - not run at 24 qubits
 
 What was not run
