@@ -109,8 +109,8 @@ pnr_settings.krk_link_tx := CORE_UTILIZATION=30
 pnr_settings.krk_link_rx := CORE_UTILIZATION=20
 # The wait unit's first run at 15 % left 27,955 router violations after the
 # first iteration of detailed routing. Placement fills the core only to the
-# 0.60 target density, so the cells of a core at 15 % sit in a quarter of it;
-# a second run, not yet made, spreads them at a density of 0.30 on the same die.
+# 0.60 target density, so the cells of a core at 15 % sit in a quarter of it.
+# Spread at a density of 0.30 on the same die, they routed clean.
 pnr_settings.krk_wait_unit := CORE_UTILIZATION=15 PLACE_DENSITY=0.30
 pnr_settings.krk_barrier := CORE_UTILIZATION=20
 # The reduced router has 11,804 pins and 8,691 um2 (59,515 cells), which fill
