@@ -1819,7 +1819,7 @@ Places given without "about" are those that pin placement reported.
      - 2,903
      - 616.2
      - 10 %
-     - about 3,280
+     - 3,292
    * - ``krk_global_regs``
      - 379
      - 388.3
@@ -1865,6 +1865,15 @@ Places given without "about" are those that pin placement reported.
      - 54.3
      - 0, 0
      - pass
+   * - ``UNIT=krk_router_regs PNR_QUBITS=24``
+     - 9,166
+     - 809.9
+     - 13.2 %
+     - 1,074.7
+     - 12.0
+     - 31.3
+     - 0, 0
+     - pass
    * - ``UNIT=krk_link_regs PNR_QUBITS=24``
      - 2,097
      - not recorded
@@ -1878,6 +1887,8 @@ Places given without "about" are those that pin placement reported.
 The global registers passed on their first attempt in 12 min 35 s, at a
 peak of 2.2 GB, and the link receiver on its first in 32 min 54 s, at a peak
 of 9.8 GB, after 2,270 violations in the first iteration of detailed routing.
+The router registers passed on their first attempt at 10 % in 17 min 12 s,
+at a peak of 4.6 GB.
 The wait unit passed at 15 % utilization and a placement density of 0.30 in
 1 h 30 min, of which detailed routing took 1 h 19 min at up to 8.5 GB. Its
 first iteration left 13,081 violations and the sixth none. An earlier attempt
@@ -1895,11 +1906,11 @@ These units have no passing layout at 24 qubits yet:
 
    * - Unit
      - State
-   * - ``krk_parity_unit``, ``krk_router_regs``, ``krk_link_tx``
+   * - ``krk_parity_unit``, ``krk_link_tx``
      - earlier attempts at the 16-qubit utilizations stopped in pin
-       placement (PPL-0024) with 5,329, 2,903 and 2,937 pins for 4,728,
-       2,692 and 2,924 places; attempts at 7 %, 12 % and 30 % were lost with
-       the machine or stopped unfinished in detailed routing
+       placement (PPL-0024) with 5,329 and 2,937 pins for 4,728 and 2,924
+       places; attempts at 7 % and 30 % were lost with the machine or
+       stopped unfinished in detailed routing
    * - ``krk_barrier``, ``krk_router`` (2 sequencers, 1 parity unit),
        ``krk_error_collector`` (104 sources), ``krk_host``
      - not run at 24 qubits
