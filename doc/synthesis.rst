@@ -1616,9 +1616,21 @@ minimum input delay of 150 ps arrives before the capture clock, which has about
 300 ps of insertion delay, and the 50 ps margin asks for more. In the chips
 ``index_i`` is a constant of each sequencer instance, so the path does not
 exist there, but the unit run times it as a port with the budget of every
-other port. A fourth run, with the index as a static input that hold repair
-leaves alone (a false path with its reason in the SDC of the unit run, or the
-index back as a parameter), was not made in this release.
+other port. The unit run therefore reads ``syn/constraint_sequencer.sdc``,
+which sources the common constraints and sets a false path from ``index_i``
+with its reason.
+
+The fourth run, with that false path, closed hold at clock tree synthesis
+with 12,092 hold buffers and no setup violation, and after global routing it
+had 118.2 ps of setup slack at WC, with hold repaired to the 50 ps margin by
+242 more buffers. Its detailed routing was stopped twice by the machine's
+memory, with the kernel ending the router. The first time it held 12.5 GB,
+halfway through the first iteration, which had left 1,405 violations by then.
+It was then started again from its global routing with the same settings, and
+stopped at 14.7 GB, 40 % into the second iteration, after the first had left
+6,241 violations and the second was at 4,839. Both times a unit in the other
+slot and the work of other builds held 8 to 10 GB. Its detailed routing needs
+about 15 GB, so it must run with no other large job on the machine.
 
 The error collector's second run, at 30 % utilization, stopped in clock tree
 synthesis when hold repair reached its limit of 17,804 buffers (60 % of
@@ -1742,16 +1754,17 @@ These units have no passing layout yet:
      - State
    * - ``krk_integrator``
      - 36,229 and 1 macro (synthesis)
-     - not run again in this release, because it needs the machine alone; first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core; at a target density of 0.45, set in ``syn/pnr.mk``, global routing left no overflow and 62.7 ps of setup slack at WC; detailed routing not run
+     - not run again in this release, because it needs the machine alone and
+       the machine was shared with two layout runs and the chip synthesis; first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core; at a target density of 0.45, set in ``syn/pnr.mk``, global routing left no overflow and 62.7 ps of setup slack at WC; detailed routing not run
    * - ``krk_sequencer``
      - 30,507 and 4 ``fakeram7_2048x39`` (layout, third attempt)
-     - first attempt: setup -11.0 ps at WC on the port path from ``time_i`` into the timeline's cursor; second attempt, with the cursor's own retire: setup 54.0 ps and hold 32.5 ps at WC, but hold -17.1 ps at BC into the instruction memory macros; third attempt, with the 50 ps hold margin: hold 10.5 ps at BC and 126.0 ps at WC, but setup -31.8 ps at WC from the ``index_i`` port, behind 22 hold buffers, into the timeline's cursor; every net routed and no violation in all three
+     - first attempt: setup -11.0 ps at WC on the port path from ``time_i`` into the timeline's cursor; second attempt, with the cursor's own retire: setup 54.0 ps and hold 32.5 ps at WC, but hold -17.1 ps at BC into the instruction memory macros; third attempt, with the 50 ps hold margin: hold 10.5 ps at BC and 126.0 ps at WC, but setup -31.8 ps at WC from the ``index_i`` port, behind 22 hold buffers, into the timeline's cursor; every net routed and no violation in all three; fourth attempt, with ``index_i`` false-pathed: 118.2 ps of setup at WC after global routing, detailed routing stopped twice by the machine's memory (at 12.5 GB and 14.7 GB), 6,241 violations after the first iteration
    * - ``krk_error_collector``
      - 27,836 at 70 sources (synthesis)
-     - first attempt stopped in pin placement (4,483 pins at 40 %); second attempt, at 30 %, stopped in clock tree synthesis when hold repair reached its buffer limit (17,804 ``BUFx2``) with -132.5 ps left at WC on ``staged_q[217]``; third attempt, with the hold buffers allowed, closed hold at clock tree synthesis with 7,805 hold buffers and no setup violation, but the first iteration of detailed routing left 14,281 violations at 13 GB, and the run was stopped in the second iteration at the end of this release's work
+     - first attempt stopped in pin placement (4,483 pins at 40 %); second attempt, at 30 %, stopped in clock tree synthesis when hold repair reached its buffer limit (17,804 ``BUFx2``) with -132.5 ps left at WC on ``staged_q[217]``; third attempt, with the hold buffers allowed, closed hold at clock tree synthesis with 7,805 hold buffers and no setup violation, but the first iteration of detailed routing left 14,281 violations at 13 GB, and the run was stopped in the second iteration at the end of this release's work; a fourth attempt, at 24 % utilization and a target density of 0.45, is set in ``syn/pnr.mk`` and was not run, because its detailed routing needs about 15 GB and the other slot never held a unit small enough beside it
    * - ``krk_router``
-     - 333,455 at full size (synthesis)
-     - not laid out at 2 sequencers and 1 parity unit, for the machine's time in this release
+     - 333,455 at full size, 40,864 at 2 sequencers and 1 parity unit (synthesis)
+     - not laid out at 2 sequencers and 1 parity unit, for the machine's time and memory in this release; the reduced router has 8,084 pins, which the core at 20 % would not hold, so ``syn/pnr.mk`` sets 13 %
 
 The layout runs shared the machine with the simulations, the chip synthesis
 and each other, at a load average of 12 to 40 on eight cores, so the sine unit
