@@ -1641,9 +1641,21 @@ minimum input delay of 150 ps arrives before the capture clock, which has about
 300 ps of insertion delay, and the 50 ps margin asks for more. In the chips
 ``index_i`` is a constant of each sequencer instance, so the path does not
 exist there, but the unit run times it as a port with the budget of every
-other port. A fourth run, with the index as a static input that hold repair
-leaves alone (a false path with its reason in the SDC of the unit run, or the
-index back as a parameter), was not made in this release.
+other port. The unit run therefore reads ``syn/constraint_sequencer.sdc``,
+which sources the common constraints and sets a false path from ``index_i``
+with its reason.
+
+The fourth run, with that false path, closed hold at clock tree synthesis
+with 12,092 hold buffers and no setup violation, and after global routing it
+had 118.2 ps of setup slack at WC, with hold repaired to the 50 ps margin by
+242 more buffers. Its detailed routing was stopped twice by the machine's
+memory, with the kernel ending the router. The first time it held 12.5 GB,
+halfway through the first iteration, which had left 1,405 violations by then.
+It was then started again from its global routing with the same settings, and
+stopped at 14.7 GB, 40 % into the second iteration, after the first had left
+6,241 violations and the second was at 4,839. Both times a unit in the other
+slot and the work of other builds held 8 to 10 GB. Its detailed routing needs
+about 15 GB, so it must run with no other large job on the machine.
 
 The error collector's second run, at 30 % utilization, stopped in clock tree
 synthesis when hold repair reached its limit of 17,804 buffers (60 % of
@@ -1767,16 +1779,17 @@ These units have no passing layout yet:
      - State
    * - ``krk_integrator``
      - 36,229 and 1 macro (synthesis)
-     - not run again in this release, because it needs the machine alone; first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core; at a target density of 0.45, set in ``syn/pnr.mk``, global routing left no overflow and 62.7 ps of setup slack at WC; detailed routing not run
+     - not run again in this release, because it needs the machine alone and
+       the machine was shared with two layout runs and the chip synthesis; first attempt stopped by the machine's memory limit in detailed routing after 2 h 34 min; second attempt stopped in the second iteration of detailed routing after 1 h 36 min, with 5,612 violations left by the first iteration at 11.4 GB; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core; at a target density of 0.45, set in ``syn/pnr.mk``, global routing left no overflow and 62.7 ps of setup slack at WC; detailed routing not run
    * - ``krk_sequencer``
      - 30,507 and 4 ``fakeram7_2048x39`` (layout, third attempt)
-     - first attempt: setup -11.0 ps at WC on the port path from ``time_i`` into the timeline's cursor; second attempt, with the cursor's own retire: setup 54.0 ps and hold 32.5 ps at WC, but hold -17.1 ps at BC into the instruction memory macros; third attempt, with the 50 ps hold margin: hold 10.5 ps at BC and 126.0 ps at WC, but setup -31.8 ps at WC from the ``index_i`` port, behind 22 hold buffers, into the timeline's cursor; every net routed and no violation in all three
+     - first attempt: setup -11.0 ps at WC on the port path from ``time_i`` into the timeline's cursor; second attempt, with the cursor's own retire: setup 54.0 ps and hold 32.5 ps at WC, but hold -17.1 ps at BC into the instruction memory macros; third attempt, with the 50 ps hold margin: hold 10.5 ps at BC and 126.0 ps at WC, but setup -31.8 ps at WC from the ``index_i`` port, behind 22 hold buffers, into the timeline's cursor; every net routed and no violation in all three; fourth attempt, with ``index_i`` false-pathed: 118.2 ps of setup at WC after global routing, detailed routing stopped twice by the machine's memory (at 12.5 GB and 14.7 GB), 6,241 violations after the first iteration
    * - ``krk_error_collector``
      - 27,836 at 70 sources (synthesis)
-     - first attempt stopped in pin placement (4,483 pins at 40 %); second attempt, at 30 %, stopped in clock tree synthesis when hold repair reached its buffer limit (17,804 ``BUFx2``) with -132.5 ps left at WC on ``staged_q[217]``; third attempt, with the hold buffers allowed, closed hold at clock tree synthesis with 7,805 hold buffers and no setup violation, but the first iteration of detailed routing left 14,281 violations at 13 GB, and the run was stopped in the second iteration at the end of this release's work
+     - first attempt stopped in pin placement (4,483 pins at 40 %); second attempt, at 30 %, stopped in clock tree synthesis when hold repair reached its buffer limit (17,804 ``BUFx2``) with -132.5 ps left at WC on ``staged_q[217]``; third attempt, with the hold buffers allowed, closed hold at clock tree synthesis with 7,805 hold buffers and no setup violation, but the first iteration of detailed routing left 14,281 violations at 13 GB, and the run was stopped in the second iteration at the end of this release's work; a fourth attempt, at 24 % utilization and a target density of 0.45, is set in ``syn/pnr.mk`` and was not run, because its detailed routing needs about 15 GB and the other slot never held a unit small enough beside it
    * - ``krk_router``
-     - 333,455 at full size (synthesis)
-     - not laid out at 2 sequencers and 1 parity unit, for the machine's time in this release
+     - 333,455 at full size, 40,864 at 2 sequencers and 1 parity unit (synthesis)
+     - not laid out at 2 sequencers and 1 parity unit, for the machine's time and memory in this release; the reduced router has 8,084 pins, which the core at 20 % would not hold, so ``syn/pnr.mk`` sets 13 %
 
 The layout runs shared the machine with the simulations, the chip synthesis
 and each other, at a load average of 12 to 40 on eight cores, so the sine unit
@@ -1787,44 +1800,158 @@ Layout at 24 qubits
 
 ``make pnr UNIT=... PNR_QUBITS=24`` lays a unit out at the 24-qubit size in
 a work area of its own, with the settings of ``syn/pnr.mk`` for that size.
-Twelve units have parameters that differ at 24 qubits; the record path and
-the readout registers are left out for the reasons given there.
+Twelve units have parameters that differ at 24 qubits. The record path and
+the readout registers are left out for the reasons given there. A unit
+passes on the same terms as at 16 qubits.
+
+The ports of most units grow faster than their cells at this size, so pin
+placement rather than routing sets their utilization. Pin placement finds
+about 10.4 places per micron of core edge on M4 and M5, so a unit with P pins
+and a synthesized area A fits below a utilization of A (41.8 / P)². Each unit
+is given a utilization that leaves a tenth or more of the places spare. The
+areas below are from the synthesis step that ``make pnr UNIT=...
+PNR_QUBITS=24`` runs (the flow's ``synth`` target with the same arguments),
+and those of the parity unit and the link transmitter are derived from the
+4,728 and 2,924 places that their pin placement reported at 10 % and 40 %.
+Places given without "about" are those that pin placement reported.
+
+.. list-table:: Pins and utilization at 24 qubits
+   :header-rows: 1
+
+   * - Unit
+     - Pins
+     - Synthesized area (um²)
+     - Utilization
+     - Pin places
+   * - ``krk_host``
+     - 5,996
+     - 1,015.9
+     - 4 %
+     - about 6,660
+   * - ``krk_parity_unit``
+     - 5,329
+     - about 1,280
+     - 6 %
+     - about 6,100
+   * - ``krk_barrier``
+     - 4,786
+     - 4,681.8
+     - 20 %
+     - about 6,400
+   * - ``krk_link_rx``
+     - 3,041
+     - 1,861.5
+     - 20 %
+     - 4,040
+   * - ``krk_wait_unit``
+     - 2,967
+     - 1,383.0
+     - 15 %
+     - 4,020
+   * - ``krk_link_tx``
+     - 2,937
+     - about 1,960
+     - 30 %
+     - about 3,380
+   * - ``krk_router_regs``
+     - 2,903
+     - 616.2
+     - 10 %
+     - 3,292
+   * - ``krk_global_regs``
+     - 379
+     - 388.3
+     - 20 %
+     - 1,856
+
+.. list-table:: Layout at 24 qubits, 3.0 ns, slow corner for setup, both corners for hold
+   :header-rows: 1
+
+   * - ``make pnr`` arguments
+     - Cells
+     - Area (um²)
+     - Utilization
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Hold WC (ps)
+     - Violations, unrouted nets
+     - Verdict
+   * - ``UNIT=krk_global_regs PNR_QUBITS=24``
+     - 3,728
+     - 493.3
+     - 25.6 %
+     - 841.8
+     - 11.7
+     - 27.1
+     - 0, 0
+     - pass
+   * - ``UNIT=krk_wait_unit PNR_QUBITS=24``
+     - 14,452
+     - 1,598.3
+     - 17.4 %
+     - 526.2
+     - 10.4
+     - 47.0
+     - 0, 0
+     - pass
+   * - ``UNIT=krk_link_rx PNR_QUBITS=24``
+     - 16,173
+     - 2,277.5
+     - 24.5 %
+     - 1,449.8
+     - 9.6
+     - 54.3
+     - 0, 0
+     - pass
+   * - ``UNIT=krk_router_regs PNR_QUBITS=24``
+     - 9,166
+     - 809.9
+     - 13.2 %
+     - 1,074.7
+     - 12.0
+     - 31.3
+     - 0, 0
+     - pass
+   * - ``UNIT=krk_link_regs PNR_QUBITS=24``
+     - 2,097
+     - not recorded
+     - 21.9 %
+     - 1,637.2
+     - 10.7
+     - 24.8
+     - 0, 0
+     - pass
+
+The global registers passed on their first attempt in 12 min 35 s, at a
+peak of 2.2 GB, and the link receiver on its first in 32 min 54 s, at a peak
+of 9.8 GB, after 2,270 violations in the first iteration of detailed routing.
+The router registers passed on their first attempt at 10 % in 17 min 12 s,
+at a peak of 4.6 GB.
+The wait unit passed at 15 % utilization and a placement density of 0.30 in
+1 h 30 min, of which detailed routing took 1 h 19 min at up to 8.5 GB. Its
+first iteration left 13,081 violations and the sixth none. An earlier attempt
+at the 0.60 density, in which placement had packed the cells into about a
+quarter of the core, left 27,955 after the first iteration and was stopped. The link registers' row is from the RTL before the link
+transmitter's counting function, which did not change them, and its work area
+was lost with the machine, so its figures are those its report gave at the
+time. The NCO channel has no size parameter, because the feedline select is in
+``krk_nco_mixer``, so its 16-qubit row stands for both sizes.
+
+These units have no passing layout at 24 qubits yet:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - State
-   * - ``krk_link_regs``
-     - pass on the first attempt: 2,097 cells, 21.9 % utilization, setup
-       1,637.2 ps at WC, hold 10.7 ps at BC and 24.8 ps at WC, every net
-       routed, no violation, 840 s
-   * - ``krk_nco_channel``
-     - pass, with the figures of its 16-qubit row (29,744 cells, setup
-       862.1 ps at WC, hold 11.2 ps at BC and 51.1 ps at WC), because the unit
-       has no size parameter; the feedline select is in ``krk_nco_mixer``
-   * - ``krk_wait_unit``
-     - first attempt, at 15 % utilization (core 9,197.6 um²), left 27,955
-       violations after the first iteration of detailed routing and was
-       stopped; the second, at a placement density of 0.30, is set and was
-       not run
-   * - ``krk_parity_unit``, ``krk_router_regs``, ``krk_link_tx``
-     - first attempts, at the 16-qubit utilizations, stopped in pin
-       placement (PPL-0024): 5,329, 2,903 and 2,937 pins for 4,728, 2,692 and
-       2,924 places; the second attempts, at 7 %, 12 % and 30 %, were running
-       when the machine was shut down and left no result; the parity unit's
-       and the transmitter's were started again, passed pin placement,
-       reached detailed routing and were stopped unfinished, and the router
-       registers' was not started again
+   * - ``krk_parity_unit``, ``krk_link_tx``
+     - earlier attempts at the 16-qubit utilizations stopped in pin
+       placement (PPL-0024) with 5,329 and 2,937 pins for 4,728 and 2,924
+       places; attempts at 7 % and 30 % were lost with the machine or
+       stopped unfinished in detailed routing
    * - ``krk_barrier``, ``krk_router`` (2 sequencers, 1 parity unit),
-       ``krk_error_collector`` (104 sources), ``krk_global_regs``,
-       ``krk_host``, ``krk_link_rx``
+       ``krk_error_collector`` (104 sources), ``krk_host``
      - not run at 24 qubits
-
-These runs were on the RTL before the link transmitter's counting function,
-which changes none of the units above that finished a run. Their work areas
-and logs were lost with the machine, so the figures are those its reports
-gave at the time and cannot be read again from a log.
 
 What was not run
 ----------------

@@ -72,7 +72,13 @@ pnr_settings.krk_integrator := PLACE_DENSITY=0.45
 # within the buffer limit can give, so its don't-use list keeps the platform's
 # hold buffers (HB*xp67) and drops every other xp cell as the stock list does.
 pnr_error_sources := $(if $(filter 24,$(PNR_QUBITS)),104,70)
-pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES $(pnr_error_sources) DEPTH 2" CORE_UTILIZATION=30 \
+# Its third run, at 30 %, left 14,281 router violations after the first
+# iteration, once clock tree synthesis had put 7,805 hold buffers among the
+# flops that placement had packed at the 0.60 target density. A core at 24 %
+# and a density of 0.45 leave room for them, at the cost of router memory,
+# which was 13 GB at 30 % and grows with the die.
+pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES $(pnr_error_sources) DEPTH 2" \
+  CORE_UTILIZATION=24 PLACE_DENSITY=0.45 \
   DONT_USE_CELLS="*x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*"
 
 # The record path (92,903 cells) and the router (333,455 cells) are past the
@@ -81,26 +87,37 @@ pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES $(pnr_error_so
 # parity unit beside its own logic for sixteen local and sixteen remote
 # channels. Their wait and parity units are also laid out alone at full size.
 pnr_settings.krk_record_path := VERILOG_TOP_PARAMS="NumChannels 4"
-pnr_settings.krk_router := VERILOG_TOP_PARAMS="NumSequencers 2 NumParity 1" CORE_UTILIZATION=20
+# The reduced router still has 8,084 pins and 6,035 um2 (40,864 cells) in
+# synthesis, because its channel logic rather than its sequencer count sets
+# its size, and at 20 % its core would offer about 7,260 pin places
+pnr_settings.krk_router := VERILOG_TOP_PARAMS="NumSequencers 2 NumParity 1" CORE_UTILIZATION=13
 
 # At 24 qubits the ports of a unit grow with the channels or sequencers
 # faster than its cells, and the parity unit, router registers and link
-# transmitter stopped in pin placement at their 16-qubit utilization. The
-# die perimeter grows with the inverse square root of utilization, so each
-# such unit gets a utilization lowered by the square of its pin growth.
+# transmitter stopped in pin placement at their 16-qubit utilization. Pin
+# placement finds about 10.4 places per um of core edge, so a unit of
+# synthesized area A with P pins needs a utilization below A * (41.8 / P)^2,
+# and each is set to leave a tenth or more of the places spare. The router
+# registers (2,903 pins, 616 um2) and the parity unit (5,329 pins, about
+# 1,280 um2) would keep only 3 % and 6 % spare at 12 % and 7 %, and the host
+# (5,996 pins, 1,016 um2) would not fit at its 16-qubit 7 %.
 ifeq ($(PNR_QUBITS),24)
-pnr_settings.krk_parity_unit := CORE_UTILIZATION=7
-pnr_settings.krk_router_regs := CORE_UTILIZATION=12
+pnr_settings.krk_parity_unit := CORE_UTILIZATION=6
+pnr_settings.krk_router_regs := CORE_UTILIZATION=10
+pnr_settings.krk_host := CORE_UTILIZATION=4
 pnr_settings.krk_link_tx := CORE_UTILIZATION=30
 pnr_settings.krk_link_rx := CORE_UTILIZATION=20
 # The wait unit's first run at 15 % left 27,955 router violations after the
 # first iteration of detailed routing. Placement fills the core only to the
-# 0.60 target density, so the cells of a core at 15 % sit in a quarter of it;
-# a second run, not yet made, spreads them at a density of 0.30 on the same die.
+# 0.60 target density, so the cells of a core at 15 % sit in a quarter of it.
+# Spread at a density of 0.30 on the same die, they routed clean.
 pnr_settings.krk_wait_unit := CORE_UTILIZATION=15 PLACE_DENSITY=0.30
 pnr_settings.krk_barrier := CORE_UTILIZATION=20
-pnr_settings.krk_router := VERILOG_TOP_PARAMS="NumSequencers 2 NumParity 1" CORE_UTILIZATION=11
-pnr_settings.krk_error_collector := $(subst CORE_UTILIZATION=30,CORE_UTILIZATION=18,$(pnr_settings.krk_error_collector))
+# The reduced router has 11,804 pins and 8,691 um2 (59,515 cells), which fill
+# the places of a core at 11 %
+pnr_settings.krk_router := VERILOG_TOP_PARAMS="NumSequencers 2 NumParity 1" CORE_UTILIZATION=8
+# The error collector of 104 sources has 6,557 pins and 5,612 um2
+pnr_settings.krk_error_collector := $(subst CORE_UTILIZATION=24,CORE_UTILIZATION=18,$(pnr_settings.krk_error_collector))
 endif
 
 # Every unit is repaired for hold with the margin of config.mk. The hold
