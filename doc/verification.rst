@@ -1450,3 +1450,116 @@ Not proved
 The record bound is proved only at a buffer of 2 records and for a slave that
 waits at most one cycle. No proof covers the DMA register window, which the
 DMA tests check.
+
+Mutants
+-------
+
+Build and test flow, section Mutants, describes the mutant table, how its
+rows are drawn and run, and the verdicts. The rows of the lookup-table decoder
+are given here.
+
+Lookup-table decoder
+~~~~~~~~~~~~~~~~~~~~
+
+Rows M087 to M096 were drawn on the lines that the decoder added to
+``krk_decoder.sv`` and ``krk_decoder_table.sv``, five of them in control
+logic, with this command:
+
+.. code-block:: text
+
+   make mutants-draw MUTANT_CHANGED_SINCE=492ec8f MUTANT_COUNT=10
+
+The decoder is the only change to the unit folders since that commit, and
+the draw leaves out packages and ``rtl/common``. Each row's catching test is
+the decoder unit test whose phases reach its line. The table was committed
+first, and the ten rows were then run on their own with this command:
+
+.. code-block:: text
+
+   scripts/mutants.py run --jobs 2 --only M087 M088 M089 M090 M091 M092 M093 M094 M095 M096
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 30 14 26
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - Verdict
+   * - M087
+     - ``krk_decoder.sv`` 434
+     - The shadow's slot flag set when no slot is valid
+     - ``decoder_rules``
+     - ``KILLED`` by the assertion ``one_slot_per_arm``
+   * - M088
+     - ``krk_decoder.sv`` 141
+     - The syndrome folds the sources that take nothing
+     - ``decoder_rules``
+     - ``KILLED`` by the assertion ``syndrome_of_first_results``
+   * - M089
+     - ``krk_decoder_table.sv`` 119
+     - The table request held in every cycle but the accepting one
+     - ``decoder_table``
+     - ``KILLED``, ``table_rdata_o`` differs from the model
+   * - M090
+     - ``krk_decoder_table.sv`` 95
+     - The idle table port answers when no request is accepted
+     - ``decoder_table``
+     - ``KILLED``, ``table_done_o`` without a request
+   * - M091
+     - ``krk_decoder.sv`` 260
+     - The select stage valid unless stopped, ``||`` for ``&&``
+     - ``decoder_rules``
+     - ``KILLED``, ``busy_o`` high while idle
+   * - M092
+     - ``krk_decoder.sv`` 170
+     - An arm leaves the decoder unarmed
+     - ``decoder_rules``
+     - ``KILLED``, ``armed_o`` low after an arm
+   * - M093
+     - ``krk_decoder.sv`` 150
+     - The sources still to come, ``|`` for ``&``
+     - ``decoder_rules``
+     - ``KILLED`` by the assertion ``idle_decoder_waits_for_none``
+   * - M094
+     - ``krk_decoder_table.sv`` 135
+     - The correction RAM enabled with ``||`` for ``&&``
+     - ``decoder_table``
+     - ``SURVIVED``, then ``EQUIVALENT`` by ``make mutant-equiv ID=M094``
+   * - M095
+     - ``krk_decoder.sv`` 396
+     - The shadow takes an entering result with four loads
+     - ``decoder_random``
+     - ``KILLED`` by the assertion ``syndrome_of_first_results``
+   * - M096
+     - ``krk_decoder.sv`` 119
+     - Each source selects no member, ``&`` for ``|``
+     - ``decoder_rules``
+     - ``KILLED``, ``armed_o`` high after the results arrived
+
+No row is waived. The run took 1 min 57 s, the baseline runs of the three
+tests included, and every kill came within 16 s of its row's start. M094
+survived that run, which had no proof for it yet. Once ``dv/eqy/M094.eqy`` was
+committed, ``scripts/mutants.py run --jobs 1 --only M094`` ran the row again
+with its proof and gave ``EQUIVALENT`` in 4 min 52 s.
+
+Rows M087 and M095 fall in the shadow of the decode rules, which is
+simulation-only code of ``krk_decoder.sv`` that the draw does not tell apart
+from the design. They are faults of the checker, not of the decoder, and the
+shadow's own assertions catch them. They stay in the table, because a row
+leaves it only when it does not build or its line is gone.
+
+The mutant of M094 enables the correction RAM whenever the held table request
+names a correction word, not only in the read state. The extra accesses are
+reads, so the RAM holds the same rows, and every row that a lookup or a host
+answer uses was read in the cycle before by both designs. Only the correction
+that the slot and the decode record carry while they are not valid differs.
+``dv/eqy/M094.eqy`` compares the two decoders with that correction masked by
+its valid bit, replaces the RAM wrapper by a model that keeps its read
+register and holds the array in a black box that both designs share, and
+proves the whole decoder as one partition by induction. The proof took 4 min
+30 s and 4.6 GB of memory. As a check of the set-up, the same file was run on
+a copy whose lookup no longer reads the correction RAM. It was not proved: the
+induction ended undecided after 7 min 35 s, and the fallback PDR run was
+stopped after 21 min without a result.
