@@ -704,8 +704,13 @@ The 24-qubit chips
 
 ``make synth-full_q24`` and ``make synth-drive_q24`` synthesize the chips of
 ``rtl/krk_full_q24.f`` and ``rtl/krk_drive_q24.f`` in ``build/synth-q24/``
-with the settings of the 16-qubit chips, and time them the same way. The runs
-shared the machine with a CI run on two cores, test runs and unit syntheses.
+with the settings of the 16-qubit chips, and time them the same way. The full
+chip row is of the present RTL, after the link transmitter's counting function
+and shared CRC start value, from a run beside two layout runs in detailed
+routing. The drive-only chip row is of the RTL before those two changes, from
+a run beside a CI run on two cores, test runs and unit syntheses, as was the
+full chip's earlier run (4,665,655 cells, 959,372.1 um², 426.3 ps, 2,307 s
+and 423 s).
 
 .. list-table::
    :header-rows: 1
@@ -715,13 +720,13 @@ shared the machine with a CI run on two cores, test runs and unit syntheses.
      - Area (um², macros included)
      - Worst setup slack at WC
      - Synthesis and timing
-   * - full chip, 24 qubits
-     - 4,665,655
-     - 959,372.1 (98 ``fakeram7_2048x39``, 24 ``fakeram_256x128``, 3
+   * - full chip, 24 qubits, ``make synth-full_q24``
+     - 4,668,982
+     - 959,614.2 (98 ``fakeram7_2048x39``, 24 ``fakeram_256x128``, 3
        ``fakeregfile_128x64``)
-     - 426.3 ps, no endpoint failing
-     - 2,307 s and 423 s
-   * - drive-only chip, 24 qubits
+     - 392.1 ps, no endpoint failing
+     - 1,133 s and 258 s
+   * - drive-only chip, 24 qubits, ``make synth-drive_q24`` (earlier RTL)
      - 1,556,634
      - 525,204.2 (96 ``fakeram7_2048x39``, 3 ``fakeregfile_128x64``)
      - 171.5 ps, no endpoint failing
@@ -735,9 +740,12 @@ endpoints). Every failing endpoint was a kept result in the router
 (``u_control.u_router``), reached from the load bit of that copy
 (``u_control.u_router_time``), because at 24 qubits that bit drives the valid
 bits and load counts of 52 kept results and the epochs of 24 wait units. With
-four copies the full chip's worst path is inside a sequencer, from the
+four copies the full chip's worst path was inside a sequencer, from the
 control's operand index through the ALU and the timeline into the fetch
-buffer. The
+buffer. On the present RTL the worst path of the full chip runs from the
+router's fourth timestamp copy (``u_control.g_router_time[3]``), which serves
+the wait units, into the hidden mask input of bus slot 48 (``hidden_i``) of
+the wait units, with 392.1 ps. Yosys took 1.6 GB at its peak. The
 units alone meet timing at 24 qubits (``make synth-unit UNIT=...
 SYNTH_QUBITS=24``; the error collector and the wait unit were run before that
 option existed, with ``KRK_QUBITS=24`` added to the flow's defines on the
