@@ -744,8 +744,8 @@ four copies the full chip's worst path was inside a sequencer, from the
 control's operand index through the ALU and the timeline into the fetch
 buffer. On the present RTL the worst path of the full chip runs from the
 router's fourth timestamp copy (``u_control.g_router_time[3]``), which serves
-the wait units, into the hidden mask input of bus slot 48 (``hidden_i``) of
-the wait units, with 392.1 ps. Yosys took 1.6 GB at its peak. The
+the wait units, into every wait unit's hidden bit (``hidden_i``) of bus slot
+48, the first parity slot, with 392.1 ps. Yosys took 1.6 GB at its peak. The
 units alone meet timing at 24 qubits (``make synth-unit UNIT=...
 SYNTH_QUBITS=24``; the error collector and the wait unit were run before that
 option existed, with ``KRK_QUBITS=24`` added to the flow's defines on the
