@@ -1786,8 +1786,8 @@ and a synthesized area A fits below a utilization of A (41.8 / P)². Each unit
 is given a utilization that leaves a tenth or more of the places spare. The
 areas below are from the synthesis step that ``make pnr UNIT=...
 PNR_QUBITS=24`` runs (the flow's ``synth`` target with the same arguments),
-and those of the parity unit and the link transmitter are derived from the
-4,728 and 2,924 places that their pin placement reported at 10 % and 40 %.
+and the parity unit's is derived from the 4,728 places that its pin
+placement reported at 10 %.
 Places given without "about" are those that pin placement reported.
 
 .. list-table:: Pins and utilization at 24 qubits
@@ -1825,9 +1825,9 @@ Places given without "about" are those that pin placement reported.
      - 4,020
    * - ``krk_link_tx``
      - 2,937
-     - about 1,960
+     - 1,955.1
      - 30 %
-     - about 3,380
+     - 3,384
    * - ``krk_router_regs``
      - 2,903
      - 616.2
@@ -1887,6 +1887,15 @@ Places given without "about" are those that pin placement reported.
      - 31.3
      - 0, 0
      - pass
+   * - ``UNIT=krk_link_tx PNR_QUBITS=24``
+     - 18,838
+     - 2,420.0
+     - 37.3 %
+     - 591.0
+     - 11.8
+     - 41.6
+     - 0, 0
+     - pass
    * - ``UNIT=krk_link_regs PNR_QUBITS=24``
      - 2,097
      - not recorded
@@ -1901,7 +1910,9 @@ The global registers passed on their first attempt in 12 min 35 s, at a
 peak of 2.2 GB, and the link receiver on its first in 32 min 54 s, at a peak
 of 9.8 GB, after 2,270 violations in the first iteration of detailed routing.
 The router registers passed on their first attempt at 10 % in 17 min 12 s,
-at a peak of 4.6 GB.
+at a peak of 4.6 GB, and the link transmitter on its first at 30 % in
+45 min 8 s, at a peak of 6.2 GB, after 4,918 violations in the first
+iteration.
 The wait unit passed at 15 % utilization and a placement density of 0.30 in
 1 h 30 min, of which detailed routing took 1 h 19 min at up to 8.5 GB. Its
 first iteration left 13,081 violations and the sixth none. An earlier attempt
@@ -1919,11 +1930,11 @@ These units have no passing layout at 24 qubits yet:
 
    * - Unit
      - State
-   * - ``krk_parity_unit``, ``krk_link_tx``
-     - earlier attempts at the 16-qubit utilizations stopped in pin
-       placement (PPL-0024) with 5,329 and 2,937 pins for 4,728 and 2,924
-       places; attempts at 7 % and 30 % were lost with the machine or
-       stopped unfinished in detailed routing
+   * - ``krk_parity_unit``
+     - an earlier attempt at the 16-qubit utilization stopped in pin
+       placement (PPL-0024) with 5,329 pins for 4,728 places, and an
+       attempt at 7 % was lost with the machine or stopped unfinished in
+       detailed routing
    * - ``krk_barrier``, ``krk_router`` (2 sequencers, 1 parity unit),
        ``krk_error_collector`` (104 sources), ``krk_host``
      - not run at 24 qubits
