@@ -72,10 +72,10 @@ sequencers that a chip lacks read as zero. The release had version 1, with
 reported.
 
 The size select and the format came after release 1.0. At 16 qubits they
-change the encodings above and no other function, and the whole suite,
-coverage, formal and mutants were run on them, but the synthesis, layout,
-gate-level, accuracy and soak figures below were measured on the release RTL
-before them unless a figure says otherwise.
+change the encodings above and no other function. The chip RTL of this tree,
+called the present RTL below, is that of the size select and format version 2.
+The decoder unit and the RAM tilings of its tables came after it, but no chip
+instantiates them, so they change no chip netlist.
 
 All builds come from one source tree. The drive-only chip has the sixteen
 sequencers, their trigger queues, the router, the link receiver, the record
@@ -114,7 +114,7 @@ RTL before it at 4, 16 and 24 qubits, and the link benches pass on it.
 | Short window ending inside a long one | results in window order | the wait on the short window filled only after the long window's result | `make test-top_short_in_long_24` |
 | Robustness at 24 qubits, single chip, the faults of `make soak` | zero hangs, zero unflagged results | over 810,556 cycles, 46,903 triggers and 45,182 results, with 197 early or late syncs and 387 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the 1,155 error records equal the model's count | `make soak SOAK_QUBITS=24` |
 | Robustness at 24 qubits, full chip to drive-only chip, the faults of `make soak-two` | zero hangs, zero unflagged results | over 1,019,275 cycles and 38,171 packets (35 lost, 33 corrupted), 54,888 local and 54,796 remote results on the rings, and 109,976 branch decisions: zero hangs and zero unflagged results, only the six broken sequencers halted | `make soak-two SOAK_QUBITS=24` |
-| Full chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | 4,665,655 cells, 959,372.1 um² with macros, worst setup slack 426.3 ps, no failing endpoint | `make synth-full_q24` |
+| Full chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | on the present RTL: 4,668,982 cells, 959,614.2 um² with macros, worst setup slack 392.1 ps, no failing endpoint | `make synth-full_q24` |
 | Drive-only chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | 1,556,634 cells, 525,204.2 um² with macros, worst setup slack 171.5 ps, no failing endpoint | `make synth-drive_q24` |
 | Units at 24 qubits, slow corner before placement | no negative slack at 3.0 ns | link transmitter 13,366 cells and 925.3 ps, barrier 36,895 cells and 1,261.7 ps, error collector of 104 sources 38,734 cells and 1,083.3 ps, wait unit of 52 bus slots 11,889 cells and 1,200.1 ps | `make synth-unit UNIT=... SYNTH_QUBITS=24` |
 | Layout at 3.0 ns of the units whose parameters differ at 24 qubits, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | link registers pass: 2,097 cells, 21.9 % utilization, setup 1,637.2 ps at WC, hold 10.7 ps at BC and 24.8 ps at WC, no violation. NCO channel pass, with the figures of its 16-qubit row, because it has no size parameter (the feedline select is in the NCO mixer). The other ten units miss; see Known issues | `make pnr UNIT=... PNR_QUBITS=24` |
@@ -226,8 +226,8 @@ These work and are tested at the top level:
 
 ## Measured results
 
-The figures were measured on the release RTL, except where a row names the
-earlier RTL it was measured on.
+Each row says whether it was measured on the present RTL or on the release
+RTL before the size select. The layout figures are in Layout.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -238,20 +238,20 @@ earlier RTL it was measured on.
 | Local results at the peak rate with four refused acquires behind a window on every channel, a backward load retiring held acquires, random AXI4 stalls and a link peer | no local result lost while the ring has space | all 1,728 local results on the ring in window order per channel; the records dropped are error records only | `make test-top_record_paced` |
 | AXI4 slave stalled for 10,000 cycles under full traffic | every loss reaches the ring | overflow records on the ring count the drops on the full ring and in the record path, and with the register counts add up to the results the model produced | `make test-top_record_stall` |
 | NCO SFDR over 65,536 samples | at least 85 dBc | lowest 95.5 dBc over twelve frequency words (sine at fs/6) | `make sfdr` |
-| Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | largest error 0.891 LSB, rms 0.299 LSB, mean +0.000 LSB in I and -0.001 LSB in Q. All 200,000 results were taken from the host ring while the AXI4-Lite master stalled at random, in three testbench processes side by side (12 min 29 s). Run on the RTL with the DMA engine's turn for buffered records behind an overflow record, and with the same figures on the RTL before it | `make accuracy ACCURACY_PARTS=3` |
-| State agreement, 200,000 shots | at least 99.99 % | 100.0000 % (200,000 of 200,000), no miss, and the erasure flag differs on 2 shots, each inside the tolerance of the float band edge. Same run as above | `make accuracy ACCURACY_PARTS=3` |
+| Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | on the present RTL: largest error 0.891 LSB, rms 0.299 LSB, mean +0.000 LSB in I and -0.001 LSB in Q, the same figures and cycle counts as on the release RTL. All 200,000 results were taken from the host ring while the AXI4-Lite master stalled at random, in three testbench processes side by side (37 min 52 s beside two layout runs, a chip synthesis and two soaks) | `make accuracy ACCURACY_PARTS=3` |
+| State agreement, 200,000 shots | at least 99.99 % | on the present RTL: 100.0000 % (200,000 of 200,000), no miss, and the erasure flag differs on 2 shots, each inside the tolerance of the float band edge. Same run as above | `make accuracy ACCURACY_PARTS=3` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the 827 error records collected equal the model's count. Run on the RTL with the DMA engine's turn for buffered records behind an overflow record, and with the same figures on the RTL before it | `make soak` |
 | Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 994,395 cycles and 27,730 packets (27 lost, 25 corrupted), with 166 early or late syncs and 438 glitches, 32,941 local and 32,883 remote results and 1,552 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted. Run on the RTL with the DMA engine's turn for buffered records behind an overflow record, and with the same figures on the RTL before it | `make soak-two` |
-| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | 3,067,695 cells, 636,782.6 um² with macros, worst setup slack 498.8 ps between flops (a sequencer's operand index through its ALU and timeline into its fetch buffer), no failing endpoint; on the RTL before the DMA engine's turn for buffered records behind an overflow record, which alone gives 6,819 cells and 423.8 ps in `make synth-unit UNIT=krk_dma_engine` | `make synth` |
-| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | 980,969 cells, 344,350.5 um² with macros, worst setup slack 708.0 ps between flops, no failing endpoint; on the RTL before the DMA engine's turn for buffered records | `make synth-drive` |
+| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the present RTL: 3,070,156 cells, 637,327.2 um² with macros, worst setup slack 404.5 ps between flops (a sequencer's operand index through its ALU and timeline into its fetch buffer), no failing endpoint | `make synth` |
+| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the present RTL: 994,561 cells, 345,946.7 um² with macros, worst setup slack 587.9 ps between flops, no failing endpoint | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
-| Top-level test on netlists in Verilator, full chip | passes | `active_reset` passes with the router (198,245 cells), the 16 discriminator (14,839 cells each) and the timebase (6,284 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's, on the RTL with the DMA engine's turn for buffered records behind an overflow record, 5,208 cycles and 6 triggers matched | `make gls` |
-| Top-level test on netlists in Verilator, drive-only chip | passes | `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (7,576 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip, on the RTL with the DMA engine's turn for buffered records behind an overflow record, 9,236 cycles with 11 packets received and the lost one flagged | `make gls GLS_CHIP=drive` |
+| Top-level test on netlists in Verilator, full chip | passes | on the present RTL: `active_reset` passes with the router (194,841 cells), the 16 discriminator (14,845 cells each) and the timebase (5,853 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's, 5,208 cycles and 6 triggers matched | `make gls` |
+| Top-level test on netlists in Verilator, drive-only chip | passes | on the present RTL: `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (8,323 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip, 9,255 cycles with 11 packets received and the lost round flagged | `make gls GLS_CHIP=drive` |
 | Whole chip netlists at four qubits in Verilator | passes | on the format-2 RTL: the full chip netlist (788,011 cells) passes `active_reset`, 5,208 cycles and 6 triggers matched, and the drive-only chip netlist (250,955 cells) passes `link_loss` beside an RTL full chip, 9,255 cycles with 11 packets and the lost round flagged | `make gls GLS_SCOPE=chip GLS_QUBITS=4`, `make gls GLS_SCOPE=chip GLS_QUBITS=4 GLS_CHIP=drive` |
 | Whole chip netlists at four qubits from X in Icarus | every control output known after reset | both chips of the format-2 RTL: known from the first reset cycle and for 200 cycles after it; the full chip took 7.7 GB to compile | `make gls-x GLS_QUBITS=4`, `make gls-x GLS_QUBITS=4 GLS_CHIP=drive` |
 | Discriminator netlist beside its RTL | every output bit equal | 20,000 cycles and 9,965 results, every bit equal | `make gls-compare` |
-| Drive-only chip netlist from X in Icarus | every control output known after reset | on the netlist (980,969 cells) of the RTL before the DMA engine's turn for buffered records behind an overflow record: known from the first reset cycle and for 200 cycles after it. Icarus took 9.9 GB to compile and 4.0 GB to run | `make gls-x GLS_CHIP=drive` |
+| Drive-only chip netlist from X in Icarus | every control output known after reset | on the netlist (994,561 cells) of the present RTL: known from the first reset cycle and for 200 cycles after it. Icarus took 10.0 GB to compile and 4.0 GB to run | `make gls-x GLS_CHIP=drive` |
 | Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator (37,483 cells and its macro), discriminator, ingress, capture and readout registers: every control output known from the first reset cycle, the capture buffer again on its present RTL (`make gls-x-unit-krk_capture`); the NCO and mixer bank (801,141 cells) passed in an earlier run, and its RTL has not changed since | `make gls-x-units` |
 | Layout of every unit at 3.0 ns, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | see Layout below | `make pnr UNIT=...` |
 | Event queue proofs | | order, no double fire, no fire after cancel, no loss and a kept period proved by k-induction at depth 3 (4 entries, 12-bit time, both kinds); the resolution bound proved by k-induction at depth 4 for the trigger kind and by BMC at depth 18 for the acquire kind; 288 s beside three layout runs | `make formal-event-queue` |
@@ -371,10 +371,10 @@ probe or by reading.
   The whole drive-only chip netlist (about a million cells) ran out of memory
   in its hierarchical verilation beside layout runs, the whole full chip
   netlist was not run in Verilator, and it needs about 30 GB in Icarus. The
-  drive-only chip netlist passes the X check from X in Icarus
-  (`make gls-x GLS_CHIP=drive`, 9.9 GB) on the RTL before the DMA engine's
-  turn for buffered records behind an overflow record. The units that only the
-  full chip has pass the X check one by one (`make gls-x-units`). At the
+  drive-only chip netlist of the present RTL passes the X check from X in
+  Icarus (`make gls-x GLS_CHIP=drive`, 10.0 GB). The units that only the
+  full chip has pass the X check one by one (`make gls-x-units`), on the
+  release RTL. At the
   reduced size of four qubits the whole chip netlists of the present RTL are
   run as doc/build.rst (Gate-level simulation) gives: the drive-only chip
   netlist (250,955 cells) passes `link_loss` in Verilator, 9,255 cycles with
@@ -441,8 +441,6 @@ probe or by reading.
   a test as undecided when a `QUEUE_FLUSH` meets events in a push buffer.
 - The clock gates that doc/synthesis.rst (Area) measured for the error
   collector, the readout registers and the record path are not in the RTL.
-- The 16-qubit chips met timing in their last synthesis, on the release RTL,
-  and were not synthesized again on the present RTL.
 - Layout at 24 qubits (`make pnr UNIT=... PNR_QUBITS=24`) passed on two
   of the twelve units whose parameters differ, the link registers and the NCO
   channel, and misses on the other ten, which have been laid out only at
