@@ -1802,7 +1802,7 @@ Places given without "about" are those that pin placement reported.
      - 5,996
      - 1,015.9
      - 4 %
-     - about 6,660
+     - 6,660
    * - ``krk_parity_unit``
      - 5,329
      - about 1,280
@@ -1896,6 +1896,15 @@ Places given without "about" are those that pin placement reported.
      - 41.6
      - 0, 0
      - pass
+   * - ``UNIT=krk_host PNR_QUBITS=24``
+     - 15,335
+     - 1,555.6
+     - 6.1 %
+     - 634.1
+     - 10.9
+     - 79.0
+     - 0, 0
+     - pass
    * - ``UNIT=krk_link_regs PNR_QUBITS=24``
      - 2,097
      - not recorded
@@ -1912,7 +1921,9 @@ of 9.8 GB, after 2,270 violations in the first iteration of detailed routing.
 The router registers passed on their first attempt at 10 % in 17 min 12 s,
 at a peak of 4.6 GB, and the link transmitter on its first at 30 % in
 45 min 8 s, at a peak of 6.2 GB, after 4,918 violations in the first
-iteration.
+iteration. The host passed on its first attempt at 4 % in 41 min 57 s. Its
+core of 25,333 um² took the router to a peak of 14.0 GB, more than any other
+unit at this size, although it has fewer cells than the link transmitter.
 The wait unit passed at 15 % utilization and a placement density of 0.30 in
 1 h 30 min, of which detailed routing took 1 h 19 min at up to 8.5 GB. Its
 first iteration left 13,081 violations and the sixth none. An earlier attempt
@@ -1936,7 +1947,7 @@ These units have no passing layout at 24 qubits yet:
        attempt at 7 % was lost with the machine or stopped unfinished in
        detailed routing
    * - ``krk_barrier``, ``krk_router`` (2 sequencers, 1 parity unit),
-       ``krk_error_collector`` (104 sources), ``krk_host``
+       ``krk_error_collector`` (104 sources)
      - not run at 24 qubits
 
 What was not run
