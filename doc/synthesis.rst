@@ -1786,9 +1786,7 @@ and a synthesized area A fits below a utilization of A (41.8 / P)². Each unit
 is given a utilization that leaves a tenth or more of the places spare. The
 areas below are from the synthesis step that ``make pnr UNIT=...
 PNR_QUBITS=24`` runs (the flow's ``synth`` target with the same arguments),
-and the parity unit's is derived from the 4,728 places that its pin
-placement reported at 10 %.
-Places given without "about" are those that pin placement reported.
+and the places are those that pin placement reported.
 
 .. list-table:: Pins and utilization at 24 qubits
    :header-rows: 1
@@ -1805,14 +1803,14 @@ Places given without "about" are those that pin placement reported.
      - 6,660
    * - ``krk_parity_unit``
      - 5,329
-     - about 1,280
+     - 1,276.5
      - 6 %
-     - about 6,100
+     - 6,096
    * - ``krk_barrier``
      - 4,786
      - 4,681.8
      - 20 %
-     - about 6,400
+     - 6,396
    * - ``krk_link_rx``
      - 3,041
      - 1,861.5
@@ -1945,10 +1943,23 @@ These units have no passing layout at 24 qubits yet:
      - an earlier attempt at the 16-qubit utilization stopped in pin
        placement (PPL-0024) with 5,329 pins for 4,728 places, and an
        attempt at 7 % was lost with the machine or stopped unfinished in
-       detailed routing
-   * - ``krk_barrier``, ``krk_router`` (2 sequencers, 1 parity unit),
-       ``krk_error_collector`` (104 sources)
-     - not run at 24 qubits
+       detailed routing; the attempt at 6 % was in detailed routing at the
+       end of this release's work, with 3,778 violations after the first
+       iteration at 11.2 GB, and after global routing it missed setup at WC by
+       11.8 ps on the path from ``member_i`` through the logic to
+       ``result_o``, which carries both port budgets across a core of
+       21,218 um²
+   * - ``krk_barrier``
+     - the first attempt, at 20 %, closed hold at clock tree synthesis with
+       14,262 hold buffers and no setup violation, and was held at the start
+       of detailed routing for memory at the end of this release's work
+   * - ``krk_router`` (2 sequencers, 1 parity unit)
+     - not run; it has 59,515 cells and 11,804 pins in synthesis, which fill
+       the places of a core at 11 %, so ``syn/pnr.mk`` sets 8 %, and it is past
+       the 40,000 cells of one run
+   * - ``krk_error_collector`` (104 sources)
+     - not run; it has 6,557 pins and 5,612 um² in synthesis and is set to
+       18 % with the target density of 0.45 of its 16-qubit setting
 
 What was not run
 ----------------
