@@ -1819,9 +1819,7 @@ and a synthesized area A fits below a utilization of A (41.8 / P)². Each unit
 is given a utilization that leaves a tenth or more of the places spare. The
 areas below are from the synthesis step that ``make pnr UNIT=...
 PNR_QUBITS=24`` runs (the flow's ``synth`` target with the same arguments),
-and the parity unit's is derived from the 4,728 places that its pin
-placement reported at 10 %.
-Places given without "about" are those that pin placement reported.
+and the places are those that pin placement reported.
 
 .. list-table:: Pins and utilization at 24 qubits
    :header-rows: 1
@@ -1835,17 +1833,17 @@ Places given without "about" are those that pin placement reported.
      - 5,996
      - 1,015.9
      - 4 %
-     - about 6,660
+     - 6,660
    * - ``krk_parity_unit``
      - 5,329
-     - about 1,280
+     - 1,276.5
      - 6 %
-     - about 6,100
+     - 6,096
    * - ``krk_barrier``
      - 4,786
      - 4,681.8
      - 20 %
-     - about 6,400
+     - 6,396
    * - ``krk_link_rx``
      - 3,041
      - 1,861.5
@@ -1929,6 +1927,15 @@ Places given without "about" are those that pin placement reported.
      - 41.6
      - 0, 0
      - pass
+   * - ``UNIT=krk_host PNR_QUBITS=24``
+     - 15,335
+     - 1,555.6
+     - 6.1 %
+     - 634.1
+     - 10.9
+     - 79.0
+     - 0, 0
+     - pass
    * - ``UNIT=krk_link_regs PNR_QUBITS=24``
      - 2,097
      - not recorded
@@ -1945,7 +1952,9 @@ of 9.8 GB, after 2,270 violations in the first iteration of detailed routing.
 The router registers passed on their first attempt at 10 % in 17 min 12 s,
 at a peak of 4.6 GB, and the link transmitter on its first at 30 % in
 45 min 8 s, at a peak of 6.2 GB, after 4,918 violations in the first
-iteration.
+iteration. The host passed on its first attempt at 4 % in 41 min 57 s. Its
+core of 25,333 um² took the router to a peak of 14.0 GB, more than any other
+unit at this size, although it has fewer cells than the link transmitter.
 The wait unit passed at 15 % utilization and a placement density of 0.30 in
 1 h 30 min, of which detailed routing took 1 h 19 min at up to 8.5 GB. Its
 first iteration left 13,081 violations and the sixth none. An earlier attempt
@@ -1967,10 +1976,23 @@ These units have no passing layout at 24 qubits yet:
      - an earlier attempt at the 16-qubit utilization stopped in pin
        placement (PPL-0024) with 5,329 pins for 4,728 places, and an
        attempt at 7 % was lost with the machine or stopped unfinished in
-       detailed routing
-   * - ``krk_barrier``, ``krk_router`` (2 sequencers, 1 parity unit),
-       ``krk_error_collector`` (104 sources), ``krk_host``
-     - not run at 24 qubits
+       detailed routing; the attempt at 6 % was in detailed routing at the
+       end of this release's work, with 3,778 violations after the first
+       iteration at 11.2 GB, and after global routing it missed setup at WC by
+       11.8 ps on the path from ``member_i`` through the logic to
+       ``result_o``, which carries both port budgets across a core of
+       21,218 um²
+   * - ``krk_barrier``
+     - the first attempt, at 20 %, closed hold at clock tree synthesis with
+       14,262 hold buffers and no setup violation, and was held at the start
+       of detailed routing for memory at the end of this release's work
+   * - ``krk_router`` (2 sequencers, 1 parity unit)
+     - not run; it has 59,515 cells and 11,804 pins in synthesis, which fill
+       the places of a core at 11 %, so ``syn/pnr.mk`` sets 8 %, and it is past
+       the 40,000 cells of one run
+   * - ``krk_error_collector`` (104 sources)
+     - not run; it has 6,557 pins and 5,612 um² in synthesis and is set to
+       18 % with the target density of 0.45 of its 16-qubit setting
 
 What was not run
 ----------------
