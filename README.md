@@ -117,7 +117,7 @@ RTL before it at 4, 16 and 24 qubits, and the link benches pass on it.
 | Full chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | on the present RTL: 4,668,982 cells, 959,614.2 um² with macros, worst setup slack 392.1 ps, no failing endpoint | `make synth-full_q24` |
 | Drive-only chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | 1,556,634 cells, 525,204.2 um² with macros, worst setup slack 171.5 ps, no failing endpoint | `make synth-drive_q24` |
 | Units at 24 qubits, slow corner before placement | no negative slack at 3.0 ns | link transmitter 13,366 cells and 925.3 ps, barrier 36,895 cells and 1,261.7 ps, error collector of 104 sources 38,734 cells and 1,083.3 ps, wait unit of 52 bus slots 11,889 cells and 1,200.1 ps | `make synth-unit UNIT=... SYNTH_QUBITS=24` |
-| Layout at 3.0 ns of the units whose parameters differ at 24 qubits, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | link registers pass: 2,097 cells, 21.9 % utilization, setup 1,637.2 ps at WC, hold 10.7 ps at BC and 24.8 ps at WC, no violation. NCO channel pass, with the figures of its 16-qubit row, because it has no size parameter (the feedline select is in the NCO mixer). The other ten units miss; see Known issues | `make pnr UNIT=... PNR_QUBITS=24` |
+| Layout at 3.0 ns of the units whose parameters differ at 24 qubits, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | on the present RTL, every net routed and no violation: wait unit 14,452 cells at 17.4 %, setup 526.2 ps at WC, hold 10.4 ps at BC and 47.0 ps at WC; link receiver 16,173 cells, 1,449.8, 9.6 and 54.3 ps; link transmitter 18,838 cells, 591.0, 11.8 and 41.6 ps; global registers 3,728 cells, 841.8, 11.7 and 27.1 ps; router registers 9,166 cells, 1,074.7, 12.0 and 31.3 ps; host 15,335 cells at 6.1 %, 634.1, 10.9 and 79.0 ps. The link registers passed in an earlier run (2,097 cells, 1,637.2, 10.7 and 24.8 ps), and the NCO channel has no size parameter, so its 16-qubit row holds. The parity unit, the barrier, the reduced router and the error collector miss; see Known issues | `make pnr UNIT=... PNR_QUBITS=24` |
 
 ## The lookup-table decoder
 
@@ -307,9 +307,9 @@ placement density for the integrator.
 | `krk_barrier` | 25,194 | 1,116.2 | 8.4 | 52.6 | pass, every net routed, no violation, third attempt at 30 % utilization | `make pnr UNIT=krk_barrier` |
 | `krk_nco_channel` | 29,744 | 862.1 | 11.2 | 51.1 | pass, every net routed, no violation, first complete run | `make pnr UNIT=krk_nco_channel` |
 | `krk_integrator` | 36,229 and 1 macro (synthesis) | | | | not run again in this release; first attempt stopped by the machine's memory limit in detailed routing, second stopped after 1 h 36 min with 5,612 violations left by the first iteration of detailed routing; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core, so a placement density of 0.45 is now set | `make pnr UNIT=krk_integrator` |
-| `krk_sequencer` | 30,507 and 4 `fakeram7_2048x39` (layout, third attempt) | -31.8 | 10.5 | 126.0 | miss after three attempts: every net routed, no violation; the third, with the 50 ps hold margin, met hold but missed setup at WC on the path from the `index_i` port, behind 22 hold buffers, into the timeline's cursor. `index_i` is a constant of each instance in the chips. The second met setup with 54.0 ps and missed hold at BC by 17.1 ps | `make pnr UNIT=krk_sequencer` |
-| `krk_error_collector` | 27,836 at 70 sources (synthesis) | | | | miss after three attempts; first stopped in pin placement (4,483 pins at 40 %), second, at 30 %, stopped in clock tree synthesis when hold repair reached its limit of 17,804 `BUFx2` cells with -132.5 ps left at WC on `staged_q[217]`, behind an input port; third, with the platform's hold buffers allowed, closed hold at clock tree synthesis with 7,805 hold buffers and no setup violation, but the first iteration of detailed routing left 14,281 violations at 13 GB, and the run was stopped in the second | `make pnr UNIT=krk_error_collector` |
-| `krk_router` | 333,455 at full size (synthesis) | | | | not laid out at 2 sequencers and 1 parity unit, for the machine's time in this release | `make pnr UNIT=krk_router` |
+| `krk_sequencer` | 30,507 and 4 `fakeram7_2048x39` (layout, third attempt) | -31.8 | 10.5 | 126.0 | miss: the third run of the release met hold and missed setup at WC on the path from the constant `index_i` port, behind 22 hold buffers; two runs on the present RTL with that port false-pathed were killed for lack of memory in detailed routing, with 118.2 ps of setup slack at WC after global routing | `make pnr UNIT=krk_sequencer` |
+| `krk_error_collector` | 27,836 at 70 sources (synthesis) | | | | miss after three attempts; first stopped in pin placement (4,483 pins at 40 %), second, at 30 %, stopped in clock tree synthesis when hold repair reached its limit of 17,804 `BUFx2` cells with -132.5 ps left at WC on `staged_q[217]`, behind an input port; third, with the platform's hold buffers allowed, closed hold at clock tree synthesis with 7,805 hold buffers and no setup violation, but the first iteration of detailed routing left 14,281 violations at 13 GB, and the run was stopped in the second; a fourth, on a larger core at 24 % utilization and density 0.45, is set and was not run, because it needs about 15 GB | `make pnr UNIT=krk_error_collector` |
+| `krk_router` | 333,455 at full size, 40,864 at 2 sequencers and 1 parity unit (synthesis) | | | | not run: its 8,084 pins need a core of 13 % utilization (set in `syn/pnr.mk`) and its cells pass the size of one run, so it needs the machine alone | `make pnr UNIT=krk_router` |
 
 ## Limits of the specification
 
@@ -347,25 +347,24 @@ probe or by reading.
   head of its queue takes that cycle's one departure, so that an on-time
   event due in the same cycle becomes late. The reference model assumes it
   does, and no test reaches the case.
-- Layout passes on 22 of the 26 entries of `PNR_UNITS` on the release RTL. The
-  sequencer missed after three runs. Its second met setup with 54.0 ps and
-  missed hold at BC by 17.1 ps into its instruction memory macros, and its
-  third, with the 50 ps hold margin, met hold and missed setup at WC by 31.8
-  ps on the path from its `index_i` port into the timeline's cursor, behind 22
-  hold buffers. That port is a constant of each instance in the chips, so a
-  further run would time it as a static input. The wait unit passed at 25 %
-  utilization, the barrier at 30 % and the NCO channel on its first complete
-  run. The integrator and the reduced router were not run again in this
-  release. The error collector's third run, with the platform's hold buffers,
-  closed hold at clock tree synthesis, but the first iteration of detailed
-  routing left 14,281 violations at 13 GB, and the run was stopped in the
-  second iteration at the end of this release's work. The causes of the
-  integrator's routing violations (cells packed into two thirds of its core)
-  and of the error collector's hold stop (4,860 flops loaded from ports with
-  only `BUFx2` cells for hold repair) were found and their settings are in
-  `syn/pnr.mk`, as doc/synthesis.rst describes. Detailed routing needs 3 to 14
-  GB per unit on this machine of 24 GB, so only two units run beside each
-  other, and the integrator needs the machine alone.
+- Layout passes on 22 of the 26 entries of `PNR_UNITS`, laid out on the
+  release RTL, and four miss. The sequencer's best complete run, its third,
+  met hold and missed setup at WC by 31.8 ps on the path from its constant
+  `index_i` port, behind 22 hold buffers. That port now has a false path in
+  the sequencer's own constraints (`syn/constraint_sequencer.sdc`, with its
+  reason), and both runs with it on the present RTL were killed by the kernel
+  for lack of memory in detailed routing, at 12.5 and 14.7 GB beside another
+  layout, after hold closed at clock tree synthesis and with 118.2 ps of
+  setup slack at WC after global routing. The integrator needs the machine
+  alone and was not run again (placement density 0.45 set). The error
+  collector's third run left 14,281 router violations after the first
+  iteration of detailed routing at 13 GB, and its next run on a larger core
+  (24 % utilization, density 0.45, set in `syn/pnr.mk`) needs about 15 GB and
+  was not started. The router at its reduced size was never run, because its
+  8,084 pins need a core of 13 % utilization and its 40,864 cells pass the
+  size of one run, so it needs the machine alone or a smaller reduced size.
+  Detailed routing takes 3 to 15 GB per unit on this machine of 24 GB, which
+  limits the runs more than the two slots do.
 - At 16 qubits the gate-level top-level test has run only with unit netlists
   inside the RTL chips (router, discriminators, link receiver and timebase).
   The whole drive-only chip netlist (about a million cells) ran out of memory
@@ -441,25 +440,17 @@ probe or by reading.
   a test as undecided when a `QUEUE_FLUSH` meets events in a push buffer.
 - The clock gates that doc/synthesis.rst (Area) measured for the error
   collector, the readout registers and the record path are not in the RTL.
-- Layout at 24 qubits (`make pnr UNIT=... PNR_QUBITS=24`) passed on two
-  of the twelve units whose parameters differ, the link registers and the NCO
-  channel, and misses on the other ten, which have been laid out only at
-  sixteen. The wait unit's first attempt, at 15 % utilization, left 27,955
-  router violations after the first iteration of detailed routing and was
-  stopped; a second attempt with a placement density of 0.30 is set in
-  `syn/pnr.mk` and was not run. The parity unit, the router registers and the
-  link transmitter stopped in pin placement at their 16-qubit utilization
-  (5,329, 2,903 and 2,937 pins for 4,728, 2,692 and 2,924 places); their second
-  attempts, at the lower utilizations now in `syn/pnr.mk`, were running when
-  the machine was shut down and left no result; the parity unit's and the
-  transmitter's were started again, passed pin placement, reached detailed
-  routing and were stopped unfinished. The barrier, the router at its
-  reduced size, the error collector, the global registers, the host and the
-  link receiver were not laid out at 24 qubits. The record path is laid out at
-  four channels at either size, the same RTL, and the readout registers' reduced
-  size is the 16-channel block. Both passing runs, and the first attempts, were
-  on the RTL before the link transmitter's counting function, which changes
-  neither passing unit; their logs were lost with the machine.
+- Layout at 24 qubits (`make pnr UNIT=... PNR_QUBITS=24`) passed on eight of
+  the twelve units whose parameters differ, six of them on the present RTL
+  (see The 24-qubit chip). The parity unit and the barrier were still running
+  when this tree was written, and the parity unit's global routing left
+  -11.8 ps of setup slack at WC on the path from `member_i` to `result_o`,
+  which spends both port budgets across its large core (its next attempt adds
+  a setup margin). The router at its reduced size (11,804 pins, 59,515 cells)
+  and the error collector of 104 sources (6,557 pins) were not run. The link
+  registers' pass is of an earlier run whose log was lost with the machine.
+  The record path is laid out at four channels at either size, the same RTL,
+  and the readout registers' reduced size is the 16-channel block.
 - In the two-chip soak the full chip's converter faults start about a
   thousand cycles before the soak's own ring is enabled, so error records
   raised in between are not written and are excused (3 at 24 qubits in `make
