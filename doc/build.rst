@@ -1140,7 +1140,7 @@ The following were not run at four qubits:
 - ``make gls`` and ``make gls-x-units`` with ``GLS_QUBITS=4`` and unit
   netlists, which the whole chip netlists make unnecessary at this size.
 
-The three runs at 16 qubits in the table below were made on the present RTL,
+The four runs at 16 qubits in the table below were made on the present RTL,
 with the size select and format version 2, one after the other on the 8-core
 machine with 24 GB beside two layout runs. ``make gls`` synthesized its unit
 netlists itself (router 65 s, discriminator 51 s, timebase 23 s and link
@@ -1186,6 +1186,10 @@ in seconds. Memory is the peak resident size of the largest process.
        and for the 200 cycles after reset. ``s_axil_rdata_o`` and
        ``m_axi_wdata_o`` stay unknown, since no read or write was made
      - Icarus compile 89 s and 10.0 GB, run 157 s and 4.0 GB
+   * - ``make gls-x GLS_CHIP=drive GLS_X_ARGS=+reset_cycles=0``
+     - the same netlist, never reset
+     - fails as it must, with 1,802 unknown control values in the 200 cycles
+     - run 127 s and 4.0 GB, on the compile above
 
 The runs below were made on the release RTL, before the size select, or on
 the RTL before the release's last three changes (the timeline's own retire,
@@ -1359,9 +1363,6 @@ The following were not run at 16 qubits on this release:
   chip has instead.
 - The readout as one netlist (``krk_readout``), which holds about two million
   cells by the difference of the two chips, for the same reason.
-- ``make gls-x GLS_CHIP=drive GLS_X_ARGS=+reset_cycles=0`` on this release's
-  netlist, because its Icarus compile needs 10 GB and the layout runs left
-  less than that free.
 - ``make gls-x-units`` on the present RTL, whose rows above are of the
   release RTL.
 
