@@ -1271,10 +1271,6 @@ These runs of earlier RTL were not repeated:
      - verilation fails: Verilator runs out of memory at the 10 GB cap
        (``GLS_MEMORY_KB=10000000``) before it writes any C++
      - 61 s and 9.9 GB until the failure
-   * - ``make gls-x GLS_CHIP=drive GLS_X_ARGS=+reset_cycles=0``
-     - the drive-only chip (965,335 cells), never reset
-     - fails as it must, with every control output unknown
-     - run 208 s and 3.9 GB
 
 The discriminator unit testbench (``tb_krk_discriminator``, seed 33) was also
 run by hand on earlier RTL with the discriminator netlist in place
