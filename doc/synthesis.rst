@@ -30,7 +30,7 @@ module of the full-chip file list as ``UNIT`` and flattens it. Add
 do. Each run works in ``build/synth/MODULE/``, which is the flow's
 ``WORK_HOME``, prints its progress, the time each step took and then the
 summary of the timing report. ``synth-timing`` repeats only the timing step,
-which took 5 to 8 minutes per chip, where the synthesis of a chip took 22 to
+which took 2 to 8 minutes per chip, where the synthesis of a chip took 7 to
 43 minutes. A target fails when synthesis or timing fails and when the worst
 setup slack is negative.
 
@@ -704,13 +704,12 @@ The 24-qubit chips
 
 ``make synth-full_q24`` and ``make synth-drive_q24`` synthesize the chips of
 ``rtl/krk_full_q24.f`` and ``rtl/krk_drive_q24.f`` in ``build/synth-q24/``
-with the settings of the 16-qubit chips, and time them the same way. The full
-chip row is of the present RTL, after the link transmitter's counting function
-and shared CRC start value, from a run beside two layout runs in detailed
-routing. The drive-only chip row is of the RTL before those two changes, from
-a run beside a CI run on two cores, test runs and unit syntheses, as was the
-full chip's earlier run (4,665,655 cells, 959,372.1 um², 426.3 ps, 2,307 s
-and 423 s).
+with the settings of the 16-qubit chips, and time them the same way. Both rows
+are of the present RTL, after the link transmitter's counting function and
+shared CRC start value, from runs beside two layout runs. On the RTL before
+those two changes the full chip had 4,665,655 cells, 959,372.1 um² and
+426.3 ps (2,307 s and 423 s beside a CI run on two cores), and the drive-only
+chip gave the figures of its row in 1,339 s and 330 s.
 
 .. list-table::
    :header-rows: 1
@@ -726,11 +725,11 @@ and 423 s).
        ``fakeregfile_128x64``)
      - 392.1 ps, no endpoint failing
      - 1,133 s and 258 s
-   * - drive-only chip, 24 qubits, ``make synth-drive_q24`` (earlier RTL)
+   * - drive-only chip, 24 qubits, ``make synth-drive_q24``
      - 1,556,634
      - 525,204.2 (96 ``fakeram7_2048x39``, 3 ``fakeregfile_128x64``)
      - 171.5 ps, no endpoint failing
-     - 1,339 s and 330 s
+     - 698 s and 165 s
 
 Both rows are of the RTL in which the router takes four identical timestamp
 copies, each for one share of its kept results. The first runs, with a single
@@ -745,7 +744,9 @@ control's operand index through the ALU and the timeline into the fetch
 buffer. On the present RTL the worst path of the full chip runs from the
 router's fourth timestamp copy (``u_control.g_router_time[3]``), which serves
 the wait units, into every wait unit's hidden bit (``hidden_i``) of bus slot
-48, the first parity slot, with 392.1 ps. Yosys took 1.6 GB at its peak. The
+48, the first parity slot, with 392.1 ps. The same path is the worst of the
+drive-only chip, with 171.5 ps. Yosys took 1.6 GB at its peak for the full
+chip and 1.2 GB for the drive-only chip. The
 units alone meet timing at 24 qubits (``make synth-unit UNIT=...
 SYNTH_QUBITS=24``; the error collector and the wait unit were run before that
 option existed, with ``KRK_QUBITS=24`` added to the flow's defines on the
