@@ -99,9 +99,10 @@ keeps ten staged records per channel. A pool shared between channels would
 need nine places per channel to keep the rule that a window result always
 finds room, so it was not built.
 
-The soaks, the chip syntheses and the two layouts at 24 qubits below ran on the
-RTL before the link transmitter counted its set bits with one function and
-took its CRC start value, the same constant, from the package. A Yosys
+The soaks and the link registers' layout at 24 qubits below ran on the RTL
+before the link transmitter counted its set bits with one function and took
+its CRC start value, the same constant, from the package, and the chip
+syntheses and the other layouts on the present RTL. A Yosys
 equivalence check of the transmitter found the counting change equal to the
 RTL before it at 4, 16 and 24 qubits, and the link benches pass on it.
 
@@ -115,7 +116,7 @@ RTL before it at 4, 16 and 24 qubits, and the link benches pass on it.
 | Robustness at 24 qubits, single chip, the faults of `make soak` | zero hangs, zero unflagged results | over 810,556 cycles, 46,903 triggers and 45,182 results, with 197 early or late syncs and 387 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the 1,155 error records equal the model's count | `make soak SOAK_QUBITS=24` |
 | Robustness at 24 qubits, full chip to drive-only chip, the faults of `make soak-two` | zero hangs, zero unflagged results | over 1,019,275 cycles and 38,171 packets (35 lost, 33 corrupted), 54,888 local and 54,796 remote results on the rings, and 109,976 branch decisions: zero hangs and zero unflagged results, only the six broken sequencers halted | `make soak-two SOAK_QUBITS=24` |
 | Full chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | on the present RTL: 4,668,982 cells, 959,614.2 um² with macros, worst setup slack 392.1 ps, no failing endpoint | `make synth-full_q24` |
-| Drive-only chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | 1,556,634 cells, 525,204.2 um² with macros, worst setup slack 171.5 ps, no failing endpoint | `make synth-drive_q24` |
+| Drive-only chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | on the present RTL: 1,556,634 cells, 525,204.2 um² with macros, worst setup slack 171.5 ps, no failing endpoint | `make synth-drive_q24` |
 | Units at 24 qubits, slow corner before placement | no negative slack at 3.0 ns | link transmitter 13,366 cells and 925.3 ps, barrier 36,895 cells and 1,261.7 ps, error collector of 104 sources 38,734 cells and 1,083.3 ps, wait unit of 52 bus slots 11,889 cells and 1,200.1 ps | `make synth-unit UNIT=... SYNTH_QUBITS=24` |
 | Layout at 3.0 ns of the units whose parameters differ at 24 qubits, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | on the present RTL, every net routed and no violation: wait unit 14,452 cells at 17.4 %, setup 526.2 ps at WC, hold 10.4 ps at BC and 47.0 ps at WC; link receiver 16,173 cells, 1,449.8, 9.6 and 54.3 ps; link transmitter 18,838 cells, 591.0, 11.8 and 41.6 ps; global registers 3,728 cells, 841.8, 11.7 and 27.1 ps; router registers 9,166 cells, 1,074.7, 12.0 and 31.3 ps; host 15,335 cells at 6.1 %, 634.1, 10.9 and 79.0 ps. The link registers passed in an earlier run (2,097 cells, 1,637.2, 10.7 and 24.8 ps), and the NCO channel has no size parameter, so its 16-qubit row holds. The parity unit, the barrier, the reduced router and the error collector miss; see Known issues | `make pnr UNIT=... PNR_QUBITS=24` |
 
