@@ -1947,6 +1947,15 @@ and the places are those that pin placement reported.
      - 0, 0
      - pass
 
+The parity unit passed on its attempt at 6 % utilization in 44 min 27 s
+(16,284 cells, 1,673.9 um², 7.9 % utilization, setup 87.3 ps at WC, hold
+14.0 ps at BC and 66.9 ps at WC, no violation and no unrouted net), although
+global routing had left 11.8 ps of negative setup slack at WC on the path from
+``member_i`` to ``result_o``, which spends both port budgets across a core of
+21,218 um². Earlier attempts stopped in pin placement at the 16-qubit
+utilization (5,329 pins for 4,728 places) and at 7 % were lost with the
+machine or stopped unfinished.
+
 The global registers passed on their first attempt in 12 min 35 s, at a
 peak of 2.2 GB, and the link receiver on its first in 32 min 54 s, at a peak
 of 9.8 GB, after 2,270 violations in the first iteration of detailed routing.
@@ -1973,20 +1982,11 @@ These units have no passing layout at 24 qubits yet:
 
    * - Unit
      - State
-   * - ``krk_parity_unit``
-     - an earlier attempt at the 16-qubit utilization stopped in pin
-       placement (PPL-0024) with 5,329 pins for 4,728 places, and an
-       attempt at 7 % was lost with the machine or stopped unfinished in
-       detailed routing; the attempt at 6 % was in detailed routing at the
-       end of this release's work, with 3,778 violations after the first
-       iteration at 11.2 GB, and after global routing it missed setup at WC by
-       11.8 ps on the path from ``member_i`` through the logic to
-       ``result_o``, which carries both port budgets across a core of
-       21,218 um²
    * - ``krk_barrier``
      - the first attempt, at 20 %, closed hold at clock tree synthesis with
-       14,262 hold buffers and no setup violation, and was held at the start
-       of detailed routing for memory at the end of this release's work
+       14,262 hold buffers and no setup violation, was held at the start of
+       detailed routing for memory and was still in detailed routing when
+       this table was written
    * - ``krk_router`` (2 sequencers, 1 parity unit)
      - not run; it has 59,515 cells and 11,804 pins in synthesis, which fill
        the places of a core at 11 %, so ``syn/pnr.mk`` sets 8 %, and it is past

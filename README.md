@@ -118,7 +118,7 @@ RTL before it at 4, 16 and 24 qubits, and the link benches pass on it.
 | Full chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | on the present RTL: 4,668,982 cells, 959,614.2 um² with macros, worst setup slack 392.1 ps, no failing endpoint | `make synth-full_q24` |
 | Drive-only chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | on the present RTL: 1,556,634 cells, 525,204.2 um² with macros, worst setup slack 171.5 ps, no failing endpoint | `make synth-drive_q24` |
 | Units at 24 qubits, slow corner before placement | no negative slack at 3.0 ns | link transmitter 13,366 cells and 925.3 ps, barrier 36,895 cells and 1,261.7 ps, error collector of 104 sources 38,734 cells and 1,083.3 ps, wait unit of 52 bus slots 11,889 cells and 1,200.1 ps | `make synth-unit UNIT=... SYNTH_QUBITS=24` |
-| Layout at 3.0 ns of the units whose parameters differ at 24 qubits, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | on the present RTL, every net routed and no violation: wait unit 14,452 cells at 17.4 %, setup 526.2 ps at WC, hold 10.4 ps at BC and 47.0 ps at WC; link receiver 16,173 cells, 1,449.8, 9.6 and 54.3 ps; link transmitter 18,838 cells, 591.0, 11.8 and 41.6 ps; global registers 3,728 cells, 841.8, 11.7 and 27.1 ps; router registers 9,166 cells, 1,074.7, 12.0 and 31.3 ps; host 15,335 cells at 6.1 %, 634.1, 10.9 and 79.0 ps. The link registers passed in an earlier run (2,097 cells, 1,637.2, 10.7 and 24.8 ps), and the NCO channel has no size parameter, so its 16-qubit row holds. The parity unit, the barrier, the reduced router and the error collector miss; see Known issues | `make pnr UNIT=... PNR_QUBITS=24` |
+| Layout at 3.0 ns of the units whose parameters differ at 24 qubits, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | on the present RTL, every net routed and no violation: wait unit 14,452 cells at 17.4 %, setup 526.2 ps at WC, hold 10.4 ps at BC and 47.0 ps at WC; link receiver 16,173 cells, 1,449.8, 9.6 and 54.3 ps; link transmitter 18,838 cells, 591.0, 11.8 and 41.6 ps; global registers 3,728 cells, 841.8, 11.7 and 27.1 ps; router registers 9,166 cells, 1,074.7, 12.0 and 31.3 ps; host 15,335 cells at 6.1 %, 634.1, 10.9 and 79.0 ps; parity unit 16,284 cells at 7.9 %, 87.3, 14.0 and 66.9 ps. The link registers passed in an earlier run (2,097 cells, 1,637.2, 10.7 and 24.8 ps), and the NCO channel has no size parameter, so its 16-qubit row holds. The barrier, the reduced router and the error collector miss; see Known issues | `make pnr UNIT=... PNR_QUBITS=24` |
 
 ## The lookup-table decoder
 
@@ -441,13 +441,10 @@ probe or by reading.
   a test as undecided when a `QUEUE_FLUSH` meets events in a push buffer.
 - The clock gates that doc/synthesis.rst (Area) measured for the error
   collector, the readout registers and the record path are not in the RTL.
-- Layout at 24 qubits (`make pnr UNIT=... PNR_QUBITS=24`) passed on eight of
-  the twelve units whose parameters differ, six of them on the present RTL
-  (see The 24-qubit chip). The parity unit and the barrier were still running
-  when this tree was written, and the parity unit's global routing left
-  -11.8 ps of setup slack at WC on the path from `member_i` to `result_o`,
-  which spends both port budgets across its large core (its next attempt adds
-  a setup margin). The router at its reduced size (11,804 pins, 59,515 cells)
+- Layout at 24 qubits (`make pnr UNIT=... PNR_QUBITS=24`) passed on nine of
+  the twelve units whose parameters differ, seven of them on the present RTL
+  (see The 24-qubit chip). The barrier was still in detailed routing when
+  this tree was written. The router at its reduced size (11,804 pins, 59,515 cells)
   and the error collector of 104 sources (6,557 pins) were not run. The link
   registers' pass is of an earlier run whose log was lost with the machine.
   The record path is laid out at four channels at either size, the same RTL,
