@@ -99,10 +99,10 @@ keeps ten staged records per channel. A pool shared between channels would
 need nine places per channel to keep the rule that a window result always
 finds room, so it was not built.
 
-The soaks and the link registers' layout at 24 qubits below ran on the RTL
-before the link transmitter counted its set bits with one function and took
-its CRC start value, the same constant, from the package, and the chip
-syntheses and the other layouts on the present RTL. A Yosys
+The soaks, the chip syntheses and the layouts at 24 qubits below ran on the
+present RTL, except the link registers' layout, which ran on the RTL before
+the link transmitter counted its set bits with one function. Both soaks gave
+the same figures as on that earlier RTL. A Yosys
 equivalence check of the transmitter found the counting change equal to the
 RTL before it at 4, 16 and 24 qubits, and the link benches pass on it.
 
@@ -242,8 +242,8 @@ RTL before the size select. The layout figures are in Layout.
 | Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | on the present RTL: largest error 0.891 LSB, rms 0.299 LSB, mean +0.000 LSB in I and -0.001 LSB in Q, the same figures and cycle counts as on the release RTL. All 200,000 results were taken from the host ring while the AXI4-Lite master stalled at random, in three testbench processes side by side (37 min 52 s beside two layout runs, a chip synthesis and two soaks) | `make accuracy ACCURACY_PARTS=3` |
 | State agreement, 200,000 shots | at least 99.99 % | on the present RTL: 100.0000 % (200,000 of 200,000), no miss, and the erasure flag differs on 2 shots, each inside the tolerance of the float band edge. Same run as above | `make accuracy ACCURACY_PARTS=3` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
-| Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the 827 error records collected equal the model's count. Run on the RTL with the DMA engine's turn for buffered records behind an overflow record, and with the same figures on the RTL before it | `make soak` |
-| Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 994,395 cycles and 27,730 packets (27 lost, 25 corrupted), with 166 early or late syncs and 438 glitches, 32,941 local and 32,883 remote results and 1,552 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted. Run on the RTL with the DMA engine's turn for buffered records behind an overflow record, and with the same figures on the RTL before it | `make soak-two` |
+| Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the 827 error records collected equal the model's count. Run on the present RTL, with the same figures as on the release RTL | `make soak` |
+| Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 994,395 cycles and 27,730 packets (27 lost, 25 corrupted), with 166 early or late syncs and 438 glitches, 32,941 local and 32,883 remote results and 1,552 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted. Run on the present RTL, with the same figures as on the release RTL | `make soak-two` |
 | Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the present RTL: 3,070,156 cells, 637,327.2 um² with macros, worst setup slack 404.5 ps between flops (a sequencer's operand index through its ALU and timeline into its fetch buffer), no failing endpoint | `make synth` |
 | Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the present RTL: 994,561 cells, 345,946.7 um² with macros, worst setup slack 587.9 ps between flops, no failing endpoint | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
