@@ -261,7 +261,7 @@ RTL before the size select. The layout figures are in Layout.
 | Record path proof | | every staged result written once and in order per source, or counted as dropped, proved by k-induction at depth 4 (2 channels, ten staged records per channel, 8-record buffer); 31 s | `make formal-record-path` |
 | DMA engine proof | | every record written to the ring once and in order or counted, every overflow record carrying the counts of its start, a lone overflow record waiting for enable, and the engine idle in the cycle after its last response, proved by k-induction at depth 4 (4-record buffer, bursts of up to 2, 2 outstanding, rings of 2 to 16 records); a buffered record written, dropped or cleared within 18 cycles, proved by k-induction at depth 20 (2-record buffer, slave wait of at most 1 cycle, no record path drops); 309 s for its tasks one after another on six cores; with record path drops, within 24 cycles, proved by k-induction at depth 26 (same sizes), 276 s in the `make formal` of the eight-job CI run | `make formal-dma-engine`, `make formal-dma-engine-drops` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 66 rows, 33 of them in control logic. 65 are killed by their catching tests, and M027 survives its test and is proved equivalent by eqy. None is waived | `make mutants`, `make mutant-equiv ID=M027` |
-| Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | lines 100.0 % (2,157 of 2,157) and branches 98.9 % (1,414 of 1,429); lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 126 cover points hit | `make coverage`, see [doc/verification.rst](doc/verification.rst) |
+| Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | lines 100.0 % (2,344 of 2,344) and branches 98.7 % (1,511 of 1,530), decoder included; lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 175 cover points hit | `make coverage` in the two-core CI run below, see [doc/verification.rst](doc/verification.rst) |
 | CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | eight jobs on the eight-core machine beside two layout runs: 28 min 2 s, `6 passed, 0 failed` (test 115 passed, mutants 65 killed and M027 proved equivalent); lint 40 s, test 8 min 36 s, coverage 3 s, elab 33 s, formal 4 min 37 s, mutants 13 min 30 s. Two cores took 69 min 9 s on the tree before this release's last tests, proofs and size select, and were not measured on this tree; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
 
 ## Layout
@@ -429,8 +429,8 @@ probe or by reading.
   cycle before a fire. The model fails a test, as undecided, when a `QUEUE_CANCEL` reaches
   the queues within eight cycles of a program `CANCEL` of the same sequencer
   or meets a push or fire that the model knows only to a range of cycles.
-- The model keeps a range of issue cycles for the push after a full queue and
-  for a barrier release, and the link port check keeps a slack of 4 cycles
+- The model keeps a range of issue cycles for a barrier release, and for the
+  push after a full queue only where an earlier issue was known to a range, and the link port check keeps a slack of 4 cycles
   around resets. The first instruction after a start is expected in exactly
   one cycle, and a late trigger or acquire in exactly one cycle when its
   issue is known.
