@@ -1066,6 +1066,13 @@ cells in Verilator) and built the hierarchical blocks of Hierarchical
 verilation, and the models were compiled with ``TOP_TB_OPT_FAST=-O1`` on the
 command line, which compiles faster than the default ``-Os``. Memory is the
 peak resident size of the largest process.
+The full chip rows are of the format-2 RTL before the 24-qubit changes (the
+barrier's padded cursor tree, the link transmitter's 16 results per packet
+and its counting function, the NCO bank's three-feedline select, the router's
+four timestamp copies and the shared CRC start value), and were not run again.
+The drive-only chip rows are of the present RTL, on which they were run again
+on a quieter machine. On the earlier RTL the drive-only chip netlist had
+250,955 cells, and the same runs passed with the same cycle and packet counts.
 
 .. list-table::
    :header-rows: 1
@@ -1073,9 +1080,9 @@ peak resident size of the largest process.
    * - Netlist at four qubits
      - Cells
      - Synthesis
-   * - drive-only chip (``krk_qrs_drive_top``)
-     - 250,955
-     - 511 s
+   * - drive-only chip (``krk_qrs_drive_top``), present RTL
+     - 250,919
+     - 194 s
    * - full chip (``krk_qrs_top``)
      - 788,011
      - 856 s
@@ -1096,8 +1103,8 @@ peak resident size of the largest process.
        cycles. The drive-only chip received 11 packets and matched its 3
        triggers, the lost round took the timeout default with the
        ``link_gap`` flag, and the full chip sent and checked 12 packets
-     - first process 21 s and 1.5 GB, blocks and chip 286 s and 1.2 GB, C++
-       compile 172 s with two jobs, test 6 s, 595 s in all
+     - first process 15 s and 1.5 GB, blocks and chip 213 s and 1.2 GB, C++
+       compile 150 s with two jobs, test 4 s, 383 s in all
    * - ``make gls-x GLS_QUBITS=4``
      - passes: every control output is known from the first reset cycle and
        for the 200 cycles after reset. ``s_axil_rdata_o`` and
@@ -1105,7 +1112,7 @@ peak resident size of the largest process.
      - Icarus compile 106 s and 7.7 GB, run 156 s and 3.1 GB
    * - ``make gls-x GLS_QUBITS=4 GLS_CHIP=drive``
      - passes, with the same notes as the full chip
-     - Icarus compile 29 s and 2.6 GB, run 58 s and 1.0 GB
+     - Icarus compile 18 s and 2.6 GB, run 37 s and 1.0 GB
 
 On the RTL before format version 2, with the flop model before its clock-edge
 reset, the drive-only chip passed as above on most seeds of the initial state
