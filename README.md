@@ -374,16 +374,13 @@ probe or by reading.
   drive-only chip netlist of the present RTL passes the X check from X in
   Icarus (`make gls-x GLS_CHIP=drive`, 10.0 GB). The units that only the
   full chip has pass the X check one by one (`make gls-x-units`), on the
-  release RTL. At the
-  reduced size of four qubits the whole chip netlists of the present RTL are
-  run as doc/build.rst (Gate-level simulation) gives: the drive-only chip
-  netlist (250,955 cells) passes `link_loss` in Verilator, 9,255 cycles with
-  11 packets received and the lost round flagged
-  (`make gls GLS_SCOPE=chip GLS_QUBITS=4 GLS_CHIP=drive`), the full chip
-  netlist (788,011 cells) passes `active_reset`, 5,208 cycles with 6 triggers
-  matched (`make gls GLS_SCOPE=chip GLS_QUBITS=4`), and both pass the X check
-  in Icarus (`make gls-x GLS_QUBITS=4`, `make gls-x GLS_QUBITS=4
-  GLS_CHIP=drive`).
+  release RTL. At the reduced size of four qubits the drive-only chip netlist
+  of the present RTL (250,919 cells) passes `link_loss` in Verilator and the X
+  check in Icarus, and the full chip netlist (788,011 cells) passed
+  `active_reset` and the X check on an earlier format-2 RTL, before the
+  barrier's padded tree, the transmitter's 16-channel packets, the NCO select
+  and the router's timestamp copies, and was not run again
+  (doc/build.rst, Gate-level simulation).
 - Verilator 5.052 simulates the sequential primitives of the ASAP7 cell models
   out of order (a value can pass two flops at one edge), so the Verilator
   gate-level runs use the flop and latch models of `dv/gls`, which follow the
