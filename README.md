@@ -344,6 +344,15 @@ probe or by reading.
   design review row DRD-4, resets and timeouts) are not built. The register
   header, the assembler, the record decoder and the reference model of the
   chips have no decoder yet, and the decoder has not been laid out.
+- Two of the decoder's mutant rows (M087 and M095) fall on lines of the
+  decoder's simulation-only checker, because the draw does not leave out the
+  code under `ifndef SYNTHESIS`, so they test the checker rather than the
+  design. They stay in the table as drawn.
+- In the drive-only chip synthesis of the present RTL the worst path runs
+  from the timebase's sync width register into the next timestamp input of
+  all sixteen trigger queues, a net that one `BUFx2` drives with about 500 ps
+  of slew before placement. It meets timing with 587.9 ps, but it has not
+  been laid out as part of a chip.
 - The specification does not say whether a late event that is dropped at the
   head of its queue takes that cycle's one departure, so that an on-time
   event due in the same cycle becomes late. The reference model assumes it
