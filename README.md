@@ -260,9 +260,9 @@ RTL before the size select. The layout figures are in Layout.
 | Integrator order store proof | | one result per acquire taken, in acquire order, refused and retired ones included, proved by k-induction at depth 2 (one channel, 8-entry store); 27 s | `make formal-integrator` |
 | Record path proof | | every staged result written once and in order per source, or counted as dropped, proved by k-induction at depth 4 (2 channels, ten staged records per channel, 8-record buffer); 31 s | `make formal-record-path` |
 | DMA engine proof | | every record written to the ring once and in order or counted, every overflow record carrying the counts of its start, a lone overflow record waiting for enable, and the engine idle in the cycle after its last response, proved by k-induction at depth 4 (4-record buffer, bursts of up to 2, 2 outstanding, rings of 2 to 16 records); a buffered record written, dropped or cleared within 18 cycles, proved by k-induction at depth 20 (2-record buffer, slave wait of at most 1 cycle, no record path drops); 309 s for its tasks one after another on six cores; with record path drops, within 24 cycles, proved by k-induction at depth 26 (same sizes), 276 s in the `make formal` of the eight-job CI run | `make formal-dma-engine`, `make formal-dma-engine-drops` |
-| Mutants | 30 faults, survivors killed or proved equivalent | 66 rows, 33 of them in control logic. 65 are killed by their catching tests, and M027 survives its test and is proved equivalent by eqy. None is waived | `make mutants`, `make mutant-equiv ID=M027` |
+| Mutants | 30 faults, survivors killed or proved equivalent | 95 rows, 47 of them in control logic, ten of them drawn on the decoder's lines. 91 are killed by their catching tests, and M027, M069, M070 and M094 survive their tests and are proved equivalent by eqy. None is waived | `make mutants` in the two-core CI run below, `make mutant-equiv ID=M094` |
 | Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | lines 100.0 % (2,344 of 2,344) and branches 98.7 % (1,511 of 1,530), decoder included; lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 175 cover points hit | `make coverage` in the two-core CI run below, see [doc/verification.rst](doc/verification.rst) |
-| CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | eight jobs on the eight-core machine beside two layout runs: 28 min 2 s, `6 passed, 0 failed` (test 115 passed, mutants 65 killed and M027 proved equivalent); lint 40 s, test 8 min 36 s, coverage 3 s, elab 33 s, formal 4 min 37 s, mutants 13 min 30 s. Two cores took 69 min 9 s on the tree before this release's last tests, proofs and size select, and were not measured on this tree; see [doc/build.rst](doc/build.rst) | `bash .ci/run` |
+| CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | two jobs pinned to two cores (`CI_JOBS=2 taskset -c 0,1`) on the eight-core machine beside one or two layout runs and gate-level runs: 68 min 32 s, `6 passed, 0 failed` (test 188 passed, mutants 91 killed and 4 proved equivalent); lint 104 s, test 31 min 27 s, coverage 3 s, elab 87 s, formal 8 min 41 s, mutants 25 min 5 s. Eight cores were not measured on this tree; the CPU seconds per check at four jobs are in [doc/build.rst](doc/build.rst) (CI) | `HOME= CI=true CI_JOBS=2 taskset -c 0,1 bash .ci/run` |
 
 ## Layout
 
@@ -461,17 +461,8 @@ probe or by reading.
   soak-two SOAK_QUBITS=24`). With any record excused, the ring check skips its
   `DROP_COUNT` and overflow checks on that ring. Drawing the faults after the
   ring set-up changes the soak's random stream and was not done.
-- CI on two cores is not measured on this tree. A run of `.ci/run` pinned
-  to two cores on a fresh clone of this tree, before its last model and
-  cover-point changes, passed lint in 169 s and was lost, unfinished, when the
-  machine was shut down. Before that, `.ci/run` on a fresh clone,
-  pinned to two cores, of the tree before the last test refactors and the
-  router's timestamp copies passed lint in 164 s and had finished 67 of 169
-  tests after 53 minutes, when it was stopped to run CI on every core for the
-  final tree. At that rate the two-core run would take well over the
-  90-minute aim, so the slow targets need to become cheaper (the 24-qubit
-  chip models and `make mutants` are the largest parts). It took 69 min 9 s
-  on the tree before the size select. Since then the unit benches build
-  each as one file through ccache, the 4- and 24-qubit executables link only
-  their own tests, and a mutant builds only its catching test's bench; the
-  two-core time of these changes was not measured.
+- CI on eight cores was not measured on this tree. Its last eight-core run,
+  on the release tree, took 28 min 2 s, and the four-job CPU figures in
+  doc/build.rst (CI) suggest about twenty minutes. The two-core run above
+  shared its cores with other work, so a quiet two-core machine should be
+  faster.
