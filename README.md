@@ -461,8 +461,5 @@ probe or by reading.
   soak-two SOAK_QUBITS=24`). With any record excused, the ring check skips its
   `DROP_COUNT` and overflow checks on that ring. Drawing the faults after the
   ring set-up changes the soak's random stream and was not done.
-- CI on eight cores was not measured on this tree. Its last eight-core run,
-  on the release tree, took 28 min 2 s, and the four-job CPU figures in
-  doc/build.rst (CI) suggest about twenty minutes. The two-core run above
-  shared its cores with other work, so a quiet two-core machine should be
-  faster.
+- The two-core CI run shared its two cores with layout and gate-level runs,
+  so its time is that of a busy machine, not of a quiet one.
