@@ -1456,9 +1456,22 @@ once, in the second run.
 
 Every test passed in both runs, ``coverage`` printed the same report, and
 every mutant row had the same verdict (82 ``KILLED``, 3 ``EQUIVALENT``).
-Two cores were not measured on this tree. From the table, the CPU seconds of
-the whole run are about 8500 before and 7090 now, so no two-core run can take
-less than 71 and 59 minutes.
+From the table, the CPU seconds of the whole run are about 8500 before and
+7090 now, so no two-core run can take less than 71 and 59 minutes.
+
+The merged tree, with the decoder's tests, proof and mutant rows added to the
+figures above, was then run as CI runs it, on a fresh clone with an empty
+HOME and two jobs pinned to two cores:
+
+.. code-block:: text
+
+   HOME= CI=true CI_JOBS=2 taskset -c 0,1 bash .ci/run
+
+It passed all six checks in 68 min 32 s: ``lint`` 104 s, ``test`` 1,887 s
+(188 tests), ``coverage`` 3 s, ``elab`` 87 s, ``formal`` 521 s and
+``mutants`` 1,506 s (95 rows). The two cores were shared with layout and
+gate-level runs on the other cores' memory and caches, and at times with
+their processes, so a quiet two-core machine can be faster.
 
 The CPU seconds of ``make test`` split into builds and runs as follows. A
 build figure is the sum of the compiler's and Verilator's own CPU seconds,
