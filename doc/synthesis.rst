@@ -1985,8 +1985,9 @@ These units have no passing layout at 24 qubits yet:
    * - ``krk_barrier``
      - the first attempt, at 20 %, closed hold at clock tree synthesis with
        14,262 hold buffers and no setup violation, was held at the start of
-       detailed routing for memory and was still in detailed routing when
-       this table was written
+       detailed routing for memory, and was stopped unfinished in the first
+       iteration of detailed routing, with 8,005 violations at 70 % of it and
+       14.3 GB, to leave the machine to a CI run at the end of the work
    * - ``krk_router`` (2 sequencers, 1 parity unit)
      - not run; it has 59,515 cells and 11,804 pins in synthesis, which fill
        the places of a core at 11 %, so ``syn/pnr.mk`` sets 8 %, and it is past

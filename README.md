@@ -449,8 +449,10 @@ probe or by reading.
   collector, the readout registers and the record path are not in the RTL.
 - Layout at 24 qubits (`make pnr UNIT=... PNR_QUBITS=24`) passed on nine of
   the twelve units whose parameters differ, seven of them on the present RTL
-  (see The 24-qubit chip). The barrier was still in detailed routing when
-  this tree was written. The router at its reduced size (11,804 pins, 59,515 cells)
+  (see The 24-qubit chip). The barrier's first attempt, at 20 %, closed
+  hold at clock tree synthesis and was stopped unfinished in the first
+  iteration of detailed routing, with 8,005 violations at 70 % of it and
+  14.3 GB. The router at its reduced size (11,804 pins, 59,515 cells)
   and the error collector of 104 sources (6,557 pins) were not run. The link
   registers' pass is of an earlier run whose log was lost with the machine.
   The record path is laid out at four channels at either size, the same RTL,
