@@ -1471,7 +1471,10 @@ It passed all six checks in 68 min 32 s: ``lint`` 104 s, ``test`` 1,887 s
 (188 tests), ``coverage`` 3 s, ``elab`` 87 s, ``formal`` 521 s and
 ``mutants`` 1,506 s (95 rows). The two cores were shared with layout and
 gate-level runs on the other cores' memory and caches, and at times with
-their processes, so a quiet two-core machine can be faster.
+their processes, so a quiet two-core machine can be faster. The same tree
+with eight jobs (``HOME= CI=true bash .ci/run``), beside one layout run for
+most of it, passed in 30 min 30 s: ``lint`` 93 s, ``test`` 782 s,
+``coverage`` 4 s, ``elab`` 58 s, ``formal`` 301 s and ``mutants`` 588 s.
 
 The CPU seconds of ``make test`` split into builds and runs as follows. A
 build figure is the sum of the compiler's and Verilator's own CPU seconds,

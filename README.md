@@ -262,7 +262,7 @@ RTL before the size select. The layout figures are in Layout.
 | DMA engine proof | | every record written to the ring once and in order or counted, every overflow record carrying the counts of its start, a lone overflow record waiting for enable, and the engine idle in the cycle after its last response, proved by k-induction at depth 4 (4-record buffer, bursts of up to 2, 2 outstanding, rings of 2 to 16 records); a buffered record written, dropped or cleared within 18 cycles, proved by k-induction at depth 20 (2-record buffer, slave wait of at most 1 cycle, no record path drops); 309 s for its tasks one after another on six cores; with record path drops, within 24 cycles, proved by k-induction at depth 26 (same sizes), 276 s in the `make formal` of the eight-job CI run | `make formal-dma-engine`, `make formal-dma-engine-drops` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 95 rows, 47 of them in control logic, ten of them drawn on the decoder's lines. 91 are killed by their catching tests, and M027, M069, M070 and M094 survive their tests and are proved equivalent by eqy. None is waived | `make mutants` in the two-core CI run below, `make mutant-equiv ID=M094` |
 | Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | lines 100.0 % (2,344 of 2,344) and branches 98.7 % (1,511 of 1,530), decoder included; lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 175 cover points hit | `make coverage` in the two-core CI run below, see [doc/verification.rst](doc/verification.rst) |
-| CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | two jobs pinned to two cores (`CI_JOBS=2 taskset -c 0,1`) on the eight-core machine beside one or two layout runs and gate-level runs: 68 min 32 s, `6 passed, 0 failed` (test 188 passed, mutants 91 killed and 4 proved equivalent); lint 104 s, test 31 min 27 s, coverage 3 s, elab 87 s, formal 8 min 41 s, mutants 25 min 5 s. Eight cores were not measured on this tree; the CPU seconds per check at four jobs are in [doc/build.rst](doc/build.rst) (CI) | `HOME= CI=true CI_JOBS=2 taskset -c 0,1 bash .ci/run` |
+| CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | eight jobs on the eight-core machine beside one layout run for most of it: 30 min 30 s, `6 passed, 0 failed` (test 188 passed, mutants 91 killed and 4 proved equivalent); lint 93 s, test 13 min 2 s, coverage 4 s, elab 58 s, formal 5 min 1 s, mutants 9 min 48 s. Two jobs pinned to two cores (`CI_JOBS=2 taskset -c 0,1`) beside layout and gate-level runs: 68 min 32 s, `6 passed, 0 failed`; lint 104 s, test 31 min 27 s, coverage 3 s, elab 87 s, formal 8 min 41 s, mutants 25 min 5 s; see [doc/build.rst](doc/build.rst) (CI) | `HOME= CI=true bash .ci/run`, `HOME= CI=true CI_JOBS=2 taskset -c 0,1 bash .ci/run` |
 
 ## Layout
 
