@@ -27,6 +27,11 @@ set_input_delay -min $input_delay_min -clock core_clock $data_inputs
 set_output_delay -max $output_delay_max -clock core_clock [all_outputs]
 set_output_delay -min $output_delay_min -clock core_clock [all_outputs]
 
-# The reset asserts asynchronously and is released through the reset
-# synchronizer, so no path from the port is timed
-set_false_path -from [get_ports rst_ni]
+# At the chip top the reset port reaches only the clears of the reset
+# synchronizer, which releases the chip reset on a clock edge, so that one
+# path is not timed. Everywhere else rst_ni is the synchronized reset: a unit
+# laid out alone times its recovery and removal checks from the port delays.
+set reset_sync_input [get_pins -quiet u_reset_sync/rst_ni]
+if {[llength $reset_sync_input]} {
+  set_false_path -from [get_ports rst_ni] -through $reset_sync_input
+}

@@ -48,6 +48,19 @@ foreach corner $::env(CORNERS) {
   set hold [sta::worst_slack -corner $corner -min]
   puts $report "setup_$corner [format %.1f $setup]"
   puts $report "hold_$corner [format %.1f $hold]"
+
+  # Recovery and removal of the asynchronous clears, from the reset port.
+  # A unit with no such check writes none, which the table reads as a fault.
+  foreach {check delay} {recovery max removal min} {
+    set paths [find_timing_paths -corner $corner -path_group asynchronous -path_delay $delay \
+      -group_path_count 1]
+    if {[llength $paths]} {
+      set slack [sta::time_sta_ui [[lindex $paths 0] slack]]
+      puts $report "${check}_$corner [format %.1f $slack]"
+    } else {
+      puts $report "${check}_$corner none"
+    }
+  }
 }
 close $report
 
@@ -57,4 +70,6 @@ file delete $paths
 foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay max -group_path_count 3 -fields {fanout cap slew} >> $paths
   report_checks -corner $corner -path_delay min -group_path_count 3 -fields {fanout cap slew} >> $paths
+  report_checks -corner $corner -path_group asynchronous -path_delay min_max -fields {fanout cap slew} \
+    >> $paths
 }

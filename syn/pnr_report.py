@@ -8,6 +8,9 @@ from pathlib import Path
 
 FIELDS = ["cells", "macros", "area", "utilization", "unrouted",
           "setup_WC", "hold_WC", "setup_BC", "hold_BC"]
+# Reports written before the reset was timed lack these, and a unit whose
+# reset reaches no clear pin writes none: both fail
+RESET_FIELDS = ["recovery_WC", "removal_WC", "recovery_BC", "removal_BC"]
 
 
 def read_unit(build, unit):
@@ -19,11 +22,11 @@ def read_unit(build, unit):
         raise ValueError(f"no {corners.name}, the flow did not finish")
     figures = {}
     for number, line in enumerate(corners.read_text().splitlines(), 1):
-        match = re.fullmatch(r"(\w+) (-?[0-9.]+)", line.strip())
+        match = re.fullmatch(r"(\w+) (-?[0-9.]+|none)", line.strip())
         if not match:
             raise ValueError(f"{corners.name} line {number} not parsed: {line!r}")
-        figures[match.group(1)] = float(match.group(2))
-    missing = [field for field in FIELDS if field not in figures]
+        figures[match.group(1)] = None if match.group(2) == "none" else float(match.group(2))
+    missing = [field for field in FIELDS if figures.get(field) is None]
     if missing:
         raise ValueError(f"{corners.name} lacks {', '.join(missing)}")
 
@@ -44,7 +47,8 @@ def main():
     args = parser.parse_args()
 
     print(f"{'unit':24} {'cells':>8} {'macros':>6} {'area um2':>10} {'util %':>6} "
-          f"{'setup WC':>9} {'hold BC':>8} {'hold WC':>8} {'DRC':>5} {'unrouted':>8}  verdict")
+          f"{'setup WC':>9} {'hold BC':>8} {'hold WC':>8} {'recov WC':>8} {'remov BC':>8} "
+          f"{'DRC':>5} {'unrouted':>8}  verdict")
     failed = 0
     for unit in args.units:
         try:
@@ -57,11 +61,19 @@ def main():
             ("setup WC", fig["setup_WC"] < 0), ("hold BC", fig["hold_BC"] < 0),
             ("hold WC", fig["hold_WC"] < 0), ("DRC", fig["drc"] > 0),
             ("unrouted", fig["unrouted"] > 0)) if bad]
+        for field in RESET_FIELDS:
+            check = field.replace("_", " ")
+            if fig.get(field) is None:
+                problems.append(f"{check} not reported")
+            elif fig[field] < 0:
+                problems.append(check)
+        reset = {field: "-" if fig.get(field) is None else f"{fig[field]:.1f}" for field in RESET_FIELDS}
         verdict = "FAIL " + ", ".join(problems) if problems else "pass"
         failed += bool(problems)
         print(f"{unit:24} {fig['cells']:8.0f} {fig['macros']:6.0f} {fig['area']:10.1f} "
               f"{fig['utilization']:6.1f} {fig['setup_WC']:9.1f} {fig['hold_BC']:8.1f} "
-              f"{fig['hold_WC']:8.1f} {fig['drc']:5.0f} {fig['unrouted']:8.0f}  {verdict}")
+              f"{fig['hold_WC']:8.1f} {reset['recovery_WC']:>8} {reset['removal_BC']:>8} "
+              f"{fig['drc']:5.0f} {fig['unrouted']:8.0f}  {verdict}")
     print(f"{len(args.units) - failed} passed, {failed} failed")
     return 1 if failed else 0
 
