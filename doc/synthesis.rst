@@ -210,19 +210,23 @@ Constraints
      - 750 ps maximum, 150 ps minimum
    * - Output delay, every output
      - 750 ps maximum, 60 ps minimum
-   * - ``rst_ni``
-     - false path from the port
+   * - ``rst_ni`` of a chip top
+     - false path from the port through the reset synchronizer's clear
 
 The port budgets assume that a flop in the neighbouring block launches or
 captures every port, so each side of a port has a quarter of the period. The
 same file serves a unit, where the ports are the unit's own, and a chip top.
 ``sync_i`` is synchronous to the reference clock that the chips share, so it is
-timed like any other input. The reset is asserted asynchronously and released
-through the reset synchronizer, so no path from ``rst_ni`` is timed.
+timed like any other input. At a chip top ``rst_ni`` reaches only the clears of
+the reset synchronizer, which asserts the chip reset at once and releases it
+on a clock edge, so that one path is not timed. A unit's ``rst_ni`` is the
+synchronized reset, so in a unit run the reset is an input like any other, and
+its recovery and removal checks are timed from the port budgets.
 
 The netlist is timed before placement, so there is no wire load and the clock
-is ideal. Recovery and removal checks are turned off, because the reset nets
-are not buffered until placement. Every flop data pin, macro pin and output is
+is ideal. Recovery and removal checks are turned off in synthesis timing
+(``syn/timing.tcl``), because the reset nets are not buffered until placement.
+Layout times them at both corners. Every flop data pin, macro pin and output is
 timed. Expect some of the margin below to go to wires and clock skew in
 layout.
 
@@ -293,8 +297,8 @@ It leaves out the following:
 - the dependence on the input slew, since a model holds one value per input
   found at the worst slew over all instances, which is pessimistic for the
   other instances,
-- every arc from ``rst_ni``, because the constraints set a false path from any
-  port of that name,
+- the recovery and removal checks of the clears that ``rst_ni`` reaches, which
+  synthesis timing turns off,
 - clock latency, which is zero before clock tree synthesis,
 - the fast corner.
 
@@ -1317,7 +1321,8 @@ routes the unit, extracts its parasitics and times it at the slow corner (WC)
 and the fast corner (BC). ``syn/pnr_corners.tcl`` runs after the flow's final
 report and writes, for each unit, the cell count without fill and tap cells,
 the macros, the area, the utilization, the signal nets left without a wire,
-and the worst setup and hold slack of each corner. ``syn/pnr_report.py`` reads
+the worst setup and hold slack of each corner, and the worst recovery and
+removal slack of each corner. ``syn/pnr_report.py`` reads
 those figures and the router's violation report and prints one line per unit.
 A missing report, a missing figure or a line it cannot parse fails the unit.
 
@@ -1329,8 +1334,12 @@ A missing report, a missing figure or a line it cannot parse fails the unit.
 
 A unit passes when every net is routed, the router leaves no violation, and
 no setup slack at WC and no hold slack at BC or WC is negative at the 3.0 ns
-clock. The SDC has no timing exception apart from the false path from
-``rst_ni``, whose reason it gives.
+clock, and no recovery slack at WC or BC and no removal slack at BC or WC is
+negative. The corner report gives the worst recovery and removal slack of each
+corner, and a unit that reports none fails. The SDC has no timing exception
+apart from the false path from a chip top's ``rst_ni`` into its reset
+synchronizer, whose reason it gives. The reset tree of a whole chip is
+timed only where a chip is laid out, which this tree does not do.
 
 Clock tree synthesis repairs hold with a margin of 15 ps
 (``HOLD_SLACK_MARGIN``) on every unit but the capture buffer. Without it the
