@@ -389,15 +389,15 @@ invalid cycles too. The collector then takes them as it takes every record
 (see Error record), so a frozen-lane record can still be dropped there when
 the earlier record of its feedline has not moved into the collector's buffer.
 
-A write of ``FROZEN_RUN`` applies from the sample of the fourth port cycle
-after the cycle in which the last of its AW and W handshakes completes. It
-does not restart the runs. A lane whose run goes on and already has the new
-length or more is frozen on its next valid sample and freezes there, with one
-``FROZEN_COUNT`` increment and one record. A write that raises ``FROZEN_RUN``
-above the run length of a frozen lane leaves its next samples untainted until
-the run reaches the new value, where the lane freezes again and is counted and
-reported again. A write of zero leaves no lane frozen, and the next non-zero
-write freezes at once every lane whose run already has that length.
+A write of ``FROZEN_RUN`` applies from the sample of port cycle *h* + 4 (see
+Host interface). It does not restart the runs. A lane whose run goes on and
+already has the new length or more is frozen on its next valid sample and
+freezes there, with one ``FROZEN_COUNT`` increment and one record. A write that
+raises ``FROZEN_RUN`` above the run length of a frozen lane leaves its next
+samples untainted until the run reaches the new value, where the lane freezes
+again and is counted and reported again. A write of zero leaves no lane frozen,
+and the next non-zero write freezes at once every lane whose run already has
+that length.
 
 The DC estimate *dc* is a signed fixed-point value with 16 fraction bits and
 resets to zero. In each valid cycle with ``RUN`` set it is updated from the
@@ -1716,6 +1716,38 @@ A write to a read-only register is ignored and answered OKAY. Reserved bits read
 as zero. No transfer is accepted while ``rst_ni`` is low or during the reset
 synchronizer's release.
 
+The cycles of a write are counted from *h*. For a write that finds the slave
+idle, *h* is the cycle of the later of its AW and W handshakes, and its request
+reaches the unit in *h* + 2. A read is in progress from the cycle after its AR
+handshake up to the cycle in which its unit answers. A write whose handshakes
+complete while a read is in progress is issued only in the cycle after that
+read's unit answers, and *h* is then the cycle of that answer. A unit answers
+*L* cycles after the request reaches it, so the unit of a read whose AR
+handshake is in cycle *a* and that finds the slave idle answers in
+*a* + 2 + *L*. The answer is always in the cycle before the R response is first
+valid.
+
+.. list-table:: Acknowledge delay of a read
+   :header-rows: 1
+
+   * - Target
+     - *L*
+   * - global, readout, router, feedback link, result DMA and capture control
+       registers
+     - 1
+   * - timebase, ingress, NCO and sequencer registers
+     - 2
+   * - instruction memory
+     - 3, or 2 when refused
+   * - capture buffer
+     - 2, or 1 when refused
+   * - weights
+     - 5 to 7 with the weight memory otherwise idle, more while the integrator
+       reads the first weights of a window
+   * - misaligned address, unmapped window, unit absent from the build, channel
+       or sequencer that the chip lacks
+     - 0, answered by the slave itself
+
 Instruction words are written as two 32-bit halves: the low half at offset 0 of
 the word is held, and the high half at offset 4 writes the whole 64-bit word
 with its parity. Each sequencer holds one low half, whatever its address, so
@@ -1923,10 +1955,9 @@ Every timebase register resets to zero except ``SYNC_WIDTH``.
      - ``CTRL``
      - RW
      - bit 0 ``LOAD_NOW`` (pulse: the timestamp shows ``LOAD_VALUE`` in
-       the fourth cycle after the later of the AW and W handshakes), bit 1
-       ``SYNC_ARM`` (clears on alignment), bit 2 ``REALIGN``; every write
-       also writes bits 1 and 2, so a ``LOAD_NOW`` write must repeat them to
-       keep an arm or the realignment
+       *h* + 4), bit 1 ``SYNC_ARM`` (clears on alignment), bit 2 ``REALIGN``;
+       every write also writes bits 1 and 2, so a ``LOAD_NOW`` write must
+       repeat them to keep an arm or the realignment
    * - 0x014
      - ``SYNC_WIDTH``
      - RW
@@ -2181,10 +2212,9 @@ Every register resets to zero. In the drive-only build the transmit registers
      - counter
      - result entries dropped for a channel at or above ``N_CHANNELS``
 
-A write of ``TX_CTRL`` or ``RX_CTRL`` takes effect in the third cycle after
-the cycle in which the last of its AW and W handshakes completes. A result at
-the transmitter or a word at the receive port in that cycle already sees the
-new enable and software reset bits.
+A write of ``TX_CTRL`` or ``RX_CTRL`` takes effect in *h* + 3 (see Host
+interface). A result at the transmitter or a word at the receive port in that
+cycle already sees the new enable and software reset bits.
 
 Result DMA and notification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2385,15 +2415,14 @@ Sequencer (per sequencer)
      - bit 0 trigger queue, bit 1 acquire queue; the push buffer of a queue
        is emptied with it
 
-Cycles of a write are counted from *h* as in the host interface guide
-(Transfers), and the sequencer window performs a write in *h* + 3. A sequencer
-takes a start pulse, from ``START`` or from ``START_MASK``, only in a cycle in
-which it is in ``IDLE`` or ``DONE`` and its software reset is not in force,
-and that cycle is its start cycle. ``STATUS`` reads running from the cycle
-after it. A start pulse in any other cycle is lost. ``START`` is a start pulse
-in *h* + 3. A ``START`` in a write that sets ``SOFT_RESET`` or in the write
-that releases it is lost, so you write it in a write of its own after the
-release.
+Cycles of a write are counted from *h* (see Host interface), and the sequencer
+window performs a write in *h* + 3. A sequencer takes a start pulse, from
+``START`` or from ``START_MASK``, only in a cycle in which it is in ``IDLE`` or
+``DONE`` and its software reset is not in force, and that cycle is its start
+cycle. ``STATUS`` reads running from the cycle after it. A start pulse in any
+other cycle is lost. ``START`` is a start pulse in *h* + 3. A ``START`` in a
+write that sets ``SOFT_RESET`` or in the write that releases it is lost, so you
+write it in a write of its own after the release.
 
 ``STOP`` acts in *h* + 3. A running sequencer completes no instruction from
 that cycle on, ``STATUS`` reads done from *h* + 4, and its
@@ -2468,9 +2497,8 @@ Sequencer software reset
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The cycles here count from *h* of the ``CTRL`` write that sets or clears
-``SOFT_RESET`` (see the host interface guide, Transfers). The reset is in force
-from *h* + 4 of the write that sets the bit up to *h* + 3 of the write that
-clears it.
+``SOFT_RESET`` (see Host interface). The reset is in force from *h* + 4 of the
+write that sets the bit up to *h* + 3 of the write that clears it.
 
 When the bit is set, the sequencer runs as before up to *h* + 3, and an
 instruction that completes in *h* + 3 still reports ``DONE`` or its halt. From
