@@ -358,7 +358,9 @@ Each feedline has its own ingress with a latency of two cycles.
 
 A cycle with ``adc_valid_i[f]`` low is invalid. Its six samples enter the
 readout path as zeros marked invalid, and the DC estimate and frozen-lane
-detectors hold.
+detectors hold. Its overrange flags and codes are ignored, so the cycle counts
+only in ``INVALID_COUNT`` and never in ``OVERRANGE_COUNT`` or
+``FULLSCALE_COUNT``.
 
 A valid sample is tainted when its overrange flag is set, when its code is
 -2048 or +2047, or when its lane is frozen. Taint travels with the sample to the
