@@ -334,9 +334,9 @@ Expected period
   loaded so that TS(e) reads E. In both cases E advances by ``SYNC_PERIOD``.
 
 Missing sync
-  When the timestamp passes E + ``SYNC_PERIOD``/2 (rounded down) with no
-  accepted pulse, ``MISSING_COUNT`` increments, an error record is written and E
-  advances by ``SYNC_PERIOD``.
+  In the first cycle whose timestamp is greater than E + ``SYNC_PERIOD``/2
+  (rounded down), with no accepted pulse, ``MISSING_COUNT`` increments, an error
+  record is written and E advances by ``SYNC_PERIOD``.
 
 With ``SYNC_PERIOD`` zero, pulses after the alignment only increment
 ``SYNC_COUNT``. ``SYNC_COUNT`` counts every accepted pulse. Write
