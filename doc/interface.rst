@@ -383,13 +383,16 @@ in round-robin order of the lanes. The record that leaves is that of the first
 waiting lane after the lane of the previous record, counting upward and
 wrapping from lane 5 to lane 0, and after a reset lane 0 comes first. A lane
 that freezes again before its record has left is reported by that one record,
-with the newer code. A record that does not wait is raised two cycles after
-the port cycle of the sample that froze its lane. Behind the records of other
-lanes it waits at most five cycles more, so a lane that froze in port cycle
-*c* has its record raised at the latest in cycle *c* + 7. Records leave in
-invalid cycles too. The collector then takes them as it takes every record
-(see Error record), so a frozen-lane record can still be dropped there when
-the earlier record of its feedline has not moved into the collector's buffer.
+with the newer code. A freeze in port cycle *c* updates a waiting record that
+leaves in *c* + 2 or later. A record that leaves earlier keeps its code, and
+the new freeze gets a record of its own. A record that does not wait is raised
+two cycles after the port cycle of the sample that froze its lane. Behind the
+records of other lanes it waits at most five cycles more, so a lane that froze
+in port cycle *c* has its record raised at the latest in cycle *c* + 7. Records
+leave in invalid cycles too. The collector then takes them as it takes every
+record (see Error record), so a frozen-lane record can still be dropped there
+when the earlier record of its feedline has not moved into the collector's
+buffer.
 
 A write of ``FROZEN_RUN`` applies from the sample of port cycle *h* + 4 (see
 Host interface). It does not restart the runs. A lane whose run goes on and
