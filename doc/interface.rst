@@ -810,7 +810,9 @@ Error record
    * - 106:64
      - detail
    * - 63:0
-     - timestamp of the cycle the error was raised
+     - timestamp of the cycle the error was raised. For halts, late events,
+       chain ends, barrier records and refused or retired acquires that cycle
+       is free, and the records of one source keep the order of their events.
 
 .. list-table:: Error sources and causes
    :header-rows: 1
