@@ -1587,7 +1587,8 @@ A trigger event fires at the port in the cycle whose timestamp equals its
 deadline cycle, with the deadline phase on ``trig_fine_delay_o``. The port
 carries at most one trigger per cycle. An event that cannot fire on its exact
 cycle is late: it was pushed after its deadline, the timestamp jumped over it,
-or another event of the same queue fired in that cycle.
+another event of the same queue fired in that cycle, or a late event ahead of
+it was dropped in its place.
 
 An acquire event leaves its queue in the cycle whose timestamp is its deadline
 cycle minus ``ACQ_LEAD``. It is late when it cannot leave in that cycle, also

@@ -353,10 +353,6 @@ probe or by reading.
   all sixteen trigger queues, a net that one `BUFx2` drives with about 500 ps
   of slew before placement. It meets timing with 587.9 ps, but it has not
   been laid out as part of a chip.
-- The specification does not say whether a late event that is dropped at the
-  head of its queue takes that cycle's one departure, so that an on-time
-  event due in the same cycle becomes late. The reference model assumes it
-  does, and no test reaches the case.
 - Layout passes on 22 of the 26 entries of `PNR_UNITS`, laid out on the
   release RTL, and four miss. The sequencer's best complete run, its third,
   met hold and missed setup at WC by 31.8 ps on the path from its constant
