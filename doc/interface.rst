@@ -2817,8 +2817,11 @@ that revealed the error (the empty cycle for a missing ``valid``), and the
 Clearing the enable and setting the software reset have the same effect.
 Received words are ignored, the packet in progress and the expectation are
 dropped, and a packet is released only when the receiver is enabled and out of
-reset in every cycle from its header to *t* + 2. A header at the port in the
-first cycle in which the receiver is enabled and out of reset again is taken.
+reset in every cycle from its header to *t* + 2. It is counted in
+``RX_PACKET_COUNT``, or in its error counter with its error record, when the
+receiver is enabled and out of reset in every cycle from its header to *t* + 1,
+even when its results are then discarded. A header at the port in the first
+cycle in which the receiver is enabled and out of reset again is taken.
 
 Record path and result DMA
 --------------------------
