@@ -984,10 +984,13 @@ Wait and timeout
 
 ``WAIT`` stalls the sequencer until its request slot is filled or the timestamp
 reaches the wait deadline. A slot that fills in the deadline cycle wins over the
-timeout. On a timeout the destination register gets the default state with the
-timeout flag, and also the link_gap flag when the link receiver detected a gap
-while the slot was armed. A cancelled acquire never opens its window, so a wait
-on it ends by timeout.
+timeout. A slot that is filled when its ``WAIT`` first tests it wins over the
+timeout, also after the deadline. On a timeout the destination register gets
+the default state with the timeout flag, and also the link_gap flag when the
+link receiver detected a gap while the slot was armed. A ``WAIT`` that times out
+carries the link_gap flag of a gap whose trailer was at the port in cycle *t*,
+while its slot was armed, only when its deadline cycle is *t* + 4 or later. A
+cancelled acquire never opens its window, so a wait on it ends by timeout.
 
 Lookup-table decoder
 --------------------
