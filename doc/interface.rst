@@ -3104,7 +3104,8 @@ Capture buffer
 The full chip has a capture buffer of 2,048 entries of 78 bits for calibration.
 A capture writes one entry per cycle, from entry 0 to entry 2,047, each holding
 the source of one port cycle in time order, and then stops with ``STATUS``
-done. The source is set in ``CTRL`` before the start.
+done. A write of ``CTRL`` can select the source and start the capture at once,
+and entry 0 then holds the new source.
 
 .. list-table::
    :header-rows: 1
