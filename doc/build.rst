@@ -161,6 +161,10 @@ without a tiling stops elaboration.
    * - ``krk_ram_1r1w`` 128 x 128
      - two ``fakeregfile_128x64``, side by side
 
+Beside the RAM wrappers, both file lists hold ``krk_sync_cell``, a two-flop
+synchronizer whose flops reset asynchronously to ``RESET_VALUE``. No chip of
+this tree instantiates it.
+
 Tests
 -----
 
