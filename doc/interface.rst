@@ -2705,11 +2705,11 @@ cause 0x53 and the
 ``LINK`` interrupt cause.
 
 Every header carries in bits 39:32 the number of results dropped since the
-previous header, saturating at 255. The header at the port in cycle *h*
-carries every drop of a result that reached the transmitter before cycle *h*
-and that no earlier header carried. A result that reaches the transmitter and
-is dropped in cycle *h* itself, while that header is on the port, is carried
-by the next header. With up to 16 channels no result is dropped in a cycle in
+previous header, saturating at 255. A header carries every drop of a result
+that reached the transmitter before the header's port cycle and that no earlier
+header carried. A result that reaches the transmitter and is dropped in that
+port cycle itself, while the header is on the port, is carried by the next
+header. With up to 16 channels no result is dropped in a cycle in
 which a packet starts, so a header never misses a drop of the cycle in which it
 was formed. At 24 qubits a channel that the packet passes over can drop in
 that cycle, and the header formed in that cycle carries the drop. Drops that no header has
