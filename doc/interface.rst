@@ -334,9 +334,9 @@ Expected period
   loaded so that TS(e) reads E. In both cases E advances by ``SYNC_PERIOD``.
 
 Missing sync
-  When the timestamp passes E + ``SYNC_PERIOD``/2 (rounded down) with no
-  accepted pulse, ``MISSING_COUNT`` increments, an error record is written and E
-  advances by ``SYNC_PERIOD``.
+  In the first cycle whose timestamp is greater than E + ``SYNC_PERIOD``/2
+  (rounded down), with no accepted pulse, ``MISSING_COUNT`` increments, an error
+  record is written and E advances by ``SYNC_PERIOD``.
 
 With ``SYNC_PERIOD`` zero, pulses after the alignment only increment
 ``SYNC_COUNT``. ``SYNC_COUNT`` counts every accepted pulse. Write
@@ -358,7 +358,9 @@ Each feedline has its own ingress with a latency of two cycles.
 
 A cycle with ``adc_valid_i[f]`` low is invalid. Its six samples enter the
 readout path as zeros marked invalid, and the DC estimate and frozen-lane
-detectors hold.
+detectors hold. Its overrange flags and codes are ignored, so the cycle counts
+only in ``INVALID_COUNT`` and never in ``OVERRANGE_COUNT`` or
+``FULLSCALE_COUNT``.
 
 A valid sample is tainted when its overrange flag is set, when its code is
 -2048 or +2047, or when its lane is frozen. Taint travels with the sample to the
@@ -381,23 +383,26 @@ in round-robin order of the lanes. The record that leaves is that of the first
 waiting lane after the lane of the previous record, counting upward and
 wrapping from lane 5 to lane 0, and after a reset lane 0 comes first. A lane
 that freezes again before its record has left is reported by that one record,
-with the newer code. A record that does not wait is raised two cycles after
-the port cycle of the sample that froze its lane. Behind the records of other
-lanes it waits at most five cycles more, so a lane that froze in port cycle
-*c* has its record raised at the latest in cycle *c* + 7. Records leave in
-invalid cycles too. The collector then takes them as it takes every record
-(see Error record), so a frozen-lane record can still be dropped there when
-the earlier record of its feedline has not moved into the collector's buffer.
+with the newer code. A freeze in port cycle *c* updates a waiting record that
+leaves in *c* + 2 or later. A record that leaves earlier keeps its code, and
+the new freeze gets a record of its own. A record that does not wait is raised
+two cycles after the port cycle of the sample that froze its lane. Behind the
+records of other lanes it waits at most five cycles more, so a lane that froze
+in port cycle *c* has its record raised at the latest in cycle *c* + 7. Records
+leave in invalid cycles too. The collector then takes them as it takes every
+record (see Error record), so a frozen-lane record can still be dropped there
+when the earlier record of its feedline has not moved into the collector's
+buffer.
 
-A write of ``FROZEN_RUN`` applies from the sample of the fourth port cycle
-after the cycle in which the last of its AW and W handshakes completes. It
-does not restart the runs. A lane whose run goes on and already has the new
-length or more is frozen on its next valid sample and freezes there, with one
-``FROZEN_COUNT`` increment and one record. A write that raises ``FROZEN_RUN``
-above the run length of a frozen lane leaves its next samples untainted until
-the run reaches the new value, where the lane freezes again and is counted and
-reported again. A write of zero leaves no lane frozen, and the next non-zero
-write freezes at once every lane whose run already has that length.
+A write of ``FROZEN_RUN`` applies from the sample of port cycle *h* + 4 (see
+Host interface). It does not restart the runs. A lane whose run goes on and
+already has the new length or more is frozen on its next valid sample and
+freezes there, with one ``FROZEN_COUNT`` increment and one record. A write that
+raises ``FROZEN_RUN`` above the run length of a frozen lane leaves its next
+samples untainted until the run reaches the new value, where the lane freezes
+again and is counted and reported again. A write of zero leaves no lane frozen,
+and the next non-zero write freezes at once every lane whose run already has
+that length.
 
 The DC estimate *dc* is a signed fixed-point value with 16 fraction bits and
 resets to zero. In each valid cycle with ``RUN`` set it is updated from the
@@ -805,7 +810,9 @@ Error record
    * - 106:64
      - detail
    * - 63:0
-     - timestamp of the cycle the error was raised
+     - timestamp of the cycle the error was raised. For halts, late events,
+       chain ends, barrier records and refused or retired acquires that cycle
+       is free, and the records of one source keep the order of their events.
 
 .. list-table:: Error sources and causes
    :header-rows: 1
@@ -977,10 +984,13 @@ Wait and timeout
 
 ``WAIT`` stalls the sequencer until its request slot is filled or the timestamp
 reaches the wait deadline. A slot that fills in the deadline cycle wins over the
-timeout. On a timeout the destination register gets the default state with the
-timeout flag, and also the link_gap flag when the link receiver detected a gap
-while the slot was armed. A cancelled acquire never opens its window, so a wait
-on it ends by timeout.
+timeout. A slot that is filled when its ``WAIT`` first tests it wins over the
+timeout, also after the deadline. On a timeout the destination register gets
+the default state with the timeout flag, and also the link_gap flag when the
+link receiver detected a gap while the slot was armed. A ``WAIT`` that times out
+carries the link_gap flag of a gap whose trailer was at the port in cycle *t*,
+while its slot was armed, only when its deadline cycle is *t* + 4 or later. A
+cancelled acquire never opens its window, so a wait on it ends by timeout.
 
 Lookup-table decoder
 --------------------
@@ -1580,7 +1590,8 @@ A trigger event fires at the port in the cycle whose timestamp equals its
 deadline cycle, with the deadline phase on ``trig_fine_delay_o``. The port
 carries at most one trigger per cycle. An event that cannot fire on its exact
 cycle is late: it was pushed after its deadline, the timestamp jumped over it,
-or another event of the same queue fired in that cycle.
+another event of the same queue fired in that cycle, or a late event ahead of
+it was dropped in its place.
 
 An acquire event leaves its queue in the cycle whose timestamp is its deadline
 cycle minus ``ACQ_LEAD``. It is late when it cannot leave in that cycle, also
@@ -1715,6 +1726,38 @@ address being written returns the new value. Responses:
 A write to a read-only register is ignored and answered OKAY. Reserved bits read
 as zero. No transfer is accepted while ``rst_ni`` is low or during the reset
 synchronizer's release.
+
+The cycles of a write are counted from *h*. For a write that finds the slave
+idle, *h* is the cycle of the later of its AW and W handshakes, and its request
+reaches the unit in *h* + 2. A read is in progress from the cycle after its AR
+handshake up to the cycle in which its unit answers. A write whose handshakes
+complete while a read is in progress is issued only in the cycle after that
+read's unit answers, and *h* is then the cycle of that answer. A unit answers
+*L* cycles after the request reaches it, so the unit of a read whose AR
+handshake is in cycle *a* and that finds the slave idle answers in
+*a* + 2 + *L*. The answer is always in the cycle before the R response is first
+valid.
+
+.. list-table:: Acknowledge delay of a read
+   :header-rows: 1
+
+   * - Target
+     - *L*
+   * - global, readout, router, feedback link, result DMA and capture control
+       registers
+     - 1
+   * - timebase, ingress, NCO and sequencer registers
+     - 2
+   * - instruction memory
+     - 3, or 2 when refused
+   * - capture buffer
+     - 2, or 1 when refused
+   * - weights
+     - 5 to 7 with the weight memory otherwise idle, more while the integrator
+       reads the first weights of a window
+   * - misaligned address, unmapped window, unit absent from the build, channel
+       or sequencer that the chip lacks
+     - 0, answered by the slave itself
 
 Instruction words are written as two 32-bit halves: the low half at offset 0 of
 the word is held, and the high half at offset 4 writes the whole 64-bit word
@@ -1923,10 +1966,9 @@ Every timebase register resets to zero except ``SYNC_WIDTH``.
      - ``CTRL``
      - RW
      - bit 0 ``LOAD_NOW`` (pulse: the timestamp shows ``LOAD_VALUE`` in
-       the fourth cycle after the later of the AW and W handshakes), bit 1
-       ``SYNC_ARM`` (clears on alignment), bit 2 ``REALIGN``; every write
-       also writes bits 1 and 2, so a ``LOAD_NOW`` write must repeat them to
-       keep an arm or the realignment
+       *h* + 4), bit 1 ``SYNC_ARM`` (clears on alignment), bit 2 ``REALIGN``;
+       every write also writes bits 1 and 2, so a ``LOAD_NOW`` write must
+       repeat them to keep an arm or the realignment
    * - 0x014
      - ``SYNC_WIDTH``
      - RW
@@ -2181,10 +2223,9 @@ Every register resets to zero. In the drive-only build the transmit registers
      - counter
      - result entries dropped for a channel at or above ``N_CHANNELS``
 
-A write of ``TX_CTRL`` or ``RX_CTRL`` takes effect in the third cycle after
-the cycle in which the last of its AW and W handshakes completes. A result at
-the transmitter or a word at the receive port in that cycle already sees the
-new enable and software reset bits.
+A write of ``TX_CTRL`` or ``RX_CTRL`` takes effect in *h* + 3 (see Host
+interface). A result at the transmitter or a word at the receive port in that
+cycle already sees the new enable and software reset bits.
 
 Result DMA and notification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2385,15 +2426,14 @@ Sequencer (per sequencer)
      - bit 0 trigger queue, bit 1 acquire queue; the push buffer of a queue
        is emptied with it
 
-Cycles of a write are counted from *h* as in the host interface guide
-(Transfers), and the sequencer window performs a write in *h* + 3. A sequencer
-takes a start pulse, from ``START`` or from ``START_MASK``, only in a cycle in
-which it is in ``IDLE`` or ``DONE`` and its software reset is not in force,
-and that cycle is its start cycle. ``STATUS`` reads running from the cycle
-after it. A start pulse in any other cycle is lost. ``START`` is a start pulse
-in *h* + 3. A ``START`` in a write that sets ``SOFT_RESET`` or in the write
-that releases it is lost, so you write it in a write of its own after the
-release.
+Cycles of a write are counted from *h* (see Host interface), and the sequencer
+window performs a write in *h* + 3. A sequencer takes a start pulse, from
+``START`` or from ``START_MASK``, only in a cycle in which it is in ``IDLE`` or
+``DONE`` and its software reset is not in force, and that cycle is its start
+cycle. ``STATUS`` reads running from the cycle after it. A start pulse in any
+other cycle is lost. ``START`` is a start pulse in *h* + 3. A ``START`` in a
+write that sets ``SOFT_RESET`` or in the write that releases it is lost, so you
+write it in a write of its own after the release.
 
 ``STOP`` acts in *h* + 3. A running sequencer completes no instruction from
 that cycle on, ``STATUS`` reads done from *h* + 4, and its
@@ -2468,9 +2508,8 @@ Sequencer software reset
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The cycles here count from *h* of the ``CTRL`` write that sets or clears
-``SOFT_RESET`` (see the host interface guide, Transfers). The reset is in force
-from *h* + 4 of the write that sets the bit up to *h* + 3 of the write that
-clears it.
+``SOFT_RESET`` (see Host interface). The reset is in force from *h* + 4 of the
+write that sets the bit up to *h* + 3 of the write that clears it.
 
 When the bit is set, the sequencer runs as before up to *h* + 3, and an
 instruction that completes in *h* + 3 still reports ``DONE`` or its halt. From
@@ -2666,11 +2705,11 @@ cause 0x53 and the
 ``LINK`` interrupt cause.
 
 Every header carries in bits 39:32 the number of results dropped since the
-previous header, saturating at 255. The header at the port in cycle *h*
-carries every drop of a result that reached the transmitter before cycle *h*
-and that no earlier header carried. A result that reaches the transmitter and
-is dropped in cycle *h* itself, while that header is on the port, is carried
-by the next header. With up to 16 channels no result is dropped in a cycle in
+previous header, saturating at 255. A header carries every drop of a result
+that reached the transmitter before the header's port cycle and that no earlier
+header carried. A result that reaches the transmitter and is dropped in that
+port cycle itself, while the header is on the port, is carried by the next
+header. With up to 16 channels no result is dropped in a cycle in
 which a packet starts, so a header never misses a drop of the cycle in which it
 was formed. At 24 qubits a channel that the packet passes over can drop in
 that cycle, and the header formed in that cycle carries the drop. Drops that no header has
@@ -2781,8 +2820,11 @@ that revealed the error (the empty cycle for a missing ``valid``), and the
 Clearing the enable and setting the software reset have the same effect.
 Received words are ignored, the packet in progress and the expectation are
 dropped, and a packet is released only when the receiver is enabled and out of
-reset in every cycle from its header to *t* + 2. A header at the port in the
-first cycle in which the receiver is enabled and out of reset again is taken.
+reset in every cycle from its header to *t* + 2. It is counted in
+``RX_PACKET_COUNT``, or in its error counter with its error record, when the
+receiver is enabled and out of reset in every cycle from its header to *t* + 1,
+even when its results are then discarded. A header at the port in the first
+cycle in which the receiver is enabled and out of reset again is taken.
 
 Record path and result DMA
 --------------------------
@@ -3062,7 +3104,8 @@ Capture buffer
 The full chip has a capture buffer of 2,048 entries of 78 bits for calibration.
 A capture writes one entry per cycle, from entry 0 to entry 2,047, each holding
 the source of one port cycle in time order, and then stops with ``STATUS``
-done. The source is set in ``CTRL`` before the start.
+done. A write of ``CTRL`` can select the source and start the capture at once,
+and entry 0 then holds the new source.
 
 .. list-table::
    :header-rows: 1
