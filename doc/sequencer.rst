@@ -179,8 +179,8 @@ level falls the state stays in ``RESET`` for one more cycle and then moves to
 ``IDLE``, and a start is taken only in ``IDLE`` or ``DONE``. A start pulse in
 the decode cycle of the releasing write or in the cycle after it is therefore
 lost, and the global registers have already disarmed the mask bit of a
-``START_MASK`` pulse. The cycles, counted from the host handshakes, are in the
-interface specification (Resets).
+``START_MASK`` pulse. The cycles, counted from *h* of the write, are in the
+interface specification (Host interface and Resets).
 
 Barrier
 -------

@@ -547,7 +547,8 @@ Host interface and interrupt
      - ``host``
      - ``clear_meets_cause`` (RTL)
    * - A write is in force from *h* + 3, or *h* + 4 in the timebase and
-       sequencer windows, where *h* is the later of its AW and W handshakes.
+       sequencer windows, with *h* as in the interface specification (Host
+       interface).
        ``START`` and a passed ``START_TIME`` start a sequencer in *h* + 3,
        and ``irq_o`` follows ``IRQ_ENABLE`` and an ``IRQ_STATUS`` clear from
        *h* + 3
