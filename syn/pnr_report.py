@@ -47,7 +47,7 @@ def main():
     args = parser.parse_args()
 
     print(f"{'unit':24} {'cells':>8} {'macros':>6} {'area um2':>10} {'util %':>6} "
-          f"{'setup WC':>9} {'hold BC':>8} {'hold WC':>8} {'recov WC':>8} {'remov BC':>8} "
+          f"{'setup WC':>9} {'hold BC':>8} {'hold WC':>8} {'recovery':>8} {'removal':>8} "
           f"{'DRC':>5} {'unrouted':>8}  verdict")
     failed = 0
     for unit in args.units:
@@ -67,12 +67,16 @@ def main():
                 problems.append(f"{check} not reported")
             elif fig[field] < 0:
                 problems.append(check)
-        reset = {field: "-" if fig.get(field) is None else f"{fig[field]:.1f}" for field in RESET_FIELDS}
+        # Worst recovery and removal over both corners
+        reset = {}
+        for check in ("recovery", "removal"):
+            slacks = [fig.get(f"{check}_{corner}") for corner in ("WC", "BC")]
+            reset[check] = "-" if None in slacks else f"{min(slacks):.1f}"
         verdict = "FAIL " + ", ".join(problems) if problems else "pass"
         failed += bool(problems)
         print(f"{unit:24} {fig['cells']:8.0f} {fig['macros']:6.0f} {fig['area']:10.1f} "
               f"{fig['utilization']:6.1f} {fig['setup_WC']:9.1f} {fig['hold_BC']:8.1f} "
-              f"{fig['hold_WC']:8.1f} {reset['recovery_WC']:>8} {reset['removal_BC']:>8} "
+              f"{fig['hold_WC']:8.1f} {reset['recovery']:>8} {reset['removal']:>8} "
               f"{fig['drc']:5.0f} {fig['unrouted']:8.0f}  {verdict}")
     print(f"{len(args.units) - failed} passed, {failed} failed")
     return 1 if failed else 0
