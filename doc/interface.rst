@@ -683,20 +683,35 @@ separate the two:
      - uniform within +-0.5 LSB of *i* and *q*
      - standard deviation 2^18.7 accumulator units
    * - table and correction
-     - at most 1 LSB of 16 bits per lane, times the sample
-     - mostly uncorrelated with the signal, below the rounding term for
-       samples under 1,000 codes
+     - within 1.5 LSB of 16 bits of 32767 cos and 32767 sin per lane, times
+       the sample
+     - a function of the lane phase, see below
    * - final rounding
      - 
      - at most 0.5 LSB of the reported IQ
 
 The table stores the mean of each segment and rounds its angle and correction
-to nearest, so its error has no mean and its gain differs from 32767 by less
-than 1e-7. A biased table would act as a gain error that grows with the IQ.
-With ``SHIFT`` of 21 or more the first two terms have a standard deviation
-below 0.21 LSB of the reported IQ for any window and weights, so the reported IQ
-stays within 2 LSB of the float model. Smaller shifts trade this guarantee for
-resolution. The accuracy run uses a shift of 21.
+to nearest, so over all phases its error has no mean and its gain differs from
+32767 by less than 1e-7. A biased table would act as a gain error that grows
+with the IQ.
+
+The table and correction error is fixed by the lane phase. When the lane
+phases of a window visit many table phases it adds up like noise, which with
+``SHIFT`` of 21 or more stays well inside 2 LSB for the samples and weights of
+the accuracy run. It grows with the samples and the weights, though, and when
+the frequency word makes the lane phases repeat over a few table phases (k x
+2^32 / 48, for example, or any word whose phase step is a whole number of table
+segments) the error at those phases adds up over the window like a gain error.
+With loud tones and full-scale weights the reported IQ can then be many LSB
+from the float model, so the 2 LSB bound is not guaranteed for every frequency
+word, window and weights. The error of the reported I and Q is always below
+
+.. code-block:: text
+
+   B = sum over n of (|wi_n| + |wq_n|) * (1.5 * sum over k of |y_k,n| / 2^9 + 0.5) / 2^SHIFT + 0.5
+
+where *y_k,n* is lane *k* of sample *n* of the window. Smaller shifts give more
+resolution and a larger error in LSB. The accuracy run uses a shift of 21.
 
 Results
 -------
