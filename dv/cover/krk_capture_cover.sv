@@ -14,7 +14,7 @@ module krk_capture_cover
     input logic                             armed_q,
     input logic                             pending_d,
     input logic                             done_q,
-    input logic                             channel_source_q,
+    input logic                             channel_source_d,
     input logic       [     FEEDLINE_W-1:0] raw_source,
     input adc_word_t                        raw,
     input reg_req_t                         reg_req_i,
@@ -51,7 +51,7 @@ module krk_capture_cover
   // Only a chip with a third feedline has a raw source of 2 and an absent one
   if (N_FEEDLINES > 2) begin : g_third_feedline
     logic raw_capture;
-    assign raw_capture = busy_q && !channel_source_q;
+    assign raw_capture = busy_q && !channel_source_d;
 
     `KRK_COVER(capture_raw_third_feedline, raw_capture && raw_source == FEEDLINE_W'(2) && raw.valid,
                clk_i, rst_ni)

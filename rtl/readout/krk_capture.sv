@@ -83,6 +83,25 @@ module krk_capture
   logic [CountW-1:0] count_d;
   timestamp_t start_time_q;
 
+  // Register window
+  logic [OffsetW-1:0] offset;
+  logic ctrl_write;
+  logic [REG_DATA_W-1:0] wdata;
+  reg_rsp_t rsp_d;
+  reg_rsp_t rsp_q;
+
+  assign offset = reg_req_i.addr[OffsetW-1:0];
+  assign wdata = reg_req_i.wdata;
+  assign ctrl_write = reg_req_i.valid && reg_req_i.write && offset == CtrlOffset;
+
+  // Select the word with the source of a CTRL write in the cycle of the write,
+  // because a start in the same write stores this cycle's word as entry 0
+  logic channel_source_d;
+  logic [CHANNEL_W-1:0] source_d;
+
+  assign channel_source_d = ctrl_write ? wdata[ChannelSourceBit] : channel_source_q;
+  assign source_d = ctrl_write ? wdata[SourceLsb+:CHANNEL_W] : source_q;
+
   // Select the source word and its port timestamp. The mixer output carries
   // the port timestamp that the shared delay line gives the integrators.
   entry_t raw_word;
@@ -95,9 +114,9 @@ module krk_capture
   // Capture an absent feedline as zero and an absent channel as invalid samples
   logic [FEEDLINE_W-1:0] raw_source;
 
-  assign raw_source = source_q[FEEDLINE_W-1:0];
+  assign raw_source = source_d[FEEDLINE_W-1:0];
   assign raw = int'(raw_source) < N_FEEDLINES ? adc_i[raw_source] : '0;
-  assign mixed = ABSENT_CHANNELS[source_q] ? '0 : sample_i[CHANNEL_SEL_W'(source_q)];
+  assign mixed = ABSENT_CHANNELS[source_d] ? '0 : sample_i[CHANNEL_SEL_W'(source_d)];
 
   always_comb begin
     raw_word = '0;
@@ -113,8 +132,8 @@ module krk_capture
   end
 
   always_ff @(posedge clk_i) begin
-    source_word_q <= channel_source_q ? channel_word : raw_word;
-    source_time_q <= channel_source_q ? sample_time_i : time_i.now;
+    source_word_q <= channel_source_d ? channel_word : raw_word;
+    source_time_q <= channel_source_d ? sample_time_i : time_i.now;
   end
 
   // Window start: the first acquire taken on the trigger channel
@@ -127,17 +146,7 @@ module krk_capture
   assign window_reached = pending_q && time_reached(source_time_q[DEADLINE_W-1:0], deadline_q);
   assign start_now = !soft_reset_q && (start_cmd_q || window_reached);
 
-  // Register window
-  logic [OffsetW-1:0] offset;
-  logic ctrl_write;
-  logic [REG_DATA_W-1:0] wdata;
-  reg_rsp_t rsp_d;
-  reg_rsp_t rsp_q;
-
-  assign offset = reg_req_i.addr[OffsetW-1:0];
-  assign wdata = reg_req_i.wdata;
-  assign ctrl_write = reg_req_i.valid && reg_req_i.write && offset == CtrlOffset;
-
+  // Register reads
   always_comb begin
     rsp_d = '0;
     if (reg_req_i.valid) begin
@@ -234,10 +243,10 @@ module krk_capture
       start_time_q <= '0;
       rsp_q <= '0;
     end else begin
+      channel_source_q <= channel_source_d;
+      source_q <= source_d;
       if (ctrl_write) begin
-        channel_source_q <= wdata[ChannelSourceBit];
         soft_reset_q <= wdata[SoftResetBit];
-        source_q <= wdata[SourceLsb+:CHANNEL_W];
         trigger_q <= wdata[TriggerLsb+:CHANNEL_W];
       end
       armed_q <= armed_d;
