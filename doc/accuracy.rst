@@ -119,7 +119,7 @@ state 1 separation and assignment fidelity.
 Running it
 ----------
 
-``make test`` runs three short tests, and ``make accuracy`` runs the full
+``make test`` runs four short tests, and ``make accuracy`` runs the full
 200,000 shots (12,500 rounds). All of them build the full-chip top-level
 testbench first.
 
@@ -138,6 +138,9 @@ testbench first.
    * - test ``accuracy_long``
      - 1,024
      - as ``accuracy_loud``, with windows of 1,024 cycles every 1,088
+   * - test ``accuracy_round_grid``
+     - 768
+     - plain tones at round fractions of the sample rate (see Round-grid tones)
    * - ``make accuracy``
      - 200,000
      - as above
@@ -257,6 +260,27 @@ failures. The files of a run are in ``build/accuracy``, or in
    * - ``partN/plan.txt``, ``partN/samples.bin``, ``partN/hardware.txt``
      - the same for part *N* of a run with ``ACCURACY_PARTS`` above 1, in
        the part's own rounds and trace cycles
+
+Round-grid tones
+----------------
+
+The test ``accuracy_round_grid`` drives plain tones instead of readout traces,
+at frequency words that are round fractions of the sample rate, rounded down
+(1/16, 1/32, 1/12, and *k*/48 for *k* of 1, 2, 5, 7 and 11). At these words the
+NCO phases repeat, or nearly so, within a few cycles, so an error of the cosine
+and sine table meets the same phases all through the window instead of
+averaging out. Each word has two channels on one feedline, one with the weight
+(32767, -32768) at every entry and one with random weights, and every channel
+has a random ``PHASE``. In each round a feedline plays one of its four tones
+from a random angle, at 600 or 1,800 codes with 30 codes rms of noise, so a
+channel integrates its own tone in a quarter of the rounds and the other tones
+of its feedline in the rest. The 48 windows are 1,024 cycles long, with
+``SHIFT`` 21, the identity matrix and both thresholds at 2^22. Every result
+must pass the checks of the accuracy run, and the driver prints the worst IQ
+error of each word under each weight set and tone. The seed is 47 unless you
+give ``SEED``. The driver options ``--tones``, ``--amplitudes`` and ``--noise``
+run other words and tones by hand, where a word is an integer or a fraction
+such as ``5/48``.
 
 Results
 -------

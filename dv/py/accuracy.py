@@ -22,6 +22,14 @@ AGREEMENT_TARGET = 0.9999
 CALIBRATION_ROUNDS = 480
 PRINT_LIMIT = 50
 
+# Tone runs. The thresholds lie far beyond the noise and the tones under
+# random weights, so only a loud tone under the constant weight reaches a
+# boundary, at a random angle and seldom close to it.
+TONE_WORDS = traces.CHANNELS // 2
+TONE_KINDS = ("constant", "random")
+TONE_WEIGHT = (32767, -32768)
+TONE_THRESHOLD = 1 << 22
+
 
 def log(text):
     print(text, flush=True)
@@ -78,7 +86,7 @@ def read_hardware(path):
     return results, counts, summary
 
 
-def testbench_command(arguments, directory, seed):
+def testbench_command(arguments, directory, seed, coverage=True):
     command = [
         arguments.tb,
         "+test=accuracy",
@@ -87,7 +95,7 @@ def testbench_command(arguments, directory, seed):
         "+verilator+rand+reset+2",
         f"+accuracy={directory}",
     ]
-    if arguments.coverage:
+    if arguments.coverage and coverage:
         command.append(f"+verilator+coverage+file+{arguments.coverage}")
     return command
 
@@ -144,8 +152,12 @@ def write_part(directory, setup, trace, dc_values, weights, params, first_round,
         os.remove(hardware_path)
 
 
-def compare(setup, trace, dc_values, weights, params, results, shots):
-    """Hold every hardware result to the float model; returns the failures."""
+def compare(setup, trace, dc_values, weights, params, results, shots=None, errors=None):
+    """Hold every hardware result to the float model; returns the failures.
+
+    errors, when given, receives the larger IQ error of every compared shot
+    by (round, channel).
+    """
     schedule = setup.schedule
     failures = []
     errors_i = []
@@ -194,6 +206,8 @@ def compare(setup, trace, dc_values, weights, params, results, shots):
             error_q = hardware["q"] - model.q[round_index]
             errors_i.append(error_i)
             errors_q.append(error_q)
+            if errors is not None:
+                errors[(round_index, channel.index)] = max(abs(error_i), abs(error_q))
             if abs(error_i) > IQ_LIMIT or abs(error_q) > IQ_LIMIT:
                 failures.append(
                     f"shot {shot} channel {channel.index}: hardware IQ ({hardware['i']}, {hardware['q']}) "
@@ -212,8 +226,9 @@ def compare(setup, trace, dc_values, weights, params, results, shots):
                 )
                 if margin >= MARGIN_LIMIT:
                     failures.append(f"shot {shot} channel {channel.index}: state miss {margin:.3f} LSB from a boundary")
-            agree_prepared_hardware += hardware["state"] == shots.prepared[round_index, channel.index]
-            agree_prepared_float += float_state == shots.prepared[round_index, channel.index]
+            if shots is not None:
+                agree_prepared_hardware += hardware["state"] == shots.prepared[round_index, channel.index]
+                agree_prepared_float += float_state == shots.prepared[round_index, channel.index]
 
             # Flags: the erasure band edge moves with the same IQ error
             expected_flags = (1 if model.erasure[round_index] else 0) | (0x40 if model.clip[round_index] else 0)
@@ -257,6 +272,7 @@ def compare(setup, trace, dc_values, weights, params, results, shots):
             f"{len(misses)} misses, target {100 * AGREEMENT_TARGET:.2f} %"
         )
         log(f"accuracy: erasure flag differs on {erasure_misses} shots, other flags on {flag_errors}")
+    if compared and shots is not None:
         log(
             f"accuracy: assignment fidelity against the prepared state {100 * agree_prepared_hardware / compared:.3f} % "
             f"in hardware, {100 * agree_prepared_float / compared:.3f} % in the float model"
@@ -266,9 +282,166 @@ def compare(setup, trace, dc_values, weights, params, results, shots):
     return failures
 
 
+def tone_word(text):
+    """Frequency word and its label, from an integer or a fraction a/b of the sample rate, rounded down."""
+    if "/" in text:
+        numerator, denominator = (int(value) for value in text.split("/"))
+        word = numerator * traces.TURN // denominator
+        label = f"{word} ({text})"
+    else:
+        word = int(text, 0)
+        label = str(word)
+    if not 0 < word < traces.TURN:
+        raise ValueError(f"frequency word {text} lies outside one turn")
+    return label, word
+
+
+def tone_weights(kind, length, rng):
+    if kind == "constant":
+        return np.full(length, TONE_WEIGHT[0], dtype=np.int64), np.full(length, TONE_WEIGHT[1], dtype=np.int64)
+    return (
+        rng.integers(-float_model.WEIGHT_MAX - 1, float_model.WEIGHT_MAX + 1, size=length),
+        rng.integers(-float_model.WEIGHT_MAX - 1, float_model.WEIGHT_MAX + 1, size=length),
+    )
+
+
+def run_tones(arguments, directory):
+    """Plain tones at the given frequency words, each integrated under a constant and a random weight set."""
+    words = arguments.tones
+    if len({word for _, word in words}) != len(words):
+        log("FAIL accuracy: a frequency word is given twice")
+        return 1
+    groups = [words[first:first + TONE_WORDS] for first in range(0, len(words), TONE_WORDS)]
+    turn_length = max(-(-len(group) // traces.FEEDLINES) for group in groups)
+    cycle = turn_length * len(arguments.amplitudes)
+    rounds = -(-arguments.shots // (len(words) * len(TONE_KINDS)))
+    rounds = -(-rounds // cycle) * cycle
+    offset = traces.TraceSetup.offset
+    dc_values = [int(round(value * 65536)) for value in offset]
+    rng = np.random.default_rng(arguments.seed)
+    one = float_model.MATRIX_ONE
+    log(
+        f"accuracy: {len(words)} frequency words, {len(groups)} testbench {'run' if len(groups) == 1 else 'runs'} "
+        f"of {rounds} rounds, "
+        f"tones of {', '.join(f'{value:g}' for value in arguments.amplitudes)} codes, "
+        f"{arguments.noise:g} codes rms of noise"
+    )
+
+    # Both weight sets of a word share its tone on one feedline
+    parts = []
+    for part, group in enumerate(groups):
+        part_directory = os.path.join(directory, f"part{part}") if len(groups) > 1 else directory
+        os.makedirs(part_directory, exist_ok=True)
+        channels = []
+        weights = {}
+        params = {}
+        labels = {}
+        tones = [[] for _ in range(traces.FEEDLINES)]
+        for slot, (label, word) in enumerate(group):
+            feedline = slot % traces.FEEDLINES
+            tones[feedline].append(word)
+            for kind_index, kind in enumerate(TONE_KINDS):
+                index = len(TONE_KINDS) * slot + kind_index
+                phase = int(rng.integers(0, traces.TURN))
+                channels.append(traces.Channel(index, feedline, word, phase, blobs=(), t1=math.inf, leakage=0.0))
+                weights[index] = tone_weights(kind, arguments.length, rng)
+                params[index] = float_model.Discriminator(SHIFT, one, 0, 0, one, TONE_THRESHOLD, TONE_THRESHOLD, 0)
+                labels[index] = (label, kind)
+                log(f"accuracy: part {part} channel {index} on feedline {feedline}, word {label}, {kind} weights")
+
+        # Trace and plan
+        schedule = traces.Schedule(rounds=rounds, length=arguments.length, period=arguments.period)
+        trace, played, levels = traces.generate_tones(
+            schedule, tones, arguments.amplitudes, arguments.noise, offset, arguments.seed * 2 + part
+        )
+        full_scale = int(np.count_nonzero((trace == traces.CODE_MIN) | (trace == traces.CODE_MAX)))
+        if full_scale:
+            log(f"FAIL accuracy: the trace of part {part} holds {full_scale} full-scale codes")
+            return 1
+        setup = traces.TraceSetup(channels, schedule, noise=arguments.noise)
+        with open(os.path.join(part_directory, "samples.bin"), "wb") as stream:
+            stream.write(trace.astype("<i2").tobytes())
+        write_plan(os.path.join(part_directory, "plan.txt"), setup, dc_values, weights, params)
+        hardware_path = os.path.join(part_directory, "hardware.txt")
+        if os.path.exists(hardware_path):
+            os.remove(hardware_path)
+        parts.append((part_directory, setup, trace, weights, params, labels, played, levels))
+
+    # Testbenches side by side, with coverage from the first only
+    statuses = run_testbenches(
+        [
+            testbench_command(arguments, part_directory, arguments.seed, coverage=part == 0)
+            for part, (part_directory, *_) in enumerate(parts)
+        ]
+    )
+
+    # Float model, part by part
+    failures = []
+    worst = {}
+    for part, ((part_directory, setup, trace, weights, params, labels, played, levels), status) in enumerate(
+        zip(parts, statuses)
+    ):
+        name = f"part {part}: " if len(parts) > 1 else ""
+        hardware_path = os.path.join(part_directory, "hardware.txt")
+        if not os.path.exists(hardware_path):
+            failures.append(f"{name}the testbench wrote no results (exit status {status})")
+            continue
+        results, _, summary = read_hardware(hardware_path)
+        if status != 0:
+            failures.append(f"{name}testbench exit status {status}")
+        if not summary.get("end"):
+            failures.append(f"{name}the testbench stopped before the end of the run")
+        log(f"accuracy: float model of part {part}")
+        errors = {}
+        part_failures = compare(setup, trace, dc_values, weights, params, results, errors=errors)
+        failures += [name + failure for failure in part_failures]
+
+        # Sort each error by word, weight set and the tone that played
+        for (round_index, index), error in errors.items():
+            channel = setup.channels[index]
+            label, kind = labels[index]
+            own = played[round_index, channel.feedline] == channel.frequency
+            level = float(levels[round_index, channel.feedline]) if own else 0.0
+            key = (label, kind, level)
+            if error >= worst.get(key, (-1.0,))[0]:
+                worst[key] = (error, part, round_index, index)
+
+    # Worst error of every word
+    overall = 0.0
+    for label, _ in words:
+        entries = {key[1:]: value for key, value in worst.items() if key[0] == label}
+        if not entries:
+            log(f"accuracy: word {label} has no results")
+            continue
+        largest = max(entries.values())
+        overall = max(overall, largest[0])
+        spread = []
+        for kind in TONE_KINDS:
+            figures = [
+                f"{entries[(kind, level)][0]:.2f} at {level:g} codes" if level else
+                f"{entries[(kind, level)][0]:.2f} under other tones"
+                for level in [*arguments.amplitudes, 0.0]
+                if (kind, level) in entries
+            ]
+            spread.append(f"{kind} weights " + ", ".join(figures))
+        log(
+            f"accuracy: word {label} worst IQ error {largest[0]:.2f} LSB "
+            f"(part {largest[1]} round {largest[2]} channel {largest[3]}), " + ", ".join(spread)
+        )
+    log(f"accuracy: worst IQ error over every word {overall:.2f} LSB, limit {IQ_LIMIT:g} LSB")
+
+    for failure in failures:
+        log(f"ERROR {failure}")
+    if failures:
+        log(f"FAIL accuracy: {len(failures)} failures")
+        return 1
+    log("PASS accuracy")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--shots", type=int, default=2048, help="shots over all sixteen channels")
+    parser.add_argument("--shots", type=int, default=2048, help="shots over every channel")
     parser.add_argument("--seed", type=int, default=31)
     parser.add_argument("--dir", required=True, help="folder for the traces and results")
     parser.add_argument("--tb", required=True, help="top-level testbench of the full build")
@@ -277,11 +450,24 @@ def main():
     parser.add_argument("--gain", type=float, default=1.0, help="scale of every tone and of the noise")
     parser.add_argument("--coverage", help="coverage data file that the testbench writes")
     parser.add_argument("--parts", type=int, default=1, help="testbench processes that share the rounds")
+    parser.add_argument(
+        "--tones",
+        type=tone_word,
+        nargs="+",
+        help="drive plain tones at these frequency words instead of readout traces, each word an integer "
+        "or a fraction of the sample rate such as 5/48, rounded down",
+    )
+    parser.add_argument(
+        "--amplitudes", type=float, nargs="+", default=[600.0, 1800.0], help="tone amplitudes in codes, taken in turn"
+    )
+    parser.add_argument("--noise", type=float, default=30.0, help="noise of the tones in codes rms")
     arguments = parser.parse_args()
     if arguments.parts < 1 or (arguments.parts > 1 and arguments.coverage):
         parser.error("--parts must be at least 1, and 1 with --coverage")
     os.makedirs(arguments.dir, exist_ok=True)
     directory = os.path.abspath(arguments.dir)
+    if arguments.tones:
+        return run_tones(arguments, directory)
     channels = traces.default_channels(gain=arguments.gain)
     noise = traces.TraceSetup(channels, traces.Schedule(rounds=1)).noise * arguments.gain
     rounds = -(-arguments.shots // len(channels))

@@ -276,3 +276,39 @@ def write_file(setup, path):
 
 def read_file(path, cycles):
     return np.memmap(path, dtype="<i2", mode="r", shape=(cycles, FEEDLINES, LANES))
+
+
+def generate_tones(schedule, tones, amplitudes, noise, offset, seed):
+    """Converter samples of plain tones, one per feedline in each round.
+
+    tones[f] lists the frequency words that feedline f plays in turn, one a
+    round, and the amplitude in codes steps through amplitudes each time the
+    list of the longer feedline starts again. Every round starts its tone at
+    a random angle, lead cycles before its window. Returns the trace as int16
+    [cycles, FEEDLINES, LANES] and the word and amplitude played, each
+    [round, feedline].
+    """
+    rng = np.random.default_rng(seed)
+    turn_length = max(len(words) for words in tones)
+    values = rng.normal(0.0, noise, size=(schedule.cycles, FEEDLINES, LANES))
+    values += np.asarray(offset)[None, :, None]
+    words = np.zeros((schedule.rounds, FEEDLINES), dtype=np.int64)
+    levels = np.zeros((schedule.rounds, FEEDLINES))
+
+    for round_index in range(schedule.rounds):
+        start = schedule.window(round_index) - schedule.lead
+        end = min(start + schedule.period, schedule.cycles)
+        index = np.arange(start * LANES, end * LANES)
+        for feedline, feedline_words in enumerate(tones):
+            if not feedline_words:
+                continue
+            word = feedline_words[round_index % len(feedline_words)]
+            amplitude = amplitudes[(round_index // turn_length) % len(amplitudes)]
+            angle = rng.uniform(0.0, 2.0 * np.pi)
+            phase = (np.uint32(word) * index.astype(np.uint32)).astype(np.float64)
+            tone = amplitude * np.cos(2.0 * np.pi * phase / TURN + angle)
+            values[start:end, feedline, :] += tone.reshape(end - start, LANES)
+            words[round_index, feedline] = word
+            levels[round_index, feedline] = amplitude
+
+    return quantize(values), words, levels

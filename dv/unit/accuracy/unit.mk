@@ -19,6 +19,14 @@ $(eval $(call krk_cmd_test,accuracy_long,$(ACCURACY_DEPENDENCIES),$(ACCURACY_DRI
   --length 1024 --period 1088 --dir $(BUILD)/tests/accuracy_long/run \
   --coverage $(call krk_coverage_file,accuracy_long)))
 
+# Plain tones at round fractions of the sample rate, where the NCO phases
+# repeat within the window, each under the constant weight and random weights
+ACCURACY_ROUND_GRID := 1/16 1/32 1/48 2/48 5/48 7/48 11/48 1/12
+$(eval $(call krk_cmd_test,accuracy_round_grid,$(ACCURACY_DEPENDENCIES),$(PYTHON) dv/py/accuracy.py \
+  --seed $(or $(SEED),47) --tb $(ACCURACY_TB) --shots 768 --length 1024 --period 1088 \
+  --tones $(ACCURACY_ROUND_GRID) --amplitudes 600 1800 --noise 30 --dir $(BUILD)/tests/accuracy_round_grid/run \
+  --coverage $(call krk_coverage_file,accuracy_round_grid)))
+
 # Run the full shot count and print every figure. ACCURACY_PARTS splits the
 # rounds over that many testbench processes, with the same trace and checks.
 .PHONY: accuracy
