@@ -103,7 +103,8 @@ struct PortInputs {
 class Chip;
 
 // Capture entry of one port cycle for both sources: the raw feedline and the
-// mixer output of the channel selected in CTRL at that cycle
+// mixer output of the channel selected in CTRL at that cycle, or by a start
+// write just after it
 struct CaptureEntry {
   std::array<uint32_t, 3> raw{};
   std::array<uint32_t, 3> mixer{};
