@@ -118,6 +118,7 @@ bool Chip::Impl::rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t 
   Event next = event;
   next.deadline = event.deadline + event.period;
   next.late = false;
+  next.unreported = false;
   next.drop = false;
   next.order = ++order;
   next.ready = ready;
@@ -243,7 +244,7 @@ void Chip::Impl::leave_queue(Sequencer& s, Queue& queue, std::vector<Event>::ite
 // in this cycle with LATE_FIRE set
 void Chip::Impl::leave_late(Sequencer& s, Queue& queue, std::vector<Event>::iterator position) {
   Event head = *position;
-  if (!head.late) report_late(s, queue, head, CAUSE_LATE, head.deadline);
+  if (!head.late || head.unreported) report_late(s, queue, head, CAUSE_LATE, head.deadline);
 
   // A head found late at the head carries the uncertainty of its deadline
   uint64_t slack = head.late ? 0 : head.slack;
@@ -277,6 +278,24 @@ void Chip::Impl::take_head(Sequencer& s, std::vector<Event>::iterator position, 
   leave_queue(s, s.acquire, position, loose ? cycle : taken_last);
 }
 
+// A late trigger head that does not leave in this cycle leaves the port
+// free, so an event behind it whose deadline cycle is this one fires there
+// on time. The head keeps its place and its cycle to leave.
+void Chip::Impl::fire_behind(Sequencer& s, std::vector<Event>::iterator head) {
+  Queue& tq = s.trigger;
+  uint32_t now = now32();
+  auto due = std::find_if(std::next(head), tq.entries.end(), [&](const Event& event) {
+    return event.ready <= cycle && !event.late && serial_difference(event.deadline, now) == 0;
+  });
+  if (due == tq.entries.end()) return;
+  uint64_t head_leave = tq.head_leave;
+  uint64_t port_first = cycle - std::min<uint64_t>(due->slack, cycle);
+  expect_trigger(s, *due, false, port_first, cycle);
+  note_fired(tq, due->id, port_first, cycle);
+  leave_queue(s, tq, due, cycle);
+  tq.head_leave = head_leave;
+}
+
 // The model steps at port cycles, so the queue decision of cycle c - 1 is
 // made here against TS(c). One event leaves per cycle. A late head leaves in
 // its first cycle at the head, or in the cycle after the one that found it
@@ -297,7 +316,11 @@ void Chip::Impl::step_queues(Sequencer& s) {
     }
     int32_t ahead = serial_difference(head.deadline, now);
     if (tq.head_leave != 0) {
-      if (cycle >= tq.head_leave) leave_late(s, tq, position);
+      if (cycle >= tq.head_leave) {
+        leave_late(s, tq, position);
+      } else {
+        fire_behind(s, position);
+      }
     } else if (cycle >= tq.head_first && !head.late && ahead == 0) {
       uint64_t port_first = cycle - std::min<uint64_t>(head.slack, cycle);
       expect_trigger(s, head, false, port_first, cycle);
@@ -309,6 +332,7 @@ void Chip::Impl::step_queues(Sequencer& s) {
         leave_late(s, tq, position);
       } else {
         tq.head_leave = cycle + 1;
+        fire_behind(s, position);
       }
     }
   }
@@ -357,9 +381,10 @@ void Chip::Impl::step_queues(Sequencer& s) {
 
   // The acquire leaves: on time, or late and then dropped, or fired late
   bool store_full = acquire_store_full(s.index);
-  if (!head.late && (late || store_full)) {
+  if (head.unreported || (!head.late && (late || store_full))) {
     report_late(s, aq, head, CAUSE_LATE, head.deadline);
     head.late = true;
+    head.unreported = false;
   }
   uint64_t port_last = push_port_last(aq, head);
   if (head.drop || (head.late && !s.late_fire)) {
@@ -437,12 +462,13 @@ uint64_t Chip::Impl::push_event(Sequencer& s, Event event, bool acquire, uint64_
   // after that, and it is decided at the head from the next cycle on. A late
   // one leaves there, so a late trigger or acquire reaches its port, or
   // would have, four cycles after the issue. One that is to be dropped holds
-  // its slot until then as well, which a full queue shows.
+  // its slot until then as well, which a full queue shows. Its record is
+  // written as it leaves, so a cancel or a flush before that writes none.
   event.ready = issue_first + kInsertToPort;
   event.ready_last = issue_last + kInsertToPort;
   if (late) {
-    report_late(s, queue, event, CAUSE_LATE, event.deadline);
     event.late = true;
+    event.unreported = true;
     event.drop = !s.late_fire;
   }
   insert(queue, event);

@@ -333,7 +333,8 @@ struct Event {
   unsigned length = 0;
   unsigned base = 0;
   uint64_t order = 0;
-  bool late = false;           // already reported late, waiting to fire
+  bool late = false;           // found late, waiting to fire
+  bool unreported = false;     // pushed late, its record written when it leaves
   bool drop = false;           // pushed late with LATE_FIRE clear, dropped at the head
   uint64_t slack = 0;          // uncertainty of the deadline's port cycle
   uint64_t ready = 0;          // first port cycle of a decision at the head
@@ -579,6 +580,7 @@ struct Chip::Impl {
   std::vector<Event>::iterator port_waiting(Queue& queue);
   void leave_queue(Sequencer& s, Queue& queue, std::vector<Event>::iterator position, uint64_t port_last);
   void leave_late(Sequencer& s, Queue& queue, std::vector<Event>::iterator position);
+  void fire_behind(Sequencer& s, std::vector<Event>::iterator head);
   void take_head(Sequencer& s, std::vector<Event>::iterator position, uint64_t taken_last, bool loose);
   void report_late(Sequencer& s, Queue& queue, const Event& event, unsigned cause, uint32_t deadline);
   void cancel(Sequencer& s, unsigned id, bool acquire, bool trigger, bool from_host);
