@@ -364,6 +364,7 @@ $(eval $(call krk_top_test,chain_end_buffer,chain_end_buffer,full,72))
 $(eval $(call krk_top_test,chain_end_acquire,chain_end_acquire,full,73))
 $(eval $(call krk_top_test,rearm_push_wait,rearm_push_wait,full,74))
 $(eval $(call krk_top_test,late_behind_record,late_behind_record,full,75))
+$(eval $(call krk_top_test,acquire_held_chain_end,acquire_held_chain_end,full,76))
 $(eval $(call krk_top_test,queue_cancel,queue_cancel,full,69))
 $(eval $(call krk_top_test,queue_cancel_acquire,queue_cancel_acquire,full,70))
 

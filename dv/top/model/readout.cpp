@@ -74,9 +74,11 @@ bool Chip::Impl::acquire_store_full(unsigned channel) const {
 
 // Idle context A, idle context B, then a booking behind the newest window of
 // A or B. A context stays busy until its result leaves; near that cycle the
-// model tries both ways. A retired window keeps its context in the cycle it
-// is retired. With late_ended set, a window that took its last sample within
-// the sample delay and the take slack still holds the run slot.
+// model tries both ways. An acquire taken from the port once the order store
+// has room follows the result that made the room, so a window whose result
+// the store no longer counts has left. A retired window keeps its context in
+// the cycle it is retired. With late_ended set, a window that took its last
+// sample within the sample delay and the take slack still holds the run slot.
 int Chip::Impl::choose_context(const Channel& c, const AcquireEvent& acquire, bool count_leaving,
                                bool late_ended) const {
   bool length_ok =
@@ -89,6 +91,7 @@ int Chip::Impl::choose_context(const Channel& c, const AcquireEvent& acquire, bo
     if (window.left) {
       bool busy = cycle + kTakeSlack < window.leave_first;
       bool maybe = cycle <= window.leave_last + kTakeSlack;
+      if (acquire.take_loose && cycle > window.leave_first) continue;
       if (!busy && !(maybe && count_leaving)) continue;
     }
     windows[window.context].push_back(n);
