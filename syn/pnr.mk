@@ -45,7 +45,8 @@ pnr_settings.krk_global_regs := CORE_UTILIZATION=20
 # Selecting the entry word in the cycle of a CTRL write left 58 global routing
 # overflows of one track each among the input pins on the die edge, with the
 # stock layer adjustment of 25 %, so the capture buffer routes with 12 %.
-pnr_settings.krk_capture := CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=50 ROUTING_LAYER_ADJUSTMENT=0.12
+pnr_settings.krk_capture := CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=50 \
+  FASTROUTE_TCL=$(SYNTH_DIR)/pnr_fastroute.tcl ROUTING_LAYER_ADJUSTMENT=0.12
 
 # The sequencer's second run missed hold at BC by 17.1 ps on the paths from
 # the host write data register into its instruction memory macros, as the
