@@ -160,6 +160,11 @@ Ingress, NCO and mixer
    * - NCO purity of at least 85 dBc
      - ``nco_sfdr`` (five frequencies), ``make sfdr`` (twelve)
      - none
+   * - Integrated IQ within 2 LSB of the float model at round-grid
+       frequency words with loud tones, a target missed (Known issues in the
+       README)
+     - ``accuracy_round_grid``
+     - none
 
 Weighted integration and discrimination
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -666,6 +671,10 @@ Record path, result DMA and capture
    * - Raw and mixer captures, started by a write or by the next acquire
      - ``top_capture_raw``, ``top_capture_mixer``, ``top_capture_rules``
      - ``capture_done``, ``capture_armed_by_acquire``
+   * - A write of ``CTRL`` that selects the source and starts the capture
+       puts the new source in every entry, entry 0 included
+     - ``top_capture_source_start``
+     - none
    * - A load in mid-capture
      - ``top_capture_mixer``
      - ``capture_load_while_busy``
