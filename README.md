@@ -242,6 +242,7 @@ RTL before the size select. The layout figures are in Layout.
 | Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | on the present RTL: largest error 0.891 LSB, rms 0.299 LSB, mean +0.000 LSB in I and -0.001 LSB in Q, the same figures and cycle counts as on the release RTL. All 200,000 results were taken from the host ring while the AXI4-Lite master stalled at random, in three testbench processes side by side (37 min 52 s beside two layout runs, a chip synthesis and two soaks) | `make accuracy ACCURACY_PARTS=3` |
 | State agreement, 200,000 shots | at least 99.99 % | on the present RTL: 100.0000 % (200,000 of 200,000), no miss, and the erasure flag differs on 2 shots, each inside the tolerance of the float band edge. Same run as above | `make accuracy ACCURACY_PARTS=3` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
+| Plain tones of 600 and 1,800 codes at eight round-grid frequency words, 1,024-cycle windows, constant full-scale and random weights, 768 results | within 2 LSB | missed: 202 results beyond 2 LSB, worst 60.73 LSB at 1/12 of the sample rate, 19.73 LSB at fs/16; see Known issues | `make test-accuracy_round_grid` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the 827 error records collected equal the model's count. Run on the present RTL, with the same figures as on the release RTL | `make soak` |
 | Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 994,408 cycles and 27,730 packets (27 lost, 25 corrupted), with 166 early or late syncs and 438 glitches, 32,941 local and 32,883 remote results and 1,552 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted. Run on the present RTL, with the same figures as on the release RTL | `make soak-two` |
 | Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the present RTL: 3,070,156 cells, 637,327.2 um² with macros, worst setup slack 404.5 ps between flops (a sequencer's operand index through its ALU and timeline into its fetch buffer), no failing endpoint | `make synth` |
@@ -333,6 +334,36 @@ gap.
 Each line is a target not yet met or run, or a weakness found by a test, a
 probe or by reading.
 
+- The accuracy target, integrated IQ within 2 LSB of the float64 model, is
+  missed at frequency words whose lane phases repeat over a few table phases.
+  `accuracy_round_grid` drives plain tones of 600 and 1,800 codes at 1/16,
+  1/32, 1/12 and k/48 of the sample rate with 1,024-cycle windows and `SHIFT`
+  21, and 202 of its 768 results are more than 2 LSB out, the worst by 60.73
+  LSB at 1/12 (`make test-accuracy_round_grid`). It fails and is listed in
+  `dv/known_issues.txt`. The error of the 16-bit cosine and sine is a function
+  of the phase, so at such words it adds up over the window like a gain error,
+  and the first-order correction of a 256-entry quarter table leaves a gain
+  error of up to about 3e-6 at a word such as fs/16 whatever the final
+  rounding. A dithered final rounding, a wider output and a table of 1,024
+  entries, each with the first-order correction, all stayed far above 2 LSB
+  in a bit-exact model of the NCO, mixer and integrator. Only a second-order
+  term, outside the required first-order correction, or a table of 4,096
+  entries per quarter met it, at about half again the cells of the NCO and
+  mixer bank, so no mend was made (the figures are in the commit that
+  corrected the specification's Accuracy section). Tones of 1,800 codes under
+  constant full-scale weights also exceed 2 LSB at ordinary odd frequency
+  words. The specification (Accuracy) gives the bound that
+  holds for every window. The chip reference model's IQ tolerance is also
+  exceeded on such words, so a top-level test with loud round-grid tones would
+  fail on the model's checks.
+- The capture buffer ignores a start bit in the write that clears its
+  software reset, while the reference model starts a capture there. The
+  specification says only that a start in the write that sets the software
+  reset is ignored. No test writes such a start.
+- A change of a running capture's source between a raw feedline and a channel
+  moves the time base of the later entries by the mixer's delay line, so entry
+  n no longer holds port cycle `START_TIME` + n. The specification does not
+  cover a source change in mid-capture.
 - The lookup-table decoder is not yet part of the chips. The unit, its
   tables, its bench, its proof and its synthesis are done, but the router
   does not instantiate it, the bus and wait units have no decoder slots, and
