@@ -25,7 +25,8 @@ Every operation finishes in one cycle:
   behind the new one up by one. An equal key goes behind the events already
   held, so equal deadlines leave in push order. The key is written into the
   slot of the event in the same cycle.
-- Fire takes position 0 and shifts the others down by one.
+- Fire takes position 0, or a due event behind it, and shifts the positions
+  above it down by one.
 - Cancel compares the identifier with every slot, looks up each position in
   the same way and compacts the surviving positions in four levels of two-way
   multiplexers, each level moving a survivor by one binary digit of the number
@@ -37,10 +38,11 @@ needs no adder in front of the array.
 
 The head is read from its slot with a decoded slot number and an AND-OR tree,
 and compared with the timestamp of the next cycle (``time_next_i`` from
-``krk_timebase``) by equality only. The longest paths run through the slot
-compares, the position look-up and the array multiplexers. The serial-number
-compare that finds a late head is registered, so a late head leaves in the
-cycle after it became late.
+``krk_timebase``) by equality only. Every slot is compared with that timestamp
+in the same way, so that a due event behind the head can be found. The longest
+paths run through the slot compares, the position look-up and the array
+multiplexers. The serial-number compare that finds a late head is registered,
+so a late head leaves in the cycle after it became late.
 
 Ports
 -----
@@ -116,18 +118,25 @@ The rules below are what you see at the ports. Cycle *c* has timestamp TS(c).
   becomes late while it is the head leaves in the next cycle. It leaves one
   cycle later when a cancel brought it to the head from the third position or
   further back, or when the previous pop writes its own record in that cycle.
-  With ``late_fire_i`` set a late acquire also waits until the acquire port is
+  It also waits while the placement of a taken acquire waits. With
+  ``late_fire_i`` set a late acquire also waits until the acquire port is
   free. A late trigger fired with ``late_fire_i`` set reaches the port in the
   cycle after it leaves.
+- When the head does not leave in a cycle, the first event behind it whose key
+  cycle is the timestamp of the next cycle leaves on time in its place. A late
+  head that is dropped leaves as one that fires late does, so it takes the
+  cycle of a due event behind it.
 - A periodic event that leaves (fired, or dropped as late) is placed again in
   the following cycle with its next key. That placement goes first, so a taken
   event waits one cycle. The chain ends instead, with a chain-end record, when
   the next deadline is less than two cycles after the timestamp of the cycle
   after the pop, which is the port cycle of a trigger. For an acquire the next
-  deadline, not the next release time, is compared, whether the acquire was
-  taken on time, taken late or dropped. A taken event waits one cycle behind
-  a chain end too, because the queue keeps that cycle for the placement
-  before it compares the deadline, and ``push_ready_o`` comes from registers.
+  deadline, not the next release time, is compared. An acquire that stays on
+  the port leaves its queue when the integrator takes it, so the take counts
+  as its pop. Its placement then also waits while an event leaves on time or
+  a periodic event leaves. A taken event waits one cycle behind a chain end
+  too, because the queue keeps that cycle for the placement before it
+  compares the deadline, and ``push_ready_o`` comes from registers.
 - A cancel in cycle *c* removes every event with the identifier that has not
   reached the port by cycle *c*: the sorted positions (including a head due to
   leave in that cycle), a taken event that waits, a pending re-arm, and an
@@ -155,9 +164,10 @@ model of the rules above, kept as a plain sorted list, and checks each fire
 against the deadline it was pushed with. It runs directed tests (shortest
 lead, equal deadlines with both late policies, full queue, periodic chains and
 a chain end after a forward jump, a cancel at every offset from two cycles
-before to two cycles after a fire, flush, reset in mid-traffic, and an
-integrator that refuses an acquire) and then 150,000 cycles of random traffic
-with timestamp jumps and resets. The port checker of the proofs is bound into
+before to two cycles after a fire, flush, reset in mid-traffic, an integrator
+that refuses an acquire, a due event behind a late head that waits for a
+record, a cancel or a load, and a periodic acquire held at the port) and then
+150,000 cycles of random traffic with timestamp jumps and resets. The port checker of the proofs is bound into
 the queue in this testbench.
 
 ``make formal-event-queue`` proves the ordering, double-fire, cancel, loss and

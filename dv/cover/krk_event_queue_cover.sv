@@ -23,7 +23,10 @@ module krk_event_queue_cover
     input logic       cancel_valid,
     input logic       cancel_found,
     input logic       cancel_hit_rearm,
-    input logic       rearm_valid
+    input logic       rearm_valid,
+    input logic       overtake,
+    input logic       held_take,
+    input logic       transfer
 );
 
   logic acquire;
@@ -40,6 +43,9 @@ module krk_event_queue_cover
   `KRK_COVER(queue_acquire_cancelled, acquire && cancel_found, clk_i, rst_ni)
   `KRK_COVER(queue_flush_meets_cancel, flush_i && cancel_i.valid, clk_i, rst_ni)
   `KRK_COVER(queue_acquire_held, acquire && acq_event_o.valid && !acq_ready_i, clk_i, rst_ni)
+  `KRK_COVER(queue_overtake, overtake, clk_i, rst_ni)
+  `KRK_COVER(queue_held_rearm_taken, held_take, clk_i, rst_ni)
+  `KRK_COVER(queue_held_rearm_waits, held_take && !transfer, clk_i, rst_ni)
 
 endmodule
 
@@ -61,5 +67,8 @@ bind krk_event_queue krk_event_queue_cover #(
     .cancel_valid    (cancel_valid),
     .cancel_found    (cancel_found),
     .cancel_hit_rearm(cancel_hit_rearm),
-    .rearm_valid     (rearm_q.valid)
+    .rearm_valid     (rearm_q.valid),
+    .overtake        (overtake),
+    .held_take       (held_take),
+    .transfer        (transfer)
 );

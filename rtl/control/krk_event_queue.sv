@@ -88,6 +88,7 @@ module krk_event_queue
   typedef struct packed {
     logic      valid;
     logic      go;
+    logic      to_port;
     slot_t     slot;
     event_id_t id;
     phase_t    phase;
@@ -127,6 +128,10 @@ module krk_event_queue
   stage_t stage_d;
   rearm_t rearm_q;
   rearm_t rearm_d;
+  rearm_t held_q;
+  rearm_t held_d;
+  logic held_taken_q;
+  logic held_taken_d;
   logic head_late_q;
   logic head_late_d;
   logic out_of_reset_q;
@@ -160,6 +165,7 @@ module krk_event_queue
   mask_t cancel_hit;
   logic cancel_hit_stage;
   logic cancel_hit_rearm;
+  logic cancel_hit_held;
   logic cancel_hit_out;
   logic cancel_hit_port;
   logic cancel_found;
@@ -204,10 +210,11 @@ module krk_event_queue
 
   assign cancel_hit_stage = cancel_valid && stage_q.valid && stage_q.id == cancel_i.id;
   assign cancel_hit_rearm = cancel_valid && rearm_q.valid && rearm_q.id == cancel_i.id;
+  assign cancel_hit_held = cancel_valid && held_q.valid && held_q.id == cancel_i.id;
   assign cancel_hit_out = cancel_valid && acq_q.valid && acq_q.id == cancel_i.id;
   assign cancel_hit_port = cancel_valid && trigger_q.valid && trigger_id_q == cancel_i.id;
-  assign cancel_found = |cancel_hit || cancel_hit_stage || cancel_hit_rearm || cancel_hit_out
-      || cancel_hit_port;
+  assign cancel_found = |cancel_hit || cancel_hit_stage || cancel_hit_rearm || cancel_hit_held ||
+      cancel_hit_out || cancel_hit_port;
 
   // ---------------------------------------------------------------------------
   // Fire decision for the port cycle that follows
@@ -225,8 +232,10 @@ module krk_event_queue
   logic late_record;
   logic chain_end;
   logic rearm_go;
+  logic take;
+  logic park;
 
-  // Only an equality compare with the next timestamp sits in front of the
+  // Only equality compares with the next timestamp sit in front of the
   // array update. The serial compare for lateness is registered in
   // head_late_q, so a late head leaves one cycle after it became late.
   assign head_due = head_valid && head.fire == now_next;
@@ -236,45 +245,169 @@ module krk_event_queue
     assign out_hold = acq_q.valid && !acq_ready_i && (acq_q.late || late_fire_i) &&
         !cancel_hit_out && !flush_i;
     assign offer_missed = acq_q.valid && !acq_q.late && !acq_ready_i && !cancel_hit_out && !flush_i;
+    assign take = acq_q.valid && acq_ready_i;
   end else begin : gen_trigger_port
     logic unused_ready;
     assign unused_ready = acq_ready_i;
     assign out_hold = 1'b0;
     assign offer_missed = 1'b0;
+    assign take = 1'b0;
   end
 
+  // ---------------------------------------------------------------------------
+  // Overtake: a due event passes a head that does not leave
+  // ---------------------------------------------------------------------------
+
+  mask_t slot_due;
+  mask_t due_at;
+  mask_t due_from;
+  mask_t overtake_at;
+  mask_t overtake_select;
+  slot_t overtake_slot;
+  slot_key_t overtaker;
+  slot_data_t overtaker_data;
+  logic overtake;
+
+  // Compare every slot with the next timestamp, then look up each position
+  // behind the head
+  always_comb begin
+    for (int j = 0; j < DEPTH; j++) begin
+      slot_due[j] = key_q[j].fire == now_next;
+    end
+    due_at[0] = 1'b0;
+    for (int i = 1; i < DEPTH; i++) begin
+      due_at[i] = entry_q[i].valid && slot_due[entry_q[i].slot] && !cancel_hit[i];
+    end
+  end
+
+  // Mark the first due position, and it and every position above it
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      overtake_at[i] = due_at[i] && !seen;
+      seen = seen || due_at[i];
+      due_from[i] = seen;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pop of the head
+  // ---------------------------------------------------------------------------
+
+  // An acquire that stays on the port has not left its queue, so its re-arm
+  // is parked and decided at the take
+  assign park = rearm_q.valid && rearm_q.to_port && out_hold;
+
   // A late pop waits while the previous pop may still write its own record,
-  // so that the error port carries one record per cycle.
-  assign record_busy = (rearm_q.valid && !rearm_q.go) ||
-      (acq_q.valid && !acq_q.late && !acq_ready_i);
+  // so that the error port carries one record per cycle. It also waits while
+  // the re-arm of a taken acquire waits to be handed over, so that held_q is
+  // free again before another acquire can be parked.
+  assign record_busy = (rearm_q.valid && !rearm_q.go && !park) ||
+      (acq_q.valid && !acq_q.late && !acq_ready_i) || (held_q.valid && held_taken_q);
   assign head_on_time = head_due && !out_hold && !flush_i;
   assign late_pop = head_valid && head_late_q && !head_due && !(late_fire_i && out_hold) &&
       !record_busy && !flush_i;
   assign pop = head_on_time || late_pop;
   assign popped = pop && !cancel_hit[0];
-  assign out_load = popped && (head_on_time || late_fire_i);
+
+  // ---------------------------------------------------------------------------
+  // Event that leaves
+  // ---------------------------------------------------------------------------
+
+  // Without a pop of the head the first due event behind it leaves on time
+  assign overtake = !popped && |due_at && !out_hold && !flush_i;
+
+  always_comb begin
+    overtake_slot = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      overtake_slot = overtake_slot | (entry_q[i].slot & {SlotWidth{overtake_at[i]}});
+    end
+    overtake_select = '0;
+    overtake_select[overtake_slot] = 1'b1;
+  end
+
+  always_comb begin
+    overtaker = '0;
+    overtaker_data = '0;
+    for (int j = 0; j < DEPTH; j++) begin
+      overtaker = overtaker | (key_q[j] & {$bits(slot_key_t) {overtake_select[j]}});
+      overtaker_data = overtaker_data | (slot_q[j] & {$bits(slot_data_t) {overtake_select[j]}});
+    end
+  end
+
+  logic leave;
+  logic leave_on_time;
+  slot_t leave_slot;
+  slot_key_t leave_key;
+  slot_data_t leave_data;
+
+  assign leave = popped || overtake;
+  assign leave_on_time = (popped && head_on_time) || overtake;
+  assign leave_slot = popped ? entry_q[0].slot : overtake_slot;
+  assign leave_key = popped ? head : overtaker;
+  assign leave_data = popped ? head_data : overtaker_data;
+  assign out_load = leave && (leave_on_time || late_fire_i);
   assign late_record = popped && late_pop;
 
   // ---------------------------------------------------------------------------
-  // Periodic re-arm, one cycle after the pop
+  // Periodic re-arm, one cycle after the event leaves
   // ---------------------------------------------------------------------------
 
-  assign rearm_go = rearm_q.valid && rearm_q.go && !cancel_hit_rearm && !flush_i;
-  assign chain_end = rearm_q.valid && !rearm_q.go && !cancel_hit_rearm && !flush_i;
+  logic held_take;
+  logic held_ready;
+  logic held_go;
+  logic transfer;
+
+  assign rearm_go = rearm_q.valid && rearm_q.go && !park && !cancel_hit_rearm && !flush_i;
+  assign chain_end = rearm_q.valid && !rearm_q.go && !park && !cancel_hit_rearm && !flush_i;
+
+  // Decide a parked re-arm when the integrator takes its acquire
+  assign held_take = held_q.valid && !held_taken_q && take && !cancel_hit_held && !flush_i;
+  assign held_ready = (held_q.valid && held_taken_q && !cancel_hit_held && !flush_i) || held_take;
+  assign held_go = held_taken_q ? held_q.go : reached(
+      time_t'(held_q.fire + time_t'(Lead - RearmMargin)), now_next
+  );
+
+  // Hand the decided re-arm over in a cycle in which nothing leaves on time
+  // and no periodic event leaves. Its chain end then cannot meet the record
+  // of a missed offer.
+  assign transfer = held_ready && !leave_on_time && !(leave && leave_data.periodic);
 
   // The chain goes on while the next deadline is at least two cycles after
-  // the port cycle of this fire.
+  // the timestamp that follows the leave
   always_comb begin
     rearm_d = '0;
-    if (popped && head_data.periodic) begin
+    if (leave && leave_data.periodic) begin
       rearm_d.valid = 1'b1;
-      rearm_d.go = reached(time_t'(head_data.next_fire + time_t'(Lead - RearmMargin)), now_next);
-      rearm_d.slot = entry_q[0].slot;
-      rearm_d.id = head.id;
-      rearm_d.phase = head.phase;
-      rearm_d.fire = head_data.next_fire;
-      rearm_d.period = head_data.period;
-      rearm_d.deadline = to_deadline(head.fire);
+      rearm_d.go = reached(time_t'(leave_data.next_fire + time_t'(Lead - RearmMargin)), now_next);
+      rearm_d.to_port = out_load;
+      rearm_d.slot = leave_slot;
+      rearm_d.id = leave_key.id;
+      rearm_d.phase = leave_key.phase;
+      rearm_d.fire = leave_data.next_fire;
+      rearm_d.period = leave_data.period;
+      rearm_d.deadline = to_deadline(leave_key.fire);
+    end else if (transfer) begin
+      rearm_d = held_q;
+      rearm_d.go = held_go;
+      rearm_d.to_port = 1'b0;
+    end
+  end
+
+  // Park, decide and release the re-arm of a held acquire
+  always_comb begin
+    held_d = held_q;
+    held_taken_d = held_taken_q;
+    if (park) begin
+      held_d = rearm_q;
+      held_taken_d = 1'b0;
+    end else if (transfer || cancel_hit_held || flush_i) begin
+      held_d.valid = 1'b0;
+      held_taken_d = 1'b0;
+    end else if (held_take) begin
+      held_d.go = held_go;
+      held_taken_d = 1'b1;
     end
   end
 
@@ -306,7 +439,8 @@ module krk_event_queue
   end
 
   // ---------------------------------------------------------------------------
-  // Sorted array: compact out cancelled entries, pop the head, insert
+  // Sorted array: compact out cancelled entries, drop the event that leaves,
+  // insert
   // ---------------------------------------------------------------------------
 
   mask_t slot_after;
@@ -314,6 +448,7 @@ module krk_event_queue
   slot_t shift_amount[DEPTH];
   entry_t level_entry[Stages+1][DEPTH];
   logic level_after[Stages+1][DEPTH];
+  logic level_drop[Stages+1][DEPTH];
   slot_t level_shift[Stages+1][DEPTH];
   entry_t shifted_entry[DEPTH];
   logic shifted_after[DEPTH];
@@ -347,6 +482,7 @@ module krk_event_queue
       level_entry[0][i] = entry_q[i];
       level_entry[0][i].valid = entry_q[i].valid && !cancel_hit[i];
       level_after[0][i] = insert_after[i];
+      level_drop[0][i] = due_from[i];
       level_shift[0][i] = shift_amount[i];
     end
     for (int s = 0; s < Stages; s++) begin
@@ -359,23 +495,26 @@ module krk_event_queue
         if (from_upper) begin
           level_entry[s+1][i] = level_entry[s][upper];
           level_after[s+1][i] = level_after[s][upper];
+          level_drop[s+1][i]  = level_drop[s][upper];
           level_shift[s+1][i] = level_shift[s][upper];
         end else begin
           level_entry[s+1][i] = level_entry[s][i];
           level_entry[s+1][i].valid = level_entry[s][i].valid && !level_shift[s][i][s];
           level_after[s+1][i] = level_after[s][i];
+          level_drop[s+1][i] = level_drop[s][i];
           level_shift[s+1][i] = level_shift[s][i];
         end
       end
     end
   end
 
-  // Drop the popped head
+  // Drop the popped head, or the overtaker. The due positions were marked
+  // before the compaction and moved with their entries.
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       slot_t above;
       above = (i + 1 < DEPTH) ? slot_t'(i + 1) : slot_t'(i);
-      if (!popped) begin
+      if (!popped && !(level_drop[Stages][i] && !out_hold)) begin
         shifted_entry[i] = level_entry[Stages][i];
         shifted_after[i] = level_after[Stages][i];
       end else if (i + 1 < DEPTH) begin
@@ -430,7 +569,7 @@ module krk_event_queue
       head_late_d = reached(now_next, insert_key.fire);
     end else if (!cancel_hit[0] && !popped) begin
       head_late_d = head_valid && reached(now_next, head.fire);
-    end else if (!cancel_hit[1]) begin
+    end else if (!cancel_hit[1] && !(overtake && overtake_at[1])) begin
       head_late_d = entry_q[1].valid && reached(now_next, second_fire);
     end
   end
@@ -461,11 +600,14 @@ module krk_event_queue
         slot_free[entry_q[i].slot] = 1'b1;
       end
     end
-    if (popped && !head_data.periodic) begin
-      slot_free[entry_q[0].slot] = 1'b1;
+    if (leave && !leave_data.periodic) begin
+      slot_free[leave_slot] = 1'b1;
     end
-    if (rearm_q.valid && !rearm_go) begin
+    if (rearm_q.valid && !rearm_go && !park) begin
       slot_free[rearm_q.slot] = 1'b1;
+    end
+    if (cancel_hit_held) begin
+      slot_free[held_q.slot] = 1'b1;
     end
   end
 
@@ -530,15 +672,15 @@ module krk_event_queue
 
   always_comb begin
     trigger_payload_t payload;
-    payload   = trigger_payload_t'(head_data.payload);
+    payload   = trigger_payload_t'(leave_data.payload);
     trigger_d = '0;
     if (KIND == QUEUE_TRIGGER && out_load) begin
       trigger_d.valid = 1'b1;
       trigger_d.wave = payload.wave;
       trigger_d.amplitude = payload.amplitude;
       trigger_d.frame_phase = payload.frame_phase;
-      trigger_d.fine_delay = head.phase;
-      trigger_d.late = !head_on_time;
+      trigger_d.fine_delay = leave_key.phase;
+      trigger_d.late = !leave_on_time;
     end
   end
 
@@ -546,10 +688,10 @@ module krk_event_queue
     acq_d = '0;
     if (KIND == QUEUE_ACQUIRE && out_load) begin
       acq_d.valid = 1'b1;
-      acq_d.late = !head_on_time;
-      acq_d.id = head.id;
-      acq_d.deadline = to_deadline(head.fire);
-      acq_d.payload = acq_payload_t'(head_data.payload[AcqPayloadWidth-1:0]);
+      acq_d.late = !leave_on_time;
+      acq_d.id = leave_key.id;
+      acq_d.deadline = to_deadline(leave_key.fire);
+      acq_d.payload = acq_payload_t'(leave_data.payload[AcqPayloadWidth-1:0]);
     end else if (out_hold) begin
       acq_d = acq_q;
       acq_d.late = 1'b1;
@@ -557,7 +699,8 @@ module krk_event_queue
   end
 
   // One record per cycle at most: a late pop waits out a missed offer or a
-  // chain end, and an acquire offered on time never ends its chain.
+  // chain end, an acquire offered on time never ends its chain, and a held
+  // re-arm is handed over only in a cycle that offers nothing on time.
   always_comb begin
     error_d = '0;
     if (late_record) begin
@@ -627,13 +770,31 @@ module krk_event_queue
       out_of_reset_q <= 1'b1;
       trigger_q <= trigger_d;
       if (trigger_d.valid) begin
-        trigger_id_q <= head.id;
+        trigger_id_q <= leave_key.id;
       end
       acq_q <= acq_d;
       error_q <= error_d;
       late_count_q <= late_count_d;
       miss_count_q <= miss_count_d;
     end
+  end
+
+  // Only an acquire waits at its port
+  if (KIND == QUEUE_ACQUIRE) begin : gen_held
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q <= '0;
+        held_taken_q <= 1'b0;
+      end else begin
+        held_q <= held_d;
+        held_taken_q <= held_taken_d;
+      end
+    end
+  end else begin : gen_no_held
+    logic unused_held;
+    assign unused_held = ^{held_d, held_taken_d};
+    assign held_q = '0;
+    assign held_taken_q = 1'b0;
   end
 
   assign trigger_o = trigger_q;
@@ -677,7 +838,7 @@ module krk_event_queue
     end
   end
 
-  // Each used slot belongs to exactly one entry or to the pending re-arm
+  // Each used slot belongs to exactly one entry or to a pending re-arm
   always_comb begin
     slots_match = 1'b1;
     slot_owned  = '0;
@@ -695,6 +856,12 @@ module krk_event_queue
       end
       slot_owned[rearm_q.slot] = 1'b1;
     end
+    if (held_q.valid) begin
+      if (slot_owned[held_q.slot]) begin
+        slots_match = 1'b0;
+      end
+      slot_owned[held_q.slot] = 1'b1;
+    end
     if (slot_owned != used_q) begin
       slots_match = 1'b0;
     end
@@ -710,6 +877,16 @@ module krk_event_queue
       !(late_record && offer_missed) && !(late_record && chain_end) && !(offer_missed && chain_end),
       clk_i, rst_ni)
   `KRK_ASSERT(pop_only_from_valid_head, !pop || head_valid, clk_i, rst_ni)
+  `KRK_ASSERT(overtake_only_past_staying_head, !overtake || (head_valid && !popped), clk_i, rst_ni)
+  `KRK_ASSERT(
+      due_event_takes_port,
+      !((head_due && !cancel_hit[0]) || |due_at) || out_hold || flush_i || out_load || late_record,
+      clk_i, rst_ni)
+  `KRK_ASSERT(park_finds_held_free, !park || !held_q.valid || transfer || cancel_hit_held, clk_i,
+              rst_ni)
+  `KRK_ASSERT(held_acquire_on_port,
+              !held_q.valid || held_taken_q || (acq_q.valid && acq_q.id == held_q.id), clk_i,
+              rst_ni)
   `KRK_ASSERT(stage_waits_for_rearm, !(stage_go && rearm_q.valid), clk_i, rst_ni)
   `KRK_ASSERT(no_push_while_flushing, !(push && flush_i), clk_i, rst_ni)
   `KRK_ASSERT(trigger_quiet_in_acquire_queue, KIND == QUEUE_TRIGGER || !trigger_q.valid, clk_i,
@@ -724,6 +901,7 @@ module krk_event_queue
 `ifndef SYNTHESIS
   logic  periods_kept;
   time_t rearm_fired;
+  time_t held_fired;
 
   // Every held periodic slot keeps its next key one period on
   always_comb begin
@@ -738,11 +916,15 @@ module krk_event_queue
   end
 
   assign rearm_fired = time_t'(rearm_q.deadline[TIME_W-1:0] - time_t'(Lead));
+  assign held_fired  = time_t'(held_q.deadline[TIME_W-1:0] - time_t'(Lead));
 `endif
 
   `KRK_ASSERT(periodic_slots_one_period_on, periods_kept, clk_i, rst_ni)
   `KRK_ASSERT(rearm_one_period_on,
               !rearm_q.valid || rearm_q.fire == time_t'(rearm_fired + time_t'(rearm_q.period)),
               clk_i, rst_ni)
+  `KRK_ASSERT(held_one_period_on,
+              !held_q.valid || held_q.fire == time_t'(held_fired + time_t'(held_q.period)), clk_i,
+              rst_ni)
 
 endmodule

@@ -4,6 +4,7 @@ acquire_prove acquire prove
 trigger_bound trigger wait
 acquire_bound acquire bound
 trigger_cover trigger cover
+acquire_cover acquire cover
 
 [options]
 prove: mode prove
@@ -27,6 +28,7 @@ acquire_prove: read_slang --single-unit -U SYNTHESIS -D FORMAL -I . --top krk_ev
 trigger_bound: read_slang --single-unit -U SYNTHESIS -D FORMAL -I . --top krk_event_queue_formal -G ACQUIRE=0 -G LOADS=0 -G LOSS_BOUND=12 krk_formal_assert.svh krk_pkg.sv krk_event_queue_pkg.sv krk_event_queue.sv krk_event_queue_checker.sv krk_event_queue_formal.sv
 acquire_bound: read_slang --single-unit -U SYNTHESIS -D FORMAL -I . --top krk_event_queue_formal -G ACQUIRE=1 -G LOADS=0 -G LOSS_BOUND=12 -G READY_GAP=0 krk_formal_assert.svh krk_pkg.sv krk_event_queue_pkg.sv krk_event_queue.sv krk_event_queue_checker.sv krk_event_queue_formal.sv
 trigger_cover: read_slang --single-unit -U SYNTHESIS -D FORMAL -I . --top krk_event_queue_formal -G ACQUIRE=0 -G LOADS=1 krk_formal_assert.svh krk_pkg.sv krk_event_queue_pkg.sv krk_event_queue.sv krk_event_queue_checker.sv krk_event_queue_formal.sv
+acquire_cover: read_slang --single-unit -U SYNTHESIS -D FORMAL -I . --top krk_event_queue_formal -G ACQUIRE=1 -G LOADS=1 krk_formal_assert.svh krk_pkg.sv krk_event_queue_pkg.sv krk_event_queue.sv krk_event_queue_checker.sv krk_event_queue_formal.sv
 prove: chformal -remove c:*resolved_within_bound*
 bound: chformal -remove c:*lemma_wait_*
 bound: chformal -assert2assume c:* c:*resolved_within_bound* %d

@@ -66,6 +66,8 @@ module krk_event_queue_checker
   logic late_fire;
   event_id_t fire_id;
   logic late_offer;
+  logic on_time_offer;
+  event_id_t offer_id;
   logic record;
   logic chain_record;
   event_id_t record_id;
@@ -86,6 +88,8 @@ module krk_event_queue_checker
     assign late_fire = acq_event_i.valid && acq_ready_i && acq_event_i.late;
     assign fire_id = acq_event_i.id;
     assign late_offer = acq_event_i.valid && acq_event_i.late;
+    assign on_time_offer = acq_event_i.valid && !acq_event_i.late;
+    assign offer_id = acq_event_i.id;
     logic unused_trigger;
     assign unused_trigger = ^{trigger_i, acq_event_i.payload};
   end else begin : gen_trigger
@@ -93,6 +97,8 @@ module krk_event_queue_checker
     assign late_fire = trigger_i.valid && trigger_i.late;
     assign fire_id = trigger_i.wave[EVENT_ID_W-1:0];
     assign late_offer = 1'b0;
+    assign on_time_offer = fire;
+    assign offer_id = fire_id;
     logic unused_acquire;
     assign unused_acquire = ^{acq_event_i, acq_ready_i, trigger_i.amplitude, trigger_i.frame_phase,
                               trigger_i.fine_delay, trigger_i.wave[WAVE_W-1:EVENT_ID_W]};
@@ -116,6 +122,7 @@ module krk_event_queue_checker
   logic [Watched-1:0] late_offer_q;
   logic [Watched-1:0] ahead_q;
   logic [Watched-1:0] ahead_d;
+  logic [Watched-1:0] passed;
   time_t fire_at_q[Watched];
   phase_t phase_q[Watched];
   logic [BoundWidth-1:0] overdue_q[Watched];
@@ -144,10 +151,13 @@ module krk_event_queue_checker
   end
 
   // The first watched event is ahead of the second when it was taken first
-  // with an equal or earlier deadline, and the reverse
+  // with an equal or earlier deadline, and the reverse. It is passed when
+  // the other one is offered on time after its own cycle.
   always_comb begin
     for (int w = 0; w < Watched; w++) begin
-      ahead_d[w] = ahead_q[w] && outstanding_d[0] && outstanding_d[1];
+      passed[w] = on_time_offer && offer_id == watch_id[1-w] && outstanding_q[w] &&
+          fire_at_q[w] != now_q;
+      ahead_d[w] = ahead_q[w] && outstanding_d[0] && outstanding_d[1] && !passed[w];
       if (watch_push[1-w] && outstanding_d[w] && !watch_push[w]) begin
         ahead_d[w] = key_le(fire_at_q[w], phase_q[w],
                             time_t'(push_event_i.deadline[TIME_W-1:0] - time_t'(Lead)),
@@ -228,10 +238,11 @@ module krk_event_queue_checker
     // Never lost: an event past its time is resolved within the bound
     `KRK_ASSERT(resolved_within_bound, overdue_q[w] <= BoundWidth'(LOSS_BOUND), clk_i, rst_ni)
 
-    // Deadline order, equal deadlines in push order
+    // Deadline order, equal deadlines in push order, except that a due
+    // event may pass one that is late already
     `KRK_ASSERT(fires_in_deadline_order,
                 !(ahead_q[w] && (watch_fire[1-w] || watch_record[1-w]) &&
-                  !(watch_fire[w] || watch_record[w])), clk_i, rst_ni)
+                  !(watch_fire[w] || watch_record[w]) && !passed[w]), clk_i, rst_ni)
   end
 
   // After a cancel the identifier never fires again until it is pushed again

@@ -362,6 +362,7 @@ module krk_event_queue_formal
       end
       if (dut.stage_q.valid && !key_in_range(dut.stage_q.fire)) keys_in_range = 1'b0;
       if (dut.rearm_q.valid && !key_in_range(dut.rearm_q.fire)) keys_in_range = 1'b0;
+      if (dut.held_q.valid && !key_in_range(dut.held_q.fire)) keys_in_range = 1'b0;
     end
 
     // Slots hold the payload of their identifier, a legal period and the
@@ -395,6 +396,13 @@ module krk_event_queue_formal
           dut.rearm_q.period < time_t'(PeriodMin) || dut.rearm_q.period > time_t'(PeriodMax))) begin
         slots_consistent = 1'b0;
       end
+      if (dut.held_q.valid && (dut.slot_q[dut.held_q.slot].payload != payload_of(dut.held_q.id) ||
+          dut.slot_q[dut.held_q.slot].next_fire != dut.held_q.fire ||
+          dut.slot_q[dut.held_q.slot].period != dut.held_q.period ||
+          !dut.slot_q[dut.held_q.slot].periodic ||
+          dut.held_q.period < time_t'(PeriodMin) || dut.held_q.period > time_t'(PeriodMax))) begin
+        slots_consistent = 1'b0;
+      end
     end
 
     // Watched identifiers are one-shot wherever they are
@@ -410,6 +418,7 @@ module krk_event_queue_formal
           watched_one_shot = 1'b0;
         end
         if (dut.rearm_q.valid && dut.rearm_q.id == watch_id[w]) watched_one_shot = 1'b0;
+        if (dut.held_q.valid && dut.held_q.id == watch_id[w]) watched_one_shot = 1'b0;
         if (dut.error_q.valid && dut.error_q.cause == ERR_CHAIN_END &&
             dut.error_q.detail[39:32] == watch_id[w]) begin
           watched_one_shot = 1'b0;
@@ -426,11 +435,13 @@ module krk_event_queue_formal
         int other_place;
         logic out_now;
         logic other_out;
+        logic other_on_time;
         count = 0;
         place = -1;
         other_place = -1;
         out_now = 1'b0;
         other_out = 1'b0;
+        other_on_time = 1'b0;
         fire_times_match[w] = 1'b1;
         for (int i = 0; i < DEPTH; i++) begin
           if (entry[i].valid && entry[i].id == watch_id[w]) begin
@@ -474,15 +485,18 @@ module krk_event_queue_formal
         end
         if ((!ACQUIRE && dut.trigger_q.valid && !dut.trigger_q.late &&
              dut.trigger_q.wave[EVENT_ID_W-1:0] == watch_id[1-w]) ||
-            (ACQUIRE && dut.acq_q.valid && !dut.acq_q.late && dut.acq_q.id == watch_id[1-w]) ||
-            (dut.error_q.valid && dut.error_q.cause == ERR_LATE_EVENT &&
-             dut.error_q.detail[39:32] == watch_id[1-w])) begin
+            (ACQUIRE && dut.acq_q.valid && !dut.acq_q.late && dut.acq_q.id == watch_id[1-w])) begin
+          other_on_time = 1'b1;
+        end
+        if (other_on_time || (dut.error_q.valid && dut.error_q.cause == ERR_LATE_EVENT &&
+                              dut.error_q.detail[39:32] == watch_id[1-w])) begin
           other_out = 1'b1;
         end
         counts_match[w] = count == int'(port_checker.outstanding_q[w]);
         order_kept[w] = !port_checker.ahead_q[w] ||
             (port_checker.outstanding_q[0] && port_checker.outstanding_q[1] &&
-             !(other_out && !out_now) && !(!out_now && !other_out && other_place < place) &&
+             !(other_out && !out_now && !(other_on_time && port_checker.fire_at_q[w] != now_q)) &&
+             !(!out_now && !other_out && other_place < place) &&
              port_checker.fire_at_q[w] <= port_checker.fire_at_q[1-w] &&
              (port_checker.fire_at_q[w] != port_checker.fire_at_q[1-w] ||
               port_checker.phase_q[w] <= port_checker.phase_q[1-w]));
@@ -500,6 +514,7 @@ module krk_event_queue_formal
         end
         if (dut.stage_q.valid && dut.stage_q.id == watch_cancel_i) cancel_clean = 1'b0;
         if (dut.rearm_q.valid && dut.rearm_q.id == watch_cancel_i) cancel_clean = 1'b0;
+        if (dut.held_q.valid && dut.held_q.id == watch_cancel_i) cancel_clean = 1'b0;
         if (dut.trigger_q.valid && dut.trigger_q.wave[EVENT_ID_W-1:0] == watch_cancel_i) cancel_clean = 1'b0;
         if (dut.acq_q.valid && dut.acq_q.id == watch_cancel_i) cancel_clean = 1'b0;
         if (dut.error_q.valid && dut.error_q.detail[39:32] == watch_cancel_i) cancel_clean = 1'b0;
@@ -508,6 +523,13 @@ module krk_event_queue_formal
 
     assign offer_rearm_goes = !(dut.acq_q.valid && !dut.acq_q.late && dut.rearm_q.valid) ||
         dut.rearm_q.go;
+
+    // A parked re-arm belongs to the late acquire on the port
+    logic held_on_port;
+
+    assign held_on_port = !dut.held_q.valid || dut.held_taken_q ||
+        (dut.acq_q.valid && dut.acq_q.late && dut.acq_q.id == dut.held_q.id &&
+         dut.acq_q.deadline == dut.held_q.deadline);
 
     // The period watch is held in one place at most, with the expected key,
     // or one period on while its fire or record is on the port
@@ -566,9 +588,18 @@ module krk_event_queue_formal
       end
       if (dut.rearm_q.valid && dut.rearm_q.id == watch_period_i) begin
         period_held++;
-        if (!period_out_now || dut.rearm_q.fire != want || dut.rearm_q.phase != period_phase_q ||
+        if (dut.rearm_q.fire != want || dut.rearm_q.phase != period_phase_q ||
             dut.rearm_q.period != period_q ||
-            time_t'(dut.rearm_q.deadline[TIME_W-1:0] - time_t'(Lead)) != period_expect_q) begin
+            time_t'(dut.rearm_q.deadline[TIME_W-1:0] - time_t'(Lead) + period_q) != want ||
+            (!period_out_now && dut.rearm_q.to_port)) begin
+          period_held_ok = 1'b0;
+        end
+      end
+      if (dut.held_q.valid && dut.held_q.id == watch_period_i) begin
+        period_held++;
+        if (dut.held_q.fire != want || dut.held_q.phase != period_phase_q ||
+            dut.held_q.period != period_q ||
+            time_t'(dut.held_q.deadline[TIME_W-1:0] - time_t'(Lead) + period_q) != want) begin
           period_held_ok = 1'b0;
         end
       end
@@ -603,6 +634,7 @@ module krk_event_queue_formal
     `KRK_ASSERT(lemma_cancel_clean, cancel_clean, clk_i, rst_ni)
     `KRK_ASSERT(lemma_late_offer_held, &late_offer_held, clk_i, rst_ni)
     `KRK_ASSERT(lemma_offer_rearm_goes, offer_rearm_goes, clk_i, rst_ni)
+    `KRK_ASSERT(lemma_held_on_port, held_on_port, clk_i, rst_ni)
     `KRK_ASSERT(lemma_head_late_due, head_late_due, clk_i, rst_ni)
     `KRK_ASSERT(lemma_checker_time, !port_checker.time_known_q || port_checker.now_q == now_q, clk_i,
                 rst_ni)
@@ -740,6 +772,25 @@ module krk_event_queue_formal
           end
         end
         due = found && head_fire <= span_t'(t + 1) && !(head_fire <= span_t'(t) && busy);
+
+        // A due event behind a late head that waits leaves in its place
+        if (found && !due) begin
+          logic passing;
+          passing = 1'b0;
+          for (int i = 0; i < SimItems; i++) begin
+            if (live[i] && ready_at[i] <= 4'(t) && fire[i] == span_t'(t + 1) &&
+                (!passing || phase[i] < head_phase ||
+                 (phase[i] == head_phase && order[i] < head_order))) begin
+              passing = 1'b1;
+              due = 1'b1;
+              head = 3'(i);
+              head_fire = fire[i];
+              head_phase = phase[i];
+              head_order = order[i];
+              head_period = period[i];
+            end
+          end
+        end
         goes = head_fire + head_period + span_t'(Lead - 2) >= span_t'(t + 1);
         behind = head_fire > stage_fire ||
             (head_fire == stage_fire && head_phase > item_phase[StageItem]);
@@ -856,5 +907,10 @@ module krk_event_queue_formal
   `KRK_COVER(cover_chain_end, error.valid && error.cause == ERR_CHAIN_END, clk_i, rst_ni)
   `KRK_COVER(cover_period_refire,
              period_fire && period_q != '0 && period_expect_q != period_first_q, clk_i, rst_ni)
+  `KRK_COVER(cover_overtake, dut.overtake, clk_i, rst_ni)
+
+  if (ACQUIRE) begin : gen_acquire_cover
+    `KRK_COVER(cover_held_rearm_decided, dut.held_take, clk_i, rst_ni)
+  end
 
 endmodule

@@ -15,6 +15,7 @@ class krk_event_queue_model;
     int unsigned next_fire;
     int unsigned deadline;
     bit go;
+    bit to_port;
   } event_s;
 
   typedef struct {
@@ -39,6 +40,9 @@ class krk_event_queue_model;
   event_s stage;
   bit rearm_valid;
   event_s rearm;
+  bit held_valid;
+  bit held_taken;
+  event_s held;
   bit head_late;
   bit out_of_reset;
   krk_pkg::trigger_t trigger;
@@ -62,6 +66,8 @@ class krk_event_queue_model;
     list.delete();
     stage_valid = 0;
     rearm_valid = 0;
+    held_valid = 0;
+    held_taken = 0;
     head_late = 0;
     out_of_reset = 0;
     trigger = '0;
@@ -84,7 +90,7 @@ class krk_event_queue_model;
   endfunction
 
   function int occupancy();
-    return list.size() + int'(rearm_valid) + int'(stage_valid);
+    return list.size() + int'(rearm_valid) + int'(held_valid) + int'(stage_valid);
   endfunction
 
   function bit push_ready(bit flush);
@@ -120,20 +126,34 @@ class krk_event_queue_model;
     bit hit[$];
     bit hit_stage;
     bit hit_rearm;
+    bit hit_held;
     bit hit_out;
     bit hit_port;
     bit found;
     bit due;
     bit hold;
     bit missed;
+    bit take;
+    bit park;
+    bit record_busy;
     bit on_time;
     bit late_pop;
     bit pop;
     bit popped;
+    bit overtake;
+    int overtaken;
+    int due_behind;
+    bit leave;
+    bit leave_on_time;
+    bit held_take;
+    bit held_ready;
+    bit held_go;
+    bit transfer;
     bit insert;
     bit insert_at_head;
     bit chain_end;
     event_s head;
+    event_s leaving;
     event_s insert_event;
     event_s kept[$];
     int origin[$];
@@ -155,39 +175,63 @@ class krk_event_queue_model;
     end
     hit_stage = cancel && stage_valid && stage.id == in.cancel_id;
     hit_rearm = cancel && rearm_valid && rearm.id == in.cancel_id;
+    hit_held = cancel && held_valid && held.id == in.cancel_id;
     hit_out = cancel && acq.valid && acq.id == in.cancel_id;
     hit_port = cancel && trigger.valid && trigger_id == in.cancel_id;
-    found = found || hit_stage || hit_rearm || hit_out || hit_port;
+    found = found || hit_stage || hit_rearm || hit_held || hit_out || hit_port;
 
-    // Fire decision for the next port cycle
-    if (n != 0) head = list[0];
-    due = n != 0 && head.fire == in.time_next;
+    // Acquire port: a late acquire waits there for the integrator, and so
+    // does the re-arm of a periodic one, which is decided at the take
     hold = acquire && acq.valid && !in.acq_ready && (acq.late || in.late_fire) && !hit_out &&
         !in.flush;
     missed = acquire && acq.valid && !acq.late && !in.acq_ready && !hit_out && !in.flush;
+    take = acquire && acq.valid && in.acq_ready;
+    park = rearm_valid && rearm.to_port && hold;
+
+    // The error port carries one record per cycle, so a late head waits
+    // while a chain end or a missed offer writes its record, or while the
+    // re-arm of a taken acquire waits for its placement
+    record_busy = (rearm_valid && !rearm.go && !park) ||
+        (acquire && acq.valid && !acq.late && !in.acq_ready) || (held_valid && held_taken);
+
+    // First due event behind the head
+    due_behind = 0;
+    for (int i = n - 1; i >= 1; i--) begin
+      if (!hit[i] && list[i].fire == in.time_next) due_behind = i;
+    end
+
+    // The head leaves on time, or late when it can
+    if (n != 0) head = list[0];
+    due = n != 0 && head.fire == in.time_next;
     on_time = due && !hold && !in.flush;
-    late_pop = n != 0 && head_late && !due && !(in.late_fire && hold) && !in.flush &&
-        !(rearm_valid && !rearm.go) && !(acquire && acq.valid && !acq.late && !in.acq_ready);
+    late_pop = n != 0 && head_late && !due && !(in.late_fire && hold) && !in.flush && !record_busy;
     pop = on_time || late_pop;
     popped = pop && !hit[0];
 
+    // Otherwise the first due event behind it leaves on time
+    overtake = !popped && due_behind != 0 && !hold && !in.flush;
+    overtaken = overtake ? due_behind : 0;
+    leave = popped || overtake;
+    leave_on_time = (popped && on_time) || overtake;
+    if (leave) leaving = list[overtaken];
+
     trigger_next = '0;
     acq_next = '0;
-    if (popped && (on_time || in.late_fire)) begin
+    if (leave && (leave_on_time || in.late_fire)) begin
       if (acquire) begin
         acq_next.valid = 1;
-        acq_next.late = !on_time;
-        acq_next.id = head.id;
-        acq_next.deadline = head.fire + lead;
-        acq_next.payload = head.payload[$bits(krk_pkg::acq_payload_t)-1:0];
+        acq_next.late = !leave_on_time;
+        acq_next.id = leaving.id;
+        acq_next.deadline = leaving.fire + lead;
+        acq_next.payload = leaving.payload[$bits(krk_pkg::acq_payload_t)-1:0];
       end else begin
-        krk_pkg::trigger_payload_t payload = head.payload;
+        krk_pkg::trigger_payload_t payload = leaving.payload;
         trigger_next.valid = 1;
         trigger_next.wave = payload.wave;
         trigger_next.amplitude = payload.amplitude;
         trigger_next.frame_phase = payload.frame_phase;
-        trigger_next.fine_delay = 3'(head.phase);
-        trigger_next.late = !on_time;
+        trigger_next.fine_delay = 3'(leaving.phase);
+        trigger_next.late = !leave_on_time;
       end
     end else if (hold) begin
       acq_next = acq;
@@ -195,7 +239,7 @@ class krk_event_queue_model;
     end
 
     // Records
-    chain_end = rearm_valid && !rearm.go && !hit_rearm && !in.flush;
+    chain_end = rearm_valid && !rearm.go && !park && !hit_rearm && !in.flush;
     error_next = '0;
     if (popped && late_pop) begin
       error_next = make_error(krk_pkg::ERR_LATE_EVENT, head.id, head.fire + lead);
@@ -205,20 +249,33 @@ class krk_event_queue_model;
       error_next = make_error(krk_pkg::ERR_CHAIN_END, rearm.id, rearm.deadline);
     end
 
-    // Re-arm of the popped head
-    new_rearm_valid = popped && head.period != 0;
-    if (new_rearm_valid) begin
-      new_rearm = head;
-      new_rearm.fire = head.next_fire;
-      new_rearm.next_fire = head.next_fire + head.period;
-      new_rearm.deadline = head.fire + lead;
-      new_rearm.go = reached(head.next_fire + lead - 2, in.time_next);
+    // Re-arm of the event that leaves. A held acquire leaves at its take,
+    // and its re-arm is placed from the first cycle in which no event
+    // leaves on time and no periodic event leaves.
+    held_take = held_valid && !held_taken && take && !hit_held && !in.flush;
+    held_ready = (held_valid && held_taken && !hit_held && !in.flush) || held_take;
+    held_go = held_taken ? held.go : reached(held.fire + lead - 2, in.time_next);
+    transfer = held_ready && !leave_on_time && !(leave && leaving.period != 0);
+    new_rearm_valid = 0;
+    if (leave && leaving.period != 0) begin
+      new_rearm_valid = 1;
+      new_rearm = leaving;
+      new_rearm.fire = leaving.next_fire;
+      new_rearm.next_fire = leaving.next_fire + leaving.period;
+      new_rearm.deadline = leaving.fire + lead;
+      new_rearm.go = reached(leaving.next_fire + lead - 2, in.time_next);
+      new_rearm.to_port = leave_on_time || in.late_fire;
+    end else if (transfer) begin
+      new_rearm_valid = 1;
+      new_rearm = held;
+      new_rearm.go = held_go;
+      new_rearm.to_port = 0;
     end
 
     // Insert source
     insert = 0;
     if (rearm_valid) begin
-      if (rearm.go && !hit_rearm && !in.flush) begin
+      if (rearm.go && !park && !hit_rearm && !in.flush) begin
         insert = 1;
         insert_event = rearm;
       end
@@ -227,9 +284,9 @@ class krk_event_queue_model;
       insert_event = stage;
     end
 
-    // Remove cancelled entries and the popped head
+    // Remove cancelled entries and the one that leaves
     foreach (list[i]) begin
-      if (!hit[i] && !(i == 0 && popped)) begin
+      if (!hit[i] && !(leave && i == overtaken)) begin
         kept.push_back(list[i]);
         origin.push_back(i);
       end
@@ -268,13 +325,28 @@ class krk_event_queue_model;
       stage.next_fire = stage.fire + int'(in.push.period);
       stage.deadline = in.push.deadline;
       stage.go = 0;
+      stage.to_port = 0;
+    end
+
+    // Held re-arm: parked while its acquire waits at the port, decided at
+    // the take, cleared when it is placed
+    if (park) begin
+      held_valid = 1;
+      held_taken = 0;
+      held = rearm;
+    end else if (transfer || hit_held || in.flush) begin
+      held_valid = 0;
+      held_taken = 0;
+    end else if (held_take) begin
+      held_taken = 1;
+      held.go = held_go;
     end
 
     // Commit
     list = kept;
     rearm_valid = new_rearm_valid;
     rearm = new_rearm;
-    if (trigger_next.valid) trigger_id = head.id;
+    if (trigger_next.valid) trigger_id = leaving.id;
     trigger = trigger_next;
     acq = acq_next;
     error = error_next;

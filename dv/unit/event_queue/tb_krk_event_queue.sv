@@ -540,6 +540,181 @@ module tb_krk_event_queue;
     in.late_fire = 1'b0;
   endtask
 
+  // Push an event without waiting for later cycles
+  task automatic push_now(byte unsigned id, int unsigned deadline, int unsigned phase,
+                          int unsigned period);
+    if (!push_ready) fail($sformatf("push of id %0h refused", id));
+    in.push = make_event(id, deadline, phase, period);
+    in.push_valid = 1'b1;
+    pending_push = 1'b1;
+    advance();
+  endtask
+
+  task automatic run_until(int unsigned at);
+    while (32'(ts_now) != at) advance();
+  endtask
+
+  // A due event behind a late head that cannot leave fires on time. The
+  // head here waits for the chain-end record of the periodic event before it.
+  task automatic test_due_behind_chain_end();
+    int unsigned periods[3] = '{2, 28, 41};
+    $display("test due event behind a late head that waits for a chain end");
+    in.late_fire = 1'b1;
+    in.acq_ready = 1'b1;
+    foreach (periods[k]) begin
+      int unsigned due = 32'(ts_now) + 60;
+      int start_on_time = on_time_fires;
+      int start_late = late_records;
+      int start_chain = chain_records;
+      push(8'h80, due + Lead, 2, 0);
+      run_until(due - 4);
+      push_now(8'h81, due - 206 + Lead, 1, periods[k]);
+      push_now(8'h82, due - 205 + Lead, 3, 0);
+      run(40);
+      expect_value($sformatf("on-time fires behind a chain end, period %0d", periods[k]),
+                   on_time_fires - start_on_time, 1);
+      expect_value($sformatf("late records behind a chain end, period %0d", periods[k]),
+                   late_records - start_late, 2);
+      expect_value($sformatf("chain ends, period %0d", periods[k]),
+                   chain_records - start_chain, 1);
+    end
+    in.late_fire = 1'b0;
+  endtask
+
+  // The same behind a late head that waits for the record of a missed offer
+  task automatic test_due_behind_missed_offer();
+    int unsigned due;
+    int start_on_time = on_time_fires;
+    int start_late = late_records;
+    if (!ACQUIRE) return;
+    $display("test due acquire behind a late head that waits for a missed offer");
+    in.late_fire = 1'b0;
+    in.acq_ready = 1'b1;
+    due = 32'(ts_now) + 60;
+    push(8'h83, due + Lead, 0, 0);
+    push(8'h84, due - 1 + Lead, 0, 0);
+    run_until(due - 3);
+    push_now(8'h85, due - 100 + Lead, 0, 0);
+    run_until(due - 1);
+    in.acq_ready = 1'b0;
+    advance();
+    in.acq_ready = 1'b1;
+    run(20);
+    expect_value("on-time acquires behind a missed offer", on_time_fires - start_on_time, 1);
+    expect_value("late records behind a missed offer", late_records - start_late, 2);
+  endtask
+
+  // A head whose lateness is not known yet, after a cancel brought it
+  // forward or after a forward load, does not hold back a due event
+  task automatic test_due_behind_unknown_lateness();
+    int unsigned due;
+    int start_on_time;
+    int start_late;
+    $display("test due event behind a head brought forward by a cancel or a load");
+    in.late_fire = 1'b1;
+    in.acq_ready = 1'b1;
+
+    // Cancel two heads in the cycle of a load that jumps over the third
+    start_on_time = on_time_fires;
+    start_late = late_records;
+    due = 32'(ts_now) + 60;
+    push(8'h86, due - 10 + Lead, 0, 0);
+    push(8'h86, due - 9 + Lead, 0, 0);
+    push(8'h87, due - 8 + Lead, 0, 0);
+    push(8'h88, due + Lead, 4, 0);
+    run_until(due - 30);
+    ts_next = ts_now + 64'(32'(due - 1 - 32'(ts_now)));
+    in.cancel_valid = 1'b1;
+    in.cancel_id = 8'h86;
+    advance();
+    run(20);
+    expect_value("on-time fires behind a cancel", on_time_fires - start_on_time, 1);
+    expect_value("late records behind a cancel", late_records - start_late, 1);
+
+    // Load straight into the cycle of the second event
+    start_on_time = on_time_fires;
+    start_late = late_records;
+    due = 32'(ts_now) + 60;
+    push(8'h89, due - 10 + Lead, 0, 0);
+    push(8'h8a, due + Lead, 5, 0);
+    run_until(due - 30);
+    ts_next = ts_now + 64'(32'(due - 32'(ts_now)));
+    advance();
+    run(20);
+    expect_value("on-time fires behind a load", on_time_fires - start_on_time, 1);
+    expect_value("late records behind a load", late_records - start_late, 1);
+    in.late_fire = 1'b0;
+  endtask
+
+  // A periodic acquire held at the port leaves at its take, and its chain
+  // is decided there
+  task automatic test_held_periodic_acquire();
+    int unsigned due;
+    int start_on_time;
+    int start_late;
+    int start_chain;
+    int start_fires;
+    if (!ACQUIRE) return;
+    $display("test periodic acquire held at the port");
+    in.late_fire = 1'b1;
+    in.acq_ready = 1'b1;
+
+    // Held past its next deadline: the chain ends at the take
+    start_on_time = on_time_fires;
+    start_late = late_records;
+    start_chain = chain_records;
+    start_fires = late_fires;
+    due = 32'(ts_now) + 30;
+    push(8'h64, due + Lead, 0, 60);
+    run_until(due);
+    in.acq_ready = 1'b0;
+    run(100);
+    in.acq_ready = 1'b1;
+    run(150);
+    expect_value("late records of a held acquire", late_records - start_late, 1);
+    expect_value("chain ends of a held acquire", chain_records - start_chain, 1);
+    expect_value("late takes of a held acquire", late_fires - start_fires, 1);
+    expect_value("on-time takes after a held acquire", on_time_fires - start_on_time, 0);
+
+    // Taken before its next deadline: the chain goes on
+    start_on_time = on_time_fires;
+    start_chain = chain_records;
+    due = 32'(ts_now) + 30;
+    push(8'h65, due + Lead, 0, 60);
+    run_until(due);
+    in.acq_ready = 1'b0;
+    run(20);
+    in.acq_ready = 1'b1;
+    run(130);
+    expect_value("on-time takes after a short hold", on_time_fires - start_on_time, 2);
+    expect_value("chain ends after a short hold", chain_records - start_chain, 0);
+    in.cancel_valid = 1'b1;
+    in.cancel_id = 8'h65;
+    advance();
+
+    // Taken in the cycle in which another periodic acquire leaves on time
+    start_on_time = on_time_fires;
+    start_chain = chain_records;
+    due = 32'(ts_now) + 30;
+    push(8'h66, due + Lead, 0, 60);
+    push(8'h67, due + 12 + Lead, 0, 60);
+    run_until(due);
+    in.acq_ready = 1'b0;
+    run_until(due + 11);
+    in.acq_ready = 1'b1;
+    run(130);
+    expect_value("chain ends after a take beside a fire", chain_records - start_chain, 0);
+    if (on_time_fires - start_on_time < 3) fail("chains stopped after a take beside a fire");
+    in.cancel_valid = 1'b1;
+    in.cancel_id = 8'h66;
+    advance();
+    in.cancel_valid = 1'b1;
+    in.cancel_id = 8'h67;
+    advance();
+    run(10);
+    in.late_fire = 1'b0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------------
@@ -624,6 +799,10 @@ module tb_krk_event_queue;
     test_cancel_at_fire();
     test_flush_and_reset();
     test_acquire_ready();
+    test_due_behind_chain_end();
+    test_due_behind_missed_offer();
+    test_due_behind_unknown_lateness();
+    test_held_periodic_acquire();
     test_random(RandomCycles);
 
     $display("%0d cycles, %0d checks, %0d pushes, %0d on time, %0d late fires, %0d late records, %0d chain ends",
