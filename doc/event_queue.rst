@@ -167,8 +167,8 @@ a chain end after a forward jump, a cancel at every offset from two cycles
 before to two cycles after a fire, flush, reset in mid-traffic, an integrator
 that refuses an acquire, a due event behind a late head that waits for a
 record, a cancel or a load, and a periodic acquire held at the port) and then
-150,000 cycles of random traffic with timestamp jumps and resets. The port checker of the proofs is bound into
-the queue in this testbench.
+150,000 cycles of random traffic with timestamp jumps and resets. The port
+checker of the proofs is bound into the queue in this testbench.
 
 ``make formal-event-queue`` proves the ordering, double-fire, cancel, loss and
 period properties and the resolution bound of the trigger kind by k-induction,

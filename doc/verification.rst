@@ -482,6 +482,15 @@ Timed event queues
      - ``event_queue_trigger``, ``event_queue_acquire``,
        ``top_periodic_late``, ``top_periodic_late_acquire``, ``top_latency``
      - ``queue_late_fired``, ``queue_acquire_late``, ``trigger_fired_late``
+   * - A due event passes a late head that waits for a record, a cancel or a
+       load, so the port is never idle in its cycle
+     - ``event_queue_trigger``, ``event_queue_acquire``,
+       ``top_late_behind_record``
+     - none
+   * - A periodic acquire held at the port leaves its queue when the
+       integrator takes it, and its chain ends there when it fell behind
+     - ``event_queue_acquire``, ``top_acquire_held_chain_end``
+     - none
    * - A push waits one cycle behind a re-arm or a chain end
      - ``event_queue_trigger``, ``top_rearm_buffer``, ``top_rearm_buffer_24``,
        ``top_chain_end_buffer``, ``top_chain_end_acquire``,
@@ -1119,7 +1128,8 @@ period.
    * - Property
      - Assertions
      - Proof
-   * - fires in deadline order, equal deadlines in push order
+   * - fires in deadline order, equal deadlines in push order, and a due
+       event may pass one that is already late
      - ``fires_in_deadline_order``, ``entries_in_key_order``
      - induction
    * - never fires twice, never both on time and late
@@ -1164,8 +1174,8 @@ chain-end record. While an event is at most one cycle late, every free place
 adds two cycles, because a push can still sort ahead of it. A staged push
 counts the cycles in which re-arms hold it in the stage. The harness finds
 them by following the periodic events in the array and a pending re-arm for
-up to eight cycles, each leaving as soon as it is due and coming back one
-period later. One-shot events are left out of this run, because a cancel can
+up to eight cycles, each leaving as soon as it is due, or behind a late head
+that waits in the cycle of its key, and coming back one period later. One-shot events are left out of this run, because a cancel can
 remove one and let the run go on, and each one ahead of the push counts one
 cycle. The budget is computed on 8-bit offsets from the timestamp, which are
 exact because every key stays within 16 cycles behind and 10 cycles ahead of

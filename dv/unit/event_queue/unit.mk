@@ -10,8 +10,8 @@ $(eval $(call krk_sv_test,event_queue_trigger,tb_krk_event_queue,$(EVENT_QUEUE_F
 $(eval $(call krk_sv_test,event_queue_acquire,tb_krk_event_queue,$(EVENT_QUEUE_FILES),22,-GACQUIRE=1))
 
 # Proofs: k-induction of the queue properties and of the trigger kind's
-# resolution bound, a bounded run of the acquire kind's resolution bound and a
-# reachability run, all in one SymbiYosys file
+# resolution bound, a bounded run of the acquire kind's resolution bound and
+# reachability runs of both kinds, all in one SymbiYosys file
 SBY ?= sby
 FORMAL_TARGETS += formal-event-queue
 
