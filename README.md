@@ -72,10 +72,15 @@ sequencers that a chip lacks read as zero. The release had version 1, with
 reported.
 
 The size select and the format came after release 1.0. At 16 qubits they
-change the encodings above and no other function. The chip RTL of this tree,
-called the present RTL below, is that of the size select and format version 2.
-The decoder unit and the RAM tilings of its tables came after it, but no chip
-instantiates them, so they change no chip netlist.
+change the encodings above and no other function. The chip RTL of the size
+select and format version 2 is called the format-2 RTL below. The chip RTL of
+this tree, the present RTL, differs from it in two units: the capture buffer
+selects the entry word with the source of a `CTRL` write in the cycle of the
+write, and the event queue lets a due event pass a late head that stays and
+decides the re-arm of an acquire held at its port when the integrator takes
+it. Figures not repeated on the present RTL say format-2 RTL. The decoder unit
+and the RAM tilings of its tables are instantiated by no chip, so they change
+no chip netlist.
 
 All builds come from one source tree. The drive-only chip has the sixteen
 sequencers, their trigger queues, the router, the link receiver, the record
@@ -100,7 +105,7 @@ need nine places per channel to keep the rule that a window result always
 finds room, so it was not built.
 
 The soaks, the chip syntheses and the layouts at 24 qubits below ran on the
-present RTL, except the link registers' layout, which ran on the RTL before
+format-2 RTL, except the link registers' layout, which ran on the RTL before
 the link transmitter counted its set bits with one function. Both soaks gave
 the same figures as on that earlier RTL. A Yosys
 equivalence check of the transmitter found the counting change equal to the
@@ -115,10 +120,10 @@ RTL before it at 4, 16 and 24 qubits, and the link benches pass on it.
 | Short window ending inside a long one | results in window order | the wait on the short window filled only after the long window's result | `make test-top_short_in_long_24` |
 | Robustness at 24 qubits, single chip, the faults of `make soak` | zero hangs, zero unflagged results | over 810,556 cycles, 46,903 triggers and 45,182 results, with 197 early or late syncs and 387 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the 1,155 error records equal the model's count | `make soak SOAK_QUBITS=24` |
 | Robustness at 24 qubits, full chip to drive-only chip, the faults of `make soak-two` | zero hangs, zero unflagged results | over 1,019,275 cycles and 38,171 packets (35 lost, 33 corrupted), 54,888 local and 54,796 remote results on the rings, and 109,976 branch decisions: zero hangs and zero unflagged results, only the six broken sequencers halted | `make soak-two SOAK_QUBITS=24` |
-| Full chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | on the present RTL: 4,668,982 cells, 959,614.2 um² with macros, worst setup slack 392.1 ps, no failing endpoint | `make synth-full_q24` |
-| Drive-only chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | on the present RTL: 1,556,634 cells, 525,204.2 um² with macros, worst setup slack 171.5 ps, no failing endpoint | `make synth-drive_q24` |
+| Full chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | on the format-2 RTL: 4,668,982 cells, 959,614.2 um² with macros, worst setup slack 392.1 ps, no failing endpoint | `make synth-full_q24` |
+| Drive-only chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | on the format-2 RTL: 1,556,634 cells, 525,204.2 um² with macros, worst setup slack 171.5 ps, no failing endpoint | `make synth-drive_q24` |
 | Units at 24 qubits, slow corner before placement | no negative slack at 3.0 ns | link transmitter 13,366 cells and 925.3 ps, barrier 36,895 cells and 1,261.7 ps, error collector of 104 sources 38,734 cells and 1,083.3 ps, wait unit of 52 bus slots 11,889 cells and 1,200.1 ps | `make synth-unit UNIT=... SYNTH_QUBITS=24` |
-| Layout at 3.0 ns of the units whose parameters differ at 24 qubits, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | on the present RTL, every net routed and no violation: wait unit 14,452 cells at 17.4 %, setup 526.2 ps at WC, hold 10.4 ps at BC and 47.0 ps at WC; link receiver 16,173 cells, 1,449.8, 9.6 and 54.3 ps; link transmitter 18,838 cells, 591.0, 11.8 and 41.6 ps; global registers 3,728 cells, 841.8, 11.7 and 27.1 ps; router registers 9,166 cells, 1,074.7, 12.0 and 31.3 ps; host 15,335 cells at 6.1 %, 634.1, 10.9 and 79.0 ps; parity unit 16,284 cells at 7.9 %, 87.3, 14.0 and 66.9 ps. The link registers passed in an earlier run (2,097 cells, 1,637.2, 10.7 and 24.8 ps), and the NCO channel has no size parameter, so its 16-qubit row holds. The barrier, the reduced router and the error collector miss; see Known issues | `make pnr UNIT=... PNR_QUBITS=24` |
+| Layout at 3.0 ns of the units whose parameters differ at 24 qubits, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | on the format-2 RTL, every net routed and no violation: wait unit 14,452 cells at 17.4 %, setup 526.2 ps at WC, hold 10.4 ps at BC and 47.0 ps at WC; link receiver 16,173 cells, 1,449.8, 9.6 and 54.3 ps; link transmitter 18,838 cells, 591.0, 11.8 and 41.6 ps; global registers 3,728 cells, 841.8, 11.7 and 27.1 ps; router registers 9,166 cells, 1,074.7, 12.0 and 31.3 ps; host 15,335 cells at 6.1 %, 634.1, 10.9 and 79.0 ps; parity unit 16,284 cells at 7.9 %, 87.3, 14.0 and 66.9 ps. The link registers passed in an earlier run (2,097 cells, 1,637.2, 10.7 and 24.8 ps), and the NCO channel has no size parameter, so its 16-qubit row holds. The barrier, the reduced router and the error collector miss; see Known issues | `make pnr UNIT=... PNR_QUBITS=24` |
 
 ## The lookup-table decoder
 
@@ -227,8 +232,8 @@ These work and are tested at the top level:
 
 ## Measured results
 
-Each row says whether it was measured on the present RTL or on the release
-RTL before the size select. The layout figures are in Layout.
+Each row says whether it was measured on the present RTL, on the format-2
+RTL or on the release RTL before the size select. The layout figures are in Layout.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -239,22 +244,22 @@ RTL before the size select. The layout figures are in Layout.
 | Local results at the peak rate with four refused acquires behind a window on every channel, a backward load retiring held acquires, random AXI4 stalls and a link peer | no local result lost while the ring has space | all 1,728 local results on the ring in window order per channel; the records dropped are error records only | `make test-top_record_paced` |
 | AXI4 slave stalled for 10,000 cycles under full traffic | every loss reaches the ring | overflow records on the ring count the drops on the full ring and in the record path, and with the register counts add up to the results the model produced | `make test-top_record_stall` |
 | NCO SFDR over 65,536 samples | at least 85 dBc | lowest 95.5 dBc over twelve frequency words (sine at fs/6) | `make sfdr` |
-| Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | on the present RTL: largest error 0.891 LSB, rms 0.299 LSB, mean +0.000 LSB in I and -0.001 LSB in Q, the same figures and cycle counts as on the release RTL. All 200,000 results were taken from the host ring while the AXI4-Lite master stalled at random, in three testbench processes side by side (37 min 52 s beside two layout runs, a chip synthesis and two soaks) | `make accuracy ACCURACY_PARTS=3` |
-| State agreement, 200,000 shots | at least 99.99 % | on the present RTL: 100.0000 % (200,000 of 200,000), no miss, and the erasure flag differs on 2 shots, each inside the tolerance of the float band edge. Same run as above | `make accuracy ACCURACY_PARTS=3` |
+| Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | on the format-2 RTL: largest error 0.891 LSB, rms 0.299 LSB, mean +0.000 LSB in I and -0.001 LSB in Q, the same figures and cycle counts as on the release RTL. All 200,000 results were taken from the host ring while the AXI4-Lite master stalled at random, in three testbench processes side by side (37 min 52 s beside two layout runs, a chip synthesis and two soaks) | `make accuracy ACCURACY_PARTS=3` |
+| State agreement, 200,000 shots | at least 99.99 % | on the format-2 RTL: 100.0000 % (200,000 of 200,000), no miss, and the erasure flag differs on 2 shots, each inside the tolerance of the float band edge. Same run as above | `make accuracy ACCURACY_PARTS=3` |
 | Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
-| Plain tones of 600 and 1,800 codes at eight round-grid frequency words, 1,024-cycle windows, constant full-scale and random weights, 768 results | within 2 LSB | missed: 202 results beyond 2 LSB, worst 60.73 LSB at 1/12 of the sample rate, 19.73 LSB at fs/16; see Known issues | `make test-accuracy_round_grid` |
-| Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the 827 error records collected equal the model's count. Run on the present RTL, with the same figures as on the release RTL | `make soak` |
-| Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 994,408 cycles and 27,730 packets (27 lost, 25 corrupted), with 166 early or late syncs and 438 glitches, 32,941 local and 32,883 remote results and 1,552 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted. Run on the present RTL, with the same figures as on the release RTL | `make soak-two` |
-| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the present RTL: 3,070,156 cells, 637,327.2 um² with macros, worst setup slack 404.5 ps between flops (a sequencer's operand index through its ALU and timeline into its fetch buffer), no failing endpoint | `make synth` |
-| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the present RTL: 994,561 cells, 345,946.7 um² with macros, worst setup slack 587.9 ps between flops, no failing endpoint | `make synth-drive` |
+| Plain tones of 600 and 1,800 codes at eight round-grid frequency words, 1,024-cycle windows, constant full-scale and random weights, 768 results | within 2 LSB | missed on the format-2 RTL, whose NCO and mixer are those of the present RTL: 202 results beyond 2 LSB, worst 60.73 LSB at 1/12 of the sample rate, 19.73 LSB at fs/16; see Known issues | `make test-accuracy_round_grid` |
+| Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the 827 error records collected equal the model's count. Run on the format-2 RTL, with the same figures as on the release RTL | `make soak` |
+| Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 994,408 cycles and 27,730 packets (27 lost, 25 corrupted), with 166 early or late syncs and 438 glitches, 32,941 local and 32,883 remote results and 1,552 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted. Run on the format-2 RTL, with the same figures as on the release RTL | `make soak-two` |
+| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the format-2 RTL: 3,070,156 cells, 637,327.2 um² with macros, worst setup slack 404.5 ps between flops (a sequencer's operand index through its ALU and timeline into its fetch buffer), no failing endpoint | `make synth` |
+| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the format-2 RTL: 994,561 cells, 345,946.7 um² with macros, worst setup slack 587.9 ps between flops, no failing endpoint | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
-| Top-level test on netlists in Verilator, full chip | passes | on the present RTL: `active_reset` passes with the router (194,841 cells), the 16 discriminator (14,845 cells each) and the timebase (5,853 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's, 5,208 cycles and 6 triggers matched | `make gls` |
-| Top-level test on netlists in Verilator, drive-only chip | passes | on the present RTL: `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (8,323 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip, 9,255 cycles with 11 packets received and the lost round flagged | `make gls GLS_CHIP=drive` |
-| Whole chip netlists at four qubits in Verilator | passes | the drive-only chip netlist of the present RTL (250,919 cells) passes `link_loss` beside an RTL full chip, 9,255 cycles with 11 packets and the lost round flagged; the full chip netlist (788,011 cells) passed `active_reset`, 5,208 cycles and 6 triggers matched, on an earlier format-2 RTL and was not run again | `make gls GLS_SCOPE=chip GLS_QUBITS=4 GLS_CHIP=drive`, `make gls GLS_SCOPE=chip GLS_QUBITS=4` |
-| Whole chip netlists at four qubits from X in Icarus | every control output known after reset | known from the first reset cycle and for 200 cycles after it: the drive-only chip on the present RTL, the full chip on an earlier format-2 RTL (7.7 GB to compile), not run again | `make gls-x GLS_QUBITS=4 GLS_CHIP=drive`, `make gls-x GLS_QUBITS=4` |
+| Top-level test on netlists in Verilator, full chip | passes | on the format-2 RTL: `active_reset` passes with the router (194,841 cells), the 16 discriminator (14,845 cells each) and the timebase (5,853 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's, 5,208 cycles and 6 triggers matched | `make gls` |
+| Top-level test on netlists in Verilator, drive-only chip | passes | on the format-2 RTL: `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (8,323 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip, 9,255 cycles with 11 packets received and the lost round flagged | `make gls GLS_CHIP=drive` |
+| Whole chip netlists at four qubits in Verilator | passes | the drive-only chip netlist of the format-2 RTL (250,919 cells) passes `link_loss` beside an RTL full chip, 9,255 cycles with 11 packets and the lost round flagged; the full chip netlist (788,011 cells) passed `active_reset`, 5,208 cycles and 6 triggers matched, on an earlier format-2 RTL and was not run again | `make gls GLS_SCOPE=chip GLS_QUBITS=4 GLS_CHIP=drive`, `make gls GLS_SCOPE=chip GLS_QUBITS=4` |
+| Whole chip netlists at four qubits from X in Icarus | every control output known after reset | known from the first reset cycle and for 200 cycles after it: the drive-only chip on the format-2 RTL, the full chip on an earlier format-2 RTL (7.7 GB to compile), not run again | `make gls-x GLS_QUBITS=4 GLS_CHIP=drive`, `make gls-x GLS_QUBITS=4` |
 | Discriminator netlist beside its RTL | every output bit equal | 20,000 cycles and 9,965 results, every bit equal | `make gls-compare` |
-| Drive-only chip netlist from X in Icarus | every control output known after reset | on the netlist (994,561 cells) of the present RTL: known from the first reset cycle and for 200 cycles after it. Icarus took 10.0 GB to compile and 4.0 GB to run | `make gls-x GLS_CHIP=drive` |
-| Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator (37,483 cells and its macro), discriminator, ingress, capture and readout registers: every control output known from the first reset cycle, the capture buffer again on its present RTL (`make gls-x-unit-krk_capture`); the NCO and mixer bank (801,141 cells) passed in an earlier run, and its RTL has not changed since | `make gls-x-units` |
+| Drive-only chip netlist from X in Icarus | every control output known after reset | on the netlist (994,561 cells) of the format-2 RTL: known from the first reset cycle and for 200 cycles after it. Icarus took 10.0 GB to compile and 4.0 GB to run | `make gls-x GLS_CHIP=drive` |
+| Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator (37,483 cells and its macro), discriminator, ingress, capture and readout registers: every control output known from the first reset cycle, the capture buffer again on its format-2 RTL (`make gls-x-unit-krk_capture`); the NCO and mixer bank (801,141 cells) passed in an earlier run, and its RTL has not changed since | `make gls-x-units` |
 | Layout of every unit at 3.0 ns, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | see Layout below | `make pnr UNIT=...` |
 | Event queue proofs | | order, no double fire, no fire after cancel, no loss and a kept period proved by k-induction at depth 3 (4 entries, 12-bit time, both kinds); the resolution bound proved by k-induction at depth 4 for the trigger kind and by BMC at depth 18 for the acquire kind; 288 s beside three layout runs | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag for local, remote and parity requests, parity arms only from the bound owner, no fill from a missing source, proved by k-induction at depth 3 (2 channels, 2 sequencers, 1 parity unit, 2 slots); 32 s | `make formal-router` |
@@ -309,7 +314,7 @@ placement density for the integrator.
 | `krk_barrier` | 25,194 | 1,116.2 | 8.4 | 52.6 | pass, every net routed, no violation, third attempt at 30 % utilization | `make pnr UNIT=krk_barrier` |
 | `krk_nco_channel` | 29,744 | 862.1 | 11.2 | 51.1 | pass, every net routed, no violation, first complete run | `make pnr UNIT=krk_nco_channel` |
 | `krk_integrator` | 36,229 and 1 macro (synthesis) | | | | not run again in this release; first attempt stopped by the machine's memory limit in detailed routing, second stopped after 1 h 36 min with 5,612 violations left by the first iteration of detailed routing; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core, so a placement density of 0.45 is now set | `make pnr UNIT=krk_integrator` |
-| `krk_sequencer` | 30,507 and 4 `fakeram7_2048x39` (layout, third attempt) | -31.8 | 10.5 | 126.0 | miss: the third run of the release met hold and missed setup at WC on the path from the constant `index_i` port, behind 22 hold buffers; two runs on the present RTL with that port false-pathed were killed for lack of memory in detailed routing, with 118.2 ps of setup slack at WC after global routing | `make pnr UNIT=krk_sequencer` |
+| `krk_sequencer` | 30,507 and 4 `fakeram7_2048x39` (layout, third attempt) | -31.8 | 10.5 | 126.0 | miss: the third run of the release met hold and missed setup at WC on the path from the constant `index_i` port, behind 22 hold buffers; two runs on the format-2 RTL with that port false-pathed were killed for lack of memory in detailed routing, with 118.2 ps of setup slack at WC after global routing | `make pnr UNIT=krk_sequencer` |
 | `krk_error_collector` | 27,836 at 70 sources (synthesis) | | | | miss after three attempts; first stopped in pin placement (4,483 pins at 40 %), second, at 30 %, stopped in clock tree synthesis when hold repair reached its limit of 17,804 `BUFx2` cells with -132.5 ps left at WC on `staged_q[217]`, behind an input port; third, with the platform's hold buffers allowed, closed hold at clock tree synthesis with 7,805 hold buffers and no setup violation, but the first iteration of detailed routing left 14,281 violations at 13 GB, and the run was stopped in the second; a fourth, on a larger core at 24 % utilization and density 0.45, is set and was not run, because it needs about 15 GB | `make pnr UNIT=krk_error_collector` |
 | `krk_router` | 333,455 at full size, 40,864 at 2 sequencers and 1 parity unit (synthesis) | | | | not run: its 8,084 pins need a core of 13 % utilization (set in `syn/pnr.mk`) and its cells pass the size of one run, so it needs the machine alone | `make pnr UNIT=krk_router` |
 
@@ -379,7 +384,7 @@ probe or by reading.
   decoder's simulation-only checker, because the draw does not leave out the
   code under `ifndef SYNTHESIS`, so they test the checker rather than the
   design. They stay in the table as drawn.
-- In the drive-only chip synthesis of the present RTL the worst path runs
+- In the drive-only chip synthesis of the format-2 RTL the worst path runs
   from the timebase's sync width register into the next timestamp input of
   all sixteen trigger queues, a net that one `BUFx2` drives with about 500 ps
   of slew before placement. It meets timing with 587.9 ps, but it has not
@@ -389,7 +394,7 @@ probe or by reading.
   met hold and missed setup at WC by 31.8 ps on the path from its constant
   `index_i` port, behind 22 hold buffers. That port now has a false path in
   the sequencer's own constraints (`syn/constraint_sequencer.sdc`, with its
-  reason), and both runs with it on the present RTL were killed by the kernel
+  reason), and both runs with it on the format-2 RTL were killed by the kernel
   for lack of memory in detailed routing, at 12.5 and 14.7 GB beside another
   layout, after hold closed at clock tree synthesis and with 118.2 ps of
   setup slack at WC after global routing. The integrator needs the machine
@@ -402,16 +407,31 @@ probe or by reading.
   size of one run, so it needs the machine alone or a smaller reduced size.
   Detailed routing takes 3 to 15 GB per unit on this machine of 24 GB, which
   limits the runs more than the two slots do.
+- The release of the chip reset is timed only unit by unit. Each unit laid
+  out alone times the recovery and removal of its clears from the reset input
+  delay of `syn/constraint.sdc`, but no chip is laid out, so the reset tree
+  of a whole chip, from the reset synchronizer to about 60,000 asynchronously
+  reset flop bits in the full chip and 34,000 in the drive-only chip, is
+  timed by no run. Synthesis timing leaves recovery and removal out, because
+  the reset nets are not buffered before placement.
+- The chip syntheses, the gate-level runs, the 200,000-shot accuracy run and
+  both soaks were run on the format-2 RTL and not repeated on the present
+  RTL, which changes the capture buffer and the event queue. The capture
+  buffer's netlist passes the X check again (`make gls-x-unit-krk_capture`),
+  and the event queue's was not checked from X on its own.
+- In the chip reference model a due trigger that passes a late head does not
+  delay that head when the event that passes ends its own chain. No test
+  reaches the case.
 - At 16 qubits the gate-level top-level test has run only with unit netlists
   inside the RTL chips (router, discriminators, link receiver and timebase).
   The whole drive-only chip netlist (about a million cells) ran out of memory
   in its hierarchical verilation beside layout runs, the whole full chip
   netlist was not run in Verilator, and it needs about 30 GB in Icarus. The
-  drive-only chip netlist of the present RTL passes the X check from X in
+  drive-only chip netlist of the format-2 RTL passes the X check from X in
   Icarus (`make gls-x GLS_CHIP=drive`, 10.0 GB). The units that only the
   full chip has pass the X check one by one (`make gls-x-units`), on the
   release RTL. At the reduced size of four qubits the drive-only chip netlist
-  of the present RTL (250,919 cells) passes `link_loss` in Verilator and the X
+  of the format-2 RTL (250,919 cells) passes `link_loss` in Verilator and the X
   check in Icarus, and the full chip netlist (788,011 cells) passed
   `active_reset` and the X check on an earlier format-2 RTL, before the
   barrier's padded tree, the transmitter's 16-channel packets, the NCO select
@@ -475,7 +495,7 @@ probe or by reading.
 - The clock gates that doc/synthesis.rst (Area) measured for the error
   collector, the readout registers and the record path are not in the RTL.
 - Layout at 24 qubits (`make pnr UNIT=... PNR_QUBITS=24`) passed on nine of
-  the twelve units whose parameters differ, seven of them on the present RTL
+  the twelve units whose parameters differ, seven of them on the format-2 RTL
   (see The 24-qubit chip). The barrier's first attempt, at 20 %, closed
   hold at clock tree synthesis and was stopped unfinished in the first
   iteration of detailed routing, with 8,005 violations at 70 % of it and
