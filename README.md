@@ -259,7 +259,7 @@ RTL or on the release RTL before the size select. The layout figures are in Layo
 | Whole chip netlists at four qubits from X in Icarus | every control output known after reset | known from the first reset cycle and for 200 cycles after it: the drive-only chip on the format-2 RTL, the full chip on an earlier format-2 RTL (7.7 GB to compile), not run again | `make gls-x GLS_QUBITS=4 GLS_CHIP=drive`, `make gls-x GLS_QUBITS=4` |
 | Discriminator netlist beside its RTL | every output bit equal | 20,000 cycles and 9,965 results, every bit equal | `make gls-compare` |
 | Drive-only chip netlist from X in Icarus | every control output known after reset | on the netlist (994,561 cells) of the format-2 RTL: known from the first reset cycle and for 200 cycles after it. Icarus took 10.0 GB to compile and 4.0 GB to run | `make gls-x GLS_CHIP=drive` |
-| Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator (37,483 cells and its macro), discriminator, ingress, capture and readout registers: every control output known from the first reset cycle, the capture buffer again on its format-2 RTL (`make gls-x-unit-krk_capture`); the NCO and mixer bank (801,141 cells) passed in an earlier run, and its RTL has not changed since | `make gls-x-units` |
+| Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator (37,483 cells and its macro), discriminator, ingress, capture and readout registers: every control output known from the first reset cycle, the capture buffer again on the present RTL (`make gls-x-unit-krk_capture`); the NCO and mixer bank (801,141 cells) passed in an earlier run, and its RTL has not changed since | `make gls-x-units` |
 | Layout of every unit at 3.0 ns, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | see Layout below | `make pnr UNIT=...` |
 | Event queue proofs | | order, no double fire, no fire after cancel, no loss and a kept period proved by k-induction at depth 3 (4 entries, 12-bit time, both kinds); the resolution bound proved by k-induction at depth 4 for the trigger kind and by BMC at depth 18 for the acquire kind; 288 s beside three layout runs | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag for local, remote and parity requests, parity arms only from the bound owner, no fill from a missing source, proved by k-induction at depth 3 (2 channels, 2 sequencers, 1 parity unit, 2 slots); 32 s | `make formal-router` |
