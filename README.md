@@ -209,8 +209,9 @@ These work and are tested at the top level:
   broken instruction stream, and barriers with level-sensitive breaks and a
   timeout.
 - Timed event queues of 16 entries with a next-deadline register, one-cycle
-  insert, fire, periodic re-arm and cancel by identifier, and late events
-  dropped or fired flagged.
+  insert, fire, periodic re-arm and cancel by identifier, late events
+  dropped or fired flagged, and a due event that passes a late head that
+  cannot leave.
 - Timebase with a synchronous, deglitched sync input, alignment, expected-period
   alarm, realignment and missing-sync detection.
 - Feedback link: a transmitter that packs up to sixteen exported results into a
