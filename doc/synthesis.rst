@@ -1361,6 +1361,10 @@ channels and the router with two sequencers and one parity unit, and their
 wait and parity units alone at full size. The error collector is laid out
 with the full chip's 70 sources.
 
+The table below gives the runs made with a false path from ``rst_ni``, which
+check no recovery or removal. The README's layout table gives the runs with
+the reset timed and the units not yet laid out again that way.
+
 .. list-table:: Layout at 3.0 ns, slow corner for setup, both corners for hold
    :header-rows: 1
 

@@ -267,9 +267,9 @@ RTL or on the release RTL before the size select. The layout figures are in Layo
 | Integrator order store proof | | one result per acquire taken, in acquire order, refused and retired ones included, proved by k-induction at depth 2 (one channel, 8-entry store); 27 s | `make formal-integrator` |
 | Record path proof | | every staged result written once and in order per source, or counted as dropped, proved by k-induction at depth 4 (2 channels, ten staged records per channel, 8-record buffer); 31 s | `make formal-record-path` |
 | DMA engine proof | | every record written to the ring once and in order or counted, every overflow record carrying the counts of its start, a lone overflow record waiting for enable, and the engine idle in the cycle after its last response, proved by k-induction at depth 4 (4-record buffer, bursts of up to 2, 2 outstanding, rings of 2 to 16 records); a buffered record written, dropped or cleared within 18 cycles, proved by k-induction at depth 20 (2-record buffer, slave wait of at most 1 cycle, no record path drops); 309 s for its tasks one after another on six cores; with record path drops, within 24 cycles, proved by k-induction at depth 26 (same sizes), 276 s in the `make formal` of the eight-job CI run | `make formal-dma-engine`, `make formal-dma-engine-drops` |
-| Mutants | 30 faults, survivors killed or proved equivalent | 95 rows, 47 of them in control logic, ten of them drawn on the decoder's lines. 91 are killed by their catching tests, and M027, M069, M070 and M094 survive their tests and are proved equivalent by eqy. None is waived | `make mutants` in the two-core CI run below, `make mutant-equiv ID=M094` |
-| Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | lines 100.0 % (2,344 of 2,344) and branches 98.7 % (1,511 of 1,530), decoder included; lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 175 cover points hit | `make coverage` in the two-core CI run below, see [doc/verification.rst](doc/verification.rst) |
-| CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | eight jobs on the eight-core machine beside one layout run for most of it: 30 min 30 s, `6 passed, 0 failed` (test 188 passed, mutants 91 killed and 4 proved equivalent); lint 93 s, test 13 min 2 s, coverage 4 s, elab 58 s, formal 5 min 1 s, mutants 9 min 48 s. Two jobs pinned to two cores (`CI_JOBS=2 taskset -c 0,1`) beside layout and gate-level runs: 68 min 32 s, `6 passed, 0 failed`; lint 104 s, test 31 min 27 s, coverage 3 s, elab 87 s, formal 8 min 41 s, mutants 25 min 5 s; see [doc/build.rst](doc/build.rst) (CI) | `HOME= CI=true bash .ci/run`, `HOME= CI=true CI_JOBS=2 taskset -c 0,1 bash .ci/run` |
+| Mutants | 30 faults, survivors killed or proved equivalent | 98 rows, 48 of them in control logic, ten drawn on the decoder's lines and four on the mended event queue's. 94 are killed by their catching tests, and M027, M069, M070 and M094 survive their tests and are proved equivalent by eqy. None is waived | `make mutants` in the eight-job CI run below, `make mutant-equiv ID=M094` |
+| Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | on the present RTL: lines 100.0 % (2,390 of 2,390) and branches 98.7 % (1,533 of 1,552), decoder included; lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 178 cover points hit | `make coverage` in the eight-job CI run below, see [doc/verification.rst](doc/verification.rst) |
+| CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | present RTL, eight jobs on the eight-core machine beside two layout runs: 41 min 39 s, `6 passed, 0 failed` (test 191 passed and 1 known failure, mutants 94 killed and 4 proved equivalent); lint 81 s, test 17 min 27 s, coverage 4 s, elab 62 s, formal 5 min 47 s, mutants 15 min 58 s. Format-2 RTL, two jobs pinned to two cores (`CI_JOBS=2 taskset -c 0,1`) beside layout and gate-level runs: 68 min 32 s, `6 passed, 0 failed`; lint 104 s, test 31 min 27 s, coverage 3 s, elab 87 s, formal 8 min 41 s, mutants 25 min 5 s, not repeated on the present RTL; see [doc/build.rst](doc/build.rst) (CI) | `HOME= CI=true bash .ci/run`, `HOME= CI=true CI_JOBS=2 taskset -c 0,1 bash .ci/run` |
 
 ## Layout
 
@@ -281,7 +281,9 @@ parameters, with the stock OpenROAD flow and the same `syn/config.mk` and
 channels, router with two sequencers and one parity unit), and the error
 collector at the full chip's 70 sources. A unit passes when every net is
 routed, the router leaves no violation, and no setup slack at WC and no hold
-slack at BC or WC is negative at 3.0 ns. Each figure below was measured by
+slack at BC or WC is negative at 3.0 ns. Runs with the reset timed also fail
+a negative recovery or removal slack at either corner, and the table gives the
+worst of each over both corners. Each figure below was measured by
 `make pnr UNIT=` with the unit's name; [doc/synthesis.rst](doc/synthesis.rst)
 (Layout) gives the full table. A few units take their own flow settings from
 `syn/pnr.mk`, each with its reason: a lower utilization for units with many
@@ -290,34 +292,34 @@ sequencer, whose macro clock pins end far from their flops, the platform's hold
 buffers for the error collector, whose flops load from its ports, and a lower
 placement density for the integrator.
 
-| Unit | Cells | Setup WC (ps) | Hold BC (ps) | Hold WC (ps) | State | Measured by |
-|---|---|---|---|---|---|---|
-| `krk_timebase` | 7,048 | 889.4 | 6.9 | 41.5 | pass, every net routed, no violation | `make pnr UNIT=krk_timebase` |
-| `krk_time_copy` | 356 | 1,959.1 | 60.5 | 25.4 | pass, every net routed, no violation | `make pnr UNIT=krk_time_copy` |
-| `krk_link_regs` | 1,718 | 1,652.6 | 9.7 | 25.1 | pass, every net routed, no violation | `make pnr UNIT=krk_link_regs` |
-| `krk_parity_unit` | 10,961 | 197.6 | 12.4 | 55.9 | pass, every net routed, no violation | `make pnr UNIT=krk_parity_unit` |
-| `krk_sincos` | 4,629 | 1,286.0 | 15.7 | 30.0 | pass, every net routed, no violation | `make pnr UNIT=krk_sincos` |
-| `krk_dma_regs` | 2,737 | 1,353.7 | 10.5 | 22.9 | pass, every net routed, no violation | `make pnr UNIT=krk_dma_regs` |
-| `krk_ingress` | 7,111 | 512.0 | 11.5 | 27.3 | pass, every net routed, no violation | `make pnr UNIT=krk_ingress` |
-| `krk_global_regs` | 3,492 | 826.1 | 11.2 | 25.8 | pass, every net routed, no violation | `make pnr UNIT=krk_global_regs` |
-| `krk_link_tx` | 11,966 | 949.3 | 11.8 | 33.3 | pass, every net routed, no violation | `make pnr UNIT=krk_link_tx` |
-| `krk_dma_engine` | 9,672 and 2 `fakeregfile_128x64` | 360.3 | 11.6 | 36.7 | pass, every net routed, no violation | `make pnr UNIT=krk_dma_engine` |
-| `krk_discriminator` | 18,706 | 759.1 | 12.9 | 53.4 | pass, every net routed, no violation | `make pnr UNIT=krk_discriminator` |
-| `krk_router_regs` | 5,477 | 1,296.2 | 10.9 | 36.1 | pass, every net routed, no violation | `make pnr UNIT=krk_router_regs` |
-| `krk_link_rx` | 10,149 | 1,449.9 | 10.3 | 42.8 | pass, every net routed, no violation | `make pnr UNIT=krk_link_rx` |
-| `krk_capture` | 9,481 and 2 `fakeram7_2048x39` | 1,502.2 | 12.7 | 87.2 | pass, every net routed, no violation | `make pnr UNIT=krk_capture` |
-| `krk_host` | 11,874 | 785.4 | 9.4 | 66.9 | pass, every net routed, no violation | `make pnr UNIT=krk_host` |
-| `krk_mixer` | 18,220 | 1,025.8 | 14.9 | 48.8 | pass, every net routed, no violation | `make pnr UNIT=krk_mixer` |
-| `krk_readout_regs` | 45,357 | 1,133.5 | 6.0 | 65.9 | pass, every net routed, no violation | `make pnr UNIT=krk_readout_regs` |
-| `krk_record_path` | 36,771 at 4 channels | 1,180.7 | 11.8 | 65.7 | pass, every net routed, no violation | `make pnr UNIT=krk_record_path` |
-| `krk_event_queue` | 26,635 | 422.5 | 12.3 | 62.0 | pass, every net routed, no violation | `make pnr UNIT=krk_event_queue` |
-| `krk_wait_unit` | 10,708 | 505.4 | 13.4 | 35.4 | pass, every net routed, no violation, third attempt at 25 % utilization | `make pnr UNIT=krk_wait_unit` |
-| `krk_barrier` | 25,194 | 1,116.2 | 8.4 | 52.6 | pass, every net routed, no violation, third attempt at 30 % utilization | `make pnr UNIT=krk_barrier` |
-| `krk_nco_channel` | 29,744 | 862.1 | 11.2 | 51.1 | pass, every net routed, no violation, first complete run | `make pnr UNIT=krk_nco_channel` |
-| `krk_integrator` | 36,229 and 1 macro (synthesis) | | | | not run again in this release; first attempt stopped by the machine's memory limit in detailed routing, second stopped after 1 h 36 min with 5,612 violations left by the first iteration of detailed routing; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core, so a placement density of 0.45 is now set | `make pnr UNIT=krk_integrator` |
-| `krk_sequencer` | 30,507 and 4 `fakeram7_2048x39` (layout, third attempt) | -31.8 | 10.5 | 126.0 | miss: the third run of the release met hold and missed setup at WC on the path from the constant `index_i` port, behind 22 hold buffers; two runs on the format-2 RTL with that port false-pathed were killed for lack of memory in detailed routing, with 118.2 ps of setup slack at WC after global routing | `make pnr UNIT=krk_sequencer` |
-| `krk_error_collector` | 27,836 at 70 sources (synthesis) | | | | miss after three attempts; first stopped in pin placement (4,483 pins at 40 %), second, at 30 %, stopped in clock tree synthesis when hold repair reached its limit of 17,804 `BUFx2` cells with -132.5 ps left at WC on `staged_q[217]`, behind an input port; third, with the platform's hold buffers allowed, closed hold at clock tree synthesis with 7,805 hold buffers and no setup violation, but the first iteration of detailed routing left 14,281 violations at 13 GB, and the run was stopped in the second; a fourth, on a larger core at 24 % utilization and density 0.45, is set and was not run, because it needs about 15 GB | `make pnr UNIT=krk_error_collector` |
-| `krk_router` | 333,455 at full size, 40,864 at 2 sequencers and 1 parity unit (synthesis) | | | | not run: its 8,084 pins need a core of 13 % utilization (set in `syn/pnr.mk`) and its cells pass the size of one run, so it needs the machine alone | `make pnr UNIT=krk_router` |
+| Unit | Cells | Setup WC (ps) | Hold BC (ps) | Hold WC (ps) | Recovery (ps) | Removal (ps) | State | Measured by |
+|---|---|---|---|---|---|---|---|---|
+| `krk_timebase` | 6,568 | 984.6 | 5.1 | 28.9 | 1,804.6 | 28.9 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_timebase` |
+| `krk_time_copy` | 357 | 1,960.2 | 62.2 | 27.2 | 2,098.2 | 38.0 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_time_copy` |
+| `krk_link_regs` | 2,092 | 1,592.3 | 11.0 | 24.6 | 1,873.4 | 37.6 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_link_regs` |
+| `krk_parity_unit` | 10,967 | 194.7 | 15.1 | 54.6 | 2,171.4 | 63.3 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_parity_unit` |
+| `krk_sincos` | 4,629 | 1,286.0 | 15.7 | 30.0 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation | `make pnr UNIT=krk_sincos` |
+| `krk_dma_regs` | 2,746 | 1,371.4 | 12.1 | 22.1 | 2,004.5 | 22.7 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_dma_regs` |
+| `krk_ingress` | 6,786 | 467.3 | 7.9 | 29.6 | 1,856.2 | 39.5 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_ingress` |
+| `krk_global_regs` | 3,375 | 904.6 | 11.7 | 21.0 | 1,869.8 | 26.9 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_global_regs` |
+| `krk_link_tx` | 11,966 | 949.3 | 11.8 | 33.3 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation | `make pnr UNIT=krk_link_tx` |
+| `krk_dma_engine` | 9,682 and 2 `fakeregfile_128x64` | 366.2 | 11.4 | 34.3 | 2,044.1 | 51.2 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_dma_engine` |
+| `krk_discriminator` | 18,706 | 759.1 | 12.9 | 53.4 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation | `make pnr UNIT=krk_discriminator` |
+| `krk_router_regs` | 6,373 | 1,262.5 | 12.2 | 23.8 | 2,108.6 | 23.8 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_router_regs` |
+| `krk_link_rx` | 11,517 | 1,450.0 | 10.4 | 40.7 | 2,023.4 | 57.4 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_link_rx` |
+| `krk_capture` | 9,481 and 2 `fakeram7_2048x39` (format-2 RTL) | | | | | | miss after two attempts on the present RTL with the reset timed: the first stopped in global routing with 58 overflows of one track among the die-edge input pins; the second, with a layer adjustment of 12 %, routed globally with setup 706.8 ps at WC, hold 21.9 ps at BC, recovery 1,860.4 ps at WC and removal 117.9 ps at BC, and was stopped with 1,429 violations left after the tenth iteration of detailed routing. Before the mend and the timed reset it passed with 1,502.2, 12.7 and 87.2 ps | `make pnr UNIT=krk_capture` |
+| `krk_host` | 12,532 | 608.1 | 8.7 | 69.5 | 1,425.6 | 118.0 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_host` |
+| `krk_mixer` | 18,220 | 1,025.8 | 14.9 | 48.8 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation | `make pnr UNIT=krk_mixer` |
+| `krk_readout_regs` | 45,357 | 1,133.5 | 6.0 | 65.9 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation | `make pnr UNIT=krk_readout_regs` |
+| `krk_record_path` | 36,771 at 4 channels | 1,180.7 | 11.8 | 65.7 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation | `make pnr UNIT=krk_record_path` |
+| `krk_event_queue` | 26,635 (format-2 RTL) | 422.5 | 12.3 | 62.0 | | | not laid out on the present RTL: its first run with the mend and the reset timed was started last and stopped unfinished in detailed routing. The figures are of the pass before the mend, which ran with a false path from `rst_ni` | `make pnr UNIT=krk_event_queue` |
+| `krk_wait_unit` | 10,137 | 668.4 | 12.9 | 36.7 | 2,078.9 | 40.0 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_wait_unit` |
+| `krk_barrier` | 25,194 | 1,116.2 | 8.4 | 52.6 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation, third attempt at 30 % utilization | `make pnr UNIT=krk_barrier` |
+| `krk_nco_channel` | 29,744 | 862.1 | 11.2 | 51.1 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation, first complete run | `make pnr UNIT=krk_nco_channel` |
+| `krk_integrator` | 36,229 and 1 macro (synthesis) |  |  |  | | | not run again in this release; first attempt stopped by the machine's memory limit in detailed routing, second stopped after 1 h 36 min with 5,612 violations left by the first iteration of detailed routing; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core, so a placement density of 0.45 is now set | `make pnr UNIT=krk_integrator` |
+| `krk_sequencer` | 30,507 and 4 `fakeram7_2048x39` (layout, third attempt) | -31.8 | 10.5 | 126.0 | | | miss: the third run of the release met hold and missed setup at WC on the path from the constant `index_i` port, behind 22 hold buffers; two runs on the format-2 RTL with that port false-pathed were killed for lack of memory in detailed routing, with 118.2 ps of setup slack at WC after global routing | `make pnr UNIT=krk_sequencer` |
+| `krk_error_collector` | 27,836 at 70 sources (synthesis) |  |  |  | | | miss after three attempts; first stopped in pin placement (4,483 pins at 40 %), second, at 30 %, stopped in clock tree synthesis when hold repair reached its limit of 17,804 `BUFx2` cells with -132.5 ps left at WC on `staged_q[217]`, behind an input port; third, with the platform's hold buffers allowed, closed hold at clock tree synthesis with 7,805 hold buffers and no setup violation, but the first iteration of detailed routing left 14,281 violations at 13 GB, and the run was stopped in the second; a fourth, on a larger core at 24 % utilization and density 0.45, is set and was not run, because it needs about 15 GB | `make pnr UNIT=krk_error_collector` |
+| `krk_router` | 333,455 at full size, 40,864 at 2 sequencers and 1 parity unit (synthesis) |  |  |  | | | not run: its 8,084 pins need a core of 13 % utilization (set in `syn/pnr.mk`) and its cells pass the size of one run, so it needs the machine alone | `make pnr UNIT=krk_router` |
 
 ## Limits of the specification
 
@@ -390,8 +392,18 @@ probe or by reading.
   all sixteen trigger queues, a net that one `BUFx2` drives with about 500 ps
   of slew before placement. It meets timing with 587.9 ps, but it has not
   been laid out as part of a chip.
-- Layout passes on 22 of the 26 entries of `PNR_UNITS`, laid out on the
-  release RTL, and four miss. The sequencer's best complete run, its third,
+- Layout with the reset timed, which checks the recovery and removal of every
+  clear at both corners, ran on the present RTL for 12 of the 26 entries
+  of `PNR_UNITS`, and each of them passes (Layout). The capture buffer, whose
+  RTL changed, missed after two attempts: the first stopped in global routing
+  with 58 overflows among its die-edge input pins, and the second, with a
+  layer adjustment of 12 %, was stopped with 1,429 router violations after the
+  tenth iteration of detailed routing, after 706.8 ps of setup and 1,860.4 ps
+  of recovery slack at WC and 21.9 ps of hold and 117.9 ps of removal slack at
+  BC after global routing. The event queue, whose RTL changed too, was started last and stopped unfinished in detailed routing, so it has no layout on the present RTL. The other units were not laid
+  out again, so their layouts, which ran with a false path from `rst_ni`,
+  check no recovery or removal. Before the reset was timed, layout passed on
+  22 of the 26 entries, laid out on the release RTL, and four missed. The sequencer's best complete run, its third,
   met hold and missed setup at WC by 31.8 ps on the path from its constant
   `index_i` port, behind 22 hold buffers. That port now has a false path in
   the sequencer's own constraints (`syn/constraint_sequencer.sdc`, with its
@@ -505,6 +517,8 @@ probe or by reading.
   registers' pass is of an earlier run whose log was lost with the machine.
   The record path is laid out at four channels at either size, the same RTL,
   and the readout registers' reduced size is the 16-channel block.
+  Every layout at 24 qubits ran with a false path from `rst_ni`, so none of
+  them checks recovery or removal.
 - In the two-chip soak the full chip's converter faults start about a
   thousand cycles before the soak's own ring is enabled, so error records
   raised in between are not written and are excused (3 at 24 qubits in `make
