@@ -138,12 +138,7 @@ KRK_TEST(acquire_held_chain_end, true) {
   // Collect the error and result records of the default ring
   std::vector<ErrorRecord> errors;
   std::vector<ResultRecord> results;
-  tb.default_ring()->on_record([&](const std::array<uint32_t, 4>& words) {
-    ErrorRecord record = decode_error(words.data());
-    if (record.type == RECORD_ERROR) errors.push_back(record);
-    ResultRecord result = decode_result(words.data());
-    if (result.type == RECORD_RESULT) results.push_back(result);
-  });
+  collect_ring_records(tb, errors, results);
 
   // Load and start every case together
   uint32_t mask = 0;

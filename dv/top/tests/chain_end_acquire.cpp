@@ -226,12 +226,7 @@ KRK_TEST(chain_end_acquire, true) {
   // Collect the error and result records of the default ring
   std::vector<ErrorRecord> errors;
   std::vector<ResultRecord> results;
-  tb.default_ring()->on_record([&](const std::array<uint32_t, 4>& words) {
-    ErrorRecord record = decode_error(words.data());
-    if (record.type == RECORD_ERROR) errors.push_back(record);
-    ResultRecord result = decode_result(words.data());
-    if (result.type == RECORD_RESULT) results.push_back(result);
-  });
+  collect_ring_records(tb, errors, results);
 
   // Load the programs
   uint32_t mask = 0;

@@ -4,6 +4,8 @@
 
 #include <cmath>
 
+#include "../ring.h"
+
 namespace krk::tests {
 
 uint32_t channel_frequency(unsigned channel) {
@@ -50,6 +52,15 @@ void setup_readout(Harness& tb, unsigned channel, double amplitude, unsigned wei
 }
 
 void align(Harness& tb, uint64_t value) { tb.align(value); }
+
+void collect_ring_records(Harness& tb, std::vector<ErrorRecord>& errors, std::vector<ResultRecord>& results) {
+  tb.default_ring()->on_record([&errors, &results](const std::array<uint32_t, 4>& words) {
+    ErrorRecord record = decode_error(words.data());
+    if (record.type == RECORD_ERROR) errors.push_back(record);
+    ResultRecord result = decode_result(words.data());
+    if (result.type == RECORD_RESULT) results.push_back(result);
+  });
+}
 
 uint64_t start(Harness& tb, uint32_t mask, uint64_t lead) {
   uint64_t time = tb.ts() + lead;

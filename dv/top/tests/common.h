@@ -9,6 +9,7 @@
 
 #include "../asm.h"
 #include "../harness.h"
+#include "../records.h"
 
 namespace krk::tests {
 
@@ -36,6 +37,9 @@ void setup_readout(Harness& tb, unsigned channel, double amplitude = 400.0, unsi
 
 // Aligns the timestamp with a sync pulse
 void align(Harness& tb, uint64_t value = kAlignValue);
+
+// Appends every error and result record that reaches the default ring
+void collect_ring_records(Harness& tb, std::vector<ErrorRecord>& errors, std::vector<ResultRecord>& results);
 
 // Starts the sequencers of mask lead cycles from now and returns the start
 // timestamp, which is every started cursor

@@ -511,12 +511,7 @@ KRK_TEST(rearm_push_wait, true) {
   // Collect the error and result records of the default ring
   std::vector<ErrorRecord> errors;
   std::vector<ResultRecord> results;
-  tb.default_ring()->on_record([&](const std::array<uint32_t, 4>& words) {
-    ErrorRecord record = decode_error(words.data());
-    if (record.type == RECORD_ERROR) errors.push_back(record);
-    ResultRecord result = decode_result(words.data());
-    if (result.type == RECORD_RESULT) results.push_back(result);
-  });
+  collect_ring_records(tb, errors, results);
 
   // Build and load one plan per sequencer, the shapes rotated between them
   std::vector<Plan> plans;
