@@ -41,12 +41,10 @@ pnr_settings.krk_global_regs := CORE_UTILIZATION=20
 # The capture buffer's two fakeram7_2048x39 macros are 166.6 um tall, more
 # than the side of a core at 40 % utilization. Their clock pins end far from
 # the data flops, and routing moved the macro data paths from 15 ps to -19.3 ps
-# of hold at BC, so the hold repair gets a 50 ps margin there.
-# Selecting the entry word in the cycle of a CTRL write left 58 global routing
-# overflows of one track each among the input pins on the die edge, with the
-# stock layer adjustment of 25 %, so the capture buffer routes with 12 %.
-pnr_settings.krk_capture := CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=50 \
-  FASTROUTE_TCL=$(SYNTH_DIR)/pnr_fastroute.tcl ROUTING_LAYER_ADJUSTMENT=0.12
+# of hold at BC, so the hold repair gets a 50 ps margin there. Its input pins
+# crowd the die edge of a core at 20 %, where global routing left 58 overflows,
+# so its core is larger.
+pnr_settings.krk_capture := CORE_UTILIZATION=14 HOLD_SLACK_MARGIN=50
 
 # The sequencer's second run missed hold at BC by 17.1 ps on the paths from
 # the host write data register into its instruction memory macros, as the
