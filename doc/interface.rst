@@ -336,7 +336,8 @@ Expected period
 Missing sync
   In the first cycle whose timestamp is greater than E + ``SYNC_PERIOD``/2
   (rounded down), with no accepted pulse, ``MISSING_COUNT`` increments, an error
-  record is written and E advances by ``SYNC_PERIOD``.
+  record with the timestamp of the next cycle is written and E advances by
+  ``SYNC_PERIOD``.
 
 With ``SYNC_PERIOD`` zero, pulses after the alignment only increment
 ``SYNC_COUNT``. ``SYNC_COUNT`` counts every accepted pulse. Write
@@ -1004,7 +1005,7 @@ timeout, also after the deadline. On a timeout the destination register gets
 the default state with the timeout flag, and also the link_gap flag when the
 link receiver detected a gap while the slot was armed. A ``WAIT`` that times out
 carries the link_gap flag of a gap whose trailer was at the port in cycle *t*,
-while its slot was armed, only when its deadline cycle is *t* + 4 or later. A
+while its slot was armed, only when it times out in cycle *t* + 4 or later. A
 cancelled acquire never opens its window, so a wait on it ends by timeout.
 
 Lookup-table decoder
