@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Write the quarter-wave sine table of krk_sincos.
 
-Entry i holds the mean of 32767 * sin(x) over segment i of the first quadrant
-with three fraction bits, round(32767 * sin(xi) * sin(h) / h * 8), where xi is
-the segment middle and h half the segment width. The cosine of the same
-segment is entry 255 - i.
+Entry i of the quarter wave holds the mean of 32767 * sin(x) over segment i
+with eleven fraction bits, round(32767 * sin(xi) * sin(h) / h * 2048), where xi
+is the segment middle and h half the segment width. The table is written as
+two halves, the lower and the upper octant, because every phase reads its sine
+from one half and its cosine from the other.
 """
 
 import argparse
@@ -12,8 +13,8 @@ import math
 import pathlib
 import sys
 
-INDEX_BITS = 8
-FRACTION_BITS = 3
+INDEX_BITS = 11
+FRACTION_BITS = 11
 AMPLITUDE = 32767
 OUTPUT = pathlib.Path(__file__).resolve().parent.parent / "rtl/readout/krk_sincos_table.sv"
 
@@ -25,7 +26,7 @@ def table():
 
     # Store the segment mean rather than the middle value. The linear
     # correction about the middle lies above the concave sine, so middle
-    # values would leave a gain error of h^2 / 6, about 1.6e-6.
+    # values would leave a gain error of h^2 / 6.
     mean_scale = math.sin(half) / half
     return [
         round(AMPLITUDE * math.sin((i + 0.5) * step) * mean_scale * (1 << FRACTION_BITS))
@@ -34,6 +35,7 @@ def table():
 
 
 def render(values):
+    half_bits = INDEX_BITS - 1
     value_bits = max(values).bit_length()
     lines = [
         "// Quarter-wave sine table",
@@ -42,7 +44,8 @@ def render(values):
         '`include "krk_assert.svh"',
         "",
         "module krk_sincos_table #(",
-        f"    localparam int IndexWidth = {INDEX_BITS},",
+        "    parameter bit Upper = 1'b0,",
+        f"    localparam int IndexWidth = {half_bits},",
         f"    localparam int ValueWidth = {value_bits}",
         ") (",
         "    input  logic [IndexWidth-1:0] index_i,",
@@ -51,8 +54,12 @@ def render(values):
         "",
         f"  `KRK_ASSERT_INIT(full_scale_fits, {AMPLITUDE << FRACTION_BITS} < 2 ** ValueWidth)",
         "",
+        "  logic [IndexWidth:0] entry;",
+        "",
+        "  assign entry = {Upper, index_i};",
+        "",
         "  always_comb begin",
-        "    unique case (index_i)",
+        "    unique case (entry)",
     ]
     label_width = len(f"{INDEX_BITS}'d{len(values) - 1}:") + 1
     for index, value in enumerate(values):
@@ -72,8 +79,9 @@ def main():
     parser.add_argument("--output", type=pathlib.Path, default=OUTPUT)
     args = parser.parse_args()
 
+    print(f"build the sine table: {1 << INDEX_BITS} entries, {FRACTION_BITS} fraction bits")
     values = table()
-    print(f"sine table: {len(values)} entries, largest {max(values)}")
+    print(f"sine table: largest entry {max(values)}")
     args.output.write_text(render(values))
     print(f"wrote {args.output}")
     return 0

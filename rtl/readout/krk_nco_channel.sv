@@ -4,14 +4,16 @@
 
 module krk_nco_channel
   import krk_pkg::*;
-(
+#(
+    parameter int NumLanes = N_LANES
+) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
     input  logic                                    load_i,
     input  logic [NCO_PHASE_W-1:0]                  offset_i,
-    input  logic [      N_LANES:1][NCO_PHASE_W-1:0] step_i,
-    output logic [    N_LANES-1:0][   SINCOS_W-1:0] sin_o,
-    output logic [    N_LANES-1:0][   SINCOS_W-1:0] cos_o
+    input  logic [     NumLanes:1][NCO_PHASE_W-1:0] step_i,
+    output logic [   NumLanes-1:0][   SINCOS_W-1:0] sin_o,
+    output logic [   NumLanes-1:0][   SINCOS_W-1:0] cos_o
 );
 
   // Restart lane 0 at the offset in the load cycle itself. The phase of a
@@ -25,21 +27,21 @@ module krk_nco_channel
     if (!rst_ni) begin
       accumulator_q <= '0;
     end else begin
-      accumulator_q <= base_phase + step_i[N_LANES];
+      accumulator_q <= base_phase + step_i[NumLanes];
     end
   end
 
   // Offset each lane by its multiple of the frequency
-  logic [N_LANES-1:0][NCO_PHASE_W-1:0] lane_phase_q;
+  logic [NumLanes-1:0][NCO_PHASE_W-1:0] lane_phase_q;
 
   always_ff @(posedge clk_i) begin
     lane_phase_q[0] <= base_phase;
-    for (int lane = 1; lane < N_LANES; lane++) begin
+    for (int lane = 1; lane < NumLanes; lane++) begin
       lane_phase_q[lane] <= base_phase + step_i[lane];
     end
   end
 
-  for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
     krk_sincos u_sincos (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

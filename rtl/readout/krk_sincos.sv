@@ -13,31 +13,31 @@ module krk_sincos
 );
 
   localparam int QuadrantWidth = 2;
-  localparam int IndexWidth = 8;
-  localparam int ResidualWidth = 12;
-  localparam int TableWidth = 18;
+  localparam int IndexWidth = 11;
+  localparam int HalfIndexWidth = IndexWidth - 1;
+  localparam int ResidualWidth = 16;
+  localparam int TableWidth = 26;
   localparam int TableFraction = 3;
   localparam int IndexLsb = NCO_PHASE_W - QuadrantWidth - IndexWidth;
   localparam int ResidualLsb = IndexLsb - ResidualWidth;
 
-  // The offset from the segment middle is 2 * residual - 4095 in units of
-  // 2^-21 of a quadrant. HalfPi turns it into 2^-20 radian units, so that
-  // the correction products need only 13 x 13 bits. The scaled offset is
-  // rounded to nearest because truncation would turn every output by
-  // 2^-21 radian. It is odd and never ties, so the angle stays symmetric.
+  // The offset from the segment middle is 2 * residual - 65535 in units of
+  // 2^-28 of a quadrant. HalfPi turns it into 2^-26 radian units. The scaled
+  // offset is rounded to nearest because truncation would turn every output
+  // by 2^-27 radian. It is odd and never ties, so the angle stays symmetric.
   localparam int OffsetWidth = ResidualWidth + 1;
-  localparam int HalfPiWidth = 16;
-  localparam logic signed [HalfPiWidth-1:0] HalfPi = 16'sd25736;
-  localparam int HalfPiShift = 15;
+  localparam int HalfPiWidth = 18;
+  localparam logic signed [HalfPiWidth-1:0] HalfPi = 18'sd102944;
+  localparam int HalfPiShift = 18;
   localparam int ScaledWidth = OffsetWidth + HalfPiWidth;
   localparam logic signed [ScaledWidth-1:0] AngleHalf = ScaledWidth'(1) <<< (HalfPiShift - 1);
-  localparam int AngleWidth = OffsetWidth;
-  localparam int AngleFraction = 20;
+  localparam int AngleWidth = 16;
+  localparam int AngleFraction = 26;
 
   // Slopes use the top bits of the table entries. The correction is rounded
   // and keeps eight guard bits, because truncation and the round-half-up
-  // ties on three guard bits bias the outputs by about 0.01 LSB.
-  localparam int SlopeDrop = 6;
+  // ties on three guard bits bias the outputs.
+  localparam int SlopeDrop = 10;
   localparam int SlopeWidth = TableWidth - SlopeDrop;
   localparam int CorrectionWidth = AngleWidth + SlopeWidth;
   localparam int GuardBits = 8;
@@ -64,19 +64,35 @@ module krk_sincos
   assign offset_scaled = offset * HalfPi;
   assign angle = AngleWidth'((offset_scaled + AngleHalf) >>> HalfPiShift);
 
-  // Read the segment sine and cosine
+  // Read the segment sine and cosine, one from each octant half of the table
+  logic upper_octant;
+  logic [HalfIndexWidth-1:0] lower_index;
+  logic [HalfIndexWidth-1:0] upper_index;
+  logic [TableWidth-1:0] lower_entry;
+  logic [TableWidth-1:0] upper_entry;
   logic [TableWidth-1:0] sine_entry;
   logic [TableWidth-1:0] cosine_entry;
 
-  krk_sincos_table u_sine_table (
-      .index_i(index),
-      .value_o(sine_entry)
+  assign upper_octant = index[IndexWidth-1];
+  assign lower_index  = upper_octant ? ~index[HalfIndexWidth-1:0] : index[HalfIndexWidth-1:0];
+  assign upper_index  = upper_octant ? index[HalfIndexWidth-1:0] : ~index[HalfIndexWidth-1:0];
+
+  krk_sincos_table #(
+      .Upper(1'b0)
+  ) u_lower_table (
+      .index_i(lower_index),
+      .value_o(lower_entry)
   );
 
-  krk_sincos_table u_cosine_table (
-      .index_i(~index),
-      .value_o(cosine_entry)
+  krk_sincos_table #(
+      .Upper(1'b1)
+  ) u_upper_table (
+      .index_i(upper_index),
+      .value_o(upper_entry)
   );
+
+  assign sine_entry   = upper_octant ? upper_entry : lower_entry;
+  assign cosine_entry = upper_octant ? lower_entry : upper_entry;
 
   logic [QuadrantWidth-1:0] quadrant_lookup_q;
   logic [TableWidth-1:0] sine_entry_q;
@@ -150,6 +166,9 @@ module krk_sincos
 
   `KRK_ASSERT_INIT(phase_split_fits, ResidualLsb >= 0)
   `KRK_ASSERT_INIT(correction_shift_positive, CorrectionShift > 0)
+  `KRK_ASSERT_INIT(
+      angle_fits,
+      (((2 ** ResidualWidth - 1) * int'(HalfPi)) >> HalfPiShift) < 2 ** (AngleWidth - 1))
   `KRK_ASSERT(sine_value_fits, sin_mapped[ValueWidth-1] == sin_mapped[ValueWidth-2], clk_i, rst_ni)
   `KRK_ASSERT(cosine_value_fits, cos_mapped[ValueWidth-1] == cos_mapped[ValueWidth-2], clk_i,
               rst_ni)
