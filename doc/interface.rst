@@ -448,21 +448,25 @@ offset, with lane 0 of the sample in cycle *c_L*. A change of *f* or *p* takes
 effect cleanly only at the next load, so write them while the channel is not
 integrating and then load the timestamp.
 
-The cosine and sine are 16-bit values within one LSB of
-round(32767 cos(2 pi phi / 2^32)) and round(32767 sin(2 pi phi / 2^32)). They
-come from a constant quarter-wave table with a first-order correction, and
-their spurious-free dynamic range is at least 85 dBc.
+The cosine and sine are 24-bit values within 1.07 LSB of
+8388352 cos(2 pi phi / 2^32) and 8388352 sin(2 pi phi / 2^32), where 8,388,352
+is 256 x 32767. They come from a constant quarter-wave table with a
+first-order correction, and their spurious-free dynamic range is at least
+85 dBc.
 
-The mixer forms one complex sample per channel per cycle:
+The mixer forms one complex sample per channel per cycle. Each cycle's sum
+carries the remainder that the rounding of the previous cycle dropped:
 
 .. code-block:: text
 
-   SI = sum over k of  y_k * cos(phi_k)
-   SQ = sum over k of -y_k * sin(phi_k)
-   i  = (SI + 256) >>> 9
-   q  = (SQ + 256) >>> 9
+   SI(c) = sum over k of  y_k(c) * cos(phi_k(c))
+   SQ(c) = sum over k of -y_k(c) * sin(phi_k(c))
+   i(c)  = (SI(c) + RI(c-1)) >>> 17      RI(c) = (SI(c) + RI(c-1)) mod 2^17
+   q(c)  = (SQ(c) + RQ(c-1)) >>> 17      RQ(c) = (SQ(c) + RQ(c-1)) mod 2^17
 
-*i* and *q* are 22-bit signed and cannot overflow. The complex sample is
+The remainders RI and RQ are 2^16 after reset and are updated in every cycle,
+valid or not. The sum of *i* over any run of cycles is therefore within one
+LSB of the sum of SI / 2^17. *i* and *q* are 22-bit signed and cannot overflow. The complex sample is
 tainted when any of its six samples is tainted and invalid when its cycle was
 invalid. The complex sample of port cycle *c* reaches the integrator in cycle
 *c* + 6.
@@ -671,48 +675,50 @@ Accuracy
 
 The reported IQ is compared with a float64 model that uses the same integer
 samples, the same DC estimate, exact cosine and sine of amplitude 32767, no
-mixer rounding and the same weights, and divides by 2^(9 + SHIFT). Three errors
-separate the two:
+mixer rounding and the same weights, and divides by 2^(9 + ``SHIFT``). At
+``SHIFT`` 21 or more, the reported I and Q stay within 2 LSB of this model for
+tones of any frequency word, phase offset and level up to the converter's full
+scale, with or without noise, and for any window and any weights up to full
+scale. The bound B below holds for any samples and weights, including ones chosen
+against the table and the rounding. Three errors separate the two:
 
 .. list-table::
    :header-rows: 1
 
    * - Source
      - Size per complex sample
-     - At the 1,024-cycle window, full-scale weights
+     - In the reported IQ
+   * - cosine and sine
+     - within 1.07 LSB of 24 bits per lane, times the sample
+     - fixed by the lane phase. It adds up over the window when the lane
+       phases repeat over a few table phases, and reaches 1.2 LSB for a
+       full-scale tone at fs/4 under constant full-scale weights in a
+       1,024-cycle window
    * - mixer rounding
-     - uniform within +-0.5 LSB of *i* and *q*
-     - standard deviation 2^18.7 accumulator units
-   * - table and correction
-     - within 1.5 LSB of 16 bits of 32767 cos and 32767 sin per lane, times
-       the sample
-     - a function of the lane phase, see below
+     - below one LSB of *i* and *q*, carried into the next cycle
+     - telescopes over the window to at most one LSB of *i* times the first
+       weight, the last weight and every step between weights, which is
+       0.03 LSB under constant full-scale weights
    * - final rounding
      - 
-     - at most 0.5 LSB of the reported IQ
+     - at most 0.5 LSB
 
 The table stores the mean of each segment and rounds its angle and correction
 to nearest, so over all phases its error has no mean and its gain differs from
-32767 by less than 1e-7. A biased table would act as a gain error that grows
-with the IQ.
+8,388,352 by less than 1e-9. A biased table would act as a gain error that
+grows with the IQ.
 
-The table and correction error is fixed by the lane phase. When the lane
-phases of a window visit many table phases it adds up like noise, which with
-``SHIFT`` of 21 or more stays well inside 2 LSB for the samples and weights of
-the accuracy run. It grows with the samples and the weights, though, and when
-the frequency word makes the lane phases repeat over a few table phases (k x
-2^32 / 48, for example, or any word whose phase step is a whole number of table
-segments) the error at those phases adds up over the window like a gain error.
-With loud tones and full-scale weights the reported IQ can then be many LSB
-from the float model, so the 2 LSB bound is not guaranteed for every frequency
-word, window and weights. The error of the reported I and Q is always below
+For any samples, including sequences chosen against the table error, the error
+of the reported I and Q is below
 
 .. code-block:: text
 
-   B = sum over n of (|wi_n| + |wq_n|) * (1.5 * sum over k of |y_k,n| / 2^9 + 0.5) / 2^SHIFT + 0.5
+   B = (sum over n of (|wi_n| + |wq_n|) * 1.07 * sum over k of |y_k,n| / 2^17
+        + |wi_0| + |wq_0| + |wi_N-1| + |wq_N-1|
+        + sum over n of (|wi_n+1 - wi_n| + |wq_n+1 - wq_n|)) / 2^SHIFT + 0.5
 
 where *y_k,n* is lane *k* of sample *n* of the window. Smaller shifts give more
-resolution and a larger error in LSB. The accuracy run uses a shift of 21.
+resolution and a larger error in LSB. The accuracy runs use a shift of 21.
 
 Results
 -------
