@@ -37,9 +37,9 @@ ifneq ($(filter krk_qrs_top krk_qrs_drive_top,$(DESIGN_NAME)),)
 export SYNTH_KEEP_MODULES = krk_time_copy
 endif
 
-# Yosys infers each 256 x 18 quarter-wave sine table as a ROM and then maps it
-# to gates. Allow that size, because the RAM wrappers keep every array in flops
-# at 4,096 bits or fewer.
+# Yosys infers each 1,024 x 26 half of the quarter-wave sine table as a ROM and
+# then maps it to gates. Allow that size, because the RAM wrappers keep every
+# array in flops at 4,096 bits or fewer.
 export SYNTH_MEMORY_MAX_BITS = 26624
 
 # Memory macros: instruction memory, weight memory and the record buffer

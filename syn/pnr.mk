@@ -89,6 +89,10 @@ pnr_settings.krk_error_collector := VERILOG_TOP_PARAMS="N_SOURCES $(pnr_error_so
 # parity unit beside its own logic for sixteen local and sixteen remote
 # channels. Their wait and parity units are also laid out alone at full size.
 pnr_settings.krk_record_path := VERILOG_TOP_PARAMS="NumChannels 4"
+# The NCO channel's six oscillators, each with two 1,024-entry table halves,
+# pass 80,000 cells, so it is laid out with two lanes. Each oscillator is also
+# laid out alone (krk_sincos).
+pnr_settings.krk_nco_channel := VERILOG_TOP_PARAMS="NumLanes 2"
 # The reduced router still has 8,084 pins and 6,035 um2 (40,864 cells) in
 # synthesis, because its channel logic rather than its sequencer count sets
 # its size, and at 20 % its core would offer about 7,260 pin places
