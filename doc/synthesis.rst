@@ -192,9 +192,9 @@ Flow settings
        merged for ``synth`` and ``synth-drive``
 
 Because the RAM wrappers place a macro for every array over 4,096 bits, the
-flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) is raised to 32,768 bits.
+flow's memory limit (``SYNTH_MEMORY_MAX_BITS``) is raised only to 26,624 bits.
 That admits the two 1,024 x 26 halves of the quarter-wave sine table, which
-Yosys infers as ROMs and maps to gates. Note that an array of 4,097 to 32,768
+Yosys infers as ROMs and maps to gates. Note that an array of 4,097 to 26,624
 bits outside a RAM wrapper would therefore be kept in flops without an error,
 so any new array of that size must go through a wrapper.
 

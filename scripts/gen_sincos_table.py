@@ -34,6 +34,22 @@ def table():
     ]
 
 
+def render_half(values, index_bits, value_bits):
+    label_width = len(f"{index_bits}'d{len(values) - 1}:") + 1
+    lines = [
+        "    always_comb begin",
+        "      unique case (index_i)",
+    ]
+    for index, value in enumerate(values):
+        label = f"{index_bits}'d{index}:".ljust(label_width)
+        lines.append(f"        {label}value_o = {value_bits}'d{value};")
+    lines += [
+        "      endcase",
+        "    end",
+    ]
+    return lines
+
+
 def render(values):
     half_bits = INDEX_BITS - 1
     value_bits = max(values).bit_length()
@@ -54,19 +70,12 @@ def render(values):
         "",
         f"  `KRK_ASSERT_INIT(full_scale_fits, {AMPLITUDE << FRACTION_BITS} < 2 ** ValueWidth)",
         "",
-        "  logic [IndexWidth:0] entry;",
-        "",
-        "  assign entry = {Upper, index_i};",
-        "",
-        "  always_comb begin",
-        "    unique case (entry)",
+        "  if (Upper) begin : g_upper",
     ]
-    label_width = len(f"{INDEX_BITS}'d{len(values) - 1}:") + 1
-    for index, value in enumerate(values):
-        label = f"{INDEX_BITS}'d{index}:".ljust(label_width)
-        lines.append(f"      {label}value_o = {value_bits}'d{value};")
+    lines += render_half(values[len(values) // 2 :], half_bits, value_bits)
+    lines += ["  end else begin : g_lower"]
+    lines += render_half(values[: len(values) // 2], half_bits, value_bits)
     lines += [
-        "    endcase",
         "  end",
         "",
         "endmodule",

@@ -40,7 +40,7 @@ endif
 # Yosys infers each 1,024 x 26 half of the quarter-wave sine table as a ROM and
 # then maps it to gates. Allow that size, because the RAM wrappers keep every
 # array in flops at 4,096 bits or fewer.
-export SYNTH_MEMORY_MAX_BITS = 32768
+export SYNTH_MEMORY_MAX_BITS = 26624
 
 # Memory macros: instruction memory, weight memory and the record buffer
 KRK_MACROS = fakeram7_2048x39 fakeram_256x128 fakeregfile_128x64 fakeram7_256x256 fakeram_256x64
