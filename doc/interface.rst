@@ -454,19 +454,17 @@ is 256 x 32767. They come from a constant quarter-wave table with a
 first-order correction, and their spurious-free dynamic range is at least
 85 dBc.
 
-The mixer forms one complex sample per channel per cycle. Each cycle's sum
-carries the remainder that the rounding of the previous cycle dropped:
+The mixer forms one complex sample per channel per cycle:
 
 .. code-block:: text
 
-   SI(c) = sum over k of  y_k(c) * cos(phi_k(c))
-   SQ(c) = sum over k of -y_k(c) * sin(phi_k(c))
-   i(c)  = (SI(c) + RI(c-1)) >>> 17      RI(c) = (SI(c) + RI(c-1)) mod 2^17
-   q(c)  = (SQ(c) + RQ(c-1)) >>> 17      RQ(c) = (SQ(c) + RQ(c-1)) mod 2^17
+   SI = sum over k of  y_k * cos(phi_k)
+   SQ = sum over k of -y_k * sin(phi_k)
+   i  = (SI + 512) >>> 10
+   q  = (SQ + 512) >>> 10
 
-The remainders RI and RQ are 2^16 after reset and are updated in every cycle,
-valid or not. The sum of *i* over any run of cycles is therefore within one
-LSB of the sum of SI / 2^17. *i* and *q* are 22-bit signed and cannot overflow. The complex sample is
+*i* and *q* are 29-bit signed and cannot overflow. They keep seven fraction
+bits below the scale that the integrator accumulates. The complex sample is
 tainted when any of its six samples is tainted and invalid when its cycle was
 invalid. The complex sample of port cycle *c* reaches the integrator in cycle
 *c* + 6.
@@ -484,11 +482,13 @@ uses weight *B* + *n*:
 
 .. code-block:: text
 
-   acc_i = sum over n of (i_n * wi_n - q_n * wq_n)
-   acc_q = sum over n of (i_n * wq_n + q_n * wi_n)
+   acc_i = sum over n of ((i_n * wi_n) >>> 7 - (q_n * wq_n) >>> 7)
+   acc_q = sum over n of ((i_n * wq_n) >>> 7 + (q_n * wi_n) >>> 7 + 1)
 
-The accumulators are 48 bits wide. Because of the mixer's rounding the sum of
-the longest window with full-scale samples and weights stays below 2^46.6.
+Each product drops the seven fraction bits of the mixer output. The dropped
+fractions of the difference cancel on average, and the added 1 gives back the
+average loss of the sum. The accumulators are 48 bits wide, and the sum of the
+longest window with full-scale samples and weights stays below 2^46.6.
 
 Acquire events leave their queue ``ACQ_LEAD`` cycles before *D*. The
 integrator holds up to ``ACQ_ORDER_DEPTH`` acquires per channel, accepted or
@@ -676,11 +676,10 @@ Accuracy
 The reported IQ is compared with a float64 model that uses the same integer
 samples, the same DC estimate, exact cosine and sine of amplitude 32767, no
 mixer rounding and the same weights, and divides by 2^(9 + ``SHIFT``). At
-``SHIFT`` 21 or more, the reported I and Q stay within 2 LSB of this model for
-tones of any frequency word, phase offset and level up to the converter's full
-scale, with or without noise, and for any window and any weights up to full
-scale. The bound B below holds for any samples and weights, including ones chosen
-against the table and the rounding. Three errors separate the two:
+``SHIFT`` 21 or more, the reported I and Q of a result without the clip flag
+stay within 2 LSB of this model for tones of any frequency word, phase offset
+and level up to the converter's full scale, with or without noise, and for any
+window and any weights up to full scale. Four errors separate the two:
 
 .. list-table::
    :header-rows: 1
@@ -691,14 +690,15 @@ against the table and the rounding. Three errors separate the two:
    * - cosine and sine
      - within 1.07 LSB of 24 bits per lane, times the sample
      - fixed by the lane phase. It adds up over the window when the lane
-       phases repeat over a few table phases, and reaches 1.2 LSB for a
+       phases repeat over a few table phases, and reaches 1.27 LSB for a
        full-scale tone at fs/4 under constant full-scale weights in a
        1,024-cycle window
    * - mixer rounding
-     - below one LSB of *i* and *q*, carried into the next cycle
-     - telescopes over the window to at most one LSB of *i* times the first
-       weight, the last weight and every step between weights, which is
-       0.03 LSB under constant full-scale weights
+     - within 0.5 LSB of *i* and *q*, which is 2^-8 of the accumulated scale
+     - at most 0.125 LSB in a 1,024-cycle window under any full-scale weights
+   * - dropped product fractions
+     - within one accumulator unit per cycle
+     - at most 0.0005 LSB
    * - final rounding
      - 
      - at most 0.5 LSB
@@ -713,12 +713,12 @@ of the reported I and Q is below
 
 .. code-block:: text
 
-   B = (sum over n of (|wi_n| + |wq_n|) * 1.07 * sum over k of |y_k,n| / 2^17
-        + |wi_0| + |wq_0| + |wi_N-1| + |wq_N-1|
-        + sum over n of (|wi_n+1 - wi_n| + |wq_n+1 - wq_n|)) / 2^SHIFT + 0.5
+   B = (sum over n of (|wi_n| + |wq_n|) * (1.07 * sum over k of |y_k,n| / 2^17 + 2^-8)
+        + N) / 2^SHIFT + 0.5
 
-where *y_k,n* is lane *k* of sample *n* of the window. Smaller shifts give more
-resolution and a larger error in LSB. The accuracy runs use a shift of 21.
+where *y_k,n* is lane *k* of sample *n* of a window of *N* cycles. Smaller
+shifts give more resolution and a larger error in LSB. The accuracy runs use a
+shift of 21.
 
 Results
 -------
@@ -3140,12 +3140,13 @@ and entry 0 then holds the new source.
        flag of lane *k* in bit 72 + *k*; all zero for a cycle with
        ``adc_valid_i`` low
    * - mixer output of channel *c* (``CTRL`` bit 2 set, bits 12:8 select *c*)
-     - I in 21:0, Q in 43:22, both two's complement as they enter the
-       integrator, taint in bit 44, valid in bit 45, zero above
+     - I in 21:0, Q in 43:22, both two's complement and rounded to the
+       integrator's scale, (i + 64) >>> 7 and (q + 64) >>> 7, taint in bit 44,
+       valid in bit 45, zero above
 
 A raw entry holds the samples as they were at the converter port, before DC
-removal. A mixer entry holds the complex sample of one port cycle as the
-integrator of channel *c* sees it. ``START_TIME`` gives the timestamp of the
+removal. A mixer entry holds the complex sample of one port cycle that the
+integrator of channel *c* sees, rounded as above. ``START_TIME`` gives the timestamp of the
 port cycle in entry 0, so entry *n* holds port cycle ``START_TIME`` + *n* unless
 a load changed the timestamp during the capture.
 

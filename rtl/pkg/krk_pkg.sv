@@ -64,8 +64,11 @@ package krk_pkg;
   localparam int INGRESS_W = 13;
   localparam int NCO_PHASE_W = 32;
   localparam int SINCOS_W = 24;
-  localparam int MIX_W = 22;
-  localparam int MIX_SHIFT = 17;
+  // The mixer output keeps MIX_FRACTION bits below the scale that the
+  // integrator accumulates, so that its rounding cannot add up over a window
+  localparam int MIX_W = 29;
+  localparam int MIX_SHIFT = 10;
+  localparam int MIX_FRACTION = 7;
   localparam int WEIGHT_W = 16;
   localparam int WEIGHT_DEPTH = 1024;
   localparam int WEIGHT_ADDR_W = 10;

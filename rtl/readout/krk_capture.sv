@@ -49,10 +49,13 @@ module krk_capture
 
   // Raw entry: six samples, then the six overrange flags
   localparam int OverrangeLsb = N_LANES * SAMPLE_W;
-  // Channel entry: I, Q, taint and valid of the complex sample
-  localparam int ChannelQLsb = MIX_W;
-  localparam int ChannelTaintBit = 2 * MIX_W;
-  localparam int ChannelValidBit = 2 * MIX_W + 1;
+  // Channel entry: I, Q, taint and valid of the complex sample, with I and Q
+  // rounded to the integrator's scale
+  localparam int ChannelIqW = MIX_W - MIX_FRACTION;
+  localparam int ChannelQLsb = ChannelIqW;
+  localparam int ChannelTaintBit = 2 * ChannelIqW;
+  localparam int ChannelValidBit = 2 * ChannelIqW + 1;
+  localparam logic signed [MIX_W-1:0] ChannelRoundHalf = MIX_W'(1) <<< (MIX_FRACTION - 1);
 
   `KRK_ASSERT_INIT(raw_entry_fits, OverrangeLsb + N_LANES == EntryW)
   `KRK_ASSERT_INIT(channel_entry_fits, ChannelValidBit < EntryW)
@@ -125,8 +128,8 @@ module krk_capture
       raw_word[OverrangeLsb+:N_LANES] = raw.overrange;
     end
     channel_word = '0;
-    channel_word[MIX_W-1:0] = mixed.i;
-    channel_word[ChannelQLsb+:MIX_W] = mixed.q;
+    channel_word[ChannelIqW-1:0] = ChannelIqW'((mixed.i + ChannelRoundHalf) >>> MIX_FRACTION);
+    channel_word[ChannelQLsb+:ChannelIqW] = ChannelIqW'((mixed.q + ChannelRoundHalf) >>> MIX_FRACTION);
     channel_word[ChannelTaintBit] = mixed.taint;
     channel_word[ChannelValidBit] = mixed.valid;
   end

@@ -89,6 +89,7 @@ module krk_integrator_context
   logic acc_valid_q, acc_first_q, acc_last_q;
   logic signed [PRODUCT_W-1:0] prod_ii_q, prod_qq_q, prod_iq_q, prod_qi_q;
   logic signed [PRODUCT_W-1:0] prod_ii_d, prod_qq_d, prod_iq_d, prod_qi_d;
+  logic signed [MIX_W+WEIGHT_W-1:0] full_ii, full_qq, full_iq, full_qi;
   logic signed [ACC_W-1:0] acc_i_q, acc_i_d;
   logic signed [ACC_W-1:0] acc_q_q, acc_q_d;
   logic done_q, done_d;
@@ -322,20 +323,26 @@ module krk_integrator_context
     end
   end
 
-  // Multiply the sample by its weight
+  // Multiply the sample by its weight and drop the mixer's fraction bits
   assign weight = word_q[mult_lane_q*WeightBits+:WeightBits];
-  assign prod_ii_d = mult_i_i * weight.i;
-  assign prod_qq_d = mult_q_i * weight.q;
-  assign prod_iq_d = mult_i_i * weight.q;
-  assign prod_qi_d = mult_q_i * weight.i;
+  assign full_ii = mult_i_i * weight.i;
+  assign full_qq = mult_q_i * weight.q;
+  assign full_iq = mult_i_i * weight.q;
+  assign full_qi = mult_q_i * weight.i;
+  assign prod_ii_d = PRODUCT_W'(full_ii >>> MIX_FRACTION);
+  assign prod_qq_d = PRODUCT_W'(full_qq >>> MIX_FRACTION);
+  assign prod_iq_d = PRODUCT_W'(full_iq >>> MIX_FRACTION);
+  assign prod_qi_d = PRODUCT_W'(full_qi >>> MIX_FRACTION);
 
-  // Accumulate, starting afresh on the first sample
+  // Accumulate, starting afresh on the first sample. The dropped fractions of
+  // a difference cancel on average, while those of a sum lose one LSB on
+  // average, so the sum gets it back.
   always_comb begin
     acc_i_d = acc_i_q;
     acc_q_d = acc_q_q;
     if (acc_valid_q) begin
       acc_i_d = (acc_first_q ? '0 : acc_i_q) + widen(prod_ii_q) - widen(prod_qq_q);
-      acc_q_d = (acc_first_q ? '0 : acc_q_q) + widen(prod_iq_q) + widen(prod_qi_q);
+      acc_q_d = (acc_first_q ? '0 : acc_q_q) + widen(prod_iq_q) + widen(prod_qi_q) + ACC_W'(1);
     end
   end
 

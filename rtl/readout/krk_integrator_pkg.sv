@@ -9,7 +9,7 @@ package krk_integrator_pkg;
   localparam int WORD_W = 2 * krk_pkg::WEIGHT_W * krk_pkg::WEIGHTS_PER_WORD;
   localparam int WORD_ADDR_W = $clog2(krk_pkg::WEIGHT_WORD_DEPTH);
   localparam int LANE_W = $clog2(krk_pkg::WEIGHTS_PER_WORD);
-  localparam int PRODUCT_W = krk_pkg::MIX_W + krk_pkg::WEIGHT_W;
+  localparam int PRODUCT_W = krk_pkg::MIX_W - krk_pkg::MIX_FRACTION + krk_pkg::WEIGHT_W;
 
   // A window may open on the port sample of the cycle its acquire was taken
   localparam int OPEN_AGE = krk_pkg::SAMPLE_TO_INTEGRATOR;

@@ -16,7 +16,7 @@ module krk_mixer
 
   localparam int ProductWidth = INGRESS_W + SINCOS_W - 1;
   localparam int SumWidth = ProductWidth + 3;
-  localparam logic [MIX_SHIFT-1:0] RemainderHalf = MIX_SHIFT'(1) << (MIX_SHIFT - 1);
+  localparam logic signed [SumWidth-1:0] RoundHalf = SumWidth'(1) <<< (MIX_SHIFT - 1);
 
   // Select the feedline
   ingress_word_t selected;
@@ -63,18 +63,13 @@ module krk_mixer
     end
   end
 
-  // Sum the lanes, negate the sine sum and round. Each sum carries the
-  // remainder that the previous cycle's rounding dropped, because at a
-  // frequency word whose lane phases repeat, plain rounding drops the same
-  // fraction every cycle and the window sum drifts by many LSB.
-  logic [MIX_SHIFT-1:0] remainder_i_q;
-  logic [MIX_SHIFT-1:0] remainder_q_q;
+  // Sum the lanes, negate the sine sum and round
   logic signed [SumWidth-1:0] sum_i;
   logic signed [SumWidth-1:0] sum_q;
 
   always_comb begin
-    sum_i = SumWidth'(remainder_i_q);
-    sum_q = SumWidth'(remainder_q_q);
+    sum_i = RoundHalf;
+    sum_q = RoundHalf;
     for (int lane = 0; lane < N_LANES; lane++) begin
       sum_i = sum_i + SumWidth'($signed(cosine_product_q[lane]));
       sum_q = sum_q - SumWidth'($signed(sine_product_q[lane]));
@@ -88,15 +83,11 @@ module krk_mixer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q   <= 1'b0;
-      out_taint_q   <= 1'b0;
-      remainder_i_q <= RemainderHalf;
-      remainder_q_q <= RemainderHalf;
+      out_valid_q <= 1'b0;
+      out_taint_q <= 1'b0;
     end else begin
-      out_valid_q   <= product_valid_q;
-      out_taint_q   <= product_taint_q;
-      remainder_i_q <= sum_i[MIX_SHIFT-1:0];
-      remainder_q_q <= sum_q[MIX_SHIFT-1:0];
+      out_valid_q <= product_valid_q;
+      out_taint_q <= product_taint_q;
     end
   end
 
