@@ -10,7 +10,9 @@ amplitude 32767, no mixer rounding and the same weights, and divides by
 2^(9 + ``SHIFT``), as the Accuracy section of the interface specification
 describes.
 It then applies the discriminator formulas in floating point with the channel's
-integer parameters.
+integer parameters. Besides the readout traces, three tests drive plain tones
+at frequency words where the cosine and sine error adds up over the window
+(see Plain tones).
 
 The run consists of three Python files and one top-level test:
 
@@ -119,9 +121,16 @@ state 1 separation and assignment fidelity.
 Running it
 ----------
 
-``make test`` runs four short tests, and ``make accuracy`` runs the full
+``make test`` runs six short tests, and ``make accuracy`` runs the full
 200,000 shots (12,500 rounds). All of them build the full-chip top-level
-testbench first.
+testbench first. The run times below are CPU seconds from one
+``make -j2 test-accuracy test-accuracy_loud test-accuracy_long
+test-accuracy_round_grid test-accuracy_phase_grid test-accuracy_full_scale``,
+which took 829 CPU seconds and 7 min 9 s of wall time on the shared machine of
+8 cores beside other builds. Most of a tone test goes to loading 16,384
+weights through AXI4-Lite, which takes 219,446 of the 283,299 cycles of
+``accuracy_round_grid``, so a round costs far less than another testbench run
+of sixteen channels.
 
 .. list-table::
    :header-rows: 1
@@ -129,29 +138,42 @@ testbench first.
    * - Target
      - Shots
      - Trace
+     - Run time
    * - test ``accuracy``
      - 2,048
      - as above
+     - 55 s
    * - test ``accuracy_loud``
      - 1,024
      - every tone and the noise 2.5 times as loud, peaks of about 1,500 codes
+     - 44 s
    * - test ``accuracy_long``
      - 1,024
      - as ``accuracy_loud``, with windows of 1,024 cycles every 1,088
+     - 117 s
    * - test ``accuracy_round_grid``
      - 768
-     - plain tones at round fractions of the sample rate (see Round-grid tones)
+     - plain tones at round fractions of the sample rate (see Plain tones)
+     - 103 s
+   * - test ``accuracy_phase_grid``
+     - 2,880
+     - plain tones at fs/4, fs/8 and 3fs/8 under quarter-turn phase offsets
+     - 223 s
+   * - test ``accuracy_full_scale``
+     - 2,816
+     - noiseless plain tones of 2,040 codes
+     - 288 s
    * - ``make accuracy``
      - 200,000
      - as above
+     - see Results
 
 You can change the shot count of ``make accuracy`` with ``ACCURACY_SHOTS`` and
-the seed of every run with ``SEED``. One testbench process took over two hours
-for the 200,000 shots on the busy shared machine, so ``ACCURACY_PARTS`` can
-split the rounds over several processes that run side by side (see Several
-processes).
-The driver itself also takes the window length, the period and the gain, so
-you can run other cases by hand:
+the seed of every run with ``SEED``. The 200,000 shots take 4,802,048 trace
+cycles, so ``ACCURACY_PARTS`` can split the rounds over several testbench
+processes that run side by side (see Several processes). The driver itself
+also takes the window length, the period and the gain, so you can run other
+cases by hand:
 
 .. code-block:: sh
 
@@ -165,9 +187,10 @@ you can run other cases by hand:
 The test programs the chip through AXI4-Lite in this order:
 
 #. ``DC_VALUE`` of each feedline set to its offset with 16 fraction bits, with
-   ``RUN`` left clear so the estimate stays frozen, and ``FROZEN_RUN`` of 64.
+   ``RUN`` left clear so the estimate stays frozen, and ``FROZEN_RUN`` of 64
+   (0 for a noiseless tone test).
 #. NCO frequency, phase offset and feedline, discriminator set and ``COMMIT``,
-   and 256 weights from base 0 for every channel.
+   and one weight per window cycle from base 0 for every channel.
 #. A program on each sequencer that issues one ``ACQUIRE`` per round with
    serials 0 to 15 in turn, a loop of 16 acquires around ``DBNZ``.
 #. A sync alignment, which loads the timestamp and starts every NCO at its
@@ -200,8 +223,11 @@ result:
      - agreement, except where the float *u* or *v* lies closer to the edge
        of the margin band than 2.83 LSB of IQ error plus one unit for the
        rounding of the matrix product
+   * - clip flag
+     - set where the float I or Q lies outside the 24-bit range, except where
+       it lies within 2 LSB of an end of the range
    * - other flags
-     - none set (no taint, invalid, sync, late, refused or clip)
+     - none set (no taint, invalid, sync, late or refused)
    * - epoch
      - the same in every result
 
@@ -221,12 +247,15 @@ and a plan for its rounds. The slice starts 2,048 cycles before the part's
 first window, as the whole trace does, and every phase offset in the plan is
 advanced by the samples that the part skips. Every NCO phase word in a window
 is then the one that the single process uses, so each window sees the same
-samples at the same phases. Every part runs the testbench with the same seed
-and its own checks. The driver then moves each record to its round and
-opening time in the whole run and applies the checks of the table above to
-all the shots at once, so the figures and the printed misses cover the whole
-run. The run fails if any part exits with an error or stops early. The
-``--coverage`` option takes one process only.
+samples at the same phases. The mixer's carried rounding remainder, however,
+depends on every cycle since reset, and the cycles before a part's first
+window differ from those of the single process. A window's I or Q can
+therefore differ by one LSB between the two runs. Every part runs the
+testbench with the same seed and its own checks. The driver then moves each
+record to its round and opening time in the whole run and applies the checks
+of the table above to all the shots at once, so the figures and the printed
+misses cover the whole run. The run fails if any part exits with an error or
+stops early. The ``--coverage`` option takes one process only.
 
 Output
 ------
@@ -235,7 +264,8 @@ The run prints its progress, then these figures:
 
 * the maximum, rms and mean IQ error in LSB, over I and Q of every shot,
 * the state agreement and the number of misses,
-* the number of shots whose erasure flag or other flags differ,
+* the number of shots whose erasure flag, clip flag or other flags differ, and
+  the number of float results that saturate,
 * the assignment fidelity of hardware and float model against the prepared
   state, which depends on the trace model and not on the design.
 
@@ -261,38 +291,96 @@ failures. The files of a run are in ``build/accuracy``, or in
      - the same for part *N* of a run with ``ACCURACY_PARTS`` above 1, in
        the part's own rounds and trace cycles
 
-Round-grid tones
-----------------
+Plain tones
+-----------
 
-The test ``accuracy_round_grid`` drives plain tones instead of readout traces,
-at frequency words that are round fractions of the sample rate, rounded down
-(1/16, 1/32, 1/12, and *k*/48 for *k* of 1, 2, 5, 7 and 11). At these words the
-NCO phases repeat, or nearly so, within a few cycles, so an error of the cosine
-and sine table meets the same phases all through the window instead of
-averaging out. Each word has two channels on one feedline, one with the weight
-(32767, -32768) at every entry and one with random weights, and every channel
-has a random ``PHASE``. In each round a feedline plays one of its four tones
-from a random angle, at 600 or 1,800 codes with 30 codes rms of noise, so a
-channel integrates its own tone in a quarter of the rounds and the other tones
-of its feedline in the rest. The 48 windows are 1,024 cycles long, with
-``SHIFT`` 21, the identity matrix and both thresholds at 2^22. Every result
-must pass the checks of the accuracy run, and the driver prints the worst IQ
-error of each word under each weight set and tone. The seed is 47 unless you
-give ``SEED``. The driver options ``--tones``, ``--amplitudes`` and ``--noise``
-run other words and tones by hand, where a word is an integer or a fraction
-such as ``5/48``.
+The tests ``accuracy_round_grid``, ``accuracy_phase_grid`` and
+``accuracy_full_scale`` drive plain tones instead of readout traces, at
+frequency words that are round fractions of the sample rate, rounded down. At
+these words the NCO phases repeat, or nearly so, within a few cycles, so an
+error of the cosine and sine table meets the same phases all through the
+window instead of averaging out. A tone at the channel's own word is
+correlated with that error, which is then largest under constant weights.
+
+Each word gets one channel for every phase offset and weight set of its test.
+One weight set is (32767, -32768) at every entry and the other is random over
+the whole 16-bit range. A ``random`` phase offset draws its own ``PHASE`` for
+each channel. The channels of one word share a feedline, and sixteen channels
+fill one testbench run. A test with more channels runs the testbench again for
+the next sixteen, one run after another (``--jobs`` runs more side by side),
+and checks each run on its own. In each round a feedline plays one of its
+words in turn, from a random angle, and the level steps through the amplitudes
+each time the longer word list of the two feedlines starts again. A channel
+therefore integrates its own tone in every round when its feedline carries
+only its word, and otherwise in a share of the rounds, with the other tones of
+the feedline in the rest. Every window is 1,024 cycles long, one every 1,088
+cycles, with ``SHIFT`` 21, the identity matrix and both thresholds at 2^22.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Frequency words (of the sample rate)
+     - ``PHASE``
+     - Tone
+     - Shots
+     - Testbench runs
+     - Seed
+   * - ``accuracy_round_grid``
+     - 1/16, 1/32, 1/12, and *k*/48 for *k* of 1, 2, 5, 7 and 11
+     - random
+     - 600 and 1,800 codes, 30 codes rms of noise
+     - 768
+     - 1
+     - 47
+   * - ``accuracy_phase_grid``
+     - 1/4, 1/8 and 3/8
+     - 0, 1/4, 1/2 and 3/4 of a turn, and random
+     - 600 and 1,800 codes, 30 codes rms of noise
+     - 2,880
+     - 2
+     - 53
+   * - ``accuracy_full_scale``
+     - the eleven words above
+     - 0 and random
+     - 2,040 codes without noise
+     - 2,816
+     - 3
+     - 59
+
+At fs/4 every lane alternates between two phases half a turn apart. With a
+phase offset of zero or a quarter turn these are multiples of a quarter turn,
+and a random phase offset puts them elsewhere on the table.
+
+With the DC offsets of the trace a 2,040-code tone reaches codes +2043 and
+-2046, so no sample is tainted. Without noise a lane holds one code from the
+start of the trace to the first tone, and so the driver writes
+``FROZEN_RUN`` 0 for a noiseless test, which switches the frozen-lane detector
+off. Under the constant weights a 2,040-code tone at the channel's own word
+integrates to as much as 8.86e6 LSB, beyond the 24-bit range, so some results
+of ``accuracy_full_scale`` saturate and carry the clip flag.
+
+Every result must pass the checks of the accuracy run. The driver prints the
+worst IQ error of each word, and of each phase offset and weight set at each
+tone level and under the other tones of the feedline. The seed of a test is
+replaced by ``SEED`` when you give it. The driver options ``--tones``,
+``--phases``, ``--amplitudes`` and ``--noise`` run other cases by hand, where a
+word or a phase offset is an integer or a fraction such as ``5/48``:
+
+.. code-block:: sh
+
+   python3 dv/py/accuracy.py --tb build/top-tb/krk_top_full --dir build/tones \
+     --shots 768 --length 1024 --period 1088 --tones 1/4 1/12 \
+     --phases 0 random --amplitudes 2040 --noise 0
 
 Results
 -------
 
-``make accuracy ACCURACY_PARTS=3`` passed on the present RTL, with the size
-select and format version 2, and gave the figures below. The three parts held
-4,160, 4,176 and 4,164 rounds and took 1,664,916, 1,671,094 and 1,668,321
-cycles, with no disagreement with the transaction-level model. The run took
-37 min 52 s on the shared machine of 8 cores beside two layout runs, a chip
-synthesis and two soaks, and its largest process held 0.44 GB. The release
-RTL, before the size select, gave the same figures and cycle counts in
-12 min 29 s, and in 44 min 35 s when the machine was busier.
+``make accuracy ACCURACY_PARTS=3`` passed on the present RTL and gave the
+figures below. The three parts held 4,160, 4,176 and 4,164 rounds and took
+1,664,916, 1,671,094 and 1,668,321 cycles, with no disagreement with the
+transaction-level model. The run took 15 min 14 s of wall time and 33 min of
+CPU time on the shared machine of 8 cores beside other builds.
 
 .. list-table::
    :header-rows: 1
@@ -300,20 +388,68 @@ RTL, before the size select, gave the same figures and cycle counts in
    * - Figure
      - Measured
    * - largest IQ error
-     - 0.891 LSB (I 0.891, Q 0.855)
+     - 0.519 LSB (I 0.517, Q 0.519)
    * - rms IQ error
-     - 0.299 LSB
+     - 0.289 LSB
    * - mean IQ error
-     - +0.000 LSB in I, -0.001 LSB in Q
+     - -0.000 LSB in I, +0.001 LSB in Q
    * - state agreement
      - 100.0000 % (200,000 of 200,000), no miss
    * - erasure flag
      - differs on 2 shots, both inside the tolerance of the band edge
    * - other flags
-     - differ on no shot
+     - differ on no shot, and no float result saturates
    * - assignment fidelity against the prepared state
      - 99.509 % in hardware and in the float model
 
-A run of 2,048 shots (``--shots 2048``) in one process and in three gave the
-same record for every shot, bit for bit, when the records were compared by
-hand.
+``make accuracy ACCURACY_SHOTS=2048`` and ``make accuracy ACCURACY_SHOTS=2048
+ACCURACY_PARTS=3`` both passed and gave the same state and flags for every
+shot. Their I and Q were the same except in 14 of the 2,048 results, all in
+parts 1 and 2, which differed by one LSB in I or in Q (see Several processes).
+
+The short tests gave the figures below, each over all the results of the test.
+The tone tests pass every check of the driver against the float model, but
+each of them fails in the testbench. There the transaction-level model still
+forms the complex samples from a rounded 16-bit cosine and sine, and on the
+loud tones its IQ differs from the chip's by more than its own tolerance. The
+three tone tests are listed in ``dv/known_issues.txt`` for that reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Largest IQ error
+     - rms IQ error
+     - Outcome
+   * - ``make test-accuracy``
+     - 0.512 LSB
+     - 0.290 LSB
+     - passes
+   * - ``make test-accuracy_loud``
+     - 0.510 LSB
+     - 0.289 LSB
+     - passes
+   * - ``make test-accuracy_long``
+     - 0.512 LSB
+     - 0.289 LSB
+     - passes
+   * - ``make test-accuracy_round_grid``
+     - 0.951 LSB, on a channel of 7/48 of the sample rate with random
+       weights while another tone of its feedline played
+     - 0.314 LSB
+     - float checks pass, the testbench finds 94 windows outside the
+       transaction-level model's IQ tolerance
+   * - ``make test-accuracy_phase_grid``
+     - 1.262 LSB, at fs/4 with a zero phase offset under random weights
+     - 0.321 and 0.335 LSB in its two runs
+     - float checks pass, 420 and 672 windows outside the model's tolerance
+   * - ``make test-accuracy_full_scale``
+     - 1.099 LSB, at 3/8 of the sample rate with a random phase offset under
+       the constant weights
+     - 0.291, 0.290 and 0.291 LSB in its three runs
+     - float checks pass, 159, 210 and 160 windows outside the model's
+       tolerance, 312 of 2,816 float results saturate
+
+Under the constant weights ``make test-accuracy_phase_grid`` gave at most
+0.50, 0.75 and 0.77 LSB at fs/4, fs/8 and 3fs/8 with the phase offsets of zero
+and the quarter turns, and 0.95, 1.02 and 0.77 LSB with a random phase offset.

@@ -25,7 +25,6 @@ PRINT_LIMIT = 50
 # Tone runs. The thresholds lie far beyond the noise and the tones under
 # random weights, so only a loud tone under the constant weight reaches a
 # boundary, at a random angle and seldom close to it.
-TONE_WORDS = traces.CHANNELS // 2
 TONE_KINDS = ("constant", "random")
 TONE_WEIGHT = (32767, -32768)
 TONE_THRESHOLD = 1 << 22
@@ -35,12 +34,12 @@ def log(text):
     print(text, flush=True)
 
 
-def write_plan(path, setup, dc_values, weights, params):
+def write_plan(path, setup, dc_values, weights, params, frozen_run=FROZEN_RUN):
     schedule = setup.schedule
     with open(path, "w") as stream:
         stream.write(f"rounds {schedule.rounds}\nperiod {schedule.period}\nlength {schedule.length}\n")
         stream.write(f"first {schedule.first}\nbackground {schedule.first - schedule.lead}\n")
-        stream.write(f"cycles {schedule.cycles}\nfrozen_run {FROZEN_RUN}\n")
+        stream.write(f"cycles {schedule.cycles}\nfrozen_run {frozen_run}\n")
         for feedline, value in enumerate(dc_values):
             stream.write(f"dc_value {feedline} {value}\n")
         for channel in setup.channels:
@@ -100,8 +99,16 @@ def testbench_command(arguments, directory, seed, coverage=True):
     return command
 
 
-def run_testbenches(commands):
-    """Run the testbenches side by side and return their exit statuses."""
+def run_testbenches(commands, jobs=None):
+    """Run the testbenches, at most jobs of them side by side, and return their exit statuses."""
+    jobs = jobs or len(commands)
+    statuses = []
+    for first in range(0, len(commands), jobs):
+        statuses += run_batch(commands[first:first + jobs], first, len(commands) > 1)
+    return statuses
+
+
+def run_batch(commands, first_part, several):
     processes = []
     for command in commands:
         log("accuracy: running " + " ".join(command))
@@ -109,12 +116,14 @@ def run_testbenches(commands):
 
     # Echo every line, with its part when there are several
     def echo(part, process):
-        prefix = f"part {part}: " if len(processes) > 1 else ""
+        prefix = f"part {part}: " if several else ""
         for line in process.stdout:
             sys.stdout.write(prefix + line)
             sys.stdout.flush()
 
-    readers = [threading.Thread(target=echo, args=(part, process)) for part, process in enumerate(processes)]
+    readers = [
+        threading.Thread(target=echo, args=(first_part + part, process)) for part, process in enumerate(processes)
+    ]
     for reader in readers:
         reader.start()
     for reader in readers:
@@ -132,8 +141,9 @@ def write_part(directory, setup, trace, dc_values, weights, params, first_round,
     """Trace and plan of rounds [first_round, last_round), shifted to start at trace cycle 0.
 
     Each phase offset is advanced by the samples that the part skips, so every
-    NCO phase word, and with it every window's integer IQ, equals that of the
-    run in one process.
+    NCO phase word equals that of the run in one process. The mixer's carried
+    remainder depends on every cycle since reset, so a window's I or Q can
+    still differ from that run by one LSB.
     """
     schedule = setup.schedule
     offset = first_round * schedule.period
@@ -165,6 +175,8 @@ def compare(setup, trace, dc_values, weights, params, results, shots=None, error
     misses = []
     erasure_misses = 0
     flag_errors = 0
+    clipped = 0
+    clip_misses = 0
     compared = 0
     agree_prepared_hardware = 0
     agree_prepared_float = 0
@@ -208,6 +220,7 @@ def compare(setup, trace, dc_values, weights, params, results, shots=None, error
             errors_q.append(error_q)
             if errors is not None:
                 errors[(round_index, channel.index)] = max(abs(error_i), abs(error_q))
+            clipped += bool(model.clip[round_index])
             if abs(error_i) > IQ_LIMIT or abs(error_q) > IQ_LIMIT:
                 failures.append(
                     f"shot {shot} channel {channel.index}: hardware IQ ({hardware['i']}, {hardware['q']}) "
@@ -230,7 +243,7 @@ def compare(setup, trace, dc_values, weights, params, results, shots=None, error
                 agree_prepared_hardware += hardware["state"] == shots.prepared[round_index, channel.index]
                 agree_prepared_float += float_state == shots.prepared[round_index, channel.index]
 
-            # Flags: the erasure band edge moves with the same IQ error
+            # Flags: the erasure band edge and the saturation limit move with the same IQ error
             expected_flags = (1 if model.erasure[round_index] else 0) | (0x40 if model.clip[round_index] else 0)
             difference = hardware["flags"] ^ expected_flags
             if difference & 1:
@@ -241,6 +254,9 @@ def compare(setup, trace, dc_values, weights, params, results, shots=None, error
                         f"{int(model.erasure[round_index])} with the band edge "
                         f"{model.erasure_edge[round_index]:.2f} away"
                     )
+            if difference & 0x40 and model.clip_edge[round_index] < IQ_LIMIT:
+                clip_misses += 1
+                difference &= ~0x40
             if difference & ~1:
                 flag_errors += 1
                 failures.append(
@@ -271,7 +287,10 @@ def compare(setup, trace, dc_values, weights, params, results, shots=None, error
             f"accuracy: state agreement {100 * agreement:.4f} % ({compared - len(misses)} of {compared}), "
             f"{len(misses)} misses, target {100 * AGREEMENT_TARGET:.2f} %"
         )
-        log(f"accuracy: erasure flag differs on {erasure_misses} shots, other flags on {flag_errors}")
+        log(
+            f"accuracy: erasure flag differs on {erasure_misses} shots, clip flag on {clip_misses} within "
+            f"{IQ_LIMIT:g} LSB of saturation, other flags on {flag_errors}, {clipped} float results saturate"
+        )
     if compared and shots is not None:
         log(
             f"accuracy: assignment fidelity against the prepared state {100 * agree_prepared_hardware / compared:.3f} % "
@@ -282,18 +301,31 @@ def compare(setup, trace, dc_values, weights, params, results, shots=None, error
     return failures
 
 
-def tone_word(text):
-    """Frequency word and its label, from an integer or a fraction a/b of the sample rate, rounded down."""
+def fraction_of_turn(text, what):
+    """Word from an integer or a fraction a/b of one turn, rounded down."""
     if "/" in text:
         numerator, denominator = (int(value) for value in text.split("/"))
         word = numerator * traces.TURN // denominator
-        label = f"{word} ({text})"
     else:
         word = int(text, 0)
-        label = str(word)
-    if not 0 < word < traces.TURN:
-        raise ValueError(f"frequency word {text} lies outside one turn")
-    return label, word
+    if not 0 <= word < traces.TURN:
+        raise ValueError(f"{what} {text} lies outside one turn")
+    return word
+
+
+def tone_word(text):
+    """Frequency word and its label, from an integer or a fraction a/b of the sample rate, rounded down."""
+    word = fraction_of_turn(text, "frequency word")
+    if word == 0:
+        raise ValueError("a frequency word of zero plays no tone")
+    return (f"{word} ({text})" if "/" in text else str(word)), word
+
+
+def phase_offset(text):
+    """PHASE and its label: random, an integer or a fraction a/b of a turn, rounded down."""
+    if text == "random":
+        return text, None
+    return text, fraction_of_turn(text, "phase offset")
 
 
 def tone_weights(kind, length, rng):
@@ -306,28 +338,42 @@ def tone_weights(kind, length, rng):
 
 
 def run_tones(arguments, directory):
-    """Plain tones at the given frequency words, each integrated under a constant and a random weight set."""
+    """Plain tones at the given frequency words, each integrated under every phase offset and weight set."""
     words = arguments.tones
     if len({word for _, word in words}) != len(words):
         log("FAIL accuracy: a frequency word is given twice")
         return 1
-    groups = [words[first:first + TONE_WORDS] for first in range(0, len(words), TONE_WORDS)]
-    turn_length = max(-(-len(group) // traces.FEEDLINES) for group in groups)
+
+    # One channel for each word, phase offset and weight set, sixteen to a testbench run
+    cases = [
+        (label, word, phase_label, phase, kind)
+        for label, word in words
+        for phase_label, phase in arguments.phases
+        for kind in TONE_KINDS
+    ]
+    groups = [cases[first:first + traces.CHANNELS] for first in range(0, len(cases), traces.CHANNELS)]
+    group_words = [list(dict.fromkeys(case[1] for case in group)) for group in groups]
+    turn_length = max(-(-len(played) // traces.FEEDLINES) for played in group_words)
     cycle = turn_length * len(arguments.amplitudes)
-    rounds = -(-arguments.shots // (len(words) * len(TONE_KINDS)))
+    rounds = -(-arguments.shots // len(cases))
     rounds = -(-rounds // cycle) * cycle
     offset = traces.TraceSetup.offset
     dc_values = [int(round(value * 65536)) for value in offset]
     rng = np.random.default_rng(arguments.seed)
     one = float_model.MATRIX_ONE
+
+    # A noiseless trace holds one code in every lane up to the first tone, so
+    # the frozen-lane detector is switched off to keep those samples untainted
+    frozen_run = FROZEN_RUN if arguments.noise > 0 else 0
     log(
-        f"accuracy: {len(words)} frequency words, {len(groups)} testbench {'run' if len(groups) == 1 else 'runs'} "
-        f"of {rounds} rounds, "
+        f"accuracy: {len(words)} frequency words, {len(arguments.phases)} phase "
+        f"{'offset' if len(arguments.phases) == 1 else 'offsets'}, {len(cases)} channels in "
+        f"{len(groups)} testbench {'run' if len(groups) == 1 else 'runs'} of {rounds} rounds, "
         f"tones of {', '.join(f'{value:g}' for value in arguments.amplitudes)} codes, "
-        f"{arguments.noise:g} codes rms of noise"
+        f"{arguments.noise:g} codes rms of noise, FROZEN_RUN {frozen_run}"
     )
 
-    # Both weight sets of a word share its tone on one feedline
+    # The channels of a word share its tone on one feedline
     parts = []
     for part, group in enumerate(groups):
         part_directory = os.path.join(directory, f"part{part}") if len(groups) > 1 else directory
@@ -337,17 +383,20 @@ def run_tones(arguments, directory):
         params = {}
         labels = {}
         tones = [[] for _ in range(traces.FEEDLINES)]
-        for slot, (label, word) in enumerate(group):
-            feedline = slot % traces.FEEDLINES
-            tones[feedline].append(word)
-            for kind_index, kind in enumerate(TONE_KINDS):
-                index = len(TONE_KINDS) * slot + kind_index
+        for slot, word in enumerate(group_words[part]):
+            tones[slot % traces.FEEDLINES].append(word)
+        for index, (label, word, phase_label, phase, kind) in enumerate(group):
+            feedline = group_words[part].index(word) % traces.FEEDLINES
+            if phase is None:
                 phase = int(rng.integers(0, traces.TURN))
-                channels.append(traces.Channel(index, feedline, word, phase, blobs=(), t1=math.inf, leakage=0.0))
-                weights[index] = tone_weights(kind, arguments.length, rng)
-                params[index] = float_model.Discriminator(SHIFT, one, 0, 0, one, TONE_THRESHOLD, TONE_THRESHOLD, 0)
-                labels[index] = (label, kind)
-                log(f"accuracy: part {part} channel {index} on feedline {feedline}, word {label}, {kind} weights")
+            channels.append(traces.Channel(index, feedline, word, phase, blobs=(), t1=math.inf, leakage=0.0))
+            weights[index] = tone_weights(kind, arguments.length, rng)
+            params[index] = float_model.Discriminator(SHIFT, one, 0, 0, one, TONE_THRESHOLD, TONE_THRESHOLD, 0)
+            labels[index] = (label, phase_label, kind)
+            log(
+                f"accuracy: part {part} channel {index} on feedline {feedline}, word {label}, "
+                f"PHASE {phase} ({phase_label}), {kind} weights"
+            )
 
         # Trace and plan
         schedule = traces.Schedule(rounds=rounds, length=arguments.length, period=arguments.period)
@@ -361,18 +410,19 @@ def run_tones(arguments, directory):
         setup = traces.TraceSetup(channels, schedule, noise=arguments.noise)
         with open(os.path.join(part_directory, "samples.bin"), "wb") as stream:
             stream.write(trace.astype("<i2").tobytes())
-        write_plan(os.path.join(part_directory, "plan.txt"), setup, dc_values, weights, params)
+        write_plan(os.path.join(part_directory, "plan.txt"), setup, dc_values, weights, params, frozen_run)
         hardware_path = os.path.join(part_directory, "hardware.txt")
         if os.path.exists(hardware_path):
             os.remove(hardware_path)
         parts.append((part_directory, setup, trace, weights, params, labels, played, levels))
 
-    # Testbenches side by side, with coverage from the first only
+    # Testbenches, with coverage from the first only
     statuses = run_testbenches(
         [
             testbench_command(arguments, part_directory, arguments.seed, coverage=part == 0)
             for part, (part_directory, *_) in enumerate(parts)
-        ]
+        ],
+        arguments.jobs,
     )
 
     # Float model, part by part
@@ -396,17 +446,16 @@ def run_tones(arguments, directory):
         part_failures = compare(setup, trace, dc_values, weights, params, results, errors=errors)
         failures += [name + failure for failure in part_failures]
 
-        # Sort each error by word, weight set and the tone that played
+        # Sort each error by case and by the tone that played
         for (round_index, index), error in errors.items():
             channel = setup.channels[index]
-            label, kind = labels[index]
             own = played[round_index, channel.feedline] == channel.frequency
             level = float(levels[round_index, channel.feedline]) if own else 0.0
-            key = (label, kind, level)
+            key = (*labels[index], level)
             if error >= worst.get(key, (-1.0,))[0]:
                 worst[key] = (error, part, round_index, index)
 
-    # Worst error of every word
+    # Worst error of every word, then of each phase offset and weight set
     overall = 0.0
     for label, _ in words:
         entries = {key[1:]: value for key, value in worst.items() if key[0] == label}
@@ -415,23 +464,26 @@ def run_tones(arguments, directory):
             continue
         largest = max(entries.values())
         overall = max(overall, largest[0])
-        spread = []
-        for kind in TONE_KINDS:
-            figures = [
-                f"{entries[(kind, level)][0]:.2f} at {level:g} codes" if level else
-                f"{entries[(kind, level)][0]:.2f} under other tones"
-                for level in [*arguments.amplitudes, 0.0]
-                if (kind, level) in entries
-            ]
-            spread.append(f"{kind} weights " + ", ".join(figures))
         log(
             f"accuracy: word {label} worst IQ error {largest[0]:.2f} LSB "
-            f"(part {largest[1]} round {largest[2]} channel {largest[3]}), " + ", ".join(spread)
+            f"(part {largest[1]} round {largest[2]} channel {largest[3]})"
         )
+        for phase_label, _ in arguments.phases:
+            for kind in TONE_KINDS:
+                figures = [
+                    f"{entries[(phase_label, kind, level)][0]:.2f} at {level:g} codes"
+                    if level
+                    else f"{entries[(phase_label, kind, level)][0]:.2f} under other tones"
+                    for level in [*arguments.amplitudes, 0.0]
+                    if (phase_label, kind, level) in entries
+                ]
+                log(f"accuracy: word {label} PHASE {phase_label}, {kind} weights " + ", ".join(figures))
     log(f"accuracy: worst IQ error over every word {overall:.2f} LSB, limit {IQ_LIMIT:g} LSB")
 
-    for failure in failures:
+    for failure in failures[:PRINT_LIMIT]:
         log(f"ERROR {failure}")
+    if len(failures) > PRINT_LIMIT:
+        log(f"ERROR {len(failures) - PRINT_LIMIT} more failures")
     if failures:
         log(f"FAIL accuracy: {len(failures)} failures")
         return 1
@@ -461,9 +513,21 @@ def main():
         "--amplitudes", type=float, nargs="+", default=[600.0, 1800.0], help="tone amplitudes in codes, taken in turn"
     )
     parser.add_argument("--noise", type=float, default=30.0, help="noise of the tones in codes rms")
+    parser.add_argument(
+        "--phases",
+        type=phase_offset,
+        nargs="+",
+        default=[("random", None)],
+        help="PHASE of the tone channels, each random, an integer or a fraction of a turn such as 1/4",
+    )
+    parser.add_argument("--jobs", type=int, default=1, help="tone testbench runs side by side")
     arguments = parser.parse_args()
     if arguments.parts < 1 or (arguments.parts > 1 and arguments.coverage):
         parser.error("--parts must be at least 1, and 1 with --coverage")
+    if arguments.jobs < 1:
+        parser.error("--jobs must be at least 1")
+    if len({label for label, _ in arguments.phases}) != len(arguments.phases):
+        parser.error("a phase offset is given twice")
     os.makedirs(arguments.dir, exist_ok=True)
     directory = os.path.abspath(arguments.dir)
     if arguments.tones:

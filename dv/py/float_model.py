@@ -8,7 +8,7 @@ from scipy import signal
 import traces
 
 NCO_AMPLITUDE = 32767.0
-MIXER_SHIFT = 9
+MODEL_SHIFT = 9
 MATRIX_ONE = 1 << 14
 WEIGHT_MAX = 32767
 IQ_LIMIT = (1 << 23) - 1
@@ -44,6 +44,8 @@ class Classified:
     margin: np.ndarray
     # Distance in u or v units from the point to the nearest edge of the erasure band
     erasure_edge: np.ndarray
+    # Distance in IQ LSB from I or Q, whichever is nearer, to an end of the 24-bit range
+    clip_edge: np.ndarray
 
 
 def dc_correction(dc_value):
@@ -59,7 +61,7 @@ def window_cycles(schedule, rounds=None):
 
 
 def baseband(trace, channel, dc_value, cycles):
-    """Exact mixer sums SI + j SQ, before the division by 2^9, at the given trace cycles."""
+    """Six-lane sums of sample times exp(-j phase) at amplitude 32767, before the division by 2^9."""
     codes = np.asarray(trace[cycles.ravel(), channel.feedline, :], dtype=np.float64)
     samples = codes - dc_correction(dc_value)
     index = cycles.ravel()[:, None] * traces.LANES + np.arange(traces.LANES)
@@ -72,7 +74,7 @@ def integrate(windows, weights, shift):
     """Reported IQ in float: the weighted sum divided by 2^(9 + shift)."""
     weights = np.asarray(weights, dtype=np.complex128)
     total = windows @ weights
-    scale = 2.0 ** -(MIXER_SHIFT + shift)
+    scale = 2.0 ** -(MODEL_SHIFT + shift)
     return total.real * scale, total.imag * scale
 
 
@@ -89,7 +91,11 @@ def integrate_channel(trace, channel, schedule, dc_value, weights, shift, chunk=
 
 def classify(i_values, q_values, params):
     """Discriminator formulas in float, with the channel's integer parameters."""
-    clip = (np.abs(i_values) > IQ_LIMIT) | (np.abs(q_values) > IQ_LIMIT)
+    clip = (i_values > IQ_LIMIT) | (i_values < -IQ_LIMIT - 1) | (q_values > IQ_LIMIT) | (q_values < -IQ_LIMIT - 1)
+    clip_edge = np.minimum(
+        np.minimum(np.abs(i_values - IQ_LIMIT), np.abs(i_values + IQ_LIMIT + 1)),
+        np.minimum(np.abs(q_values - IQ_LIMIT), np.abs(q_values + IQ_LIMIT + 1)),
+    )
     i_values = np.clip(i_values, -IQ_LIMIT - 1, IQ_LIMIT)
     q_values = np.clip(q_values, -IQ_LIMIT - 1, IQ_LIMIT)
     u = (params.m00 * i_values + params.m01 * q_values) / MATRIX_ONE
@@ -108,7 +114,7 @@ def classify(i_values, q_values, params):
     erasure = (band_u < params.margin) | ((state != 0) & (band_v < params.margin))
     edge = np.abs(band_u - params.margin)
     edge = np.where(state != 0, np.minimum(edge, np.abs(band_v - params.margin)), edge)
-    return Classified(i_values, q_values, u, v, state, erasure, clip, margin, edge)
+    return Classified(i_values, q_values, u, v, state, erasure, clip, margin, edge, clip_edge)
 
 
 def matched_filter(windows, labels, cutoff=0.06):

@@ -27,6 +27,21 @@ $(eval $(call krk_cmd_test,accuracy_round_grid,$(ACCURACY_DEPENDENCIES),$(PYTHON
   --tones $(ACCURACY_ROUND_GRID) --amplitudes 600 1800 --noise 30 --dir $(BUILD)/tests/accuracy_round_grid/run \
   --coverage $(call krk_coverage_file,accuracy_round_grid)))
 
+# Tones at fs/4, fs/8 and 3fs/8 under PHASE of zero and of each quarter turn,
+# where every lane meets the same few table phases in every cycle
+$(eval $(call krk_cmd_test,accuracy_phase_grid,$(ACCURACY_DEPENDENCIES),$(PYTHON) dv/py/accuracy.py \
+  --seed $(or $(SEED),53) --tb $(ACCURACY_TB) --shots 2880 --length 1024 --period 1088 \
+  --tones 1/4 1/8 3/8 --phases 0 1/4 1/2 3/4 random --amplitudes 600 1800 --noise 30 \
+  --dir $(BUILD)/tests/accuracy_phase_grid/run --coverage $(call krk_coverage_file,accuracy_phase_grid)))
+
+# Noiseless tones of 2,040 codes, just inside the converter's full scale, at
+# every word above. The frozen-lane detector is off because such a trace holds
+# runs of one code.
+$(eval $(call krk_cmd_test,accuracy_full_scale,$(ACCURACY_DEPENDENCIES),$(PYTHON) dv/py/accuracy.py \
+  --seed $(or $(SEED),59) --tb $(ACCURACY_TB) --shots 2816 --length 1024 --period 1088 \
+  --tones 1/4 1/8 3/8 $(ACCURACY_ROUND_GRID) --phases 0 random --amplitudes 2040 --noise 0 \
+  --dir $(BUILD)/tests/accuracy_full_scale/run --coverage $(call krk_coverage_file,accuracy_full_scale)))
+
 # Run the full shot count and print every figure. ACCURACY_PARTS splits the
 # rounds over that many testbench processes, with the same trace and checks.
 .PHONY: accuracy
