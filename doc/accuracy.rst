@@ -247,11 +247,9 @@ and a plan for its rounds. The slice starts 2,048 cycles before the part's
 first window, as the whole trace does, and every phase offset in the plan is
 advanced by the samples that the part skips. Every NCO phase word in a window
 is then the one that the single process uses, so each window sees the same
-samples at the same phases. The mixer's carried rounding remainder, however,
-depends on every cycle since reset, and the cycles before a part's first
-window differ from those of the single process. A window's I or Q can
-therefore differ by one LSB between the two runs. Every part runs the
-testbench with the same seed and its own checks. The driver then moves each
+samples at the same phases, and every window's integer IQ equals that of the
+single process. Every part runs the testbench with the same seed and its own
+checks. The driver then moves each
 record to its round and opening time in the whole run and applies the checks
 of the table above to all the shots at once, so the figures and the printed
 misses cover the whole run. The run fails if any part exits with an error or

@@ -141,9 +141,8 @@ def write_part(directory, setup, trace, dc_values, weights, params, first_round,
     """Trace and plan of rounds [first_round, last_round), shifted to start at trace cycle 0.
 
     Each phase offset is advanced by the samples that the part skips, so every
-    NCO phase word equals that of the run in one process. The mixer's carried
-    remainder depends on every cycle since reset, so a window's I or Q can
-    still differ from that run by one LSB.
+    NCO phase word, and with it every window's integer IQ, equals that of the
+    run in one process.
     """
     schedule = setup.schedule
     offset = first_round * schedule.period
