@@ -388,15 +388,16 @@ full-scale samples and weights over 1,024 cycles, host traffic during windows,
 late acquires, loads at each cycle of the lead and the window, bad samples and
 reset in mid-window.
 
-The testbench stands in for the channel's record path staging. It stages each
-result seven cycles after it leaves, takes the head once every 1 or 16 cycles
-(16 when all sixteen channels wait), returns the credit in the next cycle, and
-fails on a fifth staged record. Twelve refused acquires behind a long window
-leave exactly ``PACE_GAP`` cycles apart. At the peak rate, windows of 48
-cycles every 24 cycles with three refused acquires behind every fifth window
-and the head taken once per 16 cycles, every window result leaves
-``INTEGRATOR_LATENCY`` cycles after its last sample and the staging never holds
-more than four records. Without pacing the same case overflows the staging.
+The testbench stands in for the channel's record path staging of ten records.
+It stages each result seven cycles after it leaves, takes the head once every 1
+or 16 cycles (16 when all sixteen channels wait), returns the credit in the next
+cycle, and fails on an eleventh staged record. Twelve refused acquires behind a
+long window leave exactly ``PACE_GAP`` cycles apart. The peak rate case has
+windows of 48 cycles every 24 cycles with three refused acquires behind every
+fifth window and the head taken once per 16 cycles. It runs once at each of the
+16 phases of the take. Every window result leaves ``INTEGRATOR_LATENCY`` cycles
+after its last sample, and the staging holds at most five records
+(``make test-integrator``).
 
 A backward load of 10^6 cycles is applied while context A runs a window of 1,024
 cycles, B holds a finished result behind it, a window waits to open in B and A

@@ -13,7 +13,7 @@ module tb_krk_integrator;
   // Cycles from a window result to its record in the record path staging,
   // through the discriminator and the router register, and its places
   localparam longint StageTransit = longint'(DISCRIMINATOR_LATENCY) + 1;
-  localparam int StageDepth = 4;
+  localparam int StageDepth = 10;
 
   typedef enum int {
     SAMPLES_RANDOM,
@@ -669,29 +669,41 @@ module tb_krk_integrator;
   endtask
 
   // Peak rate with all sixteen channels waiting in the record path: windows of
-  // 48 cycles in both contexts and three refused acquires behind a window
+  // 48 cycles in both contexts and three refused acquires behind a window.
+  // Start once at every phase of the staging's pick, because the room left in
+  // the staging depends on it.
   task automatic scenario_paced();
     bit [SERIAL_W-1:0] serial;
-    int first = result_log.size();
-    int refused_seen = 0;
+    int overall_peak = 0;
     $display("scenario: refused results paced at the peak rate with a slow record path");
     stage_period = 16;
-    stage_peak = 0;
     check_latency = 1'b1;
-    for (int w = 0; w < 16; w++) begin
-      acquire(30 + 24 * w, 48, (w * 13) % 64, 0, serial);
-      if (w % 5 == 2) begin
-        for (int r = 1; r <= 3; r++) acquire(30 + 24 * w + r, 47, 0, 0, serial);
+    for (int phase = 0; phase < stage_period; phase++) begin
+      int first = result_log.size();
+      int refused_seen = 0;
+      int overflows = stage_overflows;
+      while (cycle % longint'(stage_period) != longint'(phase)) @(negedge clk);
+      stage_peak = 0;
+      for (int w = 0; w < 16; w++) begin
+        acquire(30 + 24 * w, 48, (w * 13) % 64, 0, serial);
+        if (w % 5 == 2) begin
+          for (int r = 1; r <= 3; r++) acquire(30 + 24 * w + r, 47, 0, 0, serial);
+        end
       end
+      wait_quiet();
+      check(result_log.size() - first == 25, $sformatf(
+            "phase %0d: one result per acquire at the peak rate", phase));
+      for (int r = first; r < result_log.size(); r++) begin
+        refused_seen += int'(result_log[r].window.flags.refused);
+      end
+      check(refused_seen == 9, $sformatf("phase %0d: %0d refused results, expected 9", phase,
+                                         refused_seen));
+      check(stage_overflows == overflows, $sformatf("phase %0d: no record lost in the staging",
+                                                    phase));
+      $display("  phase %0d: staging held at most %0d records", phase, stage_peak);
+      if (stage_peak > overall_peak) overall_peak = stage_peak;
     end
-    wait_quiet();
-    check(result_log.size() - first == 25, "one result per acquire at the peak rate");
-    for (int r = first; r < result_log.size(); r++) begin
-      refused_seen += int'(result_log[r].window.flags.refused);
-    end
-    check(refused_seen == 9, $sformatf("%0d refused results, expected 9", refused_seen));
-    check(stage_overflows == 0, "no record lost in the staging");
-    $display("  staging held at most %0d records", stage_peak);
+    $display("  staging held at most %0d records at any phase", overall_peak);
     check_latency = 1'b0;
     stage_period = 1;
   endtask
