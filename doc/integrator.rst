@@ -43,6 +43,34 @@ follow each other in one context with no gap. A host write reads the word,
 merges the new weight and writes the whole word back in a later host slot. A
 window reads each word once, so it uses either the old or the new word.
 
+Multiply and accumulate
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The mixer output is 29 bits (``MIX_W``) with seven fraction bits
+(``MIX_FRACTION``) below the scale that the accumulators keep. The integrator
+registers the sample once for both contexts. In the multiply stage each context
+forms the four 45-bit products of *i* and *q* with *wi* and *wq*, shifts each
+one right arithmetically by seven bits and registers it as 38 bits
+(``PRODUCT_W``), which holds every shifted product. The accumulate stage
+sign-extends the products to 48 bits (``ACC_W``) and adds *ii* - *qq* to
+``acc_i`` and *iq* + *qi* + 1 to ``acc_q``, starting from zero on the first
+sample of the window.
+
+The shift rounds each product toward minus infinity, which loses half an LSB on
+average. The losses of the two products cancel in the difference and add up to
+one LSB in the sum, so the Q sum adds 1 for every sample to give it back. The
+fraction is dropped from each product rather than from the sum, as the
+specification's formula requires, and both sums match it bit for bit.
+
+The accumulators neither saturate nor flag an overflow. The mixer output stays
+within 201,320,448 in magnitude (six lanes of 13-bit samples times the peak
+cosine of 8,388,352, over 2^10), and a window of 1,024 such samples with
+full-scale weights stays below 2^46.6. A 29-bit sample beyond that range, which
+only a testbench can apply, can wrap the accumulators in a long window.
+
+Order store
+~~~~~~~~~~~
+
 Every acquire that is taken, accepted or refused, enters an order store of
 ``ACQ_ORDER_DEPTH`` entries. ``acq_ready_o`` is low while the store is full and
 in the first cycle after reset. Results leave from the head of the store, at
@@ -254,7 +282,8 @@ Ports
    * - ``sample_i``
      - in
      - ``cplx_sample_t``
-     - mixer output, ``SAMPLE_TO_INTEGRATOR`` cycles after the port
+     - mixer output with seven fraction bits, ``SAMPLE_TO_INTEGRATOR`` cycles
+       after the port
    * - ``acq_i``, ``acq_ready_o``
      - in, out
      - ``acq_event_t``, logic
@@ -387,6 +416,57 @@ booking order, windows of 1,024 cycles every 512 cycles, back-to-back windows of
 full-scale samples and weights over 1,024 cycles, host traffic during windows,
 late acquires, loads at each cycle of the lead and the window, bad samples and
 reset in mid-window.
+
+The testbench applies only samples that the mixer can produce, because larger
+29-bit samples can overflow the accumulators. Random samples are uniform from
+-201,320,448 to 201,320,448, with either end taken one time in sixteen. The
+full-scale case applies -201,320,448 to I and Q with weights of -32,768 and
+32,767 over 1,024 cycles, which comes within one part in 65,536 of the largest
+sum in that range, and checks the I sum against 1,024 x 103,074,496,560 (about
+2^46.58). A tone of the same amplitude follows.
+
+Every integrator target (``make test-integrator``, ``test-integrator_booking``,
+``test-integrator_random``, ``test-integrator_min_windows`` and
+``test-integrator_min_windows_reduced``) also runs four windows of 48 cycles with
+constant samples and weights and checks their sums against values computed from the
+specification's formulas outside the model. Each of these faults changes the
+sums of at least one case: a Q sum without the added 1, products rounded to
+nearest instead of shifted, and the fraction dropped from the sum of a cycle
+instead of from each product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - *i*
+     - *q*
+     - *wi*
+     - *wq*
+     - I sum per sample
+     - Q sum per sample
+   * - 100
+     - -100
+     - 1
+     - 1
+     - 1
+     - 0
+   * - -1
+     - -1
+     - 1
+     - 1
+     - 0
+     - -1
+   * - -201,320,421
+     - 201,320,399
+     - -32,768
+     - 32,767
+     - 1,578,448
+     - -103,074,477,104
+   * - 123,456,789
+     - -98,765,431
+     - 32,767
+     - -32,768
+     - 6,320,023,141
+     - -56,888,116,715
 
 The testbench stands in for the channel's record path staging of ten records.
 It stages each result seven cycles after it leaves, takes the head once every 1

@@ -10,6 +10,7 @@ package krk_integrator_model_pkg;
   localparam longint ResultDelay = longint'(INTEGRATOR_LATENCY);
   localparam int Contexts = 2;
   localparam int BookGap = 3;
+  localparam int ProductFraction = 7;
 
   // Pacing of refused and retired results
   localparam longint PaceGap = 10;
@@ -20,6 +21,11 @@ package krk_integrator_model_pkg;
   function automatic bit reached(bit [31:0] a, bit [31:0] b);
     bit [31:0] diff = a - b;
     return !diff[31];
+  endfunction
+
+  // Multiply a mixer sample by a weight and drop the mixer's fraction bits
+  function automatic longint product(int sample, longint weight);
+    return (longint'(sample) * weight) >>> ProductFraction;
   endfunction
 
   // A deadline lies more than ACQ_LEAD and at most 2^31 cycles after a timestamp
@@ -156,6 +162,10 @@ package krk_integrator_model_pkg;
     // Records owed to the record path and the cycle of the last result
     int owed;
     longint last_result_cycle;
+
+    // Sums of the first word combination of the last window matched
+    longint first_i;
+    longint first_q;
 
     // Booking record for the tests
     int booked_context[$];
@@ -503,6 +513,8 @@ package krk_integrator_model_pkg;
       longint part_q[$][$];
       int combos = 1;
       int words = (window.length + 3) / 4;
+      first_i = 0;
+      first_q = 0;
       for (int k = 0; k < words; k++) begin
         word_t list[$];
         bit [3:0] known;
@@ -522,8 +534,8 @@ package krk_integrator_model_pkg;
             longint wi = longint'($signed(list[v][lane*32+:16]));
             longint wq = longint'($signed(list[v][lane*32+16+:16]));
             if (!known[lane]) fail($sformatf("weight %0d was never written", 4 * (window.base + k) + lane));
-            sum_i += longint'(window.sample_i[n]) * wi - longint'(window.sample_q[n]) * wq;
-            sum_q += longint'(window.sample_i[n]) * wq + longint'(window.sample_q[n]) * wi;
+            sum_i += product(window.sample_i[n], wi) - product(window.sample_q[n], wq);
+            sum_q += product(window.sample_i[n], wq) + product(window.sample_q[n], wi) + 1;
           end
           sums_i.push_back(sum_i);
           sums_q.push_back(sum_q);
@@ -553,6 +565,10 @@ package krk_integrator_model_pkg;
         if (total_i >= 64'sd1 <<< 47 || total_i < -(64'sd1 <<< 47) ||
             total_q >= 64'sd1 <<< 47 || total_q < -(64'sd1 <<< 47)) begin
           fail("window sum does not fit the 48-bit accumulators");
+        end
+        if (combo == 0) begin
+          first_i = total_i;
+          first_q = total_q;
         end
         if (total_i == acc_i && total_q == acc_q) return 1'b1;
       end

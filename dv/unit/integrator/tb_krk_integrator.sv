@@ -6,7 +6,11 @@ module tb_krk_integrator;
 
   localparam int Channel = 5;
   localparam longint Watchdog = 3_000_000;
-  localparam int FullScale = 2 ** (MIX_W - 1);
+  // Keep every sample within the largest mixer output (six full-scale lanes
+  // times the peak cosine, over 2^10), because larger samples can overflow the
+  // 48-bit accumulators in a long window.
+  localparam longint CosinePeak = 256 * 32767;
+  localparam int MixLimit = int'(N_LANES * 2 ** (INGRESS_W - 1) * CosinePeak / 2 ** MIX_SHIFT);
   localparam int EdgeLengths[3] = '{WINDOW_MIN, 333, WINDOW_MAX};
   localparam longint HalfRange = 64'd1 << 31;
 
@@ -17,7 +21,7 @@ module tb_krk_integrator;
 
   typedef enum int {
     SAMPLES_RANDOM,
-    SAMPLES_SMALL,
+    SAMPLES_CONSTANT,
     SAMPLES_EXTREME,
     SAMPLES_TONE
   } sample_mode_e;
@@ -42,6 +46,15 @@ module tb_krk_integrator;
     longint cycle;
     window_result_t window;
   } logged_result_t;
+
+  typedef struct {
+    int i;
+    int q;
+    int wi;
+    int wq;
+    longint step_i;
+    longint step_q;
+  } fraction_case_t;
 
   logic clk;
   logic rst_ni;
@@ -128,6 +141,8 @@ module tb_krk_integrator;
   bit load_request;
   bit [63:0] load_value;
   sample_mode_e sample_mode;
+  int constant_i;
+  int constant_q;
   int invalid_per_mille;
   int taint_per_mille;
   int tone_step;
@@ -184,6 +199,7 @@ module tb_krk_integrator;
   // Compare the cycle that ends now with the model, then drive the next one
   initial forever begin : cycle_loop
     bit in_reset;
+    bit sums_match;
     window_model expected;
     @(posedge clk);
     in_reset = !rst_ni;
@@ -231,10 +247,11 @@ module tb_krk_integrator;
       if (expected.refused || expected.retired) begin
         check(window_out.acc_i == '0 && window_out.acc_q == '0, "refused IQ");
       end else begin
-        check(model.accumulators_match(expected, longint'(window_out.acc_i),
-                                       longint'(window_out.acc_q)), $sformatf(
-              "serial %0d accumulators %0d %0d", expected.serial, window_out.acc_i,
-              window_out.acc_q));
+        sums_match = model.accumulators_match(expected, longint'(window_out.acc_i),
+                                              longint'(window_out.acc_q));
+        check(sums_match, $sformatf("serial %0d accumulators %0d %0d, model %0d %0d",
+                                    expected.serial, longint'(window_out.acc_i),
+                                    longint'(window_out.acc_q), model.first_i, model.first_q));
         windows_seen++;
       end
       if (check_latency && !expected.refused && !expected.retired) begin
@@ -316,8 +333,10 @@ module tb_krk_integrator;
     drive_next();
   end : cycle_loop
 
+  // Draw from -limit to limit, taking either end one time in sixteen
   function automatic logic signed [MIX_W-1:0] random_value(int limit);
-    return MIX_W'(int'($urandom_range(0, 2 * limit - 1)) - limit);
+    if ($urandom_range(0, 15) == 0) return $urandom_range(0, 1) != 0 ? MIX_W'(limit) : MIX_W'(-limit);
+    return MIX_W'(int'($urandom_range(0, 2 * limit)) - limit);
   endfunction
 
   // Drive the inputs of the next cycle
@@ -341,22 +360,22 @@ module tb_krk_integrator;
     next_sample.valid = $urandom_range(0, 999) >= invalid_per_mille;
     next_sample.taint = $urandom_range(0, 999) < taint_per_mille;
     unique case (sample_mode)
-      SAMPLES_SMALL: begin
-        next_sample.i = random_value(2048);
-        next_sample.q = random_value(2048);
+      SAMPLES_CONSTANT: begin
+        next_sample.i = MIX_W'(constant_i);
+        next_sample.q = MIX_W'(constant_q);
       end
       SAMPLES_EXTREME: begin
-        next_sample.i = MIX_W'(-FullScale);
-        next_sample.q = MIX_W'(-FullScale);
+        next_sample.i = MIX_W'(-MixLimit);
+        next_sample.q = MIX_W'(-MixLimit);
       end
       SAMPLES_TONE: begin
         real phase = 2.0 * 3.14159265358979 * real'(cycle * tone_step % 1024) / 1024.0;
-        next_sample.i = MIX_W'($rtoi((FullScale - 1) * $cos(phase)));
-        next_sample.q = MIX_W'($rtoi((FullScale - 1) * $sin(phase)));
+        next_sample.i = MIX_W'($rtoi(MixLimit * $cos(phase)));
+        next_sample.q = MIX_W'($rtoi(MixLimit * $sin(phase)));
       end
       default: begin
-        next_sample.i = MIX_W'($urandom);
-        next_sample.q = MIX_W'($urandom);
+        next_sample.i = random_value(MixLimit);
+        next_sample.q = random_value(MixLimit);
       end
     endcase
 
@@ -761,10 +780,56 @@ module tb_krk_integrator;
     acquire(300, 1024, 0, 0, serial);
     wait_quiet();
     check(result_log.size() - first == 3, "three full-scale results");
-    check(result_log[first].window.acc_i > (48'sd1 <<< 46), "extreme sum above 2^46");
+    if (result_log.size() - first == 3) begin
+      check(longint'(result_log[first].window.acc_i) == 64'sd1024 * 64'sd103_074_496_560, $sformatf(
+            "extreme sum %0d, expected 1024 x 103074496560", longint'(result_log[first].window.acc_i)));
+      $display("  extreme sum %0d, below 2^47 by %0d", longint'(result_log[first].window.acc_i),
+               (64'sd1 <<< 47) - longint'(result_log[first].window.acc_i));
+    end
     sample_mode = SAMPLES_RANDOM;
     params = saved;
     load_weights(0);
+  endtask
+
+  // Constant samples and weights whose sums show how each product drops the
+  // mixer's fraction bits. The sums per cycle were computed from the formulas
+  // outside the model, with >>> rounding toward minus infinity.
+  task automatic scenario_fraction();
+    fraction_case_t cases[4] = '{
+        '{100, -100, 1, 1, 64'sd1, 64'sd0},
+        '{-1, -1, 1, 1, 64'sd0, -64'sd1},
+        '{-201_320_421, 201_320_399, -32768, 32767, 64'sd1_578_448, -64'sd103_074_477_104},
+        '{123_456_789, -98_765_431, 32767, -32768, 64'sd6_320_023_141, -64'sd56_888_116_715}
+    };
+    bit [SERIAL_W-1:0] serial;
+    $display("scenario: product fractions with constant samples and weights");
+
+    foreach (cases[c]) begin
+      int first = result_log.size();
+      for (int n = 0; n < WINDOW_MIN; n++) host_write(n, {16'(cases[c].wq), 16'(cases[c].wi)});
+      host_wait();
+      constant_i = cases[c].i;
+      constant_q = cases[c].q;
+      sample_mode = SAMPLES_CONSTANT;
+      acquire(30, WINDOW_MIN, 0, 0, serial);
+      wait_quiet();
+      check(result_log.size() - first == 1, "one fraction result");
+      if (result_log.size() - first == 1) begin
+        longint acc_i = longint'(result_log[first].window.acc_i);
+        longint acc_q = longint'(result_log[first].window.acc_q);
+        longint expected_i = longint'(WINDOW_MIN) * cases[c].step_i;
+        longint expected_q = longint'(WINDOW_MIN) * cases[c].step_q;
+        check(acc_i == expected_i && acc_q == expected_q, $sformatf(
+              "fraction case %0d sums %0d %0d, expected %0d %0d", c, acc_i, acc_q, expected_i,
+              expected_q));
+        $display("  case %0d: sums %0d %0d", c, acc_i, acc_q);
+      end
+    end
+
+    // Restore random samples and weights
+    sample_mode = SAMPLES_RANDOM;
+    for (int n = 0; n < WINDOW_MIN; n++) host_write(n, $urandom);
+    host_wait();
   endtask
 
   // Host writes and reads while windows read the same words
@@ -1268,6 +1333,7 @@ module tb_krk_integrator;
     wait_cycles(2);
 
     scenario_weights();
+    scenario_fraction();
     if (mode == "booking") begin
       scenario_booking_sweep();
     end
