@@ -90,8 +90,9 @@ specification, and the test or run that covers it. A test name is the name
      - A full-scale tone with full-scale weights over 1,024 cycles wrapped a
        48-bit accumulator.
      - medium
-     - The mixer rounds to 22 bits, so the sum stays below 2^46.6, and the
-       reported IQ saturates with the clip flag.
+     - The integrator drops the mixer's seven fraction bits from each
+       product, so the sum stays below 2^46.6, and the reported IQ saturates
+       with the clip flag.
      - ``integrator`` (full-scale case), ``make accuracy``
    * - DR-11
      - Fire, re-arm and insert in one cycle put an adder, a compare and a

@@ -482,8 +482,8 @@ uses weight *B* + *n*:
 
 .. code-block:: text
 
-   acc_i = sum over n of ((i_n * wi_n) >>> 7 - (q_n * wq_n) >>> 7)
-   acc_q = sum over n of ((i_n * wq_n) >>> 7 + (q_n * wi_n) >>> 7 + 1)
+   acc_i = sum over n of (((i_n * wi_n) >>> 7) - ((q_n * wq_n) >>> 7))
+   acc_q = sum over n of (((i_n * wq_n) >>> 7) + ((q_n * wi_n) >>> 7) + 1)
 
 Each product drops the seven fraction bits of the mixer output. The dropped
 fractions of the difference cancel on average, and the added 1 gives back the

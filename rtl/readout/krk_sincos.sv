@@ -168,7 +168,7 @@ module krk_sincos
   `KRK_ASSERT_INIT(correction_shift_positive, CorrectionShift > 0)
   `KRK_ASSERT_INIT(
       angle_fits,
-      (((2 ** ResidualWidth - 1) * int'(HalfPi)) >> HalfPiShift) < 2 ** (AngleWidth - 1))
+      (((longint'(2) ** ResidualWidth - 1) * longint'(HalfPi)) >> HalfPiShift) < 2 ** (AngleWidth - 1))
   `KRK_ASSERT(sine_value_fits, sin_mapped[ValueWidth-1] == sin_mapped[ValueWidth-2], clk_i, rst_ni)
   `KRK_ASSERT(cosine_value_fits, cos_mapped[ValueWidth-1] == cos_mapped[ValueWidth-2], clk_i,
               rst_ni)
