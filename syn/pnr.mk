@@ -13,7 +13,7 @@ PNR_UNITS ?= krk_timebase krk_time_copy krk_event_queue krk_sequencer krk_barrie
   krk_wait_unit krk_parity_unit krk_router_regs krk_sincos krk_nco_channel krk_mixer \
   krk_discriminator krk_link_rx krk_link_regs krk_host krk_global_regs krk_dma_engine \
   krk_dma_regs krk_ingress krk_integrator krk_readout_regs krk_capture krk_link_tx \
-  krk_error_collector krk_record_path krk_router
+  krk_error_collector krk_record_path krk_router krk_integrator_context
 
 # The units whose parameters differ at 24 qubits. Two are left out. The
 # record path is laid out at four channels at either size, which is the same
@@ -67,6 +67,9 @@ pnr_settings.krk_barrier := CORE_UTILIZATION=30
 # Spread them at a lower density on the same die rather than enlarge the die,
 # because the router's memory grows with die area and its first run ran out.
 pnr_settings.krk_integrator := PLACE_DENSITY=0.45
+# The integrator passes 40,000 cells, so its two window contexts, which hold
+# its multipliers and accumulators, are also laid out alone
+pnr_settings.krk_integrator_context := PLACE_DENSITY=0.45
 
 # The error collector of the full chip has 70 sources (104 at 24 qubits) and a two-deep queue,
 # and its 4,483 pins need a core at 30 % utilization. About 4,860 of its flops
