@@ -1,6 +1,7 @@
 // Reference model: capture buffer
 
-#include <cstdlib>
+#include <algorithm>
+#include <cmath>
 
 #include "impl.h"
 #include "krk_regs.h"
@@ -10,7 +11,6 @@ namespace krk::model {
 namespace {
 
 constexpr size_t kRecordCycles = 3 * KRK_CAP_ENTRIES;
-constexpr uint32_t kIqMask = (1u << 22) - 1;
 
 void set_field(std::array<uint32_t, 3>& words, unsigned lsb, unsigned width, uint32_t value) {
   for (unsigned bit = 0; bit < width; ++bit) {
@@ -69,32 +69,31 @@ CaptureEntry make_entry(unsigned select, const CaptureSources& sources) {
     int64_t correction = shift_right(g.dc + (int64_t{1} << 15), 16);
     uint32_t base = n.phase_latched +
                     static_cast<uint32_t>(6ull * n.frequency_latched * (sources.cycle - sources.last_load_cycle));
-    int64_t si = 0;
-    int64_t sq = 0;
-    int64_t magnitude = 0;
-    for (unsigned lane = 0; lane < 6; ++lane) {
+    std::array<int64_t, kLanes> y{};
+    for (unsigned lane = 0; lane < kLanes; ++lane) {
       int16_t x = adc.sample[lane];
       bool same = g.run_length[lane] > 0 && x == g.last_code[lane];
       uint32_t run = same ? std::min<uint32_t>(g.run_length[lane] + 1, 65535) : 1;
       bool frozen = g.frozen_run != 0 && run >= g.frozen_run;
       entry.taint |= ((adc.overrange >> lane) & 1) || x == -2048 || x == 2047 || frozen;
-
-      int64_t y = x - correction;
-      uint32_t phase = base + lane * n.frequency_latched;
-      si += y * nco_cos(phase);
-      sq -= y * nco_sin(phase);
-      magnitude += std::llabs(y);
+      y[lane] = x - correction;
     }
-    entry.i = shift_right(si + 256, 9);
-    entry.q = shift_right(sq + 256, 9);
 
-    // Each table value may be one LSB off the rounded ideal
-    entry.tolerance = magnitude / 512 + 1;
+    // The model does not follow the carried remainders. The table error
+    // reaches them from the first cycle with a non-zero sample after reset,
+    // so they can hold anything, and each entry is known only to the values
+    // that its table bound and any remainder allow.
+    MixerSums sums = mix(y, base, n.frequency_latched);
+    MixerRange i_range = mixer_range(sums.si, sums.table_bound);
+    MixerRange q_range = mixer_range(sums.sq, sums.table_bound);
+    entry.i_low = i_range.low;
+    entry.i_high = i_range.high;
+    entry.q_low = q_range.low;
+    entry.q_high = q_range.high;
+    entry.i_exact = static_cast<double>(std::ldexp(sums.si, -static_cast<int>(kMixerShift)));
+    entry.q_exact = static_cast<double>(std::ldexp(sums.sq, -static_cast<int>(kMixerShift)));
+    entry.table_bound = std::ldexp(sums.table_bound, -static_cast<int>(kMixerShift));
   }
-  set_field(entry.mixer, 0, 22, static_cast<uint32_t>(entry.i) & kIqMask);
-  set_field(entry.mixer, 22, 22, static_cast<uint32_t>(entry.q) & kIqMask);
-  set_field(entry.mixer, 44, 1, entry.taint);
-  set_field(entry.mixer, 45, 1, entry.valid);
   return entry;
 }
 

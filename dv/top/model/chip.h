@@ -104,13 +104,19 @@ class Chip;
 
 // Capture entry of one port cycle for both sources: the raw feedline and the
 // mixer output of the channel selected in CTRL at that cycle, or by a start
-// write just after it
+// write just after it. The mixer's I and Q are known only to the ranges that
+// the table error and the carried remainder leave.
 struct CaptureEntry {
   std::array<uint32_t, 3> raw{};
-  std::array<uint32_t, 3> mixer{};
-  int64_t i = 0;
-  int64_t q = 0;
-  int64_t tolerance = 0;
+  int64_t i_low = 0;
+  int64_t i_high = 0;
+  int64_t q_low = 0;
+  int64_t q_high = 0;
+  // SI / 2^17 and SQ / 2^17 of the ideal cosine and sine, and the most that
+  // the table error moves either
+  double i_exact = 0;
+  double q_exact = 0;
+  double table_bound = 0;
   bool taint = false;
   bool valid = false;
   bool mixer_known = true;
@@ -153,9 +159,15 @@ struct Discriminated {
 };
 Discriminated discriminate(int64_t acc_i, int64_t acc_q, const DiscParams& params);
 
-// Ideal NCO table values, round(32767 cos) and round(32767 sin)
-int32_t nco_cos(uint32_t phase);
-int32_t nco_sin(uint32_t phase);
+// NCO cosine and sine scale and the table error allowed at each phase, in
+// LSB of the 24-bit values, and the mixer's output shift
+constexpr long double kNcoScale = 8388352.0L;
+constexpr double kNcoTableError = 1.07;
+constexpr unsigned kMixerShift = 17;
+
+// Ideal NCO values, 8388352 cos and 8388352 sin of the phase
+long double nco_cos(uint32_t phase);
+long double nco_sin(uint32_t phase);
 
 // Sequencer state as the model sees it
 struct SequencerView {

@@ -145,14 +145,41 @@ struct Ingress {
   uint32_t invalid_count = 0;
 };
 
-// Mixer output of one channel for one port cycle
+// Mixer sums of one cycle with the ideal cosine and sine, SI and SQ, and
+// the most that the table error can move either of them
+struct MixerSums {
+  long double si = 0;
+  long double sq = 0;
+  double table_bound = 0;
+};
+MixerSums mix(const std::array<int64_t, kLanes>& y, uint32_t phase, uint32_t step);
+
+// Values that i = (SI + R) >>> 17 can take for the sum and its table bound,
+// with R any carried remainder
+struct MixerRange {
+  int64_t low = 0;
+  int64_t high = 0;
+};
+MixerRange mixer_range(long double sum, double table_bound);
+
+// Mixer output of one channel for one port cycle, as the exact sums SI and
+// SQ with the lanes that made them. An invalid cycle mixes zeros.
 struct ComplexSample {
   bool valid = false;
   bool taint = false;
-  int64_t i = 0;
-  int64_t q = 0;
-  double variance = 0;
+  long double si = 0;
+  long double sq = 0;
+  std::array<int16_t, kLanes> y{};
+  uint32_t phase = 0;  // lane 0
+  uint32_t step = 0;
   bool phase_known = true;
+};
+
+// One lane of one window sample, weighted, for the table error of its phase
+struct LaneTerm {
+  uint32_t phase = 0;
+  int64_t by_wi = 0;
+  int64_t by_wq = 0;
 };
 
 // A mixer output with the timestamp and epoch of its port cycle
@@ -205,9 +232,15 @@ struct Window {
   unsigned integrated = 0;
   bool done = false;
   uint64_t last_cycle = 0;
-  int64_t acc_i = 0;
-  int64_t acc_q = 0;
-  double variance = 0;
+  // Accumulators of the ideal mixer times 2^17, the weighted lanes of the
+  // valid samples, and the weights that the carried remainders meet
+  long double acc_i = 0;
+  long double acc_q = 0;
+  std::vector<LaneTerm> lane_terms;
+  bool weighted = false;
+  Weight first_weight;
+  Weight last_weight;
+  int64_t weight_steps = 0;
   uint32_t flags = 0;
   uint32_t flags_uncertain = 0;
   bool iq_known = true;

@@ -12,7 +12,12 @@ namespace krk::model {
 
 namespace {
 
-constexpr double kTwoPi = 6.283185307179586;
+constexpr long double kTwoPi = 6.283185307179586476925286766559L;
+constexpr long double kRemainderSpan = 131072.0L;
+// Slack for the rounding of the long double sums, in units of SI and of the
+// accumulators
+constexpr long double kSumSlack = 1e-3L;
+constexpr long double kAccumulatorSlack = 0.05L;
 // A paced result waits for the record path's credit and the ten-cycle gap
 // unless a window of its channel is due within seven cycles. The model does
 // not follow the credits, so such a result may leave this much later than
@@ -35,24 +40,57 @@ int64_t arithmetic_shift(int64_t value, unsigned shift) { return shift >= 63 ? (
 
 }  // namespace
 
-int32_t nco_cos(uint32_t phase) { return static_cast<int32_t>(std::lround(32767.0 * std::cos(kTwoPi * phase / 4294967296.0))); }
-int32_t nco_sin(uint32_t phase) { return static_cast<int32_t>(std::lround(32767.0 * std::sin(kTwoPi * phase / 4294967296.0))); }
+long double nco_cos(uint32_t phase) { return kNcoScale * std::cos(kTwoPi * phase / 4294967296.0L); }
+long double nco_sin(uint32_t phase) { return kNcoScale * std::sin(kTwoPi * phase / 4294967296.0L); }
+
+// Lanes that share a phase share a table value, so their errors are bounded
+// together. At a frequency word of zero the table error moves SI by at most
+// 1.07 times the magnitude of the sum of the six samples.
+MixerSums mix(const std::array<int64_t, kLanes>& y, uint32_t phase, uint32_t step) {
+  MixerSums sums;
+  std::array<uint32_t, kLanes> phases{};
+  std::array<int64_t, kLanes> shared{};
+  unsigned distinct = 0;
+  for (unsigned k = 0; k < kLanes; ++k) {
+    uint32_t lane_phase = phase + k * step;
+    sums.si += y[k] * nco_cos(lane_phase);
+    sums.sq -= y[k] * nco_sin(lane_phase);
+
+    // Group the lane with an earlier one of the same phase
+    unsigned slot = 0;
+    while (slot < distinct && phases[slot] != lane_phase) ++slot;
+    if (slot == distinct) phases[distinct++] = lane_phase;
+    shared[slot] += y[k];
+  }
+  for (unsigned slot = 0; slot < distinct; ++slot) {
+    sums.table_bound += kNcoTableError * static_cast<double>(std::llabs(shared[slot]));
+  }
+  return sums;
+}
+
+// The chip's sum is an integer within the table bound of the exact one, and
+// the remainder it carries in is anything from 0 to 2^17 - 1
+MixerRange mixer_range(long double sum, double table_bound) {
+  auto low_sum = static_cast<int64_t>(std::ceil(sum - table_bound - kSumSlack));
+  auto high_sum = static_cast<int64_t>(std::floor(sum + table_bound + kSumSlack));
+  int64_t span = int64_t{1} << kMixerShift;
+  return MixerRange{arithmetic_shift(low_sum, kMixerShift), arithmetic_shift(high_sum + span - 1, kMixerShift)};
+}
+
+// Reported I or Q of an accumulator, and whether it clips
+int64_t reported_value(int64_t acc, unsigned shift, bool* clip) {
+  int64_t value = shift == 0 ? acc : arithmetic_shift(acc + (int64_t{1} << (shift - 1)), shift);
+  if (clip) *clip = value > kIq24Max || value < kIq24Min;
+  return std::clamp(value, kIq24Min, kIq24Max);
+}
 
 Discriminated discriminate(int64_t acc_i, int64_t acc_q, const DiscParams& params) {
   Discriminated out;
-  auto scale = [&](int64_t acc) {
-    int64_t value = params.shift == 0 ? acc : arithmetic_shift(acc + (int64_t{1} << (params.shift - 1)), params.shift);
-    if (value > kIq24Max) {
-      out.clip = true;
-      value = kIq24Max;
-    } else if (value < kIq24Min) {
-      out.clip = true;
-      value = kIq24Min;
-    }
-    return static_cast<int32_t>(value);
-  };
-  out.i = scale(acc_i);
-  out.q = scale(acc_q);
+  bool clip_i = false;
+  bool clip_q = false;
+  out.i = static_cast<int32_t>(reported_value(acc_i, params.shift, &clip_i));
+  out.q = static_cast<int32_t>(reported_value(acc_q, params.shift, &clip_q));
+  out.clip = clip_i || clip_q;
   out.u = arithmetic_shift(int64_t{params.m00} * out.i + int64_t{params.m01} * out.q, 14);
   out.v = arithmetic_shift(int64_t{params.m10} * out.i + int64_t{params.m11} * out.q, 14);
   out.state = out.u < params.t0 ? 0 : (out.v < params.t1 ? 1 : 2);
@@ -451,9 +489,22 @@ void Chip::Impl::integrate(Channel& c, Window& window, uint64_t sample_cycle, co
   if (!weight.known) window.iq_known = false;
   const ComplexSample& value = sample.value;
   if (value.valid) {
-    window.acc_i += value.i * weight.i - value.q * weight.q;
-    window.acc_q += value.i * weight.q + value.q * weight.i;
-    window.variance += value.variance * (double(weight.i) * weight.i + double(weight.q) * weight.q);
+    window.acc_i += value.si * weight.i - value.sq * weight.q;
+    window.acc_q += value.si * weight.q + value.sq * weight.i;
+    for (unsigned k = 0; k < kLanes; ++k) {
+      window.lane_terms.push_back(
+          LaneTerm{value.phase + k * value.step, int64_t{value.y[k]} * weight.i, int64_t{value.y[k]} * weight.q});
+    }
+
+    // An invalid sample mixes zeros and leaves the remainders as they were,
+    // so only the weights of valid samples meet them
+    if (!window.weighted) {
+      window.first_weight = weight;
+    } else {
+      window.weight_steps += std::abs(weight.i - window.last_weight.i) + std::abs(weight.q - window.last_weight.q);
+    }
+    window.weighted = true;
+    window.last_weight = weight;
     if (value.taint) window.flags |= FLAG_TAINT;
   } else {
     window.flags |= FLAG_INVALID;
@@ -535,7 +586,39 @@ void Chip::Impl::finish_result(unsigned channel, Window& window, uint64_t leave_
       fail("channel " + std::to_string(channel) + ": a COMMIT meets result serial " + std::to_string(result.serial) +
            ", whose discriminator cycle is not fixed");
     }
-    Discriminated d = discriminate(wrap48(window.acc_i), wrap48(window.acc_q), params);
+    // Bound the accumulators' distance from the ideal mixer. The table has
+    // one value per phase however many lanes meet it, so the weighted lanes
+    // are summed per phase before their magnitudes are taken. The carried
+    // remainders R / 2^17 lie in [0, 1) and meet the first weight, each step
+    // between the weights of valid samples and the negated last weight. These
+    // factors sum to zero, so the remainders move an accumulator by at most
+    // half the sum of their magnitudes.
+    long double table = 0;
+    std::sort(window.lane_terms.begin(), window.lane_terms.end(),
+              [](const LaneTerm& a, const LaneTerm& b) { return a.phase < b.phase; });
+    for (size_t n = 0; n < window.lane_terms.size();) {
+      int64_t by_wi = 0;
+      int64_t by_wq = 0;
+      uint32_t phase = window.lane_terms[n].phase;
+      for (; n < window.lane_terms.size() && window.lane_terms[n].phase == phase; ++n) {
+        by_wi += window.lane_terms[n].by_wi;
+        by_wq += window.lane_terms[n].by_wq;
+      }
+      table += std::llabs(by_wi) + std::llabs(by_wq);
+    }
+    table *= kNcoTableError / kRemainderSpan;
+    long double remainder = 0;
+    if (window.weighted) {
+      const Weight& first = window.first_weight;
+      const Weight& last = window.last_weight;
+      remainder = 0.5L * (std::abs(first.i) + std::abs(first.q) + std::abs(last.i) + std::abs(last.q) +
+                          window.weight_steps);
+    }
+    long double bound = table + remainder + kAccumulatorSlack;
+    long double exact_i = window.acc_i / kRemainderSpan;
+    long double exact_q = window.acc_q / kRemainderSpan;
+
+    Discriminated d = discriminate(wrap48(std::llroundl(exact_i)), wrap48(std::llroundl(exact_q)), params);
     result.i = d.i;
     result.q = d.q;
     result.state = d.state;
@@ -544,10 +627,14 @@ void Chip::Impl::finish_result(unsigned channel, Window& window, uint64_t leave_
     if (d.erasure) result.flags |= FLAG_ERASURE;
     if (d.clip) result.flags |= FLAG_CLIP;
 
-    // Bound the table and rounding differences, then mark whatever they
-    // could change
-    double scale = std::ldexp(1.0, -static_cast<int>(params.shift));
-    double tolerance = 2.0 + 6.0 * std::sqrt(window.variance) * scale;
+    // Take the reported values that accumulators within the bound give, then
+    // mark whatever they could change
+    auto spread = [&](long double exact, int64_t value) {
+      int64_t low = reported_value(static_cast<int64_t>(std::ceil(exact - bound)), params.shift, nullptr);
+      int64_t high = reported_value(static_cast<int64_t>(std::floor(exact + bound)), params.shift, nullptr);
+      return static_cast<double>(std::max(value - low, high - value));
+    };
+    double tolerance = std::max(spread(exact_i, d.i), spread(exact_q, d.q));
     if (!window.iq_known) tolerance = 1e12;
     result.iq_tolerance = tolerance;
     result.iq_checked = window.iq_known;
@@ -746,21 +833,17 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
     sample.value.valid = valid[f];
     sample.value.phase_known = n.known;
     if (sample.value.valid) {
-      int64_t si = 0;
-      int64_t sq = 0;
-      double power = 0;
       uint32_t base =
           n.phase_latched + static_cast<uint32_t>(6ull * n.frequency_latched * (cycle - timebase.last_load_cycle));
-      for (unsigned k = 0; k < 6; ++k) {
-        uint32_t phase = base + k * n.frequency_latched;
-        si += y[f][k] * nco_cos(phase);
-        sq -= y[f][k] * nco_sin(phase);
-        power += static_cast<double>(y[f][k]) * y[f][k];
+      MixerSums sums = mix(y[f], base, n.frequency_latched);
+      sample.value.si = sums.si;
+      sample.value.sq = sums.sq;
+      sample.value.phase = base;
+      sample.value.step = n.frequency_latched;
+      for (unsigned k = 0; k < kLanes; ++k) {
+        sample.value.y[k] = static_cast<int16_t>(y[f][k]);
         sample.value.taint |= taint[f][k];
       }
-      sample.value.i = arithmetic_shift(si + 256, 9);
-      sample.value.q = arithmetic_shift(sq + 256, 9);
-      sample.value.variance = 1.0 / 6.0 + power / (3.0 * 512.0 * 512.0);
     }
     c.last_sample.emplace(cycle, sample);
     c.recent_samples.emplace_back(cycle, sample);

@@ -135,13 +135,33 @@ void check_mixer(Harness& tb, const Buffer& buffer, const MixerEntries& entries,
   unsigned open = 0;
   unsigned tainted = 0;
   unsigned invalid = 0;
-  int64_t worst = 0;
-  int64_t widest = 0;
+  unsigned spread = 0;
   int64_t peak = 0;
+
+  // Sums of I and Q less the exact ones from the start of a stretch of known
+  // entries, with the table bound summed alike. A run from entry a to the
+  // present one keeps |S - S(a)| below 1 + T - T(a), which needs only the
+  // lowest S(a) - T(a) and the highest S(a) + T(a) of the earlier starts.
+  struct RunSum {
+    double sum = 0;
+    double lowest = 0;
+    double highest = 0;
+    double worst = 0;
+  };
+  std::array<RunSum, 2> runs{};
+  double table = 0;
+  auto restart_runs = [&] {
+    for (RunSum& run : runs) run.sum = run.lowest = run.highest = 0;
+    table = 0;
+  };
+  unsigned runs_broken = 0;
+  uint64_t first_bad_run = kEntries;
+
   for (unsigned n = 0; n < kEntries; ++n) {
     const std::optional<model::CaptureEntry>& expected = entries[n];
     if ((!expected || !expected->mixer_known) && n >= open_first && n < open_last) {
       ++open;
+      restart_runs();
       continue;
     }
     if (!expected || !expected->mixer_known) {
@@ -154,25 +174,52 @@ void check_mixer(Harness& tb, const Buffer& buffer, const MixerEntries& entries,
     bool taint = (entry[1] >> 12) & 1;
     bool valid = (entry[1] >> 13) & 1;
     bool upper_zero = (entry[1] >> 14) == 0 && entry[2] == 0;
-    int64_t error = std::max(std::llabs(i - expected->i), std::llabs(q - expected->q));
-    worst = std::max(worst, error);
-    widest = std::max(widest, expected->tolerance);
+    bool in_range = i >= expected->i_low && i <= expected->i_high && q >= expected->q_low && q <= expected->q_high;
+    spread = std::max<unsigned>(spread, static_cast<unsigned>(std::max(expected->i_high - expected->i_low,
+                                                                       expected->q_high - expected->q_low)));
     peak = std::max<int64_t>({peak, std::llabs(i), std::llabs(q)});
     tainted += taint;
     invalid += !valid;
-    bool same = error <= expected->tolerance && taint == expected->taint && valid == expected->valid && upper_zero;
+    bool same = in_range && taint == expected->taint && valid == expected->valid && upper_zero;
     if (!same && ++wrong <= 8) {
-      tb.fail("%s: entry %u reads I %lld Q %lld taint %d valid %d (%s), expected I %lld Q %lld +-%lld taint %d valid %d",
+      tb.fail("%s: entry %u reads I %lld Q %lld taint %d valid %d (%s), expected I %lld to %lld Q %lld to %lld "
+              "taint %d valid %d",
               what.c_str(), n, static_cast<long long>(i), static_cast<long long>(q), taint, valid,
-              entry_str(entry).c_str(), static_cast<long long>(expected->i), static_cast<long long>(expected->q),
-              static_cast<long long>(expected->tolerance), expected->taint, expected->valid);
+              entry_str(entry).c_str(), static_cast<long long>(expected->i_low),
+              static_cast<long long>(expected->i_high), static_cast<long long>(expected->q_low),
+              static_cast<long long>(expected->q_high), expected->taint, expected->valid);
+    }
+
+    // The carried remainder keeps the sum of I over any run of entries
+    // within one LSB of the exact sum, beyond the table bound of the run
+    const double observed[2] = {static_cast<double>(i), static_cast<double>(q)};
+    const double exact[2] = {expected->i_exact, expected->q_exact};
+    for (unsigned part = 0; part < 2; ++part) {
+      RunSum& run = runs[part];
+      run.lowest = std::min(run.lowest, run.sum - table);
+      run.highest = std::max(run.highest, run.sum + table);
+      run.sum += observed[part] - exact[part];
+    }
+    table += expected->table_bound;
+    for (RunSum& run : runs) {
+      double excess = std::max(run.sum - table - run.lowest, run.highest - run.sum - table);
+      run.worst = std::max(run.worst, excess);
+      if (excess >= 1.0 + 1e-6) {
+        ++runs_broken;
+        first_bad_run = std::min<uint64_t>(first_bad_run, n);
+      }
     }
   }
   tb.check(wrong == 0, "%s: %u of %u entries differ from the model", what.c_str(), wrong, kEntries);
+  tb.check(runs_broken == 0,
+           "%s: I or Q summed over a run of entries ending at entry %llu is 1 LSB or more from the exact sum "
+           "beyond the table bound",
+           what.c_str(), static_cast<unsigned long long>(first_bad_run));
   tb.progress("%s: %u entries checked against the model, %u differ, %u tainted, %u invalid, IQ up to %lld, "
-              "error up to %lld within tolerances up to %lld",
-              what.c_str(), kEntries - open, wrong, tainted, invalid, static_cast<long long>(peak),
-              static_cast<long long>(worst), static_cast<long long>(widest));
+              "ranges up to %u wide",
+              what.c_str(), kEntries - open, wrong, tainted, invalid, static_cast<long long>(peak), spread + 1);
+  tb.progress("%s: run sums of I and Q are at most %.3f and %.3f LSB beyond the table bound, below 1 expected",
+              what.c_str(), runs[0].worst, runs[1].worst);
 }
 
 // Port cycle of entry 0 and feedline of a raw capture

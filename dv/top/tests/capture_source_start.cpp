@@ -3,7 +3,6 @@
 #include <algorithm>
 #include <array>
 #include <cstdio>
-#include <cstdlib>
 #include <memory>
 #include <optional>
 #include <string>
@@ -76,20 +75,21 @@ bool mixer_shaped(const Entry& entry) { return (entry[1] >> 14) == 0 && entry[2]
 
 int64_t sign22(uint32_t value) { return static_cast<int64_t>(static_cast<int32_t>(value << 10) >> 10); }
 
-// Whether an entry holds the model's mixer output within its tolerance
+// Whether an entry holds the model's mixer output within its ranges
 bool mixer_matches(const Entry& entry, const model::CaptureEntry& expected) {
   int64_t i = sign22(entry[0] & 0x3fffff);
   int64_t q = sign22(((entry[0] >> 22) | (entry[1] << 10)) & 0x3fffff);
   bool taint = (entry[1] >> 12) & 1;
   bool valid = (entry[1] >> 13) & 1;
-  int64_t error = std::max(std::llabs(i - expected.i), std::llabs(q - expected.q));
-  return error <= expected.tolerance && taint == expected.taint && valid == expected.valid && mixer_shaped(entry);
+  bool in_range = i >= expected.i_low && i <= expected.i_high && q >= expected.q_low && q <= expected.q_high;
+  return in_range && taint == expected.taint && valid == expected.valid && mixer_shaped(entry);
 }
 
 std::string mixer_str(const model::CaptureEntry& expected) {
-  char text[96];
-  std::snprintf(text, sizeof text, "I %lld Q %lld +-%lld taint %d valid %d", static_cast<long long>(expected.i),
-                static_cast<long long>(expected.q), static_cast<long long>(expected.tolerance), expected.taint,
+  char text[128];
+  std::snprintf(text, sizeof text, "I %lld to %lld Q %lld to %lld taint %d valid %d",
+                static_cast<long long>(expected.i_low), static_cast<long long>(expected.i_high),
+                static_cast<long long>(expected.q_low), static_cast<long long>(expected.q_high), expected.taint,
                 expected.valid);
   return text;
 }
