@@ -104,9 +104,9 @@ module krk_mixer
   `KRK_ASSERT_INIT(sum_fits_output, SumWidth - MIX_SHIFT <= MIX_W)
   `KRK_ASSERT(feedline_in_range, int'(feedline_i) < N_FEEDLINES, clk_i, rst_ni)
   `KRK_ASSERT_KNOWN(valid_known, sample_o.valid, clk_i, rst_ni)
-  `KRK_ASSERT(valid_after_three, $past(rst_ni, 3) |-> sample_o.valid == $past(selected.valid, 3),
-              clk_i, rst_ni)
-  `KRK_ASSERT(taint_after_three, $past(rst_ni, 3) |-> sample_o.taint == $past(|selected.taint, 3),
-              clk_i, rst_ni)
+  `KRK_ASSERT(valid_after_three, $past(rst_ni) && $past(rst_ni, 2) && $past(rst_ni, 3)
+                                 |-> sample_o.valid == $past(selected.valid, 3), clk_i, rst_ni)
+  `KRK_ASSERT(taint_after_three, $past(rst_ni) && $past(rst_ni, 2) && $past(rst_ni, 3)
+                                 |-> sample_o.taint == $past(|selected.taint, 3), clk_i, rst_ni)
 
 endmodule
