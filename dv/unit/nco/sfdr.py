@@ -4,11 +4,11 @@
 Runs the NCO channel capture for a set of frequency words and computes the
 SFDR of the sine, the cosine and the complex exponential cos + j sin from a
 Blackman-Harris windowed FFT of 65,536 consecutive output samples (the six
-lanes interleaved in time order). A second capture visits every phase that the
-oscillator resolves once and measures the bias of the sine and cosine against
-round(32767 sin) and round(32767 cos) and the complex gain against the exact
-32767 exp(j phase). Prints every figure, then PASS when all of them reach the
-target.
+lanes interleaved in time order). A second capture sweeps 2^22 phases and
+measures the error, the bias and the complex gain of the sine and cosine
+against the exact 8388352 exp(j phase). The full set also bounds the error of
+every phase from the model. Prints every figure, then PASS when all of them
+reach the target.
 """
 
 import argparse
@@ -22,16 +22,18 @@ import numpy as np
 TARGET_DBC = 85.0
 SAMPLES = 65536
 MAIN_LOBE_BINS = 8
-AMPLITUDE = 32767
+FULL_SCALE = 256 * 32767
+LANES = 6
 
-# The oscillator resolves the top 22 phase bits and uses the middle of the
-# dropped low bits, so a step of 2^10 times an odd number with the offset at
-# that middle visits each resolved phase exactly once
+# The oscillator resolves 2^29 phases, too many for one run, so the sweep
+# steps by the golden ratio of a turn. Its 2^22 phases fall about 512 times
+# into every segment of every quadrant, at well spread residuals.
 SWEEP_SAMPLES = 1 << 22
-SWEEP_FREQUENCY = 0x2AAAA400
-SWEEP_OFFSET = 0x00000200
+SWEEP_FREQUENCY = 0x9E3779B9
+SWEEP_OFFSET = 0x00000000
+ERROR_LIMIT = 1.07
 BIAS_LIMIT = 0.005
-GAIN_LIMIT = 1e-7
+GAIN_LIMIT = 1e-9
 
 # Many low bits set, irrational-looking ratios, near Nyquist, rational and low
 FULL_SET = [
@@ -81,7 +83,9 @@ def sfdr(spectrum):
 
 
 def measure(path):
-    words = np.fromfile(path, dtype="<i2").astype(np.float64)
+    words = np.fromfile(path, dtype="<i4").astype(np.float64)
+    if len(words) != 2 * SAMPLES:
+        raise ValueError(f"{path} holds {len(words)} words, not {2 * SAMPLES}")
     sine, cosine = words[:SAMPLES], words[SAMPLES:]
     window = blackman_harris7(SAMPLES)
     results = {}
@@ -105,23 +109,34 @@ def capture(args, offset, samples, frequencies, plusargs=None):
     return run.returncode == 0
 
 
-def bias_and_gain(path):
-    """Bias of each output toward its own sign, mean error and complex gain error."""
-    words = np.fromfile(path, dtype="<i2").astype(np.float64)
+def sweep_figures(path):
+    """Largest error by lane, mean error, bias toward the sign and complex gain error."""
+    words = np.fromfile(path, dtype="<i4").astype(np.float64)
+    if len(words) != 2 * SWEEP_SAMPLES:
+        raise ValueError(f"{path} holds {len(words)} words, not {2 * SWEEP_SAMPLES}")
     sine, cosine = words[:SWEEP_SAMPLES], words[SWEEP_SAMPLES:]
     phase = (SWEEP_OFFSET + SWEEP_FREQUENCY * np.arange(SWEEP_SAMPLES, dtype=np.uint64)) % 2**32
     angle = 2 * np.pi * phase.astype(np.float64) / 2**32
-    exact = AMPLITUDE * np.exp(1j * angle)
+    exact = FULL_SCALE * np.exp(1j * angle)
+    largest = {}
     figures = {}
     for name, values, ideal in (("sin", sine, exact.imag), ("cos", cosine, exact.real)):
-        rounded = np.round(ideal)
-        error = values - rounded
-        figures[f"{name} bias"] = float(np.mean(error * np.sign(rounded)))
+        error = values - ideal
+        largest[name] = [float(np.abs(error[lane::LANES]).max()) for lane in range(LANES)]
         figures[f"{name} mean"] = float(np.mean(error))
+        figures[f"{name} bias"] = float(np.mean(error * np.sign(ideal)))
     output = cosine + 1j * sine
     gain = np.vdot(exact, output) / np.vdot(exact, exact)
-    figures["gain"] = complex(gain - 1)
-    return figures
+    return largest, figures, complex(gain - 1)
+
+
+def bound(args):
+    run = subprocess.run([args.sim, "--bound"], capture_output=True, text=True)
+    sys.stdout.write(run.stdout)
+    sys.stdout.write(run.stderr)
+    if run.returncode != 0:
+        print(f"FAIL bound exited with status {run.returncode}")
+    return run.returncode == 0
 
 
 def main():
@@ -161,12 +176,17 @@ def main():
         print(f"frequency 0x{frequency:08x} ({frequency / 2**32:.6f} fs): " + ", ".join(figures),
               flush=True)
 
-    # Measure the bias and the gain of the sweep
-    figures = bias_and_gain(args.out / f"nco_{SWEEP_FREQUENCY:08x}.bin")
-    gain = figures.pop("gain")
-    print("phase sweep: " + ", ".join(f"{name} {value:+.5f} LSB" for name, value in figures.items())
-          + f", gain error {gain.real:+.2e} {gain.imag:+.2e}j", flush=True)
+    # Measure the error, the bias and the gain of the sweep
+    largest, figures, gain = sweep_figures(args.out / f"nco_{SWEEP_FREQUENCY:08x}.bin")
     errors = 0
+    for name, values in largest.items():
+        print(f"phase sweep: largest {name} error by lane "
+              + " ".join(f"{value:.4f}" for value in values) + " LSB", flush=True)
+        if max(values) > ERROR_LIMIT:
+            errors += 1
+            print(f"FAIL {name} error {max(values):.4f} LSB beyond {ERROR_LIMIT} LSB")
+    print("phase sweep: " + ", ".join(f"{name} {value:+.6f} LSB" for name, value in figures.items())
+          + f", gain error {gain.real:+.2e} {gain.imag:+.2e}j", flush=True)
     for name, value in figures.items():
         if abs(value) > BIAS_LIMIT:
             errors += 1
@@ -174,6 +194,10 @@ def main():
     if abs(gain) > GAIN_LIMIT:
         errors += 1
         print(f"FAIL gain error {abs(gain):.2e} beyond {GAIN_LIMIT:.0e}")
+
+    # Bound every phase from the model, which the captures match bit for bit
+    if args.set == "full" and not bound(args):
+        errors += 1
 
     count = 3 * len(frequencies)
     if failures:

@@ -10,7 +10,7 @@ NCO_SEED := $(or $(SEED),5)
 # and size flags
 define nco_harness
 $(BUILD)/tests/$(3)/obj/V$(1): $(KRK_SOURCES) $(VLT) dv/coverage.vlt $(MAKEFILE_LIST) \
-    $(NCO_TB)/$(2) $(NCO_TB)/tb_bits.h $(KRK_HARNESS_RUNTIME)/commands
+    $(NCO_TB)/$(2) $(NCO_TB)/tb_bits.h $(NCO_TB)/nco_model.h $(KRK_HARNESS_RUNTIME)/commands
 	@mkdir -p $(BUILD)/tests/$(3)
 	@echo "build $(3)"
 	+@$(KRK_TIME_FORMAT); { time { $(VERILATOR) $(KRK_HARNESS_FLAGS) $(5) --top-module $(1) \
