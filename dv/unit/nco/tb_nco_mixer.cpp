@@ -1,12 +1,5 @@
 // NCO and mixer bank directed test
-//
-// The model follows the NCO and mixer section of the interface specification:
-// phases restart at the offset on every timestamp load, cosine and sine are the
-// rounded ideal values, and the table's one-LSB freedom gives each output an
-// interval that the design must hit.
 
-#include <algorithm>
-#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -17,6 +10,7 @@
 #include <string>
 
 #include "Vkrk_nco_mixer.h"
+#include "nco_model.h"
 #include "tb_bits.h"
 #include "verilated.h"
 #include "verilated_cov.h"
@@ -34,8 +28,6 @@ constexpr uint32_t kFeedlineField = kFeedlines > 2 ? 3u : 1u;
 constexpr int kLanes = 6;
 constexpr int kIngressWidth = 13;
 constexpr int kMixWidth = 22;
-constexpr int kMixShift = 9;
-constexpr int kAmplitude = 32767;
 constexpr int kIngressLatency = 2;
 constexpr int kMixerLatency = 4;
 constexpr uint64_t kWatchdogCycles = 200000;
@@ -65,10 +57,10 @@ struct Expected {
   bool check_value[kChannels] = {};
   bool valid[kChannels] = {};
   bool taint[kChannels] = {};
-  int64_t low_i[kChannels] = {};
-  int64_t high_i[kChannels] = {};
-  int64_t low_q[kChannels] = {};
-  int64_t high_q[kChannels] = {};
+  int64_t value_i[kChannels] = {};
+  int64_t value_q[kChannels] = {};
+  bool carried[kChannels] = {};
+  bool invalid_moved[kChannels] = {};
 };
 
 struct Channel {
@@ -78,6 +70,9 @@ struct Channel {
   uint32_t phase = 0;
   bool phase_known = false;
   bool flags_known = true;
+  int64_t remainder_i = nco_model::kRemainderReset;
+  int64_t remainder_q = nco_model::kRemainderReset;
+  bool remainder_known = true;
 };
 
 struct PendingWrite {
@@ -87,11 +82,9 @@ struct PendingWrite {
   uint32_t data;
 };
 
-int64_t floor_shift(int64_t value) { return value >> kMixShift; }
-
-int ideal(uint32_t phase, bool sine) {
-  double angle = 2.0 * M_PI * static_cast<double>(phase) / 4294967296.0;
-  return static_cast<int>(std::lround(kAmplitude * (sine ? std::sin(angle) : std::cos(angle))));
+// Plain rounding of one sum, without the carried remainder
+int64_t plain_round(int64_t sum) {
+  return (sum + nco_model::kRemainderReset) >> nco_model::kMixShift;
 }
 
 class Bench {
@@ -125,14 +118,43 @@ class Bench {
   double taint_chance = 0.04;
   int amplitude = 4095;
   bool force_load = false;
+  bool quiet = false;
+  bool invalid_samples = false;
+  bool hold_samples = false;
 
   long errors = 0;
   long checked_values = 0;
-  long exact_values = 0;
+  long carried_values = 0;
+  long invalid_checks = 0;
   long loads = 0;
 
   uint64_t cycle() const { return cycle_; }
   uint32_t feedline(int channel) const { return static_cast<uint32_t>(channels_[channel].feedline); }
+
+  int segments_reached() const {
+    int count = 0;
+    for (bool reached : segment_reached_) count += reached ? 1 : 0;
+    return count;
+  }
+
+  // Hold one valid, untainted word on every feedline
+  void hold_words() {
+    std::uniform_int_distribution<int> value(-amplitude - 1, amplitude);
+    for (IngressWord& word : held_) {
+      word = IngressWord();
+      word.valid = true;
+      for (int& sample : word.sample) sample = value(rng_);
+    }
+  }
+
+  // Channels whose remainder the model no longer knows
+  std::string lost_remainders() const {
+    std::string list;
+    for (int index = 0; index < kChannels; ++index) {
+      if (!channels_[index].remainder_known) list += " " + std::to_string(index);
+    }
+    return list;
+  }
 
   void fail(const std::string& message) {
     if (errors < 20) {
@@ -170,6 +192,9 @@ class Bench {
           entry.check_flags[channel] = false;
           entry.check_value[channel] = false;
         }
+
+        // The new select already meets the samples of the last two port cycles
+        if (quiet_run_ < 2) channels_[channel].remainder_known = false;
       }
     }
     for (int wait = 1; wait <= 3; ++wait) {
@@ -230,9 +255,10 @@ class Bench {
   }
 
   void report_progress(const char* phase) {
-    std::printf("cycle %6llu: %s done, %ld values checked (%ld exact), %ld loads, %ld errors\n",
-                static_cast<unsigned long long>(cycle_), phase, checked_values, exact_values,
-                loads, errors);
+    std::printf("cycle %6llu: %s done, %ld values checked (%ld unlike plain rounding, %ld "
+                "invalid), %ld loads, %ld errors\n",
+                static_cast<unsigned long long>(cycle_), phase, checked_values, carried_values,
+                invalid_checks, loads, errors);
     std::fflush(stdout);
   }
 
@@ -247,6 +273,9 @@ class Bench {
   std::deque<PendingWrite> pending_writes_;
   std::deque<IngressWord> ingress_delay_[kFeedlines];
   std::deque<Expected> expected_;
+  IngressWord held_[kFeedlines];
+  int quiet_run_ = 0;
+  bool segment_reached_[nco_model::kSegments] = {};
 
   bool request_valid_ = false;
   bool request_write_ = false;
@@ -290,16 +319,32 @@ class Bench {
     }
   }
 
-  IngressWord random_word() {
+  // Invalid words carry zero samples, as from the ingress, unless the test
+  // asks for samples there to show that the remainder still moves
+  IngressWord random_word(bool zero) {
     IngressWord word;
     word.valid = !chance(invalid_chance);
-    if (!word.valid) return word;
     std::uniform_int_distribution<int> value(-amplitude - 1, amplitude);
     for (int lane = 0; lane < kLanes; ++lane) {
-      word.sample[lane] = value(rng_);
-      if (chance(taint_chance)) word.taint |= 1 << lane;
+      if (word.valid || invalid_samples) word.sample[lane] = zero ? 0 : value(rng_);
+      if (word.valid && chance(taint_chance)) word.taint |= 1 << lane;
     }
     return word;
+  }
+
+  bool any_stale() const {
+    if (!pending_writes_.empty()) return true;
+    for (const Channel& channel : channels_) {
+      if (!channel.phase_known || !channel.flags_known) return true;
+    }
+    return false;
+  }
+
+  bool write_pending(int channel) const {
+    for (const PendingWrite& write : pending_writes_) {
+      if (write.channel == channel) return true;
+    }
+    return false;
   }
 
   // Generate port cycle t: its load strobe now, its samples two cycles later
@@ -307,10 +352,29 @@ class Bench {
     bool load = !in_reset_ && (force_load || chance(load_chance));
     force_load = false;
 
-    // The ingress shares the reset, so its output is invalid meanwhile
+    // Phases of port cycle t from the registers in force now
+    if (!in_reset_) {
+      for (int index = 0; index < kChannels; ++index) {
+        Channel& channel = channels_[index];
+        if (load) {
+          channel.phase = channel.offset;
+          channel.phase_known = !write_pending(index);
+          channel.flags_known = channel.phase_known;
+        } else {
+          channel.phase += 6u * channel.freq;
+        }
+      }
+    }
+
+    // Zero samples while a channel's phase or select is unknown keep its
+    // remainder known. The ingress shares the reset, so its output is invalid
+    // meanwhile.
+    bool zero = quiet || any_stale();
     IngressWord words[kFeedlines];
     for (int feedline = 0; feedline < kFeedlines; ++feedline) {
-      if (!in_reset_) words[feedline] = random_word();
+      if (!in_reset_) {
+        words[feedline] = hold_samples && !zero ? held_[feedline] : random_word(zero);
+      }
       ingress_delay_[feedline].push_back(words[feedline]);
       while (ingress_delay_[feedline].size() > kIngressLatency + 1) {
         ingress_delay_[feedline].pop_front();
@@ -337,48 +401,52 @@ class Bench {
       }
     }
 
+    // Reset returns every remainder to half an LSB
     if (in_reset_) {
       for (Channel& channel : channels_) {
         channel = Channel();
       }
       pending_writes_.clear();
       expected_.clear();
+      ++quiet_run_;
       return;
     }
     if (load) ++loads;
+    bool port_quiet = true;
+    for (const IngressWord& word : words) {
+      for (int sample : word.sample) port_quiet = port_quiet && sample == 0;
+    }
+    quiet_run_ = port_quiet ? quiet_run_ + 1 : 0;
 
-    // Phases of port cycle t from the registers in force now
+    // Mix with the model's cosine and sine and carry the remainders
     Expected entry;
     entry.due = cycle_ + kIngressLatency + kMixerLatency;
     for (int index = 0; index < kChannels; ++index) {
       Channel& channel = channels_[index];
-      if (load) {
-        channel.phase = channel.offset;
-        channel.phase_known = true;
-        channel.flags_known = true;
-      } else {
-        channel.phase += 6u * channel.freq;
-      }
       const IngressWord& word = words[channel.feedline];
+      bool known = channel.flags_known && channel.phase_known;
+      if (!known && !port_quiet) channel.remainder_known = false;
       entry.check_flags[index] = channel.flags_known;
-      entry.check_value[index] = channel.flags_known && channel.phase_known;
+      entry.check_value[index] = channel.remainder_known;
       entry.valid[index] = word.valid;
       entry.taint[index] = word.taint != 0;
 
       int64_t sum_i = 0;
       int64_t sum_q = 0;
-      int64_t spread = 0;
       for (int lane = 0; lane < kLanes; ++lane) {
+        if (!known || word.sample[lane] == 0) continue;
         uint32_t phase = channel.phase + static_cast<uint32_t>(lane) * channel.freq;
-        sum_i += static_cast<int64_t>(word.sample[lane]) * ideal(phase, false);
-        sum_q -= static_cast<int64_t>(word.sample[lane]) * ideal(phase, true);
-        spread += std::abs(word.sample[lane]);
+        nco_model::Value value = nco_model::sincos(phase);
+        sum_i += static_cast<int64_t>(word.sample[lane]) * value.cos;
+        sum_q -= static_cast<int64_t>(word.sample[lane]) * value.sin;
+        segment_reached_[(phase >> (32 - 2 - nco_model::kSegmentBits)) &
+                         (nco_model::kSegments - 1)] = true;
       }
-      int64_t round = 1 << (kMixShift - 1);
-      entry.low_i[index] = floor_shift(sum_i - spread + round);
-      entry.high_i[index] = floor_shift(sum_i + spread + round);
-      entry.low_q[index] = floor_shift(sum_q - spread + round);
-      entry.high_q[index] = floor_shift(sum_q + spread + round);
+      entry.value_i[index] = nco_model::mix_round(sum_i, channel.remainder_i);
+      entry.value_q[index] = nco_model::mix_round(sum_q, channel.remainder_q);
+      entry.carried[index] = entry.value_i[index] != plain_round(sum_i) ||
+                             entry.value_q[index] != plain_round(sum_q);
+      entry.invalid_moved[index] = !word.valid && (sum_i != 0 || sum_q != 0);
     }
     expected_.push_back(entry);
   }
@@ -408,14 +476,12 @@ class Bench {
       if (!entry->check_value[index]) continue;
 
       ++checked_values;
-      if (entry->low_i[index] == entry->high_i[index]) ++exact_values;
-      if (value_i < entry->low_i[index] || value_i > entry->high_i[index] ||
-          value_q < entry->low_q[index] || value_q > entry->high_q[index]) {
+      if (entry->carried[index]) ++carried_values;
+      if (entry->invalid_moved[index]) ++invalid_checks;
+      if (value_i != entry->value_i[index] || value_q != entry->value_q[index]) {
         fail(where + ": i " + std::to_string(value_i) + " q " + std::to_string(value_q) +
-             ", expected i in [" + std::to_string(entry->low_i[index]) + ", " +
-             std::to_string(entry->high_i[index]) + "], q in [" +
-             std::to_string(entry->low_q[index]) + ", " + std::to_string(entry->high_q[index]) +
-             "]");
+             ", expected " + std::to_string(entry->value_i[index]) + " " +
+             std::to_string(entry->value_q[index]));
       }
     }
   }
@@ -423,11 +489,54 @@ class Bench {
 
 uint32_t random_word(std::mt19937_64& rng) { return static_cast<uint32_t>(rng()); }
 
+// Program every channel with random words and spread them over the feedlines
+void program_random(Bench& bench, std::mt19937_64& rng) {
+  for (int channel = 0; channel < kChannels; ++channel) {
+    bench.write(channel, kOffsetFreq, random_word(rng));
+    bench.write(channel, kOffsetPhase, random_word(rng));
+    bench.write(channel, kOffsetCtrl, channel % kFeedlines);
+  }
+}
+
+// Traffic around a reset of two cycles, the shortest that the reset
+// synchronizer gives
+int run_short_reset(Bench& bench, std::mt19937_64& rng) {
+  bench.reset(6);
+  program_random(bench, rng);
+  bench.idle(3);
+  bench.force_load = true;
+  bench.idle(300);
+  bench.report_progress("traffic");
+
+  bench.reset(2);
+  bench.expect_read(0, kOffsetFreq, 0);
+  program_random(bench, rng);
+  bench.idle(3);
+  bench.force_load = true;
+  bench.idle(500);
+  bench.report_progress("short reset in traffic");
+
+  if (bench.checked_values < 10000 || !bench.lost_remainders().empty()) {
+    bench.fail("too few checks: " + std::to_string(bench.checked_values) +
+               " values, remainders lost on channels" + bench.lost_remainders());
+  }
+  if (bench.errors != 0) {
+    std::printf("FAIL nco_mixer short reset: %ld errors\n", bench.errors);
+    return 1;
+  }
+  std::printf("PASS nco_mixer short reset: %ld values checked, %llu cycles\n",
+              bench.checked_values, static_cast<unsigned long long>(bench.cycle()));
+  return 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   Bench bench(argc, argv);
   std::mt19937_64 rng(7);
+  for (int i = 1; i < argc; ++i) {
+    if (std::strcmp(argv[i], "--short-reset") == 0) return run_short_reset(bench, rng);
+  }
 
   // Reset from random state, then an access in the first cycle after it
   bench.reset(6);
@@ -475,12 +584,13 @@ int main(int argc, char** argv) {
   bench.expect_read(0, kOffsetFreq, freq[0]);
   bench.report_progress("unmapped accesses");
 
-  // Load, then random traffic with loads at random cycles
+  // Load, then random traffic with loads at random cycles. The first samples
+  // meet the remainders of reset.
   bench.idle(3);
   bench.force_load = true;
   bench.idle(1);
   bench.load_chance = 1.0 / 300;
-  bench.idle(4000);
+  bench.idle(3000);
   bench.report_progress("random traffic");
 
   // Loads in consecutive and alternate cycles
@@ -491,17 +601,50 @@ int main(int argc, char** argv) {
   bench.idle(20);
   bench.report_progress("close loads");
 
-  // Small samples make most outputs exact, which pins the rounding
+  // Small samples leave most of each output to the carried remainder
   bench.amplitude = 40;
-  bench.idle(3000);
+  bench.idle(1500);
   bench.amplitude = 4095;
   bench.report_progress("small samples");
 
-  // Frequency and feedline changes without a load, then a load
+  // Invalid cycles with samples, which the ingress never sends, move the remainder
+  bench.invalid_chance = 0.3;
+  bench.invalid_samples = true;
+  bench.idle(1000);
+  bench.invalid_chance = 0.05;
+  bench.invalid_samples = false;
+  bench.report_progress("invalid cycles");
+
+  // Frequency words whose lane phases repeat every one or two cycles, under a
+  // held word, so that plain rounding would drop the same fraction every cycle
+  const uint32_t repeating[] = {0x00000000u, 0x10000000u, 0x20000000u, 0x30000000u,
+                                0x40000000u, 0x80000000u, 0xC0000000u, 0x2AAAAAAAu};
   bench.load_chance = 0.0;
+  bench.quiet = true;
+  bench.idle(2);
+  for (int channel = 0; channel < kChannels; ++channel) {
+    bench.write(channel, kOffsetFreq, repeating[channel % 8]);
+    bench.write(channel, kOffsetPhase, random_word(rng));
+  }
+  bench.idle(3);
+  bench.force_load = true;
+  bench.idle(1);
+  bench.quiet = false;
+  long carried_before = bench.carried_values;
+  bench.hold_words();
+  bench.hold_samples = true;
+  bench.idle(1000);
+  bench.hold_samples = false;
+  bench.report_progress("repeating phases");
+  long carried_repeating = bench.carried_values - carried_before;
+
+  // Frequency and feedline changes without a load, then a load
+  bench.quiet = true;
+  bench.idle(2);
   bench.write(3, kOffsetFreq, 0x01234567u);
   bench.write(8, kOffsetCtrl, 1u);
   bench.write(9, kOffsetPhase, 0x40000000u);
+  bench.quiet = false;
   bench.idle(50);
   bench.force_load = true;
   bench.idle(500);
@@ -512,15 +655,11 @@ int main(int argc, char** argv) {
   bench.reset(3);
   bench.expect_read(0, kOffsetFreq, 0);
   bench.load_chance = 0.0;
-  for (int channel = 0; channel < kChannels; ++channel) {
-    bench.write(channel, kOffsetFreq, random_word(rng));
-    bench.write(channel, kOffsetPhase, random_word(rng));
-    bench.write(channel, kOffsetCtrl, channel % kFeedlines);
-  }
+  program_random(bench, rng);
   bench.idle(3);
   bench.force_load = true;
   bench.load_chance = 1.0 / 250;
-  bench.idle(3000);
+  bench.idle(2500);
   bench.report_progress("reset in traffic");
 
   // Full-scale samples and no invalid cycles
@@ -530,17 +669,28 @@ int main(int argc, char** argv) {
   bench.report_progress("full scale");
 
   bench.idle(10);
-  if (bench.checked_values < 100000 || bench.exact_values < 10000 || bench.loads < 20) {
+  std::printf("table segments reached: %d of %d, values unlike plain rounding under repeating "
+              "phases: %ld\n",
+              bench.segments_reached(), nco_model::kSegments, carried_repeating);
+  if (bench.checked_values < 100000 || bench.carried_values < 10000 || carried_repeating < 1000 ||
+      bench.invalid_checks < 100 || bench.loads < 20 ||
+      bench.segments_reached() != nco_model::kSegments) {
     bench.fail("too few checks: " + std::to_string(bench.checked_values) + " values, " +
-               std::to_string(bench.exact_values) + " exact, " + std::to_string(bench.loads) +
-               " loads");
+               std::to_string(bench.carried_values) + " unlike plain rounding, " +
+               std::to_string(bench.invalid_checks) + " invalid with samples, " +
+               std::to_string(bench.loads) + " loads, " +
+               std::to_string(bench.segments_reached()) + " table segments");
+  }
+  if (!bench.lost_remainders().empty()) {
+    bench.fail("remainders lost to unknown phases on channels" + bench.lost_remainders());
   }
   if (bench.errors != 0) {
     std::printf("FAIL nco_mixer: %ld errors\n", bench.errors);
     return 1;
   }
-  std::printf("PASS nco_mixer: %ld values checked (%ld exact), %ld loads, %llu cycles\n",
-              bench.checked_values, bench.exact_values, bench.loads,
+  std::printf("PASS nco_mixer: %ld values checked (%ld unlike plain rounding, %ld invalid with "
+              "samples), %ld loads, %llu cycles\n",
+              bench.checked_values, bench.carried_values, bench.invalid_checks, bench.loads,
               static_cast<unsigned long long>(bench.cycle()));
   return 0;
 }

@@ -41,6 +41,11 @@ $(eval $(call krk_cmd_test,nco_mixer,$(NCO_MIXER_BIN),\
   $(NCO_MIXER_BIN) +verilator+seed+$(NCO_SEED) +verilator+rand+reset+2 \
   $(call krk_coverage_plusarg,nco_mixer)))
 
+# A reset of two cycles, the shortest that the reset synchronizer gives
+$(eval $(call krk_cmd_test,nco_mixer_short_reset,$(NCO_MIXER_BIN),\
+  $(NCO_MIXER_BIN) +verilator+seed+$(NCO_SEED) +verilator+rand+reset+2 \
+  $(call krk_coverage_plusarg,nco_mixer_short_reset) --short-reset))
+
 $(eval $(call krk_cmd_test,nco_mixer_q24,$(NCO_MIXER_Q24_BIN),\
   $(NCO_MIXER_Q24_BIN) +verilator+seed+$(NCO_SEED) +verilator+rand+reset+2 \
   $(call krk_coverage_plusarg,nco_mixer_q24)))
