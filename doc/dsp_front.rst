@@ -150,43 +150,93 @@ multipliers.
 Sine table
 ~~~~~~~~~~
 
-The first quadrant is split into 256 segments of width 2 *h*. The table
-(``krk_sincos_table``, written by ``scripts/gen_sincos_table.py``) holds the
-mean of the sine over each segment, round(8 * 32767 * sin(x0) * sin(h) / h)
-for the segment middle *x0*, an 18-bit value with three fraction bits. The
-cosine of segment *i* is entry 255 - *i*, so each oscillator reads the table
-twice. The table file is generated, so you change it by editing the script and
-running ``python3 scripts/gen_sincos_table.py``, which rewrites
+The first quadrant is split into 2,048 segments of width 2 *h*. The table
+holds the mean of the sine over each segment,
+round(2048 * 32767 * sin(x0) * sin(h) / h) for the segment middle *x0*, a
+26-bit value with three bits below the output LSB. It is stored as two octant
+halves of 1,024 entries, ``krk_sincos_table`` with ``Upper`` clear for segments
+0 to 1,023 and with ``Upper`` set for segments 1,024 to 2,047. The cosine of
+segment *i* is entry 2,047 - *i*, which lies in the other half, so each
+oscillator reads one entry from each half. The table file is generated, so you
+change it by editing ``scripts/gen_sincos_table.py`` and running
+``python3 scripts/gen_sincos_table.py``, which rewrites
 ``rtl/readout/krk_sincos_table.sv``.
 
-A phase is split into a 2-bit quadrant, an 8-bit segment and a 12-bit
-residual. The residual gives the offset *d* from the segment middle, to which
-half a residual step is added so that the dropped low bits cost no bias. The
-oscillator then forms
+The oscillator splits its phase as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Use
+   * - 31:30
+     - quadrant
+     - swaps and negates the first-quadrant values
+   * - 29:19
+     - segment *i*
+     - sine entry *i*, cosine entry 2,047 - *i*
+   * - 18:3
+     - residual *r*
+     - offset from the segment middle
+   * - 2:0
+     - dropped
+     - none
+
+The offset from the segment middle, with half a residual step added, is
+2 *r* + 1 - 2^16 in units of 2^-28 of a quadrant. The offset is multiplied
+by the constant 102,944 (pi/8 times 2^18), and the product is rounded and
+shifted right by 18, which gives the angle *a* as 16 bits in units of 2^-26
+radian. The offset is odd, so the product never falls on a rounding tie and
+the angle stays symmetric about the segment middle.
+The oscillator then forms
 
 .. code-block:: text
 
-   sin(x) = S(x0) + d C(x0)
-   cos(x) = C(x0) - d S(x0)
+   sin(x) = S + a C
+   cos(x) = C - a S
 
-where *S* and *C* are the table entries. The offset *d* is scaled by pi/2 as
-a constant product and rounded to 2^-20 radian, and the slopes are taken from
-the top 12 bits of the entries. The products are rounded to eight bits below
-the table's fraction, and the sums are rounded to 16 bits and mapped to the
-quadrant by swapping and negating. Before the final rounding the error stays
-below 0.19 LSB, so every output is within one LSB of the rounded ideal and
-never reaches -32768. The oscillator has three registers: table read,
-correction products, sum and quadrant.
+where *S* and *C* are the sine and cosine entries. The slopes are the top 16
+bits of the 26-bit entries (the entry shifted right by 10). Each product is
+rounded to eight guard bits below the table's fraction (add 2^7, shift right
+by 8) and added to the entry shifted left by 8. The sum is rounded to the
+24-bit output (add 2^10, shift right by 11), and the quadrant swaps and
+negates the result. The full scale is 8,388,352 (256 x 32767). The oscillator
+has three registers: table read, correction products, sum and quadrant.
+
+.. list-table:: Largest error of the cosine and sine in LSB, ``make sfdr``
+   :header-rows: 1
+
+   * - Source
+     - Largest error
+   * - table and correction, before the final rounding
+     - 0.519
+   * - truncation of the three dropped phase bits
+     - 0.049
+   * - final rounding
+     - 0.5
+   * - output at any phase
+     - 1.018
+
+These figures come from the model in ``dv/unit/nco/nco_model.h``, which
+``make sfdr`` evaluates at each of the 2^27 resolved phases of the first
+quadrant. The other quadrants only swap and negate these values. The model
+builds its table from the generator's formula and follows the arithmetic
+above, and ``nco_sfdr`` and ``nco_mixer`` compare it with the design bit by
+bit at every phase they visit. The output therefore stays inside the 1.07 LSB of the
+specification and never reaches -2^23.
 
 Every rounding in the oscillator is to nearest, and the table holds segment
 means, because the accumulated IQ of a long window is sensitive to a bias of
 the cosine and sine that is far below one LSB. The tangent at the segment
 middle lies above the concave sine, so middle values would raise the gain by
-h^2 / 6 (1.6e-6). A truncated angle would turn the output by 2^-21
-radian, and truncated products with only three guard bits would add a bias of
-about 0.01 LSB. Over every phase that the oscillator resolves, the outputs
-exceed the rounded ideal in magnitude by 0.0011 LSB on average, and the gain
-against 32767 exp(j phase) is 1 + 4.1e-8.
+h^2 / 6 (2.5e-8). A truncated angle would turn every output by 2^-27 radian,
+and truncated products would bias it. Over the 2^22 phases of the sweep in
+``make sfdr``, the mean error of the sine and of the cosine, and their mean
+error toward the sign of the exact value, are below 0.0003 LSB. The gain
+against 8,388,352 exp(j phase) is 1 + (-1.2e-10 + 7.2e-10 j). Its imaginary
+part is a phase lead of 2^-33 turn, because the dropped bits are taken as 4
+and average 3.5.
 
 Mixer
 ~~~~~
@@ -196,11 +246,25 @@ Each channel keeps ``FEEDLINE_W`` bits of the feedline select in ``CTRL`` bits
 writes. With three feedlines both bits are stored, and a write of 3 names no
 feedline and leaves the select unchanged, so the mixer only ever selects one
 of the ``N_FEEDLINES`` words. The assertion ``feedline_present`` checks every
-stored select. The channel multiplies every lane of that feedline by its
-cosine and sine (13 x 16 bits into 28), and sums the six products of each kind with the
-rounding constant in one adder tree. The sine sum is subtracted, which gives
-the negated quadrature of the specification. The 31-bit sums are shifted by 9
-into the 22-bit output, which cannot overflow.
+stored select.
+
+The channel multiplies every lane of that feedline by its cosine and sine
+(13 x 24 bits into 36) and sums the six products of each kind with the
+carried remainder in one 39-bit adder tree. The sine sum is subtracted, which
+gives the negated quadrature of the specification. The sums are shifted right
+by ``MIX_SHIFT`` (17) into the 22-bit output, which cannot overflow, and their
+low 17 bits are registered as the remainders of the next cycle. The remainders
+are 2^16 after reset, so the first sum is rounded to nearest, and they are
+updated in every cycle, valid or not. The ingress sends zero samples in an
+invalid cycle, so in the chip such a cycle leaves the remainders as they are.
+
+The remainder is carried because rounding each cycle on its own is biased at
+some frequency words. When the lane phases repeat within a few cycles (at
+words k x 2^32 / 48, among them fs/16 and fs/4) and the tone is steady, the
+sums repeat too, and plain rounding drops the same fraction in every cycle.
+Over a window that adds up like a gain error. With the carry, each cycle takes
+back the fraction that the previous one dropped, so the outputs of any run of
+cycles add up to the sum of SI / 2^17 within one LSB.
 
 Capture source
 ~~~~~~~~~~~~~~
@@ -222,20 +286,29 @@ Verification
      - What it checks
    * - ``nco_sfdr``
      - one channel at five frequency words, 65,536 interleaved lane samples
-       each: every sample within one LSB of the rounded ideal, and the SFDR
-       of sine, cosine and cos + j sin at least 85 dBc. A sweep over all 2^22
-       resolved phases then checks that the mean error, and the mean error
-       toward the sign of the ideal, stay within 0.005 LSB and that the
-       complex gain error stays below 1e-7
+       each: every sample within 1.07 LSB of the exact value and equal to the
+       model, and the SFDR of sine, cosine and cos + j sin at least 85 dBc. A
+       sweep of 2^22 phases in steps of 0x9E3779B9 then checks every sample in
+       the same way, the mean error and the mean error toward the sign of the
+       exact value within 0.005 LSB, and the complex gain error below 1e-9
    * - ``nco_mixer``
-     - the whole bank against a model with the ideal rounded cosine and sine:
-       each output inside the interval that one LSB of table error allows,
-       taint, valid, latency, phase restart on loads (also in consecutive
-       cycles), register read-back, every value of the feedline select,
-       DECERR, reprogramming, and reset in traffic
+     - the whole bank against the model and a mixer with carried remainders:
+       every output bit-exact, taint, valid, latency, phase restart on loads
+       (also in consecutive cycles), remainders from reset, invalid cycles
+       that carry samples, frequency words whose lane phases repeat under a
+       held word, small samples, register read-back, every value of the
+       feedline select, DECERR, reprogramming, and reset in traffic. It also
+       fails unless every table segment is reached and at least 10,000
+       outputs differ from plain rounding
    * - ``nco_mixer_q24``
      - the same at 24 qubits, with 24 channels spread over three feedlines,
        feedline 2 in traffic and a write of 3 that keeps the select
+   * - ``nco_mixer_short_reset``
+     - traffic around a reset of two cycles, the shortest that the reset
+       synchronizer gives, then reprogramming and traffic. It fails at
+       present, because the assertions ``valid_after_three`` and
+       ``taint_after_three`` in ``krk_mixer`` look only at the reset three
+       cycles back
    * - ``ingress``
      - one ingress against a model: samples, taint, frozen runs for every
        limit, simultaneous freezes, five lanes freezing in every cycle beside
@@ -245,17 +318,19 @@ Verification
        events and the longest wait of each (at most five cycles), DECERR, and
        reset in traffic
 
-``make sfdr`` runs the capture at twelve frequency words and prints each
-figure. The lowest is 95.5 dBc, for the sine at one sixth of the sample rate,
-where the rounding error repeats every six samples. The frequency words with
-many low bits set, the irrational ratios and the words near Nyquist all reach
-106 dBc or more.
+``make sfdr`` runs the capture at twelve frequency words, prints each figure
+and bounds every phase from the model. The lowest SFDR is 150.2 dBc, for the
+cosine at one third of the sample rate, whose largest spur is at DC because
+its rounding errors repeat every three samples. The frequency words with many
+low bits set, the irrational ratios and the words near Nyquist all reach
+154 dBc or more. In the 2^22-phase sweep the largest error of a single lane
+is 0.997 LSB for the sine and 1.006 LSB for the cosine.
 
 An early unplaced Yosys and OpenSTA run at the slow corner with a 3.0 ns clock
 and 0.6 ns input delays, rather than the 750 ps of the project constraints,
 gave 2.4 ns for the ingress DC loop, 1.8 ns from the converter inputs to the
 first ingress registers with no input delay, 1.6 ns for the channel
-accumulator from the load strobe and 1.9 ns for the mixer multipliers. The
-runs of ``make synth-unit`` and ``make pnr`` on these blocks are in Synthesis
-and timing, where ``krk_ingress`` and ``krk_sincos`` pass layout at both
-corners.
+accumulator from the load strobe and 1.9 ns for the 13 x 16-bit mixer
+multipliers. The runs of ``make synth-unit`` and ``make pnr`` on these blocks
+are in Synthesis and timing, where ``krk_ingress`` and ``krk_sincos`` pass
+layout at both corners.
