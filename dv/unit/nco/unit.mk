@@ -22,10 +22,10 @@ $(BUILD)/tests/$(3)/obj/V$(1): $(KRK_SOURCES) $(VLT) dv/coverage.vlt $(MAKEFILE_
 	    echo "FAIL $(3): build failed (log in $(BUILD)/tests/$(3)/build.log)"; exit 1; }
 endef
 
-# With coverage, the 192 sine tables of the mixer bank take about 350 CPU
-# seconds to compile at -Os and 80 at -O0, while its test runs for under
-# three seconds at either level. The single channel of the SFDR test stays at
-# -Os for its four-million-sample sweep.
+# With coverage, the mixer bank compiles in about 90 CPU seconds at -O0 and
+# its test runs for about six. A build of the bank at -Os was stopped after
+# 2,600 CPU seconds. The single channel of the SFDR test stays at -Os, which
+# takes about 180 CPU seconds to compile, for its four-million-sample sweep.
 $(eval $(call nco_harness,krk_nco_mixer,tb_nco_mixer.cpp,nco_mixer,$(KRK_SIM_OPT)))
 $(eval $(call nco_harness,krk_nco_channel,tb_nco_channel.cpp,nco_sfdr,$(KRK_SIM_OPT_LONG)))
 
