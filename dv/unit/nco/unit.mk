@@ -10,7 +10,7 @@ NCO_SEED := $(or $(SEED),5)
 # and size flags
 define nco_harness
 $(BUILD)/tests/$(3)/obj/V$(1): $(KRK_SOURCES) $(VLT) dv/coverage.vlt $(MAKEFILE_LIST) \
-    $(NCO_TB)/$(2) $(NCO_TB)/tb_bits.h $(KRK_HARNESS_RUNTIME)/commands
+    $(NCO_TB)/$(2) $(NCO_TB)/tb_bits.h $(NCO_TB)/nco_model.h $(KRK_HARNESS_RUNTIME)/commands
 	@mkdir -p $(BUILD)/tests/$(3)
 	@echo "build $(3)"
 	+@$(KRK_TIME_FORMAT); { time { $(VERILATOR) $(KRK_HARNESS_FLAGS) $(5) --top-module $(1) \
@@ -22,10 +22,10 @@ $(BUILD)/tests/$(3)/obj/V$(1): $(KRK_SOURCES) $(VLT) dv/coverage.vlt $(MAKEFILE_
 	    echo "FAIL $(3): build failed (log in $(BUILD)/tests/$(3)/build.log)"; exit 1; }
 endef
 
-# With coverage, the 192 sine tables of the mixer bank take about 350 CPU
-# seconds to compile at -Os and 80 at -O0, while its test runs for under
-# three seconds at either level. The single channel of the SFDR test stays at
-# -Os for its four-million-sample sweep.
+# With coverage, the mixer bank compiles in about 90 CPU seconds at -O0 and
+# its test runs for about six. A build of the bank at -Os was stopped after
+# 2,600 CPU seconds. The single channel of the SFDR test stays at -Os, which
+# takes about 180 CPU seconds to compile, for its four-million-sample sweep.
 $(eval $(call nco_harness,krk_nco_mixer,tb_nco_mixer.cpp,nco_mixer,$(KRK_SIM_OPT)))
 $(eval $(call nco_harness,krk_nco_channel,tb_nco_channel.cpp,nco_sfdr,$(KRK_SIM_OPT_LONG)))
 
@@ -40,6 +40,11 @@ NCO_CHANNEL_BIN := $(BUILD)/tests/nco_sfdr/obj/Vkrk_nco_channel
 $(eval $(call krk_cmd_test,nco_mixer,$(NCO_MIXER_BIN),\
   $(NCO_MIXER_BIN) +verilator+seed+$(NCO_SEED) +verilator+rand+reset+2 \
   $(call krk_coverage_plusarg,nco_mixer)))
+
+# A reset of two cycles, the shortest that the reset synchronizer gives
+$(eval $(call krk_cmd_test,nco_mixer_short_reset,$(NCO_MIXER_BIN),\
+  $(NCO_MIXER_BIN) +verilator+seed+$(NCO_SEED) +verilator+rand+reset+2 \
+  $(call krk_coverage_plusarg,nco_mixer_short_reset) --short-reset))
 
 $(eval $(call krk_cmd_test,nco_mixer_q24,$(NCO_MIXER_Q24_BIN),\
   $(NCO_MIXER_Q24_BIN) +verilator+seed+$(NCO_SEED) +verilator+rand+reset+2 \
