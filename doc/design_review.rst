@@ -710,3 +710,66 @@ table and random tests also at four.
        validity rule is gone (DRD-2).
      - ``decoder_loop``: unflagged corrections in direct mode from the first
        decode; the top-level test is not yet built
+
+The change of the NCO, the mixer and the integrator's products for the
+accuracy target was reviewed in the same way, with cases worked through a
+bit-exact model of the sine unit and the mixer that was checked against the
+RTL. The rows NM-1 to NM-6 give the faults, and the specification (NCO and
+mixer, Weighted integration, Accuracy) carries the fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - NM-1
+     - The 16-bit cosine and sine of a 256-segment table erred by up to
+       0.67 LSB at a given phase. At words whose lane phases repeat
+       (k x 2^32 / 48, fs/16), a tone of 1,800 codes under constant
+       full-scale weights came out 60.73 LSB from the float model at
+       ``SHIFT`` 21.
+     - high
+     - A 2,048-segment quarter table with the first-order correction gives
+       24-bit values within 1.07 LSB of 256 x 32767 cos and sin.
+     - ``accuracy_round_grid``, ``nco_mixer``, ``nco_sfdr``
+   * - NM-2
+     - Plain rounding of the mixer sum to the integrator's scale drops the
+       same fraction every cycle at fs/4 with a zero phase offset, and a
+       clean tone under constant weights drifted by up to 7.9 LSB.
+     - high
+     - The mixer output keeps seven fraction bits, and the integrator drops
+       them from each product, which bounds the mixer's share at 0.125 LSB
+       for any weights.
+     - ``accuracy_phase_grid``, ``accuracy_full_scale``, ``integrator``
+   * - NM-3
+     - A mixer that carried its rounding remainder into the next cycle
+       shaped the error toward high frequencies. A clean tone at fs/4 with
+       weights that rotate every three cycles came out 11.2 LSB from the
+       float model.
+     - high
+     - No remainder is carried (NM-2).
+     - ``accuracy_rotating``
+   * - NM-4
+     - The headline accuracy claim ignored saturation. A full-scale tone
+       under full-scale weights reports 8,388,607 with the clip flag where
+       the float model gives 12,569,856.8.
+     - low
+     - The claim holds for results without the clip flag.
+     - ``accuracy_full_scale`` (saturating results)
+   * - NM-5
+     - Written as one 2,048-entry case, each table half was inferred as a
+       53,248-bit ROM, over the synthesis memory limit.
+     - low
+     - Each half is its own 1,024-entry ROM of 26,624 bits.
+     - ``make synth-unit UNIT=krk_sincos``
+   * - NM-6
+     - The oscillator's angle width check multiplied in 32 bits and
+       overflowed, so it passed for the wrong reason and would have passed a
+       15-bit angle too.
+     - low
+     - The check computes in 64 bits.
+     - ``make lint`` (elaboration of the check)
