@@ -9,8 +9,10 @@ from pathlib import Path
 FIELDS = ["cells", "macros", "area", "utilization", "unrouted",
           "setup_WC", "hold_WC", "setup_BC", "hold_BC"]
 # Reports written before the reset was timed lack these, and a unit whose
-# reset reaches no clear pin writes none: both fail
+# reset reaches no clear pin writes none. Both fail, unless the routed netlist
+# holds no flop with an asynchronous clear, so that no such check exists.
 RESET_FIELDS = ["recovery_WC", "removal_WC", "recovery_BC", "removal_BC"]
+CLEAR_FLOP = "DFFASRHQN"
 
 
 def read_unit(build, unit):
@@ -37,6 +39,12 @@ def read_unit(build, unit):
                              if "violation type" in line)
     elif not (build / unit / "results" / "asap7" / unit / "base" / "5_route.odb").is_file():
         raise ValueError("no routed design")
+
+    # Count the flops with an asynchronous clear in the routed netlist
+    netlist = build / unit / "results" / "asap7" / unit / "base" / "6_final.v"
+    if not netlist.is_file():
+        raise ValueError(f"no {netlist.name}")
+    figures["clear_flops"] = netlist.read_text().count(CLEAR_FLOP)
     return figures
 
 
@@ -61,17 +69,21 @@ def main():
             ("setup WC", fig["setup_WC"] < 0), ("hold BC", fig["hold_BC"] < 0),
             ("hold WC", fig["hold_WC"] < 0), ("DRC", fig["drc"] > 0),
             ("unrouted", fig["unrouted"] > 0)) if bad]
+        no_clear = fig["clear_flops"] == 0 and all(fig.get(field) is None for field in RESET_FIELDS)
         for field in RESET_FIELDS:
             check = field.replace("_", " ")
-            if fig.get(field) is None:
+            if fig.get(field) is None and not no_clear:
                 problems.append(f"{check} not reported")
-            elif fig[field] < 0:
+            elif fig.get(field) is not None and fig[field] < 0:
                 problems.append(check)
         # Worst recovery and removal over both corners
         reset = {}
         for check in ("recovery", "removal"):
             slacks = [fig.get(f"{check}_{corner}") for corner in ("WC", "BC")]
-            reset[check] = "-" if None in slacks else f"{min(slacks):.1f}"
+            if no_clear:
+                reset[check] = "no clear"
+            else:
+                reset[check] = "-" if None in slacks else f"{min(slacks):.1f}"
         verdict = "FAIL " + ", ".join(problems) if problems else "pass"
         failed += bool(problems)
         print(f"{unit:24} {fig['cells']:8.0f} {fig['macros']:6.0f} {fig['area']:10.1f} "
