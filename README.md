@@ -120,10 +120,10 @@ RTL before it at 4, 16 and 24 qubits, and the link benches pass on it.
 | Short window ending inside a long one | results in window order | the wait on the short window filled only after the long window's result | `make test-top_short_in_long_24` |
 | Robustness at 24 qubits, single chip, the faults of `make soak` | zero hangs, zero unflagged results | over 810,556 cycles, 46,903 triggers and 45,182 results, with 197 early or late syncs and 387 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the 1,155 error records equal the model's count | `make soak SOAK_QUBITS=24` |
 | Robustness at 24 qubits, full chip to drive-only chip, the faults of `make soak-two` | zero hangs, zero unflagged results | over 1,019,275 cycles and 38,171 packets (35 lost, 33 corrupted), 54,888 local and 54,796 remote results on the rings, and 109,976 branch decisions: zero hangs and zero unflagged results, only the six broken sequencers halted | `make soak-two SOAK_QUBITS=24` |
-| Full chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | on the format-2 RTL: 4,668,982 cells, 959,614.2 um² with macros, worst setup slack 392.1 ps, no failing endpoint | `make synth-full_q24` |
+| Full chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | missed on the present RTL: 6,206,856 cells, 1,126,240.8 um² with macros, worst setup slack -77.8 ps over 96 endpoints, all from the timebase's next timestamp into the 48 event queues; see Known issues | `make synth-full_q24` |
 | Drive-only chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | on the format-2 RTL: 1,556,634 cells, 525,204.2 um² with macros, worst setup slack 171.5 ps, no failing endpoint | `make synth-drive_q24` |
 | Units at 24 qubits, slow corner before placement | no negative slack at 3.0 ns | link transmitter 13,366 cells and 925.3 ps, barrier 36,895 cells and 1,261.7 ps, error collector of 104 sources 38,734 cells and 1,083.3 ps, wait unit of 52 bus slots 11,889 cells and 1,200.1 ps | `make synth-unit UNIT=... SYNTH_QUBITS=24` |
-| Layout at 3.0 ns of the units whose parameters differ at 24 qubits, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | on the format-2 RTL, every net routed and no violation: wait unit 14,452 cells at 17.4 %, setup 526.2 ps at WC, hold 10.4 ps at BC and 47.0 ps at WC; link receiver 16,173 cells, 1,449.8, 9.6 and 54.3 ps; link transmitter 18,838 cells, 591.0, 11.8 and 41.6 ps; global registers 3,728 cells, 841.8, 11.7 and 27.1 ps; router registers 9,166 cells, 1,074.7, 12.0 and 31.3 ps; host 15,335 cells at 6.1 %, 634.1, 10.9 and 79.0 ps; parity unit 16,284 cells at 7.9 %, 87.3, 14.0 and 66.9 ps. The link registers passed in an earlier run (2,097 cells, 1,637.2, 10.7 and 24.8 ps), and the NCO channel has no size parameter, so its 16-qubit row holds. The barrier, the reduced router and the error collector miss; see Known issues | `make pnr UNIT=... PNR_QUBITS=24` |
+| Layout at 3.0 ns of the units whose parameters differ at 24 qubits, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | on the format-2 RTL, every net routed and no violation: wait unit 14,452 cells at 17.4 %, setup 526.2 ps at WC, hold 10.4 ps at BC and 47.0 ps at WC; link receiver 16,173 cells, 1,449.8, 9.6 and 54.3 ps; link transmitter 18,838 cells, 591.0, 11.8 and 41.6 ps; global registers 3,728 cells, 841.8, 11.7 and 27.1 ps; router registers 9,166 cells, 1,074.7, 12.0 and 31.3 ps; host 15,335 cells at 6.1 %, 634.1, 10.9 and 79.0 ps; parity unit 16,284 cells at 7.9 %, 87.3, 14.0 and 66.9 ps. The link registers passed in an earlier run (2,097 cells, 1,637.2, 10.7 and 24.8 ps), and the NCO channel's RTL does not depend on the size, so its 16-qubit row holds. The barrier, the reduced router and the error collector miss; see Known issues | `make pnr UNIT=... PNR_QUBITS=24` |
 
 ## The lookup-table decoder
 
@@ -190,8 +190,9 @@ These work and are tested at the top level:
   taint, frozen-lane detection with round-robin frozen-lane records, and
   saturating error counters.
 - NCO and mixer bank: sixteen 32-bit phase accumulators, six lane phases per
-  cycle, a quarter-wave sine table with first-order correction, complex mixing
-  and the six-to-one sum, realigned at every timestamp load.
+  cycle, 24-bit cosine and sine from a 2,048-segment quarter-wave table with
+  first-order correction, complex mixing and the six-to-one sum into 29-bit
+  samples, realigned at every timestamp load.
 - Weighted integrators with 1,024 complex weights, 48-bit accumulators, two
   window contexts with exact booking, and an order store that keeps one result
   per window in window order, refused acquires included, and paces refused
@@ -251,16 +252,16 @@ RTL or on the release RTL before the size select. The layout figures are in Layo
 | Plain tones of 600 and 1,800 codes at eight round-grid frequency words, 1,024-cycle windows, constant full-scale and random weights, 768 results | within 2 LSB | missed on the format-2 RTL, whose NCO and mixer are those of the present RTL: 202 results beyond 2 LSB, worst 60.73 LSB at 1/12 of the sample rate, 19.73 LSB at fs/16; see Known issues | `make test-accuracy_round_grid` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the 827 error records collected equal the model's count. Run on the format-2 RTL, with the same figures as on the release RTL | `make soak` |
 | Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 994,408 cycles and 27,730 packets (27 lost, 25 corrupted), with 166 early or late syncs and 438 glitches, 32,941 local and 32,883 remote results and 1,552 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted. Run on the format-2 RTL, with the same figures as on the release RTL | `make soak-two` |
-| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the format-2 RTL: 3,070,156 cells, 637,327.2 um² with macros, worst setup slack 404.5 ps between flops (a sequencer's operand index through its ALU and timeline into its fetch buffer), no failing endpoint | `make synth` |
+| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the present RTL: 4,127,297 cells, 751,841.4 um² with macros, worst setup slack 249.1 ps between flops (the timebase's next timestamp into the acquire queues), no failing endpoint; synthesis 19 min, timing 4 min | `make synth` |
 | Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the format-2 RTL: 994,561 cells, 345,946.7 um² with macros, worst setup slack 587.9 ps between flops, no failing endpoint | `make synth-drive` |
-| Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack; the least is 538.1 ps in the flattened NCO and mixer bank (earlier RTL) and 546.6 ps in the integrator, from its `prior_tag_i` port | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
+| Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack. On the present RTL: sine unit 13,545 cells and 1,135.7 ps, mixer 25,393 cells and 817.8 ps, NCO channel 90,586 cells and 701.5 ps, integrator 41,099 cells and 481.3 ps, its window context 17,969 cells and 447.4 ps, capture buffer 4,334 cells and 1,397.0 ps. The flattened NCO and mixer bank was not synthesized again | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Top-level test on netlists in Verilator, full chip | passes | on the format-2 RTL: `active_reset` passes with the router (194,841 cells), the 16 discriminator (14,845 cells each) and the timebase (5,853 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's, 5,208 cycles and 6 triggers matched | `make gls` |
 | Top-level test on netlists in Verilator, drive-only chip | passes | on the format-2 RTL: `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (8,323 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip, 9,255 cycles with 11 packets received and the lost round flagged | `make gls GLS_CHIP=drive` |
 | Whole chip netlists at four qubits in Verilator | passes | the drive-only chip netlist of the format-2 RTL (250,919 cells) passes `link_loss` beside an RTL full chip, 9,255 cycles with 11 packets and the lost round flagged; the full chip netlist (788,011 cells) passed `active_reset`, 5,208 cycles and 6 triggers matched, on an earlier format-2 RTL and was not run again | `make gls GLS_SCOPE=chip GLS_QUBITS=4 GLS_CHIP=drive`, `make gls GLS_SCOPE=chip GLS_QUBITS=4` |
 | Whole chip netlists at four qubits from X in Icarus | every control output known after reset | known from the first reset cycle and for 200 cycles after it: the drive-only chip on the format-2 RTL, the full chip on an earlier format-2 RTL (7.7 GB to compile), not run again | `make gls-x GLS_QUBITS=4 GLS_CHIP=drive`, `make gls-x GLS_QUBITS=4` |
 | Discriminator netlist beside its RTL | every output bit equal | 20,000 cycles and 9,965 results, every bit equal | `make gls-compare` |
 | Drive-only chip netlist from X in Icarus | every control output known after reset | on the netlist (994,561 cells) of the format-2 RTL: known from the first reset cycle and for 200 cycles after it. Icarus took 10.0 GB to compile and 4.0 GB to run | `make gls-x GLS_CHIP=drive` |
-| Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator (37,483 cells and its macro), discriminator, ingress, capture and readout registers: every control output known from the first reset cycle, the capture buffer again on the present RTL (`make gls-x-unit-krk_capture`); the NCO and mixer bank (801,141 cells) passed in an earlier run, and its RTL has not changed since | `make gls-x-units` |
+| Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator (37,483 cells and its macro), discriminator, ingress, capture and readout registers: every control output known from the first reset cycle, the NCO and mixer bank (801,141 cells) on earlier RTL. The NCO and mixer bank, the integrator and the capture buffer have changed since, and their netlists were not run again | `make gls-x-units` |
 | Layout of every unit at 3.0 ns, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | see Layout below | `make pnr UNIT=...` |
 | Event queue proofs | | order, no double fire, no fire after cancel, no loss and a kept period proved by k-induction at depth 3 (4 entries, 12-bit time, both kinds); the resolution bound proved by k-induction at depth 4 for the trigger kind and by BMC at depth 18 for the acquire kind; 288 s beside three layout runs | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag for local, remote and parity requests, parity arms only from the bound owner, no fill from a missing source, proved by k-induction at depth 3 (2 channels, 2 sequencers, 1 parity unit, 2 slots); 32 s | `make formal-router` |
