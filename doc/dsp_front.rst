@@ -249,22 +249,23 @@ of the ``N_FEEDLINES`` words. The assertion ``feedline_present`` checks every
 stored select.
 
 The channel multiplies every lane of that feedline by its cosine and sine
-(13 x 24 bits into 36) and sums the six products of each kind with the
-carried remainder in one 39-bit adder tree. The sine sum is subtracted, which
-gives the negated quadrature of the specification. The sums are shifted right
-by ``MIX_SHIFT`` (17) into the 22-bit output, which cannot overflow, and their
-low 17 bits are registered as the remainders of the next cycle. The remainders
-are 2^16 after reset, so the first sum is rounded to nearest, and they are
-updated in every cycle, valid or not. The ingress sends zero samples in an
-invalid cycle, so in the chip such a cycle leaves the remainders as they are.
+(13 x 24 bits into 36) and sums the six products of each kind in one 39-bit
+adder tree, which starts from the rounding constant 512. The sine sum is
+subtracted, which gives the negated quadrature of the specification. The sums
+are shifted right by ``MIX_SHIFT`` (10) into the 29-bit output, which cannot
+overflow.
 
-The remainder is carried because rounding each cycle on its own is biased at
-some frequency words. When the lane phases repeat within a few cycles (at
-words k x 2^32 / 48, among them fs/16 and fs/4) and the tone is steady, the
-sums repeat too, and plain rounding drops the same fraction in every cycle.
-Over a window that adds up like a gain error. With the carry, each cycle takes
-back the fraction that the previous one dropped, so the outputs of any run of
-cycles add up to the sum of SI / 2^17 within one LSB.
+The output keeps ``MIX_FRACTION`` (7) bits below the scale that the integrator
+accumulates, and the integrator drops them from each product. Rounding at the
+integrator's scale would be biased at some frequency words. When the lane
+phases repeat within a few cycles (at words k x 2^32 / 48, among them fs/16 and
+fs/4) and the tone is steady, the sums repeat too, and rounding drops the same
+fraction in every cycle. Under constant weights that adds up like a gain
+error. Half an LSB dropped in every cycle of a 1,024-cycle window under a
+full-scale weight moves a product term of the window sum by
+0.5 x 32767 x 1024 / 2^21, about 8 LSB, at a ``SHIFT`` of 21. The seven extra
+bits make every dropped fraction 128 times smaller, which gives the bound on
+the mixer's rounding in the section Accuracy of the interface specification.
 
 Capture source
 ~~~~~~~~~~~~~~
@@ -292,23 +293,21 @@ Verification
        the same way, the mean error and the mean error toward the sign of the
        exact value within 0.005 LSB, and the complex gain error below 1e-9
    * - ``nco_mixer``
-     - the whole bank against the model and a mixer with carried remainders:
-       every output bit-exact, taint, valid, latency, phase restart on loads
-       (also in consecutive cycles), remainders from reset, invalid cycles
-       that carry samples, frequency words whose lane phases repeat under a
-       held word, small samples, register read-back, every value of the
-       feedline select, DECERR, reprogramming, and reset in traffic. It also
-       fails unless every table segment is reached and at least 10,000
-       outputs differ from plain rounding
+     - the whole bank against the model: every output bit-exact, taint,
+       valid, latency, phase restart on loads (also in consecutive cycles),
+       new random words before each of 24 loads, many invalid cycles, round
+       frequency words with offsets on sixteenths of a turn, register
+       read-back, every value of the feedline select, DECERR, reprogramming,
+       and reset in traffic. It also fails unless every table segment is met
+       by at least 300 distinct checked lane phases, and at least 500 checked
+       sums above zero and 500 below fall exactly halfway between two outputs
    * - ``nco_mixer_q24``
      - the same at 24 qubits, with 24 channels spread over three feedlines,
        feedline 2 in traffic and a write of 3 that keeps the select
    * - ``nco_mixer_short_reset``
      - traffic around a reset of two cycles, the shortest that the reset
-       synchronizer gives, then reprogramming and traffic. It fails at
-       present, because the assertions ``valid_after_three`` and
-       ``taint_after_three`` in ``krk_mixer`` look only at the reset three
-       cycles back
+       synchronizer gives, then reprogramming and traffic, with every output
+       bit-exact and the assertions of ``krk_mixer`` on
    * - ``ingress``
      - one ingress against a model: samples, taint, frozen runs for every
        limit, simultaneous freezes, five lanes freezing in every cycle beside

@@ -33,8 +33,8 @@ constexpr int64_t kHalfPi = 102944;
 constexpr int kHalfPiShift = 18;
 constexpr int kCorrectionShift = 26 - kSlopeDrop - kGuardBits;
 
-constexpr int kMixShift = 17;
-constexpr int64_t kRemainderReset = int64_t{1} << (kMixShift - 1);
+constexpr int kMixShift = 10;
+constexpr int64_t kMixHalf = int64_t{1} << (kMixShift - 1);
 
 struct Value {
   int32_t sin;
@@ -122,12 +122,10 @@ inline double exact_cos(uint32_t phase) {
   return kFullScale * std::cos(2.0 * M_PI * static_cast<double>(phase) / 4294967296.0);
 }
 
-// One sum of the mixer: add the carried remainder, shift, keep the new remainder
-inline int64_t mix_round(int64_t sum, int64_t& remainder) {
-  int64_t total = sum + remainder;
-  int64_t value = floor_shift(total, kMixShift);
-  remainder = total - (value << kMixShift);
-  return value;
-}
+// Round one sum of the mixer to nearest, ties upward
+inline int64_t mix_round(int64_t sum) { return floor_shift(sum + kMixHalf, kMixShift); }
+
+// Tell whether a sum falls exactly halfway between two outputs
+inline bool mix_tie(int64_t sum) { return (sum & ((int64_t{1} << kMixShift) - 1)) == kMixHalf; }
 
 }  // namespace nco_model

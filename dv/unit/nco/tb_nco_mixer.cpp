@@ -1,5 +1,6 @@
 // NCO and mixer bank directed test
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -8,6 +9,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <unordered_set>
 
 #include "Vkrk_nco_mixer.h"
 #include "nco_model.h"
@@ -27,7 +29,8 @@ constexpr int kFeedlines = kChannels > 16 ? 3 : 2;
 constexpr uint32_t kFeedlineField = kFeedlines > 2 ? 3u : 1u;
 constexpr int kLanes = 6;
 constexpr int kIngressWidth = 13;
-constexpr int kMixWidth = 22;
+constexpr int kSampleMax = 4095;
+constexpr int kMixWidth = 29;
 constexpr int kIngressLatency = 2;
 constexpr int kMixerLatency = 4;
 constexpr uint64_t kWatchdogCycles = 200000;
@@ -59,8 +62,10 @@ struct Expected {
   bool taint[kChannels] = {};
   int64_t value_i[kChannels] = {};
   int64_t value_q[kChannels] = {};
-  bool carried[kChannels] = {};
-  bool invalid_moved[kChannels] = {};
+  int positive_ties[kChannels] = {};
+  int negative_ties[kChannels] = {};
+  uint32_t phase[kChannels][kLanes] = {};
+  int lanes_mixed[kChannels] = {};
 };
 
 struct Channel {
@@ -70,9 +75,6 @@ struct Channel {
   uint32_t phase = 0;
   bool phase_known = false;
   bool flags_known = true;
-  int64_t remainder_i = nco_model::kRemainderReset;
-  int64_t remainder_q = nco_model::kRemainderReset;
-  bool remainder_known = true;
 };
 
 struct PendingWrite {
@@ -81,11 +83,6 @@ struct PendingWrite {
   uint32_t offset;
   uint32_t data;
 };
-
-// Plain rounding of one sum, without the carried remainder
-int64_t plain_round(int64_t sum) {
-  return (sum + nco_model::kRemainderReset) >> nco_model::kMixShift;
-}
 
 class Bench {
  public:
@@ -116,16 +113,12 @@ class Bench {
   double load_chance = 0.0;
   double invalid_chance = 0.05;
   double taint_chance = 0.04;
-  int amplitude = 4095;
   bool force_load = false;
-  bool quiet = false;
-  bool invalid_samples = false;
-  bool hold_samples = false;
 
   long errors = 0;
   long checked_values = 0;
-  long carried_values = 0;
-  long invalid_checks = 0;
+  long positive_ties = 0;
+  long negative_ties = 0;
   long loads = 0;
 
   uint64_t cycle() const { return cycle_; }
@@ -133,27 +126,14 @@ class Bench {
 
   int segments_reached() const {
     int count = 0;
-    for (bool reached : segment_reached_) count += reached ? 1 : 0;
+    for (long visits : segment_visits_) count += visits > 0 ? 1 : 0;
     return count;
   }
 
-  // Hold one valid, untainted word on every feedline
-  void hold_words() {
-    std::uniform_int_distribution<int> value(-amplitude - 1, amplitude);
-    for (IngressWord& word : held_) {
-      word = IngressWord();
-      word.valid = true;
-      for (int& sample : word.sample) sample = value(rng_);
-    }
-  }
-
-  // Channels whose remainder the model no longer knows
-  std::string lost_remainders() const {
-    std::string list;
-    for (int index = 0; index < kChannels; ++index) {
-      if (!channels_[index].remainder_known) list += " " + std::to_string(index);
-    }
-    return list;
+  long fewest_segment_visits() const {
+    long fewest = segment_visits_[0];
+    for (long visits : segment_visits_) fewest = std::min(fewest, visits);
+    return fewest;
   }
 
   void fail(const std::string& message) {
@@ -192,9 +172,6 @@ class Bench {
           entry.check_flags[channel] = false;
           entry.check_value[channel] = false;
         }
-
-        // The new select already meets the samples of the last two port cycles
-        if (quiet_run_ < 2) channels_[channel].remainder_known = false;
       }
     }
     for (int wait = 1; wait <= 3; ++wait) {
@@ -255,10 +232,10 @@ class Bench {
   }
 
   void report_progress(const char* phase) {
-    std::printf("cycle %6llu: %s done, %ld values checked (%ld unlike plain rounding, %ld "
-                "invalid), %ld loads, %ld errors\n",
-                static_cast<unsigned long long>(cycle_), phase, checked_values, carried_values,
-                invalid_checks, loads, errors);
+    std::printf("cycle %6llu: %s done, %ld values checked (%ld ties above zero, %ld below), "
+                "%ld loads, %ld errors\n",
+                static_cast<unsigned long long>(cycle_), phase, checked_values, positive_ties,
+                negative_ties, loads, errors);
     std::fflush(stdout);
   }
 
@@ -273,9 +250,8 @@ class Bench {
   std::deque<PendingWrite> pending_writes_;
   std::deque<IngressWord> ingress_delay_[kFeedlines];
   std::deque<Expected> expected_;
-  IngressWord held_[kFeedlines];
-  int quiet_run_ = 0;
-  bool segment_reached_[nco_model::kSegments] = {};
+  std::unordered_set<uint32_t> phases_checked_;
+  long segment_visits_[nco_model::kSegments] = {};
 
   bool request_valid_ = false;
   bool request_write_ = false;
@@ -319,25 +295,27 @@ class Bench {
     }
   }
 
-  // Invalid words carry zero samples, as from the ingress, unless the test
-  // asks for samples there to show that the remainder still moves
-  IngressWord random_word(bool zero) {
+  // Invalid words carry zero samples, as from the ingress
+  IngressWord random_word() {
     IngressWord word;
     word.valid = !chance(invalid_chance);
-    std::uniform_int_distribution<int> value(-amplitude - 1, amplitude);
+    std::uniform_int_distribution<int> value(-kSampleMax - 1, kSampleMax);
     for (int lane = 0; lane < kLanes; ++lane) {
-      if (word.valid || invalid_samples) word.sample[lane] = zero ? 0 : value(rng_);
+      if (word.valid) word.sample[lane] = value(rng_);
       if (word.valid && chance(taint_chance)) word.taint |= 1 << lane;
     }
     return word;
   }
 
-  bool any_stale() const {
-    if (!pending_writes_.empty()) return true;
-    for (const Channel& channel : channels_) {
-      if (!channel.phase_known || !channel.flags_known) return true;
+  // Count each checked lane phase once for its table segment
+  void count_phases(const Expected& entry, int channel) {
+    for (int lane = 0; lane < kLanes; ++lane) {
+      if ((entry.lanes_mixed[channel] >> lane & 1) == 0) continue;
+      uint32_t phase = entry.phase[channel][lane];
+      if (!phases_checked_.insert(phase).second) continue;
+      ++segment_visits_[(phase >> (32 - 2 - nco_model::kSegmentBits)) &
+                        (nco_model::kSegments - 1)];
     }
-    return false;
   }
 
   bool write_pending(int channel) const {
@@ -366,15 +344,11 @@ class Bench {
       }
     }
 
-    // Zero samples while a channel's phase or select is unknown keep its
-    // remainder known. The ingress shares the reset, so its output is invalid
-    // meanwhile.
-    bool zero = quiet || any_stale();
+    // Draw the port words. The ingress shares the reset, so its output is
+    // invalid meanwhile.
     IngressWord words[kFeedlines];
     for (int feedline = 0; feedline < kFeedlines; ++feedline) {
-      if (!in_reset_) {
-        words[feedline] = hold_samples && !zero ? held_[feedline] : random_word(zero);
-      }
+      if (!in_reset_) words[feedline] = random_word();
       ingress_delay_[feedline].push_back(words[feedline]);
       while (ingress_delay_[feedline].size() > kIngressLatency + 1) {
         ingress_delay_[feedline].pop_front();
@@ -401,33 +375,26 @@ class Bench {
       }
     }
 
-    // Reset returns every remainder to half an LSB
+    // Clear the registers and every sample in flight in reset
     if (in_reset_) {
       for (Channel& channel : channels_) {
         channel = Channel();
       }
       pending_writes_.clear();
       expected_.clear();
-      ++quiet_run_;
       return;
     }
     if (load) ++loads;
-    bool port_quiet = true;
-    for (const IngressWord& word : words) {
-      for (int sample : word.sample) port_quiet = port_quiet && sample == 0;
-    }
-    quiet_run_ = port_quiet ? quiet_run_ + 1 : 0;
 
-    // Mix with the model's cosine and sine and carry the remainders
+    // Mix with the model's cosine and sine and round
     Expected entry;
     entry.due = cycle_ + kIngressLatency + kMixerLatency;
     for (int index = 0; index < kChannels; ++index) {
       Channel& channel = channels_[index];
       const IngressWord& word = words[channel.feedline];
       bool known = channel.flags_known && channel.phase_known;
-      if (!known && !port_quiet) channel.remainder_known = false;
       entry.check_flags[index] = channel.flags_known;
-      entry.check_value[index] = channel.remainder_known;
+      entry.check_value[index] = known;
       entry.valid[index] = word.valid;
       entry.taint[index] = word.taint != 0;
 
@@ -439,14 +406,16 @@ class Bench {
         nco_model::Value value = nco_model::sincos(phase);
         sum_i += static_cast<int64_t>(word.sample[lane]) * value.cos;
         sum_q -= static_cast<int64_t>(word.sample[lane]) * value.sin;
-        segment_reached_[(phase >> (32 - 2 - nco_model::kSegmentBits)) &
-                         (nco_model::kSegments - 1)] = true;
+        entry.phase[index][lane] = phase;
+        entry.lanes_mixed[index] |= 1 << lane;
       }
-      entry.value_i[index] = nco_model::mix_round(sum_i, channel.remainder_i);
-      entry.value_q[index] = nco_model::mix_round(sum_q, channel.remainder_q);
-      entry.carried[index] = entry.value_i[index] != plain_round(sum_i) ||
-                             entry.value_q[index] != plain_round(sum_q);
-      entry.invalid_moved[index] = !word.valid && (sum_i != 0 || sum_q != 0);
+      entry.value_i[index] = nco_model::mix_round(sum_i);
+      entry.value_q[index] = nco_model::mix_round(sum_q);
+      for (int64_t sum : {sum_i, sum_q}) {
+        if (!nco_model::mix_tie(sum)) continue;
+        if (sum > 0) ++entry.positive_ties[index];
+        if (sum < 0) ++entry.negative_ties[index];
+      }
     }
     expected_.push_back(entry);
   }
@@ -476,8 +445,9 @@ class Bench {
       if (!entry->check_value[index]) continue;
 
       ++checked_values;
-      if (entry->carried[index]) ++carried_values;
-      if (entry->invalid_moved[index]) ++invalid_checks;
+      positive_ties += entry->positive_ties[index];
+      negative_ties += entry->negative_ties[index];
+      count_phases(*entry, index);
       if (value_i != entry->value_i[index] || value_q != entry->value_q[index]) {
         fail(where + ": i " + std::to_string(value_i) + " q " + std::to_string(value_q) +
              ", expected " + std::to_string(entry->value_i[index]) + " " +
@@ -498,6 +468,18 @@ void program_random(Bench& bench, std::mt19937_64& rng) {
   }
 }
 
+// Give every channel a new random frequency and offset, then load. A load
+// restarts the phases, so without new words every load would revisit the
+// same phases.
+void retune(Bench& bench, std::mt19937_64& rng) {
+  for (int channel = 0; channel < kChannels; ++channel) {
+    bench.write(channel, kOffsetFreq, random_word(rng));
+    bench.write(channel, kOffsetPhase, random_word(rng));
+  }
+  bench.idle(3);
+  bench.force_load = true;
+}
+
 // Traffic around a reset of two cycles, the shortest that the reset
 // synchronizer gives
 int run_short_reset(Bench& bench, std::mt19937_64& rng) {
@@ -516,9 +498,8 @@ int run_short_reset(Bench& bench, std::mt19937_64& rng) {
   bench.idle(500);
   bench.report_progress("short reset in traffic");
 
-  if (bench.checked_values < 10000 || !bench.lost_remainders().empty()) {
-    bench.fail("too few checks: " + std::to_string(bench.checked_values) +
-               " values, remainders lost on channels" + bench.lost_remainders());
+  if (bench.checked_values < 10000) {
+    bench.fail("too few checks: " + std::to_string(bench.checked_values) + " values");
   }
   if (bench.errors != 0) {
     std::printf("FAIL nco_mixer short reset: %ld errors\n", bench.errors);
@@ -584,14 +565,20 @@ int main(int argc, char** argv) {
   bench.expect_read(0, kOffsetFreq, freq[0]);
   bench.report_progress("unmapped accesses");
 
-  // Load, then random traffic with loads at random cycles. The first samples
-  // meet the remainders of reset.
+  // Load, then random traffic with loads at random cycles
   bench.idle(3);
   bench.force_load = true;
   bench.idle(1);
   bench.load_chance = 1.0 / 300;
-  bench.idle(3000);
+  bench.idle(1500);
   bench.report_progress("random traffic");
+
+  // New random words before each of 24 loads
+  for (int round = 0; round < 24; ++round) {
+    retune(bench, rng);
+    bench.idle(400);
+  }
+  bench.report_progress("retuned traffic");
 
   // Loads in consecutive and alternate cycles
   for (int gap : {1, 1, 2, 3, 5, 6, 7}) {
@@ -601,50 +588,30 @@ int main(int argc, char** argv) {
   bench.idle(20);
   bench.report_progress("close loads");
 
-  // Small samples leave most of each output to the carried remainder
-  bench.amplitude = 40;
-  bench.idle(1500);
-  bench.amplitude = 4095;
-  bench.report_progress("small samples");
-
-  // Invalid cycles with samples, which the ingress never sends, move the remainder
+  // Many invalid cycles
   bench.invalid_chance = 0.3;
-  bench.invalid_samples = true;
   bench.idle(1000);
   bench.invalid_chance = 0.05;
-  bench.invalid_samples = false;
   bench.report_progress("invalid cycles");
 
-  // Frequency words whose lane phases repeat every one or two cycles, under a
-  // held word, so that plain rounding would drop the same fraction every cycle
-  const uint32_t repeating[] = {0x00000000u, 0x10000000u, 0x20000000u, 0x30000000u,
-                                0x40000000u, 0x80000000u, 0xC0000000u, 0x2AAAAAAAu};
+  // Round frequency words from offsets on sixteenths of a turn, so that most
+  // lane phases fall on quadrant and segment edges
+  const uint32_t grid[] = {0x00000000u, 0x10000000u, 0x20000000u, 0x30000000u,
+                           0x40000000u, 0x80000000u, 0xC0000000u, 0x2AAAAAAAu};
   bench.load_chance = 0.0;
-  bench.quiet = true;
-  bench.idle(2);
   for (int channel = 0; channel < kChannels; ++channel) {
-    bench.write(channel, kOffsetFreq, repeating[channel % 8]);
-    bench.write(channel, kOffsetPhase, random_word(rng));
+    bench.write(channel, kOffsetFreq, grid[channel % 8]);
+    bench.write(channel, kOffsetPhase, static_cast<uint32_t>(channel) << 28);
   }
   bench.idle(3);
   bench.force_load = true;
-  bench.idle(1);
-  bench.quiet = false;
-  long carried_before = bench.carried_values;
-  bench.hold_words();
-  bench.hold_samples = true;
   bench.idle(1000);
-  bench.hold_samples = false;
-  bench.report_progress("repeating phases");
-  long carried_repeating = bench.carried_values - carried_before;
+  bench.report_progress("grid phases");
 
   // Frequency and feedline changes without a load, then a load
-  bench.quiet = true;
-  bench.idle(2);
   bench.write(3, kOffsetFreq, 0x01234567u);
   bench.write(8, kOffsetCtrl, 1u);
   bench.write(9, kOffsetPhase, 0x40000000u);
-  bench.quiet = false;
   bench.idle(50);
   bench.force_load = true;
   bench.idle(500);
@@ -669,28 +636,26 @@ int main(int argc, char** argv) {
   bench.report_progress("full scale");
 
   bench.idle(10);
-  std::printf("table segments reached: %d of %d, values unlike plain rounding under repeating "
-              "phases: %ld\n",
-              bench.segments_reached(), nco_model::kSegments, carried_repeating);
-  if (bench.checked_values < 100000 || bench.carried_values < 10000 || carried_repeating < 1000 ||
-      bench.invalid_checks < 100 || bench.loads < 20 ||
-      bench.segments_reached() != nco_model::kSegments) {
+  std::printf("table segments reached: %d of %d, fewest distinct lane phases in a segment: %ld\n",
+              bench.segments_reached(), nco_model::kSegments, bench.fewest_segment_visits());
+  if (bench.checked_values < 100000 || bench.positive_ties < 500 || bench.negative_ties < 500 ||
+      bench.loads < 20 || bench.segments_reached() != nco_model::kSegments ||
+      bench.fewest_segment_visits() < 300) {
     bench.fail("too few checks: " + std::to_string(bench.checked_values) + " values, " +
-               std::to_string(bench.carried_values) + " unlike plain rounding, " +
-               std::to_string(bench.invalid_checks) + " invalid with samples, " +
+               std::to_string(bench.positive_ties) + " and " +
+               std::to_string(bench.negative_ties) + " ties above and below zero, " +
                std::to_string(bench.loads) + " loads, " +
-               std::to_string(bench.segments_reached()) + " table segments");
-  }
-  if (!bench.lost_remainders().empty()) {
-    bench.fail("remainders lost to unknown phases on channels" + bench.lost_remainders());
+               std::to_string(bench.segments_reached()) + " table segments, " +
+               std::to_string(bench.fewest_segment_visits()) +
+               " distinct lane phases in the least");
   }
   if (bench.errors != 0) {
     std::printf("FAIL nco_mixer: %ld errors\n", bench.errors);
     return 1;
   }
-  std::printf("PASS nco_mixer: %ld values checked (%ld unlike plain rounding, %ld invalid with "
-              "samples), %ld loads, %llu cycles\n",
-              bench.checked_values, bench.carried_values, bench.invalid_checks, bench.loads,
+  std::printf("PASS nco_mixer: %ld values checked (%ld ties above zero, %ld below), %ld loads, "
+              "%llu cycles\n",
+              bench.checked_values, bench.positive_ties, bench.negative_ties, bench.loads,
               static_cast<unsigned long long>(bench.cycle()));
   return 0;
 }
