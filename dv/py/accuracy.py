@@ -356,6 +356,7 @@ def run_tones(arguments, directory):
     cycle = turn_length * len(arguments.amplitudes)
     rounds = -(-arguments.shots // len(cases))
     rounds = -(-rounds // cycle) * cycle
+    noise = arguments.noise[0]
     offset = traces.TraceSetup.offset
     dc_values = [int(round(value * 65536)) for value in offset]
     rng = np.random.default_rng(arguments.seed)
@@ -363,13 +364,13 @@ def run_tones(arguments, directory):
 
     # A noiseless trace holds one code in every lane up to the first tone, so
     # the frozen-lane detector is switched off to keep those samples untainted
-    frozen_run = FROZEN_RUN if arguments.noise > 0 else 0
+    frozen_run = FROZEN_RUN if noise > 0 else 0
     log(
         f"accuracy: {len(words)} frequency words, {len(arguments.phases)} phase "
         f"{'offset' if len(arguments.phases) == 1 else 'offsets'}, {len(cases)} channels in "
         f"{len(groups)} testbench {'run' if len(groups) == 1 else 'runs'} of {rounds} rounds, "
         f"tones of {', '.join(f'{value:g}' for value in arguments.amplitudes)} codes, "
-        f"{arguments.noise:g} codes rms of noise, FROZEN_RUN {frozen_run}"
+        f"{noise:g} codes rms of noise, FROZEN_RUN {frozen_run}"
     )
 
     # The channels of a word share its tone on one feedline
@@ -400,13 +401,13 @@ def run_tones(arguments, directory):
         # Trace and plan
         schedule = traces.Schedule(rounds=rounds, length=arguments.length, period=arguments.period)
         trace, played, levels = traces.generate_tones(
-            schedule, tones, arguments.amplitudes, arguments.noise, offset, arguments.seed * 2 + part
+            schedule, tones, arguments.amplitudes, noise, offset, arguments.seed * 2 + part
         )
         full_scale = int(np.count_nonzero((trace == traces.CODE_MIN) | (trace == traces.CODE_MAX)))
         if full_scale:
             log(f"FAIL accuracy: the trace of part {part} holds {full_scale} full-scale codes")
             return 1
-        setup = traces.TraceSetup(channels, schedule, noise=arguments.noise)
+        setup = traces.TraceSetup(channels, schedule, noise=noise)
         with open(os.path.join(part_directory, "samples.bin"), "wb") as stream:
             stream.write(trace.astype("<i2").tobytes())
         write_plan(os.path.join(part_directory, "plan.txt"), setup, dc_values, weights, params, frozen_run)
@@ -490,6 +491,288 @@ def run_tones(arguments, directory):
     return 0
 
 
+@dataclasses.dataclass
+class RotatingChannel:
+    label: str
+    word: int
+    period: int
+    phase: int
+
+
+@dataclasses.dataclass
+class DetunedTone:
+    name: str
+    label: str
+    word: int
+    detune: int
+    level: float
+    phase: int
+    angle: float
+
+
+def turn_angle(text):
+    """Angle in radians from radians or a fraction a/b of a turn."""
+    if "/" in text:
+        numerator, denominator = (int(value) for value in text.split("/"))
+        return 2.0 * math.pi * numerator / denominator
+    return float(text)
+
+
+def rotating_channel(text):
+    """WORD:PERIOD[:PHASE], weights that turn once every PERIOD cycles."""
+    fields = text.split(":")
+    if not 2 <= len(fields) <= 3:
+        raise ValueError(f"{text} is not WORD:PERIOD[:PHASE]")
+    label, word = tone_word(fields[0])
+    period = int(fields[1])
+    if abs(period) < 2:
+        raise ValueError(f"a weight period of {period} cycles does not rotate")
+    phase = fraction_of_turn(fields[2], "phase offset") if len(fields) == 3 and fields[2] != "random" else None
+    return RotatingChannel(f"{fields[0]} {period:+d}", word, period, phase)
+
+
+def detuned_tone(text):
+    """[NAME=]WORD:DETUNE:LEVEL[:PHASE[:ANGLE]], a tone whose baseband turns once every DETUNE cycles."""
+    name, _, spec = text.rpartition("=")
+    fields = spec.split(":")
+    if not 3 <= len(fields) <= 5:
+        raise ValueError(f"{text} is not [NAME=]WORD:DETUNE:LEVEL[:PHASE[:ANGLE]]")
+    _, word = tone_word(fields[0])
+    detune = int(fields[1])
+    level = float(fields[2])
+    if not 0 < level <= 2040:
+        raise ValueError(f"tone level {level:g} lies outside 0 to 2040 codes")
+    phase = fraction_of_turn(fields[3], "phase offset") if len(fields) >= 4 else 0
+    angle = turn_angle(fields[4]) if len(fields) == 5 and fields[4] != "random" else None
+    label = name or f"{fields[0]}{detune:+d}@{level:g}"
+    return DetunedTone(name, label, word, detune, level, phase, angle)
+
+
+def detune_word(period):
+    """Word added to the NCO word so that the baseband turns once every period cycles, rounded toward zero."""
+    if period == 0:
+        return 0
+    return int(math.copysign(traces.TURN // (traces.LANES * abs(period)), period))
+
+
+def rotating_weights(period, length):
+    """wi = round(32767 cos(2 pi n / P)), wq = round(32767 sin(2 pi n / P)), with n taken modulo |P|."""
+    angle = 2.0 * np.pi * (np.arange(length) % abs(period)) / period
+    real = np.rint(float_model.WEIGHT_MAX * np.cos(angle)).astype(np.int64)
+    imag = np.rint(float_model.WEIGHT_MAX * np.sin(angle)).astype(np.int64)
+    return real, imag
+
+
+def tone_relation(channel, tone):
+    """Kind of case that a channel integrating a tone of its own word makes."""
+    if tone.detune == 0:
+        return "tone on the NCO word"
+    if abs(tone.detune) != abs(channel.period):
+        return "rate differs"
+    if abs(channel.period) == 2:
+        return "alternating at the tone rate"
+    if (tone.detune > 0) == (channel.period > 0):
+        return "weights turn with the tone"
+    return "weights turn against the tone"
+
+
+def pack_rotating(channels):
+    """Channel numbers in runs of sixteen, eight to a feedline, the channels of a word kept together where they fit."""
+    bins = []
+    for word in dict.fromkeys(channel.word for channel in channels):
+        pending = [number for number, channel in enumerate(channels) if channel.word == word]
+        while pending:
+            if not bins or len(bins[-1]) == traces.CHANNELS // traces.FEEDLINES:
+                bins.append([])
+            room = traces.CHANNELS // traces.FEEDLINES - len(bins[-1])
+            bins[-1] += pending[:room]
+            pending = pending[room:]
+    return [bins[first:first + traces.FEEDLINES] for first in range(0, len(bins), traces.FEEDLINES)]
+
+
+def run_rotating(arguments, directory):
+    """Tones detuned from round-grid NCO words, integrated under weights that rotate every few cycles."""
+    channels = arguments.rotating
+    tones = arguments.detuned or []
+    words = set(channel.word for channel in channels)
+    for tone in tones:
+        if tone.word not in words:
+            log(f"FAIL accuracy: tone {tone.label} is on a word that no channel has")
+            return 1
+    for word in words:
+        if not any(tone.word == word for tone in tones):
+            log(f"FAIL accuracy: no tone is played at word {word}")
+            return 1
+
+    # Integer offsets, so that the DC estimate removes them exactly and a clean
+    # sample equals the rounded tone
+    offset = tuple(float(round(value)) for value in traces.TraceSetup.offset)
+    dc_values = [int(value) << 16 for value in offset]
+    noises = arguments.noise
+    frozen_run = FROZEN_RUN if min(noises) > 0 else 0
+    rng = np.random.default_rng(arguments.seed)
+    one = float_model.MATRIX_ONE
+    runs = pack_rotating(channels)
+
+    # Each feedline plays the tones of its words in turn, and steps through
+    # the noise levels each time its list starts again
+    plans = []
+    for run in runs:
+        feedline_tones = []
+        for feedline_channels in run:
+            feedline_words = set(channels[number].word for number in feedline_channels)
+            feedline_tones.append([tone for tone in tones if tone.word in feedline_words])
+        plans.append(feedline_tones)
+    cycle = max(len(played) * len(noises) for feedline_tones in plans for played in feedline_tones)
+    rounds = -(-arguments.shots // len(channels))
+    rounds = -(-rounds // cycle) * cycle
+    log(
+        f"accuracy: {len(channels)} channels with rotating weights in {len(runs)} testbench "
+        f"{'run' if len(runs) == 1 else 'runs'} of {rounds} rounds, {len(tones)} tones, "
+        f"{', '.join(f'{value:g}' for value in noises)} codes rms of noise, FROZEN_RUN {frozen_run}"
+    )
+
+    parts = []
+    for part, (run, feedline_tones) in enumerate(zip(runs, plans)):
+        part_directory = os.path.join(directory, f"part{part}") if len(runs) > 1 else directory
+        os.makedirs(part_directory, exist_ok=True)
+        setup_channels = []
+        weights = {}
+        params = {}
+        owners = {}
+        for feedline, feedline_channels in enumerate(run):
+            for number in feedline_channels:
+                channel = channels[number]
+                index = len(setup_channels)
+                phase = int(rng.integers(0, traces.TURN)) if channel.phase is None else channel.phase
+                setup_channels.append(traces.Channel(index, feedline, channel.word, phase, (), math.inf, 0.0))
+                weights[index] = rotating_weights(channel.period, arguments.length)
+                params[index] = float_model.Discriminator(SHIFT, one, 0, 0, one, TONE_THRESHOLD, TONE_THRESHOLD, 0)
+                owners[index] = number
+                log(
+                    f"accuracy: part {part} channel {index} on feedline {feedline}, word {channel.label.split()[0]}, "
+                    f"PHASE 0x{phase:08x}, weights turning every {channel.period:+d} cycles"
+                )
+        for feedline, played in enumerate(feedline_tones):
+            for tone in played:
+                tone_word_played = (tone.word + detune_word(tone.detune)) % traces.TURN
+                angle = "random" if tone.angle is None else f"{tone.angle:.6f}"
+                log(
+                    f"accuracy: part {part} feedline {feedline} tone {tone.label}, word 0x{tone_word_played:08x}, "
+                    f"{tone.level:g} codes, phase 0x{tone.phase:08x}, angle {angle}"
+                )
+
+        # Trace and plan
+        schedule = traces.Schedule(rounds=rounds, length=arguments.length, period=arguments.period)
+        coherent = [
+            [
+                traces.Tone((tone.word + detune_word(tone.detune)) % traces.TURN, tone.phase, tone.level, tone.angle)
+                for tone in played
+            ]
+            for played in feedline_tones
+        ]
+        trace, played, noise = traces.generate_coherent(
+            schedule, coherent, noises, offset, arguments.seed * 2 + part
+        )
+        full_scale = int(np.count_nonzero((trace == traces.CODE_MIN) | (trace == traces.CODE_MAX)))
+        if full_scale:
+            log(f"FAIL accuracy: the trace of part {part} holds {full_scale} full-scale codes")
+            return 1
+        setup = traces.TraceSetup(setup_channels, schedule, noise=max(noises), offset=offset)
+        with open(os.path.join(part_directory, "samples.bin"), "wb") as stream:
+            stream.write(trace.astype("<i2").tobytes())
+        write_plan(os.path.join(part_directory, "plan.txt"), setup, dc_values, weights, params, frozen_run)
+        hardware_path = os.path.join(part_directory, "hardware.txt")
+        if os.path.exists(hardware_path):
+            os.remove(hardware_path)
+        parts.append((part_directory, setup, trace, weights, params, owners, feedline_tones, played, noise))
+
+    statuses = run_testbenches(
+        [
+            testbench_command(arguments, part_directory, arguments.seed, coverage=part == 0)
+            for part, (part_directory, *_) in enumerate(parts)
+        ],
+        arguments.jobs,
+    )
+
+    # Float model, part by part, with the testbench's own verdict kept apart
+    failures = []
+    bench_failures = []
+    worst = {}
+    for part, (entry, status) in enumerate(zip(parts, statuses)):
+        part_directory, setup, trace, weights, params, owners, feedline_tones, played, noise = entry
+        name = f"part {part}: " if len(parts) > 1 else ""
+        hardware_path = os.path.join(part_directory, "hardware.txt")
+        if not os.path.exists(hardware_path):
+            failures.append(f"{name}the testbench wrote no results (exit status {status})")
+            continue
+        results, _, summary = read_hardware(hardware_path)
+        if status != 0:
+            bench_failures.append(f"{name}testbench exit status {status}")
+        if not summary.get("end"):
+            failures.append(f"{name}the testbench stopped before the end of the run")
+        log(f"accuracy: float model of part {part}")
+        errors = {}
+        part_failures = compare(setup, trace, dc_values, weights, params, results, errors=errors)
+        failures += [name + failure for failure in part_failures]
+
+        # Sort each error by channel, tone and noise
+        for (round_index, index), error in errors.items():
+            feedline = setup.channels[index].feedline
+            tone = feedline_tones[feedline][played[round_index, feedline]]
+            key = (owners[index], tone.label, bool(noise[round_index, feedline] > 0))
+            if error >= worst.get(key, (-1.0,))[0]:
+                worst[key] = (error, part, round_index, index)
+
+    # Worst error of every tone under each channel of its word
+    kinds = {}
+    for tone in tones:
+        for noisy in (False, True):
+            figures = []
+            for number, channel in enumerate(channels):
+                entry = worst.get((number, tone.label, noisy))
+                if channel.word != tone.word or entry is None:
+                    continue
+                figures.append(f"{channel.period:+d} {entry[0]:.2f}")
+                kind = (tone_relation(channel, tone), noisy)
+                if entry[0] >= kinds.get(kind, (-1.0,))[0]:
+                    kinds[kind] = (*entry, channel.label, tone.label)
+            if figures:
+                state = "noisy" if noisy else "clean"
+                log(f"accuracy: tone {tone.label} {state}, by weight period: " + ", ".join(figures))
+
+    # Worst error of every kind of case, and under the tones of other words
+    for (kind, noisy), (error, part, round_index, index, channel_label, tone_label) in sorted(kinds.items()):
+        log(
+            f"accuracy: {kind}, {'noisy' if noisy else 'clean'}: worst IQ error {error:.2f} LSB "
+            f"(weights {channel_label}, tone {tone_label}, part {part} round {round_index} channel {index})"
+        )
+    tone_words = {tone.label: tone.word for tone in tones}
+    other = [value for (number, label, _), value in worst.items() if tone_words[label] != channels[number].word]
+    if other:
+        largest = max(other)
+        log(
+            f"accuracy: tones of another word: worst IQ error {largest[0]:.2f} LSB "
+            f"(part {largest[1]} round {largest[2]} channel {largest[3]})"
+        )
+    if worst:
+        overall = max(value[0] for value in worst.values())
+        log(f"accuracy: worst IQ error over every case {overall:.2f} LSB, limit {IQ_LIMIT:g} LSB")
+
+    for failure in failures[:PRINT_LIMIT]:
+        log(f"ERROR {failure}")
+    if len(failures) > PRINT_LIMIT:
+        log(f"ERROR {len(failures) - PRINT_LIMIT} more failures")
+    log(f"accuracy: float model checks {'pass' if not failures else f'fail ({len(failures)} failures)'}")
+    for failure in bench_failures:
+        log(f"ERROR {failure}")
+    if failures or bench_failures:
+        log(f"FAIL accuracy: {len(failures)} float model failures, {len(bench_failures)} failing testbench runs")
+        return 1
+    log("PASS accuracy")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--shots", type=int, default=2048, help="shots over every channel")
@@ -511,13 +794,34 @@ def main():
     parser.add_argument(
         "--amplitudes", type=float, nargs="+", default=[600.0, 1800.0], help="tone amplitudes in codes, taken in turn"
     )
-    parser.add_argument("--noise", type=float, default=30.0, help="noise of the tones in codes rms")
+    parser.add_argument(
+        "--noise",
+        type=float,
+        nargs="+",
+        default=[30.0],
+        help="noise of the tones in codes rms, several taken in turn with --rotating",
+    )
     parser.add_argument(
         "--phases",
         type=phase_offset,
         nargs="+",
         default=[("random", None)],
         help="PHASE of the tone channels, each random, an integer or a fraction of a turn such as 1/4",
+    )
+    parser.add_argument(
+        "--rotating",
+        type=rotating_channel,
+        nargs="+",
+        help="channels with weights that turn once every PERIOD cycles, each WORD:PERIOD[:PHASE], where a "
+        "negative PERIOD turns the other way",
+    )
+    parser.add_argument(
+        "--detuned",
+        type=detuned_tone,
+        nargs="+",
+        help="tones for --rotating, each [NAME=]WORD:DETUNE:LEVEL[:PHASE[:ANGLE]], detuned from WORD so that "
+        "the baseband turns once every DETUNE cycles, at a random angle in every round unless ANGLE is given "
+        "in radians or as a fraction of a turn",
     )
     parser.add_argument("--jobs", type=int, default=1, help="tone testbench runs side by side")
     arguments = parser.parse_args()
@@ -527,10 +831,20 @@ def main():
         parser.error("--jobs must be at least 1")
     if len({label for label, _ in arguments.phases}) != len(arguments.phases):
         parser.error("a phase offset is given twice")
+    if arguments.tones and arguments.rotating:
+        parser.error("--tones and --rotating are separate runs")
+    if arguments.tones and len(arguments.noise) > 1:
+        parser.error("--tones takes one noise level")
+    if min(arguments.noise) < 0:
+        parser.error("--noise must not be negative")
+    if arguments.detuned and len({tone.label for tone in arguments.detuned}) != len(arguments.detuned):
+        parser.error("a tone is given twice")
     os.makedirs(arguments.dir, exist_ok=True)
     directory = os.path.abspath(arguments.dir)
     if arguments.tones:
         return run_tones(arguments, directory)
+    if arguments.rotating:
+        return run_rotating(arguments, directory)
     channels = traces.default_channels(gain=arguments.gain)
     noise = traces.TraceSetup(channels, traces.Schedule(rounds=1)).noise * arguments.gain
     rounds = -(-arguments.shots // len(channels))

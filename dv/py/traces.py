@@ -312,3 +312,62 @@ def generate_tones(schedule, tones, amplitudes, noise, offset, seed):
             levels[round_index, feedline] = amplitude
 
     return quantize(values), words, levels
+
+
+@dataclass
+class Tone:
+    """Plain tone coherent with the NCOs.
+
+    Sample m (counted from trace cycle 0, six to a cycle) is
+    level cos(2 pi (phase + m word) / 2^32 + angle), with a random angle for
+    every round when angle is None.
+    """
+
+    word: int
+    phase: int
+    level: float
+    angle: float = None
+
+
+def generate_coherent(schedule, tones, noises, offset, seed):
+    """Converter samples of coherent tones, one per feedline in each round.
+
+    tones[f] lists the Tones that feedline f plays in turn, one a round, and
+    the noise in codes rms steps through noises each time that list starts
+    again. A tone is played no louder than 2040 - 8 noise codes, so that no
+    sample reaches full scale. Returns the trace as int16
+    [cycles, FEEDLINES, LANES], the index of the tone played and the noise,
+    each [round, feedline].
+    """
+    rng = np.random.default_rng(seed)
+    played = np.full((schedule.rounds, FEEDLINES), -1, dtype=np.int64)
+    noise = np.zeros((schedule.rounds, FEEDLINES))
+
+    # Background before the first tone and after the last, with the first noise level
+    values = rng.normal(0.0, noises[0], size=(schedule.cycles, FEEDLINES, LANES))
+
+    for round_index in range(schedule.rounds):
+        start = schedule.window(round_index) - schedule.lead
+        end = min(start + schedule.period, schedule.cycles)
+        index = np.arange(start * LANES, end * LANES).astype(np.uint32)
+        for feedline, feedline_tones in enumerate(tones):
+            if not feedline_tones:
+                continue
+            tone_index = round_index % len(feedline_tones)
+            sigma = noises[(round_index // len(feedline_tones)) % len(noises)]
+            tone = feedline_tones[tone_index]
+            level = min(tone.level, 2040.0 - 8.0 * sigma)
+            if level <= 0:
+                raise ValueError(f"noise of {sigma:g} codes rms leaves no room for a tone")
+            angle = rng.uniform(0.0, 2.0 * np.pi) if tone.angle is None else tone.angle
+
+            # Phase in uint32, which wraps exactly modulo one turn
+            phase = (np.uint32(tone.phase) + np.uint32(tone.word) * index).astype(np.float64)
+            wave = level * np.cos(2.0 * np.pi * phase / TURN + angle)
+            wave += rng.normal(0.0, sigma, size=wave.shape) if sigma > 0 else 0.0
+            values[start:end, feedline, :] = wave.reshape(end - start, LANES)
+            played[round_index, feedline] = tone_index
+            noise[round_index, feedline] = sigma
+
+    values += np.asarray(offset)[None, :, None]
+    return quantize(values), played, noise
