@@ -282,9 +282,10 @@ test:
 	@scripts/test-summary.sh $(BUILD)/tests dv/known_issues.txt $(KRK_TESTS)
 
 # The longest runs, longest first
-KRK_LONG_TESTS := accuracy_rotating accuracy_long top_capture_rules top_soak_two accuracy accuracy_round_grid \
-  accuracy_loud top_capture_mixer top_link_resets top_link_latency top_link_packet top_link_random router_random_q24 \
-  event_queue_acquire integrator_booking event_queue_trigger top_soak top_capture_raw link
+KRK_LONG_TESTS := accuracy_full_scale accuracy_phase_grid accuracy_rotating accuracy_long top_capture_rules \
+  top_soak_two accuracy accuracy_round_grid accuracy_loud top_capture_mixer top_link_resets top_link_latency \
+  top_link_packet top_link_random router_random_q24 event_queue_acquire integrator_booking event_queue_trigger \
+  top_soak top_capture_raw link
 KRK_TEST_ORDER := $(foreach test,$(KRK_LONG_TESTS),$(filter $(test),$(KRK_TESTS))) $(filter-out $(KRK_LONG_TESTS),$(KRK_TESTS))
 
 test-prepare: $(KRK_TEST_PREPARE) sim-runtime

@@ -12,7 +12,8 @@ describes.
 It then applies the discriminator formulas in floating point with the channel's
 integer parameters. Besides the readout traces, three tests drive plain tones
 at frequency words where the cosine and sine error adds up over the window
-(see Plain tones).
+(see Plain tones), and one drives detuned tones under weights that rotate
+every few cycles (see Rotating weights).
 
 The run consists of three Python files and one top-level test:
 
@@ -121,13 +122,14 @@ state 1 separation and assignment fidelity.
 Running it
 ----------
 
-``make test`` runs six short tests, and ``make accuracy`` runs the full
+``make test`` runs seven short tests, and ``make accuracy`` runs the full
 200,000 shots (12,500 rounds). All of them build the full-chip top-level
 testbench first. The run times below are CPU seconds from one
 ``make -j2 test-accuracy test-accuracy_loud test-accuracy_long
 test-accuracy_round_grid test-accuracy_phase_grid test-accuracy_full_scale``,
 which took 829 CPU seconds and 7 min 9 s of wall time on the shared machine of
-8 cores beside other builds. Most of a tone test goes to loading 16,384
+8 cores beside other builds. ``accuracy_rotating`` was timed alone with
+``make test-accuracy_rotating``, which took 3 min 30 s of wall time. Most of a tone test goes to loading 16,384
 weights through AXI4-Lite, which takes 219,446 of the 283,299 cycles of
 ``accuracy_round_grid``, so a round costs far less than another testbench run
 of sixteen channels.
@@ -163,6 +165,10 @@ of sixteen channels.
      - 2,816
      - noiseless plain tones of 2,040 codes
      - 288 s
+   * - test ``accuracy_rotating``
+     - 2,560
+     - detuned tones under rotating weights (see Rotating weights)
+     - 217 s
    * - ``make accuracy``
      - 200,000
      - as above
@@ -370,6 +376,148 @@ word or a phase offset is an integer or a fraction such as ``5/48``:
    python3 dv/py/accuracy.py --tb build/top-tb/krk_top_full --dir build/tones \
      --shots 768 --length 1024 --period 1088 --tones 1/4 1/12 \
      --phases 0 random --amplitudes 2040 --noise 0
+
+Rotating weights
+----------------
+
+The test ``accuracy_rotating`` drives tones that are detuned from the
+channel's frequency word, so that their baseband turns once every few cycles,
+and integrates them under weights that turn at that rate. Such weights are the
+matched filter of a detuned tone. Constant weights average out a mixer error
+that changes from one cycle to the next, but rotating weights pick up the part
+of it at their own rate. A mixer that carried its rounding remainder into the
+next cycle failed in this way, and the test holds the failing cases of design
+review row NM-3.
+
+The weights of a channel turn once every *P* cycles:
+
+.. code-block:: text
+
+   wi_n = round(32767 cos(2 pi n / P))
+   wq_n = round(32767 sin(2 pi n / P))      (n taken modulo |P|)
+
+A negative *P* turns the other way. With *P* of 2, *wi* alternates between
++32767 and -32767 and *wq* is zero. A tone detuned by *D* cycles from the word
+*f* plays the word *f* + *d*, where *d* is 2^32 / (6 |*D*|) rounded down and
+given the sign of *D*, so that its baseband turns once every *D* cycles in the
+sense of weights with *P* = *D*. Sample *m* of the trace, counted from trace
+cycle 0 at six samples a cycle, is
+
+.. code-block:: text
+
+   x_m = round(L cos(2 pi (PH + m (f + d)) / 2^32 + a)) + offset
+
+for a tone of *L* codes with phase word *PH* and angle *a*. The angle is
+drawn afresh for every round unless the tone fixes it. The DC offsets are
+rounded to whole codes (+3 on feedline 0, -6 on feedline 1), so the DC
+estimate removes them exactly and a clean sample equals the rounded tone.
+
+Each feedline carries eight channels of one or two words and plays the tones
+of its words in turn, one tone a round. Each time its list starts again, the
+noise steps between none and 30 codes rms, so every tone is played clean and
+noisy in alternate passes. With noise a tone is played at no more than
+2,040 - 8 x 30 = 1,800 codes, so that no sample reaches full scale, and
+``FROZEN_RUN`` is 0 because of the clean rounds. Windows, ``SHIFT``, matrix and
+thresholds are those of the plain tones. The channels come in pairs of periods
++*P* and -*P*, so a tone detuned by *P* meets weights that turn with its
+baseband and weights that turn against it. Against it they are the matched
+filter and the IQ is large, though short of saturation. With it only the image
+and the end of the window remain. Every word also plays a tone on the word
+itself (tone A at fs/4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - ``PHASE``
+     - Weight periods *P*
+     - Tones: *D* at *L* codes
+   * - fs/4
+     - 0x0A3D70A4
+     - ±3, ±8, ±12, +16
+     - W, B, C, D, -3 at 2,040, -8 at 1,500, -12 at 2,040, -16 at 1,800,
+       +2 at 2,040
+   * - fs/4
+     - 0x12345678
+     - +2
+     - A
+   * - fs/8
+     - random
+     - ±4, ±5, ±6, ±7
+     - +4, -5 and +7 at 2,040, +5 and -6 at 1,800, -4, +6 and -7 at 1,500,
+       0 at 2,040
+   * - 1/12 of fs
+     - random
+     - ±9, ±10, ±11, ±13
+     - +9, -10 and +13 at 2,040, +10 and -11 at 1,800, -9, +11 and -13 at
+       1,500, 0 at 2,040
+   * - 5/48 of fs
+     - random
+     - ±14, ±15
+     - +14 and -15 at 2,040, +15 at 1,800, -14 at 1,500, 0 at 1,800
+   * - 7/48 of fs
+     - random
+     - ±2, ±16
+     - +2 and -16 at 2,040, +16 at 1,800, -2 and 0 at 1,500
+
+The named tones are the cases of the design review, at fs/4:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tone
+     - *D*
+     - Word played
+     - *L*
+     - *PH*
+     - Angle
+   * - W
+     - 3
+     - 0x4E38E38E
+     - 1,909.48
+     - 0x0A3D70A4
+     - 1.5628 rad
+   * - A
+     - 0
+     - 0x40000000
+     - 2,000
+     - 0x12345678
+     - 2 pi x 27/64
+   * - B
+     - 3
+     - 0x4E38E38E
+     - 1,800
+     - 0
+     - random
+   * - C
+     - 8
+     - 0x45555555
+     - 1,750
+     - 0
+     - random
+   * - D
+     - 12
+     - 0x438E38E3
+     - 1,500
+     - 0
+     - random
+
+The 32 channels fill two testbench runs of 80 rounds each, 2,560 shots with
+seed 61. Every result must pass the checks of the accuracy run. The driver
+prints the worst IQ error of every tone under each weight period of its word,
+clean and noisy, then the worst of each kind of case. A tone on the channel's
+word is one kind, and a detuned tone meets weights that turn with it, against
+it, alternate at its rate or turn at another rate. Tones of the other word of
+a feedline make one more kind. The options ``--rotating``, ``--detuned`` and
+``--noise`` run other cases by hand. A channel is ``WORD:P[:PHASE]`` and a tone
+is ``[NAME=]WORD:D:L[:PH[:ANGLE]]``, with the angle in radians or as a fraction
+of a turn:
+
+.. code-block:: sh
+
+   python3 dv/py/accuracy.py --tb build/top-tb/krk_top_full --dir build/rotating \
+     --shots 640 --length 1024 --period 1088 --rotating 1/4:3 1/4:-3 \
+     --detuned 1/4:3:2040 1/4:-3:1800:0:1/8 --noise 0 30
 
 Results
 -------
