@@ -129,10 +129,10 @@ testbench first. The run times below are CPU seconds from one
 test-accuracy_round_grid test-accuracy_phase_grid test-accuracy_full_scale``,
 which took 829 CPU seconds and 7 min 9 s of wall time on the shared machine of
 8 cores beside other builds. ``accuracy_rotating`` was timed alone with
-``make test-accuracy_rotating``, which took 3 min 30 s of wall time. Most of a tone test goes to loading 16,384
-weights through AXI4-Lite, which takes 219,446 of the 283,299 cycles of
-``accuracy_round_grid``, so a round costs far less than another testbench run
-of sixteen channels.
+``make test-accuracy_rotating``, which took 3 min 43 s of wall time. Most of a
+tone test goes to loading 16,384 weights through AXI4-Lite, which takes 219,446
+of the 283,299 cycles of ``accuracy_round_grid``, so a round costs far less
+than another testbench run of sixteen channels.
 
 .. list-table::
    :header-rows: 1
@@ -168,7 +168,7 @@ of sixteen channels.
    * - test ``accuracy_rotating``
      - 2,560
      - detuned tones under rotating weights (see Rotating weights)
-     - 217 s
+     - 233 s
    * - ``make accuracy``
      - 200,000
      - as above
@@ -382,12 +382,13 @@ Rotating weights
 
 The test ``accuracy_rotating`` drives tones that are detuned from the
 channel's frequency word, so that their baseband turns once every few cycles,
-and integrates them under weights that turn at that rate. Such weights are the
-matched filter of a detuned tone. Constant weights average out a mixer error
-that changes from one cycle to the next, but rotating weights pick up the part
-of it at their own rate. A mixer that carried its rounding remainder into the
-next cycle failed in this way, and the test holds the failing cases of design
-review row NM-3.
+and integrates them under weights that turn at that rate. Weights that turn
+against the baseband are the matched filter of such a tone. Constant weights
+average out a mixer error that changes from one cycle to the next, but rotating
+weights pick up the part of it at their own rate. A mixer that carried its
+rounding remainder into the next cycle failed in this way, and the test
+includes the failing cases of design review row NM-3 (tones W, A, B, C and D
+below).
 
 The weights of a channel turn once every *P* cycles:
 
@@ -398,9 +399,9 @@ The weights of a channel turn once every *P* cycles:
 
 A negative *P* turns the other way. With *P* of 2, *wi* alternates between
 +32767 and -32767 and *wq* is zero. A tone detuned by *D* cycles from the word
-*f* plays the word *f* + *d*, where *d* is 2^32 / (6 |*D*|) rounded down and
-given the sign of *D*, so that its baseband turns once every *D* cycles in the
-sense of weights with *P* = *D*. Sample *m* of the trace, counted from trace
+*f* plays the word *f* + *d*, where *d* is 2^32 / (6 *D*) rounded toward zero,
+so that its baseband turns once every *D* cycles in the sense of weights with
+*P* = *D*. Sample *m* of the trace, counted from trace
 cycle 0 at six samples a cycle, is
 
 .. code-block:: text
@@ -418,8 +419,8 @@ noise steps between none and 30 codes rms, so every tone is played clean and
 noisy in alternate passes. With noise a tone is played at no more than
 2,040 - 8 x 30 = 1,800 codes, so that no sample reaches full scale, and
 ``FROZEN_RUN`` is 0 because of the clean rounds. Windows, ``SHIFT``, matrix and
-thresholds are those of the plain tones. The channels come in pairs of periods
-+*P* and -*P*, so a tone detuned by *P* meets weights that turn with its
+thresholds are those of the plain tones. Most channels come in pairs of
+periods +*P* and -*P*, so a tone detuned by *P* meets weights that turn with its
 baseband and weights that turn against it. Against it they are the matched
 filter and the IQ is large, though short of saturation. With it only the image
 and the end of the window remain. Every word also plays a tone on the word
@@ -516,17 +517,17 @@ of a turn:
 .. code-block:: sh
 
    python3 dv/py/accuracy.py --tb build/top-tb/krk_top_full --dir build/rotating \
-     --shots 640 --length 1024 --period 1088 --rotating 1/4:3 1/4:-3 \
+     --shots 64 --length 1024 --period 1088 --rotating 1/4:3 1/4:-3 \
      --detuned 1/4:3:2040 1/4:-3:1800:0:1/8 --noise 0 30
 
 Results
 -------
 
-``make accuracy ACCURACY_PARTS=3`` passed on the present RTL and gave the
-figures below. The three parts held 4,160, 4,176 and 4,164 rounds and took
-1,664,916, 1,671,094 and 1,668,321 cycles, with no disagreement with the
-transaction-level model. The run took 15 min 14 s of wall time and 33 min of
-CPU time on the shared machine of 8 cores beside other builds.
+``make accuracy ACCURACY_PARTS=2`` passed on the present RTL and gave the
+figures below. The two parts held 6,256 and 6,244 rounds and took 2,469,797 and
+2,467,045 cycles, with no disagreement with the transaction-level model. The
+run took 17 min 55 s of wall time and 35 min of CPU time on the shared machine
+of 8 cores beside other builds.
 
 .. list-table::
    :header-rows: 1
@@ -534,11 +535,11 @@ CPU time on the shared machine of 8 cores beside other builds.
    * - Figure
      - Measured
    * - largest IQ error
-     - 0.519 LSB (I 0.517, Q 0.519)
+     - 0.502 LSB (I 0.502, Q 0.501)
    * - rms IQ error
      - 0.289 LSB
    * - mean IQ error
-     - -0.000 LSB in I, +0.001 LSB in Q
+     - -0.000 LSB in I, +0.000 LSB in Q
    * - state agreement
      - 100.0000 % (200,000 of 200,000), no miss
    * - erasure flag
@@ -549,16 +550,15 @@ CPU time on the shared machine of 8 cores beside other builds.
      - 99.509 % in hardware and in the float model
 
 ``make accuracy ACCURACY_SHOTS=2048`` and ``make accuracy ACCURACY_SHOTS=2048
-ACCURACY_PARTS=3`` both passed and gave the same state and flags for every
-shot. Their I and Q were the same except in 14 of the 2,048 results, all in
-parts 1 and 2, which differed by one LSB in I or in Q (see Several processes).
+ACCURACY_PARTS=2`` both passed and gave the same I, Q, state and flags for
+every one of the 2,048 shots (see Several processes).
 
-The short tests gave the figures below, each over all the results of the test.
-The tone tests pass every check of the driver against the float model, but
-each of them fails in the testbench. There the transaction-level model still
-forms the complex samples from a rounded 16-bit cosine and sine, and on the
-loud tones its IQ differs from the chip's by more than its own tolerance. The
-three tone tests are listed in ``dv/known_issues.txt`` for that reason.
+The short tests gave the figures below, each over all the results of the test,
+from ``make -j2 test-accuracy test-accuracy_loud test-accuracy_long``,
+``make -j2 test-accuracy_round_grid test-accuracy_phase_grid
+test-accuracy_full_scale`` and ``make test-accuracy_rotating``. Every test
+passed every check of the driver, and the testbench found no disagreement with
+the transaction-level model.
 
 .. list-table::
    :header-rows: 1
@@ -566,36 +566,87 @@ three tone tests are listed in ``dv/known_issues.txt`` for that reason.
    * - Target
      - Largest IQ error
      - rms IQ error
-     - Outcome
    * - ``make test-accuracy``
-     - 0.512 LSB
+     - 0.501 LSB
      - 0.290 LSB
-     - passes
    * - ``make test-accuracy_loud``
-     - 0.510 LSB
+     - 0.500 LSB
      - 0.289 LSB
-     - passes
    * - ``make test-accuracy_long``
-     - 0.512 LSB
+     - 0.500 LSB
      - 0.289 LSB
-     - passes
    * - ``make test-accuracy_round_grid``
-     - 0.951 LSB, on a channel of 7/48 of the sample rate with random
-       weights while another tone of its feedline played
-     - 0.314 LSB
-     - float checks pass, the testbench finds 94 windows outside the
-       transaction-level model's IQ tolerance
+     - 0.789 LSB, at 1/32 of the sample rate under the constant weights with
+       a tone of 1,800 codes
+     - 0.292 LSB
    * - ``make test-accuracy_phase_grid``
-     - 1.262 LSB, at fs/4 with a zero phase offset under random weights
-     - 0.321 and 0.335 LSB in its two runs
-     - float checks pass, 420 and 672 windows outside the model's tolerance
+     - 0.946 LSB, at fs/4 with a random phase offset under the constant
+       weights
+     - 0.299 and 0.315 LSB in its two runs
    * - ``make test-accuracy_full_scale``
      - 1.099 LSB, at 3/8 of the sample rate with a random phase offset under
-       the constant weights
-     - 0.291, 0.290 and 0.291 LSB in its three runs
-     - float checks pass, 159, 210 and 160 windows outside the model's
-       tolerance, 312 of 2,816 float results saturate
+       the constant weights. 312 of the 2,816 float results saturate.
+     - 0.265, 0.264 and 0.268 LSB in its three runs
+   * - ``make test-accuracy_rotating``
+     - 0.871 LSB, at fs/4 under weights of period +12 with a clean tone of
+       2,040 codes detuned by -12 cycles
+     - 0.285 and 0.283 LSB in its two runs
 
 Under the constant weights ``make test-accuracy_phase_grid`` gave at most
-0.50, 0.75 and 0.77 LSB at fs/4, fs/8 and 3fs/8 with the phase offsets of zero
-and the quarter turns, and 0.95, 1.02 and 0.77 LSB with a random phase offset.
+0.53, 0.75 and 0.77 LSB at fs/4, fs/8 and 3fs/8 with the phase offsets of zero
+and the quarter turns, and 0.95, 0.94 and 0.77 LSB with a random phase offset.
+
+``make test-accuracy_rotating`` gave the worst errors below for each kind of
+case, in LSB. The largest errors are those of matched filters at fs/4, whose
+results are large. No result of the test saturates, and the largest reaches
+6,222,877 LSB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Clean
+     - With noise
+   * - weights turn against the tone (matched filter)
+     - 0.87
+     - 0.83
+   * - weights turn with the tone
+     - 0.51
+     - 0.51
+   * - weights alternate, tone detuned by 2 cycles
+     - 0.61
+     - 0.52
+   * - tone on the NCO word
+     - 0.51
+     - 0.50
+   * - tone detuned at another rate than the weights
+     - 0.52
+     - 0.50
+   * - tone of the other word of the feedline
+     - 0.50
+     - 0.50
+
+The named cases of the design review gave these worst errors without noise:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Weights
+     - Worst IQ error
+   * - W
+     - period +3
+     - 0.37 LSB
+   * - A
+     - alternating
+     - 0.00 LSB (I and Q are 0 in the chip and within 0.005 LSB of 0 in the
+       float model)
+   * - B
+     - periods +3 and -3
+     - 0.47 and 0.63 LSB
+   * - C
+     - periods +8 and -8
+     - 0.47 and 0.51 LSB
+   * - D
+     - periods +12 and -12
+     - 0.49 and 0.80 LSB

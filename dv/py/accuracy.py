@@ -748,13 +748,18 @@ def run_rotating(arguments, directory):
             f"(weights {channel_label}, tone {tone_label}, part {part} round {round_index} channel {index})"
         )
     tone_words = {tone.label: tone.word for tone in tones}
-    other = [value for (number, label, _), value in worst.items() if tone_words[label] != channels[number].word]
-    if other:
-        largest = max(other)
-        log(
-            f"accuracy: tones of another word: worst IQ error {largest[0]:.2f} LSB "
-            f"(part {largest[1]} round {largest[2]} channel {largest[3]})"
-        )
+    for noisy in (False, True):
+        other = [
+            value
+            for (number, label, noise_played), value in worst.items()
+            if tone_words[label] != channels[number].word and noise_played == noisy
+        ]
+        if other:
+            largest = max(other)
+            log(
+                f"accuracy: tones of another word, {'noisy' if noisy else 'clean'}: worst IQ error "
+                f"{largest[0]:.2f} LSB (part {largest[1]} round {largest[2]} channel {largest[3]})"
+            )
     if worst:
         overall = max(value[0] for value in worst.values())
         log(f"accuracy: worst IQ error over every case {overall:.2f} LSB, limit {IQ_LIMIT:g} LSB")
