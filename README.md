@@ -245,11 +245,14 @@ RTL or on the release RTL before the size select. The layout figures are in Layo
 | Local results at the peak rate, sixteen channels, both contexts, 48-cycle windows, with a link peer at 1.6 results per cycle | no local result lost while the ring has space | all 1,536 local results on the ring, the lost remote results equal to `RECORD_DROP_COUNT` | `make test-top_record_rate` |
 | Local results at the peak rate with four refused acquires behind a window on every channel, a backward load retiring held acquires, random AXI4 stalls and a link peer | no local result lost while the ring has space | all 1,728 local results on the ring in window order per channel; the records dropped are error records only | `make test-top_record_paced` |
 | AXI4 slave stalled for 10,000 cycles under full traffic | every loss reaches the ring | overflow records on the ring count the drops on the full ring and in the record path, and with the register counts add up to the results the model produced | `make test-top_record_stall` |
-| NCO SFDR over 65,536 samples | at least 85 dBc | lowest 95.5 dBc over twelve frequency words (sine at fs/6) | `make sfdr` |
-| Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | on the format-2 RTL: largest error 0.891 LSB, rms 0.299 LSB, mean +0.000 LSB in I and -0.001 LSB in Q, the same figures and cycle counts as on the release RTL. All 200,000 results were taken from the host ring while the AXI4-Lite master stalled at random, in three testbench processes side by side (37 min 52 s beside two layout runs, a chip synthesis and two soaks) | `make accuracy ACCURACY_PARTS=3` |
-| State agreement, 200,000 shots | at least 99.99 % | on the format-2 RTL: 100.0000 % (200,000 of 200,000), no miss, and the erasure flag differs on 2 shots, each inside the tolerance of the float band edge. Same run as above | `make accuracy ACCURACY_PARTS=3` |
-| Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 1.597 LSB, rms 0.379 LSB | `make test-accuracy_long` |
-| Plain tones of 600 and 1,800 codes at eight round-grid frequency words, 1,024-cycle windows, constant full-scale and random weights, 768 results | within 2 LSB | missed on the format-2 RTL, whose NCO and mixer are those of the present RTL: 202 results beyond 2 LSB, worst 60.73 LSB at 1/12 of the sample rate, 19.73 LSB at fs/16; see Known issues | `make test-accuracy_round_grid` |
+| NCO SFDR over 65,536 samples | at least 85 dBc | on the present RTL: lowest 150.2 dBc over 36 figures at twelve frequency words (cosine at 0x55555555, spur at DC); every cosine and sine of the 2^27 first-quadrant phases within 1.02 LSB of 24 bits | `make sfdr` |
+| Integrated IQ against the float64 model, 200,000 shots | within 2 LSB | on the present RTL: largest error 0.502 LSB, rms 0.289 LSB, mean -0.000 LSB in I and +0.000 LSB in Q. All 200,000 results were taken from the host ring while the AXI4-Lite master stalled at random, in two testbench processes side by side (17 min 55 s beside layout runs) | `make accuracy ACCURACY_PARTS=2` |
+| State agreement, 200,000 shots | at least 99.99 % | on the present RTL: 100.0000 % (200,000 of 200,000), no miss, and the erasure flag differs on 2 shots, each inside the tolerance of the float band edge. Same run as above | `make accuracy ACCURACY_PARTS=2` |
+| Longest windows with loud tones, 1,024 shots | within 2 LSB | largest error 0.500 LSB, rms 0.289 LSB | `make test-accuracy_long` |
+| Plain tones of 600 and 1,800 codes at eight round-grid frequency words (1/16, 1/32, 1/12 and k/48 of the sample rate), 1,024-cycle windows, constant full-scale and random weights, 768 results | within 2 LSB | largest error 0.789 LSB, at 1/32 under the constant weights | `make test-accuracy_round_grid` |
+| Tones at fs/4, fs/8 and 3fs/8 with phase offsets of zero, the quarter turns and random, 2,880 results | within 2 LSB | largest error 0.946 LSB, at fs/4 with a random phase offset under the constant weights | `make test-accuracy_phase_grid` |
+| Noiseless tones of 2,040 codes at eleven words, 2,816 results | within 2 LSB | largest error 1.099 LSB, at 3fs/8 under the constant weights; 312 float results saturate, and for them the clip flag and the saturated value are compared | `make test-accuracy_full_scale` |
+| Detuned tones under weights that rotate every 2 to 16 cycles, clean and with noise, 2,560 results | within 2 LSB | largest error 0.871 LSB, a matched filter at fs/4 with a clean tone of 2,040 codes | `make test-accuracy_rotating` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the 827 error records collected equal the model's count. Run on the format-2 RTL, with the same figures as on the release RTL | `make soak` |
 | Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 994,408 cycles and 27,730 packets (27 lost, 25 corrupted), with 166 early or late syncs and 438 glitches, 32,941 local and 32,883 remote results and 1,552 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted. Run on the format-2 RTL, with the same figures as on the release RTL | `make soak-two` |
 | Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the present RTL: 4,127,297 cells, 751,841.4 um² with macros, worst setup slack 249.1 ps between flops (the timebase's next timestamp into the acquire queues), no failing endpoint; synthesis 19 min, timing 4 min | `make synth` |
@@ -261,7 +264,7 @@ RTL or on the release RTL before the size select. The layout figures are in Layo
 | Whole chip netlists at four qubits from X in Icarus | every control output known after reset | known from the first reset cycle and for 200 cycles after it: the drive-only chip on the format-2 RTL, the full chip on an earlier format-2 RTL (7.7 GB to compile), not run again | `make gls-x GLS_QUBITS=4 GLS_CHIP=drive`, `make gls-x GLS_QUBITS=4` |
 | Discriminator netlist beside its RTL | every output bit equal | 20,000 cycles and 9,965 results, every bit equal | `make gls-compare` |
 | Drive-only chip netlist from X in Icarus | every control output known after reset | on the netlist (994,561 cells) of the format-2 RTL: known from the first reset cycle and for 200 cycles after it. Icarus took 10.0 GB to compile and 4.0 GB to run | `make gls-x GLS_CHIP=drive` |
-| Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator (37,483 cells and its macro), discriminator, ingress, capture and readout registers: every control output known from the first reset cycle, the NCO and mixer bank (801,141 cells) on earlier RTL. The NCO and mixer bank, the integrator and the capture buffer have changed since, and their netlists were not run again | `make gls-x-units` |
+| Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator, discriminator, ingress, capture and readout registers: every control output known from the first reset cycle, the capture buffer and the integrator (41,099 cells and its macro) again on the present RTL. The NCO and mixer bank passed on earlier RTL (801,141 cells) and was not run again since its change | `make gls-x-units`, `make gls-x-unit-krk_capture`, `make gls-x-unit-krk_integrator` |
 | Layout of every unit at 3.0 ns, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | see Layout below | `make pnr UNIT=...` |
 | Event queue proofs | | order, no double fire, no fire after cancel, no loss and a kept period proved by k-induction at depth 3 (4 entries, 12-bit time, both kinds); the resolution bound proved by k-induction at depth 4 for the trigger kind and by BMC at depth 18 for the acquire kind; 288 s beside three layout runs | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag for local, remote and parity requests, parity arms only from the bound owner, no fill from a missing source, proved by k-induction at depth 3 (2 channels, 2 sequencers, 1 parity unit, 2 slots); 32 s | `make formal-router` |
@@ -343,28 +346,6 @@ gap.
 Each line is a target not yet met or run, or a weakness found by a test, a
 probe or by reading.
 
-- The accuracy target, integrated IQ within 2 LSB of the float64 model, is
-  missed at frequency words whose lane phases repeat over a few table phases.
-  `accuracy_round_grid` drives plain tones of 600 and 1,800 codes at 1/16,
-  1/32, 1/12 and k/48 of the sample rate with 1,024-cycle windows and `SHIFT`
-  21, and 202 of its 768 results are more than 2 LSB out, the worst by 60.73
-  LSB at 1/12 (`make test-accuracy_round_grid`). It fails and is listed in
-  `dv/known_issues.txt`. The error of the 16-bit cosine and sine is a function
-  of the phase, so at such words it adds up over the window like a gain error,
-  and the first-order correction of a 256-entry quarter table leaves a gain
-  error of up to about 3e-6 at a word such as fs/16 whatever the final
-  rounding. A dithered final rounding, a wider output and a table of 1,024
-  entries, each with the first-order correction, all stayed far above 2 LSB
-  in a bit-exact model of the NCO, mixer and integrator. Only a second-order
-  term, outside the required first-order correction, or a table of 4,096
-  entries per quarter met it, at about half again the cells of the NCO and
-  mixer bank, so no mend was made (the figures are in the commit that
-  corrected the specification's Accuracy section). Tones of 1,800 codes under
-  constant full-scale weights also exceed 2 LSB at ordinary odd frequency
-  words. The specification (Accuracy) gives the bound that
-  holds for every window. The chip reference model's IQ tolerance is also
-  exceeded on such words, so a top-level test with loud round-grid tones would
-  fail on the model's checks.
 - The capture buffer ignores a start bit in the write that clears its
   software reset, while the reference model starts a capture there. The
   specification says only that a start in the write that sets the software
@@ -428,11 +409,20 @@ probe or by reading.
   reset flop bits in the full chip and 34,000 in the drive-only chip, is
   timed by no run. Synthesis timing leaves recovery and removal out, because
   the reset nets are not buffered before placement.
-- The chip syntheses, the gate-level runs, the 200,000-shot accuracy run and
-  both soaks were run on the format-2 RTL and not repeated on the present
-  RTL, which changes the capture buffer and the event queue. The capture
-  buffer's netlist passes the X check again (`make gls-x-unit-krk_capture`),
-  and the event queue's was not checked from X on its own.
+- The drive-only chip syntheses, the gate-level top-level runs and both soaks
+  were run on the format-2 RTL and not repeated on the present RTL, which
+  changes the NCO, the mixer, the integrator's products, the capture buffer
+  and the event queue. The capture buffer's and the integrator's netlists pass
+  the X check again (`make gls-x-unit-krk_capture`,
+  `make gls-x-unit-krk_integrator`). The event queue's netlist and the NCO and
+  mixer bank's were not checked from X on the present RTL.
+- The full chip at 24 qubits misses timing before placement by 77.8 ps
+  (`make synth-full_q24`, 96 failing endpoints). Every failing path runs from
+  the timebase's next timestamp (`time_next_o`, the timebase's next value of
+  its counter) into the 48 event queues, which compare it with every slot
+  since the queue's last change. Before placement the net is driven without
+  buffering. At 16 qubits the same net leaves 249.1 ps (`make synth`). No RTL
+  change was made for it.
 - In the chip reference model a due trigger that passes a late head does not
   delay that head when the event that passes ends its own chain. No test
   reaches the case.
