@@ -280,14 +280,16 @@ RTL or on the release RTL before the size select. The layout figures are in Layo
 Both chips are far above the 40,000 cells of one layout run, so `make pnr`
 lays out the distinct units one at a time, each flattened at its chip
 parameters, with the stock OpenROAD flow and the same `syn/config.mk` and
-`syn/constraint.sdc` as synthesis. The record path and the router are past
-40,000 cells alone and are laid out at reduced sizes (record path with four
-channels, router with two sequencers and one parity unit), and the error
-collector at the full chip's 70 sources. A unit passes when every net is
+`syn/constraint.sdc` as synthesis. The record path, the router and the NCO
+channel are past 40,000 cells alone and are laid out at reduced sizes (record
+path with four channels, router with two sequencers and one parity unit, NCO
+channel with two of its six lanes), the integrator by its window context, and
+the error collector at the full chip's 70 sources. A unit passes when every net is
 routed, the router leaves no violation, and no setup slack at WC and no hold
 slack at BC or WC is negative at 3.0 ns. Runs with the reset timed also fail
-a negative recovery or removal slack at either corner, and the table gives the
-worst of each over both corners. Each figure below was measured by
+a negative recovery or removal slack at either corner, or a missing one in a
+unit that has flops with an asynchronous clear, and the table gives the worst
+of each over both corners. Each figure below was measured by
 `make pnr UNIT=` with the unit's name; [doc/synthesis.rst](doc/synthesis.rst)
 (Layout) gives the full table. A few units take their own flow settings from
 `syn/pnr.mk`, each with its reason: a lower utilization for units with many
@@ -302,7 +304,7 @@ placement density for the integrator.
 | `krk_time_copy` | 357 | 1,960.2 | 62.2 | 27.2 | 2,098.2 | 38.0 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_time_copy` |
 | `krk_link_regs` | 2,092 | 1,592.3 | 11.0 | 24.6 | 1,873.4 | 37.6 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_link_regs` |
 | `krk_parity_unit` | 10,967 | 194.7 | 15.1 | 54.6 | 2,171.4 | 63.3 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_parity_unit` |
-| `krk_sincos` | 4,629 | 1,286.0 | 15.7 | 30.0 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation | `make pnr UNIT=krk_sincos` |
+| `krk_sincos` | 12,799 | 900.2 | 11.1 | 46.2 | no clear | no clear | pass, every net routed, no violation, on the present RTL; it has no flop with an asynchronous clear, so it has no recovery or removal check | `make pnr UNIT=krk_sincos` |
 | `krk_dma_regs` | 2,746 | 1,371.4 | 12.1 | 22.1 | 2,004.5 | 22.7 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_dma_regs` |
 | `krk_ingress` | 6,786 | 467.3 | 7.9 | 29.6 | 1,856.2 | 39.5 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_ingress` |
 | `krk_global_regs` | 3,375 | 904.6 | 11.7 | 21.0 | 1,869.8 | 26.9 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_global_regs` |
@@ -313,14 +315,15 @@ placement density for the integrator.
 | `krk_link_rx` | 11,517 | 1,450.0 | 10.4 | 40.7 | 2,023.4 | 57.4 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_link_rx` |
 | `krk_capture` | 9,481 and 2 `fakeram7_2048x39` (format-2 RTL) | | | | | | miss after two attempts on the present RTL with the reset timed: the first stopped in global routing with 58 overflows of one track among the die-edge input pins; the second, with a layer adjustment of 12 %, routed globally with setup 706.8 ps at WC, hold 21.9 ps at BC, recovery 1,860.4 ps at WC and removal 117.9 ps at BC, and was stopped with 1,429 violations left after the tenth iteration of detailed routing. Before the mend and the timed reset it passed with 1,502.2, 12.7 and 87.2 ps | `make pnr UNIT=krk_capture` |
 | `krk_host` | 12,532 | 608.1 | 8.7 | 69.5 | 1,425.6 | 118.0 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_host` |
-| `krk_mixer` | 18,220 | 1,025.8 | 14.9 | 48.8 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation | `make pnr UNIT=krk_mixer` |
+| `krk_mixer` | 25,539 | 810.9 | 15.2 | 43.3 | 2,216.4 | 58.3 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_mixer` |
 | `krk_readout_regs` | 45,357 | 1,133.5 | 6.0 | 65.9 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation | `make pnr UNIT=krk_readout_regs` |
 | `krk_record_path` | 36,771 at 4 channels | 1,180.7 | 11.8 | 65.7 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation | `make pnr UNIT=krk_record_path` |
-| `krk_event_queue` | 26,635 (format-2 RTL) | 422.5 | 12.3 | 62.0 | | | not laid out on the present RTL: its first run with the mend and the reset timed was started last and stopped unfinished in detailed routing. The figures are of the pass before the mend, which ran with a false path from `rst_ni` | `make pnr UNIT=krk_event_queue` |
+| `krk_event_queue` | 28,826 | 216.5 | 12.7 | 59.7 | 1,761.9 | 69.8 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_event_queue` |
 | `krk_wait_unit` | 10,137 | 668.4 | 12.9 | 36.7 | 2,078.9 | 40.0 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_wait_unit` |
 | `krk_barrier` | 25,194 | 1,116.2 | 8.4 | 52.6 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation, third attempt at 30 % utilization | `make pnr UNIT=krk_barrier` |
 | `krk_nco_channel` | 29,744 | 862.1 | 11.2 | 51.1 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation, first complete run | `make pnr UNIT=krk_nco_channel` |
-| `krk_integrator` | 36,229 and 1 macro (synthesis) |  |  |  | | | not run again in this release; first attempt stopped by the machine's memory limit in detailed routing, second stopped after 1 h 36 min with 5,612 violations left by the first iteration of detailed routing; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core, so a placement density of 0.45 is now set | `make pnr UNIT=krk_integrator` |
+| `krk_integrator` | 41,099 and 1 macro (synthesis, present RTL) |  |  |  | | | not run on the present RTL, whose integrator passes 40,000 cells, so its window context, which holds the changed multiply and accumulate, is laid out alone (next row); in the release: first attempt stopped by the machine's memory limit in detailed routing, second stopped after 1 h 36 min with 5,612 violations left by the first iteration of detailed routing; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core, so a placement density of 0.45 is now set | `make pnr UNIT=krk_integrator` |
+| `krk_integrator_context` | 20,035 | 293.3 | 11.1 | 51.3 | 2,167.8 | 57.6 | pass, every net routed, no violation, on the present RTL with the reset timed, at a placement density of 0.45 | `make pnr UNIT=krk_integrator_context` |
 | `krk_sequencer` | 30,507 and 4 `fakeram7_2048x39` (layout, third attempt) | -31.8 | 10.5 | 126.0 | | | miss: the third run of the release met hold and missed setup at WC on the path from the constant `index_i` port, behind 22 hold buffers; two runs on the format-2 RTL with that port false-pathed were killed for lack of memory in detailed routing, with 118.2 ps of setup slack at WC after global routing | `make pnr UNIT=krk_sequencer` |
 | `krk_error_collector` | 27,836 at 70 sources (synthesis) |  |  |  | | | miss after three attempts; first stopped in pin placement (4,483 pins at 40 %), second, at 30 %, stopped in clock tree synthesis when hold repair reached its limit of 17,804 `BUFx2` cells with -132.5 ps left at WC on `staged_q[217]`, behind an input port; third, with the platform's hold buffers allowed, closed hold at clock tree synthesis with 7,805 hold buffers and no setup violation, but the first iteration of detailed routing left 14,281 violations at 13 GB, and the run was stopped in the second; a fourth, on a larger core at 24 % utilization and density 0.45, is set and was not run, because it needs about 15 GB | `make pnr UNIT=krk_error_collector` |
 | `krk_router` | 333,455 at full size, 40,864 at 2 sequencers and 1 parity unit (synthesis) |  |  |  | | | not run: its 8,084 pins need a core of 13 % utilization (set in `syn/pnr.mk`) and its cells pass the size of one run, so it needs the machine alone | `make pnr UNIT=krk_router` |
