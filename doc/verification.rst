@@ -56,7 +56,9 @@ Testbenches
      - two reference models, with the receive side of the drive-only chip's
        model fed from the words its port received
    * - Accuracy
-     - ``accuracy``, ``accuracy_loud``, ``accuracy_long``
+     - ``accuracy``, ``accuracy_loud``, ``accuracy_long``,
+       ``accuracy_round_grid``, ``accuracy_phase_grid``,
+       ``accuracy_full_scale``, ``accuracy_rotating``
      - the float64 NumPy model
 
 Test plan
@@ -153,17 +155,19 @@ Ingress, NCO and mixer
        not when it shows in *h* + 3
      - ``top_capture_phase_load``
      - none
-   * - Lane phases, sine and cosine within one LSB, mixing and rounding,
-       restarted at every load
-     - ``nco_mixer``, ``top_capture_mixer``, ``accuracy``
+   * - Lane phases, sine and cosine within 1.07 LSB of 24 bits, mixing and
+       rounding into 29 bits, restarted at every load
+     - ``nco_mixer``, ``nco_mixer_q24``, ``nco_mixer_short_reset``,
+       ``top_capture_mixer``, ``accuracy``
      - none
    * - NCO purity of at least 85 dBc
      - ``nco_sfdr`` (five frequencies), ``make sfdr`` (twelve)
      - none
    * - Integrated IQ within 2 LSB of the float model at round-grid
-       frequency words with loud tones, a target missed (Known issues in the
-       README)
-     - ``accuracy_round_grid``
+       frequency words, phase offsets of zero and quarter turns, full-scale
+       and noiseless tones and weights that rotate every few cycles
+     - ``accuracy_round_grid``, ``accuracy_phase_grid``,
+       ``accuracy_full_scale``, ``accuracy_rotating``
      - none
 
 Weighted integration and discrimination
