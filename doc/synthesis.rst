@@ -345,6 +345,56 @@ it. Add ``SYNTH_KEEP_MODULES=`` to the command line of such a unit, as the
 runs under Area for the collector, the readout registers and the capture
 buffer did.
 
+The rows below were run on the present RTL, with its 24-bit sine unit, its
+29-bit mixer output and the integrator's fraction drop. The integrator's
+window context is also given alone, because it is laid out alone.
+
+.. list-table:: Run on the present RTL
+   :header-rows: 1
+
+   * - ``make synth-unit`` arguments
+     - Cells
+     - Area (um²)
+     - Macros
+     - Worst slack (ps)
+     - Flop-to-flop slack (ps)
+   * - ``UNIT=krk_sincos``
+     - 13,545
+     - 1,425.2
+     - none
+     - 1,135.7
+     - 1,641.8
+   * - ``UNIT=krk_nco_channel``
+     - 90,586
+     - 9,527.6
+     - none
+     - 701.5
+     - 1,323.5
+   * - ``UNIT=krk_mixer``
+     - 25,393
+     - 3,112.0
+     - none
+     - 817.8
+     - 1,461.6
+   * - ``UNIT=krk_integrator``
+     - 41,099
+     - 6,579.7
+     - 1 ``fakeram_256x128``
+     - 481.3
+     - 1,079.1
+   * - ``UNIT=krk_integrator_context``
+     - 17,969
+     - 2,255.3
+     - none
+     - 447.4
+     - 1,313.0
+   * - ``UNIT=krk_capture``
+     - 4,334
+     - 7,203.6
+     - 2 ``fakeram7_2048x39``
+     - 1,397.0
+     - 2,154.4
+
 .. list-table:: Run on recent RTL
    :header-rows: 1
 
@@ -354,18 +404,6 @@ buffer did.
      - Macros
      - Worst slack (ps)
      - Flop-to-flop slack (ps)
-   * - ``UNIT=krk_nco_channel``
-     - 29,824
-     - 3,438.9
-     - none
-     - 1,133.6
-     - 1,765.4
-   * - ``UNIT=krk_integrator``
-     - 36,229
-     - 5,989.2
-     - 1 ``fakeram_256x128``
-     - 546.6
-     - 1,075.2
    * - ``UNIT=krk_event_queue``
      - 22,988
      - 3,047.1
@@ -378,12 +416,6 @@ buffer did.
      - none
      - 1,646.8
      - 2,272.9
-   * - ``UNIT=krk_capture``
-     - 4,077
-     - 7,165.9
-     - 2 ``fakeram7_2048x39``
-     - 1,744.4
-     - 2,281.8
    * - ``UNIT=krk_crc16``
      - 226
      - 37.0
@@ -472,10 +504,9 @@ the synthesis statistics. It is timed inside the transmitter and the receiver,
 where the worst path of the receiver between flops ends at its CRC register.
 
 The rows of the second table were run on earlier RTL and have not been run
-again. The ``krk_sincos`` row was measured after the sine table gained its
-unbiased segment means and rounded correction, and the ``krk_nco_mixer`` row
-before that change. The flattened bank takes over an hour and a half, so it
-was not repeated. The ``krk_wait_unit`` row predates its one-hot select (see
+again. The ``krk_nco_mixer`` row was measured with the 16-bit sine unit of
+an earlier RTL. The flattened bank takes over an hour and a half, so it was not
+repeated. The ``krk_wait_unit`` row predates its one-hot select (see
 Area), and the ``krk_ingress`` row was measured with its feedline index as a
 port.
 
@@ -494,18 +525,6 @@ port.
      - none
      - 883.2
      - 1,490.0
-   * - ``UNIT=krk_sincos``
-     - 4,772
-     - 545.2
-     - none
-     - 1,286.2
-     - 1,893.7
-   * - ``UNIT=krk_mixer``
-     - 18,104
-     - 2,212.3
-     - none
-     - 1,042.4
-     - 1,691.8
    * - ``UNIT=krk_nco_mixer``
      - 742,195
      - 88,047.2
@@ -610,11 +629,11 @@ for the router and 514 s for the bank.
 Chips
 -----
 
-Both chips were synthesized by their targets on the present RTL, with the
-size select and format version 2, with every module kept and the copies
-merged, and timed by the same targets' timing step at the default settings.
-The runs shared a machine of 8 cores with two layout runs and the soaks, and
-the full chip also with the accuracy run.
+The full chip was synthesized by its target on the present RTL, and the
+drive-only chip, which holds none of the readout units, on the format-2 RTL,
+with every module kept and the copies merged, and timed by the same targets'
+timing step at the default settings. The full chip's run shared a machine of
+8 cores with two layout runs.
 
 .. list-table::
    :header-rows: 1
@@ -626,11 +645,11 @@ the full chip also with the accuracy run.
      - Worst flop-to-flop slack (ps)
      - Synthesis and timing wall time
    * - Full, ``make synth``
-     - 3,070,156
-     - 637,327.2
-     - 404.5
-     - 404.5
-     - 1,029 s and 308 s
+     - 4,127,297
+     - 751,841.4
+     - 249.1
+     - 249.1
+     - 1,150 s and 220 s
    * - Drive-only, ``make synth-drive``
      - 994,561
      - 345,946.7
@@ -641,8 +660,10 @@ the full chip also with the accuracy run.
 Neither chip has a failing endpoint. The full chip holds 66
 ``fakeram7_2048x39``, 16 ``fakeram_256x128`` and 3 ``fakeregfile_128x64``, and
 the drive-only chip 64 ``fakeram7_2048x39`` and 3 ``fakeregfile_128x64``. The
-full chip timed 12 modules alone, the drive-only chip 5. Yosys took 1.3 GB at
-its peak for the full chip and 0.8 GB for the drive-only chip. A first attempt
+full chip timed 13 modules alone, the drive-only chip 5. Yosys took 1.4 GB at
+its peak for the full chip and 0.8 GB for the drive-only chip. The worst path
+of the full chip runs from the timebase's next timestamp into the acquire
+queues. A first attempt
 at the full chip stopped after 34 minutes, when abc failed on the record path
 as two layout runs in detailed routing took the machine's memory. On the
 release RTL, before the size select, the full chip had 3,067,695 cells,
@@ -722,9 +743,10 @@ The 24-qubit chips
 
 ``make synth-full_q24`` and ``make synth-drive_q24`` synthesize the chips of
 ``rtl/krk_full_q24.f`` and ``rtl/krk_drive_q24.f`` in ``build/synth-q24/``
-with the settings of the 16-qubit chips, and time them the same way. Both rows
-are of the present RTL, after the link transmitter's counting function and
-shared CRC start value, from runs beside two layout runs. On the RTL before
+with the settings of the 16-qubit chips, and time them the same way. The
+drive-only row is of the format-2 RTL, after the link transmitter's counting
+function and shared CRC start value, from runs beside two layout runs. On the
+RTL before
 those two changes the full chip had 4,665,655 cells, 959,372.1 um² and
 426.3 ps (2,307 s and 423 s beside a CI run on two cores), and the drive-only
 chip gave the figures of its row in 1,339 s and 330 s.
@@ -737,20 +759,25 @@ chip gave the figures of its row in 1,339 s and 330 s.
      - Area (um², macros included)
      - Worst setup slack at WC
      - Synthesis and timing
-   * - full chip, 24 qubits, ``make synth-full_q24``
-     - 4,668,982
-     - 959,614.2 (98 ``fakeram7_2048x39``, 24 ``fakeram_256x128``, 3
+   * - full chip, 24 qubits, ``make synth-full_q24``, present RTL
+     - 6,206,856
+     - 1,126,240.8 (98 ``fakeram7_2048x39``, 24 ``fakeram_256x128``, 3
        ``fakeregfile_128x64``)
-     - 392.1 ps, no endpoint failing
-     - 1,133 s and 258 s
+     - -77.8 ps, 96 endpoints failing, a miss
+     - 1,401 s and 299 s
    * - drive-only chip, 24 qubits, ``make synth-drive_q24``
      - 1,556,634
      - 525,204.2 (96 ``fakeram7_2048x39``, 3 ``fakeregfile_128x64``)
      - 171.5 ps, no endpoint failing
      - 698 s and 165 s
 
-Both rows are of the RTL in which the router takes four identical timestamp
-copies, each for one share of its kept results. The first runs, with a single
+On the present RTL the full chip misses by 77.8 ps. Every failing endpoint is
+the next-timestamp input (``time_next_i``) of one of the 48 event queues,
+reached from the timebase's sync width register through its next value of the
+timestamp, which the queues compare with every slot. Before placement that
+net is not buffered. The drive-only row and the rest of this section are of the
+format-2 RTL, in which the router takes four identical timestamp copies, each
+for one share of its kept results. The first runs, with a single
 copy, missed timing by 369.3 ps in the full chip (4,665,338 cells, 3,872
 failing endpoints) and by 61.1 ps in the drive-only chip (238 failing
 endpoints). Every failing endpoint was a kept result in the router
@@ -759,7 +786,7 @@ endpoints). Every failing endpoint was a kept result in the router
 bits and load counts of 52 kept results and the epochs of 24 wait units. With
 four copies the full chip's worst path was inside a sequencer, from the
 control's operand index through the ALU and the timeline into the fetch
-buffer. On the present RTL the worst path of the full chip runs from the
+buffer. On the format-2 RTL the worst path of the full chip ran from the
 router's fourth timestamp copy (``u_control.g_router_time[3]``), which serves
 the wait units, into every wait unit's hidden bit (``hidden_i``) of bus slot
 48, the first parity slot, with 392.1 ps. The same path is the worst of the
