@@ -1,5 +1,6 @@
 // Readout accuracy run on generated traces
 
+#include <algorithm>
 #include <array>
 #include <complex>
 #include <cstdio>
@@ -268,6 +269,7 @@ KRK_TEST(accuracy, true) {
   }
 
   uint64_t model_mismatches = 0;
+  double widest_tolerance = 0;
   for (unsigned round = 0; round < plan.rounds; ++round) {
     uint64_t open = origin_ts + plan.first + uint64_t{round} * plan.period;
     for (unsigned c = 0; c < kChannels; ++c) {
@@ -293,6 +295,7 @@ KRK_TEST(accuracy, true) {
         tb.fail("round %u: the model predicts no result of channel %u opened at %llu", round, c,
                 static_cast<unsigned long long>(open));
       } else {
+        widest_tolerance = std::max(widest_tolerance, found->second.iq_tolerance);
         if (!tb.scoreboard.compare(record, found->second, &why)) {
           ++model_mismatches;
           tb.fail("round %u: channel %u is %s, the model expects %s (%s)", round, c, record.str().c_str(),
@@ -336,8 +339,8 @@ KRK_TEST(accuracy, true) {
   std::fprintf(output, "model_mismatches %llu\n", static_cast<unsigned long long>(model_mismatches));
   std::fprintf(output, "end\n");
   std::fclose(output);
-  tb.progress("all rounds read, %llu disagreements with the transaction-level model",
-              static_cast<unsigned long long>(model_mismatches));
+  tb.progress("all rounds read, %llu disagreements with the transaction-level model, IQ tolerances up to %.0f LSB",
+              static_cast<unsigned long long>(model_mismatches), widest_tolerance);
 }
 
 }  // namespace krk

@@ -1,7 +1,6 @@
 // Reference model: capture buffer
 
 #include <algorithm>
-#include <cmath>
 
 #include "impl.h"
 #include "krk_regs.h"
@@ -20,6 +19,8 @@ void set_field(std::array<uint32_t, 3>& words, unsigned lsb, unsigned width, uin
 }
 
 int64_t shift_right(int64_t value, unsigned shift) { return value >> shift; }
+
+int64_t to_entry(int64_t value) { return shift_right(value + (int64_t{1} << (kMixerFraction - 1)), kMixerFraction); }
 
 // Ingress state that a mixer entry reads, from before the cycle's update
 struct IngressState {
@@ -79,20 +80,12 @@ CaptureEntry make_entry(unsigned select, const CaptureSources& sources) {
       y[lane] = x - correction;
     }
 
-    // The model does not follow the carried remainders. The table error
-    // reaches them from the first cycle with a non-zero sample after reset,
-    // so they can hold anything, and each entry is known only to the values
-    // that its table bound and any remainder allow.
-    MixerSums sums = mix(y, base, n.frequency_latched);
-    MixerRange i_range = mixer_range(sums.si, sums.table_bound);
-    MixerRange q_range = mixer_range(sums.sq, sums.table_bound);
-    entry.i_low = i_range.low;
-    entry.i_high = i_range.high;
-    entry.q_low = q_range.low;
-    entry.q_high = q_range.high;
-    entry.i_exact = static_cast<double>(std::ldexp(sums.si, -static_cast<int>(kMixerShift)));
-    entry.q_exact = static_cast<double>(std::ldexp(sums.sq, -static_cast<int>(kMixerShift)));
-    entry.table_bound = std::ldexp(sums.table_bound, -static_cast<int>(kMixerShift));
+    // Round each value that the table allows to the integrator's scale
+    MixerOutput mixed = mix(y, base, n.frequency_latched);
+    entry.i_low = to_entry(mixed.i_low);
+    entry.i_high = to_entry(mixed.i_high);
+    entry.q_low = to_entry(mixed.q_low);
+    entry.q_high = to_entry(mixed.q_high);
   }
   return entry;
 }

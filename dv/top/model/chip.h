@@ -104,19 +104,14 @@ class Chip;
 
 // Capture entry of one port cycle for both sources: the raw feedline and the
 // mixer output of the channel selected in CTRL at that cycle, or by a start
-// write just after it. The mixer's I and Q are known only to the ranges that
-// the table error and the carried remainder leave.
+// write just after it. The mixer's I and Q are the ranges of (i + 64) >>> 7
+// that the table error leaves.
 struct CaptureEntry {
   std::array<uint32_t, 3> raw{};
   int64_t i_low = 0;
   int64_t i_high = 0;
   int64_t q_low = 0;
   int64_t q_high = 0;
-  // SI / 2^17 and SQ / 2^17 of the ideal cosine and sine, and the most that
-  // the table error moves either
-  double i_exact = 0;
-  double q_exact = 0;
-  double table_bound = 0;
   bool taint = false;
   bool valid = false;
   bool mixer_known = true;
@@ -147,23 +142,13 @@ struct DiscParams {
   uint32_t margin = 0;
 };
 
-// Discrimination of integrated accumulators, shared with the accuracy test
-struct Discriminated {
-  int32_t i = 0;
-  int32_t q = 0;
-  bool clip = false;
-  int64_t u = 0;
-  int64_t v = 0;
-  unsigned state = 0;
-  bool erasure = false;
-};
-Discriminated discriminate(int64_t acc_i, int64_t acc_q, const DiscParams& params);
-
 // NCO cosine and sine scale and the table error allowed at each phase, in
-// LSB of the 24-bit values, and the mixer's output shift
+// LSB of the 24-bit values. The mixer rounds its sums at 2^10, and the
+// integrator drops the seven fraction bits that are left.
 constexpr long double kNcoScale = 8388352.0L;
-constexpr double kNcoTableError = 1.07;
-constexpr unsigned kMixerShift = 17;
+constexpr long double kNcoTableError = 1.07L;
+constexpr unsigned kMixerShift = 10;
+constexpr unsigned kMixerFraction = 7;
 
 // Ideal NCO values, 8388352 cos and 8388352 sin of the phase
 long double nco_cos(uint32_t phase);

@@ -145,30 +145,36 @@ struct Ingress {
   uint32_t invalid_count = 0;
 };
 
-// Mixer sums of one cycle with the ideal cosine and sine, SI and SQ, and
-// the most that the table error can move either of them
-struct MixerSums {
+// Table values that the specification allows at one phase: the ideal
+// cosine and sine and the integers within the table error of each
+struct TableValue {
+  long double cos = 0;
+  long double sin = 0;
+  int64_t cos_low = 0;
+  int64_t cos_high = 0;
+  int64_t sin_low = 0;
+  int64_t sin_high = 0;
+};
+TableValue table_value(uint32_t phase);
+
+// Mixer output of one cycle: the sums SI and SQ of the ideal cosine and sine,
+// and the values of the 29-bit i and q that the allowed table values give
+struct MixerOutput {
   long double si = 0;
   long double sq = 0;
-  double table_bound = 0;
+  int64_t i_low = 0;
+  int64_t i_high = 0;
+  int64_t q_low = 0;
+  int64_t q_high = 0;
 };
-MixerSums mix(const std::array<int64_t, kLanes>& y, uint32_t phase, uint32_t step);
+MixerOutput mix(const std::array<int64_t, kLanes>& y, uint32_t phase, uint32_t step);
 
-// Values that i = (SI + R) >>> 17 can take for the sum and its table bound,
-// with R any carried remainder
-struct MixerRange {
-  int64_t low = 0;
-  int64_t high = 0;
-};
-MixerRange mixer_range(long double sum, double table_bound);
-
-// Mixer output of one channel for one port cycle, as the exact sums SI and
-// SQ with the lanes that made them. An invalid cycle mixes zeros.
+// Mixer output of one channel for one port cycle with the lanes that made
+// it. An invalid cycle mixes zeros.
 struct ComplexSample {
   bool valid = false;
   bool taint = false;
-  long double si = 0;
-  long double sq = 0;
+  MixerOutput mixed;
   std::array<int16_t, kLanes> y{};
   uint32_t phase = 0;  // lane 0
   uint32_t step = 0;
@@ -232,15 +238,25 @@ struct Window {
   unsigned integrated = 0;
   bool done = false;
   uint64_t last_cycle = 0;
-  // Accumulators of the ideal mixer times 2^17, the weighted lanes of the
-  // valid samples, and the weights that the carried remainders meet
-  long double acc_i = 0;
-  long double acc_q = 0;
-  std::vector<LaneTerm> lane_terms;
-  bool weighted = false;
-  Weight first_weight;
-  Weight last_weight;
-  int64_t weight_steps = 0;
+  // Accumulator ranges. The box sums the range of every product that the
+  // allowed i and q of its sample give. The other bound takes the products
+  // of i and q known exactly as they are, and for the rest the ideal mixer
+  // with the errors of the table, by phase, of the mixer rounding and of the
+  // dropped fractions, the last two in units of 2^-17.
+  int64_t box_low_i = 0;
+  int64_t box_high_i = 0;
+  int64_t box_low_q = 0;
+  int64_t box_high_q = 0;
+  int64_t exact_i = 0;
+  int64_t exact_q = 0;
+  long double ideal_i = 0;
+  long double ideal_q = 0;
+  int64_t offset_low_i = 0;
+  int64_t offset_high_i = 0;
+  int64_t offset_low_q = 0;
+  int64_t offset_high_q = 0;
+  std::vector<LaneTerm> cos_terms;
+  std::vector<LaneTerm> sin_terms;
   uint32_t flags = 0;
   uint32_t flags_uncertain = 0;
   bool iq_known = true;

@@ -3,7 +3,9 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <numeric>
 #include <optional>
+#include <utility>
 
 #include "../records.h"
 #include "impl.h"
@@ -13,11 +15,12 @@ namespace krk::model {
 namespace {
 
 constexpr long double kTwoPi = 6.283185307179586476925286766559L;
-constexpr long double kRemainderSpan = 131072.0L;
-// Slack for the rounding of the long double sums, in units of SI and of the
-// accumulators
-constexpr long double kSumSlack = 1e-3L;
+// Widen each table limit by 1e-9 LSB, so that the rounding of
+// the long double cosine never drops an allowed value
+constexpr long double kTableSlack = 1e-9L;
+// Slack for the rounding of the long double sums, in accumulator units
 constexpr long double kAccumulatorSlack = 0.05L;
+constexpr long double kProductUnit = 1.0L / 131072.0L;
 // A paced result waits for the record path's credit and the ten-cycle gap
 // unless a window of its channel is due within seven cycles. The model does
 // not follow the credits, so such a result may leave this much later than
@@ -31,11 +34,6 @@ constexpr uint64_t kCommitKnown = 2;
 constexpr int64_t kIq24Max = (1 << 23) - 1;
 constexpr int64_t kIq24Min = -(1 << 23);
 
-int64_t wrap48(int64_t value) {
-  uint64_t bits = static_cast<uint64_t>(value) & ((uint64_t{1} << 48) - 1);
-  return static_cast<int64_t>(bits << 16) >> 16;
-}
-
 int64_t arithmetic_shift(int64_t value, unsigned shift) { return shift >= 63 ? (value < 0 ? -1 : 0) : value >> shift; }
 
 }  // namespace
@@ -43,60 +41,169 @@ int64_t arithmetic_shift(int64_t value, unsigned shift) { return shift >= 63 ? (
 long double nco_cos(uint32_t phase) { return kNcoScale * std::cos(kTwoPi * phase / 4294967296.0L); }
 long double nco_sin(uint32_t phase) { return kNcoScale * std::sin(kTwoPi * phase / 4294967296.0L); }
 
-// Lanes that share a phase share a table value, so their errors are bounded
-// together. At a frequency word of zero the table error moves SI by at most
-// 1.07 times the magnitude of the sum of the six samples.
-MixerSums mix(const std::array<int64_t, kLanes>& y, uint32_t phase, uint32_t step) {
-  MixerSums sums;
-  std::array<uint32_t, kLanes> phases{};
-  std::array<int64_t, kLanes> shared{};
-  unsigned distinct = 0;
-  for (unsigned k = 0; k < kLanes; ++k) {
-    uint32_t lane_phase = phase + k * step;
-    sums.si += y[k] * nco_cos(lane_phase);
-    sums.sq -= y[k] * nco_sin(lane_phase);
+TableValue table_value(uint32_t phase) {
+  TableValue value;
+  value.cos = nco_cos(phase);
+  value.sin = nco_sin(phase);
+  value.cos_low = static_cast<int64_t>(std::ceil(value.cos - kNcoTableError - kTableSlack));
+  value.cos_high = static_cast<int64_t>(std::floor(value.cos + kNcoTableError + kTableSlack));
+  value.sin_low = static_cast<int64_t>(std::ceil(value.sin - kNcoTableError - kTableSlack));
+  value.sin_high = static_cast<int64_t>(std::floor(value.sin + kNcoTableError + kTableSlack));
+  return value;
+}
 
-    // Group the lane with an earlier one of the same phase
-    unsigned slot = 0;
-    while (slot < distinct && phases[slot] != lane_phase) ++slot;
-    if (slot == distinct) phases[distinct++] = lane_phase;
-    shared[slot] += y[k];
+namespace {
+
+int64_t round_mixer(int64_t sum) { return arithmetic_shift(sum + (int64_t{1} << (kMixerShift - 1)), kMixerShift); }
+
+int64_t drop_fraction(int64_t product) { return arithmetic_shift(product, kMixerFraction); }
+
+// Range of the integrator's product of a weight with i or q from low to high
+std::pair<int64_t, int64_t> product_range(int64_t low, int64_t high, int64_t weight) {
+  int64_t a = drop_fraction(low * weight);
+  int64_t b = drop_fraction(high * weight);
+  return {std::min(a, b), std::max(a, b)};
+}
+
+// Most that dropping the fraction of a product with this weight can lose,
+// in units of 2^-17. The product is a multiple of gcd(weight, 128).
+int64_t fraction_loss(int64_t weight) {
+  int64_t step = std::gcd(weight < 0 ? -weight : weight, int64_t{1} << kMixerFraction);
+  return ((int64_t{1} << kMixerFraction) - step) << kMixerShift;
+}
+
+// Adds the range of factor times a mixer rounding error, 1024 i - SI, which
+// lies from -511 to 512
+void add_rounding(int64_t factor, int64_t& low, int64_t& high) {
+  int64_t half = int64_t{1} << (kMixerShift - 1);
+  int64_t a = (1 - half) * factor;
+  int64_t b = half * factor;
+  low += std::min(a, b);
+  high += std::max(a, b);
+}
+
+struct Range {
+  long double low = 0;
+  long double high = 0;
+  void add(long double error_low, long double error_high, long double factor) {
+    low += std::min(error_low * factor, error_high * factor);
+    high += std::max(error_low * factor, error_high * factor);
   }
-  for (unsigned slot = 0; slot < distinct; ++slot) {
-    sums.table_bound += kNcoTableError * static_cast<double>(std::llabs(shared[slot]));
+};
+
+// Table error of every phase that the terms meet, times their weighted
+// lanes, in units of 2^-17. The table has one value per phase however many
+// lanes meet it, so the terms are summed per phase before the error applies.
+void add_table_error(std::vector<LaneTerm>& terms, bool cosine, Range& acc_i, Range& acc_q) {
+  std::sort(terms.begin(), terms.end(), [](const LaneTerm& a, const LaneTerm& b) { return a.phase < b.phase; });
+  for (size_t n = 0; n < terms.size();) {
+    int64_t by_wi = 0;
+    int64_t by_wq = 0;
+    uint32_t phase = terms[n].phase;
+    for (; n < terms.size() && terms[n].phase == phase; ++n) {
+      by_wi += terms[n].by_wi;
+      by_wq += terms[n].by_wq;
+    }
+    TableValue t = table_value(phase);
+    if (cosine) {
+      acc_i.add(t.cos_low - t.cos, t.cos_high - t.cos, by_wi);
+      acc_q.add(t.cos_low - t.cos, t.cos_high - t.cos, by_wq);
+    } else {
+      acc_i.add(t.sin_low - t.sin, t.sin_high - t.sin, by_wq);
+      acc_q.add(t.sin_low - t.sin, t.sin_high - t.sin, -by_wi);
+    }
   }
-  return sums;
 }
 
-// The chip's sum is an integer within the table bound of the exact one, and
-// the remainder it carries in is anything from 0 to 2^17 - 1
-MixerRange mixer_range(long double sum, double table_bound) {
-  auto low_sum = static_cast<int64_t>(std::ceil(sum - table_bound - kSumSlack));
-  auto high_sum = static_cast<int64_t>(std::floor(sum + table_bound + kSumSlack));
-  int64_t span = int64_t{1} << kMixerShift;
-  return MixerRange{arithmetic_shift(low_sum, kMixerShift), arithmetic_shift(high_sum + span - 1, kMixerShift)};
-}
+// Reported point with its projections, state and erasure
+struct Discriminated {
+  int32_t i = 0;
+  int32_t q = 0;
+  bool clip = false;
+  int64_t u = 0;
+  int64_t v = 0;
+  unsigned state = 0;
+  bool erasure = false;
+};
 
-// Reported I or Q of an accumulator, and whether it clips
-int64_t reported_value(int64_t acc, unsigned shift, bool* clip) {
-  int64_t value = shift == 0 ? acc : arithmetic_shift(acc + (int64_t{1} << (shift - 1)), shift);
-  if (clip) *clip = value > kIq24Max || value < kIq24Min;
-  return std::clamp(value, kIq24Min, kIq24Max);
-}
-
-Discriminated discriminate(int64_t acc_i, int64_t acc_q, const DiscParams& params) {
+Discriminated place(int64_t i, int64_t q, bool clip, const DiscParams& params) {
   Discriminated out;
-  bool clip_i = false;
-  bool clip_q = false;
-  out.i = static_cast<int32_t>(reported_value(acc_i, params.shift, &clip_i));
-  out.q = static_cast<int32_t>(reported_value(acc_q, params.shift, &clip_q));
-  out.clip = clip_i || clip_q;
+  out.i = static_cast<int32_t>(i);
+  out.q = static_cast<int32_t>(q);
+  out.clip = clip;
   out.u = arithmetic_shift(int64_t{params.m00} * out.i + int64_t{params.m01} * out.q, 14);
   out.v = arithmetic_shift(int64_t{params.m10} * out.i + int64_t{params.m11} * out.q, 14);
   out.state = out.u < params.t0 ? 0 : (out.v < params.t1 ? 1 : 2);
   int64_t du = out.u - params.t0;
   int64_t dv = out.v - params.t1;
   out.erasure = (du < 0 ? -du : du) < params.margin || (out.state != 0 && (dv < 0 ? -dv : dv) < params.margin);
+  return out;
+}
+
+// Reported I or Q of an accumulator before saturation
+int64_t scaled_value(int64_t acc, unsigned shift) {
+  return shift == 0 ? acc : arithmetic_shift(acc + (int64_t{1} << (shift - 1)), shift);
+}
+
+constexpr int64_t saturate(int64_t value) { return std::clamp(value, kIq24Min, kIq24Max); }
+
+// Reported values of an accumulator range, and whether they clip
+struct ReportedRange {
+  int64_t low = 0;
+  int64_t high = 0;
+  bool clip_sure = false;
+  bool clip_maybe = false;
+};
+
+ReportedRange report_range(int64_t low, int64_t high, unsigned shift) {
+  int64_t first = scaled_value(low, shift);
+  int64_t last = scaled_value(high, shift);
+  ReportedRange range;
+  range.low = saturate(first);
+  range.high = saturate(last);
+  range.clip_sure = last < kIq24Min || first > kIq24Max;
+  range.clip_maybe = first < kIq24Min || last > kIq24Max;
+  return range;
+}
+
+}  // namespace
+
+// Lanes that share a phase share a table value, so at a frequency word of
+// zero the table error moves SI by at most 1.07 times the magnitude of the
+// sum of the six samples
+MixerOutput mix(const std::array<int64_t, kLanes>& y, uint32_t phase, uint32_t step) {
+  std::array<uint32_t, kLanes> phases{};
+  std::array<int64_t, kLanes> shared{};
+  unsigned distinct = 0;
+  for (unsigned k = 0; k < kLanes; ++k) {
+    uint32_t lane_phase = phase + k * step;
+    unsigned slot = 0;
+    while (slot < distinct && phases[slot] != lane_phase) ++slot;
+    if (slot == distinct) phases[distinct++] = lane_phase;
+    shared[slot] += y[k];
+  }
+
+  // Sum the ideal products and the range of the chip's integer sums
+  MixerOutput out;
+  int64_t si_low = 0;
+  int64_t si_high = 0;
+  int64_t sq_low = 0;
+  int64_t sq_high = 0;
+  for (unsigned slot = 0; slot < distinct; ++slot) {
+    int64_t sample = shared[slot];
+    if (sample == 0) continue;
+    TableValue t = table_value(phases[slot]);
+    out.si += sample * t.cos;
+    out.sq -= sample * t.sin;
+    si_low += std::min(sample * t.cos_low, sample * t.cos_high);
+    si_high += std::max(sample * t.cos_low, sample * t.cos_high);
+    sq_low += std::min(-sample * t.sin_low, -sample * t.sin_high);
+    sq_high += std::max(-sample * t.sin_low, -sample * t.sin_high);
+  }
+  out.i_low = round_mixer(si_low);
+  out.i_high = round_mixer(si_high);
+  out.q_low = round_mixer(sq_low);
+  out.q_high = round_mixer(sq_high);
   return out;
 }
 
@@ -463,6 +570,61 @@ bool Chip::Impl::waits_for_previous(const Channel& c, const Window& window, uint
   return !ahead->left || ahead->leave_first >= at;
 }
 
+namespace {
+
+// Adds the products of one valid sample to the accumulator ranges. The i
+// and q parts are taken apart, because the cosine and the sine come from
+// values of their own.
+void accumulate(Window& window, const ComplexSample& value, const Weight& weight) {
+  const MixerOutput& m = value.mixed;
+  int64_t wi = weight.i;
+  int64_t wq = weight.q;
+
+  // Box of the products
+  auto [i_wi_low, i_wi_high] = product_range(m.i_low, m.i_high, wi);
+  auto [i_wq_low, i_wq_high] = product_range(m.i_low, m.i_high, wq);
+  auto [q_wq_low, q_wq_high] = product_range(m.q_low, m.q_high, wq);
+  auto [q_wi_low, q_wi_high] = product_range(m.q_low, m.q_high, wi);
+  window.box_low_i += i_wi_low - q_wq_high;
+  window.box_high_i += i_wi_high - q_wq_low;
+  window.box_low_q += i_wq_low + q_wi_low;
+  window.box_high_q += i_wq_high + q_wi_high;
+
+  // Part of i
+  if (m.i_low == m.i_high) {
+    window.exact_i += drop_fraction(m.i_low * wi);
+    window.exact_q += drop_fraction(m.i_low * wq);
+  } else {
+    window.ideal_i += m.si * wi * kProductUnit;
+    window.ideal_q += m.si * wq * kProductUnit;
+    add_rounding(wi, window.offset_low_i, window.offset_high_i);
+    add_rounding(wq, window.offset_low_q, window.offset_high_q);
+    window.offset_low_i -= fraction_loss(wi);
+    window.offset_low_q -= fraction_loss(wq);
+    for (unsigned k = 0; k < kLanes; ++k) {
+      window.cos_terms.push_back(LaneTerm{value.phase + k * value.step, value.y[k] * wi, value.y[k] * wq});
+    }
+  }
+
+  // Part of q
+  if (m.q_low == m.q_high) {
+    window.exact_i -= drop_fraction(m.q_low * wq);
+    window.exact_q += drop_fraction(m.q_low * wi);
+  } else {
+    window.ideal_i -= m.sq * wq * kProductUnit;
+    window.ideal_q += m.sq * wi * kProductUnit;
+    add_rounding(-wq, window.offset_low_i, window.offset_high_i);
+    add_rounding(wi, window.offset_low_q, window.offset_high_q);
+    window.offset_high_i += fraction_loss(wq);
+    window.offset_low_q -= fraction_loss(wi);
+    for (unsigned k = 0; k < kLanes; ++k) {
+      window.sin_terms.push_back(LaneTerm{value.phase + k * value.step, value.y[k] * wi, value.y[k] * wq});
+    }
+  }
+}
+
+}  // namespace
+
 void Chip::Impl::integrate(Channel& c, Window& window, uint64_t sample_cycle, const TimedSample& sample) {
   const AcquireEvent& acquire = window.acquire;
   if (window.done) return;
@@ -489,26 +651,16 @@ void Chip::Impl::integrate(Channel& c, Window& window, uint64_t sample_cycle, co
   if (!weight.known) window.iq_known = false;
   const ComplexSample& value = sample.value;
   if (value.valid) {
-    window.acc_i += value.si * weight.i - value.sq * weight.q;
-    window.acc_q += value.si * weight.q + value.sq * weight.i;
-    for (unsigned k = 0; k < kLanes; ++k) {
-      window.lane_terms.push_back(
-          LaneTerm{value.phase + k * value.step, int64_t{value.y[k]} * weight.i, int64_t{value.y[k]} * weight.q});
-    }
-
-    // An invalid sample mixes zeros and leaves the remainders as they were,
-    // so only the weights of valid samples meet them
-    if (!window.weighted) {
-      window.first_weight = weight;
-    } else {
-      window.weight_steps += std::abs(weight.i - window.last_weight.i) + std::abs(weight.q - window.last_weight.q);
-    }
-    window.weighted = true;
-    window.last_weight = weight;
+    accumulate(window, value, weight);
     if (value.taint) window.flags |= FLAG_TAINT;
   } else {
     window.flags |= FLAG_INVALID;
   }
+
+  // Add the 1 of acc_q, also for an invalid cycle, which mixes zeros
+  window.exact_q += 1;
+  window.box_low_q += 1;
+  window.box_high_q += 1;
   ++window.integrated;
   if (window.integrated == acquire.length) {
     window.done = true;
@@ -586,39 +738,36 @@ void Chip::Impl::finish_result(unsigned channel, Window& window, uint64_t leave_
       fail("channel " + std::to_string(channel) + ": a COMMIT meets result serial " + std::to_string(result.serial) +
            ", whose discriminator cycle is not fixed");
     }
-    // Bound the accumulators' distance from the ideal mixer. The table has
-    // one value per phase however many lanes meet it, so the weighted lanes
-    // are summed per phase before their magnitudes are taken. The carried
-    // remainders R / 2^17 lie in [0, 1) and meet the first weight, each step
-    // between the weights of valid samples and the negated last weight. These
-    // factors sum to zero, so the remainders move an accumulator by at most
-    // half the sum of their magnitudes.
-    long double table = 0;
-    std::sort(window.lane_terms.begin(), window.lane_terms.end(),
-              [](const LaneTerm& a, const LaneTerm& b) { return a.phase < b.phase; });
-    for (size_t n = 0; n < window.lane_terms.size();) {
-      int64_t by_wi = 0;
-      int64_t by_wq = 0;
-      uint32_t phase = window.lane_terms[n].phase;
-      for (; n < window.lane_terms.size() && window.lane_terms[n].phase == phase; ++n) {
-        by_wi += window.lane_terms[n].by_wi;
-        by_wq += window.lane_terms[n].by_wq;
+    // Intersect the box with the bound from the ideal mixer and its errors
+    Range table_i;
+    Range table_q;
+    add_table_error(window.cos_terms, true, table_i, table_q);
+    add_table_error(window.sin_terms, false, table_i, table_q);
+    auto bounded = [&](int64_t box_low, int64_t box_high, int64_t exact, long double ideal, const Range& table,
+                       int64_t offset_low, int64_t offset_high) {
+      long double low = exact + ideal + (table.low + offset_low) * kProductUnit - kAccumulatorSlack;
+      long double high = exact + ideal + (table.high + offset_high) * kProductUnit + kAccumulatorSlack;
+      std::pair<int64_t, int64_t> range{std::max(box_low, static_cast<int64_t>(std::ceil(low))),
+                                        std::min(box_high, static_cast<int64_t>(std::floor(high)))};
+      if (range.first > range.second) {
+        fail("channel " + std::to_string(channel) + ": the accumulator bounds of result serial " +
+             std::to_string(result.serial) + " do not meet");
+        range = {box_low, box_high};
       }
-      table += std::llabs(by_wi) + std::llabs(by_wq);
-    }
-    table *= kNcoTableError / kRemainderSpan;
-    long double remainder = 0;
-    if (window.weighted) {
-      const Weight& first = window.first_weight;
-      const Weight& last = window.last_weight;
-      remainder = 0.5L * (std::abs(first.i) + std::abs(first.q) + std::abs(last.i) + std::abs(last.q) +
-                          window.weight_steps);
-    }
-    long double bound = table + remainder + kAccumulatorSlack;
-    long double exact_i = window.acc_i / kRemainderSpan;
-    long double exact_q = window.acc_q / kRemainderSpan;
+      return range;
+    };
+    auto [low_i, high_i] = bounded(window.box_low_i, window.box_high_i, window.exact_i, window.ideal_i, table_i,
+                                   window.offset_low_i, window.offset_high_i);
+    auto [low_q, high_q] = bounded(window.box_low_q, window.box_high_q, window.exact_q, window.ideal_q, table_q,
+                                   window.offset_low_q, window.offset_high_q);
 
-    Discriminated d = discriminate(wrap48(std::llroundl(exact_i)), wrap48(std::llroundl(exact_q)), params);
+    // Report the middle of the values that the accumulators can give, and
+    // mark whatever the rest could change
+    ReportedRange range_i = report_range(low_i, high_i, params.shift);
+    ReportedRange range_q = report_range(low_q, high_q, params.shift);
+    int64_t middle_i = arithmetic_shift(range_i.low + range_i.high, 1);
+    int64_t middle_q = arithmetic_shift(range_q.low + range_q.high, 1);
+    Discriminated d = place(middle_i, middle_q, range_i.clip_sure || range_q.clip_sure, params);
     result.i = d.i;
     result.q = d.q;
     result.state = d.state;
@@ -626,16 +775,14 @@ void Chip::Impl::finish_result(unsigned channel, Window& window, uint64_t leave_
     result.v = static_cast<double>(d.v);
     if (d.erasure) result.flags |= FLAG_ERASURE;
     if (d.clip) result.flags |= FLAG_CLIP;
+    if (!d.clip && (range_i.clip_maybe || range_q.clip_maybe)) result.flags_uncertain |= FLAG_CLIP;
 
-    // Take the reported values that accumulators within the bound give, then
-    // mark whatever they could change
-    auto spread = [&](long double exact, int64_t value) {
-      int64_t low = reported_value(static_cast<int64_t>(std::ceil(exact - bound)), params.shift, nullptr);
-      int64_t high = reported_value(static_cast<int64_t>(std::floor(exact + bound)), params.shift, nullptr);
-      return static_cast<double>(std::max(value - low, high - value));
-    };
-    double tolerance = std::max(spread(exact_i, d.i), spread(exact_q, d.q));
-    if (!window.iq_known) tolerance = 1e12;
+    double tolerance = static_cast<double>(std::max({middle_i - range_i.low, range_i.high - middle_i,
+                                                     middle_q - range_q.low, range_q.high - middle_q}));
+    if (!window.iq_known) {
+      tolerance = 1e12;
+      result.flags_uncertain |= FLAG_CLIP;
+    }
     result.iq_tolerance = tolerance;
     result.iq_checked = window.iq_known;
     double spread_u = (std::abs(params.m00) + std::abs(params.m01)) * tolerance / 16384.0 + 1.0;
@@ -648,10 +795,6 @@ void Chip::Impl::finish_result(unsigned channel, Window& window, uint64_t leave_
     if (!erasure_sure && (std::fabs(du - params.margin) <= spread_u ||
                           (d.state != 0 && std::fabs(dv - params.margin) <= spread_v) || !result.state_certain)) {
       result.flags_uncertain |= FLAG_ERASURE;
-    }
-    if (std::fabs(std::fabs(static_cast<double>(d.i)) - kIq24Max) <= tolerance ||
-        std::fabs(std::fabs(static_cast<double>(d.q)) - kIq24Max) <= tolerance) {
-      result.flags_uncertain |= FLAG_CLIP;
     }
   }
 
@@ -835,9 +978,7 @@ void Chip::Impl::step_readout(const PortInputs& inputs) {
     if (sample.value.valid) {
       uint32_t base =
           n.phase_latched + static_cast<uint32_t>(6ull * n.frequency_latched * (cycle - timebase.last_load_cycle));
-      MixerSums sums = mix(y[f], base, n.frequency_latched);
-      sample.value.si = sums.si;
-      sample.value.sq = sums.sq;
+      sample.value.mixed = mix(y[f], base, n.frequency_latched);
       sample.value.phase = base;
       sample.value.step = n.frequency_latched;
       for (unsigned k = 0; k < kLanes; ++k) {

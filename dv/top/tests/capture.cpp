@@ -136,32 +136,12 @@ void check_mixer(Harness& tb, const Buffer& buffer, const MixerEntries& entries,
   unsigned tainted = 0;
   unsigned invalid = 0;
   unsigned spread = 0;
+  unsigned exact = 0;
   int64_t peak = 0;
-
-  // Sums of I and Q less the exact ones from the start of a stretch of known
-  // entries, with the table bound summed alike. A run from entry a to the
-  // present one keeps |S - S(a)| below 1 + T - T(a), which needs only the
-  // lowest S(a) - T(a) and the highest S(a) + T(a) of the earlier starts.
-  struct RunSum {
-    double sum = 0;
-    double lowest = 0;
-    double highest = 0;
-    double worst = 0;
-  };
-  std::array<RunSum, 2> runs{};
-  double table = 0;
-  auto restart_runs = [&] {
-    for (RunSum& run : runs) run.sum = run.lowest = run.highest = 0;
-    table = 0;
-  };
-  unsigned runs_broken = 0;
-  uint64_t first_bad_run = kEntries;
-
   for (unsigned n = 0; n < kEntries; ++n) {
     const std::optional<model::CaptureEntry>& expected = entries[n];
     if ((!expected || !expected->mixer_known) && n >= open_first && n < open_last) {
       ++open;
-      restart_runs();
       continue;
     }
     if (!expected || !expected->mixer_known) {
@@ -177,6 +157,7 @@ void check_mixer(Harness& tb, const Buffer& buffer, const MixerEntries& entries,
     bool in_range = i >= expected->i_low && i <= expected->i_high && q >= expected->q_low && q <= expected->q_high;
     spread = std::max<unsigned>(spread, static_cast<unsigned>(std::max(expected->i_high - expected->i_low,
                                                                        expected->q_high - expected->q_low)));
+    exact += expected->i_low == expected->i_high && expected->q_low == expected->q_high;
     peak = std::max<int64_t>({peak, std::llabs(i), std::llabs(q)});
     tainted += taint;
     invalid += !valid;
@@ -189,37 +170,11 @@ void check_mixer(Harness& tb, const Buffer& buffer, const MixerEntries& entries,
               static_cast<long long>(expected->i_high), static_cast<long long>(expected->q_low),
               static_cast<long long>(expected->q_high), expected->taint, expected->valid);
     }
-
-    // The carried remainder keeps the sum of I over any run of entries
-    // within one LSB of the exact sum, beyond the table bound of the run
-    const double observed[2] = {static_cast<double>(i), static_cast<double>(q)};
-    const double exact[2] = {expected->i_exact, expected->q_exact};
-    for (unsigned part = 0; part < 2; ++part) {
-      RunSum& run = runs[part];
-      run.lowest = std::min(run.lowest, run.sum - table);
-      run.highest = std::max(run.highest, run.sum + table);
-      run.sum += observed[part] - exact[part];
-    }
-    table += expected->table_bound;
-    for (RunSum& run : runs) {
-      double excess = std::max(run.sum - table - run.lowest, run.highest - run.sum - table);
-      run.worst = std::max(run.worst, excess);
-      if (excess >= 1.0 + 1e-6) {
-        ++runs_broken;
-        first_bad_run = std::min<uint64_t>(first_bad_run, n);
-      }
-    }
   }
   tb.check(wrong == 0, "%s: %u of %u entries differ from the model", what.c_str(), wrong, kEntries);
-  tb.check(runs_broken == 0,
-           "%s: I or Q summed over a run of entries ending at entry %llu is 1 LSB or more from the exact sum "
-           "beyond the table bound",
-           what.c_str(), static_cast<unsigned long long>(first_bad_run));
   tb.progress("%s: %u entries checked against the model, %u differ, %u tainted, %u invalid, IQ up to %lld, "
-              "ranges up to %u wide",
-              what.c_str(), kEntries - open, wrong, tainted, invalid, static_cast<long long>(peak), spread + 1);
-  tb.progress("%s: run sums of I and Q are at most %.3f and %.3f LSB beyond the table bound, below 1 expected",
-              what.c_str(), runs[0].worst, runs[1].worst);
+              "%u known exactly, ranges up to %u wide",
+              what.c_str(), kEntries - open, wrong, tainted, invalid, static_cast<long long>(peak), exact, spread + 1);
 }
 
 // Port cycle of entry 0 and feedline of a raw capture
