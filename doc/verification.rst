@@ -157,6 +157,11 @@ Ingress, NCO and mixer
        restarted at every load
      - ``nco_mixer``, ``top_capture_mixer``, ``accuracy``
      - none
+   * - The mixer rounds its sums at 2^10 and keeps seven fraction bits, each
+       integrator product drops them, ``acc_q`` adds 1 in every cycle, and a
+       mixer capture entry rounds to the integrator's scale
+     - ``top_capture_exact``, ``top_capture_mixer``, ``accuracy``
+     - none
    * - NCO purity of at least 85 dBc
      - ``nco_sfdr`` (five frequencies), ``make sfdr`` (twelve)
      - none

@@ -1,8 +1,11 @@
 // Capture buffer
 
 #include <algorithm>
+#include <cmath>
+#include <complex>
 #include <cstdlib>
 #include <limits>
+#include <set>
 
 #include "common.h"
 
@@ -754,6 +757,170 @@ KRK_TEST(capture_dc_write, true) { write_cycles(tb, true); }
 
 // An NCO PHASE in force in the cycle in which a load shows
 KRK_TEST(capture_phase_load, true) { write_cycles(tb, false); }
+
+namespace {
+
+// Integers within the table error of an ideal cosine or sine
+std::vector<int64_t> table_values(long double ideal) {
+  std::vector<int64_t> values;
+  auto value = static_cast<int64_t>(std::ceil(ideal - model::kNcoTableError));
+  for (; value <= ideal + model::kNcoTableError; ++value) values.push_back(value);
+  return values;
+}
+
+int64_t reported(int64_t acc, unsigned shift) {
+  int64_t value = (acc + (int64_t{1} << (shift - 1))) >> shift;
+  return std::clamp<int64_t>(value, -(1 << 23), (1 << 23) - 1);
+}
+
+}  // namespace
+
+// A still NCO on a noiseless DC level, at a phase and level where no
+// allowed table value moves i or q, so that the model knows every capture
+// entry and the result exactly. SI and SQ lie just below half an LSB of the
+// integrator's scale, where (i + 64) >>> 7 rounds up and SI rounded at 2^17
+// would round down, and the shift is small enough for the 1 added to acc_q
+// in every cycle to show in Q. A run of 2^SHIFT invalid cycles inside the
+// window mixes zeros and still adds that 1, which moves Q by exactly one LSB.
+KRK_TEST(capture_exact, true) {
+  constexpr unsigned kChannel = 6;
+  constexpr unsigned kFeedline = feedline_of(kChannel);
+  constexpr int64_t kLevel = 24;
+  constexpr uint32_t kPhase = 0xe0000000u;
+  constexpr unsigned kShift = 5;
+  constexpr unsigned kLead = 100;
+  constexpr unsigned kGap = 40;
+  constexpr unsigned kGapLength = 1u << kShift;
+  const std::string what = "exact capture";
+  tb.set_watchdog(200000);
+
+  tb.converter.set_noise(0.0);
+  tb.converter.set_offset(kFeedline, static_cast<double>(kLevel));
+  ChannelSetup setup;
+  setup.feedline = kFeedline;
+  setup.phase = kPhase;
+  setup.shift = kShift;
+  tb.setup_channel(kChannel, setup);
+
+  // Draw weights whose products keep fractions, wi positive and wq negative
+  std::vector<std::complex<int>> weights;
+  for (unsigned n = 0; n < kWindowLength; ++n) {
+    int wi = 20 + static_cast<int>(tb.rng()() % 81);
+    int wq = -20 - static_cast<int>(tb.rng()() % 81);
+    weights.emplace_back(wi, wq);
+  }
+  tb.write_weights(kChannel, 0, weights);
+  align(tb);
+
+  // Find i and q, and SI and SQ rounded at 2^17, under every allowed table value
+  std::set<int64_t> i_values;
+  std::set<int64_t> q_values;
+  std::set<int64_t> i_coarse;
+  std::set<int64_t> q_coarse;
+  constexpr int64_t kSum = 6 * kLevel;
+  for (int64_t value : table_values(model::nco_cos(kPhase))) {
+    i_values.insert((kSum * value + 512) >> 10);
+    i_coarse.insert((kSum * value + (1 << 16)) >> 17);
+  }
+  for (int64_t value : table_values(model::nco_sin(kPhase))) {
+    q_values.insert((-kSum * value + 512) >> 10);
+    q_coarse.insert((-kSum * value + (1 << 16)) >> 17);
+  }
+  bool fixed = i_values.size() == 1 && q_values.size() == 1 && i_coarse.size() == 1 && q_coarse.size() == 1;
+  tb.check(fixed, "%s: the table error moves i, q or their values rounded at 2^17", what.c_str());
+  if (!fixed) return;
+  int64_t i = *i_values.begin();
+  int64_t q = *q_values.begin();
+  int64_t entry_i = (i + 64) >> 7;
+  int64_t entry_q = (q + 64) >> 7;
+  int64_t coarse_i = *i_coarse.begin();
+  int64_t coarse_q = *q_coarse.begin();
+  tb.check(entry_i != coarse_i && entry_q != coarse_q, "%s: the entries equal SI and SQ rounded at 2^17",
+           what.c_str());
+  tb.progress("%s: i %lld and q %lld give entries I %lld Q %lld, SI and SQ rounded at 2^17 give %lld and %lld",
+              what.c_str(), static_cast<long long>(i), static_cast<long long>(q), static_cast<long long>(entry_i),
+              static_cast<long long>(entry_q), static_cast<long long>(coarse_i), static_cast<long long>(coarse_q));
+
+  // Integrate as specified, and from SI and SQ rounded at 2^17
+  int64_t acc_i = 0;
+  int64_t acc_q = 0;
+  int64_t coarse_acc_i = 0;
+  int64_t coarse_acc_q = 0;
+  for (unsigned n = 0; n < kWindowLength; ++n) {
+    acc_q += 1;
+    coarse_acc_q += 1;
+    if (n >= kGap && n < kGap + kGapLength) continue;
+    int64_t wi = weights[n].real();
+    int64_t wq = weights[n].imag();
+    acc_i += ((i * wi) >> 7) - ((q * wq) >> 7);
+    acc_q += ((i * wq) >> 7) + ((q * wi) >> 7);
+    coarse_acc_i += coarse_i * wi - coarse_q * wq;
+    coarse_acc_q += coarse_i * wq + coarse_q * wi;
+  }
+  int64_t expected_i = reported(acc_i, kShift);
+  int64_t expected_q = reported(acc_q, kShift);
+  int64_t without_one = reported(acc_q - kWindowLength, kShift);
+  int64_t valid_only = reported(acc_q - kGapLength, kShift);
+  int64_t rounded_i = reported(coarse_acc_i, kShift);
+  int64_t rounded_q = reported(coarse_acc_q, kShift);
+  tb.check(std::llabs(expected_i) < (1 << 23) - 1 && std::llabs(expected_q) < (1 << 23) - 1,
+           "%s: the expected IQ (%lld, %lld) clips", what.c_str(), static_cast<long long>(expected_i),
+           static_cast<long long>(expected_q));
+  tb.check(without_one != expected_q && valid_only != expected_q && (rounded_i != expected_i || rounded_q != expected_q),
+           "%s: the window does not tell the faults apart", what.c_str());
+  tb.progress("%s: expected IQ (%lld, %lld), Q %lld without the 1 of acc_q and %lld with it in valid cycles alone, "
+              "(%lld, %lld) from SI and SQ rounded at 2^17",
+              what.c_str(), static_cast<long long>(expected_i), static_cast<long long>(expected_q),
+              static_cast<long long>(without_one), static_cast<long long>(valid_only),
+              static_cast<long long>(rounded_i), static_cast<long long>(rounded_q));
+
+  // Capture the channel from its own window
+  uint32_t control = source_mixer(kChannel, kChannel);
+  tb.write(capture_reg(KRK_CAP_CTRL), control);
+  tb.write(capture_reg(KRK_CAP_CTRL), control | KRK_CAP_CTRL_ON_WINDOW);
+  as::Program program;
+  program << as::advance(kLead) << as::acquire(1, kWindowLength, 0, kWindowOffset) << as::halt();
+  tb.load_program(kChannel, program.words());
+  uint64_t start_ts = tb.ts() + 150;
+  uint64_t deadline = start_ts + kLead + kWindowOffset;
+  tb.converter.add_valid_gap(kFeedline, tb.cycle_of_ts(deadline + kGap), kGapLength);
+  tb.start_at(1u << kChannel, start_ts);
+  std::vector<Poll> polls = watch_capture(tb, 8000, what);
+  uint64_t start_time = read_start_time(tb);
+  tb.check(start_time == deadline, "%s: START_TIME %llu, expected the acquire deadline %llu", what.c_str(),
+           static_cast<unsigned long long>(start_time), static_cast<unsigned long long>(deadline));
+  uint64_t start_cycle = tb.cycle_of_ts(deadline);
+  check_polls(tb, polls, start_cycle, what);
+  MixerEntries expected = model_entries(tb, start_cycle);
+  Buffer buffer = read_buffer(tb, 1, what);
+  check_mixer(tb, buffer, expected, what);
+
+  // Check every entry against the values found here
+  unsigned other = 0;
+  for (unsigned n = 0; n < kEntries; ++n) {
+    bool gap = n >= kGap && n < kGap + kGapLength;
+    int64_t got_i = sign22(buffer[n][0] & 0x3fffff);
+    int64_t got_q = sign22(((buffer[n][0] >> 22) | (buffer[n][1] << 10)) & 0x3fffff);
+    other += got_i != (gap ? 0 : entry_i) || got_q != (gap ? 0 : entry_q);
+  }
+  tb.check(other == 0, "%s: %u of %u entries differ from I %lld Q %lld, or zero in the invalid cycles", what.c_str(),
+           other, kEntries, static_cast<long long>(entry_i), static_cast<long long>(entry_q));
+
+  // Check the result against the values found here and against the model
+  wait_stopped(tb, 1u << kChannel, 4000);
+  ResultRecord record = tb.read_last_result(kChannel);
+  tb.check(record.type == RECORD_RESULT && record.i == expected_i && record.q == expected_q &&
+               (record.flags & FLAG_INVALID),
+           "%s: LAST_RESULT is %s, expected IQ (%lld, %lld) and the invalid flag", what.c_str(), record.str().c_str(),
+           static_cast<long long>(expected_i), static_cast<long long>(expected_q));
+  std::optional<model::Result> predicted = tb.model.last_result(kChannel);
+  tb.check(predicted && predicted->iq_checked && predicted->iq_tolerance == 0 && predicted->i == expected_i &&
+               predicted->q == expected_q,
+           "%s: the model expects %s", what.c_str(), predicted ? predicted->str().c_str() : "no result");
+  check_last_result(tb, kChannel, what);
+  check_errors(tb, what);
+  tb.progress("%s: LAST_RESULT %s", what.c_str(), record.str().c_str());
+}
 
 // Both capture windows are absent from the drive-only chip
 KRK_TEST(capture_drive, false) {
