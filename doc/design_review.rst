@@ -744,7 +744,8 @@ mixer, Weighted integration, Accuracy) carries the fixes.
      - The mixer output keeps seven fraction bits, and the integrator drops
        them from each product, which bounds the mixer's share at 0.125 LSB
        for any weights.
-     - ``accuracy_phase_grid``, ``accuracy_full_scale``, ``integrator``
+     - ``accuracy_phase_grid``, ``accuracy_full_scale``, ``integrator``,
+       ``top_capture_exact``
    * - NM-3
      - A mixer that carried its rounding remainder into the next cycle
        shaped the error toward high frequencies. A clean tone at fs/4 with

@@ -163,7 +163,8 @@ Ingress, NCO and mixer
    * - The mixer rounds its sums at 2^10 and keeps seven fraction bits, each
        integrator product drops them, ``acc_q`` adds 1 in every cycle, and a
        mixer capture entry rounds to the integrator's scale
-     - ``top_capture_exact``, ``top_capture_mixer``, ``accuracy``
+     - ``top_capture_exact``, ``top_capture_mixer``, ``integrator``,
+       ``accuracy``
      - none
    * - NCO purity of at least 85 dBc
      - ``nco_sfdr`` (five frequencies), ``make sfdr`` (twelve)
