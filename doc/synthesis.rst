@@ -1365,7 +1365,9 @@ A unit passes when every net is routed, the router leaves no violation, and
 no setup slack at WC and no hold slack at BC or WC is negative at the 3.0 ns
 clock, and no recovery slack at WC or BC and no removal slack at BC or WC is
 negative. The corner report gives the worst recovery and removal slack of each
-corner, and a unit that reports none fails. The SDC has no timing exception
+corner. A unit that reports none fails, unless its routed netlist holds no
+flop with an asynchronous clear (``DFFASRHQNx1``), so that it has no such check,
+as the sine unit does. The SDC has no timing exception
 apart from the false path from a chip top's ``rst_ni`` into its reset
 synchronizer, whose reason it gives. The reset tree of a whole chip is
 timed only where a chip is laid out, which this tree does not do.
@@ -1384,10 +1386,13 @@ clock tree synthesis and after global routing. The clock, the port delays and
 the margin are unchanged. Units with many pins for their cells, and the
 capture buffer, whose ``fakeram7_2048x39`` macros are 166.6 um tall, are
 placed at a lower utilization (``pnr_settings`` in ``syn/pnr.mk``). The record
-path (92,903 cells) and the router (333,455 cells) are past the 40,000 cells of
-one run, so they are laid out at reduced sizes, the record path with four
-channels and the router with two sequencers and one parity unit, and their
-wait and parity units alone at full size. The error collector is laid out
+path (92,903 cells), the router (333,455 cells) and the NCO channel (90,586
+cells) are past the 40,000 cells of one run, so they are laid out at reduced
+sizes, the record path with four channels, the router with two sequencers and
+one parity unit and the NCO channel with two lanes (``NumLanes``), and their
+wait and parity units and the sine unit alone at full size. The integrator
+(41,099 cells) is laid out by its window context, which holds its multipliers
+and accumulators. The error collector is laid out
 with the full chip's 70 sources.
 
 The table below gives the runs made with a false path from ``rst_ni``, which

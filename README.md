@@ -104,8 +104,8 @@ keeps ten staged records per channel. A pool shared between channels would
 need nine places per channel to keep the rule that a window result always
 finds room, so it was not built.
 
-The soaks, the chip syntheses and the layouts at 24 qubits below ran on the
-format-2 RTL, except the link registers' layout, which ran on the RTL before
+The soaks, the drive-only chip's synthesis and the layouts at 24 qubits below
+ran on the format-2 RTL, except the link registers' layout, which ran on the RTL before
 the link transmitter counted its set bits with one function. Both soaks gave
 the same figures as on that earlier RTL. A Yosys
 equivalence check of the transmitter found the counting change equal to the
@@ -313,7 +313,7 @@ placement density for the integrator.
 | `krk_discriminator` | 18,706 | 759.1 | 12.9 | 53.4 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation | `make pnr UNIT=krk_discriminator` |
 | `krk_router_regs` | 6,373 | 1,262.5 | 12.2 | 23.8 | 2,108.6 | 23.8 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_router_regs` |
 | `krk_link_rx` | 11,517 | 1,450.0 | 10.4 | 40.7 | 2,023.4 | 57.4 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_link_rx` |
-| `krk_capture` | 9,481 and 2 `fakeram7_2048x39` (format-2 RTL) | | | | | | miss after two attempts on the present RTL with the reset timed: the first stopped in global routing with 58 overflows of one track among the die-edge input pins; the second, with a layer adjustment of 12 %, routed globally with setup 706.8 ps at WC, hold 21.9 ps at BC, recovery 1,860.4 ps at WC and removal 117.9 ps at BC, and was stopped with 1,429 violations left after the tenth iteration of detailed routing. Before the mend and the timed reset it passed with 1,502.2, 12.7 and 87.2 ps | `make pnr UNIT=krk_capture` |
+| `krk_capture` | 11,121 and 2 `fakeram7_2048x39` | 373.2 | 41.3 | 135.1 | 1,742.6 | 166.4 | pass, every net routed, no violation, on the present RTL with the reset timed, at 14 % utilization | `make pnr UNIT=krk_capture` |
 | `krk_host` | 12,532 | 608.1 | 8.7 | 69.5 | 1,425.6 | 118.0 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_host` |
 | `krk_mixer` | 25,539 | 810.9 | 15.2 | 43.3 | 2,216.4 | 58.3 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_mixer` |
 | `krk_readout_regs` | 45,357 | 1,133.5 | 6.0 | 65.9 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation | `make pnr UNIT=krk_readout_regs` |
@@ -321,7 +321,7 @@ placement density for the integrator.
 | `krk_event_queue` | 28,826 | 216.5 | 12.7 | 59.7 | 1,761.9 | 69.8 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_event_queue` |
 | `krk_wait_unit` | 10,137 | 668.4 | 12.9 | 36.7 | 2,078.9 | 40.0 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_wait_unit` |
 | `krk_barrier` | 25,194 | 1,116.2 | 8.4 | 52.6 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation, third attempt at 30 % utilization | `make pnr UNIT=krk_barrier` |
-| `krk_nco_channel` | 29,744 | 862.1 | 11.2 | 51.1 | | | not laid out again with the reset timed; before it: pass, every net routed, no violation, first complete run | `make pnr UNIT=krk_nco_channel` |
+| `krk_nco_channel` | 25,663 at two lanes (90,586 at six in synthesis) | 823.4 | 9.0 | 42.6 | 2,162.2 | 54.5 | pass, every net routed, no violation, on the present RTL with the reset timed, at two of its six lanes | `make pnr UNIT=krk_nco_channel` |
 | `krk_integrator` | 41,099 and 1 macro (synthesis, present RTL) |  |  |  | | | not run on the present RTL, whose integrator passes 40,000 cells, so its window context, which holds the changed multiply and accumulate, is laid out alone (next row); in the release: first attempt stopped by the machine's memory limit in detailed routing, second stopped after 1 h 36 min with 5,612 violations left by the first iteration of detailed routing; global routing again at the same settings left no overflow, with the cells packed into two thirds of the core, so a placement density of 0.45 is now set | `make pnr UNIT=krk_integrator` |
 | `krk_integrator_context` | 20,035 | 293.3 | 11.1 | 51.3 | 2,167.8 | 57.6 | pass, every net routed, no violation, on the present RTL with the reset timed, at a placement density of 0.45 | `make pnr UNIT=krk_integrator_context` |
 | `krk_sequencer` | 30,507 and 4 `fakeram7_2048x39` (layout, third attempt) | -31.8 | 10.5 | 126.0 | | | miss: the third run of the release met hold and missed setup at WC on the path from the constant `index_i` port, behind 22 hold buffers; two runs on the format-2 RTL with that port false-pathed were killed for lack of memory in detailed routing, with 118.2 ps of setup slack at WC after global routing | `make pnr UNIT=krk_sequencer` |
@@ -378,14 +378,12 @@ probe or by reading.
   of slew before placement. It meets timing with 587.9 ps, but it has not
   been laid out as part of a chip.
 - Layout with the reset timed, which checks the recovery and removal of every
-  clear at both corners, ran on the present RTL for 12 of the 26 entries
-  of `PNR_UNITS`, and each of them passes (Layout). The capture buffer, whose
-  RTL changed, missed after two attempts: the first stopped in global routing
-  with 58 overflows among its die-edge input pins, and the second, with a
-  layer adjustment of 12 %, was stopped with 1,429 router violations after the
-  tenth iteration of detailed routing, after 706.8 ps of setup and 1,860.4 ps
-  of recovery slack at WC and 21.9 ps of hold and 117.9 ps of removal slack at
-  BC after global routing. The event queue, whose RTL changed too, was started last and stopped unfinished in detailed routing, so it has no layout on the present RTL. The other units were not laid
+  clear at both corners, ran on the present RTL for 18 of the 27 entries
+  of `PNR_UNITS`, and each of them passes (Layout). They include every unit
+  whose RTL changed since the format-2 release: the sine unit, the mixer, the
+  integrator's window context, the NCO channel at two lanes, the capture
+  buffer and the event queue. The whole integrator and the whole NCO channel
+  pass the 40,000 cells of one run and were not laid out. The other units were not laid
   out again, so their layouts, which ran with a false path from `rst_ni`,
   check no recovery or removal. Before the reset was timed, layout passed on
   22 of the 26 entries, laid out on the release RTL, and four missed. The sequencer's best complete run, its third,
