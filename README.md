@@ -296,7 +296,10 @@ of each over both corners. Each figure below was measured by
 pins for their cells, a 50 ps hold margin for the capture buffer and the
 sequencer, whose macro clock pins end far from their flops, the platform's hold
 buffers for the error collector, whose flops load from its ports, and a lower
-placement density for the integrator.
+placement density for the integrator and its window context. No unit needs an
+ECO or a metal change. `syn/pnr_fastroute.tcl`, which set a global routing
+layer adjustment of 12 % for an earlier capture buffer run, is no longer used
+by the flow; it ran with `syn/pnr.mk` at commit b889571.
 
 | Unit | Cells | Setup WC (ps) | Hold BC (ps) | Hold WC (ps) | Recovery (ps) | Removal (ps) | State | Measured by |
 |---|---|---|---|---|---|---|---|---|
