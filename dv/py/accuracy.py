@@ -300,6 +300,27 @@ def compare(setup, trace, dc_values, weights, params, results, shots=None, error
     return failures
 
 
+def compare_part(name, part, directory, status, failures, status_failures, inputs):
+    """Errors of one testbench run against the float model, or None without results.
+
+    A missing or cut-short run goes to failures, and a nonzero exit status to
+    status_failures. inputs is (setup, trace, dc_values, weights, params).
+    """
+    hardware_path = os.path.join(directory, "hardware.txt")
+    if not os.path.exists(hardware_path):
+        failures.append(f"{name}the testbench wrote no results (exit status {status})")
+        return None
+    results, _, summary = read_hardware(hardware_path)
+    if status != 0:
+        status_failures.append(f"{name}testbench exit status {status}")
+    if not summary.get("end"):
+        failures.append(f"{name}the testbench stopped before the end of the run")
+    log(f"accuracy: float model of part {part}")
+    errors = {}
+    failures += [name + failure for failure in compare(*inputs, results, errors=errors)]
+    return errors
+
+
 def fraction_of_turn(text, what):
     """Word from an integer or a fraction a/b of one turn, rounded down."""
     if "/" in text:
@@ -432,19 +453,10 @@ def run_tones(arguments, directory):
         zip(parts, statuses)
     ):
         name = f"part {part}: " if len(parts) > 1 else ""
-        hardware_path = os.path.join(part_directory, "hardware.txt")
-        if not os.path.exists(hardware_path):
-            failures.append(f"{name}the testbench wrote no results (exit status {status})")
+        errors = compare_part(name, part, part_directory, status, failures, failures,
+                              (setup, trace, dc_values, weights, params))
+        if errors is None:
             continue
-        results, _, summary = read_hardware(hardware_path)
-        if status != 0:
-            failures.append(f"{name}testbench exit status {status}")
-        if not summary.get("end"):
-            failures.append(f"{name}the testbench stopped before the end of the run")
-        log(f"accuracy: float model of part {part}")
-        errors = {}
-        part_failures = compare(setup, trace, dc_values, weights, params, results, errors=errors)
-        failures += [name + failure for failure in part_failures]
 
         # Sort each error by case and by the tone that played
         for (round_index, index), error in errors.items():
@@ -702,19 +714,10 @@ def run_rotating(arguments, directory):
     for part, (entry, status) in enumerate(zip(parts, statuses)):
         part_directory, setup, trace, weights, params, owners, feedline_tones, played, noise = entry
         name = f"part {part}: " if len(parts) > 1 else ""
-        hardware_path = os.path.join(part_directory, "hardware.txt")
-        if not os.path.exists(hardware_path):
-            failures.append(f"{name}the testbench wrote no results (exit status {status})")
+        errors = compare_part(name, part, part_directory, status, failures, bench_failures,
+                              (setup, trace, dc_values, weights, params))
+        if errors is None:
             continue
-        results, _, summary = read_hardware(hardware_path)
-        if status != 0:
-            bench_failures.append(f"{name}testbench exit status {status}")
-        if not summary.get("end"):
-            failures.append(f"{name}the testbench stopped before the end of the run")
-        log(f"accuracy: float model of part {part}")
-        errors = {}
-        part_failures = compare(setup, trace, dc_values, weights, params, results, errors=errors)
-        failures += [name + failure for failure in part_failures]
 
         # Sort each error by channel, tone and noise
         for (round_index, index), error in errors.items():
