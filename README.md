@@ -271,8 +271,8 @@ RTL or on the release RTL before the size select. The layout figures are in Layo
 | Integrator order store proof | | one result per acquire taken, in acquire order, refused and retired ones included, proved by k-induction at depth 2 (one channel, 8-entry store); 27 s | `make formal-integrator` |
 | Record path proof | | every staged result written once and in order per source, or counted as dropped, proved by k-induction at depth 4 (2 channels, ten staged records per channel, 8-record buffer); 31 s | `make formal-record-path` |
 | DMA engine proof | | every record written to the ring once and in order or counted, every overflow record carrying the counts of its start, a lone overflow record waiting for enable, and the engine idle in the cycle after its last response, proved by k-induction at depth 4 (4-record buffer, bursts of up to 2, 2 outstanding, rings of 2 to 16 records); a buffered record written, dropped or cleared within 18 cycles, proved by k-induction at depth 20 (2-record buffer, slave wait of at most 1 cycle, no record path drops); 309 s for its tasks one after another on six cores; with record path drops, within 24 cycles, proved by k-induction at depth 26 (same sizes), 276 s in the `make formal` of the eight-job CI run | `make formal-dma-engine`, `make formal-dma-engine-drops` |
-| Mutants | 30 faults, survivors killed or proved equivalent | 98 rows, 48 of them in control logic, ten drawn on the decoder's lines and four on the mended event queue's. 94 are killed by their catching tests, and M027, M069, M070 and M094 survive their tests and are proved equivalent by eqy. None is waived | `make mutants` in the eight-job CI run below, `make mutant-equiv ID=M094` |
-| Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | on the present RTL: lines 100.0 % (2,390 of 2,390) and branches 98.7 % (1,533 of 1,552), decoder included; lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 178 cover points hit | `make coverage` in the eight-job CI run below, see [doc/verification.rst](doc/verification.rst) |
+| Mutants | 30 faults, survivors killed or proved equivalent | 102 rows, 48 of them in control logic, ten drawn on the decoder's lines, four on the mended event queue's and four on the changed lines of the NCO channel, sine unit, integrator context and capture buffer. 98 are killed by their catching tests, and M027, M069, M070 and M094 survive their tests and are proved equivalent by eqy. None is waived | `make mutants` in the eight-job CI run below, `make mutant-equiv ID=M094` |
+| Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | on the present RTL: lines 100.0 % (4,184 of 4,184, of which 2,052 are the case lines of the generated sine table) and branches 99.4 % (3,334 of 3,352); lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 178 cover points hit | `make coverage` in the eight-job CI run below, see [doc/verification.rst](doc/verification.rst) |
 | CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | present RTL, eight jobs on the eight-core machine beside two layout runs: 41 min 39 s, `6 passed, 0 failed` (test 191 passed and 1 known failure, mutants 94 killed and 4 proved equivalent); lint 81 s, test 17 min 27 s, coverage 4 s, elab 62 s, formal 5 min 47 s, mutants 15 min 58 s. Format-2 RTL, two jobs pinned to two cores (`CI_JOBS=2 taskset -c 0,1`) beside layout and gate-level runs: 68 min 32 s, `6 passed, 0 failed`; lint 104 s, test 31 min 27 s, coverage 3 s, elab 87 s, formal 8 min 41 s, mutants 25 min 5 s, not repeated on the present RTL; see [doc/build.rst](doc/build.rst) (CI) | `HOME= CI=true bash .ci/run`, `HOME= CI=true CI_JOBS=2 taskset -c 0,1 bash .ci/run` |
 
 ## Layout
