@@ -427,6 +427,14 @@ probe or by reading.
   since the queue's last change. Before placement the net is driven without
   buffering. At 16 qubits the same net leaves 249.1 ps (`make synth`). No RTL
   change was made for it.
+- The NCO bank test (`nco_mixer`) compares every output with a bit-exact model
+  and meets every table segment at 300 or more distinct lane phases, but a
+  slope fault confined to one segment moves only about 2.5 % of its phases,
+  so it is caught by chance rather than for certain. The SFDR sweep
+  (`nco_sfdr`, `make sfdr`) compares 2^22 phases with the same model.
+- The chip reference model checks the reported I and Q of a window against
+  one tolerance, the larger of the two that the specification's error terms
+  give, so the smaller of the two is not checked at its own bound.
 - In the chip reference model a due trigger that passes a late head does not
   delay that head when the event that passes ends its own chain. No test
   reaches the case.
