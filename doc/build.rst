@@ -1480,6 +1480,17 @@ with eight jobs (``HOME= CI=true bash .ci/run``), beside one layout run for
 most of it, passed in 30 min 30 s: ``lint`` 93 s, ``test`` 782 s,
 ``coverage`` 4 s, ``elab`` 58 s, ``formal`` 301 s and ``mutants`` 588 s.
 
+The present RTL, with the 24-bit sine unit, the 29-bit mixer output and four
+more accuracy and NCO tests, was run the same two ways. With two jobs pinned
+to two cores on an otherwise quiet machine it passed all six checks in
+84 min 36 s: ``lint`` 116 s, ``test`` 2,670 s (197 tests), ``coverage`` 5 s,
+``elab`` 114 s, ``formal`` 645 s and ``mutants`` 1,524 s (102 rows). With
+eight jobs beside one layout run it passed in 32 min 6 s: ``lint`` 75 s,
+``test`` 876 s, ``coverage`` 6 s, ``elab`` 62 s, ``formal`` 313 s and
+``mutants`` 588 s. The tone tests of the accuracy driver take most of the
+growth of ``test``: ``accuracy_full_scale``, ``accuracy_phase_grid`` and
+``accuracy_rotating`` take about 310, 230 and 230 CPU seconds.
+
 The CPU seconds of ``make test`` split into builds and runs as follows. A
 build figure is the sum of the compiler's and Verilator's own CPU seconds,
 logged for each call, and a run figure is the sum of the ``run.time`` files

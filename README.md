@@ -273,7 +273,7 @@ RTL or on the release RTL before the size select. The layout figures are in Layo
 | DMA engine proof | | every record written to the ring once and in order or counted, every overflow record carrying the counts of its start, a lone overflow record waiting for enable, and the engine idle in the cycle after its last response, proved by k-induction at depth 4 (4-record buffer, bursts of up to 2, 2 outstanding, rings of 2 to 16 records); a buffered record written, dropped or cleared within 18 cycles, proved by k-induction at depth 20 (2-record buffer, slave wait of at most 1 cycle, no record path drops); 309 s for its tasks one after another on six cores; with record path drops, within 24 cycles, proved by k-induction at depth 26 (same sizes), 276 s in the `make formal` of the eight-job CI run | `make formal-dma-engine`, `make formal-dma-engine-drops` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 102 rows, 48 of them in control logic, ten drawn on the decoder's lines, four on the mended event queue's and four on the changed lines of the NCO channel, sine unit, integrator context and capture buffer. 98 are killed by their catching tests, and M027, M069, M070 and M094 survive their tests and are proved equivalent by eqy. None is waived | `make mutants` in the eight-job CI run below, `make mutant-equiv ID=M094` |
 | Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | on the present RTL: lines 100.0 % (4,184 of 4,184, of which 2,052 are the case lines of the generated sine table) and branches 99.4 % (3,334 of 3,352); lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 178 cover points hit | `make coverage` in the eight-job CI run below, see [doc/verification.rst](doc/verification.rst) |
-| CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | present RTL, eight jobs on the eight-core machine beside two layout runs: 41 min 39 s, `6 passed, 0 failed` (test 191 passed and 1 known failure, mutants 94 killed and 4 proved equivalent); lint 81 s, test 17 min 27 s, coverage 4 s, elab 62 s, formal 5 min 47 s, mutants 15 min 58 s. Format-2 RTL, two jobs pinned to two cores (`CI_JOBS=2 taskset -c 0,1`) beside layout and gate-level runs: 68 min 32 s, `6 passed, 0 failed`; lint 104 s, test 31 min 27 s, coverage 3 s, elab 87 s, formal 8 min 41 s, mutants 25 min 5 s, not repeated on the present RTL; see [doc/build.rst](doc/build.rst) (CI) | `HOME= CI=true bash .ci/run`, `HOME= CI=true CI_JOBS=2 taskset -c 0,1 bash .ci/run` |
+| CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | present RTL, eight jobs on the eight-core machine beside one layout run: 32 min 6 s, `6 passed, 0 failed` (test 197 passed, mutants 98 killed and 4 proved equivalent); lint 75 s, test 14 min 36 s, coverage 6 s, elab 62 s, formal 5 min 13 s, mutants 9 min 48 s. Two jobs pinned to two cores (`CI_JOBS=2 taskset -c 0,1`) on an otherwise quiet machine: 84 min 36 s, `6 passed, 0 failed`; lint 116 s, test 44 min 30 s, coverage 5 s, elab 114 s, formal 10 min 45 s, mutants 25 min 24 s; see [doc/build.rst](doc/build.rst) (CI) | `HOME= CI=true bash .ci/run`, `HOME= CI=true CI_JOBS=2 taskset -c 0,1 bash .ci/run` |
 
 ## Layout
 
