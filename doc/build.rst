@@ -1491,7 +1491,8 @@ eight jobs beside one layout run it passed in 32 min 6 s: ``lint`` 75 s,
 growth of ``test``: ``accuracy_full_scale``, ``accuracy_phase_grid`` and
 ``accuracy_rotating`` take about 310, 230 and 230 CPU seconds.
 
-The CPU seconds of ``make test`` split into builds and runs as follows. A
+For the tree of the first and second runs above, the CPU seconds of
+``make test`` split into builds and runs as follows. A
 build figure is the sum of the compiler's and Verilator's own CPU seconds,
 logged for each call, and a run figure is the sum of the ``run.time`` files
 that ``scripts/test-summary.sh`` adds up.
