@@ -1338,9 +1338,9 @@ edge.
      - passes
      - 2 s and 0.12 GB, 3 s
    * - ``krk_integrator``
-     - 37,483 and one ``fakeram_256x128``
-     - passes
-     - 9 s and 0.39 GB, 9 s
+     - 41,099 and one ``fakeram_256x128``
+     - passes on the present RTL (``make gls-x-unit-krk_integrator``)
+     - 3.9 s and 0.45 GB, 4.1 s
    * - ``krk_discriminator``
      - 14,839
      - passes
@@ -1350,16 +1350,17 @@ edge.
      - passes
      - 2 s and 0.10 GB, 2 s
    * - ``krk_capture``
-     - 4,142 and two ``fakeram7_2048x39``
-     - passes, on the RTL in which ``START_TIME`` resets
-     - 1 s and 0.07 GB, 1 s
+     - 4,334 and two ``fakeram7_2048x39``
+     - passes on the present RTL (``make gls-x-unit-krk_capture``)
+     - 0.7 s and 0.07 GB, 0.4 s
    * - ``krk_readout_regs``
      - 31,177
      - passes
      - 12 s and 0.49 GB, 59 s
    * - ``krk_nco_mixer``
      - 801,141
-     - passes on earlier RTL
+     - passes on earlier RTL with the 16-bit sine unit, not run on the
+       present RTL
      - 105 s and 7.3 GB, 126 s and 3.1 GB
 
 The following were not run at 16 qubits on this release:
@@ -1368,7 +1369,7 @@ The following were not run at 16 qubits on this release:
   memory described above. You can run it again on a quieter machine with
   ``GLS_MEMORY_KB=8000000``.
 - ``make gls GLS_SCOPE=chip`` and ``make gls-x`` on the full chip netlist
-  of ``make synth`` (3,070,156 cells on the present RTL). Its Icarus compile ran out of memory
+  of ``make synth`` (4,127,297 cells on the present RTL). Its Icarus compile ran out of memory
   at the 12 GB cap in an earlier release, and scaled from the drive-only
   chip, which took 10.0 GB for a third of the cells, it needs about 30 GB,
   more than the machine has. In Verilator the first process alone would need about 7 GB
