@@ -300,12 +300,13 @@ def compare(setup, trace, dc_values, weights, params, results, shots=None, error
     return failures
 
 
-def compare_part(name, part, directory, status, failures, status_failures, inputs):
+def compare_part(part, several, directory, status, failures, status_failures, inputs):
     """Errors of one testbench run against the float model, or None without results.
 
     A missing or cut-short run goes to failures, and a nonzero exit status to
     status_failures. inputs is (setup, trace, dc_values, weights, params).
     """
+    name = f"part {part}: " if several else ""
     hardware_path = os.path.join(directory, "hardware.txt")
     if not os.path.exists(hardware_path):
         failures.append(f"{name}the testbench wrote no results (exit status {status})")
@@ -452,8 +453,7 @@ def run_tones(arguments, directory):
     for part, ((part_directory, setup, trace, weights, params, labels, played, levels), status) in enumerate(
         zip(parts, statuses)
     ):
-        name = f"part {part}: " if len(parts) > 1 else ""
-        errors = compare_part(name, part, part_directory, status, failures, failures,
+        errors = compare_part(part, len(parts) > 1, part_directory, status, failures, failures,
                               (setup, trace, dc_values, weights, params))
         if errors is None:
             continue
@@ -713,8 +713,7 @@ def run_rotating(arguments, directory):
     worst = {}
     for part, (entry, status) in enumerate(zip(parts, statuses)):
         part_directory, setup, trace, weights, params, owners, feedline_tones, played, noise = entry
-        name = f"part {part}: " if len(parts) > 1 else ""
-        errors = compare_part(name, part, part_directory, status, failures, bench_failures,
+        errors = compare_part(part, len(parts) > 1, part_directory, status, failures, bench_failures,
                               (setup, trace, dc_values, weights, params))
         if errors is None:
             continue
