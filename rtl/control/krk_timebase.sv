@@ -98,12 +98,18 @@ module krk_timebase
   timestamp_t expected_d;
   timestamp_t missing_at_q;
   timestamp_t missing_at_d;
-  timestamp_t realign_value_q;
   timestamp_t realign_value_d;
-  timestamp_t align_value_q;
   timestamp_t align_value_d;
   logic match_now_q;
+  logic match_now_d;
   logic match_edge_q;
+  logic match_edge_d;
+  logic load_now_q;
+  logic load_now_d;
+  logic sync_load_q;
+  logic sync_load_d;
+  timestamp_t sync_value_q;
+  timestamp_t sync_value_d;
 
   logic sync_q;
   logic [WidthW-1:0] high_count_q;
@@ -118,7 +124,6 @@ module krk_timebase
   offset_t offset;
   logic write;
   logic read;
-  logic load_now;
   logic clear_glitch;
   logic clear_alarm_count;
   logic clear_missing;
@@ -127,7 +132,6 @@ module krk_timebase
   assign offset = req_q.addr[OffsetW-1:0];
   assign write = req_q.valid && req_q.write;
   assign read = req_q.valid && !req_q.write;
-  assign load_now = write && offset == OffCtrl && req_q.wdata[CtrlLoadNow];
   assign clear_glitch = write && offset == OffGlitchCount;
   assign clear_alarm_count = write && offset == OffAlarmCount;
   assign clear_missing = write && offset == OffMissingCount;
@@ -249,15 +253,39 @@ module krk_timebase
   // Timestamp
   // ---------------------------------------------------------------------------
 
+  // The next timestamp drives every event queue and timestamp copy, so it is
+  // chosen from registers by registered selects. Each load is decided in the
+  // cycle before it, from the values that the registers it depends on take:
+  // a LOAD_NOW from the request that req_q takes, and a sync load from the
+  // state in which the next cycle would accept a pulse if sync_q were high.
+  // Only sync_q itself is left for the cycle of the load, so that sync_i
+  // still has a single capture flop.
+  logic [WidthW-1:0] width_next;
+  logic accept_if_high;
+  logic on_time_if_high;
+
+  assign load_now_d = reg_req_i.valid && reg_req_i.write &&
+      reg_req_i.addr[OffsetW-1:0] == OffCtrl && reg_req_i.wdata[CtrlLoadNow];
+
+  assign width_next = (sync_width_d == '0) ? WidthW'(1) : sync_width_d;
+  assign accept_if_high = high_count_d == width_next - 1'b1;
+  assign match_now_d = now_q == expected_d;
+  assign match_edge_d = edge_d == expected_d;
+  assign on_time_if_high = (high_count_d == '0) ? match_now_d : match_edge_d;
+
+  // Alignment while armed, or realignment of an aligned timestamp whose pulse
+  // is off its expected edge
+  assign sync_load_d = accept_if_high && (arm_d || (aligned_d && sync_period_d != '0 &&
+      realign_d && !on_time_if_high));
+  assign sync_value_d = arm_d ? align_value_d : realign_value_d;
+
   // A host load in the same cycle as a sync load wins
   always_comb begin
     load_d = 1'b1;
-    if (load_now) begin
+    if (load_now_q) begin
       now_d = load_value_q;
-    end else if (align) begin
-      now_d = align_value_q;
-    end else if (realign) begin
-      now_d = realign_value_q;
+    end else if (sync_q && sync_load_q) begin
+      now_d = sync_value_q;
     end else begin
       now_d  = plus_one_q;
       load_d = 1'b0;
@@ -349,10 +377,11 @@ module krk_timebase
       load_q <= 1'b0;
       expected_q <= '0;
       missing_at_q <= '0;
-      realign_value_q <= '0;
-      align_value_q <= '0;
       match_now_q <= 1'b0;
       match_edge_q <= 1'b0;
+      load_now_q <= 1'b0;
+      sync_load_q <= 1'b0;
+      sync_value_q <= '0;
       sync_q <= 1'b0;
       high_count_q <= '0;
       edge_q <= '0;
@@ -380,10 +409,11 @@ module krk_timebase
       load_q <= load_d;
       expected_q <= expected_d;
       missing_at_q <= missing_at_d;
-      realign_value_q <= realign_value_d;
-      align_value_q <= align_value_d;
-      match_now_q <= now_q == expected_d;
-      match_edge_q <= edge_d == expected_d;
+      match_now_q <= match_now_d;
+      match_edge_q <= match_edge_d;
+      load_now_q <= load_now_d;
+      sync_load_q <= sync_load_d;
+      sync_value_q <= sync_value_d;
       sync_q <= sync_i;
       high_count_q <= high_count_d;
       edge_q <= edge_d;
@@ -408,6 +438,33 @@ module krk_timebase
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+
+  // Each load decided a cycle ahead is the one that the cycle of the load
+  // finds: a LOAD_NOW in req_q, an alignment or a realignment, with the value
+  // computed in the cycle before
+`ifndef SYNTHESIS
+  logic load_now;
+  timestamp_t align_value_q;
+  timestamp_t realign_value_q;
+
+  assign load_now = write && offset == OffCtrl && req_q.wdata[CtrlLoadNow];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      align_value_q   <= '0;
+      realign_value_q <= '0;
+    end else begin
+      align_value_q   <= align_value_d;
+      realign_value_q <= realign_value_d;
+    end
+  end
+`endif
+
+  `KRK_ASSERT(host_load_decided_ahead, load_now_q == load_now, clk_i, rst_ni)
+  `KRK_ASSERT(sync_load_decided_ahead, (sync_q && sync_load_q) == (align || realign), clk_i, rst_ni)
+  `KRK_ASSERT(align_value_decided_ahead, !align || sync_value_q == align_value_q, clk_i, rst_ni)
+  `KRK_ASSERT(realign_value_decided_ahead, !realign || sync_value_q == realign_value_q, clk_i,
+              rst_ni)
 
   `KRK_ASSERT(next_is_following_now, time_next_o == now_d[DEADLINE_W-1:0], clk_i, rst_ni)
   `KRK_ASSERT(counts_up_without_load, load_q || now_q == previous_q + 1'b1, clk_i, rst_ni)
