@@ -264,6 +264,7 @@ endef
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/formal/decoder/formal.mk
+-include dv/formal/timebase/formal.mk
 -include dv/top/top.mk
 -include syn/synth.mk
 -include syn/pnr.mk
