@@ -39,8 +39,11 @@ needs no adder in front of the array.
 The head is read from its slot with a decoded slot number and an AND-OR tree,
 and compared with the timestamp of the next cycle (``time_next_i`` from
 ``krk_timebase``) by equality only. Every slot is compared with that timestamp
-in the same way, so that a due event behind the head can be found. The longest
-paths run through the slot compares, the position look-up and the array
+in the same way, so that a due event behind the head can be found. The
+timebase decides each of its loads a cycle ahead and chooses the next
+timestamp from registers with registered selects, so the net into every queue
+of the chip starts at a three-way multiplexer of registers. The longest paths
+run through the slot compares, the position look-up and the array
 multiplexers. The serial-number compare that finds a late head is registered,
 so a late head leaves in the cycle after it became late.
 

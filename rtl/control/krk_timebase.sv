@@ -258,8 +258,8 @@ module krk_timebase
   // cycle before it, from the values that the registers it depends on take:
   // a LOAD_NOW from the request that req_q takes, and a sync load from the
   // state in which the next cycle would accept a pulse if sync_q were high.
-  // Only sync_q itself is left for the cycle of the load, so that sync_i
-  // still has a single capture flop.
+  // Only sync_q is read in the cycle of the load, so that sync_i keeps a
+  // single capture flop.
   logic [WidthW-1:0] width_next;
   logic accept_if_high;
   logic on_time_if_high;
