@@ -1031,12 +1031,13 @@ assertions and clocked assertions of one expression. Each harness therefore
 states its properties as single expressions over shadow state that it keeps
 itself. The same rules are also written as concurrent assertions at the end of
 the RTL modules (``KRK_ASSERT``), where every Verilator test that contains the
-module checks them. The event queue harness reads the RTL with its assertions.
-The other harnesses read it with ``SYNTHESIS`` defined, because those modules
-also hold implications that Yosys does not accept.
+module checks them. The event queue and timebase harnesses read the RTL with
+its assertions. The other harnesses read it with ``SYNTHESIS`` defined,
+because those modules also hold implications that Yosys does not accept.
 
 The router, integrator and record path harnesses hold reset low in the first
-cycle only, and the event queue harness can also reset the queue later. Every
+cycle only, and the event queue and timebase harnesses can also reset their
+unit later. Every
 other input is free except where the assumptions below say otherwise. Each
 assumption is either a guarantee of the specification or a limit that keeps the
 proof small, and the lists below say which.
@@ -1071,6 +1072,12 @@ proof small, and the lists below say which.
      - 12 (``control``, ``syndrome``), 11 (``fields``), 16 (cover)
      - bounded runs passed, covers reached
      - 143 s
+   * - ``formal-timebase``
+     - ``krk_timebase``
+     - smtbmc bitwuzla (induction), yices (cover)
+     - 3 (induction), 24 (cover)
+     - proved, covers reached
+     - 4 s, ``make formal-timebase`` alone
    * - ``formal-integrator``
      - ``krk_integrator``, one channel, 8-entry order store, 2 contexts
      - smtbmc bitwuzla (induction), yices (cover)
@@ -1260,6 +1267,37 @@ No input is constrained. Results, loads, epochs, arms, parity arms, releases,
 software resets, register requests and the link gap are all free. The choice
 between a filled slot and the timeout is made by the sequencer, which is not
 in this proof.
+
+Timebase
+~~~~~~~~
+
+The timebase decides each timestamp load in the cycle before it, and its own
+assertions tie every decision to the load that the cycle of the load finds.
+The proof closes them by k-induction with ``sync_i`` and the register port
+free. The only assumption (``request_apart``) is the host's rule that no
+request follows another in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertions
+   * - a ``LOAD_NOW`` decided ahead is the one in the request register
+     - ``host_load_decided_ahead``
+   * - a sync load decided ahead happens exactly when the cycle aligns or
+       realigns, with the value of that load
+     - ``sync_load_decided_ahead``, ``align_value_decided_ahead``,
+       ``realign_value_decided_ahead``
+   * - the next timestamp is the counter of the next cycle, which counts up by
+       one without a load
+     - ``next_is_following_now``, ``counts_up_without_load``,
+       ``plus_one_tracks_now``
+
+The cover task reaches an alignment, a realignment on a pulse of its own and a
+``LOAD_NOW`` in the cycle of an accepted pulse, of an alignment and of a
+realignment. The assertions compare two decisions that read the same
+registers, so a fault in the alarm compare that both share is left to the unit
+testbench, whose model checks every output in every cycle.
 
 Integrator order store
 ~~~~~~~~~~~~~~~~~~~~~~
