@@ -346,8 +346,9 @@ runs under Area for the collector, the readout registers and the capture
 buffer did.
 
 The rows below were run on the present RTL, with its 24-bit sine unit, its
-29-bit mixer output and the integrator's fraction drop. The integrator's
-window context is also given alone, because it is laid out alone.
+29-bit mixer output, the integrator's fraction drop and the timebase's loads
+decided a cycle ahead. The integrator's window context is also given alone,
+because it is laid out alone.
 
 .. list-table:: Run on the present RTL
    :header-rows: 1
@@ -394,6 +395,12 @@ window context is also given alone, because it is laid out alone.
      - 2 ``fakeram7_2048x39``
      - 1,397.0
      - 2,154.4
+   * - ``UNIT=krk_timebase``
+     - 6,135
+     - 863.4
+     - none
+     - 1,475.2
+     - 1,496.6
 
 .. list-table:: Run on recent RTL
    :header-rows: 1
@@ -555,12 +562,6 @@ port.
      - none
      - 1,228.8
      - 1,948.3
-   * - ``UNIT=krk_timebase``
-     - 5,915
-     - 870.1
-     - none
-     - 1,113.3
-     - 1,523.6
    * - ``UNIT=krk_barrier``
      - 19,346
      - 2,385.2
@@ -629,11 +630,10 @@ for the router and 514 s for the bank.
 Chips
 -----
 
-The full chip was synthesized by its target on the present RTL, and the
-drive-only chip, which holds none of the readout units, on the format-2 RTL,
-with every module kept and the copies merged, and timed by the same targets'
-timing step at the default settings. The full chip's run shared a machine of
-8 cores with two layout runs.
+Both chips were synthesized by their targets on the present RTL, with every
+module kept and the copies merged, and timed by the same targets' timing step
+at the default settings. The runs shared a machine of 8 cores with a layout
+run and the syntheses of the 24-qubit chips.
 
 .. list-table::
    :header-rows: 1
@@ -645,45 +645,40 @@ timing step at the default settings. The full chip's run shared a machine of
      - Worst flop-to-flop slack (ps)
      - Synthesis and timing wall time
    * - Full, ``make synth``
-     - 4,127,297
-     - 751,841.4
-     - 249.1
-     - 249.1
-     - 1,150 s and 220 s
+     - 4,116,299
+     - 750,779.0
+     - 449.4
+     - 449.4
+     - 2,218 s and 532 s
    * - Drive-only, ``make synth-drive``
-     - 994,561
-     - 345,946.7
-     - 587.9
-     - 587.9
-     - 404 s and 135 s
+     - 1,066,661
+     - 353,815.1
+     - 629.8
+     - 629.8
+     - 1,065 s and 294 s
 
 Neither chip has a failing endpoint. The full chip holds 66
 ``fakeram7_2048x39``, 16 ``fakeram_256x128`` and 3 ``fakeregfile_128x64``, and
 the drive-only chip 64 ``fakeram7_2048x39`` and 3 ``fakeregfile_128x64``. The
 full chip timed 13 modules alone, the drive-only chip 5. Yosys took 1.4 GB at
-its peak for the full chip and 0.8 GB for the drive-only chip. The worst path
-of the full chip runs from the timebase's next timestamp into the acquire
-queues. A first attempt
-at the full chip stopped after 34 minutes, when abc failed on the record path
-as two layout runs in detailed routing took the machine's memory. On the
-release RTL, before the size select, the full chip had 3,067,695 cells,
-636,782.6 um² and 498.8 ps of slack, and the drive-only chip 980,969 cells,
-344,350.5 um² and 708.0 ps.
+its peak for the full chip and 0.8 GB for the drive-only chip.
 
-The worst path of the full chip runs from the operand index of a sequencer's
-control through the register read of its ALU, the period and lookahead checks
-of its timeline and the fault decision of its control into its fetch buffer.
-The worst port path of the full chip runs from the converter samples
-(``adc_sample_i``) into the ingress of each feedline (607.3 ps, with the
-750 ps input budget). Of the modules that the full
-chip timed alone, the ingress has the least slack inside (1,108.7 ps), followed
-by the integrator context (1,249.1 ps).
+The worst path of the full chip runs from the timebase's sync sample
+(``sync_q``), which selects a sync load decided in the cycle before, through
+the multiplexer of the next timestamp into the ``time_next_i`` input of the
+acquire queues, which compare it with every slot. Before placement one
+``BUFx2`` drives that net into all 32 queues. The timebase decides a
+``LOAD_NOW``, an alignment and a realignment in the cycle before the load, so
+the next timestamp is chosen from registers by registered selects and the
+logic of the sync accept and the alarm compare stays out of this path. The
+worst port path of the full chip runs from the converter samples
+(``adc_sample_i``) into the ingress of each feedline (666.2 ps, with the
+750 ps input budget).
 
-In the drive-only chip the worst path runs from the sync width register of
-the timebase through its next-timestamp logic into the ``time_next_i`` input
-of all sixteen trigger queues, which one ``BUFx2`` drives with a slew of
-about 500 ps, and is timed against the queue's model. The sequencer path of
-the full chip follows there with 628.9 ps.
+In the drive-only chip the worst path runs from the operand index of a
+sequencer's control through the register read of its ALU, the period and
+lookahead checks of its timeline and the fault decision of its control into
+its fetch buffer.
 
 The timebase gives the sequencers, the router, the barrier and the readout
 each a registered copy of the timestamp (``krk_time_copy``), loaded from the
@@ -743,13 +738,9 @@ The 24-qubit chips
 
 ``make synth-full_q24`` and ``make synth-drive_q24`` synthesize the chips of
 ``rtl/krk_full_q24.f`` and ``rtl/krk_drive_q24.f`` in ``build/synth-q24/``
-with the settings of the 16-qubit chips, and time them the same way. The
-drive-only row is of the format-2 RTL, after the link transmitter's counting
-function and shared CRC start value, from runs beside two layout runs. On the
-RTL before
-those two changes the full chip had 4,665,655 cells, 959,372.1 um² and
-426.3 ps (2,307 s and 423 s beside a CI run on two cores), and the drive-only
-chip gave the figures of its row in 1,339 s and 330 s.
+with the settings of the 16-qubit chips, and time them the same way. Both rows
+are of the present RTL, from runs beside the 16-qubit chip syntheses and a
+layout run.
 
 .. list-table::
    :header-rows: 1
@@ -759,39 +750,32 @@ chip gave the figures of its row in 1,339 s and 330 s.
      - Area (um², macros included)
      - Worst setup slack at WC
      - Synthesis and timing
-   * - full chip, 24 qubits, ``make synth-full_q24``, present RTL
-     - 6,206,856
-     - 1,126,240.8 (98 ``fakeram7_2048x39``, 24 ``fakeram_256x128``, 3
+   * - full chip, 24 qubits, ``make synth-full_q24``
+     - 6,240,973
+     - 1,129,789.4 (98 ``fakeram7_2048x39``, 24 ``fakeram_256x128``, 3
        ``fakeregfile_128x64``)
-     - -77.8 ps, 96 endpoints failing, a miss
-     - 1,401 s and 299 s
+     - 293.9 ps, no endpoint failing
+     - 3,041 s and 557 s
    * - drive-only chip, 24 qubits, ``make synth-drive_q24``
-     - 1,556,634
-     - 525,204.2 (96 ``fakeram7_2048x39``, 3 ``fakeregfile_128x64``)
-     - 171.5 ps, no endpoint failing
-     - 698 s and 165 s
+     - 1,628,423
+     - 534,270.5 (96 ``fakeram7_2048x39``, 3 ``fakeregfile_128x64``)
+     - 564.8 ps, no endpoint failing
+     - 1,418 s and 350 s
 
-On the present RTL the full chip misses by 77.8 ps. Every failing endpoint is
-the next-timestamp input (``time_next_i``) of one of the 48 event queues,
-reached from the timebase's sync width register through its next value of the
-timestamp, which the queues compare with every slot. Before placement that
-net is not buffered. The drive-only row and the rest of this section are of the
-format-2 RTL, in which the router takes four identical timestamp copies, each
-for one share of its kept results. The first runs, with a single
-copy, missed timing by 369.3 ps in the full chip (4,665,338 cells, 3,872
-failing endpoints) and by 61.1 ps in the drive-only chip (238 failing
-endpoints). Every failing endpoint was a kept result in the router
-(``u_control.u_router``), reached from the load bit of that copy
-(``u_control.u_router_time``), because at 24 qubits that bit drives the valid
-bits and load counts of 52 kept results and the epochs of 24 wait units. With
-four copies the full chip's worst path was inside a sequencer, from the
-control's operand index through the ALU and the timeline into the fetch
-buffer. On the format-2 RTL the worst path of the full chip ran from the
-router's fourth timestamp copy (``u_control.g_router_time[3]``), which serves
-the wait units, into every wait unit's hidden bit (``hidden_i``) of bus slot
-48, the first parity slot, with 392.1 ps. The same path is the worst of the
-drive-only chip, with 171.5 ps. Yosys took 1.6 GB at its peak for the full
-chip and 1.2 GB for the drive-only chip. The
+The worst path of the full chip is the one of the 16-qubit chip, from the
+timebase's decided sync load (``sync_load_q``) through the multiplexer of the
+next timestamp into the ``time_next_i`` input of the acquire queues, here a
+net into 48 queues. The worst path of the drive-only chip runs inside a
+sequencer, from the control's operand index through the ALU and the timeline
+into the fetch buffer. Yosys took 1.7 GB at its peak for the full chip and
+1.2 GB for the drive-only chip.
+
+The router takes four identical timestamp copies, each for one share of its
+kept results, because at 24 qubits the load bit of a single copy would drive
+the valid bits and load counts of 52
+kept results and the epochs of 24 wait units. With a single copy
+``make synth-full_q24`` failed by 369.3 ps and ``make synth-drive_q24`` by
+61.1 ps, every failing endpoint a kept result of the router. The
 units alone meet timing at 24 qubits (``make synth-unit UNIT=...
 SYNTH_QUBITS=24``; the error collector and the wait unit were run before that
 option existed, with ``KRK_QUBITS=24`` added to the flow's defines on the

@@ -104,7 +104,7 @@ keeps ten staged records per channel. A pool shared between channels would
 need nine places per channel to keep the rule that a window result always
 finds room, so it was not built.
 
-The soaks, the drive-only chip's synthesis and the layouts at 24 qubits below
+The soaks and the layouts at 24 qubits below
 ran on the format-2 RTL, except the link registers' layout, which ran on the RTL before
 the link transmitter counted its set bits with one function. Both soaks gave
 the same figures as on that earlier RTL. A Yosys
@@ -120,8 +120,8 @@ RTL before it at 4, 16 and 24 qubits, and the link benches pass on it.
 | Short window ending inside a long one | results in window order | the wait on the short window filled only after the long window's result | `make test-top_short_in_long_24` |
 | Robustness at 24 qubits, single chip, the faults of `make soak` | zero hangs, zero unflagged results | over 810,556 cycles, 46,903 triggers and 45,182 results, with 197 early or late syncs and 387 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the 1,155 error records equal the model's count | `make soak SOAK_QUBITS=24` |
 | Robustness at 24 qubits, full chip to drive-only chip, the faults of `make soak-two` | zero hangs, zero unflagged results | over 1,019,275 cycles and 38,171 packets (35 lost, 33 corrupted), 54,888 local and 54,796 remote results on the rings, and 109,976 branch decisions: zero hangs and zero unflagged results, only the six broken sequencers halted | `make soak-two SOAK_QUBITS=24` |
-| Full chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | missed on the present RTL: 6,206,856 cells, 1,126,240.8 um² with macros, worst setup slack -77.8 ps over 96 endpoints, all from the timebase's next timestamp into the 48 event queues; see Known issues | `make synth-full_q24` |
-| Drive-only chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | on the format-2 RTL: 1,556,634 cells, 525,204.2 um² with macros, worst setup slack 171.5 ps, no failing endpoint | `make synth-drive_q24` |
+| Full chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | on the present RTL: 6,240,973 cells, 1,129,789.4 um² with macros, worst setup slack 293.9 ps between flops (the timebase's decided sync load into the next timestamp input of the 48 event queues), no failing endpoint; synthesis 51 min, timing 9 min | `make synth-full_q24` |
+| Drive-only chip timing at the slow corner before placement, 24 qubits | no negative slack at 3.0 ns | on the present RTL: 1,628,423 cells, 534,270.5 um² with macros, worst setup slack 564.8 ps between flops (inside a sequencer), no failing endpoint; synthesis 24 min, timing 6 min | `make synth-drive_q24` |
 | Units at 24 qubits, slow corner before placement | no negative slack at 3.0 ns | link transmitter 13,366 cells and 925.3 ps, barrier 36,895 cells and 1,261.7 ps, error collector of 104 sources 38,734 cells and 1,083.3 ps, wait unit of 52 bus slots 11,889 cells and 1,200.1 ps | `make synth-unit UNIT=... SYNTH_QUBITS=24` |
 | Layout at 3.0 ns of the units whose parameters differ at 24 qubits, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | on the format-2 RTL, every net routed and no violation: wait unit 14,452 cells at 17.4 %, setup 526.2 ps at WC, hold 10.4 ps at BC and 47.0 ps at WC; link receiver 16,173 cells, 1,449.8, 9.6 and 54.3 ps; link transmitter 18,838 cells, 591.0, 11.8 and 41.6 ps; global registers 3,728 cells, 841.8, 11.7 and 27.1 ps; router registers 9,166 cells, 1,074.7, 12.0 and 31.3 ps; host 15,335 cells at 6.1 %, 634.1, 10.9 and 79.0 ps; parity unit 16,284 cells at 7.9 %, 87.3, 14.0 and 66.9 ps. The link registers passed in an earlier run (2,097 cells, 1,637.2, 10.7 and 24.8 ps), and the NCO channel's RTL does not depend on the size, so its 16-qubit row holds. The barrier, the reduced router and the error collector miss; see Known issues | `make pnr UNIT=... PNR_QUBITS=24` |
 
@@ -255,9 +255,9 @@ RTL or on the release RTL before the size select. The layout figures are in Layo
 | Detuned tones under weights that rotate every 2 to 16 cycles, clean and with noise, 2,560 results | within 2 LSB | largest error 0.871 LSB, a matched filter at fs/4 with a clean tone of 2,040 codes | `make test-accuracy_rotating` |
 | Robustness, single chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, three broken instruction streams | zero hangs, zero unflagged results | over 790,684 cycles and 29,648 results, with 205 early or late syncs and 375 glitches: zero hangs and zero unflagged results, only the three broken sequencers halted, and the 827 error records collected equal the model's count. Run on the format-2 RTL, with the same figures as on the release RTL | `make soak` |
 | Robustness, full chip to drive-only chip: saturation bursts, frozen lanes, invalid gaps, glitched, early and late syncs with realignment, link packet loss and bit flips at 1e-3 each, three broken instruction streams on each chip | zero hangs, zero unflagged results | over 994,408 cycles and 27,730 packets (27 lost, 25 corrupted), with 166 early or late syncs and 438 glitches, 32,941 local and 32,883 remote results and 1,552 error records on the rings, all as the models expect, and 68,909 branch decisions: zero hangs and zero unflagged results, and only the six broken sequencers halted. Run on the format-2 RTL, with the same figures as on the release RTL | `make soak-two` |
-| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the present RTL: 4,127,297 cells, 751,841.4 um² with macros, worst setup slack 249.1 ps between flops (the timebase's next timestamp into the acquire queues), no failing endpoint; synthesis 19 min, timing 4 min | `make synth` |
-| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the format-2 RTL: 994,561 cells, 345,946.7 um² with macros, worst setup slack 587.9 ps between flops, no failing endpoint | `make synth-drive` |
-| Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack. On the present RTL: sine unit 13,545 cells and 1,135.7 ps, mixer 25,393 cells and 817.8 ps, NCO channel 90,586 cells and 701.5 ps, integrator 41,099 cells and 481.3 ps, its window context 17,969 cells and 447.4 ps, capture buffer 4,334 cells and 1,397.0 ps. The flattened NCO and mixer bank was not synthesized again | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
+| Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the present RTL: 4,116,299 cells, 750,779.0 um² with macros, worst setup slack 449.4 ps between flops (the timebase's sync sample into the next timestamp input of the acquire queues), no failing endpoint; synthesis 37 min, timing 9 min beside the other chip syntheses | `make synth` |
+| Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the present RTL: 1,066,661 cells, 353,815.1 um² with macros, worst setup slack 629.8 ps between flops (inside a sequencer), no failing endpoint | `make synth-drive` |
+| Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack. On the present RTL: sine unit 13,545 cells and 1,135.7 ps, mixer 25,393 cells and 817.8 ps, NCO channel 90,586 cells and 701.5 ps, integrator 41,099 cells and 481.3 ps, its window context 17,969 cells and 447.4 ps, capture buffer 4,334 cells and 1,397.0 ps, timebase 6,135 cells and 1,475.2 ps. The flattened NCO and mixer bank was not synthesized again | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
 | Top-level test on netlists in Verilator, full chip | passes | on the format-2 RTL: `active_reset` passes with the router (194,841 cells), the 16 discriminator (14,845 cells each) and the timebase (5,853 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's, 5,208 cycles and 6 triggers matched | `make gls` |
 | Top-level test on netlists in Verilator, drive-only chip | passes | on the format-2 RTL: `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (8,323 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip, 9,255 cycles with 11 packets received and the lost round flagged | `make gls GLS_CHIP=drive` |
 | Whole chip netlists at four qubits in Verilator | passes | the drive-only chip netlist of the format-2 RTL (250,919 cells) passes `link_loss` beside an RTL full chip, 9,255 cycles with 11 packets and the lost round flagged; the full chip netlist (788,011 cells) passed `active_reset`, 5,208 cycles and 6 triggers matched, on an earlier format-2 RTL and was not run again | `make gls GLS_SCOPE=chip GLS_QUBITS=4 GLS_CHIP=drive`, `make gls GLS_SCOPE=chip GLS_QUBITS=4` |
@@ -303,7 +303,7 @@ by the flow; it ran with `syn/pnr.mk` at commit b889571.
 
 | Unit | Cells | Setup WC (ps) | Hold BC (ps) | Hold WC (ps) | Recovery (ps) | Removal (ps) | State | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| `krk_timebase` | 6,568 | 984.6 | 5.1 | 28.9 | 1,804.6 | 28.9 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_timebase` |
+| `krk_timebase` | 6,778 | 1,206.8 | 7.1 | 32.5 | 1,637.8 | 32.5 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_timebase` |
 | `krk_time_copy` | 357 | 1,960.2 | 62.2 | 27.2 | 2,098.2 | 38.0 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_time_copy` |
 | `krk_link_regs` | 2,092 | 1,592.3 | 11.0 | 24.6 | 1,873.4 | 37.6 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_link_regs` |
 | `krk_parity_unit` | 10,967 | 194.7 | 15.1 | 54.6 | 2,171.4 | 63.3 | pass, every net routed, no violation, on the present RTL with the reset timed | `make pnr UNIT=krk_parity_unit` |
@@ -352,6 +352,15 @@ gap.
 Each line is a target not yet met or run, or a weakness found by a test, a
 probe or by reading.
 
+- `timebase_write_cycle` fails, listed in `dv/known_issues.txt`. A
+  `LOAD_VALUE` write that is in force from the cycle that accepts an aligning
+  pulse gives TS(e) the old value and E the new one, so the next pulse on time
+  raises an alarm. A `SYNC_PERIOD` written after an alignment with a period of
+  zero counts a missing sync in its first cycle in force, although the
+  timestamp has not passed E + `SYNC_PERIOD`/2. The specification takes one
+  value of each register for the whole cycle. In those two cycles the model of
+  the timebase testbench follows the RTL, so the test `timebase` does not
+  check them.
 - The capture buffer ignores a start bit in the write that clears its
   software reset, while the reference model starts a capture there. The
   specification says only that a start in the write that sets the software
@@ -375,11 +384,11 @@ probe or by reading.
   decoder's simulation-only checker, because the draw does not leave out the
   code under `ifndef SYNTHESIS`, so they test the checker rather than the
   design. They stay in the table as drawn.
-- In the drive-only chip synthesis of the format-2 RTL the worst path runs
-  from the timebase's sync width register into the next timestamp input of
-  all sixteen trigger queues, a net that one `BUFx2` drives with about 500 ps
-  of slew before placement. It meets timing with 587.9 ps, but it has not
-  been laid out as part of a chip.
+- Before placement one `BUFx2` drives the timebase's next timestamp into
+  every event queue of a chip, with about 740 ps of slew into the 32 queues of
+  the full chip. That net carries the worst path of the full chip at 16 and at
+  24 qubits (`make synth`, `make synth-full_q24`), and it has not been laid out
+  as part of a chip.
 - Layout with the reset timed, which checks the recovery and removal of every
   clear at both corners, ran on the present RTL for 18 of the 27 entries
   of `PNR_UNITS`, and each of them passes (Layout). They include every unit
@@ -420,13 +429,6 @@ probe or by reading.
   the X check again (`make gls-x-unit-krk_capture`,
   `make gls-x-unit-krk_integrator`). The event queue's netlist and the NCO and
   mixer bank's were not checked from X on the present RTL.
-- The full chip at 24 qubits misses timing before placement by 77.8 ps
-  (`make synth-full_q24`, 96 failing endpoints). Every failing path runs from
-  the timebase's next timestamp (`time_next_o`, the timebase's next value of
-  its counter) into the 48 event queues, which compare it with every slot
-  since the queue's last change. Before placement the net is driven without
-  buffering. At 16 qubits the same net leaves 249.1 ps (`make synth`). No RTL
-  change was made for it.
 - The NCO bank test (`nco_mixer`) compares every output with a bit-exact model
   and meets every table segment at 300 or more distinct lane phases, but a
   slope fault confined to one segment moves only about 2.5 % of its phases,
