@@ -1369,7 +1369,7 @@ The following were not run at 16 qubits on this release:
   memory described above. You can run it again on a quieter machine with
   ``GLS_MEMORY_KB=8000000``.
 - ``make gls GLS_SCOPE=chip`` and ``make gls-x`` on the full chip netlist
-  of ``make synth`` (4,127,297 cells on the present RTL). Its Icarus compile ran out of memory
+  of ``make synth`` (4,116,299 cells on the present RTL). Its Icarus compile ran out of memory
   at the 12 GB cap in an earlier release, and scaled from the drive-only
   chip, which took 10.0 GB for a third of the cells, it needs about 30 GB,
   more than the machine has. In Verilator the first process alone would need about 7 GB

@@ -692,9 +692,8 @@ results and one for its wait units. With a single router copy,
 ``make synth-drive_q24`` failed by -61.1 ps on 238 endpoints, every path
 running from the load bit of that copy into the router's kept results, whose
 52 bus slots it drove alone at 24 qubits, and ``make synth-full_q24`` by
--369.3 ps on 3,872 endpoints of the same kind. With the four copies the
-drive-only chip meets timing with 171.5 ps and the full chip with 426.3 ps
-(see The 24-qubit chips). A unit run of the router cannot
+-369.3 ps on 3,872 endpoints of the same kind. With the four copies both
+chips meet timing (see The 24-qubit chips). A unit run of the router cannot
 show the change, because there the time arrives at ideal input ports and the
 copies are not part of it.
 
@@ -770,13 +769,7 @@ sequencer, from the control's operand index through the ALU and the timeline
 into the fetch buffer. Yosys took 1.7 GB at its peak for the full chip and
 1.2 GB for the drive-only chip.
 
-The router takes four identical timestamp copies, each for one share of its
-kept results, because at 24 qubits the load bit of a single copy would drive
-the valid bits and load counts of 52
-kept results and the epochs of 24 wait units. With a single copy
-``make synth-full_q24`` failed by 369.3 ps and ``make synth-drive_q24`` by
-61.1 ps, every failing endpoint a kept result of the router. The
-units alone meet timing at 24 qubits (``make synth-unit UNIT=...
+The units alone meet timing at 24 qubits (``make synth-unit UNIT=...
 SYNTH_QUBITS=24``; the error collector and the wait unit were run before that
 option existed, with ``KRK_QUBITS=24`` added to the flow's defines on the
 command line, which reads the same sources):
