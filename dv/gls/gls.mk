@@ -250,7 +250,7 @@ gls-x:
 
 # Reset from X on unit netlists of the full chip in Icarus
 GLS_X_UNITS ?= krk_link_tx krk_integrator krk_discriminator krk_ingress krk_capture krk_nco_mixer \
-  krk_readout_regs
+  krk_readout_regs krk_timebase
 GLS_X_UNIT_DIR := $(abspath $(BUILD))/gls/x-units$(gls_tag)
 
 gls-x-unit-%:
