@@ -764,7 +764,7 @@ Hierarchical verilation).
 ``make gls`` runs one top-level test in Verilator with the C++ harness.
 ``make gls-x`` starts a chip netlist from X in Icarus and checks that every
 control output is known once reset ends. ``make gls-x-units`` does the same
-for the units that only the full chip has, and ``make gls-compare`` runs the
+for the units that only the full chip has and for the timebase, and ``make gls-compare`` runs the
 discriminator netlist beside its RTL in Verilator. None of them runs in CI.
 
 The sign-off runs are made on the whole netlist of each chip at the reduced
@@ -814,7 +814,7 @@ result, and one packet of the loop is lost. Both tests use the seeds of
      - units replaced by their netlists
    * - ``GLS_X_UNITS``
      - ``krk_link_tx krk_integrator krk_discriminator krk_ingress
-       krk_capture krk_nco_mixer krk_readout_regs``
+       krk_capture krk_nco_mixer krk_readout_regs krk_timebase``
      - units that ``make gls-x-units`` starts from X
    * - ``GLS_CYCLES``
      - 200
@@ -1029,14 +1029,19 @@ unit netlists. At four qubits ``make gls-x`` covers the whole full chip. The
 ``make gls-x`` run of the drive-only chip covers the sequencers, event queues,
 router, timebase, link receiver, host registers and DMA, because both chips
 use the same source of these units. The units of ``GLS_X_UNITS`` are those
-that only the full chip has, the NCO and mixer bank being the largest. The
+that only the full chip has, the NCO and mixer bank being the largest, and
+the timebase. The
 link transmitter drives ``link_tx_valid_o`` and ``link_tx_sop_o`` of the
 chip, and each readout unit drives a handshake that reaches the router, the
 capture path or the host. Each unit is synthesized as for ``make gls`` and
 compiled with ``dv/gls/krk_gls_x_unit_tb.sv``, which selects it with a define
 (``KRK_GLS_X_LINK_TX`` and so on). The testbench ties every input to zero,
 holds ``rst_ni`` low for 16 cycles from time zero and then fails on an X or Z
-bit in any of these outputs during the next ``GLS_CYCLES`` cycles:
+bit in any of these outputs during the next ``GLS_CYCLES`` cycles. The
+timebase is also driven after reset with a ``LOAD_NOW``, an alignment, a
+glitch, a realignment and a missing sync, and its register reads, loads and
+error events are checked against the specification, because an idle run
+would leave its load paths unused:
 
 .. list-table::
    :header-rows: 1
@@ -1183,21 +1188,21 @@ in seconds. Memory is the peak resident size of the largest process.
      - Time and peak memory
    * - ``make gls``
      - router (194,841 cells), discriminator (14,845 cells, 16 instances)
-       and timebase (5,853 cells) in the RTL full chip
+       and timebase (6,135 cells) in the RTL full chip, on the present RTL
      - ``active_reset`` passes, 5,208 cycles, 6 triggers matched and none
        late, 4 records on the ring, all as the reference model expects
-     - first process 13 s and 1.7 GB, blocks and chip 215 s and 3.3 GB,
-       C++ compile 343 s with two jobs, test 3 s, 11 min 54 s in all with
-       the unit syntheses
+     - first process 29 s and 1.7 GB, blocks and chip 402 s and 3.3 GB,
+       C++ compile 641 s with two jobs at ``-Os``, test 9 s, 24 min 49 s in
+       all with the unit syntheses, beside other builds
    * - ``make gls GLS_CHIP=drive``
      - router, link receiver (8,323 cells) and timebase in the RTL drive-only
-       chip
+       chip, on the present RTL
      - ``link_loss`` passes, 9,255 cycles. The drive-only chip received 11
        packets and matched its 3 triggers, the lost round took the timeout
        default with the ``link_gap`` flag, and the full chip sent and checked
        12 packets
-     - first process 12 s and 1.1 GB, blocks and chip 232 s and 3.2 GB,
-       C++ compile 53 s, test 6 s, 5 min 7 s in all
+     - first process 16 s and 1.1 GB, blocks and chip 274 s and 3.3 GB,
+       C++ compile 620 s at ``-Os``, test 21 s, 16 min 39 s in all
    * - ``make gls-x GLS_CHIP=drive``
      - the drive-only chip netlist of ``make synth-drive`` (994,561 cells)
      - passes: every control output is known from the first reset cycle
@@ -1362,6 +1367,11 @@ edge.
      - passes on earlier RTL with the 16-bit sine unit, not run on the
        present RTL
      - 105 s and 7.3 GB, 126 s and 3.1 GB
+   * - ``krk_timebase``
+     - 6,135
+     - passes on the present RTL (``make gls-x-unit-krk_timebase``), and
+       fails as it must without a reset
+     - 1.4 s and 0.11 GB, 4.4 s
 
 The following were not run at 16 qubits on this release:
 

@@ -248,7 +248,7 @@ gls-x:
 	  2>&1 | tee $(GLS_X_DIR)/run.log
 	@grep -q '^PASS' $(GLS_X_DIR)/run.log && ! grep -q '^FAIL' $(GLS_X_DIR)/run.log
 
-# Reset from X on unit netlists of the full chip in Icarus
+# Reset from X on unit netlists in Icarus
 GLS_X_UNITS ?= krk_link_tx krk_integrator krk_discriminator krk_ingress krk_capture krk_nco_mixer \
   krk_readout_regs krk_timebase
 GLS_X_UNIT_DIR := $(abspath $(BUILD))/gls/x-units$(gls_tag)

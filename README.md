@@ -258,13 +258,13 @@ RTL or on the release RTL before the size select. The layout figures are in Layo
 | Full-chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the present RTL: 4,116,299 cells, 750,779.0 um² with macros, worst setup slack 449.4 ps between flops (the timebase's sync sample into the next timestamp input of the acquire queues), no failing endpoint; synthesis 37 min, timing 9 min beside the other chip syntheses | `make synth` |
 | Drive-only chip timing at the slow corner before placement | no negative slack at 3.0 ns | on the present RTL: 1,066,661 cells, 353,815.1 um² with macros, worst setup slack 629.8 ps between flops (inside a sequencer), no failing endpoint | `make synth-drive` |
 | Unit timing at the slow corner before placement | no negative slack at 3.0 ns | every unit has positive slack. On the present RTL: sine unit 13,545 cells and 1,135.7 ps, mixer 25,393 cells and 817.8 ps, NCO channel 90,586 cells and 701.5 ps, integrator 41,099 cells and 481.3 ps, its window context 17,969 cells and 447.4 ps, capture buffer 4,334 cells and 1,397.0 ps, timebase 6,135 cells and 1,475.2 ps. The flattened NCO and mixer bank was not synthesized again | `make synth-unit UNIT=...`, see [doc/synthesis.rst](doc/synthesis.rst) |
-| Top-level test on netlists in Verilator, full chip | passes | on the format-2 RTL: `active_reset` passes with the router (194,841 cells), the 16 discriminator (14,845 cells each) and the timebase (5,853 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's, 5,208 cycles and 6 triggers matched | `make gls` |
-| Top-level test on netlists in Verilator, drive-only chip | passes | on the format-2 RTL: `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (8,323 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip, 9,255 cycles with 11 packets received and the lost round flagged | `make gls GLS_CHIP=drive` |
+| Top-level test on netlists in Verilator, full chip | passes | on the present RTL: `active_reset` passes with the router (194,841 cells), the 16 discriminator (14,845 cells each) and the timebase (6,135 cells) netlists in the RTL full chip, with the project's flop and latch models in place of the platform's, 5,208 cycles and 6 triggers matched | `make gls` |
+| Top-level test on netlists in Verilator, drive-only chip | passes | on the present RTL: `link_loss`, the active-reset loop across the link with a lost packet, passes with the router, link receiver (8,323 cells) and timebase netlists in the RTL drive-only chip beside an RTL full chip, 9,255 cycles with 11 packets received and the lost round flagged | `make gls GLS_CHIP=drive` |
 | Whole chip netlists at four qubits in Verilator | passes | the drive-only chip netlist of the format-2 RTL (250,919 cells) passes `link_loss` beside an RTL full chip, 9,255 cycles with 11 packets and the lost round flagged; the full chip netlist (788,011 cells) passed `active_reset`, 5,208 cycles and 6 triggers matched, on an earlier format-2 RTL and was not run again | `make gls GLS_SCOPE=chip GLS_QUBITS=4 GLS_CHIP=drive`, `make gls GLS_SCOPE=chip GLS_QUBITS=4` |
 | Whole chip netlists at four qubits from X in Icarus | every control output known after reset | known from the first reset cycle and for 200 cycles after it: the drive-only chip on the format-2 RTL, the full chip on an earlier format-2 RTL (7.7 GB to compile), not run again | `make gls-x GLS_QUBITS=4 GLS_CHIP=drive`, `make gls-x GLS_QUBITS=4` |
 | Discriminator netlist beside its RTL | every output bit equal | 20,000 cycles and 9,965 results, every bit equal | `make gls-compare` |
 | Drive-only chip netlist from X in Icarus | every control output known after reset | on the netlist (994,561 cells) of the format-2 RTL: known from the first reset cycle and for 200 cycles after it. Icarus took 10.0 GB to compile and 4.0 GB to run | `make gls-x GLS_CHIP=drive` |
-| Netlists of the units only the full chip has, from X in Icarus | every control output known after reset | link transmitter, integrator, discriminator, ingress, capture and readout registers: every control output known from the first reset cycle, the capture buffer and the integrator (41,099 cells and its macro) again on the present RTL. The NCO and mixer bank passed on earlier RTL (801,141 cells) and was not run again since its change | `make gls-x-units`, `make gls-x-unit-krk_capture`, `make gls-x-unit-krk_integrator` |
+| Netlists of the units only the full chip has, and the timebase, from X in Icarus | every control output known after reset | link transmitter, integrator, discriminator, ingress, capture and readout registers: every control output known from the first reset cycle, the capture buffer, the integrator (41,099 cells and its macro) and the timebase (6,135 cells, with loads, syncs and a missing sync after reset) again on the present RTL. The NCO and mixer bank passed on earlier RTL (801,141 cells) and was not run again since its change | `make gls-x-units`, `make gls-x-unit-krk_capture`, `make gls-x-unit-krk_integrator`, `make gls-x-unit-krk_timebase` |
 | Layout of every unit at 3.0 ns, both corners | every net routed, no router violation, no negative setup slack at WC or hold slack at BC and WC | see Layout below | `make pnr UNIT=...` |
 | Event queue proofs | | order, no double fire, no fire after cancel, no loss and a kept period proved by k-induction at depth 3 (4 entries, 12-bit time, both kinds); the resolution bound proved by k-induction at depth 4 for the trigger kind and by BMC at depth 18 for the acquire kind; 288 s beside three layout runs | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag for local, remote and parity requests, parity arms only from the bound owner, no fill from a missing source, proved by k-induction at depth 3 (2 channels, 2 sequencers, 1 parity unit, 2 slots); 32 s | `make formal-router` |
@@ -422,13 +422,14 @@ probe or by reading.
   reset flop bits in the full chip and 34,000 in the drive-only chip, is
   timed by no run. Synthesis timing leaves recovery and removal out, because
   the reset nets are not buffered before placement.
-- The drive-only chip syntheses, the gate-level top-level runs and both soaks
-  were run on the format-2 RTL and not repeated on the present RTL, which
-  changes the NCO, the mixer, the integrator's products, the capture buffer
-  and the event queue. The capture buffer's and the integrator's netlists pass
-  the X check again (`make gls-x-unit-krk_capture`,
-  `make gls-x-unit-krk_integrator`). The event queue's netlist and the NCO and
-  mixer bank's were not checked from X on the present RTL.
+- Both soaks, the whole-chip netlist runs at four qubits and the drive-only
+  chip's X check were run on the format-2 RTL and not repeated on the present
+  RTL, which changes the NCO, the mixer, the integrator's products, the
+  capture buffer, the event queue and the timebase. The gate-level top-level
+  runs at 16 qubits (`make gls`, `make gls GLS_CHIP=drive`) and the X checks
+  of the capture buffer, the integrator and the timebase were run again. The
+  event queue's netlist and the NCO and mixer bank's were not checked from X
+  on the present RTL.
 - The NCO bank test (`nco_mixer`) compares every output with a bit-exact model
   and meets every table segment at 300 or more distinct lane phases, but a
   slope fault confined to one segment moves only about 2.5 % of its phases,
