@@ -301,8 +301,13 @@ void Chip::Impl::fire_behind(Sequencer& s, std::vector<Event>::iterator head) {
 // its first cycle at the head, or in the cycle after the one that found it
 // late. In its first cycle it waits one more when the pop before it ended a
 // chain, because that chain-end record takes the cycle its own record needs.
+// The queue registers the compare that finds a head late, so a new head
+// counts as late in its first cycle when its deadline was reached by
+// TS(c - 1). That differs from a compare with TS(c) only when a load shows
+// in cycle c.
 void Chip::Impl::step_queues(Sequencer& s) {
   uint32_t now = now32();
+  uint32_t before = static_cast<uint32_t>(timebase.at(cycle - 1));
 
   // Trigger queue
   Queue& tq = s.trigger;
@@ -315,6 +320,8 @@ void Chip::Impl::step_queues(Sequencer& s) {
       tq.head_leave = 0;
     }
     int32_t ahead = serial_difference(head.deadline, now);
+    bool first = cycle == tq.head_first;
+    bool found_late = head.late || (first ? serial_difference(before, head.deadline) >= 0 : ahead < 0);
     if (tq.head_leave != 0) {
       if (cycle >= tq.head_leave) {
         leave_late(s, tq, position);
@@ -326,9 +333,9 @@ void Chip::Impl::step_queues(Sequencer& s) {
       expect_trigger(s, head, false, port_first, cycle);
       note_fired(tq, head.id, port_first, cycle);
       leave_queue(s, tq, position, cycle);
-    } else if (cycle >= tq.head_first && (head.late || ahead < 0)) {
+    } else if (cycle >= tq.head_first && (found_late || ahead < 0)) {
       bool record_in_way = tq.last_pop_ended && tq.last_leave + 1 == cycle;
-      if (cycle == tq.head_first && !record_in_way) {
+      if (first && found_late && !record_in_way) {
         leave_late(s, tq, position);
       } else {
         tq.head_leave = cycle + 1;
@@ -362,15 +369,18 @@ void Chip::Impl::step_queues(Sequencer& s) {
     aq.head_leave = 0;
   }
   int32_t ahead = serial_difference(head.deadline - kAcqLead, now);
+  bool first = cycle == aq.head_first;
+  bool found_late =
+      head.late || (first ? ahead != 0 && serial_difference(before, head.deadline - kAcqLead) >= 0 : ahead < 0);
   bool late = head.late;
   if (aq.head_leave != 0) {
     if (cycle < aq.head_leave) return;
     late = true;
   } else if (cycle < aq.head_first) {
     return;
-  } else if (head.late || ahead < 0) {
+  } else if (found_late || ahead < 0) {
     bool record_in_way = aq.last_pop_ended && aq.last_leave + 1 == cycle;
-    if (cycle != aq.head_first || record_in_way) {
+    if (!first || !found_late || record_in_way) {
       aq.head_leave = cycle + 1;
       return;
     }
