@@ -374,7 +374,10 @@ void Chip::Impl::step_queues(Sequencer& s) {
       head.late || (first ? ahead != 0 && serial_difference(before, head.deadline - kAcqLead) >= 0 : ahead < 0);
   bool late = head.late;
   if (aq.head_leave != 0) {
-    if (cycle < aq.head_leave) return;
+    if (cycle < aq.head_leave) {
+      take_behind(s, head_position);
+      return;
+    }
     late = true;
   } else if (cycle < aq.head_first) {
     return;
@@ -382,14 +385,21 @@ void Chip::Impl::step_queues(Sequencer& s) {
     bool record_in_way = aq.last_pop_ended && aq.last_leave + 1 == cycle;
     if (!first || !found_late || record_in_way) {
       aq.head_leave = cycle + 1;
+      take_behind(s, head_position);
       return;
     }
     late = true;
   } else if (ahead != 0) {
     return;
   }
+  leave_acquire(s, head_position, late);
+}
 
-  // The acquire leaves: on time, or late and then dropped, or fired late
+// The acquire leaves: on time, or late and then dropped, or fired late, or
+// it waits at the port while the order store is full
+void Chip::Impl::leave_acquire(Sequencer& s, std::vector<Event>::iterator position, bool late) {
+  Queue& aq = s.acquire;
+  Event& head = *position;
   bool store_full = acquire_store_full(s.index);
   if (head.unreported || (!head.late && (late || store_full))) {
     report_late(s, aq, head, CAUSE_LATE, head.deadline);
@@ -398,14 +408,29 @@ void Chip::Impl::step_queues(Sequencer& s) {
   }
   uint64_t port_last = push_port_last(aq, head);
   if (head.drop || (head.late && !s.late_fire)) {
-    leave_queue(s, aq, head_position, port_last);
+    leave_queue(s, aq, position, port_last);
     return;
   }
   if (store_full) {
     aq.port_order = head.order;
     return;
   }
-  take_head(s, head_position, port_last, false);
+  take_head(s, position, port_last, false);
+}
+
+// A late acquire head that does not leave in this cycle leaves the port
+// free, so an acquire behind it whose release time is this cycle's
+// timestamp leaves on time in its place. The head keeps its cycle to leave.
+void Chip::Impl::take_behind(Sequencer& s, std::vector<Event>::iterator head) {
+  Queue& aq = s.acquire;
+  uint32_t now = now32();
+  auto due = std::find_if(std::next(head), aq.entries.end(), [&](const Event& event) {
+    return event.ready <= cycle && !event.late && serial_difference(event.deadline - kAcqLead, now) == 0;
+  });
+  if (due == aq.entries.end()) return;
+  uint64_t head_leave = aq.head_leave;
+  leave_acquire(s, due, false);
+  aq.head_leave = head_leave;
 }
 
 void Chip::Impl::note_fired(Queue& queue, unsigned id, uint64_t first, uint64_t last) {

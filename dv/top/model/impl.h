@@ -630,6 +630,8 @@ struct Chip::Impl {
   void leave_queue(Sequencer& s, Queue& queue, std::vector<Event>::iterator position, uint64_t port_last);
   void leave_late(Sequencer& s, Queue& queue, std::vector<Event>::iterator position);
   void fire_behind(Sequencer& s, std::vector<Event>::iterator head);
+  void leave_acquire(Sequencer& s, std::vector<Event>::iterator position, bool late);
+  void take_behind(Sequencer& s, std::vector<Event>::iterator head);
   void take_head(Sequencer& s, std::vector<Event>::iterator position, uint64_t taken_last, bool loose);
   void report_late(Sequencer& s, Queue& queue, const Event& event, unsigned cause, uint32_t deadline);
   void cancel(Sequencer& s, unsigned id, bool acquire, bool trigger, bool from_host);
