@@ -369,6 +369,11 @@ $(eval $(call krk_top_test,acquire_held_chain_end,acquire_held_chain_end,full,76
 $(eval $(call krk_top_test,queue_cancel,queue_cancel,full,69))
 $(eval $(call krk_top_test,queue_cancel_acquire,queue_cancel_acquire,full,70))
 
+# Event queues at host timestamp loads, on both chips and at 24 qubits
+$(eval $(call krk_top_test,load_due,load_due,full,77))
+$(eval $(call krk_top_test,load_due_drive,load_due,drive,78))
+$(eval $(call krk_top_test_24,load_due,load_due,full,77))
+
 # Back-to-back windows of the minimum length, at every size built
 $(eval $(call krk_top_test,min_windows,min_windows,full,71))
 $(eval $(call krk_top_reduced_test,min_windows,min_windows,71))
