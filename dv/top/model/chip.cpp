@@ -50,7 +50,9 @@ std::string ExpectedError::str() const {
 // Timebase
 
 uint64_t Timebase::at(uint64_t cycle) const {
-  if (pending && cycle >= pending->cycle) return pending->value + (cycle - pending->cycle);
+  for (auto load = pending.rbegin(); load != pending.rend(); ++load) {
+    if (cycle >= load->cycle) return load->value + (cycle - load->cycle);
+  }
   for (auto segment = history.rbegin(); segment != history.rend(); ++segment) {
     if (cycle >= segment->cycle) return segment->value + (cycle - segment->cycle);
   }
@@ -61,8 +63,20 @@ uint64_t Timebase::at(uint64_t cycle) const {
 unsigned Timebase::loads_between(uint64_t after, uint64_t last) const {
   unsigned count = 0;
   for (const Segment& segment : history) count += segment.cycle > after && segment.cycle <= last;
-  if (pending && pending->cycle > after && pending->cycle <= last) ++count;
+  for (const Segment& load : pending) count += load.cycle > after && load.cycle <= last;
   return count;
+}
+
+// Keep the loads in the order they show. A LOAD_NOW and a sync load that
+// show in the same cycle are one load, of the LOAD_NOW value.
+void Timebase::schedule(const Segment& load) {
+  auto position = pending.begin();
+  while (position != pending.end() && position->cycle < load.cycle) ++position;
+  if (position != pending.end() && position->cycle == load.cycle) {
+    if (load.host || !position->host) *position = load;
+    return;
+  }
+  pending.insert(position, load);
 }
 
 void Chip::Impl::fail(const std::string& message) const {
@@ -75,7 +89,7 @@ void Chip::Impl::note(const std::string& message) const {
 
 uint64_t Chip::Impl::cycle_of(uint64_t ts) const {
   const Timebase& t = timebase;
-  if (t.pending) return t.pending->cycle + (ts - t.pending->value);
+  if (!t.pending.empty()) return t.pending.back().cycle + (ts - t.pending.back().value);
   return t.base_cycle + (ts - t.base_value);
 }
 
@@ -167,9 +181,9 @@ void Chip::Impl::apply_load(uint64_t value) {
 void Chip::Impl::step_timebase(bool sync) {
   Timebase& t = timebase;
   t.loaded_this_cycle = false;
-  if (t.pending && t.pending->cycle == cycle) {
-    uint64_t value = t.pending->value;
-    t.pending.reset();
+  if (!t.pending.empty() && t.pending.front().cycle == cycle) {
+    uint64_t value = t.pending.front().value;
+    t.pending.pop_front();
     t.known = true;
     apply_load(value);
   }
@@ -185,7 +199,7 @@ void Chip::Impl::step_timebase(bool sync) {
       t.sync_count = saturating_increment(t.sync_count);
       if (t.sync_arm) {
         // Alignment: TS(e) reads LOAD_VALUE from cycle e + width + 1 on
-        t.pending = Timebase::Segment{edge + width + 1, t.load_value + width + 1};
+        t.schedule(Timebase::Segment{edge + width + 1, t.load_value + width + 1});
         t.sync_arm = false;
         t.aligned = true;
         t.expected = t.load_value + t.sync_period;
@@ -197,7 +211,7 @@ void Chip::Impl::step_timebase(bool sync) {
           t.alarm_count = saturating_increment(t.alarm_count);
           raise_error(SOURCE_TIMEBASE, CAUSE_SYNC_ALARM, edge_ts);
           raise_irq(3);
-          if (t.realign) t.pending = Timebase::Segment{edge + width + 1, t.expected + width + 1};
+          if (t.realign) t.schedule(Timebase::Segment{edge + width + 1, t.expected + width + 1});
           note("sync alarm: edge at " + std::to_string(edge_ts) + ", expected " + std::to_string(t.expected));
         }
         t.expected += t.sync_period;
@@ -603,14 +617,14 @@ std::vector<RecordEntry> Chip::take_record_entries() {
   return out;
 }
 
-bool Chip::ts_known() const { return impl_->timebase.known || impl_->timebase.pending.has_value(); }
+bool Chip::ts_known() const { return impl_->timebase.known || !impl_->timebase.pending.empty(); }
 uint64_t Chip::ts() const { return impl_->timebase.at(impl_->cycle); }
 uint64_t Chip::ts_at(uint64_t cycle) const { return impl_->timebase.at(cycle); }
 uint64_t Chip::cycle_at(uint64_t ts) const { return impl_->cycle_of(ts); }
 uint64_t Chip::last_load_cycle() const { return impl_->timebase.last_load_cycle; }
 std::optional<uint64_t> Chip::pending_load_cycle() const {
-  if (!impl_->timebase.pending) return std::nullopt;
-  return impl_->timebase.pending->cycle;
+  if (impl_->timebase.pending.empty()) return std::nullopt;
+  return impl_->timebase.pending.front().cycle;
 }
 unsigned Chip::epoch() const { return impl_->timebase.epoch; }
 

@@ -634,7 +634,7 @@ void Chip::Impl::count_loads(BusResult& result) const {
   uint64_t parity_seen = timebase.load_total - timebase.loads_between(cycle - 2, cycle) - result.loads_before;
   result.loads = static_cast<unsigned>(std::min<uint64_t>(slot_seen, kLoadLimit));
   result.parity_loads = static_cast<unsigned>(std::min<uint64_t>(parity_seen, kLoadLimit));
-  if (timebase.pending && timebase.pending->cycle < result.cycle_last) result.loads_uncertain = true;
+  if (!timebase.pending.empty() && timebase.pending.front().cycle < result.cycle_last) result.loads_uncertain = true;
 }
 
 void Chip::Impl::arm_slot(Sequencer& s, unsigned index, unsigned kind, unsigned source, unsigned serial,
@@ -1223,7 +1223,7 @@ void Chip::Impl::execute(Sequencer& s) {
       unit.last_arrival_late = issue_last;
       unit.loads_before = timebase.load_total - (timebase.loaded_this_cycle ? 1 : 0);
       unit.loads_uncertain = (timebase.load_total > 0 && timebase.last_load_cycle >= issue_first) ||
-                             (timebase.pending && timebase.pending->cycle <= issue_last);
+                             (!timebase.pending.empty() && timebase.pending.front().cycle <= issue_last);
       kept_parity[u].reset();
 
       // Members kept before the arm count

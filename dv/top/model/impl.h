@@ -92,9 +92,10 @@ struct Timebase {
   struct Segment {
     uint64_t cycle;
     uint64_t value;
+    bool host = false;  // a LOAD_NOW
   };
   std::deque<Segment> history;
-  std::optional<Segment> pending;  // load that shows in a later cycle
+  std::deque<Segment> pending;  // loads that show in later cycles, earliest first
   uint64_t last_load_cycle = 0;
   bool loaded_this_cycle = false;
   unsigned epoch = 0;
@@ -118,6 +119,7 @@ struct Timebase {
 
   uint64_t at(uint64_t cycle) const;
   unsigned loads_between(uint64_t after, uint64_t last) const;
+  void schedule(const Segment& load);
 };
 
 // Sample ingress of one feedline

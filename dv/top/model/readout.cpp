@@ -290,7 +290,7 @@ void Chip::Impl::take_acquire(unsigned channel, const AcquireEvent& acquire) {
   const Timebase& t = timebase;
   window.acquire.loads_before = t.load_total - (t.loaded_this_cycle ? 1 : 0);
   bool load_near = t.load_total > 0 && t.last_load_cycle + 1 >= cycle;
-  if (t.pending && t.pending->cycle <= cycle + kTakeSlack) load_near = true;
+  if (!t.pending.empty() && t.pending.front().cycle <= cycle + kTakeSlack) load_near = true;
   window.acquire.loads_uncertain = load_near;
 
   int chosen = choose_context(c, acquire, false, false);

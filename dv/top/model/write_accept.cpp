@@ -117,7 +117,7 @@ void Chip::host_write_accepted(uint32_t addr, uint32_t data, uint8_t strobe, uin
   if (addr != KRK_WIN_TIMEBASE + KRK_TB_CTRL) return;
   if (!(data & KRK_TB_CTRL_LOAD_NOW)) return;
   Timebase& t = impl_->timebase;
-  t.pending = Timebase::Segment{cycle + kLoadNowShows, t.load_value};
+  t.schedule(Timebase::Segment{cycle + kLoadNowShows, t.load_value, true});
 }
 
 // Put the register writes due by this cycle in force
