@@ -134,6 +134,19 @@ bool Chip::Impl::rearm(Sequencer& s, Queue& queue, const Event& event, uint64_t 
     report_late(s, queue, event, CAUSE_CHAIN_END, event.deadline);
     return true;
   }
+
+  // A load in the placement cycle that takes the timestamp past the next
+  // key jumps over it, so the event is late even when a load in the next
+  // cycle brings the timestamp back before the key
+  uint32_t key = queue.acquire ? next.deadline - kAcqLead : next.deadline;
+  uint64_t placed = ready - 1;
+  bool jumped = ready == ready_last && timebase.loads_between(placed - 1, placed) > 0 &&
+                serial_difference(key, static_cast<uint32_t>(timebase.at(placed))) < 0;
+  if (jumped) {
+    next.late = true;
+    next.unreported = true;
+    next.drop = !s.late_fire;
+  }
   insert(queue, next);
   return false;
 }
