@@ -374,6 +374,18 @@ $(eval $(call krk_top_test,load_due,load_due,full,77))
 $(eval $(call krk_top_test,load_due_drive,load_due,drive,78))
 $(eval $(call krk_top_test_24,load_due,load_due,full,77))
 
+# Events due at sync alignments, realignments and glitches, on both builds,
+# at both sizes and on two chips given one pulse
+$(eval $(call krk_top_test,sync_due,sync_due,full,77))
+$(eval $(call krk_top_test,sync_due_drive,sync_due,drive,78))
+$(eval $(call krk_top_test,sync_due_two,sync_due_two,two,79))
+$(eval $(call krk_top_test_24,sync_due,sync_due,full,77))
+$(eval $(call krk_top_test_24,sync_due_two,sync_due_two,two,79))
+$(eval $(call krk_top_test,sync_due_missing,sync_due_missing,full,80))
+$(eval $(call krk_top_test_24,sync_due_missing,sync_due_missing,full,80))
+$(eval $(call krk_top_test,sync_due_alarm_time,sync_due_alarm_time,full,81))
+$(eval $(call krk_top_test_24,sync_due_alarm_time,sync_due_alarm_time,full,81))
+
 # Back-to-back windows of the minimum length, at every size built
 $(eval $(call krk_top_test,min_windows,min_windows,full,71))
 $(eval $(call krk_top_reduced_test,min_windows,min_windows,71))
