@@ -361,6 +361,25 @@ probe or by reading.
   value of each register for the whole cycle. In those two cycles the model of
   the timebase testbench follows the RTL, so the test `timebase` does not
   check them.
+- `top_sync_due_missing` and `top_sync_due_missing_24` fail, listed in
+  `dv/known_issues.txt`. A realigning pulse whose edge is at E + 98, with
+  `SYNC_PERIOD` 200 and `SYNC_WIDTH` 4, is accepted in the first cycle whose
+  timestamp is past E + `SYNC_PERIOD`/2. The chip counts a missing sync as
+  well, moves E on by a period and realigns to that E, where the test expects
+  no missing sync and a realignment to E. The specification's Sync section
+  does not say exactly which cycle accepts a pulse, so the two readings differ
+  by one cycle, and the specification must settle it.
+- `top_sync_due_alarm_time` and `top_sync_due_alarm_time_24` fail, listed in
+  `dv/known_issues.txt`. The error record of a sync alarm with `REALIGN` set
+  carries the timestamp that the realignment loads, where the test expects the
+  timestamp of the cycle that accepted the pulse, before the load. The ring
+  checker's tolerance of 24 cycles hides the difference except on large jumps.
+- The timebase's loads are decided a cycle ahead, but no test writes
+  `SYNC_ARM`, `REALIGN`, `LOAD_VALUE` or `SYNC_PERIOD` at the top level in the
+  cycle in which a sync load is decided, and no top-level test meets a
+  `LOAD_NOW` with a realignment. The timebase unit testbench places those
+  writes at every cycle around an accept, and `make formal-timebase` proves
+  the decisions equal to those of the load cycle.
 - The capture buffer ignores a start bit in the write that clears its
   software reset, while the reference model starts a capture there. The
   specification says only that a start in the write that sets the software
