@@ -88,14 +88,16 @@ Time and sync
      - Cover points
    * - The timestamp starts from zero after reset and ``LOAD_NOW`` loads
        ``LOAD_VALUE``, each load incrementing the epoch
-     - ``timebase``, ``top_load_backward``, ``top_epoch_loads``
+     - ``timebase``, ``top_load_backward``, ``top_epoch_loads``,
+       ``top_load_due``
      - none
    * - A pulse shorter than ``SYNC_WIDTH`` is a glitch and only counts
      - ``timebase``, ``top_sync``, ``top_soak``
      - ``sync_glitch``
    * - Alignment on the next accepted pulse after ``SYNC_ARM``, on both chips
        alike
-     - ``timebase``, ``top_sync``, ``top_two_chip_sync``
+     - ``timebase``, ``top_sync``, ``top_two_chip_sync``, ``top_sync_due``,
+       ``top_sync_due_two``
      - ``sync_align``
    * - An off-cycle edge raises the alarm, and with ``REALIGN`` set loads the
        expected value
@@ -105,8 +107,14 @@ Time and sync
      - ``timebase``, ``top_sync``, ``top_soak``
      - ``sync_missing``, ``error_sync_missing``
    * - ``LOAD_NOW`` wins over a sync load in the same cycle
-     - ``timebase``
+     - ``timebase``, ``formal-timebase`` (cover), ``top_sync_due``
      - ``load_now_meets_sync``
+   * - An event due on the first timestamp after a load fires on time, and
+       one that a load skips is late, for host and sync loads, forward and
+       backward
+     - ``top_load_due``, ``top_load_due_drive``, ``top_load_due_24``,
+       ``top_sync_due``, ``top_sync_due_drive``, ``top_sync_due_24``
+     - none
    * - A result that has seen four loads fills no request slot and joins no
        parity unit, with a load in its test cycle counted
      - ``top_epoch_loads``, ``router_random``, ``top_parity_load``
@@ -495,7 +503,7 @@ Timed event queues
    * - A due event passes a late head that waits for a record, a cancel or a
        load, so the port is never idle in its cycle
      - ``event_queue_trigger``, ``event_queue_acquire``,
-       ``top_late_behind_record``
+       ``top_late_behind_record``, ``top_load_due``, ``top_sync_due``
      - none
    * - A periodic acquire held at the port leaves its queue when the
        integrator takes it, and its chain ends there when it fell behind
