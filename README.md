@@ -269,6 +269,7 @@ RTL or on the release RTL before the size select. The layout figures are in Layo
 | Event queue proofs | | order, no double fire, no fire after cancel, no loss and a kept period proved by k-induction at depth 3 (4 entries, 12-bit time, both kinds); the resolution bound proved by k-induction at depth 4 for the trigger kind and by BMC at depth 18 for the acquire kind; 288 s beside three layout runs | `make formal-event-queue` |
 | Router proof | | no lost or duplicated tag for local, remote and parity requests, parity arms only from the bound owner, no fill from a missing source, proved by k-induction at depth 3 (2 channels, 2 sequencers, 1 parity unit, 2 slots); 32 s | `make formal-router` |
 | Integrator order store proof | | one result per acquire taken, in acquire order, refused and retired ones included, proved by k-induction at depth 2 (one channel, 8-entry store); 27 s | `make formal-integrator` |
+| Timebase proof | | every load decided a cycle ahead (`LOAD_NOW`, alignment, realignment and their values) equal to the load that its cycle finds, and the timestamp counting up by one without a load, proved by k-induction at depth 3 with `sync_i` and the register port free; covers reach a `LOAD_NOW` in the cycle of an alignment and of a realignment; 4 s | `make formal-timebase` |
 | Record path proof | | every staged result written once and in order per source, or counted as dropped, proved by k-induction at depth 4 (2 channels, ten staged records per channel, 8-record buffer); 31 s | `make formal-record-path` |
 | DMA engine proof | | every record written to the ring once and in order or counted, every overflow record carrying the counts of its start, a lone overflow record waiting for enable, and the engine idle in the cycle after its last response, proved by k-induction at depth 4 (4-record buffer, bursts of up to 2, 2 outstanding, rings of 2 to 16 records); a buffered record written, dropped or cleared within 18 cycles, proved by k-induction at depth 20 (2-record buffer, slave wait of at most 1 cycle, no record path drops); 309 s for its tasks one after another on six cores; with record path drops, within 24 cycles, proved by k-induction at depth 26 (same sizes), 276 s in the `make formal` of the eight-job CI run | `make formal-dma-engine`, `make formal-dma-engine-drops` |
 | Mutants | 30 faults, survivors killed or proved equivalent | 102 rows, 48 of them in control logic, ten drawn on the decoder's lines, four on the mended event queue's and four on the changed lines of the NCO channel, sine unit, integrator context and capture buffer. 98 are killed by their catching tests, and M027, M069, M070 and M094 survive their tests and are proved equivalent by eqy. None is waived | `make mutants` in the eight-job CI run below, `make mutant-equiv ID=M094` |
