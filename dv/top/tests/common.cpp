@@ -237,6 +237,22 @@ std::vector<model::Result> take_channel_results(Harness& tb, unsigned channel,
   return own;
 }
 
+void check_timebase(Harness& tb, const std::string& what) {
+  for (uint32_t offset : {KRK_TB_GLITCH_COUNT, KRK_TB_ALARM_COUNT, KRK_TB_MISSING_COUNT, KRK_TB_SYNC_COUNT,
+                          KRK_TB_EPOCH, KRK_TB_STATUS}) {
+    uint32_t value = tb.read(KRK_WIN_TIMEBASE + offset);
+    uint32_t expected = tb.model.timebase_counter(offset);
+    tb.check(value == expected, "%s: timebase register 0x%03x reads %u, expected %u", what.c_str(), offset, value,
+             expected);
+  }
+  if (tb.model.aligned()) {
+    uint64_t edge = tb.read(KRK_WIN_TIMEBASE + KRK_TB_EXPECTED_LO);
+    edge |= uint64_t{tb.read(KRK_WIN_TIMEBASE + KRK_TB_EXPECTED_HI)} << 32;
+    tb.check(edge == tb.model.expected_edge(), "%s: EXPECTED reads %llu, expected %llu", what.c_str(),
+             static_cast<unsigned long long>(edge), static_cast<unsigned long long>(tb.model.expected_edge()));
+  }
+}
+
 void check_errors(Harness& tb, const std::string& what) {
   uint32_t count = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_COUNT);
   uint32_t dropped = tb.read(KRK_WIN_GLOBAL + KRK_ERROR_DROP_COUNT);

@@ -71,6 +71,9 @@ void check_sequencer(Harness& tb, unsigned sequencer, const std::string& what);
 void check_last_result(Harness& tb, unsigned channel, const std::string& what);
 void check_result_count(Harness& tb, unsigned channel);
 void check_errors(Harness& tb, const std::string& what);
+
+// Counters, epoch and status of the timebase, and E once it is aligned
+void check_timebase(Harness& tb, const std::string& what);
 void check_irq(Harness& tb);
 
 // Check that the model retired exactly one acquire of a channel, of the given

@@ -8,22 +8,6 @@ namespace {
 constexpr uint32_t kPeriod = 2000;
 constexpr unsigned kJump = 40;
 
-void expect_timebase(Harness& tb, const std::string& what) {
-  for (uint32_t offset : {KRK_TB_GLITCH_COUNT, KRK_TB_ALARM_COUNT, KRK_TB_MISSING_COUNT, KRK_TB_SYNC_COUNT,
-                          KRK_TB_EPOCH, KRK_TB_STATUS}) {
-    uint32_t value = tb.read(KRK_WIN_TIMEBASE + offset);
-    uint32_t expected = tb.model.timebase_counter(offset);
-    tb.check(value == expected, "%s: timebase register 0x%03x reads %u, expected %u", what.c_str(), offset, value,
-             expected);
-  }
-  if (tb.model.aligned()) {
-    uint64_t edge = tb.read(KRK_WIN_TIMEBASE + KRK_TB_EXPECTED_LO);
-    edge |= uint64_t{tb.read(KRK_WIN_TIMEBASE + KRK_TB_EXPECTED_HI)} << 32;
-    tb.check(edge == tb.model.expected_edge(), "%s: EXPECTED reads %llu, expected %llu", what.c_str(),
-             static_cast<unsigned long long>(edge), static_cast<unsigned long long>(tb.model.expected_edge()));
-  }
-}
-
 // A trigger at start + 20 shows that the timestamp is exact
 void probe(Harness& tb, const std::string& what) {
   as::Program p;
@@ -82,7 +66,7 @@ KRK_TEST(sync, true) {
   const unsigned widths[] = {1, 4, 9};
   for (unsigned n = 0; n < 3; ++n) {
     tb.align(kAlignValue + 100000 * n, widths[n]);
-    expect_timebase(tb, "alignment of width " + std::to_string(widths[n]));
+    check_timebase(tb, "alignment of width " + std::to_string(widths[n]));
     probe(tb, "alignment of width " + std::to_string(widths[n]));
   }
 
@@ -92,35 +76,35 @@ KRK_TEST(sync, true) {
   tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_SYNC_ARM);
   tb.sync.pulse(tb.cycle() + 5, 3);
   tb.tick(30);
-  expect_timebase(tb, "glitch");
+  check_timebase(tb, "glitch");
   tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, 0);
   probe(tb, "glitch");
 
   // Expected period without realignment: on time, then late by five
   tb.progress("alarm without realignment");
   tb.write(KRK_WIN_TIMEBASE + KRK_TB_SYNC_PERIOD, kPeriod);
-  expect_timebase(tb, "period written before the alignment");
+  check_timebase(tb, "period written before the alignment");
   uint64_t value = tb.ts() + 150;
   tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_LO, static_cast<uint32_t>(value));
   tb.write(KRK_WIN_TIMEBASE + KRK_TB_LOAD_VALUE_HI, static_cast<uint32_t>(value >> 32));
   tb.write(KRK_WIN_TIMEBASE + KRK_TB_CTRL, KRK_TB_CTRL_SYNC_ARM);
   tb.sync.pulse(tb.cycle_of_ts(value), 6);
   tb.run_until_ts(value + 10);
-  expect_timebase(tb, "alignment with a period");
+  check_timebase(tb, "alignment with a period");
   uint64_t expected = value + kPeriod;
   tb.sync.pulse(tb.cycle_of_ts(expected), 6);
   tb.run_until_ts(expected + 20);
-  expect_timebase(tb, "sync on time");
+  check_timebase(tb, "sync on time");
   tb.sync.pulse(tb.cycle_of_ts(expected + kPeriod + 5), 6);
   tb.run_until_ts(expected + kPeriod + 40);
-  expect_timebase(tb, "late sync");
+  check_timebase(tb, "late sync");
   ErrorRecord record = tb.read_last_error();
   tb.check(record.source == SOURCE_TIMEBASE && record.cause == CAUSE_SYNC_ALARM &&
                record.detail == ((expected + kPeriod + 5) & kErrorDetailMask),
            "late sync: LAST_ERROR %s", record.str().c_str());
   tb.check(tb.read(KRK_WIN_GLOBAL + KRK_IRQ_STATUS) & KRK_IRQ_SYNC_ALARM, "late sync: SYNC_ALARM cause not raised");
   tb.write(KRK_WIN_TIMEBASE + KRK_TB_STATUS, KRK_TB_STATUS_ALARM);
-  expect_timebase(tb, "alarm cleared");
+  check_timebase(tb, "alarm cleared");
   tb.write(KRK_WIN_TIMEBASE + KRK_TB_SYNC_PERIOD, 0);
   probe(tb, "after the alarm");
   check_errors(tb, "alarm");
@@ -150,7 +134,7 @@ KRK_TEST(sync, true) {
   wait_stopped(tb, 0x7, 4000);
   settle(tb, 300);
 
-  expect_timebase(tb, "realignment");
+  check_timebase(tb, "realignment");
   for (unsigned s = 0; s < 3; ++s) check_sequencer(tb, s, "realignment");
   check_last_result(tb, 0, "window across the load");
   check_last_result(tb, 2, "window whose first sample was jumped over");

@@ -247,20 +247,6 @@ Counts model_counts(Harness& tb) {
   return counts;
 }
 
-void check_timebase(Harness& tb, const std::string& what) {
-  for (uint32_t offset : {KRK_TB_GLITCH_COUNT, KRK_TB_ALARM_COUNT, KRK_TB_MISSING_COUNT, KRK_TB_SYNC_COUNT,
-                          KRK_TB_EPOCH, KRK_TB_STATUS}) {
-    uint32_t value = tb.read(KRK_WIN_TIMEBASE + offset);
-    uint32_t expected = tb.model.timebase_counter(offset);
-    tb.check(value == expected, "%s: timebase register 0x%03x reads %u, expected %u", what.c_str(), offset, value,
-             expected);
-  }
-  uint64_t edge = tb.read(KRK_WIN_TIMEBASE + KRK_TB_EXPECTED_LO);
-  edge |= uint64_t{tb.read(KRK_WIN_TIMEBASE + KRK_TB_EXPECTED_HI)} << 32;
-  tb.check(edge == tb.model.expected_edge(), "%s: EXPECTED reads %llu, expected %llu", what.c_str(),
-           static_cast<unsigned long long>(edge), static_cast<unsigned long long>(tb.model.expected_edge()));
-}
-
 void write_timebase64(Harness& tb, uint32_t low_offset, uint64_t value) {
   tb.write(KRK_WIN_TIMEBASE + low_offset, static_cast<uint32_t>(value));
   tb.write(KRK_WIN_TIMEBASE + low_offset + 4, static_cast<uint32_t>(value >> 32));
@@ -872,25 +858,6 @@ namespace {
 
 constexpr unsigned kTwoEvents = 10;
 
-void compare_chips(Harness& full, size_t full_first, size_t drive_first, const std::string& what) {
-  Harness& drive = full.peer();
-  const auto& a = full.wavegen.triggers();
-  const auto& b = drive.wavegen.triggers();
-  size_t count_a = a.size() - full_first;
-  size_t count_b = b.size() - drive_first;
-  full.check(count_a == count_b && count_a > 0, "%s: %zu triggers on the full chip, %zu on the drive-only chip",
-             what.c_str(), count_a, count_b);
-  for (size_t n = 0; n < std::min(count_a, count_b); ++n) {
-    const Trigger& x = a[full_first + n];
-    const Trigger& y = b[drive_first + n];
-    full.check(x.cycle == y.cycle && x.fine_delay == y.fine_delay && x.port == y.port && x.late == y.late &&
-                   x.wave == y.wave,
-               "%s: trigger %zu is %s on the full chip and %s on the drive-only chip", what.c_str(), n,
-               x.str().c_str(), y.str().c_str());
-  }
-  full.progress("%s: %zu triggers in the same cycles and phases on both chips", what.c_str(), count_a);
-}
-
 }  // namespace
 
 // One pulse aligns both chips two cycles ahead, with six events at the first
@@ -984,7 +951,7 @@ KRK_TWO_CHIP_TEST(sync_due_two) {
       }
       check_timebase(*chip, what + ", " + chip->name());
     }
-    compare_chips(full, full_first, drive_first, what);
+    compare_triggers(full, full_first, drive_first, what);
   }
 
   for (Harness* chip : {&full, &drive}) check_errors(*chip, chip->name());

@@ -108,19 +108,6 @@ void check_transmitter(Harness& full, const std::string& what) {
   full.check(drops == expected.tx_drops, "%s: TX_DROP_COUNT %u, expected %u", what.c_str(), drops, expected.tx_drops);
 }
 
-namespace {
-
-// Triggers of one deadline at every phase on both chips
-as::Program phase_program() {
-  as::Program p;
-  p << as::advance(200);
-  for (unsigned phase = 0; phase < 6; ++phase) {
-    p << as::play(kWaveMark, 0x100 + phase) << as::advance(37, phase == 5 ? 1 : phase + 1);
-  }
-  p << as::halt();
-  return p;
-}
-
 // Both chips fired the same triggers in the same cycles and phases
 void compare_triggers(Harness& full, size_t full_first, size_t drive_first, const std::string& what) {
   Harness& drive = full.peer();
@@ -133,11 +120,25 @@ void compare_triggers(Harness& full, size_t full_first, size_t drive_first, cons
   for (size_t n = 0; n < std::min(count_a, count_b); ++n) {
     const Trigger& x = a[full_first + n];
     const Trigger& y = b[drive_first + n];
-    full.check(x.cycle == y.cycle && x.fine_delay == y.fine_delay && x.port == y.port && x.late == y.late,
+    full.check(x.cycle == y.cycle && x.fine_delay == y.fine_delay && x.port == y.port && x.late == y.late &&
+                   x.wave == y.wave,
                "%s: trigger %zu is %s on the full chip and %s on the drive-only chip", what.c_str(), n,
                x.str().c_str(), y.str().c_str());
   }
   full.progress("%s: %zu triggers in the same cycles and phases on both chips", what.c_str(), count_a);
+}
+
+namespace {
+
+// Triggers of one deadline at every phase on both chips
+as::Program phase_program() {
+  as::Program p;
+  p << as::advance(200);
+  for (unsigned phase = 0; phase < 6; ++phase) {
+    p << as::play(kWaveMark, 0x100 + phase) << as::advance(37, phase == 5 ? 1 : phase + 1);
+  }
+  p << as::halt();
+  return p;
 }
 
 }  // namespace

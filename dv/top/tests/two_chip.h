@@ -36,6 +36,10 @@ void wait_both_stopped(Harness& full, uint32_t full_mask, uint32_t drive_mask, u
 void check_receiver(Harness& drive, const std::string& what);
 void check_drive_sequencer(Harness& drive, unsigned sequencer, const std::string& what);
 
+// Checks that both chips fired the same triggers in the same cycles and
+// phases since the given trigger counts
+void compare_triggers(Harness& full, size_t full_first, size_t drive_first, const std::string& what);
+
 // Checks TX_PACKET_COUNT and TX_SEQUENCE against the packets seen at the port
 void check_transmitter(Harness& full, const std::string& what);
 
