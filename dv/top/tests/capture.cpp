@@ -354,7 +354,9 @@ uint64_t register_capture(Harness& tb, uint32_t control, const std::string& what
 
 // Raw feedline, started by register
 KRK_TEST(capture_raw, true) {
-  tb.set_watchdog(400000);
+  // The test takes about 63,000 cycles. A tighter limit ends a hung capture
+  // read within the mutant run's time limit.
+  tb.set_watchdog(150000);
   align(tb);
   tb.axil.set_stall(0.1);
 
