@@ -272,8 +272,8 @@ RTL or on the release RTL before the size select. The layout figures are in Layo
 | Timebase proof | | every load decided a cycle ahead (`LOAD_NOW`, alignment, realignment and their values) equal to the load that its cycle finds, and the timestamp counting up by one without a load, proved by k-induction at depth 3 with `sync_i` and the register port free; covers reach a `LOAD_NOW` in the cycle of an alignment and of a realignment; 4 s | `make formal-timebase` |
 | Record path proof | | every staged result written once and in order per source, or counted as dropped, proved by k-induction at depth 4 (2 channels, ten staged records per channel, 8-record buffer); 31 s | `make formal-record-path` |
 | DMA engine proof | | every record written to the ring once and in order or counted, every overflow record carrying the counts of its start, a lone overflow record waiting for enable, and the engine idle in the cycle after its last response, proved by k-induction at depth 4 (4-record buffer, bursts of up to 2, 2 outstanding, rings of 2 to 16 records); a buffered record written, dropped or cleared within 18 cycles, proved by k-induction at depth 20 (2-record buffer, slave wait of at most 1 cycle, no record path drops); 309 s for its tasks one after another on six cores; with record path drops, within 24 cycles, proved by k-induction at depth 26 (same sizes), 276 s in the `make formal` of the eight-job CI run | `make formal-dma-engine`, `make formal-dma-engine-drops` |
-| Mutants | 30 faults, survivors killed or proved equivalent | 103 rows, 48 of them in control logic, ten drawn on the decoder's lines, four on the mended event queue's, four on the changed lines of the NCO channel, sine unit, integrator context and capture buffer, and two on the timebase's changed lines. 99 are killed by their catching tests, and M027, M069, M070 and M094 survive their tests and are proved equivalent by eqy. None is waived | `make mutants` in the eight-job CI run below, `make mutant-equiv ID=M094` |
-| Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | on the present RTL: lines 100.0 % (4,183 of 4,183, of which 2,052 are the case lines of the generated sine table) and branches 99.4 % (3,342 of 3,360); lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 178 cover points hit | `make coverage` in the eight-job CI run below, see [doc/verification.rst](doc/verification.rst) |
+| Mutants | 30 faults, survivors killed or proved equivalent | 103 rows, 48 of them in control logic, ten drawn on the decoder's lines, four on the mended event queue's, four on the changed lines of the NCO channel, sine unit, integrator context and capture buffer, and two on the timebase's changed lines. 99 are killed by their catching tests, and M027, M069, M070 and M094 survive their tests and are proved equivalent by eqy. None is waived | `make mutants` in the six-job CI run below, `make mutant-equiv ID=M094` |
+| Line and branch coverage of `rtl/` over every test | at least 90 % of lines and 90 % of branches, every cover point hit | on the present RTL: lines 100.0 % (4,183 of 4,183, of which 2,052 are the case lines of the generated sine table) and branches 99.4 % (3,342 of 3,360); lowest module `krk_discriminator` at 100.0 % and 87.5 %, whose two misses Verilator 5.052 does not count; all 178 cover points hit | `make coverage` in the six-job CI run below, see [doc/verification.rst](doc/verification.rst) |
 | CI run on a fresh clone with an empty HOME | half an hour for lint, test, coverage, elab, formal and mutants on 8 cores, well under two hours on 2 | present RTL, six jobs pinned to six cores (`CI_JOBS=6 taskset -c 0-5`) beside the two-core run below: 73 min 23 s, `6 passed, 0 failed` (test 205 passed and 5 known, mutants 99 killed and 4 proved equivalent); lint 112 s, test 38 min 7 s, coverage 9 s, elab 111 s, formal 10 min 25 s, mutants 20 min 54 s. Two jobs pinned to the other two cores (`CI_JOBS=2 taskset -c 6,7`) in the same time: 155 min 35 s, `6 passed, 0 failed`, over the two-hour limit; lint 175 s, test 95 min 49 s, coverage 14 s, elab 164 s, formal 15 min 58 s, mutants 37 min 50 s. Neither ran on a quiet machine; see Known issues | `HOME= CI=true CI_JOBS=6 taskset -c 0-5 bash .ci/run`, `HOME= CI=true CI_JOBS=2 taskset -c 6,7 bash .ci/run` |
 
 ## Layout
